@@ -1,0 +1,171 @@
+#!/usr/bin/env python3
+# =============================================================================
+# run_tests.py : build and run the testbenches listed in dv/*/tests.txt
+# =============================================================================
+"""Each testbench folder dv/NAME holds build.f (Verilator arguments and files,
+paths from the repository root), top module tb_NAME and tests.txt, one test a
+line: a name, then plusargs, or 'py' and a script with its arguments. A test
+passes when it exits 0 and prints 'RESULT: N passed, 0 failed' with N above 0.
+dv/xfail.txt lists known failing tests as 'NAME/TEST reason'; they are run and
+reported, and do not fail the run."""
+
+import argparse
+import concurrent.futures as cf
+import os
+import re
+import subprocess
+import sys
+import time
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+RESULT_RE = re.compile(r"^RESULT: (\d+) passed, (\d+) failed", re.M)
+
+VERILATOR_FLAGS = [
+    "--binary", "--timing", "--assert", "-O2", "--x-assign", "unique",
+    "--x-initial", "unique", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+    "-Irtl/include", "rtl/lint/verilator.vlt",
+]
+
+
+def load_tests(bench_filter):
+    benches = []
+    for name in sorted(os.listdir(os.path.join(ROOT, "dv"))):
+        folder = os.path.join(ROOT, "dv", name)
+        spec = os.path.join(folder, "tests.txt")
+        if not os.path.isfile(spec):
+            continue
+        if bench_filter and name not in bench_filter:
+            continue
+        tests = []
+        with open(spec) as handle:
+            for line in handle:
+                line = line.split("#", 1)[0].strip()
+                if line:
+                    fields = line.split()
+                    tests.append((fields[0], fields[1:]))
+        benches.append((name, tests))
+    return benches
+
+
+def load_xfail():
+    xfail = {}
+    path = os.path.join(ROOT, "dv", "xfail.txt")
+    if os.path.isfile(path):
+        with open(path) as handle:
+            for line in handle:
+                line = line.strip()
+                if line and not line.startswith("#"):
+                    key, _, reason = line.partition(" ")
+                    xfail[key] = reason.strip()
+    return xfail
+
+
+def build(name, build_root, rtl_root, jobs):
+    needs_sv = os.path.isfile(os.path.join(ROOT, "dv", name, "build.f"))
+    if not needs_sv:
+        return True, ""
+    mdir = os.path.join(build_root, name)
+    os.makedirs(mdir, exist_ok=True)
+    cmd = ["verilator"] + VERILATOR_FLAGS + [
+        "-f", f"dv/{name}/build.f", "--top-module", f"tb_{name}",
+        "-Mdir", mdir, "-o", f"tb_{name}", f"-j", str(jobs)]
+    env = dict(os.environ, HV_RTL=rtl_root)
+    log = os.path.join(mdir, "build.log")
+    with open(log, "w") as out:
+        proc = subprocess.run(cmd, cwd=rtl_root, stdout=out,
+                              stderr=subprocess.STDOUT, env=env)
+    return proc.returncode == 0, log
+
+
+def run_one(name, test, args, build_root, rtl_root, seed, timeout):
+    mdir = os.path.join(build_root, name)
+    os.makedirs(mdir, exist_ok=True)
+    log = os.path.join(mdir, f"{test}.log")
+    if args and args[0] == "py":
+        cmd = [sys.executable] + args[1:]
+    else:
+        cmd = [os.path.join(mdir, f"tb_{name}"),
+               "+verilator+rand+reset+2", f"+verilator+seed+{seed}",
+               f"+seed={seed}"] + args
+    start = time.time()
+    try:
+        with open(log, "w") as out:
+            proc = subprocess.run(cmd, cwd=rtl_root, stdout=out,
+                                  stderr=subprocess.STDOUT, timeout=timeout)
+        code = proc.returncode
+    except subprocess.TimeoutExpired:
+        code = "timeout"
+    text = open(log, errors="replace").read()
+    found = RESULT_RE.findall(text)
+    ok = (code == 0 and found and int(found[-1][0]) > 0
+          and int(found[-1][1]) == 0 and "%Error" not in text)
+    detail = f"exit {code}, " + (f"{found[-1][0]} passed, {found[-1][1]} failed"
+                                 if found else "no RESULT line")
+    return name, test, bool(ok), detail, time.time() - start
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("benches", nargs="*")
+    parser.add_argument("--build", default=os.path.join(ROOT, "build", "test"))
+    parser.add_argument("--rtl", default=ROOT,
+                        help="tree to build from, used by the mutant flow")
+    parser.add_argument("--only", default="", help="run one test, BENCH/TEST")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--timeout", type=int, default=900)
+    opts = parser.parse_args()
+
+    benches = load_tests(opts.benches)
+    if opts.only:
+        bench, _, test = opts.only.partition("/")
+        benches = [(b, [t for t in ts if t[0] == test]) for b, ts in benches if b == bench]
+    xfail = load_xfail() if not opts.only else {}
+    if not benches or not any(ts for _, ts in benches):
+        print("no tests found")
+        print("0 passed, 1 failed")
+        return 1
+
+    failed, passed, expected = [], 0, []
+    built = {}
+    with cf.ThreadPoolExecutor(max_workers=max(1, opts.jobs // 2)) as pool:
+        futs = {pool.submit(build, b, opts.build, opts.rtl, 2): b for b, _ in benches}
+        for fut in cf.as_completed(futs):
+            built[futs[fut]] = fut.result()
+
+    runs = []
+    for bench, tests in benches:
+        ok, log = built[bench]
+        if not ok:
+            for test, _ in tests:
+                key = f"{bench}/{test}"
+                print(f"FAIL  {key}: build failed, see {log}")
+                (expected if key in xfail else failed).append(key)
+            continue
+        runs += [(bench, t, a) for t, a in tests]
+
+    with cf.ThreadPoolExecutor(max_workers=opts.jobs) as pool:
+        futs = [pool.submit(run_one, b, t, a, opts.build, opts.rtl, opts.seed,
+                            opts.timeout) for b, t, a in runs]
+        for fut in cf.as_completed(futs):
+            bench, test, ok, detail, secs = fut.result()
+            key = f"{bench}/{test}"
+            if ok:
+                passed += 1
+                tag = "XPASS" if key in xfail else "PASS "
+            elif key in xfail:
+                expected.append(key)
+                tag = "XFAIL"
+            else:
+                failed.append(key)
+                tag = "FAIL "
+            print(f"{tag} {key}: {detail} ({secs:.0f} s)", flush=True)
+
+    for key in expected:
+        print(f"known issue: {key}: {xfail.get(key, '')}")
+    print(f"{passed} passed, {len(failed)} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,141 @@
+// ============================================================================
+// hv_sptab.sv : slice parameter table with allocate and free
+// ============================================================================
+
+`include "hv_assert.svh"
+
+module hv_sptab
+  import hv_pkg::*;
+#(
+  parameter int unsigned NUM_RD = 4,
+  parameter int unsigned NUM_FREE = 2
+) (
+  input  logic                       clk_i,
+  input  logic                       rst_ni,
+
+  // Allocate
+  input  logic                       alloc_req_i,
+  output logic                       alloc_gnt_o,
+  output logic [SP_TAG_W-1:0]        alloc_tag_o,
+
+  // Free
+  input  logic [NUM_FREE-1:0]        free_valid_i,
+  input  logic [NUM_FREE-1:0][SP_TAG_W-1:0] free_tag_i,
+
+  // Write
+  input  logic                       wr_valid_i,
+  input  sp_wr_t                     wr_i,
+
+  // Read ports, data one cycle after the grant
+  input  logic [NUM_RD-1:0]          rd_valid_i,
+  output logic [NUM_RD-1:0]          rd_ready_o,
+  input  sp_rd_t [NUM_RD-1:0]        rd_i,
+  output logic [NUM_RD-1:0]          rdata_valid_o,
+  output logic [31:0]                rdata_o,
+
+  output logic [SP_ENTRIES-1:0]      busy_o
+);
+
+  localparam int unsigned RD_IDX_W = (NUM_RD > 1) ? $clog2(NUM_RD) : 1;
+
+  logic [SP_ENTRIES-1:0] busy_q;
+  logic [SP_ENTRIES-1:0] free_pick;
+  logic [SP_ENTRIES-1:0] free_mask;
+  logic [SP_TAG_W-1:0]   free_idx;
+  logic [NUM_RD-1:0]     gnt;
+  logic [RD_IDX_W-1:0]   gnt_idx;
+  logic                  gnt_valid;
+  logic [NUM_RD-1:0]     rdata_valid_q;
+  sp_rd_t                rd_sel;
+
+  // ==========================================================================
+  // Entry allocation
+  // ==========================================================================
+
+  assign free_pick = ~busy_q & (busy_q + 1'b1);
+
+  always_comb begin
+    free_idx = '0;
+    for (int unsigned i = 0; i < SP_ENTRIES; i++) begin
+      if (free_pick[i]) begin
+        free_idx = SP_TAG_W'(i);
+      end
+    end
+  end
+
+  always_comb begin
+    free_mask = '0;
+    for (int unsigned f = 0; f < NUM_FREE; f++) begin
+      if (free_valid_i[f]) begin
+        free_mask[free_tag_i[f]] = 1'b1;
+      end
+    end
+  end
+
+  assign alloc_gnt_o = alloc_req_i && (free_pick != '0);
+  assign alloc_tag_o = free_idx;
+  assign busy_o      = busy_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q <= '0;
+    end else begin
+      busy_q <= (busy_q & ~free_mask) | (alloc_gnt_o ? free_pick : '0);
+    end
+  end
+
+  // ==========================================================================
+  // Storage, one byte lane per RAM for byte enables
+  // ==========================================================================
+
+  hv_rr_arb #(
+    .N (NUM_RD)
+  ) u_rd_arb (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .req_i       (rd_valid_i),
+    .advance_i   (1'b1),
+    .gnt_o       (gnt),
+    .gnt_idx_o   (gnt_idx),
+    .gnt_valid_o (gnt_valid)
+  );
+
+  assign rd_ready_o = gnt;
+  assign rd_sel     = rd_i[gnt_idx];
+
+  for (genvar lane = 0; lane < 4; lane++) begin : g_lane
+    hv_ram_1r1w #(
+      .WIDTH (8),
+      .DEPTH (SP_ENTRIES * SP_WORDS)
+    ) u_ram (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .we_i    (wr_valid_i && wr_i.be[lane]),
+      .waddr_i ({wr_i.entry, wr_i.word}),
+      .wdata_i (wr_i.data[8*lane +: 8]),
+      .re_i    (gnt_valid),
+      .raddr_i ({rd_sel.entry, rd_sel.word}),
+      .rdata_o (rdata_o[8*lane +: 8])
+    );
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rdata_valid_q <= '0;
+    end else begin
+      rdata_valid_q <= gnt;
+    end
+  end
+
+  assign rdata_valid_o = rdata_valid_q;
+
+  // ==========================================================================
+  // Checks
+  // ==========================================================================
+
+  for (genvar f = 0; f < NUM_FREE; f++) begin : g_free_chk
+    `HV_ASSERT(a_free_busy, !free_valid_i[f] || busy_q[free_tag_i[f]])
+  end
+  `HV_ASSERT(a_write_busy, !wr_valid_i || busy_q[wr_i.entry] || (alloc_gnt_o && alloc_tag_o == wr_i.entry))
+
+endmodule

@@ -1,0 +1,2 @@
+-f rtl/common.f
+rtl/top/hv_top.sv

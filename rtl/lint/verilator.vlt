@@ -1,0 +1,5 @@
+`verilator_config
+// Package constants serve many units, and a build of one unit uses few of them
+lint_off -rule UNUSEDPARAM -file "*hv_pkg.sv"
+// Assertions read the asynchronous reset in their disable iff clause
+lint_off -rule SYNCASYNCNET
