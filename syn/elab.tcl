@@ -1,25 +1,19 @@
 # ============================================================================
-# elab.tcl : structural checks of the whole design
+# elab.tcl : structural checks of one build
 # ============================================================================
 
-yosys -import
-
-set top  $::env(HV_TOP)
+set top   $::env(HV_TOP)
 set flist $::env(HV_FLIST)
 
-read_slang -DSYNTHESIS -I rtl/include -f $flist --top $top
-hierarchy -check -top $top
-proc
-flatten
-opt_clean
+yosys read_slang -DSYNTHESIS -I rtl/include -f $flist --top $top
+yosys hierarchy -check -top $top
+yosys proc
+yosys flatten
+yosys opt_clean
 
 # Latches: none is intended anywhere in the design
-set latches [llength [get_cells -hier t:\$dlatch t:\$adlatch t:\$dlatchsr]]
-if {$latches != 0} {
-  select -list t:\$dlatch t:\$adlatch t:\$dlatchsr
-  error "elab: $latches latch cells in $top"
-}
+yosys select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr
 
 # Combinational loops, undriven and multiply driven nets
-check -assert -noinit
-puts "elab: $top clean"
+yosys check -assert -noinit
+yosys log "elab: $top clean"

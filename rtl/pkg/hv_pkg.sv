@@ -49,8 +49,8 @@ package hv_pkg;
   localparam int unsigned R2D_DEPTH      = 2;
   localparam int unsigned SP_ENTRIES     = 8;
   localparam int unsigned SP_TAG_W       = 3;
-  localparam int unsigned SP_WORDS       = 256;
-  localparam int unsigned SP_WORD_W      = 8;
+  localparam int unsigned SP_WORDS       = 512;
+  localparam int unsigned SP_WORD_W      = 9;
 
   // Coefficient buffer: 4 slots of 384 coefficients, read 8 at a time
   localparam int unsigned COEF_SLOTS     = E2R_DEPTH;
@@ -494,36 +494,43 @@ package hv_pkg;
 
   // ==========================================================================
   // Slice parameter table: entry word map (32-bit words)
+  // SPW_FRAME_LO/HI hold the byte address of the current picture's frame
+  // slot, SPW_SLOT_BASE the frame-store window base and SPW_STRIDE the slot
+  // stride (4 KB pages), SPW_JOB the job tag. SPW_NV12_CTL holds the enable
+  // in bit 0 and the stride in bits 31:16, SPW_CROP the crop offsets of the
+  // SPS in pixels (left 7:0, right 15:8, top 23:16, bottom 31:24). The
+  // reference POC words hold PicOrderCnt per reference index.
   // ==========================================================================
 
-  localparam logic [SP_WORD_W-1:0] SPW_GEOM       = 8'h00;
-  localparam logic [SP_WORD_W-1:0] SPW_POC        = 8'h01;
-  localparam logic [SP_WORD_W-1:0] SPW_CROP       = 8'h02;
-  localparam logic [SP_WORD_W-1:0] SPW_WP         = 8'h03;
-  localparam logic [SP_WORD_W-1:0] SPW_QPOFS      = 8'h04;
-  localparam logic [SP_WORD_W-1:0] SPW_NV12_CTL   = 8'h05;
-  localparam logic [SP_WORD_W-1:0] SPW_NV12_LO    = 8'h06;
-  localparam logic [SP_WORD_W-1:0] SPW_NV12_HI    = 8'h07;
-  localparam logic [SP_WORD_W-1:0] SPW_SLOT_BASE  = 8'h08;
-  localparam logic [SP_WORD_W-1:0] SPW_FRAME_LO   = 8'h09;
-  localparam logic [SP_WORD_W-1:0] SPW_FRAME_HI   = 8'h0A;
-  localparam logic [SP_WORD_W-1:0] SPW_STRIDE     = 8'h0B;
-  localparam logic [SP_WORD_W-1:0] SPW_JOB        = 8'h0C;
-  localparam logic [SP_WORD_W-1:0] SPW_REF_POC_L0 = 8'h20;
-  localparam logic [SP_WORD_W-1:0] SPW_REF_POC_L1 = 8'h40;
-  localparam logic [SP_WORD_W-1:0] SPW_WEIGHT_L0  = 8'h60;
-  localparam logic [SP_WORD_W-1:0] SPW_WEIGHT_L1  = 8'hA0;
-  localparam logic [SP_WORD_W-1:0] SPW_SCALE4     = 8'hE0;
-  localparam logic [SP_WORD_W-1:0] SPW_SCALE8     = 8'hE0 + 8'd24;
+  localparam logic [SP_WORD_W-1:0] SPW_GEOM       = 9'h00;
+  localparam logic [SP_WORD_W-1:0] SPW_POC        = 9'h01;
+  localparam logic [SP_WORD_W-1:0] SPW_CROP       = 9'h02;
+  localparam logic [SP_WORD_W-1:0] SPW_WP         = 9'h03;
+  localparam logic [SP_WORD_W-1:0] SPW_QPOFS      = 9'h04;
+  localparam logic [SP_WORD_W-1:0] SPW_NV12_CTL   = 9'h05;
+  localparam logic [SP_WORD_W-1:0] SPW_NV12_LO    = 9'h06;
+  localparam logic [SP_WORD_W-1:0] SPW_NV12_HI    = 9'h07;
+  localparam logic [SP_WORD_W-1:0] SPW_SLOT_BASE  = 9'h08;
+  localparam logic [SP_WORD_W-1:0] SPW_FRAME_LO   = 9'h09;
+  localparam logic [SP_WORD_W-1:0] SPW_FRAME_HI   = 9'h0A;
+  localparam logic [SP_WORD_W-1:0] SPW_STRIDE     = 9'h0B;
+  localparam logic [SP_WORD_W-1:0] SPW_JOB        = 9'h0C;
+  localparam logic [SP_WORD_W-1:0] SPW_REF_POC_L0 = 9'h20;
+  localparam logic [SP_WORD_W-1:0] SPW_REF_POC_L1 = 9'h40;
+  localparam logic [SP_WORD_W-1:0] SPW_WEIGHT_L0  = 9'h60;
+  localparam logic [SP_WORD_W-1:0] SPW_WEIGHT_L1  = 9'hA0;
+  localparam logic [SP_WORD_W-1:0] SPW_SCALE4     = 9'hE0;
+  localparam logic [SP_WORD_W-1:0] SPW_SCALE8     = 9'hE0 + 9'd24;
 
   // SPW_GEOM fields
+  // Widths in macroblocks need one bit more than positions (256 at 4096)
   typedef struct packed {
-    logic [1:0]        rsvd;
+    logic [6:0]        rsvd;
     slice_type_e       slice_type;
     logic              ref_pic;
     logic [SLOT_W-1:0] cur_slot;
     logic [MBY_W-1:0]  height_mbs;
-    logic [MBX_W-1:0]  width_mbs;
+    logic [MBX_W:0]    width_mbs;
   } sp_geom_t;
 
   // SPW_WP fields
@@ -592,7 +599,7 @@ package hv_pkg;
     logic               idr;
     logic [1:0]         nal_ref_idc;
     logic [15:0]        frame_num;
-    logic [MBX_W-1:0]   width_mbs;
+    logic [MBX_W:0]     width_mbs;
     logic [MBY_W-1:0]   height_mbs;
     logic               cabac;
     logic [1:0]         cabac_init_idc;

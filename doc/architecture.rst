@@ -1,0 +1,227 @@
+==============================================
+Harpswell-VDEC Architecture
+==============================================
+
+1. Pipeline
+===========
+
+The engine is a three-stage macroblock pipeline. The entropy stage (E)
+parses the bitstream and produces one macroblock record and its
+coefficients per macroblock. The reconstruction stage (R) turns a record
+into predicted, dequantized and transformed pixels. The deblocking stage
+(D) filters edges and writes the final pixels to the frame slot. Each stage
+starts on a macroblock as soon as its inputs are ready, and every record
+carries its context ID, so the three stages can work on three different
+contexts at the same time. The pipeline ideas (asynchronous stage start,
+branch-selection CABAD with a context-model cache, the tag-shared MC cache
+and bank-aware fetch ordering) follow the reference paper on the
+multi-standard decoder chip, sections on the system architecture, the
+CABAD and the cache-based MC.
+
+Only E is arbitrated between contexts. R and D follow the order that E
+produced. The block runs on one clock at 333 MHz (3.0 ns).
+
+2. Units
+========
+
+The units and their stages are listed in the following table.
+
+================  =======  ====================================================
+Module            Stage    Function
+================  =======  ====================================================
+``hv_regs``       Control  AXI4-Lite slave, register pages, statistics, interrupt
+``hv_sched``      Control  Context table, descriptor fetch, records, WDRR
+                           arbitration of E, latency class, watchdog, drains
+``hv_mem``        Shared   AXI4 master, read and write queues, window checks,
+                           bank ordering, burst merging, response routing
+``hv_bsfe``       E        Bitstream prefetch, start codes, emulation
+                           prevention, bit reader, parameter sets, slice header
+``hv_picmgr``     E        POC, marking, reference lists, bumping, frame slots
+``hv_cabad``      E        Two-bin CABAC decoder with context-model cache
+``hv_cavlc``      E        CAVLC residual decoding
+``hv_mbsyn``      E        Macroblock layer for both entropy modes, skip runs,
+                           errors and concealment records
+``hv_mvp``        E        Motion-vector prediction, boundary strengths,
+                           co-located motion store
+``hv_estage``     E        E-stage wrapper: grants, switch points, save and
+                           restore sequencing, muxes
+``hv_iqit``       R        Dequantization and inverse transforms
+``hv_intra``      R        Intra prediction
+``hv_mc``         R        Reference cache and interpolation
+``hv_rstage``     R        R-stage wrapper and reconstruction
+``hv_dbf``        D        Deblocking filter, frame writer, NV12 copy
+================  =======  ====================================================
+
+Shared records, enums and widths are in ``hv_pkg``. FIFOs, RAM wrappers
+(``hv_ram_1p``, ``hv_ram_1r1w``), the reset synchronizer, the clock-gate
+wrapper, the round-robin arbiter, the slice parameter table (``hv_sptab``)
+and the coefficient buffer (``hv_coefbuf``) are common modules.
+
+3. Records and Buffers
+======================
+
+3.1 Macroblock record
+---------------------
+
+E emits one ``mb_rec_t`` per macroblock into the E-to-R buffer. Its header
+(``rec_hdr_t``) holds the record kind, context ID, slice parameter tag,
+macroblock position and first, last and row-end flags. The body holds the
+macroblock class and partition shape, prediction flags, reference indices
+and frame slots per 8x8 block and list, motion vectors per 4x4 block and
+list, intra modes, transform size, the QP of luma and both chroma planes,
+coded-block flags, intra neighbour availability, the deblocking controls
+with the BS of every edge, and the concealment fill flag.
+
+Two marker kinds travel in the same stream. ``REC_END`` closes a slice's
+record stream, and D frees the slice parameter entry when it leaves.
+``REC_SWITCH`` tells each stage that the context is switched out, so each
+stage writes its left state to its save record.
+
+3.2 Buffers
+-----------
+
+The buffers between stages are listed in the following table.
+
+========================  =========  ==========================================
+Buffer                    Depth      Contents
+========================  =========  ==========================================
+E to R                    4 records  Macroblock records and markers
+Coefficient buffer        4 slots    384 coefficients of 16 bits per slot
+R to D                    2 records  ``rd_hdr_t`` and 24 pixel beats per record
+Slice parameter table     8 entries  256 words of 32 bits per entry
+========================  =========  ==========================================
+
+The coefficient buffer is written one coefficient a cycle by the CABAD or
+CAVLC at raster positions, and read eight coefficients a cycle by R.
+Coefficients not written in a macroblock read as zero, so E writes only
+nonzero levels. A slot is committed with the macroblock record and released
+by R.
+
+The slice parameter table holds what R and D need per slice and is too
+large to carry per macroblock: picture geometry, crop, weights, scaling
+matrices, reference POCs, NV12 and frame-store addresses. It is indexed by
+tag, never by context, because R and D may still work on a context's
+previous slice when E starts the next. E allocates an entry only after a
+slice header is accepted and stalls when none is free. Every way out of a
+slice sends ``REC_END``, and an entry that tagged no record is freed by E
+directly, so every entry is freed within a bounded time.
+
+4. Scheduling and Preemption
+============================
+
+The scheduler grants E to one context at a time and changes the grant only
+at switch points (every row end, job end, every SWITCH_N macroblocks inside
+a row, every NAL boundary and every 4096 bytes of skipped data). The
+arbitration is weighted deficit round robin on charged cycles, with the
+latency class and the rules of the Harpswell-VDEC Interface Specification,
+section 5.
+
+At picture start, after slot allocation, the picture manager writes the
+in-progress picture record to the work window, so picture-start actions
+run once per picture however often the picture is switched out. Marking
+and bumping run at picture end.
+
+A switch saves everything that the outgoing context's next macroblock
+depends on and that is not in DRAM already. Above-row state is in DRAM.
+Each stage writes its own left state when ``REC_SWITCH`` reaches it and
+reads it back when the context's next macroblock arrives. The E save
+record holds:
+
+- the bit position of the next unread bit with the emulation-prevention
+  state, and the end of the current NAL unit;
+- codIRange, codIOffset, the needs-initialization flag (set right after an
+  I_PCM macroblock) and the dirty context groups with their mask;
+- the previous macroblock in decoding order (QP prediction, nonzero
+  mb_qp_delta, skip and I_PCM flags), the remaining mb_skip_run and the next
+  macroblock address;
+- the E left-neighbour state and the slice parameter entry image;
+- the job's charged cycles and counters.
+
+Resume reads the save record and the in-progress picture record, allocates
+a new slice parameter entry from the saved image, initializes all 1,024
+CABAC contexts from the slice QP and cabac_init_idc, overwrites the saved
+dirty groups and restores the engine and bit position. Nothing is
+re-parsed. The scheduler names the next context ahead of the switch point,
+so its descriptor and first bitstream bytes are fetched while the holder
+runs on.
+
+5. Memory
+=========
+
+All DRAM traffic goes through ``hv_mem``. A request carries its context,
+window, address, burst length, an optional frame slot for the bank-pattern
+XOR and a client tag. Reads and writes have separate queues, arbiters and
+AXI ID pools (32 and 16). A read is issued only after its response space is
+reserved in the client's response buffer, so the R channel is never
+backpressured and a full write queue can block only writers. Reference
+reads are grouped by DRAM bank before issue and contiguous misses of one
+plane are merged into one burst. Bursts are split at 4 KB boundaries. The
+window check runs on the final address.
+
+Reference frames are tiled column by column inside each macroblock, so the
+eight luma units of an 8-pixel column are one 128-byte run and a window's
+misses in one column merge into two bursts, one per plane. Different frame
+slots carry different bank patterns, so the list-0 and list-1 references of
+a B picture tend to fall in different DRAM banks.
+
+6. Reference Cache
+==================
+
+The MC cache has 64 banks of 2 ways. A line holds an 8x2 luma unit and its
+4x1 Cb and Cr pixels under one tag, and the bank index is the low three
+bits of the line column and line row. A tag holds the context ID, frame slot
+and line coordinates, so a hit never crosses contexts. The invalidation of
+a reused frame slot travels with the first macroblock record of the new
+picture and takes effect after every earlier fill has returned. MC looks up
+and locks one interpolation window at a time, ahead of interpolation, so
+fills overlap the DRAM latency, and the oldest window always fits in the
+two ways. Picture-edge clamping is applied to line coordinates before
+lookup.
+
+7. Errors and Drains
+====================
+
+An error in a stream ends or conceals its slice, sets an error bit and lets
+the job complete (Harpswell-VDEC Interface Specification, section 9). A
+window violation or AXI error halts the context. Halt and disable are
+drains: the context stops at its next macroblock in E, its reads in flight
+complete as zeros with an error flag, R and D turn its remaining records
+into no-ops that write nothing, and its writes complete. The context reads
+as idle only when the memory unit and every stage report none of its work
+left.
+
+8. Budgets
+==========
+
+Throughput must average at most 300 cycles per macroblock. The design
+budget of each unit is given in the following table.
+
+=====================  ================================================
+Unit                   Budget per macroblock
+=====================  ================================================
+CABAD                  2 bins a cycle peak, 1.5 on residual-heavy intra
+CAVLC                  1 coefficient a cycle
+MB syntax and MVP      64 cycles for 16 partitions and both lists
+IQ/IT                  48 cycles
+Intra                  96 cycles for Intra 4x4 with reconstruction
+MC                     64 cycles for a bi-predicted 16x16
+Deblocking             96 cycles with every edge filtered
+=====================  ================================================
+
+At 150 cycles of DRAM latency, 32 outstanding reads and 16 writes allow 64
+read and 32 write bursts per 300-cycle macroblock. The design keeps within
+48 read and 24 write bursts per macroblock on average. A switch between two
+contexts that are both mid-slice costs at most 600 cycles of E time, and a
+latency-class switch fits in 3,000 cycles.
+
+The on-chip memories are listed in the following table.
+
+=========================  ==========================================
+Memory                     Size
+=========================  ==========================================
+CABAC context store        1,024 x 7 bits
+Coefficient buffer         4 x 384 x 16 bits, 8 lanes
+Slice parameter table      8 x 256 x 32 bits, 4 byte lanes
+Reference cache            64 banks x 2 ways x sets x 192 bits, tags
+Bitstream buffer           1 KB
+=========================  ==========================================
