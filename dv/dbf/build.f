@@ -1,0 +1,2 @@
+-f rtl/hv_dbf.f
+dv/dbf/tb_dbf.sv

@@ -1,0 +1,1020 @@
+// ============================================================================
+// hv_dbf.sv : deblocking stage control and frame writer
+// ============================================================================
+
+`include "hv_assert.svh"
+
+module hv_dbf
+  import hv_pkg::*;
+  import hv_dbf_pkg::*;
+(
+  input  logic                          clk_i,
+  input  logic                          rst_ni,
+
+  input  ctx_cfg_t [NUM_CTX-1:0]        ctx_cfg_i,
+  input  logic [NUM_CTX-1:0]            drain_i,
+
+  // From R
+  input  logic                          hdr_valid_i,
+  output logic                          hdr_ready_o,
+  input  rd_hdr_t                       hdr_i,
+  input  logic                          pix_valid_i,
+  output logic                          pix_ready_o,
+  input  rd_pix_t                       pix_i,
+
+  // Slice parameter table
+  output logic                          sp_rd_valid_o,
+  input  logic                          sp_rd_ready_i,
+  output sp_rd_t                        sp_rd_o,
+  input  logic                          sp_rdata_valid_i,
+  input  logic [31:0]                   sp_rdata_i,
+  output logic                          sp_free_valid_o,
+  output logic [SP_TAG_W-1:0]           sp_free_tag_o,
+
+  // Memory read client
+  output logic                          dbf_req_valid_o,
+  input  logic                          dbf_req_ready_i,
+  output mem_req_t                      dbf_req_o,
+  input  logic                          dbf_rsp_valid_i,
+  output logic                          dbf_rsp_ready_o,
+  input  mem_rsp_t                      dbf_rsp_i,
+
+  // Memory write client
+  output logic                          dbf_wreq_valid_o,
+  input  logic                          dbf_wreq_ready_i,
+  output mem_req_t                      dbf_wreq_o,
+  output logic                          dbf_wdat_valid_o,
+  input  logic                          dbf_wdat_ready_i,
+  output mem_wdat_t                     dbf_wdat_o,
+  input  logic                          dbf_wrsp_valid_i,
+  output logic                          dbf_wrsp_ready_o,
+  input  mem_wrsp_t                     dbf_wrsp_i,
+
+  output logic [NUM_CTX-1:0]            busy_o
+);
+
+  localparam int unsigned STEPS = 48;
+
+  typedef enum logic [4:0] {
+    ST_IDLE        = 5'd0,
+    ST_FLUSH_OTHER = 5'd1,
+    ST_GEO_REQ     = 5'd2,
+    ST_GEO_WAIT    = 5'd3,
+    ST_RESTORE_REQ = 5'd4,
+    ST_RESTORE     = 5'd5,
+    ST_ABOVE_REQ   = 5'd6,
+    ST_ABOVE       = 5'd7,
+    ST_LOAD        = 5'd8,
+    ST_FILTER_PREP = 5'd9,
+    ST_FILTER      = 5'd10,
+    ST_WB_LEFT     = 5'd11,
+    ST_WB_LATE     = 5'd12,
+    ST_SHIFT       = 5'd13,
+    ST_WB_ROW_END  = 5'd14,
+    ST_POP         = 5'd15,
+    ST_SAVE        = 5'd16,
+    ST_DROP        = 5'd17,
+    ST_WAIT_WB     = 5'd18,
+    ST_GEO_DONE    = 5'd19,
+    ST_NV_CAP      = 5'd20,
+    ST_NV_WAIT     = 5'd21,
+    ST_NV_POST     = 5'd22,
+    ST_NV_FLUSH    = 5'd23
+  } state_e;
+
+  // ==========================================================================
+  // Input queues
+  // ==========================================================================
+
+  logic                       hq_valid;
+  logic                       hq_pop;
+  rd_hdr_t                    head;
+  logic                       pq_valid;
+  logic                       pq_pop;
+  rd_pix_t                    pq_data;
+  logic [NUM_CTX-1:0][1:0]    queued_q;
+
+  hv_fifo #(
+    .T     (rd_hdr_t),
+    .DEPTH (R2D_DEPTH)
+  ) u_hdr_q (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .flush_i     (1'b0),
+    .in_valid_i  (hdr_valid_i),
+    .in_ready_o  (hdr_ready_o),
+    .in_data_i   (hdr_i),
+    .out_valid_o (hq_valid),
+    .out_ready_i (hq_pop),
+    .out_data_o  (head),
+    .count_o     ()
+  );
+
+  hv_fifo #(
+    .T     (rd_pix_t),
+    .DEPTH (R2D_DEPTH * PIX_BEATS)
+  ) u_pix_q (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .flush_i     (1'b0),
+    .in_valid_i  (pix_valid_i),
+    .in_ready_o  (pix_ready_o),
+    .in_data_i   (pix_i),
+    .out_valid_o (pq_valid),
+    .out_ready_i (pq_pop),
+    .out_data_o  (pq_data),
+    .count_o     ()
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queued_q <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CTX; c++) begin
+        case ({hdr_valid_i && hdr_ready_o && (hdr_i.hdr.ctx == CTX_W'(c)),
+               hq_pop && (head.hdr.ctx == CTX_W'(c))})
+          2'b10:   queued_q[c] <= queued_q[c] + 1'b1;
+          2'b01:   queued_q[c] <= queued_q[c] - 1'b1;
+          default: queued_q[c] <= queued_q[c];
+        endcase
+      end
+    end
+  end
+
+  // ==========================================================================
+  // State
+  // ==========================================================================
+
+  state_e                     state_q;
+  state_e                     after_wb_q;
+  logic [4:0]                 beat_q;
+  logic [2:0]                 geo_word_q;
+  nv12_cfg_t                  nv_cfg_q;
+  logic [12:0]                nv_lines_q;
+  logic                       nv_late_q;
+  logic                       nv_full_q;
+  logic [MBX_W-1:0]           nv_x_q;
+  logic [MBY_W-1:0]           nv_y_q;
+  logic [1:0]                 nv_phase_q;
+  state_e                     nv_ret_q;
+  logic                       nv_cap_start;
+  logic                       nv_emit_start;
+  logic                       nv_emit_late;
+  logic                       nv_idle;
+  logic                       nv_conflict;
+  logic                       nv_early_due;
+  logic                       nv_late_due;
+  logic                       nv_early_open;
+  logic                       nv_late_open;
+  logic                       nv_drop;
+  logic [5:0]                 nv_line_sel;
+  logic [127:0]               nv_line_data;
+  logic                       nv_wreq_valid;
+  mem_req_t                   nv_wreq;
+  logic                       nv_wdat_valid;
+  mem_wdat_t                  nv_wdat;
+  logic                       wb_wreq_valid;
+  mem_req_t                   wb_wreq;
+  logic                       wb_wdat_valid;
+  mem_wdat_t                  wb_wdat;
+  dbf_geo_t                   geo_q;
+  logic                       geo_valid_q;
+  logic [SP_TAG_W-1:0]        geo_tag_q;
+  logic [CTX_W-1:0]           geo_ctx_q;
+  logic [MBX_W:0]             geo_width_q;
+  logic [MBY_W-1:0]           geo_height_q;
+
+  // Left (pending) macroblock
+  logic                       pend_valid_q;
+  logic [CTX_W-1:0]           pend_ctx_q;
+  logic [MBX_W-1:0]           pend_x_q;
+  logic [MBY_W-1:0]           pend_y_q;
+  logic [QP_W-1:0]            pend_qp_y_q;
+  logic [QP_W-1:0]            pend_qp_cb_q;
+  logic [QP_W-1:0]            pend_qp_cr_q;
+  dbf_geo_t                   pend_geo_q;
+  logic [NUM_CTX-1:0]         left_saved_q;
+
+  // Above macroblock
+  logic [QP_W-1:0]            above_qp_y_q;
+  logic [QP_W-1:0]            above_qp_cb_q;
+  logic [QP_W-1:0]            above_qp_cr_q;
+
+  // Filter sequencer
+  logic [STEPS-1:0]           todo_q;
+  logic                       a_valid_q;
+  dbf_step_t                  a_step_q;
+  dbf_thr_t                   a_thr_q;
+  logic [3:0][BS_W-1:0]       a_bs_q;
+  logic [3:0][3:0][7:0]       a_p_q;
+  logic [3:0][3:0][7:0]       a_q_q;
+  dbf_step_t                  b_step_q;
+  logic                       b_valid;
+  logic [3:0][2:0][7:0]       b_p;
+  logic [3:0][2:0][7:0]       b_q;
+
+  // Writer
+  logic                       wb_start;
+  wb_mode_e                   wb_mode;
+  logic [CTX_W-1:0]           wb_ctx;
+  dbf_geo_t                   wb_geo;
+  logic [MBX_W-1:0]           wb_x;
+  logic [MBY_W-1:0]           wb_y;
+  logic [127:0]               wb_meta;
+  logic                       wb_idle;
+  wb_kind_e                   wb_kind;
+  logic [4:0]                 wb_beat;
+  logic [127:0]               wb_data;
+  logic                       above_hit;
+  logic [NUM_CTX-1:0]         wr_busy;
+  logic [NUM_CTX-1:0]         save_pend;
+
+  // Store access
+  logic                       load_valid;
+  load_sel_e                  load_sel;
+  logic                       shift;
+  dbf_step_t                  issue_step;
+  logic [3:0][3:0][7:0]       rd_p;
+  logic [3:0][3:0][7:0]       rd_q;
+
+  // Head fields
+  logic [CTX_W-1:0]           ctx;
+  logic [MBX_W-1:0]           mb_x;
+  logic [MBY_W-1:0]           mb_y;
+  logic                       draining;
+  logic                       left_is_pending;
+  logic                       last_col;
+  logic [AXI_ADDR_W-1:0]      work_base;
+  logic [AXI_ADDR_W-1:0]      pend_work_base;
+
+  sp_geom_t                   sp_geom;
+
+  assign sp_geom   = sp_geom_t'(sp_rdata_i);
+  assign ctx       = head.hdr.ctx;
+  assign mb_x      = head.hdr.mb_x;
+  assign mb_y      = head.hdr.mb_y;
+  assign draining  = drain_i[ctx];
+  assign work_base = {ctx_cfg_i[ctx].win[WIN_WORK].base, 12'd0};
+  assign pend_work_base = {ctx_cfg_i[pend_ctx_q].win[WIN_WORK].base, 12'd0};
+  assign left_is_pending = pend_valid_q && (pend_ctx_q == ctx) && (pend_y_q == mb_y)
+                        && (mb_x != '0) && (pend_x_q == mb_x - 1'b1);
+  assign last_col  = ({1'b0, mb_x} == geo_q.width - 1'b1);
+
+  // ==========================================================================
+  // Filter steps
+  // ==========================================================================
+
+  function automatic dbf_step_t step_of(input int unsigned index);
+    dbf_step_t step;
+    logic [3:0] k;
+    step = '0;
+    if (index < 32) begin
+      step.plane    = PLANE_Y;
+      step.horiz    = (index >= 16);
+      step.edge_idx = 2'(index >> 2);
+      step.seg      = 2'(index);
+    end else begin
+      k             = 4'(index - 32);
+      step.horiz    = k[3];
+      step.edge_idx = {1'b0, k[2]};
+      step.plane    = k[1] ? PLANE_CR : PLANE_CB;
+      step.seg      = {1'b0, k[0]};
+    end
+    return step;
+  endfunction
+
+  function automatic logic [3:0][BS_W-1:0] step_bs(input dbf_step_t step,
+                                                   input bs_edges_t bs_v,
+                                                   input bs_edges_t bs_h);
+    logic [3:0][BS_W-1:0] bs;
+    logic [1:0]           luma_edge;
+    for (int lane = 0; lane < 4; lane++) begin
+      if (step.plane == PLANE_Y) begin
+        bs[lane] = step.horiz ? bs_h[step.edge_idx][step.seg] : bs_v[step.edge_idx][step.seg];
+      end else begin
+        luma_edge = {step.edge_idx[0], 1'b0};
+        bs[lane]  = step.horiz ? bs_h[luma_edge][{step.seg[0], 1'(lane >> 1)}]
+                               : bs_v[luma_edge][{step.seg[0], 1'(lane >> 1)}];
+      end
+    end
+    return bs;
+  endfunction
+
+  logic [STEPS-1:0] active_mask;
+  logic             left_ok;
+  logic             top_ok;
+
+  assign left_ok = head.dbf.filter_left && left_is_pending;
+  assign top_ok  = head.dbf.filter_top && (mb_y != '0);
+
+  always_comb begin
+    dbf_step_t step;
+    logic      edge_on;
+    for (int unsigned i = 0; i < STEPS; i++) begin
+      step = step_of(i);
+      if (step.edge_idx == 2'd0) begin
+        edge_on = step.horiz ? top_ok : left_ok;
+      end else begin
+        edge_on = head.dbf.filter_inner
+               && !((step.plane == PLANE_Y) && head.t8x8 && step.edge_idx[0]);
+      end
+      active_mask[i] = edge_on && (step_bs(step, head.dbf.bs_v, head.dbf.bs_h) != '0);
+    end
+  end
+
+  // Next step and hazard
+  logic [STEPS-1:0] pick;
+  logic [5:0]       pick_idx;
+  logic             hazard;
+  logic             issue;
+
+  assign pick = todo_q & (~todo_q + 1'b1);
+
+  always_comb begin
+    pick_idx = '0;
+    for (int unsigned i = 0; i < STEPS; i++) begin
+      if (pick[i]) begin
+        pick_idx = 6'(i);
+      end
+    end
+  end
+
+  assign issue_step = step_of(int'(pick_idx));
+
+  // A step in flight on the same plane blocks a step on another edge
+  function automatic logic conflicts(input logic      valid,
+                                     input plane_e    busy_plane,
+                                     input logic      busy_horiz,
+                                     input logic [1:0] busy_edge,
+                                     input plane_e    next_plane,
+                                     input logic      next_horiz,
+                                     input logic [1:0] next_edge);
+    return valid && (busy_plane == next_plane)
+        && ((busy_horiz != next_horiz) || (busy_edge != next_edge));
+  endfunction
+
+  assign hazard = conflicts(a_valid_q, a_step_q.plane, a_step_q.horiz, a_step_q.edge_idx,
+                            issue_step.plane, issue_step.horiz, issue_step.edge_idx)
+               || conflicts(b_valid, b_step_q.plane, b_step_q.horiz, b_step_q.edge_idx,
+                            issue_step.plane, issue_step.horiz, issue_step.edge_idx);
+
+  logic unused_fields;
+  assign unused_fields = ^{dbf_rsp_i.tag, dbf_rsp_i.last, dbf_rsp_i.err, head.intra, head.pcm,
+                           head.conceal, pq_data.last, sp_geom.rsvd, sp_geom.slice_type,
+                           sp_geom.ref_pic, a_step_q.seg, b_step_q.seg, issue_step.seg};
+  assign issue  = (state_q == ST_FILTER) && (todo_q != '0) && !hazard;
+
+  // Thresholds of the issued step
+  dbf_thr_t issue_thr;
+
+  always_comb begin
+    logic [QP_W-1:0] qp_p;
+    logic [QP_W-1:0] qp_q;
+    unique case (issue_step.plane)
+      PLANE_CB: qp_q = head.qp_cb;
+      PLANE_CR: qp_q = head.qp_cr;
+      default:  qp_q = head.qp_y;
+    endcase
+    qp_p = qp_q;
+    if (issue_step.edge_idx == 2'd0) begin
+      unique case (issue_step.plane)
+        PLANE_CB: qp_p = issue_step.horiz ? above_qp_cb_q : pend_qp_cb_q;
+        PLANE_CR: qp_p = issue_step.horiz ? above_qp_cr_q : pend_qp_cr_q;
+        default:  qp_p = issue_step.horiz ? above_qp_y_q : pend_qp_y_q;
+      endcase
+    end
+    issue_thr = thresholds(qp_p, qp_q, head.dbf.alpha_off, head.dbf.beta_off);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      a_valid_q <= 1'b0;
+      a_step_q  <= '0;
+      b_step_q  <= '0;
+    end else begin
+      a_valid_q <= issue;
+      if (issue) begin
+        a_step_q <= issue_step;
+      end
+      if (a_valid_q) begin
+        b_step_q <= a_step_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue) begin
+      a_thr_q <= issue_thr;
+      a_bs_q  <= step_bs(issue_step, head.dbf.bs_v, head.dbf.bs_h);
+      a_p_q   <= rd_p;
+      a_q_q   <= rd_q;
+    end
+  end
+
+  hv_dbf_edge u_edge (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .valid_i  (a_valid_q),
+    .chroma_i (a_step_q.plane != PLANE_Y),
+    .thr_i    (a_thr_q),
+    .bs_i     (a_bs_q),
+    .p_i      (a_p_q),
+    .q_i      (a_q_q),
+    .valid_o  (b_valid),
+    .p_o      (b_p),
+    .q_o      (b_q)
+  );
+
+  // ==========================================================================
+  // Pixel store and writer
+  // ==========================================================================
+
+  hv_dbf_store u_store (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .load_valid_i (load_valid),
+    .load_sel_i   (load_sel),
+    .load_beat_i  (beat_q),
+    .load_data_i  ((state_q == ST_LOAD) ? pq_data.data : dbf_rsp_i.data),
+    .shift_i      (shift),
+    .rd_step_i    (issue_step),
+    .rd_p_o       (rd_p),
+    .rd_q_o       (rd_q),
+    .wr_valid_i   (b_valid),
+    .wr_step_i    (b_step_q),
+    .wr_p_i       (b_p),
+    .wr_q_i       (b_q),
+    .wb_kind_i    (wb_kind),
+    .wb_beat_i    (wb_beat),
+    .wb_data_o    (wb_data),
+    .line_sel_i   (nv_line_sel),
+    .line_data_o  (nv_line_data)
+  );
+
+  hv_dbf_wb u_wb (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .start_i      (wb_start),
+    .mode_i       (wb_mode),
+    .ctx_i        (wb_ctx),
+    .geo_i        (wb_geo),
+    .mb_x_i       (wb_x),
+    .mb_y_i       (wb_y),
+    .work_base_i  ((wb_ctx == pend_ctx_q) ? pend_work_base : work_base),
+    .meta_i       (wb_meta),
+    .idle_o       (wb_idle),
+    .wb_kind_o    (wb_kind),
+    .wb_beat_o    (wb_beat),
+    .wb_data_i    (wb_data),
+    .wreq_valid_o (wb_wreq_valid),
+    .wreq_ready_i (dbf_wreq_ready_i),
+    .wreq_o       (wb_wreq),
+    .wdat_valid_o (wb_wdat_valid),
+    .wdat_ready_i (dbf_wdat_ready_i),
+    .wdat_o       (wb_wdat),
+    .wrsp_valid_i (dbf_wrsp_valid_i),
+    .wrsp_ready_o (dbf_wrsp_ready_o),
+    .wrsp_i       (dbf_wrsp_i),
+    .ext_fire_i   (nv_wreq_valid && dbf_wreq_ready_i),
+    .ext_ctx_i    (nv_cfg_q.ctx),
+    .query_ctx_i  (ctx),
+    .query_col_i  (mb_x),
+    .query_hit_o  (above_hit),
+    .wr_busy_o    (wr_busy),
+    .save_pend_o  (save_pend)
+  );
+
+  hv_dbf_nv12 u_nv12 (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .cfg_i          (nv_cfg_q),
+    .cap_start_i    (nv_cap_start),
+    .cap_late_i     (nv_late_q),
+    .cap_full_i     (nv_full_q),
+    .cap_x_i        (nv_x_q),
+    .cap_y_i        (nv_y_q),
+    .line_sel_o     (nv_line_sel),
+    .line_data_i    (nv_line_data),
+    .cap_conflict_o (nv_conflict),
+    .drop_i         (nv_drop),
+    .emit_start_i   (nv_emit_start),
+    .emit_late_i    (nv_emit_late),
+    .idle_o         (nv_idle),
+    .early_due_o    (nv_early_due),
+    .late_due_o     (nv_late_due),
+    .early_open_o   (nv_early_open),
+    .late_open_o    (nv_late_open),
+    .wreq_valid_o   (nv_wreq_valid),
+    .wreq_ready_i   (dbf_wreq_ready_i),
+    .wreq_o         (nv_wreq),
+    .wdat_valid_o   (nv_wdat_valid),
+    .wdat_ready_i   (dbf_wdat_ready_i),
+    .wdat_o         (nv_wdat)
+  );
+
+  // The tile writer and the NV12 copy never run at the same time
+  assign dbf_wreq_valid_o = wb_wreq_valid || nv_wreq_valid;
+  assign dbf_wreq_o       = nv_wreq_valid ? nv_wreq : wb_wreq;
+  assign dbf_wdat_valid_o = wb_wdat_valid || nv_wdat_valid;
+  assign dbf_wdat_o       = nv_wdat_valid ? nv_wdat : wb_wdat;
+
+  // NV12 capture, emission and flush
+  always_comb begin
+    nv_cap_start  = 1'b0;
+    nv_emit_start = 1'b0;
+    nv_emit_late  = nv_late_q;
+    nv_drop       = 1'b0;
+    unique case (state_q)
+      ST_NV_CAP: begin
+        nv_emit_start = nv_cfg_q.enable && nv_idle && nv_conflict;
+        nv_cap_start  = nv_cfg_q.enable && nv_idle && !nv_conflict;
+      end
+      ST_NV_POST: begin
+        nv_emit_start = nv_idle && (nv_late_q ? nv_late_due : nv_early_due);
+      end
+      ST_NV_FLUSH: begin
+        nv_emit_start = nv_idle && (nv_early_open || nv_late_open);
+        nv_emit_late  = !nv_early_open;
+      end
+      ST_IDLE: begin
+        nv_drop = hq_valid && draining && (nv_cfg_q.ctx == ctx) && nv_idle;
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  // Writer commands: the pending macroblock, or the late lines above
+  always_comb begin
+    wb_start = 1'b0;
+    wb_mode  = WM_FLUSH_EARLY;
+    wb_ctx   = pend_ctx_q;
+    wb_geo   = pend_geo_q;
+    wb_x     = pend_x_q;
+    wb_y     = pend_y_q;
+    wb_meta  = '0;
+    wb_meta[QP_W-1:0]      = pend_qp_y_q;
+    wb_meta[8 +: QP_W]     = pend_qp_cb_q;
+    wb_meta[16 +: QP_W]    = pend_qp_cr_q;
+    if (state_q == ST_SAVE) begin
+      wb_meta = '0;
+      wb_meta[MBX_W-1:0]   = pend_x_q;
+      wb_meta[8 +: MBY_W]  = pend_y_q;
+      wb_meta[16 +: QP_W]  = pend_qp_y_q;
+      wb_meta[24 +: QP_W]  = pend_qp_cb_q;
+      wb_meta[32 +: QP_W]  = pend_qp_cr_q;
+    end
+    unique case (state_q)
+      ST_FLUSH_OTHER, ST_WB_LEFT, ST_WB_ROW_END: begin
+        wb_start = wb_idle && pend_valid_q;
+        wb_mode  = (pend_y_q == pend_geo_q.height - 1'b1) ? WM_FLUSH_FULL : WM_FLUSH_EARLY;
+      end
+      ST_WB_LATE: begin
+        wb_start = wb_idle;
+        wb_mode  = WM_LATE;
+        wb_ctx   = ctx;
+        wb_geo   = geo_q;
+        wb_x     = mb_x;
+        wb_y     = mb_y - 1'b1;
+      end
+      ST_SAVE: begin
+        wb_start = wb_idle && pend_valid_q;
+        wb_mode  = WM_SAVE;
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  // ==========================================================================
+  // Memory reads, slice parameters
+  // ==========================================================================
+
+  always_comb begin
+    dbf_req_o      = '0;
+    dbf_req_o.ctx  = ctx;
+    dbf_req_o.win  = WIN_WORK;
+    if (state_q == ST_RESTORE_REQ) begin
+      dbf_req_o.addr = work_base + AXI_ADDR_W'(WK_SAVE_D);
+      dbf_req_o.len  = AXI_LEN_W'(24);
+    end else begin
+      dbf_req_o.addr = work_base + AXI_ADDR_W'(WK_ABOVE_D) + AXI_ADDR_W'({mb_x, 7'd0});
+      dbf_req_o.len  = AXI_LEN_W'(7);
+    end
+  end
+
+  assign dbf_req_valid_o = (state_q == ST_RESTORE_REQ && !save_pend[ctx])
+                        || (state_q == ST_ABOVE_REQ && !above_hit);
+  assign dbf_rsp_ready_o = (state_q == ST_RESTORE) || (state_q == ST_ABOVE);
+
+  assign sp_rd_valid_o  = (state_q == ST_GEO_REQ);
+  assign sp_rd_o.entry  = head.hdr.sp_tag;
+  always_comb begin
+    unique case (geo_word_q)
+      3'd0:    sp_rd_o.word = SPW_GEOM;
+      3'd1:    sp_rd_o.word = SPW_FRAME_LO;
+      3'd2:    sp_rd_o.word = SPW_FRAME_HI;
+      3'd3:    sp_rd_o.word = SPW_NV12_CTL;
+      3'd4:    sp_rd_o.word = SPW_NV12_LO;
+      3'd5:    sp_rd_o.word = SPW_NV12_HI;
+      default: sp_rd_o.word = SPW_CROP;
+    endcase
+  end
+
+  assign load_valid = ((state_q == ST_LOAD) && pq_valid)
+                   || ((state_q == ST_RESTORE || state_q == ST_ABOVE) && dbf_rsp_valid_i);
+  always_comb begin
+    unique case (state_q)
+      ST_RESTORE: load_sel = LD_RESTORE;
+      ST_ABOVE:   load_sel = LD_ABOVE;
+      default:    load_sel = LD_PIX;
+    endcase
+  end
+
+  assign pq_pop          = ((state_q == ST_LOAD) || (state_q == ST_DROP)) && pq_valid;
+  assign shift           = (state_q == ST_SHIFT);
+  assign hq_pop          = (state_q == ST_POP);
+  assign sp_free_valid_o = (state_q == ST_IDLE) && hq_valid && (head.hdr.kind == REC_END);
+  assign sp_free_tag_o   = head.hdr.sp_tag;
+
+  // ==========================================================================
+  // Sequencer
+  // ==========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q       <= ST_IDLE;
+      after_wb_q    <= ST_IDLE;
+      beat_q        <= '0;
+      geo_word_q    <= '0;
+      nv_cfg_q      <= '0;
+      nv_lines_q    <= '0;
+      nv_late_q     <= 1'b0;
+      nv_full_q     <= 1'b0;
+      nv_x_q        <= '0;
+      nv_y_q        <= '0;
+      nv_phase_q    <= '0;
+      nv_ret_q      <= ST_IDLE;
+      geo_q         <= '0;
+      geo_valid_q   <= 1'b0;
+      geo_tag_q     <= '0;
+      geo_ctx_q     <= '0;
+      geo_width_q   <= '0;
+      geo_height_q  <= '0;
+      pend_valid_q  <= 1'b0;
+      pend_ctx_q    <= '0;
+      pend_x_q      <= '0;
+      pend_y_q      <= '0;
+      pend_qp_y_q   <= '0;
+      pend_qp_cb_q  <= '0;
+      pend_qp_cr_q  <= '0;
+      pend_geo_q    <= '0;
+      left_saved_q  <= '0;
+      above_qp_y_q  <= '0;
+      above_qp_cb_q <= '0;
+      above_qp_cr_q <= '0;
+      todo_q        <= '0;
+    end else begin
+      unique case (state_q)
+
+        // Dispatch on the record at the head
+        ST_IDLE: begin
+          if (hq_valid) begin
+            unique case (head.hdr.kind)
+              REC_END: begin
+                if (geo_tag_q == head.hdr.sp_tag) begin
+                  geo_valid_q <= 1'b0;
+                end
+                state_q <= ST_POP;
+              end
+              REC_SWITCH: begin
+                if (!draining && (nv_early_open || nv_late_open)) begin
+                  nv_ret_q <= ST_IDLE;
+                  state_q  <= ST_NV_FLUSH;
+                end else if (pend_valid_q && (pend_ctx_q == ctx) && !draining) begin
+                  state_q <= ST_SAVE;
+                end else begin
+                  if (draining) begin
+                    left_saved_q[ctx] <= 1'b0;
+                    if (pend_ctx_q == ctx) begin
+                      pend_valid_q <= 1'b0;
+                    end
+                  end
+                  state_q <= ST_POP;
+                end
+              end
+              default: begin
+                beat_q <= '0;
+                if (draining) begin
+                  left_saved_q[ctx] <= 1'b0;
+                  if (pend_ctx_q == ctx) begin
+                    pend_valid_q <= 1'b0;
+                  end
+                  state_q <= ST_DROP;
+                end else if (pend_valid_q && !left_is_pending) begin
+                  state_q    <= ST_FLUSH_OTHER;
+                  after_wb_q <= ST_IDLE;
+                end else if (!geo_valid_q || (geo_tag_q != head.hdr.sp_tag) || (geo_ctx_q != ctx)) begin
+                  geo_word_q <= '0;
+                  if (nv_early_open || nv_late_open) begin
+                    nv_ret_q <= ST_IDLE;
+                    state_q  <= ST_NV_FLUSH;
+                  end else begin
+                    state_q <= ST_GEO_REQ;
+                  end
+                end else if ((mb_x != '0) && !pend_valid_q && left_saved_q[ctx]) begin
+                  state_q <= ST_RESTORE_REQ;
+                end else if (mb_y != '0) begin
+                  state_q <= ST_ABOVE_REQ;
+                end else begin
+                  state_q <= ST_LOAD;
+                end
+              end
+            endcase
+          end
+        end
+
+        // Flush a left macroblock that no right neighbour will follow
+        ST_FLUSH_OTHER: begin
+          if (wb_start) begin
+            pend_valid_q <= 1'b0;
+            after_wb_q   <= ST_NV_CAP;
+            nv_late_q    <= 1'b0;
+            nv_full_q    <= (pend_y_q == pend_geo_q.height - 1'b1);
+            nv_x_q       <= pend_x_q;
+            nv_y_q       <= pend_y_q;
+            nv_phase_q   <= '0;
+            nv_ret_q     <= ST_IDLE;
+            state_q      <= ST_WAIT_WB;
+          end
+        end
+
+        ST_WAIT_WB: begin
+          if (wb_idle) begin
+            state_q <= after_wb_q;
+          end
+        end
+
+        // Slice geometry
+        ST_GEO_REQ: begin
+          if (sp_rd_ready_i) begin
+            state_q <= ST_GEO_WAIT;
+          end
+        end
+        ST_GEO_WAIT: begin
+          if (sp_rdata_valid_i) begin
+            unique case (geo_word_q)
+              3'd0: begin
+                geo_q.width     <= sp_geom.width_mbs;
+                geo_q.height    <= sp_geom.height_mbs;
+                geo_q.slot      <= sp_geom.cur_slot;
+                geo_width_q     <= sp_geom.width_mbs;
+                geo_height_q    <= sp_geom.height_mbs;
+                nv_cfg_q.width  <= sp_geom.width_mbs;
+                nv_cfg_q.height <= sp_geom.height_mbs;
+                nv_cfg_q.ctx    <= ctx;
+              end
+              3'd1: geo_q.slot_addr[31:0] <= sp_rdata_i;
+              3'd2: geo_q.slot_addr[AXI_ADDR_W-1:32] <= sp_rdata_i[AXI_ADDR_W-33:0];
+              3'd3: begin
+                nv_cfg_q.enable <= sp_rdata_i[0];
+                nv_cfg_q.stride <= sp_rdata_i[31:16];
+              end
+              3'd4: nv_cfg_q.base[31:0] <= sp_rdata_i;
+              3'd5: nv_cfg_q.base[AXI_ADDR_W-1:32] <= sp_rdata_i[AXI_ADDR_W-33:0];
+              default: begin
+                nv_cfg_q.crop_left   <= sp_rdata_i[7:0];
+                nv_cfg_q.crop_right  <= sp_rdata_i[15:8];
+                nv_cfg_q.crop_top    <= sp_rdata_i[23:16];
+                nv_cfg_q.crop_bottom <= sp_rdata_i[31:24];
+                nv_lines_q <= 13'({geo_height_q, 4'd0}) - 13'(sp_rdata_i[23:16]) - 13'(sp_rdata_i[31:24]);
+              end
+            endcase
+            if (geo_word_q == 3'd6) begin
+              state_q <= ST_GEO_DONE;
+            end else begin
+              geo_word_q <= geo_word_q + 1'b1;
+              state_q    <= ST_GEO_REQ;
+            end
+          end
+        end
+
+        ST_GEO_DONE: begin
+          geo_q.chroma_ofs    <= 24'({16'(geo_width_q) * 16'(geo_height_q), 8'd0});
+          nv_cfg_q.chroma_ofs <= 32'(nv_lines_q) * 32'(nv_cfg_q.stride);
+          geo_valid_q         <= 1'b1;
+          geo_tag_q           <= head.hdr.sp_tag;
+          geo_ctx_q           <= ctx;
+          state_q             <= ST_IDLE;
+        end
+
+        // Left macroblock from the save record
+        ST_RESTORE_REQ: begin
+          if (dbf_req_valid_o && dbf_req_ready_i) begin
+            beat_q  <= '0;
+            state_q <= ST_RESTORE;
+          end
+        end
+        ST_RESTORE: begin
+          if (dbf_rsp_valid_i) begin
+            beat_q <= beat_q + 1'b1;
+            if (beat_q == 5'd24) begin
+              pend_valid_q      <= 1'b1;
+              pend_ctx_q        <= ctx;
+              pend_x_q          <= dbf_rsp_i.data[MBX_W-1:0];
+              pend_y_q          <= dbf_rsp_i.data[8 +: MBY_W];
+              pend_qp_y_q       <= dbf_rsp_i.data[16 +: QP_W];
+              pend_qp_cb_q      <= dbf_rsp_i.data[24 +: QP_W];
+              pend_qp_cr_q      <= dbf_rsp_i.data[32 +: QP_W];
+              pend_geo_q        <= geo_q;
+              left_saved_q[ctx] <= 1'b0;
+              state_q           <= ST_IDLE;
+            end
+          end
+        end
+
+        // Lines above
+        ST_ABOVE_REQ: begin
+          if (dbf_req_valid_o && dbf_req_ready_i) begin
+            beat_q  <= '0;
+            state_q <= ST_ABOVE;
+          end
+        end
+        ST_ABOVE: begin
+          if (dbf_rsp_valid_i) begin
+            beat_q <= beat_q + 1'b1;
+            if (beat_q == 5'd6) begin
+              above_qp_y_q  <= dbf_rsp_i.data[QP_W-1:0];
+              above_qp_cb_q <= dbf_rsp_i.data[8 +: QP_W];
+              above_qp_cr_q <= dbf_rsp_i.data[16 +: QP_W];
+            end
+            if (beat_q == 5'd7) begin
+              beat_q  <= '0;
+              state_q <= ST_LOAD;
+            end
+          end
+        end
+
+        // Pixels of the current macroblock
+        ST_LOAD: begin
+          if (pq_valid) begin
+            beat_q <= beat_q + 1'b1;
+            if (beat_q == 5'(PIX_BEATS - 1)) begin
+              state_q <= ST_FILTER_PREP;
+            end
+          end
+        end
+
+        ST_FILTER_PREP: begin
+          todo_q  <= active_mask;
+          state_q <= ST_FILTER;
+        end
+
+        ST_FILTER: begin
+          if (issue) begin
+            todo_q <= todo_q & ~pick;
+          end
+          if ((todo_q == '0) && !a_valid_q && !b_valid) begin
+            state_q <= ST_WB_LEFT;
+          end
+        end
+
+        // Left macroblock is final apart from its bottom lines
+        ST_WB_LEFT: begin
+          if (!pend_valid_q) begin
+            state_q <= (mb_y != '0) ? ST_WB_LATE : ST_SHIFT;
+          end else if (wb_start) begin
+            pend_valid_q <= 1'b0;
+            after_wb_q   <= ST_NV_CAP;
+            nv_late_q    <= 1'b0;
+            nv_full_q    <= (pend_y_q == pend_geo_q.height - 1'b1);
+            nv_x_q       <= pend_x_q;
+            nv_y_q       <= pend_y_q;
+            nv_phase_q   <= '0;
+            nv_ret_q     <= (mb_y != '0) ? ST_WB_LATE : ST_SHIFT;
+            state_q      <= ST_WAIT_WB;
+          end
+        end
+
+        // Bottom lines of the macroblock above are final
+        ST_WB_LATE: begin
+          if (wb_start) begin
+            after_wb_q <= ST_NV_CAP;
+            nv_late_q  <= 1'b1;
+            nv_full_q  <= 1'b0;
+            nv_x_q     <= mb_x;
+            nv_y_q     <= mb_y - 1'b1;
+            nv_phase_q <= '0;
+            nv_ret_q   <= ST_SHIFT;
+            state_q    <= ST_WAIT_WB;
+          end
+        end
+
+        ST_SHIFT: begin
+          pend_valid_q <= 1'b1;
+          pend_ctx_q   <= ctx;
+          pend_x_q     <= mb_x;
+          pend_y_q     <= mb_y;
+          pend_qp_y_q  <= head.qp_y;
+          pend_qp_cb_q <= head.qp_cb;
+          pend_qp_cr_q <= head.qp_cr;
+          pend_geo_q   <= geo_q;
+          state_q      <= last_col ? ST_WB_ROW_END : ST_POP;
+        end
+
+        // Nothing follows on the right at a row end
+        ST_WB_ROW_END: begin
+          if (wb_start) begin
+            pend_valid_q <= 1'b0;
+            after_wb_q   <= ST_NV_CAP;
+            nv_late_q    <= 1'b0;
+            nv_full_q    <= (pend_y_q == pend_geo_q.height - 1'b1);
+            nv_x_q       <= pend_x_q;
+            nv_y_q       <= pend_y_q;
+            nv_phase_q   <= '0;
+            nv_ret_q     <= ST_POP;
+            state_q      <= ST_WAIT_WB;
+          end
+        end
+
+        // NV12 capture of final lines, emission of a complete strip
+        ST_NV_CAP: begin
+          if (!nv_cfg_q.enable) begin
+            state_q <= nv_ret_q;
+          end else if (nv_emit_start) begin
+            state_q <= ST_NV_WAIT;
+          end else if (nv_cap_start) begin
+            nv_phase_q <= 2'd1;
+            state_q    <= ST_NV_WAIT;
+          end
+        end
+
+        ST_NV_WAIT: begin
+          if (nv_idle) begin
+            state_q <= (nv_phase_q == 2'd0) ? ST_NV_CAP : ST_NV_POST;
+          end
+        end
+
+        ST_NV_POST: begin
+          if (nv_emit_start) begin
+            state_q <= ST_NV_WAIT;
+          end else if (nv_idle) begin
+            state_q <= nv_ret_q;
+          end
+        end
+
+        // Every open strip out, before its settings or context change
+        ST_NV_FLUSH: begin
+          if (nv_idle && !nv_early_open && !nv_late_open) begin
+            state_q <= nv_ret_q;
+          end
+        end
+
+        ST_SAVE: begin
+          if (wb_start) begin
+            pend_valid_q      <= 1'b0;
+            left_saved_q[ctx] <= 1'b1;
+            after_wb_q        <= ST_POP;
+            state_q           <= ST_WAIT_WB;
+          end
+        end
+
+        ST_DROP: begin
+          if (pq_valid) begin
+            beat_q <= beat_q + 1'b1;
+            if (beat_q == 5'(PIX_BEATS - 1)) begin
+              state_q <= ST_POP;
+            end
+          end
+        end
+
+        ST_POP: begin
+          state_q <= ST_IDLE;
+        end
+
+        default: state_q <= ST_IDLE;
+      endcase
+    end
+  end
+
+  // ==========================================================================
+  // Busy per context
+  // ==========================================================================
+
+  for (genvar c = 0; c < NUM_CTX; c++) begin : g_busy
+    assign busy_o[c] = (queued_q[c] != '0) || wr_busy[c] || save_pend[c];
+  end
+
+  // ==========================================================================
+  // Checks
+  // ==========================================================================
+
+  `HV_ASSERT(a_one_writer, !(wb_wreq_valid && nv_wreq_valid) && !(wb_wdat_valid && nv_wdat_valid))
+  `HV_ASSERT(a_pix_order, !((state_q == ST_LOAD) && hq_valid && (head.hdr.kind != REC_MB)))
+  `HV_ASSERT(a_rsp_only_waiting, !dbf_rsp_valid_i || dbf_rsp_ready_o)
+  `HV_ASSERT_HANDSHAKE(a_req, dbf_req_valid_o, dbf_req_ready_i, dbf_req_o)
+  `HV_ASSERT_HANDSHAKE(a_sp_rd, sp_rd_valid_o, sp_rd_ready_i, sp_rd_o)
+  `HV_COVER(c_restore, state_q == ST_RESTORE)
+  `HV_COVER(c_strong_edge, issue && (step_bs(issue_step, head.dbf.bs_v, head.dbf.bs_h) == {4{3'd4}}))
+
+endmodule
