@@ -79,7 +79,8 @@ module hv_dbf
     ST_NV_CAP      = 5'd20,
     ST_NV_WAIT     = 5'd21,
     ST_NV_POST     = 5'd22,
-    ST_NV_FLUSH    = 5'd23
+    ST_NV_FLUSH    = 5'd23,
+    ST_ABOVE_COPY  = 5'd24
   } state_e;
 
   // ==========================================================================
@@ -94,21 +95,45 @@ module hv_dbf
   rd_pix_t                    pq_data;
   logic [NUM_CTX-1:0][1:0]    queued_q;
 
-  hv_fifo #(
-    .T     (rd_hdr_t),
-    .DEPTH (R2D_DEPTH)
-  ) u_hdr_q (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .flush_i     (1'b0),
-    .in_valid_i  (hdr_valid_i),
-    .in_ready_o  (hdr_ready_o),
-    .in_data_i   (hdr_i),
-    .out_valid_o (hq_valid),
-    .out_ready_i (hq_pop),
-    .out_data_o  (head),
-    .count_o     ()
-  );
+  // Header queue with both entries visible, for the above-row prefetch
+  rd_hdr_t                    hq_q [R2D_DEPTH];
+  logic                       hq_rd_q;
+  logic                       hq_wr_q;
+  logic [1:0]                 hq_count_q;
+  logic                       next_valid;
+  rd_hdr_t                    next_hdr;
+
+  assign hdr_ready_o = (hq_count_q != 2'd2);
+  assign hq_valid    = (hq_count_q != 2'd0);
+  assign head        = hq_q[hq_rd_q];
+  assign next_valid  = (hq_count_q == 2'd2);
+  assign next_hdr    = hq_q[!hq_rd_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hq_rd_q    <= 1'b0;
+      hq_wr_q    <= 1'b0;
+      hq_count_q <= '0;
+    end else begin
+      if (hdr_valid_i && hdr_ready_o) begin
+        hq_wr_q <= !hq_wr_q;
+      end
+      if (hq_pop) begin
+        hq_rd_q <= !hq_rd_q;
+      end
+      case ({hdr_valid_i && hdr_ready_o, hq_pop})
+        2'b10:   hq_count_q <= hq_count_q + 1'b1;
+        2'b01:   hq_count_q <= hq_count_q - 1'b1;
+        default: hq_count_q <= hq_count_q;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (hdr_valid_i && hdr_ready_o) begin
+      hq_q[hq_wr_q] <= hdr_i;
+    end
+  end
 
   hv_fifo #(
     .T     (rd_pix_t),
@@ -140,6 +165,24 @@ module hv_dbf
       end
     end
   end
+
+  // ==========================================================================
+  // Above-row prefetch for the next record
+  // ==========================================================================
+
+  logic                       pf_req_q;
+  logic                       pf_inflight_q;
+  logic                       pf_valid_q;
+  logic [CTX_W-1:0]           pf_ctx_q;
+  logic [MBX_W-1:0]           pf_x_q;
+  logic [MBY_W-1:0]           pf_y_q;
+  logic [2:0]                 pf_beat_q;
+  logic [7:0][127:0]          pf_buf_q;
+  logic                       pf_start;
+  logic                       pf_match;
+  logic                       pf_drop;
+  logic                       ahead_hit;
+  logic                       main_reading;
 
   // ==========================================================================
   // State
@@ -361,7 +404,7 @@ module hv_dbf
   logic unused_fields;
   assign unused_fields = ^{dbf_rsp_i.tag, dbf_rsp_i.last, dbf_rsp_i.err, head.intra, head.pcm,
                            head.conceal, pq_data.last, sp_geom.rsvd, sp_geom.slice_type,
-                           sp_geom.ref_pic, a_step_q.seg, b_step_q.seg, issue_step.seg};
+                           sp_geom.ref_pic, a_step_q.seg, b_step_q.seg, issue_step.seg, next_hdr};
   assign issue  = (state_q == ST_FILTER) && (todo_q != '0) && !hazard;
 
   // Thresholds of the issued step
@@ -435,7 +478,8 @@ module hv_dbf
     .load_valid_i (load_valid),
     .load_sel_i   (load_sel),
     .load_beat_i  (beat_q),
-    .load_data_i  ((state_q == ST_LOAD) ? pq_data.data : dbf_rsp_i.data),
+    .load_data_i  ((state_q == ST_LOAD) ? pq_data.data
+                  : (state_q == ST_ABOVE_COPY) ? pf_buf_q[beat_q[2:0]] : dbf_rsp_i.data),
     .shift_i      (shift),
     .rd_step_i    (issue_step),
     .rd_p_o       (rd_p),
@@ -480,6 +524,9 @@ module hv_dbf
     .query_ctx_i  (ctx),
     .query_col_i  (mb_x),
     .query_hit_o  (above_hit),
+    .ahead_ctx_i  (next_hdr.hdr.ctx),
+    .ahead_col_i  (next_hdr.hdr.mb_x),
+    .ahead_hit_o  (ahead_hit),
     .wr_busy_o    (wr_busy),
     .save_pend_o  (save_pend)
   );
@@ -594,7 +641,12 @@ module hv_dbf
     dbf_req_o      = '0;
     dbf_req_o.ctx  = ctx;
     dbf_req_o.win  = WIN_WORK;
-    if (state_q == ST_RESTORE_REQ) begin
+    if (pf_req_q) begin
+      dbf_req_o.ctx  = pf_ctx_q;
+      dbf_req_o.addr = {ctx_cfg_i[pf_ctx_q].win[WIN_WORK].base, 12'd0} + AXI_ADDR_W'(WK_ABOVE_D)
+                     + AXI_ADDR_W'({pf_x_q, 7'd0});
+      dbf_req_o.len  = AXI_LEN_W'(7);
+    end else if (state_q == ST_RESTORE_REQ) begin
       dbf_req_o.addr = work_base + AXI_ADDR_W'(WK_SAVE_D);
       dbf_req_o.len  = AXI_LEN_W'(24);
     end else begin
@@ -603,9 +655,63 @@ module hv_dbf
     end
   end
 
-  assign dbf_req_valid_o = (state_q == ST_RESTORE_REQ && !save_pend[ctx])
-                        || (state_q == ST_ABOVE_REQ && !above_hit);
-  assign dbf_rsp_ready_o = (state_q == ST_RESTORE) || (state_q == ST_ABOVE);
+  // The next record's lines above are read while the current one is filtered.
+  // Its column must not be one that the current or left macroblock still
+  // writes, and no write to it may be in flight.
+  assign main_reading = (state_q == ST_RESTORE_REQ) || (state_q == ST_RESTORE)
+                     || (state_q == ST_ABOVE_REQ) || (state_q == ST_ABOVE);
+  assign pf_start = next_valid && (next_hdr.hdr.kind == REC_MB) && (next_hdr.hdr.mb_y != '0)
+                 && !drain_i[next_hdr.hdr.ctx] && !pf_req_q && !pf_inflight_q && !pf_valid_q
+                 && !main_reading && !ahead_hit
+                 && !((head.hdr.kind == REC_MB) && (head.hdr.ctx == next_hdr.hdr.ctx)
+                      && ((next_hdr.hdr.mb_x == head.hdr.mb_x) || (next_hdr.hdr.mb_x + 1'b1 == head.hdr.mb_x)))
+                 && !(pend_valid_q && (pend_ctx_q == next_hdr.hdr.ctx) && (pend_x_q == next_hdr.hdr.mb_x));
+  assign pf_match = pf_valid_q && (pf_ctx_q == ctx) && (pf_x_q == mb_x) && (pf_y_q == mb_y);
+  assign pf_drop  = (state_q == ST_IDLE) && hq_valid && (head.hdr.kind == REC_MB) && pf_valid_q && !pf_match;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pf_req_q      <= 1'b0;
+      pf_inflight_q <= 1'b0;
+      pf_valid_q    <= 1'b0;
+      pf_ctx_q      <= '0;
+      pf_x_q        <= '0;
+      pf_y_q        <= '0;
+      pf_beat_q     <= '0;
+    end else begin
+      if (pf_start) begin
+        pf_req_q <= 1'b1;
+        pf_ctx_q <= next_hdr.hdr.ctx;
+        pf_x_q   <= next_hdr.hdr.mb_x;
+        pf_y_q   <= next_hdr.hdr.mb_y;
+      end else if (pf_req_q && dbf_req_ready_i) begin
+        pf_req_q      <= 1'b0;
+        pf_inflight_q <= 1'b1;
+        pf_beat_q     <= '0;
+      end
+      if (pf_inflight_q && dbf_rsp_valid_i) begin
+        pf_beat_q <= pf_beat_q + 1'b1;
+        if (pf_beat_q == 3'd7) begin
+          pf_inflight_q <= 1'b0;
+          pf_valid_q    <= 1'b1;
+        end
+      end
+      if (pf_drop || (state_q == ST_ABOVE_COPY && beat_q == 5'd7)) begin
+        pf_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pf_inflight_q && dbf_rsp_valid_i) begin
+      pf_buf_q[pf_beat_q] <= dbf_rsp_i.data;
+    end
+  end
+
+  assign dbf_req_valid_o = pf_req_q
+                        || (state_q == ST_RESTORE_REQ && !save_pend[ctx] && !pf_inflight_q)
+                        || (state_q == ST_ABOVE_REQ && !above_hit && !pf_inflight_q && !pf_match);
+  assign dbf_rsp_ready_o = pf_inflight_q || (state_q == ST_RESTORE) || (state_q == ST_ABOVE);
 
   assign sp_rd_valid_o  = (state_q == ST_GEO_REQ);
   assign sp_rd_o.entry  = head.hdr.sp_tag;
@@ -622,11 +728,13 @@ module hv_dbf
   end
 
   assign load_valid = ((state_q == ST_LOAD) && pq_valid)
-                   || ((state_q == ST_RESTORE || state_q == ST_ABOVE) && dbf_rsp_valid_i);
+                   || (state_q == ST_ABOVE_COPY)
+                   || ((state_q == ST_RESTORE || state_q == ST_ABOVE) && dbf_rsp_valid_i && !pf_inflight_q);
   always_comb begin
     unique case (state_q)
       ST_RESTORE: load_sel = LD_RESTORE;
       ST_ABOVE:   load_sel = LD_ABOVE;
+      ST_ABOVE_COPY: load_sel = LD_ABOVE;
       default:    load_sel = LD_PIX;
     endcase
   end
@@ -810,13 +918,13 @@ module hv_dbf
 
         // Left macroblock from the save record
         ST_RESTORE_REQ: begin
-          if (dbf_req_valid_o && dbf_req_ready_i) begin
+          if (!pf_req_q && dbf_req_valid_o && dbf_req_ready_i) begin
             beat_q  <= '0;
             state_q <= ST_RESTORE;
           end
         end
         ST_RESTORE: begin
-          if (dbf_rsp_valid_i) begin
+          if (dbf_rsp_valid_i && !pf_inflight_q) begin
             beat_q <= beat_q + 1'b1;
             if (beat_q == 5'd24) begin
               pend_valid_q      <= 1'b1;
@@ -835,13 +943,29 @@ module hv_dbf
 
         // Lines above
         ST_ABOVE_REQ: begin
-          if (dbf_req_valid_o && dbf_req_ready_i) begin
+          if (pf_match) begin
+            beat_q  <= '0;
+            state_q <= ST_ABOVE_COPY;
+          end else if (!pf_req_q && dbf_req_valid_o && dbf_req_ready_i) begin
             beat_q  <= '0;
             state_q <= ST_ABOVE;
           end
         end
+
+        ST_ABOVE_COPY: begin
+          beat_q <= beat_q + 1'b1;
+          if (beat_q == 5'd6) begin
+            above_qp_y_q  <= pf_buf_q[6][QP_W-1:0];
+            above_qp_cb_q <= pf_buf_q[6][8 +: QP_W];
+            above_qp_cr_q <= pf_buf_q[6][16 +: QP_W];
+          end
+          if (beat_q == 5'd7) begin
+            beat_q  <= '0;
+            state_q <= ST_LOAD;
+          end
+        end
         ST_ABOVE: begin
-          if (dbf_rsp_valid_i) begin
+          if (dbf_rsp_valid_i && !pf_inflight_q) begin
             beat_q <= beat_q + 1'b1;
             if (beat_q == 5'd6) begin
               above_qp_y_q  <= dbf_rsp_i.data[QP_W-1:0];
@@ -1002,7 +1126,8 @@ module hv_dbf
   // ==========================================================================
 
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_busy
-    assign busy_o[c] = (queued_q[c] != '0) || wr_busy[c] || save_pend[c];
+    assign busy_o[c] = (queued_q[c] != '0) || wr_busy[c] || save_pend[c]
+                    || ((pf_req_q || pf_inflight_q) && (pf_ctx_q == CTX_W'(c)));
   end
 
   // ==========================================================================

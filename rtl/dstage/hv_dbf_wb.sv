@@ -44,6 +44,9 @@ module hv_dbf_wb
   input  logic [CTX_W-1:0]          query_ctx_i,
   input  logic [MBX_W-1:0]          query_col_i,
   output logic                      query_hit_o,
+  input  logic [CTX_W-1:0]          ahead_ctx_i,
+  input  logic [MBX_W-1:0]          ahead_col_i,
+  output logic                      ahead_hit_o,
   output logic [NUM_CTX-1:0]        wr_busy_o,
   output logic [NUM_CTX-1:0]        save_pend_o
 );
@@ -269,9 +272,13 @@ module hv_dbf_wb
 
   always_comb begin
     query_hit_o = 1'b0;
+    ahead_hit_o = 1'b0;
     for (int i = 0; i < ABOVE_SLOTS; i++) begin
       if (above_q[i].valid && (above_q[i].ctx == query_ctx_i) && (above_q[i].col == query_col_i)) begin
         query_hit_o = 1'b1;
+      end
+      if (above_q[i].valid && (above_q[i].ctx == ahead_ctx_i) && (above_q[i].col == ahead_col_i)) begin
+        ahead_hit_o = 1'b1;
       end
     end
   end
