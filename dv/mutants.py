@@ -146,7 +146,11 @@ def run_one(row, jobs_per):
             lines = handle.readlines()
         number = int(row["line"])
         if number > len(lines) or lines[number - 1].strip() != row["old"]:
-            return row, "line gone"
+            # A line that moved is found again by its text, if it is unique
+            matches = [i + 1 for i, text in enumerate(lines) if text.strip() == row["old"]]
+            if len(matches) != 1:
+                return row, "line gone"
+            number = matches[0]
         indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
         lines[number - 1] = indent + row["new"] + "\n"
         with open(path, "w") as handle:
