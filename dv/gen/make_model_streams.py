@@ -1,0 +1,302 @@
+#!/usr/bin/env python3
+# ===========================================================================
+# make_model_streams.py : streams written by the model's bitstream writer
+# ===========================================================================
+
+import os
+import subprocess
+import sys
+
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+CASES = os.path.join(ROOT, 'dv', 'tests', 'cases')
+sys.path.insert(0, os.path.join(ROOT, 'dv', 'model'))
+
+from hvmodel.bitstream import BitReader, NalUnit, split_nal_units  # noqa: E402
+from hvmodel.decoder import Decoder  # noqa: E402
+from hvmodel.params import Pps, Sps  # noqa: E402
+from hvmodel.writer import StreamWriter, nal_unit, pps_with_lists, sps_with_lists  # noqa: E402
+
+WIDTH = 4
+HEIGHT = 4
+
+
+def samples(seed, addr):
+    """I_PCM samples of one macroblock: a gradient that differs per seed."""
+    mb_x, mb_y = addr % WIDTH, addr // WIDTH
+    out = []
+    for y in range(16):
+        for x in range(16):
+            out.append(16 + (3 * (16 * mb_x + x) + 2 * (16 * mb_y + y) + 37 * seed) % 224)
+    for plane in range(2):
+        for y in range(8):
+            for x in range(8):
+                out.append(40 + (5 * x + 7 * y + 29 * seed + 60 * plane + 11 * addr) % 176)
+    return out
+
+
+def pcm_picture(seed):
+    return [('pcm', samples(seed, addr)) for addr in range(WIDTH * HEIGHT)]
+
+
+def picture(kind, frame_num, poc_lsb, mbs, ref=1, idr=False, **extra):
+    pic = {'type': kind, 'idr': idr, 'ref': ref, 'frame_num': frame_num,
+           'poc_lsb': poc_lsb, 'qp': 44, 'mbs': mbs}
+    pic.update(extra)
+    return pic
+
+
+def mixed(seed, pattern):
+    """P picture: the pattern gives per macroblock 's' skip, 'P' I_PCM or a ref index."""
+    mbs = []
+    for addr, code in enumerate(pattern):
+        if code == 's':
+            mbs.append(('skip',))
+        elif code == 'P':
+            mbs.append(('pcm', samples(seed, addr)))
+        else:
+            mbs.append(('p16', int(code)))
+    return mbs
+
+
+# ---------------------------------------------------------------------------
+# Streams
+# ---------------------------------------------------------------------------
+
+def pcm_stream(cabac):
+    # I_PCM at row ends and mid-row, between skipped and coded macroblocks
+    writer = StreamWriter(WIDTH, HEIGHT, cabac=cabac, poc_type=2, num_ref_frames=2,
+                          max_dec_frame_buffering=2)
+    writer.sps()
+    writer.pps(init_qp=44)
+    writer.slice(picture(2, 0, 0, pcm_picture(0), idr=True))
+    writer.slice(picture(0, 1, 0, mixed(1, 'ssPP00P0sP0ss0sP')))
+    writer.slice(picture(0, 2, 0, mixed(2, '1P0ssss1P10sPss0'), num_ref=2))
+    return bytes(writer.out)
+
+
+def zero_words_stream():
+    # The second P slice also keeps the filter off its slice edge (idc 2)
+    writer = StreamWriter(WIDTH, HEIGHT, cabac=True, poc_type=2, num_ref_frames=1,
+                          max_dec_frame_buffering=1)
+    writer.sps()
+    writer.pps(init_qp=44)
+    writer.slice(picture(2, 0, 0, pcm_picture(3), idr=True), 0, 8, zero_words=3)
+    writer.slice(picture(2, 0, 0, pcm_picture(3), idr=True), 8, 16, zero_words=1)
+    p1 = picture(0, 1, 0, mixed(4, 'sss0P0ssPss0ss0P'))
+    writer.slice(p1, 0, 10, zero_words=2)
+    writer.slice(dict(p1, dbf=(2, 3, -2), qp=38), 10, 16, zero_words=5)
+    return bytes(writer.out)
+
+
+def long_term_stream(cabac):
+    writer = StreamWriter(WIDTH, HEIGHT, cabac=cabac, poc_type=0, num_ref_frames=4,
+                          max_dec_frame_buffering=4)
+    writer.sps()
+    writer.pps(init_qp=44)
+    pics = [
+        picture(2, 0, 0, pcm_picture(10), idr=True),
+        picture(0, 1, 2, mixed(11, '0P00P00P0000P000'), mmco=[(4, 0, 1), (6, 0, 0)]),
+        picture(0, 2, 4, mixed(12, '01P10P01P10s0110'), num_ref=2,
+                mmco=[(4, 0, 2), (3, 1, 1)]),
+        picture(0, 3, 6, mixed(13, '0122P1200121s0P1'), num_ref=3,
+                rplm=[(2, 1)], mmco=[(2, 0, 0)]),
+        picture(0, 4, 8, mixed(14, '2100P2100P21s012'), num_ref=3, ref=0),
+        picture(0, 4, 10, mixed(15, '012P012P0120120P'), num_ref=3, mmco=[(1, 0, 0)]),
+        picture(0, 5, 12, mixed(16, '21P0021P0s21P0s1'), num_ref=3, mmco=[(5, 0, 0)]),
+        picture(0, 1, 2, mixed(17, '0P0s0P0s0P0s0P00')),
+        picture(2, 0, 0, pcm_picture(18), idr=True, idr_id=1, long_term=1),
+        picture(0, 1, 4, mixed(19, 's0P0s0P00s0P0s00')),
+    ]
+    for pic in pics:
+        writer.slice(pic)
+    return bytes(writer.out)
+
+
+def gap_stream():
+    writer = StreamWriter(WIDTH, HEIGHT, cabac=False, poc_type=1, num_ref_frames=3,
+                          gaps_allowed=1, max_dec_frame_buffering=3,
+                          offsets_for_ref_frame=(2, 4))
+    writer.sps()
+    writer.pps(init_qp=44)
+    pics = [
+        picture(2, 0, 0, pcm_picture(20), idr=True),
+        picture(0, 1, 0, mixed(21, '0P00P0s0P0000P00')),
+        picture(0, 4, 0, mixed(22, '2P22P222P2222P22'), num_ref=3),
+        picture(0, 5, 0, mixed(23, '0P00P00P0s0P0000'), ref=0),
+        picture(0, 5, 0, mixed(24, '0s0P0s0P00P0s0P0')),
+        picture(0, 8, 0, mixed(25, '2P22P22P222P22P2'), num_ref=3),
+    ]
+    for pic in pics:
+        writer.slice(pic)
+    return bytes(writer.out)
+
+
+def far_stream(cabac):
+    # Each P picture moves every macroblock by one vector far past a corner
+    writer = StreamWriter(WIDTH, HEIGHT, cabac=cabac, poc_type=2, num_ref_frames=1,
+                          max_dec_frame_buffering=1)
+    writer.sps()
+    writer.pps(init_qp=44)
+    writer.slice(picture(2, 0, 0, pcm_picture(40), idr=True))
+    vectors = ((-4001, -1203), (3999, -1533), (-2222, 1789), (8191, 2047), (-8192, -2048))
+    for number, vector in enumerate(vectors):
+        mbs = [('p16', 0, vector)] + [('p16', 0, (0, 0))] * (WIDTH * HEIGHT - 1)
+        writer.slice(picture(0, number + 1, 0, mbs))
+    return bytes(writer.out)
+
+
+def explicit_b_stream():
+    # B pictures with explicit bi-prediction weights, both direct modes, and
+    # direct prediction on 4x4 blocks (direct_8x8_inference_flag 0)
+    writer = StreamWriter(WIDTH, HEIGHT, poc_type=0, num_ref_frames=3,
+                          max_dec_frame_buffering=3, direct_8x8_inference=0)
+    writer.sps()
+    writer.pps(init_qp=30, weighted_bipred_idc=1)
+    first = [('b16', 3, 0, 0), ('b16', 1, 1, 0), ('b16', 2, 0, 1), ('direct',),
+             ('skip',), ('b16', 3, 1, 1), ('b16', 3, 0, 1), ('skip',),
+             ('direct',), ('b16', 1, 0, 0), ('b16', 2, 0, 0), ('b16', 3, 1, 0),
+             ('skip',), ('skip',), ('direct',), ('b16', 3, 0, 0)]
+    second = first[8:] + first[:8]
+    weights_a = [[((40, -5), (20, 3), (12, -2)), None],
+                 [((24, 7), (18, -1), (14, 4)), ((32, 0), (10, 6), (22, -6))]]
+    weights_b = [[((-8, 20), (16, 0), (30, 2)), ((60, -40), (16, 0), (16, 0)), None],
+                 [None, ((12, 9), (9, 1), (19, -3))]]
+    pics = [
+        picture(2, 0, 0, pcm_picture(60), idr=True, qp=30),
+        picture(0, 1, 12, mixed(61, '0P00P0000P0000P0'), qp=30),
+        picture(1, 2, 4, first, ref=0, num_ref=2, num_ref1=2, spatial=0,
+                weights=weights_a, qp=30),
+        picture(1, 2, 8, second, num_ref=2, num_ref1=2, spatial=1,
+                weights=weights_a, qp=30),
+        picture(0, 3, 24, mixed(62, '012P1200P0210P12'), num_ref=3, qp=30),
+        picture(1, 4, 16, first, ref=0, num_ref=3, num_ref1=2, spatial=0,
+                weights=weights_b, qp=30),
+    ]
+    for pic in pics:
+        writer.slice(pic)
+    return bytes(writer.out)
+
+
+def pps_lists_stream():
+    # cqm_custom with scaling lists in both parameter sets: the PPS leaves
+    # lists out for fall-back rule B and asks for one default list
+    with open(os.path.join(CASES, 'cqm_custom.h264'), 'rb') as handle:
+        units = split_nal_units(handle.read())
+    sps_lists = [tuple(6 + (k * 5 + i) % 30 for k in range(16)) for i in range(6)]
+    sps_lists += [tuple(9 + (k * 3 + i) % 33 for k in range(64)) for i in range(2)]
+    pps_lists = (tuple(range(4, 20)), False, None, False,
+                 tuple(40 - k for k in range(16)), False, False,
+                 tuple(8 + (k * 7) % 40 for k in range(64)))
+    out = bytearray()
+    sps_table = {}
+    for payload in units:
+        nal = NalUnit(payload)
+        if nal.nal_unit_type == 7:
+            sps = Sps(BitReader(nal.rbsp))
+            sps_table[sps.id] = sps
+            rewritten = sps_with_lists(nal.rbsp, sps.scaling_flag_pos, sps_lists)
+            sps = Sps(BitReader(NalUnit(rewritten[4:]).rbsp))
+            sps_table[sps.id] = sps
+            out += rewritten
+        elif nal.nal_unit_type == 8:
+            out += pps_with_lists(Pps(BitReader(nal.rbsp), sps_table), pps_lists)
+        else:
+            out += nal_unit(nal.nal_ref_idc, nal.nal_unit_type, nal.rbsp)
+    return bytes(out)
+
+
+def error_stream():
+    # Each P picture carries one out-of-range element or a cut slice
+    writer = StreamWriter(WIDTH, HEIGHT, cabac=False, poc_type=2, num_ref_frames=2,
+                          max_dec_frame_buffering=2)
+    writer.sps()
+    writer.pps(init_qp=44)
+    writer.slice(picture(2, 0, 0, pcm_picture(30), idr=True))
+    writer.slice(picture(0, 1, 0, mixed(31, '0P0s0P') + [('bad_mb_type',)]
+                         + mixed(31, '0000000000')))
+    writer.slice(picture(0, 2, 0, mixed(32, '0P0s') + [('bad_ref', 7)]
+                         + mixed(32, '00000000000'), num_ref=3))
+    writer.slice(picture(0, 3, 0, mixed(33, '0P00s') + [('skip_run', 40)]
+                         + mixed(33, '0000000000')))
+    writer.slice(picture(0, 4, 0, mixed(34, 'P0P0P0P0P0P0P0P0')), truncate=300)
+    writer.slice(picture(0, 5, 0, mixed(35, '0s0s0s0s0s0s0s0s')))
+    return bytes(writer.out)
+
+
+def cabac_error_stream():
+    # ref_idx past the list, a cut slice and a slice overlapping its picture
+    writer = StreamWriter(WIDTH, HEIGHT, cabac=True, poc_type=2, num_ref_frames=2,
+                          max_dec_frame_buffering=2)
+    writer.sps()
+    writer.pps(init_qp=44)
+    writer.slice(picture(2, 0, 0, pcm_picture(50), idr=True))
+    writer.slice(picture(0, 1, 0, mixed(51, '0P0s00') + [('p16', 5)]
+                         + mixed(51, '000000000'), num_ref=2))
+    writer.slice(picture(0, 2, 0, mixed(52, 'P0P0P0P0P0P0P0P0')), truncate=400)
+    overlap = picture(0, 3, 0, mixed(53, '0s0P0s0P0s0P0s0P'))
+    writer.slice(overlap, 0, 10)
+    writer.slice(overlap, 5, 16)
+    writer.slice(overlap, 10, 16)
+    writer.slice(picture(0, 4, 0, mixed(54, '0s0s0s0s0s0s0s0s')))
+    return bytes(writer.out)
+
+
+def sps_limit_stream():
+    # A job whose SPS is wider than 4096 pixels fails, and the DPB it leaves
+    # serves the next picture unchanged
+    writer = StreamWriter(WIDTH, HEIGHT, poc_type=2, num_ref_frames=1,
+                          max_dec_frame_buffering=1)
+    writer.sps()
+    writer.pps(init_qp=44)
+    writer.slice(picture(2, 0, 0, pcm_picture(70), idr=True))
+    writer.sps(sps_id=1, size=(257, 2))
+    writer.pps(init_qp=44, pps_id=1, sps_id=1)
+    writer.slice(picture(0, 1, 0, mixed(71, 's' * 514), pps_id=1))
+    writer.slice(picture(0, 1, 0, mixed(72, '0P0s0P0s0P0s0P0s')))
+    return bytes(writer.out)
+
+
+# Name, builder, whether ffmpeg's decode is the reference
+STREAMS = (
+    ('pcm_cavlc', lambda: pcm_stream(False), True),
+    ('pcm_cabac', lambda: pcm_stream(True), True),
+    ('cabac_zero_words', zero_words_stream, True),
+    ('long_term_cavlc', lambda: long_term_stream(False), True),
+    ('long_term_cabac', lambda: long_term_stream(True), True),
+    ('frame_num_gap', gap_stream, True),
+    ('mv_far_cavlc', lambda: far_stream(False), True),
+    ('mv_far_cabac', lambda: far_stream(True), True),
+    ('b_explicit', explicit_b_stream, True),
+    ('cqm_pps', pps_lists_stream, True),
+    ('errors_cavlc', error_stream, False),
+    ('errors_cabac', cabac_error_stream, False),
+    ('errors_sps', sps_limit_stream, False),
+)
+
+
+def main():
+    os.makedirs(CASES, exist_ok=True)
+    names = sys.argv[1:]
+    for name, build, by_ffmpeg in STREAMS:
+        if names and name not in names:
+            continue
+        stream = os.path.join(CASES, name + '.h264')
+        picture_file = os.path.join(CASES, name + '.yuv')
+        with open(stream, 'wb') as handle:
+            handle.write(build())
+        if by_ffmpeg:
+            subprocess.run(['ffmpeg', '-nostdin', '-y', '-hide_banner', '-loglevel', 'error',
+                            '-i', stream, '-f', 'rawvideo', '-pix_fmt', 'yuv420p',
+                            '-fps_mode', 'passthrough', picture_file], check=True)
+        else:
+            with open(stream, 'rb') as handle:
+                frames = Decoder(warn=None).decode(handle.read())
+            with open(picture_file, 'wb') as handle:
+                for frame in frames:
+                    handle.write(frame.cropped())
+        print(f'{name}: done')
+    return 0
+
+
+if __name__ == '__main__':
+    sys.exit(main())
