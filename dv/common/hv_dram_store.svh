@@ -1,0 +1,243 @@
+// ============================================================================
+// hv_dram_store.svh : sparse DRAM contents, windows and bank model
+// ============================================================================
+
+typedef struct {
+  bit                    write;
+  logic [AXI_ADDR_W-1:0] addr;
+  int unsigned           beats;
+  longint unsigned       issue_time;
+  longint unsigned       done_time;
+  int                    owner;
+} dram_access_t;
+
+class hv_dram_store;
+
+  // ==========================================================================
+  // Contents
+  // ==========================================================================
+
+  logic            [AXI_DATA_W-1:0] beats[bit                   [AXI_ADDR_W-5:0]];
+
+  // Windows registered by the test, per context
+  bit                               win_valid        [NUM_CTX]                    [NUM_WIN];
+  longint unsigned                  win_base         [NUM_CTX]                    [NUM_WIN];
+  longint unsigned                  win_size         [NUM_CTX]                    [NUM_WIN];
+  bit                               check_access_type                                        = 1;
+  bit                               check_windows                                            = 1;
+
+  // Pages that answer SLVERR
+  bit                               error_pages[bit             [    PAGE_W-1:0]];
+
+  // Bank and row model
+  dram_map_t                        map;
+  int                               open_row[int];
+  longint unsigned                  activations;
+
+  // Traffic counters
+  longint unsigned                  read_bursts;
+  longint unsigned                  write_bursts;
+  longint unsigned                  read_beats;
+  longint unsigned                  write_beats;
+  longint unsigned                  violations;
+
+  // Optional access log, for ordering checks
+  bit                               log_enable                                               = 0;
+  dram_access_t                     log              [      $];
+
+  function new();
+    map.bank_lo   = 5'd13;
+    map.bank_w_m1 = 2'd2;
+    map.row_lo    = 5'd16;
+    clear_counters();
+  endfunction
+
+  function void clear_counters();
+    activations  = 0;
+    read_bursts  = 0;
+    write_bursts = 0;
+    read_beats   = 0;
+    write_beats  = 0;
+    violations   = 0;
+  endfunction
+
+  // Unwritten beats read as a function of their address, so a misrouted
+  // or misaddressed response differs from the expected one.
+  function logic [AXI_DATA_W-1:0] fill_value(logic [AXI_ADDR_W-1:0] addr);
+    logic [31:0] index;
+    index = addr[35:4];
+    return {index ^ 32'hA5C3_0F5A, ~index, index * 32'd2654435761, index};
+  endfunction
+
+  // ==========================================================================
+  // Beat and word access
+  // ==========================================================================
+
+  function logic [AXI_DATA_W-1:0] read_beat(logic [AXI_ADDR_W-1:0] addr);
+    bit [AXI_ADDR_W-5:0] index;
+    index = addr[AXI_ADDR_W-1:4];
+    if (beats.exists(index)) return beats[index];
+    return fill_value(addr);
+  endfunction
+
+  function void write_beat(logic [AXI_ADDR_W-1:0] addr, logic [AXI_DATA_W-1:0] data,
+                           logic [AXI_STRB_W-1:0] strb = '1);
+    logic [AXI_DATA_W-1:0] merged;
+    merged = read_beat(addr);
+    for (int b = 0; b < AXI_STRB_W; b++) begin
+      if (strb[b]) merged[8*b+:8] = data[8*b+:8];
+    end
+    beats[addr[AXI_ADDR_W-1:4]] = merged;
+  endfunction
+
+  function logic [31:0] read_word(logic [AXI_ADDR_W-1:0] addr);
+    logic [AXI_DATA_W-1:0] beat;
+    beat = read_beat(addr);
+    return beat[32*addr[3:2]+:32];
+  endfunction
+
+  function void write_word(logic [AXI_ADDR_W-1:0] addr, logic [31:0] data);
+    logic [AXI_DATA_W-1:0] beat;
+    logic [AXI_STRB_W-1:0] strb;
+    beat = '0;
+    beat[32*addr[3:2]+:32] = data;
+    strb = AXI_STRB_W'(4'hF) << (4 * addr[3:2]);
+    write_beat(addr, beat, strb);
+  endfunction
+
+  function void fill_zero(logic [AXI_ADDR_W-1:0] addr, int unsigned bytes);
+    for (longint unsigned offset = 0; offset < bytes; offset += 16) begin
+      write_beat(addr + offset, '0);
+    end
+  endfunction
+
+  // ==========================================================================
+  // Windows
+  // ==========================================================================
+
+  function void set_window(int ctx, int win, longint unsigned base, longint unsigned size);
+    win_valid[ctx][win] = (size != 0);
+    win_base[ctx][win]  = base;
+    win_size[ctx][win]  = size;
+  endfunction
+
+  function void clear_windows(int ctx);
+    for (int w = 0; w < NUM_WIN; w++) win_valid[ctx][w] = 0;
+  endfunction
+
+  static function bit win_readable(int win);
+    return win inside {WIN_BITSTREAM, WIN_DESC, WIN_FRAME, WIN_WORK};
+  endfunction
+
+  static function bit win_writable(int win);
+    return win inside {WIN_COMP, WIN_FRAME, WIN_WORK, WIN_OUTPUT};
+  endfunction
+
+  // Returns the owning context, or -1 when no registered window of the
+  // right access type holds the whole burst.
+  function int find_owner(logic [AXI_ADDR_W-1:0] addr, int unsigned bytes, bit write,
+                          output int win_found);
+    longint unsigned first;
+    longint unsigned last;
+    first = longint'(addr);
+    last = first + bytes - 1;
+    win_found = -1;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      for (int w = 0; w < NUM_WIN; w++) begin
+        if (!win_valid[c][w]) continue;
+        if (first < win_base[c][w] || last >= win_base[c][w] + win_size[c][w]) continue;
+        if (check_access_type && write && !win_writable(w)) continue;
+        if (check_access_type && !write && !win_readable(w)) continue;
+        win_found = w;
+        return c;
+      end
+    end
+    return -1;
+  endfunction
+
+  // ==========================================================================
+  // Burst accounting: windows, banks, counters
+  // ==========================================================================
+
+  function int note_burst(logic [AXI_ADDR_W-1:0] addr, int unsigned beat_count, bit write,
+                          longint unsigned now);
+    int owner;
+    int win;
+    int bank;
+    int row;
+    int bank_bits;
+    dram_access_t entry;
+
+    if (write) begin
+      write_bursts++;
+      write_beats += beat_count;
+    end else begin
+      read_bursts++;
+      read_beats += beat_count;
+    end
+
+    // One activation per burst that opens a new row in its bank
+    bank_bits = int'(map.bank_w_m1) + 1;
+    bank = int'((addr >> map.bank_lo) & ((1 << bank_bits) - 1));
+    row = int'(addr >> map.row_lo);
+    if (!open_row.exists(bank) || open_row[bank] != row) begin
+      activations++;
+      open_row[bank] = row;
+    end
+
+    owner = find_owner(addr, beat_count * 16, write, win);
+    if (check_windows && owner < 0) begin
+      violations++;
+      tb_fail($sformatf(
+              "DRAM: %s burst at 0x%010h, %0d beats, outside every registered window",
+              write ? "write" : "read",
+              addr,
+              beat_count
+              ));
+    end
+
+    if (log_enable) begin
+      entry.write      = write;
+      entry.addr       = addr;
+      entry.beats      = beat_count;
+      entry.issue_time = now;
+      entry.done_time  = 0;
+      entry.owner      = owner;
+      log.push_back(entry);
+    end
+    return owner;
+  endfunction
+
+  function void note_write_done(logic [AXI_ADDR_W-1:0] addr, longint unsigned now);
+    if (!log_enable) return;
+    foreach (log[i]) begin
+      if (log[i].write && log[i].addr == addr && log[i].done_time == 0) begin
+        log[i].done_time = now;
+        return;
+      end
+    end
+  endfunction
+
+  function bit is_error_page(logic [AXI_ADDR_W-1:0] addr, int unsigned beat_count);
+    for (int unsigned i = 0; i < beat_count; i++) begin
+      logic [AXI_ADDR_W-1:0] beat_addr;
+      beat_addr = addr + 16 * i;
+      if (error_pages.exists(beat_addr[AXI_ADDR_W-1:PAGE_SHIFT])) return 1;
+    end
+    return 0;
+  endfunction
+
+endclass
+
+// One AXI burst inside the DRAM model
+class hv_dram_burst;
+  logic            [  AXI_ID_W-1:0] id;
+  logic            [AXI_ADDR_W-1:0] addr;
+  int unsigned                      len;
+  longint unsigned                  ready_at;
+  logic            [           1:0] resp;
+  int                               owner;
+  logic            [AXI_DATA_W-1:0] data     [$];
+  logic            [AXI_STRB_W-1:0] strb     [$];
+  int unsigned                      beat;
+endclass
