@@ -1,0 +1,2 @@
+-f rtl/hv_cabad.f
+dv/cabad/tb_cabad.sv
