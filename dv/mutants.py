@@ -108,7 +108,7 @@ def shuf(items, count, seed):
     return picked
 
 
-def draw(unit, seed):
+def draw(unit, seed, control_count=None):
     units = read_units()
     spec = units[unit]
     count = spec["count"]
@@ -120,7 +120,7 @@ def draw(unit, seed):
     control, data = candidates(paths)
     control = [c for c in control if c not in taken]
     data = [d for d in data if d not in taken]
-    half = (count + 1) // 2
+    half = (count + 1) // 2 if control_count is None else control_count
     picks = [("control", p) for p in shuf(control, half, seed)]
     picks += [("data", p) for p in shuf(data, count - len(picks), seed + 1)]
     next_id = max([int(r["id"]) for r in rows] + [0]) + 1
@@ -196,11 +196,13 @@ def main():
     p_draw = sub.add_parser("draw")
     p_draw.add_argument("unit")
     p_draw.add_argument("--seed", type=int, default=2026)
+    p_draw.add_argument("--control", type=int, default=None,
+                        help="control lines of the share, so the table stays half control")
     p_run = sub.add_parser("run")
     p_run.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     opts = parser.parse_args()
     if opts.cmd == "draw":
-        draw(opts.unit, opts.seed)
+        draw(opts.unit, opts.seed, opts.control)
         return 0
     return run(opts.jobs)
 
