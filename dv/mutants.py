@@ -21,6 +21,7 @@ import tempfile
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 UNITS = os.path.join(ROOT, "dv", "mutants", "units.txt")
+WAIVERS = os.path.join(ROOT, "dv", "mutants", "waivers.txt")
 COLUMNS = ["id", "unit", "file", "line", "class", "old", "new", "test"]
 
 # Fault operators, tried in this order on the drawn line
@@ -173,8 +174,22 @@ def run_one(row, jobs_per):
         shutil.rmtree(work, ignore_errors=True)
 
 
+def read_waivers():
+    waived = {}
+    if os.path.isfile(WAIVERS):
+        with open(WAIVERS) as handle:
+            for line in handle:
+                if line.strip() and not line.startswith("#"):
+                    key, _, reason = line.strip().partition(" ")
+                    waived[key] = reason
+    if len(waived) > 2:
+        raise SystemExit("more than two waived mutants")
+    return waived
+
+
 def run(jobs):
     units = read_units()
+    waived = read_waivers()
     rows = [r for r in read_table() if units.get(r["unit"], {}).get("enabled")]
     if not rows:
         print("mutants: no unit has its share enabled yet, none run")
@@ -182,7 +197,9 @@ def run(jobs):
     bad = 0
     with cf.ThreadPoolExecutor(max_workers=max(1, jobs // 2)) as pool:
         for row, verdict in pool.map(lambda r: run_one(r, 2), rows):
-            ok = verdict == "killed"
+            if verdict == "survived" and str(row["id"]) in waived:
+                verdict = "survived, waived: " + waived[str(row["id"])]
+            ok = verdict == "killed" or verdict.startswith("survived, waived")
             bad += 0 if ok else 1
             print(f"mutant {row['id']:>3} {row['unit']:<8} {row['file']}:{row['line']} "
                   f"{row['class']:<7} {verdict}", flush=True)
