@@ -1,0 +1,3 @@
+-f rtl/hv_intra.f
+dv/rstage/tb_recon_ref_pkg.sv
+dv/intra/tb_intra.sv

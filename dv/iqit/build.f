@@ -1,0 +1,3 @@
+-f rtl/hv_iqit.f
+dv/rstage/tb_recon_ref_pkg.sv
+dv/iqit/tb_iqit.sv

@@ -1,0 +1,3 @@
+-f rtl/hv_rstage.f
+dv/rstage/tb_recon_ref_pkg.sv
+dv/rstage/tb_rstage.sv

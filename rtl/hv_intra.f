@@ -1,0 +1,5 @@
+-f rtl/common.f
+rtl/rstage/hv_rstage_pkg.sv
+rtl/rstage/hv_intra_filter8.sv
+rtl/rstage/hv_intra_pred_nxn.sv
+rtl/rstage/hv_intra.sv

@@ -1,0 +1,662 @@
+// ============================================================================
+// hv_intra.sv : intra prediction and macroblock reconstruction
+// ============================================================================
+
+`include "hv_assert.svh"
+
+module hv_intra
+  import hv_pkg::*;
+  import hv_rstage_pkg::*;
+(
+  input  logic                        clk_i,
+  input  logic                        rst_ni,
+
+  // Residual columns from hv_iqit
+  input  logic [1:0]                  res_valid_i,
+  input  res_col_t [1:0]              res_i,
+
+  // Macroblock job
+  input  logic                        job_valid_i,
+  output logic                        job_ready_o,
+  input  intra_job_t                  job_i,
+  output logic                        done_o,
+
+  // Inter prediction, 24 beats in the pixel beat order
+  input  logic                        inter_valid_i,
+  output logic                        inter_ready_o,
+  input  logic [AXI_DATA_W-1:0]       inter_pix_i,
+
+  // Bottom row for the above-row store, left state for save and restore
+  output logic [1:0][AXI_DATA_W-1:0]  bottom_o,
+  output left_t                       left_o,
+  input  logic                        left_load_i,
+  input  left_t                       left_i,
+
+  // Reconstructed pixels, one beat a read
+  input  logic [PIX_BEAT_W-1:0]       pix_beat_i,
+  output logic [AXI_DATA_W-1:0]       pix_data_o
+);
+
+  localparam int unsigned PLANE_W = 20;
+  localparam int unsigned HSUM_W  = 16;
+
+  typedef logic signed [PLANE_W-1:0] plane_t;
+  typedef logic signed [HSUM_W-1:0]  hsum_t;
+
+  typedef enum logic [3:0] {
+    ST_IDLE,
+    ST_BLK_GATHER,
+    ST_BLK_FILTER,
+    ST_BLK_PRED,
+    ST_BLK_WRITE,
+    ST_LUMA_SETUP,
+    ST_LUMA_PARAM,
+    ST_LUMA_ROWS,
+    ST_CHROMA_SETUP,
+    ST_CHROMA_PARAM,
+    ST_CHROMA_ROWS,
+    ST_FINISH
+  } state_e;
+
+  typedef enum logic [1:0] {
+    SRC_INTRA,
+    SRC_ZERO,
+    SRC_FILL,
+    SRC_INTER
+  } source_e;
+
+  // ==========================================================================
+  // Declarations
+  // ==========================================================================
+
+  state_e                              state_q;
+  intra_job_t                          job_q;
+  source_e                             source;
+  logic                                n8_q;
+  logic [3:0]                          blk_q;
+  logic [3:0]                          row_q;
+
+  res_t [15:0][15:0]                   res_y_q;
+  res_t [1:0][7:0][7:0]                res_c_q;
+  logic [15:0][15:0][PIX_W-1:0]        pix_y_q;
+  logic [1:0][7:0][7:0][PIX_W-1:0]     pix_c_q;
+  left_t                               left_q;
+
+  logic [4:0]                          x0;
+  logic [4:0]                          y0;
+  logic [15:0][PIX_W-1:0]              gather_top;
+  logic [7:0][PIX_W-1:0]               gather_left;
+  logic [PIX_W-1:0]                    gather_corner;
+  logic                                gather_avail_top;
+  logic                                gather_avail_left;
+  logic                                gather_avail_corner;
+  logic                                gather_avail_right;
+
+  logic [15:0][PIX_W-1:0]              ref_top_q;
+  logic [7:0][PIX_W-1:0]               ref_left_q;
+  logic [PIX_W-1:0]                    ref_corner_q;
+  logic                                ref_avail_top_q;
+  logic                                ref_avail_left_q;
+  logic                                ref_avail_corner_q;
+  logic [15:0][PIX_W-1:0]              filt_top;
+  logic [7:0][PIX_W-1:0]               filt_left;
+  logic [PIX_W-1:0]                    filt_corner;
+  logic [15:0][PIX_W-1:0]              filt_top_q;
+  logic [7:0][PIX_W-1:0]               filt_left_q;
+  logic [PIX_W-1:0]                    filt_corner_q;
+  logic [3:0]                          blk_mode;
+  logic [3:0][3:0][PIX_W-1:0]          pred4;
+  logic [7:0][7:0][PIX_W-1:0]          pred8;
+  logic [7:0][7:0][PIX_W-1:0]          pred_q;
+
+  hsum_t                               luma_h_q;
+  hsum_t                               luma_v_q;
+  logic [12:0]                         luma_sum_top_q;
+  logic [12:0]                         luma_sum_left_q;
+  plane_t                              luma_base_q;
+  plane_t                              luma_step_q;
+  plane_t [15:0]                       luma_bx_q;
+  logic [PIX_W-1:0]                    luma_dc_q;
+  hsum_t [1:0]                         chroma_h_q;
+  hsum_t [1:0]                         chroma_v_q;
+  logic [1:0][1:0][10:0]               chroma_sum_top_q;
+  logic [1:0][1:0][10:0]               chroma_sum_left_q;
+  plane_t [1:0]                        chroma_base_q;
+  plane_t [1:0]                        chroma_step_q;
+  plane_t [1:0][7:0]                   chroma_bx_q;
+  logic [1:0][3:0][PIX_W-1:0]          chroma_dc_q;
+
+  logic                                row_advance;
+
+  // ==========================================================================
+  // Residual store
+  // ==========================================================================
+
+  always_ff @(posedge clk_i) begin
+    for (int p = 0; p < 2; p++) begin
+      if (res_valid_i[p]) begin
+        logic [3:0] pos;
+        logic [2:0] chroma;
+        pos    = blk_pos(res_i[p].blk[3:0]);
+        chroma = 3'(res_i[p].blk - BLK_W'(16));
+        for (int r = 0; r < 4; r++) begin
+          if (!res_i[p].blk[4]) begin
+            res_y_q[4*pos[3:2]+r][4*pos[1:0]+res_i[p].col] <= res_i[p].data[r];
+          end else begin
+            res_c_q[chroma[2]][4*chroma[1]+r][4*chroma[0]+res_i[p].col] <= res_i[p].data[r];
+          end
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Sequencer
+  // ==========================================================================
+
+  assign job_ready_o = (state_q == ST_IDLE);
+  assign done_o      = (state_q == ST_FINISH);
+
+  // Prediction source of the row loops
+  always_comb begin
+    case (job_q.mbc)
+      MBC_I4X4, MBC_I8X8, MBC_I16X16: source = SRC_INTRA;
+      MBC_IPCM:                       source = SRC_ZERO;
+      MBC_CONCEAL:                    source = job_q.conceal_fill ? SRC_FILL : SRC_INTER;
+      default:                        source = SRC_INTER;
+    endcase
+  end
+
+  assign row_advance = (source != SRC_INTER) || inter_valid_i;
+  assign inter_ready_o = (source == SRC_INTER) &&
+                         ((state_q == ST_LUMA_ROWS) || (state_q == ST_CHROMA_ROWS));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q  <= ST_IDLE;
+      job_q    <= '0;
+      n8_q     <= 1'b0;
+      blk_q    <= '0;
+      row_q    <= '0;
+    end else begin
+      case (state_q)
+        ST_IDLE: begin
+          if (job_valid_i) begin
+            job_q <= job_i;
+            blk_q <= '0;
+            row_q <= '0;
+            n8_q  <= (job_i.mbc == MBC_I8X8);
+            case (job_i.mbc)
+              MBC_I4X4, MBC_I8X8: state_q <= ST_BLK_GATHER;
+              MBC_I16X16:         state_q <= ST_LUMA_SETUP;
+              default:            state_q <= ST_LUMA_ROWS;
+            endcase
+          end
+        end
+        ST_BLK_GATHER: state_q <= n8_q ? ST_BLK_FILTER : ST_BLK_PRED;
+        ST_BLK_FILTER: state_q <= ST_BLK_PRED;
+        ST_BLK_PRED:   state_q <= ST_BLK_WRITE;
+        ST_BLK_WRITE: begin
+          blk_q <= blk_q + 1'b1;
+          if (blk_q == (n8_q ? 4'd3 : 4'd15)) begin
+            state_q <= ST_CHROMA_SETUP;
+          end else begin
+            state_q <= ST_BLK_GATHER;
+          end
+        end
+        ST_LUMA_SETUP: state_q <= ST_LUMA_PARAM;
+        ST_LUMA_PARAM: state_q <= ST_LUMA_ROWS;
+        ST_LUMA_ROWS: begin
+          if (row_advance) begin
+            row_q <= row_q + 1'b1;
+            if (row_q == 4'd15) begin
+              row_q   <= '0;
+              state_q <= ST_CHROMA_SETUP;
+            end
+          end
+        end
+        ST_CHROMA_SETUP: state_q <= ST_CHROMA_PARAM;
+        ST_CHROMA_PARAM: state_q <= ST_CHROMA_ROWS;
+        ST_CHROMA_ROWS: begin
+          if (row_advance) begin
+            row_q <= row_q + 1'b1;
+            if (row_q == 4'd7) begin
+              row_q   <= '0;
+              state_q <= ST_FINISH;
+            end
+          end
+        end
+        default: state_q <= ST_IDLE;
+      endcase
+    end
+  end
+
+  // ==========================================================================
+  // Block neighbours
+  // ==========================================================================
+
+  always_comb begin
+    logic [3:0] pos;
+    pos = blk_pos(blk_q);
+    if (n8_q) begin
+      x0 = {1'b0, blk_q[0], 3'b000};
+      y0 = {1'b0, blk_q[1], 3'b000};
+    end else begin
+      x0 = {1'b0, pos[1:0], 2'b00};
+      y0 = {1'b0, pos[3:2], 2'b00};
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < 16; i++) begin
+      logic [4:0] x;
+      x = x0 + 5'(i);
+      if (y0 == '0) begin
+        gather_top[i] = x[4] ? job_q.above.luma_right[x[2:0]] : job_q.above.luma[x[3:0]];
+      end else begin
+        gather_top[i] = x[4] ? '0 : pix_y_q[y0[3:0]-4'd1][x[3:0]];
+      end
+    end
+    for (int i = 0; i < 8; i++) begin
+      logic [3:0] y;
+      y = y0[3:0] + 4'(i);
+      if (x0 == '0) begin
+        gather_left[i] = left_q.luma[y[3:0]];
+      end else begin
+        gather_left[i] = pix_y_q[y[3:0]][x0[3:0]-4'd1];
+      end
+    end
+    if (x0 == '0 && y0 == '0) begin
+      gather_corner = left_q.corner_luma;
+    end else if (x0 == '0) begin
+      gather_corner = left_q.luma[y0[3:0]-4'd1];
+    end else if (y0 == '0) begin
+      gather_corner = job_q.above.luma[x0[3:0]-4'd1];
+    end else begin
+      gather_corner = pix_y_q[y0[3:0]-4'd1][x0[3:0]-4'd1];
+    end
+  end
+
+  assign gather_avail_top    = (y0 == '0) ? job_q.nb_avail.b : 1'b1;
+  assign gather_avail_left   = (x0 == '0) ? job_q.nb_avail.a : 1'b1;
+  assign gather_avail_corner = (x0 == '0 && y0 == '0) ? job_q.nb_avail.d :
+                               (x0 == '0) ? job_q.nb_avail.a :
+                               (y0 == '0) ? job_q.nb_avail.b : 1'b1;
+
+  // Above-right: from the macroblock above for the top blocks, from blocks
+  // already built inside the macroblock, and never for the right column
+  always_comb begin
+    if (n8_q) begin
+      case (blk_q[1:0])
+        2'd0:    gather_avail_right = job_q.nb_avail.b;
+        2'd1:    gather_avail_right = job_q.nb_avail.c;
+        2'd2:    gather_avail_right = 1'b1;
+        default: gather_avail_right = 1'b0;
+      endcase
+    end else begin
+      case (blk_q)
+        4'd0, 4'd1, 4'd4:                   gather_avail_right = job_q.nb_avail.b;
+        4'd5:                               gather_avail_right = job_q.nb_avail.c;
+        4'd3, 4'd7, 4'd11, 4'd13, 4'd15:    gather_avail_right = 1'b0;
+        default:                            gather_avail_right = 1'b1;
+      endcase
+    end
+  end
+
+  // Missing above-right samples repeat the last above sample
+  always_ff @(posedge clk_i) begin
+    if (state_q == ST_BLK_GATHER) begin
+      for (int i = 0; i < 16; i++) begin
+        if (!gather_avail_right && n8_q && i >= 8) begin
+          ref_top_q[i] <= gather_top[7];
+        end else if (!gather_avail_right && !n8_q && i >= 4) begin
+          ref_top_q[i] <= gather_top[3];
+        end else begin
+          ref_top_q[i] <= gather_top[i];
+        end
+      end
+      ref_left_q         <= gather_left;
+      ref_corner_q       <= gather_corner;
+      ref_avail_top_q    <= gather_avail_top;
+      ref_avail_left_q   <= gather_avail_left;
+      ref_avail_corner_q <= gather_avail_corner;
+    end
+  end
+
+  // ==========================================================================
+  // Intra 4x4 and 8x8 prediction
+  // ==========================================================================
+
+  hv_intra_filter8 u_filter8 (
+    .top_i          (ref_top_q),
+    .left_i         (ref_left_q),
+    .corner_i       (ref_corner_q),
+    .avail_top_i    (ref_avail_top_q),
+    .avail_left_i   (ref_avail_left_q),
+    .avail_corner_i (ref_avail_corner_q),
+    .top_o          (filt_top),
+    .left_o         (filt_left),
+    .corner_o       (filt_corner)
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == ST_BLK_FILTER) begin
+      filt_top_q    <= filt_top;
+      filt_left_q   <= filt_left;
+      filt_corner_q <= filt_corner;
+    end
+  end
+
+  assign blk_mode = n8_q ? job_q.intra_mode[{blk_q[1:0], 2'b00}] : job_q.intra_mode[blk_q];
+
+  hv_intra_pred_nxn #(
+    .N (4)
+  ) u_pred4 (
+    .top_i        (ref_top_q[7:0]),
+    .left_i       (ref_left_q[3:0]),
+    .corner_i     (ref_corner_q),
+    .avail_top_i  (ref_avail_top_q),
+    .avail_left_i (ref_avail_left_q),
+    .mode_i       (blk_mode),
+    .pred_o       (pred4)
+  );
+
+  hv_intra_pred_nxn #(
+    .N (8)
+  ) u_pred8 (
+    .top_i        (filt_top_q),
+    .left_i       (filt_left_q),
+    .corner_i     (filt_corner_q),
+    .avail_top_i  (ref_avail_top_q),
+    .avail_left_i (ref_avail_left_q),
+    .mode_i       (blk_mode),
+    .pred_o       (pred8)
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == ST_BLK_PRED) begin
+      pred_q <= pred8;
+      if (!n8_q) begin
+        for (int y = 0; y < 4; y++) begin
+          for (int x = 0; x < 4; x++) begin
+            pred_q[y][x] <= pred4[y][x];
+          end
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Intra 16x16 and chroma parameters
+  // ==========================================================================
+
+  function automatic plane_t round_gain(input hsum_t sum, input plane_t gain);
+    plane_t product;
+    product = PLANE_W'(sum) * gain;
+    return (product + PLANE_W'(32)) >>> 6;
+  endfunction
+
+  function automatic logic [PIX_W-1:0] dc_of(input logic avail_a, input logic avail_b,
+                                             input logic [12:0] sum_a, input logic [12:0] sum_b,
+                                             input int log2_n);
+    if (avail_a && avail_b) begin
+      return PIX_W'((sum_a + sum_b + (13'd1 << log2_n)) >> (log2_n + 1));
+    end
+    if (avail_a) begin
+      return PIX_W'((sum_a + (13'd1 << (log2_n - 1))) >> log2_n);
+    end
+    if (avail_b) begin
+      return PIX_W'((sum_b + (13'd1 << (log2_n - 1))) >> log2_n);
+    end
+    return 8'd128;
+  endfunction
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == ST_LUMA_SETUP) begin
+      hsum_t      h;
+      hsum_t      v;
+      logic [12:0] sum_top;
+      logic [12:0] sum_left;
+      h        = '0;
+      v        = '0;
+      sum_top  = '0;
+      sum_left = '0;
+      for (int i = 0; i < 8; i++) begin
+        logic [PIX_W-1:0] top_low;
+        logic [PIX_W-1:0] left_low;
+        top_low  = (i == 7) ? left_q.corner_luma : job_q.above.luma[6-i];
+        left_low = (i == 7) ? left_q.corner_luma : left_q.luma[6-i];
+        h = h + HSUM_W'(i + 1) * (HSUM_W'(job_q.above.luma[8+i]) - HSUM_W'(top_low));
+        v = v + HSUM_W'(i + 1) * (HSUM_W'(left_q.luma[8+i]) - HSUM_W'(left_low));
+      end
+      for (int i = 0; i < 16; i++) begin
+        sum_top  = sum_top + 13'(job_q.above.luma[i]);
+        sum_left = sum_left + 13'(left_q.luma[i]);
+      end
+      luma_h_q        <= h;
+      luma_v_q        <= v;
+      luma_sum_top_q  <= sum_top;
+      luma_sum_left_q <= sum_left;
+    end
+
+    if (state_q == ST_LUMA_PARAM) begin
+      plane_t a;
+      plane_t b;
+      plane_t c;
+      a = PLANE_W'(16) * (PLANE_W'(left_q.luma[15]) + PLANE_W'(job_q.above.luma[15]));
+      b = round_gain(luma_h_q, PLANE_W'(5));
+      c = round_gain(luma_v_q, PLANE_W'(5));
+      luma_base_q <= a + PLANE_W'(16) - PLANE_W'(7) * c;
+      luma_step_q <= c;
+      for (int x = 0; x < 16; x++) begin
+        luma_bx_q[x] <= b * PLANE_W'(x - 7);
+      end
+      luma_dc_q <= dc_of(job_q.nb_avail.b, job_q.nb_avail.a, luma_sum_top_q, luma_sum_left_q, 4);
+    end else if (state_q == ST_LUMA_ROWS && row_advance) begin
+      luma_base_q <= luma_base_q + luma_step_q;
+    end
+
+    if (state_q == ST_CHROMA_SETUP) begin
+      for (int p = 0; p < 2; p++) begin
+        logic [7:0][PIX_W-1:0] top;
+        logic [7:0][PIX_W-1:0] left;
+        logic [PIX_W-1:0]      corner;
+        hsum_t                 h;
+        hsum_t                 v;
+        top    = (p == 1) ? job_q.above.cr : job_q.above.cb;
+        left   = (p == 1) ? left_q.cr : left_q.cb;
+        corner = (p == 1) ? left_q.corner_cr : left_q.corner_cb;
+        h      = '0;
+        v      = '0;
+        for (int i = 0; i < 4; i++) begin
+          h = h + HSUM_W'(i + 1) * (HSUM_W'(top[4+i]) - HSUM_W'((i == 3) ? corner : top[2-i]));
+          v = v + HSUM_W'(i + 1) * (HSUM_W'(left[4+i]) - HSUM_W'((i == 3) ? corner : left[2-i]));
+        end
+        chroma_h_q[p] <= h;
+        chroma_v_q[p] <= v;
+        for (int half = 0; half < 2; half++) begin
+          chroma_sum_top_q[p][half]  <= 11'(top[4*half]) + 11'(top[4*half+1]) +
+                                        11'(top[4*half+2]) + 11'(top[4*half+3]);
+          chroma_sum_left_q[p][half] <= 11'(left[4*half]) + 11'(left[4*half+1]) +
+                                        11'(left[4*half+2]) + 11'(left[4*half+3]);
+        end
+      end
+    end
+
+    if (state_q == ST_CHROMA_PARAM) begin
+      for (int p = 0; p < 2; p++) begin
+        logic [PIX_W-1:0] top_last;
+        logic [PIX_W-1:0] left_last;
+        plane_t a;
+        plane_t b;
+        plane_t c;
+        logic [12:0] top0;
+        logic [12:0] top1;
+        logic [12:0] left0;
+        logic [12:0] left1;
+        top_last  = (p == 1) ? job_q.above.cr[7] : job_q.above.cb[7];
+        left_last = (p == 1) ? left_q.cr[7] : left_q.cb[7];
+        a     = PLANE_W'(16) * (PLANE_W'(left_last) + PLANE_W'(top_last));
+        b     = round_gain(chroma_h_q[p], PLANE_W'(34));
+        c     = round_gain(chroma_v_q[p], PLANE_W'(34));
+        top0  = 13'(chroma_sum_top_q[p][0]);
+        top1  = 13'(chroma_sum_top_q[p][1]);
+        left0 = 13'(chroma_sum_left_q[p][0]);
+        left1 = 13'(chroma_sum_left_q[p][1]);
+        chroma_base_q[p] <= a + PLANE_W'(16) - PLANE_W'(3) * c;
+        chroma_step_q[p] <= c;
+        for (int x = 0; x < 8; x++) begin
+          chroma_bx_q[p][x] <= b * PLANE_W'(x - 3);
+        end
+        chroma_dc_q[p][0] <= dc_of(job_q.nb_avail.b, job_q.nb_avail.a, top0, left0, 2);
+        chroma_dc_q[p][1] <= job_q.nb_avail.b ? dc_of(1'b1, 1'b0, top1, 13'd0, 2) :
+                                                dc_of(1'b0, job_q.nb_avail.a, 13'd0, left0, 2);
+        chroma_dc_q[p][2] <= job_q.nb_avail.a ? dc_of(1'b0, 1'b1, 13'd0, left1, 2) :
+                                                dc_of(job_q.nb_avail.b, 1'b0, top0, 13'd0, 2);
+        chroma_dc_q[p][3] <= dc_of(job_q.nb_avail.b, job_q.nb_avail.a, top1, left1, 2);
+      end
+    end else if (state_q == ST_CHROMA_ROWS && row_advance) begin
+      chroma_base_q[0] <= chroma_base_q[0] + chroma_step_q[0];
+      chroma_base_q[1] <= chroma_base_q[1] + chroma_step_q[1];
+    end
+  end
+
+  // ==========================================================================
+  // Reconstruction into the pixel store
+  // ==========================================================================
+
+  function automatic logic [PIX_W-1:0] plane_pixel(input plane_t base, input plane_t bx);
+    plane_t value;
+    value = (base + bx) >>> 5;
+    if (value < 0) begin
+      return '0;
+    end
+    if (value > PLANE_W'(255)) begin
+      return 8'd255;
+    end
+    return value[PIX_W-1:0];
+  endfunction
+
+  function automatic logic [PIX_W-1:0] add_clip(input logic [PIX_W-1:0] pred, input res_t res);
+    return clip_pixel(18'($signed({10'b0, pred})) + 18'(res));
+  endfunction
+
+  always_ff @(posedge clk_i) begin
+    // Intra 4x4 and 8x8 blocks
+    if (state_q == ST_BLK_WRITE) begin
+      for (int y = 0; y < 8; y++) begin
+        for (int x = 0; x < 8; x++) begin
+          if (n8_q || (x < 4 && y < 4)) begin
+            pix_y_q[y0[3:0]+4'(y)][x0[3:0]+4'(x)] <=
+                add_clip(pred_q[y][x], res_y_q[y0[3:0]+4'(y)][x0[3:0]+4'(x)]);
+          end
+        end
+      end
+    end
+
+    // Luma rows
+    if (state_q == ST_LUMA_ROWS && row_advance) begin
+      for (int x = 0; x < 16; x++) begin
+        logic [PIX_W-1:0] pred;
+        res_t             res;
+        res = res_y_q[row_q][x];
+        case (source)
+          SRC_ZERO:  pred = '0;
+          SRC_FILL:  pred = 8'd128;
+          SRC_INTER: pred = inter_pix_i[8*x +: 8];
+          default: begin
+            case (job_q.i16_mode)
+              2'd0:    pred = job_q.above.luma[x];
+              2'd1:    pred = left_q.luma[row_q];
+              2'd2:    pred = luma_dc_q;
+              default: pred = plane_pixel(luma_base_q, luma_bx_q[x]);
+            endcase
+          end
+        endcase
+        if (job_q.mbc == MBC_CONCEAL) begin
+          res = '0;
+        end
+        pix_y_q[row_q][x] <= add_clip(pred, res);
+      end
+    end
+
+    // Chroma rows, both planes together
+    if (state_q == ST_CHROMA_ROWS && row_advance) begin
+      for (int p = 0; p < 2; p++) begin
+        for (int x = 0; x < 8; x++) begin
+          logic [PIX_W-1:0] pred;
+          res_t             res;
+          res = res_c_q[p][row_q[2:0]][x];
+          case (source)
+            SRC_ZERO:  pred = '0;
+            SRC_FILL:  pred = 8'd128;
+            SRC_INTER: pred = inter_pix_i[64*p+8*x +: 8];
+            default: begin
+              case (job_q.chroma_mode)
+                2'd0:    pred = chroma_dc_q[p][{row_q[2], x[2]}];
+                2'd1:    pred = (p == 1) ? left_q.cr[row_q[2:0]] : left_q.cb[row_q[2:0]];
+                2'd2:    pred = (p == 1) ? job_q.above.cr[x] : job_q.above.cb[x];
+                default: pred = plane_pixel(chroma_base_q[p], chroma_bx_q[p][x]);
+              endcase
+            end
+          endcase
+          if (job_q.mbc == MBC_CONCEAL) begin
+            res = '0;
+          end
+          pix_c_q[p][row_q[2:0]][x] <= add_clip(pred, res);
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Left state
+  // ==========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      left_q <= '0;
+    end else if (left_load_i) begin
+      left_q <= left_i;
+    end else if (state_q == ST_FINISH) begin
+      for (int y = 0; y < 16; y++) begin
+        left_q.luma[y] <= pix_y_q[y][15];
+      end
+      for (int y = 0; y < 8; y++) begin
+        left_q.cb[y] <= pix_c_q[0][y][7];
+        left_q.cr[y] <= pix_c_q[1][y][7];
+      end
+      left_q.corner_luma <= job_q.above.luma[15];
+      left_q.corner_cb   <= job_q.above.cb[7];
+      left_q.corner_cr   <= job_q.above.cr[7];
+    end
+  end
+
+  assign left_o = left_q;
+
+  assign bottom_o[0] = pix_y_q[15];
+  assign bottom_o[1] = {pix_c_q[1][7], pix_c_q[0][7]};
+
+  // ==========================================================================
+  // Pixel beats
+  // ==========================================================================
+
+  always_comb begin
+    pix_data_o = '0;
+    if (pix_beat_i < PIX_BEAT_W'(16)) begin
+      pix_data_o = pix_y_q[pix_beat_i[3:0]];
+    end else begin
+      pix_data_o = {pix_c_q[1][pix_beat_i[2:0]], pix_c_q[0][pix_beat_i[2:0]]};
+    end
+  end
+
+  // ==========================================================================
+  // Checks
+  // ==========================================================================
+
+  `HV_ASSERT(a_load_idle, !left_load_i || state_q == ST_IDLE)
+  `HV_ASSERT(a_res_idle, (res_valid_i == '0) || state_q == ST_IDLE)
+  `HV_ASSERT(a_beat_range, pix_beat_i < PIX_BEAT_W'(PIX_BEATS))
+  `HV_ASSERT(a_blk_mode_range, !(state_q == ST_BLK_PRED) || blk_mode <= 4'd8)
+
+endmodule

@@ -1,0 +1,199 @@
+// ============================================================================
+// hv_mc_weight.sv : default, explicit and implicit weighted prediction
+// ============================================================================
+
+`include "hv_assert.svh"
+
+module hv_mc_weight
+  import hv_pkg::*;
+  import hv_mc_pkg::*;
+(
+  input  logic                   clk_i,
+  input  logic                   rst_ni,
+
+  input  logic                   in_valid_i,
+  input  logic [15:0][7:0]       in_luma_i,
+  input  logic [3:0][7:0]        in_cb_i,
+  input  logic [3:0][7:0]        in_cr_i,
+  input  mc_side_t               in_side_i,
+
+  // First window of a bi-predicted block is absorbed here
+  output logic                   absorb_o,
+
+  output logic                   out_valid_o,
+  output mc_blk_t                out_o,
+  output logic [NUM_CTX-1:0]     busy_o
+);
+
+  // ==========================================================================
+  // Declarations
+  // ==========================================================================
+
+  localparam int unsigned SUM_W = 20;
+
+  logic                          hold_valid_q;
+  logic [15:0][7:0]              hold_luma_q;
+  logic [3:0][7:0]               hold_cb_q;
+  logic [3:0][7:0]               hold_cr_q;
+  mc_wp_t                        hold_wp_q;
+  logic [CTX_W-1:0]              hold_ctx_q;
+
+  logic                          s1_valid_q;
+  mc_side_t                      s1_side_q;
+  logic                          s1_bi_q;
+  logic signed [SUM_W-1:0]       s1_sum_q [24];
+  logic signed [SUM_W-1:0]       s1_offset_q [3];
+
+  logic                          finish;
+
+  assign absorb_o = in_valid_i && in_side_i.bi_first;
+  assign finish   = in_valid_i && !in_side_i.bi_first;
+
+  // ==========================================================================
+  // First list of a bi-predicted block
+  // ==========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_valid_q <= 1'b0;
+    end else if (absorb_o) begin
+      hold_valid_q <= 1'b1;
+    end else if (finish) begin
+      hold_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (absorb_o) begin
+      hold_luma_q <= in_luma_i;
+      hold_cb_q   <= in_cb_i;
+      hold_cr_q   <= in_cr_i;
+      hold_wp_q   <= in_side_i.wp;
+      hold_ctx_q  <= in_side_i.ctx;
+    end
+  end
+
+  // ==========================================================================
+  // Stage 1: products and sums
+  // ==========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid_q <= 1'b0;
+    end else begin
+      s1_valid_q <= finish;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (finish) begin
+      logic [23:0][7:0] first;
+      logic [23:0][7:0] second;
+      logic             bi;
+      logic             weighted;
+      logic [2:0]       den;
+
+      second = {in_cr_i, in_cb_i, in_luma_i};
+      first  = {hold_cr_q, hold_cb_q, hold_luma_q};
+      bi       = in_side_i.bi_second;
+      weighted = (in_side_i.wp.mode != WP_DEFAULT);
+
+      for (int k = 0; k < 24; k++) begin
+        int plane;
+        logic signed [SUM_W-1:0] first_pel;
+        logic signed [SUM_W-1:0] second_pel;
+        logic signed [SUM_W-1:0] first_w;
+        logic signed [SUM_W-1:0] second_w;
+        logic signed [SUM_W-1:0] round;
+        plane      = (k < 16) ? 0 : (k < 20) ? 1 : 2;
+        den        = (plane == 0) ? in_side_i.wp.luma_den : in_side_i.wp.chroma_den;
+        first_pel  = signed'(SUM_W'(first[k]));
+        second_pel = signed'(SUM_W'(second[k]));
+        first_w    = SUM_W'(signed'(hold_wp_q.wgt[plane].w));
+        second_w   = SUM_W'(signed'(in_side_i.wp.wgt[plane].w));
+        if (!weighted) begin
+          s1_sum_q[k] <= bi ? ((first_pel + second_pel) <<< 1) : (second_pel <<< 1);
+        end else if (bi) begin
+          round       = signed'(SUM_W'(1) << den);
+          s1_sum_q[k] <= first_pel * first_w + second_pel * second_w + round;
+        end else begin
+          round       = (den == 3'd0) ? '0 : signed'(SUM_W'(1) << (den - 3'd1));
+          s1_sum_q[k] <= second_pel * second_w + round;
+        end
+      end
+
+      for (int p = 0; p < 3; p++) begin
+        logic signed [SUM_W-1:0] first_o;
+        logic signed [SUM_W-1:0] second_o;
+        first_o  = SUM_W'(signed'(hold_wp_q.wgt[p].o));
+        second_o = SUM_W'(signed'(in_side_i.wp.wgt[p].o));
+        s1_offset_q[p] <= bi ? ((first_o + second_o + 1) >>> 1) : second_o;
+      end
+
+      s1_bi_q    <= bi;
+      s1_side_q  <= in_side_i;
+    end
+  end
+
+  // ==========================================================================
+  // Stage 2: shift, offset and clip
+  // ==========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_o <= 1'b0;
+    end else begin
+      out_valid_o <= s1_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s1_valid_q) begin
+      logic [23:0][7:0] pel;
+      for (int k = 0; k < 24; k++) begin
+        int plane;
+        logic [2:0] den;
+        logic signed [SUM_W-1:0] value;
+        plane = (k < 16) ? 0 : (k < 20) ? 1 : 2;
+        den   = (plane == 0) ? s1_side_q.wp.luma_den : s1_side_q.wp.chroma_den;
+        if (s1_side_q.wp.mode == WP_DEFAULT) begin
+          // Sums carry one fractional bit, so single-list values are exact
+          value = s1_bi_q ? ((s1_sum_q[k] + 2) >>> 2) : (s1_sum_q[k] >>> 1);
+        end else if (s1_bi_q) begin
+          value = (s1_sum_q[k] >>> (4'(den) + 4'd1)) + s1_offset_q[plane];
+        end else begin
+          value = (s1_sum_q[k] >>> den) + s1_offset_q[plane];
+        end
+        pel[k] = clip8(24'(value));
+      end
+      out_o.ctx  <= s1_side_q.ctx;
+      out_o.noop <= s1_side_q.noop;
+      out_o.blk  <= s1_side_q.blk;
+      out_o.last <= s1_side_q.last;
+      out_o.luma <= pel[15:0];
+      out_o.cb   <= pel[19:16];
+      out_o.cr   <= pel[23:20];
+    end
+  end
+
+  // ==========================================================================
+  // Busy
+  // ==========================================================================
+
+  always_comb begin
+    busy_o = '0;
+    if (s1_valid_q) begin
+      busy_o[s1_side_q.ctx] = 1'b1;
+    end
+    if (out_valid_o) begin
+      busy_o[out_o.ctx] = 1'b1;
+    end
+    if (hold_valid_q) begin
+      busy_o[hold_ctx_q] = 1'b1;
+    end
+  end
+
+  `HV_ASSERT(a_bi_pairs, !(in_valid_i && in_side_i.bi_second) || hold_valid_q)
+  `HV_ASSERT(a_no_double_hold, !(absorb_o && hold_valid_q))
+
+endmodule

@@ -1,0 +1,183 @@
+// ============================================================================
+// hv_rstage_pkg.sv : reconstruction stage private types
+// ============================================================================
+
+package hv_rstage_pkg;
+
+  import hv_pkg::*;
+
+  // ==========================================================================
+  // Widths
+  // ==========================================================================
+
+  localparam int unsigned RES_W       = 16;
+  localparam int unsigned DEQ_W       = 20;
+  localparam int unsigned TX_W        = 22;
+  localparam int unsigned LS_W        = 15;
+  localparam int unsigned PIX_W       = 8;
+  localparam int unsigned NUM_BLK     = 24;
+  localparam int unsigned BLK_W       = 5;
+
+  typedef logic signed [RES_W-1:0] res_t;
+  typedef logic signed [DEQ_W-1:0] deq_t;
+  typedef logic signed [TX_W-1:0]  tx_t;
+
+  // Record queue between the E-to-R buffer and reconstruction
+  localparam int unsigned RQ_DEPTH    = 4;
+  localparam int unsigned RQ_IDX_W    = 2;
+
+  // Outstanding writes tracked for read-after-write ordering
+  localparam int unsigned WQ_DEPTH    = 4;
+  localparam int unsigned WQ_IDX_W    = 2;
+
+  // ==========================================================================
+  // Above-row and save records in the work window
+  // ==========================================================================
+
+  // Each macroblock column holds the bottom luma row in beat 0 and the bottom
+  // Cb and Cr rows in beat 1 (Cb in the low 64 bits).
+  localparam int unsigned ABOVE_BEATS      = 2;
+  localparam int unsigned ABOVE_READ_BEATS = 5;
+  localparam int unsigned SAVE_BEATS       = 3;
+
+  // ==========================================================================
+  // Records
+  // ==========================================================================
+
+  typedef struct packed {
+    logic                  noop;
+    mb_class_e             mbc;
+    logic                  t8x8;
+    logic [QP_W-1:0]       qp_y;
+    logic [QP_W-1:0]       qp_cb;
+    logic [QP_W-1:0]       qp_cr;
+    logic [SP_TAG_W-1:0]   sp_tag;
+  } iq_job_t;
+
+  // One column of four residuals of a 4x4 block (blocks 16 to 23 are chroma)
+  typedef struct packed {
+    logic [BLK_W-1:0]                  blk;
+    logic [1:0]                        col;
+    res_t [3:0]                        data;
+  } res_col_t;
+
+  // Neighbour samples of the macroblock above and above right
+  typedef struct packed {
+    logic [7:0][PIX_W-1:0]             luma_right;
+    logic [7:0][PIX_W-1:0]             cr;
+    logic [7:0][PIX_W-1:0]             cb;
+    logic [15:0][PIX_W-1:0]            luma;
+  } above_t;
+
+  // Right column of the previous macroblock and its above-left corners
+  typedef struct packed {
+    logic [PIX_W-1:0]                  corner_cr;
+    logic [PIX_W-1:0]                  corner_cb;
+    logic [PIX_W-1:0]                  corner_luma;
+    logic [7:0][PIX_W-1:0]             cr;
+    logic [7:0][PIX_W-1:0]             cb;
+    logic [15:0][PIX_W-1:0]            luma;
+  } left_t;
+
+  typedef struct packed {
+    mb_class_e                         mbc;
+    logic [15:0][3:0]                  intra_mode;
+    logic [1:0]                        i16_mode;
+    logic [1:0]                        chroma_mode;
+    nb_avail_t                         nb_avail;
+    logic                              conceal_fill;
+    above_t                            above;
+  } intra_job_t;
+
+  // ==========================================================================
+  // Helpers
+  // ==========================================================================
+
+  // qP / 6 without a divider, exact for qP 0 to 63
+  function automatic logic [3:0] qp_div6(input logic [QP_W-1:0] qp);
+    logic [11:0] product;
+    product = 12'(qp) * 12'd43;
+    return 4'(product >> 8);
+  endfunction
+
+  function automatic logic [2:0] qp_mod6(input logic [QP_W-1:0] qp);
+    logic [QP_W-1:0] base;
+    base = QP_W'(qp_div6(qp)) * QP_W'(6);
+    return 3'(qp - base);
+  endfunction
+
+  // normAdjust4x4 by qP % 6, for a position with odd row and column flags
+  function automatic logic [5:0] norm4(input logic [2:0] m, input logic row_odd,
+                                       input logic col_odd);
+    logic [2:0][5:0] v;
+    case (m)
+      3'd0:    v = {6'd13, 6'd16, 6'd10};
+      3'd1:    v = {6'd14, 6'd18, 6'd11};
+      3'd2:    v = {6'd16, 6'd20, 6'd13};
+      3'd3:    v = {6'd18, 6'd23, 6'd14};
+      3'd4:    v = {6'd20, 6'd25, 6'd16};
+      default: v = {6'd23, 6'd29, 6'd18};
+    endcase
+    if (!row_odd && !col_odd) begin
+      return v[0];
+    end
+    if (row_odd && col_odd) begin
+      return v[1];
+    end
+    return v[2];
+  endfunction
+
+  // normAdjust8x8 by qP % 6, for a position given by row and column mod 4
+  function automatic logic [5:0] norm8(input logic [2:0] m, input logic [1:0] row,
+                                       input logic [1:0] col);
+    logic [5:0][5:0] v;
+    case (m)
+      3'd0:    v = {6'd24, 6'd25, 6'd19, 6'd32, 6'd18, 6'd20};
+      3'd1:    v = {6'd26, 6'd28, 6'd21, 6'd35, 6'd19, 6'd22};
+      3'd2:    v = {6'd31, 6'd33, 6'd24, 6'd42, 6'd23, 6'd26};
+      3'd3:    v = {6'd33, 6'd35, 6'd26, 6'd45, 6'd25, 6'd28};
+      3'd4:    v = {6'd38, 6'd40, 6'd30, 6'd51, 6'd28, 6'd32};
+      default: v = {6'd43, 6'd46, 6'd34, 6'd58, 6'd32, 6'd36};
+    endcase
+    if (row == 2'd0 && col == 2'd0) begin
+      return v[0];
+    end
+    if (row[0] && col[0]) begin
+      return v[1];
+    end
+    if (row == 2'd2 && col == 2'd2) begin
+      return v[2];
+    end
+    if ((row == 2'd0 && col[0]) || (row[0] && col == 2'd0)) begin
+      return v[3];
+    end
+    if ((row == 2'd0 && col == 2'd2) || (row == 2'd2 && col == 2'd0)) begin
+      return v[4];
+    end
+    return v[5];
+  endfunction
+
+  // luma4x4BlkIdx to {block row, block column}
+  function automatic logic [3:0] blk_pos(input logic [3:0] blk);
+    return {blk[3], blk[1], blk[2], blk[0]};
+  endfunction
+
+  function automatic logic [PIX_W-1:0] clip_pixel(input logic signed [RES_W+1:0] value);
+    if (value < 0) begin
+      return '0;
+    end
+    if (value > 255) begin
+      return 8'd255;
+    end
+    return PIX_W'(value);
+  endfunction
+
+  function automatic logic is_intra(input mb_class_e mbc);
+    return (mbc == MBC_I4X4) || (mbc == MBC_I8X8) || (mbc == MBC_I16X16) || (mbc == MBC_IPCM);
+  endfunction
+
+  function automatic logic is_inter(input mb_class_e mbc);
+    return (mbc == MBC_P) || (mbc == MBC_P_SKIP) || (mbc == MBC_B) || (mbc == MBC_B_SKIP);
+  endfunction
+
+endpackage
