@@ -1,0 +1,10 @@
+-f rtl/hv_bsfe.f
+rtl/estage/hv_picmgr_slot.sv
+rtl/estage/hv_picmgr_list.sv
+rtl/estage/hv_picmgr_poc.sv
+rtl/estage/hv_picmgr.sv
++incdir+dv/common
+dv/common/hv_axil_if.sv
+dv/common/hv_tb_pkg.sv
+dv/bsfe/tb_bsfe_mem.sv
+dv/bsfe/tb_bsfe.sv

@@ -1,0 +1,210 @@
+// ============================================================================
+// hv_bsfe_br.sv : RBSP bit reader with a 32-bit view
+// ============================================================================
+
+`include "hv_assert.svh"
+
+module hv_bsfe_br
+  import hv_pkg::*;
+  import hv_bsfe_pkg::*;
+(
+  input  logic             clk_i,
+  input  logic             rst_ni,
+
+  input  logic             start_i,
+  input  logic [2:0]       start_bits_i,
+  input  logic             start_past_end_i,
+
+  // Bytes arrive without the last one held back, so an open unit is not
+  // known to have more data
+  input  logic             eager_i,
+  input  logic [OFS_W-1:0] start_end_ofs_i,
+
+  // RBSP bytes
+  input  logic             in_valid_i,
+  output logic             in_ready_o,
+  input  rbsp_byte_t       in_i,
+
+  // View and take
+  output logic             view_valid_o,
+  output br_view_t         view_o,
+  input  logic             take_i,
+  input  logic [5:0]       count_i,
+
+  // Rest of the NAL unit dropped, then the next one opened
+  input  logic             skip_i,
+  input  logic             next_nal_i,
+  output logic             past_end_o,
+  output logic [3:0]       popped_o,
+
+  // Position of the next unread bit
+  output logic             head_valid_o,
+  output rbsp_byte_t       head_o,
+  output logic [OFS_W-1:0] end_ofs_o
+);
+
+  localparam int unsigned DEPTH = 8;
+  localparam int unsigned CNT_W = 4;
+
+  rbsp_byte_t             items_q [DEPTH];
+  logic [CNT_W-1:0]       count_q;
+  logic [2:0]             bit_ofs_q;
+  logic                   past_end_q;
+  logic [OFS_W-1:0]       end_ofs_q;
+
+  logic [39:0]            window;
+  logic [39:0]            shifted;
+  logic                   unused_low;
+  logic                   end_in_buf;
+  logic [3:0]             in_zeros;
+  logic signed [7:0]      rem_bits;
+  logic signed [7:0]      ones_q;
+  logic signed [7:0]      rem_after;
+  logic signed [7:0]      ones_after;
+  logic [6:0]             new_pos;
+  logic [CNT_W-1:0]       pop;
+  logic                   pop_last;
+  logic                   push;
+  logic [CNT_W-1:0]       kept;
+
+  // ==========================================================================
+  // View
+  // ==========================================================================
+
+  always_comb begin
+    window = '0;
+    for (int i = 0; i < 5; i++) begin
+      if (CNT_W'(i) < count_q) begin
+        window[39-8*i -: 8] = items_q[i].data;
+      end
+    end
+  end
+
+  assign shifted    = window << bit_ofs_q;
+  assign unused_low = ^shifted[7:0];
+
+  assign end_in_buf = (count_q != '0) && items_q[3'(count_q - 1'b1)].last;
+
+  // Distance from the next bit to the last one bit buffered, so the stop
+  // bit is known whatever item closes the unit
+  always_comb begin
+    in_zeros = 4'd8;
+    for (int b = 7; b >= 0; b--) begin
+      if (in_i.data[b]) begin
+        in_zeros = 4'(b);
+      end
+    end
+  end
+
+  assign rem_bits = $signed({1'b0, count_q, 3'b000}) - $signed({5'b0, bit_ofs_q});
+
+  assign view_valid_o = past_end_q || end_in_buf || (rem_bits >= 8'sd32);
+  always_comb begin
+    view_o           = '0;
+    view_o.bit_ofs   = bit_ofs_q;
+    if (past_end_q) begin
+      view_o.at_end    = 1'b1;
+    end else begin
+      view_o.bits      = shifted[39:8];
+      view_o.more_data = (!end_in_buf && !eager_i) || (ones_q > 8'sd1);
+      view_o.at_end    = end_in_buf && (ones_q <= 8'sd0);
+    end
+  end
+
+  // ==========================================================================
+  // Take, skip and fill
+  // ==========================================================================
+
+  assign new_pos = {4'b0, bit_ofs_q} + (take_i ? {1'b0, count_i} : 7'd0);
+
+  always_comb begin
+    pop      = '0;
+    pop_last = 1'b0;
+    if (skip_i && !past_end_q) begin
+      pop      = count_q;
+      pop_last = end_in_buf;
+    end else if (take_i && !past_end_q) begin
+      if (end_in_buf && (CNT_W'(new_pos[6:3]) >= count_q)) begin
+        pop      = count_q;
+        pop_last = 1'b1;
+      end else begin
+        pop = CNT_W'(new_pos[6:3]);
+      end
+    end
+  end
+
+  assign kept         = count_q - pop;
+
+  always_comb begin
+    rem_after  = rem_bits;
+    ones_after = ones_q;
+    if (take_i && !past_end_q) begin
+      rem_after  = rem_bits - $signed({2'b0, count_i});
+      ones_after = ones_q - $signed({2'b0, count_i});
+    end
+    if (ones_after < -8'sd32) begin
+      ones_after = -8'sd32;
+    end
+    if (push && in_i.data != 8'h00) begin
+      ones_after = rem_after + 8'sd8 - $signed({4'b0, in_zeros});
+    end
+  end
+  assign in_ready_o   = (count_q != CNT_W'(DEPTH)) && !end_in_buf && !past_end_q;
+  assign push         = in_valid_i && in_ready_o;
+  assign past_end_o   = past_end_q;
+  assign popped_o     = pop;
+  assign head_valid_o = (count_q != '0);
+  assign head_o       = items_q[0];
+  assign end_ofs_o    = end_ofs_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_q    <= '0;
+      bit_ofs_q  <= '0;
+      past_end_q <= 1'b0;
+      end_ofs_q  <= '0;
+      ones_q     <= '0;
+      for (int i = 0; i < DEPTH; i++) begin
+        items_q[i] <= '0;
+      end
+    end else if (start_i) begin
+      count_q    <= '0;
+      bit_ofs_q  <= start_bits_i;
+      past_end_q <= start_past_end_i;
+      end_ofs_q  <= start_end_ofs_i;
+      ones_q     <= '0;
+    end else begin
+      for (int i = 0; i < DEPTH; i++) begin
+        if (i + int'(pop) < DEPTH) begin
+          items_q[i] <= items_q[i + int'(pop)];
+        end
+      end
+      if (push) begin
+        items_q[3'(kept)] <= in_i;
+      end
+      count_q <= kept + CNT_W'(push);
+      ones_q  <= ones_after;
+      if (pop_last) begin
+        past_end_q <= 1'b1;
+        bit_ofs_q  <= '0;
+        end_ofs_q  <= items_q[3'(count_q - 1'b1)].ofs + 1'b1;
+      end else if (take_i && !past_end_q) begin
+        bit_ofs_q <= new_pos[2:0];
+      end
+      if (next_nal_i) begin
+        past_end_q <= 1'b0;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Checks
+  // ==========================================================================
+
+  `HV_ASSERT(a_take_count, !take_i || (count_i != '0 && count_i <= 6'd32))
+  `HV_ASSERT(a_take_valid, !take_i || view_valid_o)
+  `HV_ASSERT(a_pop_range, pop <= count_q)
+  `HV_ASSERT(a_count_range, count_q <= CNT_W'(DEPTH))
+  `HV_ASSERT_KNOWN(a_view_valid_known, view_valid_o)
+
+endmodule

@@ -1,0 +1,57 @@
+// ============================================================================
+// hv_bsfe_expg.sv : exp-Golomb decode of one view
+// ============================================================================
+
+`include "hv_assert.svh"
+
+module hv_bsfe_expg
+  import hv_bsfe_pkg::*;
+(
+  input  logic [31:0]        bits_i,
+  input  logic               intra_i,
+
+  // Leading zeros, 32 when the view holds no one bit
+  output logic [5:0]         lz_o,
+
+  // Whole code inside the view (at most 15 leading zeros)
+  output logic               fits_o,
+  output logic [5:0]         len_o,
+  output logic [31:0]        ue_o,
+  output logic signed [31:0] se_o,
+  output logic [5:0]         cbp_o,
+  output logic               cbp_err_o
+);
+
+  logic [31:0] code;
+
+  // Leading zeros
+  always_comb begin
+    lz_o = 6'd32;
+    for (int b = 0; b < 32; b++) begin
+      if (bits_i[b]) begin
+        lz_o = 6'(31 - b);
+      end
+    end
+  end
+
+  assign fits_o = (lz_o <= 6'd15);
+  assign len_o  = {lz_o[4:0], 1'b1};
+
+  // Code value, the top 2*lz+1 bits of the view
+  assign code = bits_i >> (5'd31 - {lz_o[3:0], 1'b0});
+  assign ue_o = code - 1'b1;
+
+  // Mapped values
+  always_comb begin
+    if (ue_o[0]) begin
+      se_o = $signed({1'b0, ue_o[31:1]}) + 32'sd1;
+    end else begin
+      se_o = -$signed({1'b0, ue_o[31:1]});
+    end
+  end
+
+  assign cbp_err_o = (ue_o > 32'd47);
+  assign cbp_o     = cbp_err_o ? 6'd0
+                   : (intra_i ? CBP_INTRA[ue_o[5:0]] : CBP_INTER[ue_o[5:0]]);
+
+endmodule

@@ -1,0 +1,745 @@
+// ============================================================================
+// hv_bsfe_parse_ps.sv : SPS, VUI and PPS syntax
+// ============================================================================
+
+`include "hv_assert.svh"
+
+module hv_bsfe_parse_ps
+  import hv_pkg::*;
+  import hv_bsfe_pkg::*;
+(
+  input  logic                     clk_i,
+  input  logic                     rst_ni,
+
+  input  logic                     go_i,
+  input  logic                     abort_i,
+  input  nal_type_e                nal_type_i,
+  output logic                     active_o,
+  output logic                     done_o,
+  output logic [ERR_W-1:0]         err_o,
+
+  // Element request and result
+  output el_kind_e                 el_kind_o,
+  output logic [5:0]               el_bits_o,
+  input  logic                     el_done_i,
+  input  logic [31:0]              el_u_i,
+  input  logic signed [31:0]       el_s_i,
+  input  logic                     el_trunc_i,
+  input  logic                     el_bad_i,
+  input  logic                     view_valid_i,
+  input  logic                     more_data_i,
+
+  output sps_rec_t                 sps_o,
+  output logic [4:0]               sps_id_o,
+  output pps_rec_t                 pps_o,
+  output logic [7:0]               pps_id_o,
+
+  // Scaling list bytes in scan order
+  output logic                     sl_we_o,
+  output logic [7:0]               sl_waddr_o,
+  output logic [7:0]               sl_wdata_o
+);
+
+  // ==========================================================================
+  // States
+  // ==========================================================================
+
+  typedef enum logic [6:0] {
+    S_IDLE,
+    // Sequence parameter set
+    S_SPS_PROFILE, S_SPS_CONSTR, S_SPS_LEVEL, S_SPS_ID, S_SPS_CHROMA,
+    S_SPS_DEPTH_Y, S_SPS_DEPTH_C, S_SPS_BYPASS, S_SPS_SCALING,
+    S_SPS_FRAME_NUM, S_SPS_POC_TYPE, S_SPS_POC_LSB, S_SPS_POC_ZERO,
+    S_SPS_NON_REF, S_SPS_TOP_BOTTOM, S_SPS_CYCLE, S_SPS_CYCLE_OFS, S_SPS_CYCLE_WR,
+    S_SPS_NUM_REF, S_SPS_GAPS, S_SPS_WIDTH, S_SPS_HEIGHT, S_SPS_FRAME_ONLY,
+    S_SPS_MBAFF, S_SPS_D8X8, S_SPS_CROP, S_SPS_CROP_L, S_SPS_CROP_R,
+    S_SPS_CROP_T, S_SPS_CROP_B, S_SPS_VUI,
+    // Video usability information
+    S_VUI_AR, S_VUI_AR_IDC, S_VUI_SAR_W, S_VUI_SAR_H, S_VUI_OVERSCAN,
+    S_VUI_OVERSCAN_OK, S_VUI_SIGNAL, S_VUI_FORMAT, S_VUI_RANGE,
+    S_VUI_COLOUR, S_VUI_PRIMARIES, S_VUI_TRANSFER, S_VUI_MATRIX,
+    S_VUI_CHROMA_LOC, S_VUI_LOC_TOP, S_VUI_LOC_BOT, S_VUI_TIMING,
+    S_VUI_UNITS, S_VUI_SCALE, S_VUI_FIXED, S_VUI_NAL_HRD, S_VUI_VCL_HRD,
+    S_VUI_LOW_DELAY, S_VUI_PIC_STRUCT, S_VUI_RESTRICT, S_VUI_MV_BOUND,
+    S_VUI_BYTES, S_VUI_BITS, S_VUI_MV_H, S_VUI_MV_V, S_VUI_REORDER,
+    S_VUI_DPB,
+    // Hypothetical reference decoder parameters
+    S_HRD_CNT, S_HRD_SCALES, S_HRD_RATE, S_HRD_SIZE, S_HRD_CBR, S_HRD_TAIL,
+    // Picture parameter set
+    S_PPS_ID, S_PPS_SPS, S_PPS_CABAC, S_PPS_BOTTOM, S_PPS_GROUPS,
+    S_PPS_REF_L0, S_PPS_REF_L1, S_PPS_WP, S_PPS_WBP, S_PPS_QP, S_PPS_QS,
+    S_PPS_CQO, S_PPS_DBF, S_PPS_CIP, S_PPS_RPC, S_PPS_MORE, S_PPS_T8X8,
+    S_PPS_SCALING, S_PPS_CQO2,
+    // Scaling lists
+    S_SL_FLAG, S_SL_DELTA, S_SL_FILL,
+    S_DONE
+  } state_e;
+
+  state_e             state_q;
+  state_e             sl_return_q;
+  logic [ERR_W-1:0]   err_q;
+  logic               done_q;
+  nal_type_e          nal_type_q;
+  sps_rec_t           sps_q;
+  logic [4:0]         sps_id_q;
+  pps_rec_t           pps_q;
+  logic [7:0]         pps_id_q;
+  logic [7:0]         profile_q;
+
+  // Loop counters
+  logic [4:0]         hrd_count_q;
+  logic [4:0]         hrd_idx_q;
+  logic [1:0]         hrd_tail_q;
+  logic [7:0]         cycle_left_q;
+  logic [7:0]         cycle_idx_q;
+  logic [1:0]         cycle_byte_q;
+  logic signed [31:0] cycle_sum_q;
+  logic [2:0]         sl_list_q;
+  logic [2:0]         sl_lists_q;
+  logic [6:0]         sl_pos_q;
+  logic [7:0]         sl_last_q;
+  logic [7:0]         sl_next_q;
+
+  el_kind_e           el_kind;
+  logic [5:0]         el_bits;
+  logic               el_done;
+  logic [31:0]        el_u;
+  logic signed [31:0] el_s;
+  logic               el_flag;
+  logic               el_trunc;
+  logic               el_bad;
+  logic [7:0]         sl_wdata;
+  logic [7:0]         sl_waddr;
+
+  assign el_done  = el_done_i;
+  assign el_u     = el_u_i;
+  assign el_s     = el_s_i;
+  assign el_flag  = el_u_i[0];
+  assign el_trunc = el_trunc_i && (state_q != S_IDLE);
+  assign el_bad   = el_bad_i && (state_q != S_IDLE);
+
+  // ==========================================================================
+  // Element of each state
+  // ==========================================================================
+
+  always_comb begin
+    el_kind = EL_NONE;
+    el_bits = '0;
+    unique case (state_q)
+      S_SPS_PROFILE, S_SPS_CONSTR, S_SPS_LEVEL, S_VUI_AR_IDC, S_VUI_PRIMARIES,
+      S_VUI_TRANSFER, S_VUI_MATRIX, S_HRD_SCALES: begin
+        el_kind = EL_U;
+        el_bits = 6'd8;
+      end
+      S_VUI_SAR_W, S_VUI_SAR_H: begin
+        el_kind = EL_U;
+        el_bits = 6'd16;
+      end
+      S_VUI_UNITS, S_VUI_SCALE: begin
+        el_kind = EL_U;
+        el_bits = 6'd32;
+      end
+      S_VUI_FORMAT: begin
+        el_kind = EL_U;
+        el_bits = 6'd3;
+      end
+      S_HRD_TAIL: begin
+        el_kind = EL_U;
+        el_bits = 6'd5;
+      end
+      S_PPS_WBP: begin
+        el_kind = EL_U;
+        el_bits = 6'd2;
+      end
+      S_SPS_BYPASS, S_SPS_SCALING, S_SPS_POC_ZERO, S_SPS_GAPS,
+      S_SPS_FRAME_ONLY, S_SPS_MBAFF, S_SPS_D8X8, S_SPS_CROP, S_SPS_VUI,
+      S_VUI_AR, S_VUI_OVERSCAN, S_VUI_OVERSCAN_OK, S_VUI_SIGNAL, S_VUI_RANGE,
+      S_VUI_COLOUR, S_VUI_CHROMA_LOC, S_VUI_TIMING, S_VUI_FIXED,
+      S_VUI_NAL_HRD, S_VUI_VCL_HRD, S_VUI_PIC_STRUCT,
+      S_VUI_RESTRICT, S_VUI_MV_BOUND, S_HRD_CBR, S_PPS_CABAC, S_PPS_BOTTOM,
+      S_PPS_WP, S_PPS_DBF, S_PPS_CIP, S_PPS_RPC, S_PPS_T8X8, S_PPS_SCALING,
+      S_SL_FLAG: begin
+        el_kind = EL_U;
+        el_bits = 6'd1;
+      end
+      S_SPS_NON_REF, S_SPS_TOP_BOTTOM, S_SPS_CYCLE_OFS, S_PPS_QP, S_PPS_QS,
+      S_PPS_CQO, S_PPS_CQO2, S_SL_DELTA: begin
+        el_kind = EL_SE;
+      end
+      S_IDLE, S_PPS_MORE, S_SL_FILL, S_SPS_CYCLE_WR, S_DONE: begin
+        el_kind = EL_NONE;
+      end
+      S_VUI_LOW_DELAY: begin
+        el_kind = (hrd_tail_q != 2'b00) ? EL_U : EL_NONE;
+        el_bits = 6'd1;
+      end
+      default: begin
+        el_kind = EL_UE;
+      end
+    endcase
+  end
+
+  assign el_kind_o = el_kind;
+  assign el_bits_o = el_bits;
+
+  // ==========================================================================
+  // Syntax
+  // ==========================================================================
+
+  function automatic logic high_profile(input logic [7:0] profile);
+    return profile inside {8'd100, 8'd110, 8'd122, 8'd244, 8'd44, 8'd83,
+                           8'd86, 8'd118, 8'd128, 8'd138, 8'd139, 8'd134, 8'd135};
+  endfunction
+
+  function automatic logic [7:0] sl_base(input logic [2:0] list);
+    return (list < 3'd6) ? {1'b0, list, 4'h0} : (8'd96 + {1'b0, list[0], 6'h00});
+  endfunction
+
+  assign sl_wdata = (sl_next_q == 8'd0) ? sl_last_q : sl_next_q;
+  assign sl_waddr = sl_base(sl_list_q) + {1'b0, sl_pos_q};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q       <= S_IDLE;
+      sl_return_q   <= S_IDLE;
+      err_q         <= '0;
+      done_q        <= 1'b0;
+      nal_type_q    <= NAL_SPS;
+      sps_q         <= '0;
+      sps_id_q      <= '0;
+      pps_q         <= '0;
+      pps_id_q      <= '0;
+      profile_q     <= '0;
+      hrd_count_q   <= '0;
+      hrd_idx_q     <= '0;
+      hrd_tail_q    <= '0;
+      cycle_left_q  <= '0;
+      cycle_idx_q   <= '0;
+      cycle_byte_q  <= '0;
+      cycle_sum_q   <= '0;
+      sl_list_q     <= '0;
+      sl_lists_q    <= '0;
+      sl_pos_q      <= '0;
+      sl_last_q     <= '0;
+      sl_next_q     <= '0;
+    end else begin
+      done_q <= 1'b0;
+
+      if (abort_i) begin
+        state_q <= S_IDLE;
+      end else if (go_i) begin
+        err_q      <= '0;
+        nal_type_q <= nal_type_i;
+        hrd_tail_q <= '0;
+        if (nal_type_i == NAL_SPS) begin
+          sps_q       <= '0;
+          sps_q.valid <= 1'b1;
+          state_q     <= S_SPS_PROFILE;
+        end else begin
+          pps_q       <= '0;
+          pps_q.valid <= 1'b1;
+          state_q     <= S_PPS_ID;
+        end
+      end else if (el_trunc || el_bad) begin
+        err_q[el_trunc ? ERR_TRUNCATED : ERR_SYNTAX] <= 1'b1;
+        err_q[ERR_HEADER] <= 1'b1;
+        state_q <= S_DONE;
+      end else if (el_done || el_kind == EL_NONE) begin
+        unique case (state_q)
+          S_IDLE: begin
+            state_q <= S_IDLE;
+          end
+          S_DONE: begin
+            if (!done_q) begin
+              done_q  <= 1'b1;
+              state_q <= S_IDLE;
+            end
+          end
+
+          // ==================================================================
+          // Sequence parameter set
+          // ==================================================================
+
+          S_SPS_PROFILE: begin
+            profile_q         <= el_u[7:0];
+            sps_q.profile_idc <= el_u[7:0];
+            state_q           <= S_SPS_CONSTR;
+          end
+          S_SPS_CONSTR: begin
+            sps_q.constraint3 <= el_u[4];
+            state_q           <= S_SPS_LEVEL;
+          end
+          S_SPS_LEVEL: begin
+            sps_q.level_idc <= el_u[7:0];
+            state_q         <= S_SPS_ID;
+          end
+          S_SPS_ID: begin
+            sps_id_q <= el_u[4:0];
+            if (el_u > 32'd31) begin
+              err_q[ERR_HEADER] <= 1'b1;
+              state_q           <= S_DONE;
+            end else begin
+              state_q <= high_profile(profile_q) ? S_SPS_CHROMA : S_SPS_FRAME_NUM;
+            end
+          end
+          S_SPS_CHROMA, S_SPS_DEPTH_Y, S_SPS_DEPTH_C, S_SPS_BYPASS: begin
+            // Only 8-bit 4:2:0 without transform bypass is decoded
+            if ((state_q == S_SPS_CHROMA) ? (el_u != 32'd1) : (el_u != 32'd0)) begin
+              err_q[ERR_HEADER] <= 1'b1;
+              state_q           <= S_DONE;
+            end else begin
+              unique case (state_q)
+                S_SPS_CHROMA:  state_q <= S_SPS_DEPTH_Y;
+                S_SPS_DEPTH_Y: state_q <= S_SPS_DEPTH_C;
+                S_SPS_DEPTH_C: state_q <= S_SPS_BYPASS;
+                default:       state_q <= S_SPS_SCALING;
+              endcase
+            end
+          end
+          S_SPS_SCALING: begin
+            sps_q.scaling_present <= el_flag;
+            sl_list_q             <= '0;
+            sl_lists_q            <= 3'd7;
+            sl_return_q           <= S_SPS_FRAME_NUM;
+            state_q               <= el_flag ? S_SL_FLAG : S_SPS_FRAME_NUM;
+          end
+          S_SPS_FRAME_NUM: begin
+            sps_q.log2_max_frame_num <= 5'(el_u + 32'd4);
+            if (el_u > 32'd12) begin
+              err_q[ERR_HEADER] <= 1'b1;
+              state_q           <= S_DONE;
+            end else begin
+              state_q <= S_SPS_POC_TYPE;
+            end
+          end
+          S_SPS_POC_TYPE: begin
+            sps_q.poc_type <= el_u[1:0];
+            if (el_u > 32'd2) begin
+              err_q[ERR_HEADER] <= 1'b1;
+              state_q           <= S_DONE;
+            end else if (el_u == 32'd0) begin
+              state_q <= S_SPS_POC_LSB;
+            end else if (el_u == 32'd1) begin
+              state_q <= S_SPS_POC_ZERO;
+            end else begin
+              state_q <= S_SPS_NUM_REF;
+            end
+          end
+          S_SPS_POC_LSB: begin
+            sps_q.log2_max_poc_lsb <= 5'(el_u + 32'd4);
+            if (el_u > 32'd12) begin
+              err_q[ERR_HEADER] <= 1'b1;
+              state_q           <= S_DONE;
+            end else begin
+              state_q <= S_SPS_NUM_REF;
+            end
+          end
+          S_SPS_POC_ZERO: begin
+            sps_q.delta_poc_zero <= el_flag;
+            state_q              <= S_SPS_NON_REF;
+          end
+          S_SPS_NON_REF: begin
+            sps_q.offset_non_ref <= el_s;
+            state_q              <= S_SPS_TOP_BOTTOM;
+          end
+          S_SPS_TOP_BOTTOM: begin
+            sps_q.offset_top_bottom <= el_s;
+            state_q                 <= S_SPS_CYCLE;
+          end
+          S_SPS_CYCLE: begin
+            // A cycle table longer than one entry shares the scaling-list beats
+            cycle_left_q        <= el_u[7:0];
+            cycle_idx_q         <= '0;
+            cycle_byte_q        <= '0;
+            cycle_sum_q         <= '0;
+            sps_q.poc_cycle_len <= el_u[7:0];
+            if (el_u > 32'd255) begin
+              err_q[ERR_HEADER] <= 1'b1;
+              state_q           <= S_DONE;
+            end else begin
+              if (el_u > 32'(CYCLE_MAX) || (el_u > 32'd1 && sps_q.scaling_present)) begin
+                sps_q.oversize <= 1'b1;
+              end
+              state_q <= (el_u == 32'd0) ? S_SPS_NUM_REF : S_SPS_CYCLE_OFS;
+            end
+          end
+          S_SPS_CYCLE_OFS: begin
+            cycle_sum_q     <= cycle_sum_q + el_s;
+            sps_q.cycle_sum <= cycle_sum_q + el_s;
+            cycle_left_q    <= cycle_left_q - 8'd1;
+            if (sps_q.poc_cycle_len > 8'd1 && !sps_q.oversize) begin
+              state_q <= S_SPS_CYCLE_WR;
+            end else begin
+              state_q <= (cycle_left_q == 8'd1) ? S_SPS_NUM_REF : S_SPS_CYCLE_OFS;
+            end
+          end
+          S_SPS_CYCLE_WR: begin
+            // The running sum goes into the table a byte a cycle
+            cycle_byte_q <= cycle_byte_q + 2'd1;
+            if (cycle_byte_q == 2'd3) begin
+              cycle_idx_q <= cycle_idx_q + 8'd1;
+              state_q     <= (cycle_left_q == 8'd0) ? S_SPS_NUM_REF : S_SPS_CYCLE_OFS;
+            end
+          end
+          S_SPS_NUM_REF: begin
+            sps_q.max_num_ref_frames <= el_u[4:0];
+            if (el_u > 32'd16) begin
+              sps_q.oversize           <= 1'b1;
+              sps_q.max_num_ref_frames <= 5'd16;
+            end
+            state_q <= S_SPS_GAPS;
+          end
+          S_SPS_GAPS: begin
+            sps_q.gaps_allowed <= el_flag;
+            state_q            <= S_SPS_WIDTH;
+          end
+          S_SPS_WIDTH, S_SPS_HEIGHT: begin
+            if (el_u > 32'd255) begin
+              sps_q.oversize <= 1'b1;
+            end
+            if (state_q == S_SPS_WIDTH) begin
+              sps_q.width_mbs_m1 <= el_u[7:0];
+              state_q            <= S_SPS_HEIGHT;
+            end else begin
+              sps_q.height_mbs_m1 <= el_u[7:0];
+              state_q             <= S_SPS_FRAME_ONLY;
+            end
+          end
+          S_SPS_FRAME_ONLY: begin
+            sps_q.frame_mbs_only <= el_flag;
+            state_q <= el_flag ? S_SPS_D8X8 : S_SPS_MBAFF;
+          end
+          S_SPS_MBAFF: begin
+            // Field coding is not decoded; frame pictures of such a stream are
+            if (el_flag) begin
+              err_q[ERR_HEADER] <= 1'b1;
+              state_q           <= S_DONE;
+            end else begin
+              state_q <= S_SPS_D8X8;
+            end
+          end
+          S_SPS_D8X8: begin
+            sps_q.direct_8x8_inference <= el_flag;
+            state_q                    <= S_SPS_CROP;
+          end
+          S_SPS_CROP: begin
+            sps_q.crop <= el_flag;
+            state_q    <= el_flag ? S_SPS_CROP_L : S_SPS_VUI;
+          end
+          S_SPS_CROP_L, S_SPS_CROP_R, S_SPS_CROP_T, S_SPS_CROP_B: begin
+            if (el_u > 32'd2047) begin
+              err_q[ERR_HEADER] <= 1'b1;
+              state_q           <= S_DONE;
+            end else begin
+              unique case (state_q)
+                S_SPS_CROP_L: begin
+                  sps_q.crop_left <= el_u[10:0];
+                  state_q         <= S_SPS_CROP_R;
+                end
+                S_SPS_CROP_R: begin
+                  sps_q.crop_right <= el_u[10:0];
+                  state_q          <= S_SPS_CROP_T;
+                end
+                S_SPS_CROP_T: begin
+                  sps_q.crop_top <= el_u[10:0];
+                  state_q        <= S_SPS_CROP_B;
+                end
+                default: begin
+                  sps_q.crop_bottom <= el_u[10:0];
+                  state_q           <= S_SPS_VUI;
+                end
+              endcase
+            end
+          end
+          S_SPS_VUI: begin
+            state_q <= el_flag ? S_VUI_AR : S_DONE;
+          end
+
+          // ==================================================================
+          // Video usability information
+          // ==================================================================
+
+          S_VUI_AR:          state_q <= el_flag ? S_VUI_AR_IDC : S_VUI_OVERSCAN;
+          S_VUI_AR_IDC:      state_q <= (el_u[7:0] == 8'd255) ? S_VUI_SAR_W : S_VUI_OVERSCAN;
+          S_VUI_SAR_W:       state_q <= S_VUI_SAR_H;
+          S_VUI_SAR_H:       state_q <= S_VUI_OVERSCAN;
+          S_VUI_OVERSCAN:    state_q <= el_flag ? S_VUI_OVERSCAN_OK : S_VUI_SIGNAL;
+          S_VUI_OVERSCAN_OK: state_q <= S_VUI_SIGNAL;
+          S_VUI_SIGNAL:      state_q <= el_flag ? S_VUI_FORMAT : S_VUI_CHROMA_LOC;
+          S_VUI_FORMAT:      state_q <= S_VUI_RANGE;
+          S_VUI_RANGE:       state_q <= S_VUI_COLOUR;
+          S_VUI_COLOUR:      state_q <= el_flag ? S_VUI_PRIMARIES : S_VUI_CHROMA_LOC;
+          S_VUI_PRIMARIES:   state_q <= S_VUI_TRANSFER;
+          S_VUI_TRANSFER:    state_q <= S_VUI_MATRIX;
+          S_VUI_MATRIX:      state_q <= S_VUI_CHROMA_LOC;
+          S_VUI_CHROMA_LOC:  state_q <= el_flag ? S_VUI_LOC_TOP : S_VUI_TIMING;
+          S_VUI_LOC_TOP:     state_q <= S_VUI_LOC_BOT;
+          S_VUI_LOC_BOT:     state_q <= S_VUI_TIMING;
+          S_VUI_TIMING:      state_q <= el_flag ? S_VUI_UNITS : S_VUI_NAL_HRD;
+          S_VUI_UNITS:       state_q <= S_VUI_SCALE;
+          S_VUI_SCALE:       state_q <= S_VUI_FIXED;
+          S_VUI_FIXED:       state_q <= S_VUI_NAL_HRD;
+          S_VUI_NAL_HRD, S_VUI_VCL_HRD: begin
+            hrd_tail_q <= {hrd_tail_q[0], el_flag};
+            if (el_flag) begin
+              sl_return_q <= (state_q == S_VUI_NAL_HRD) ? S_VUI_VCL_HRD : S_VUI_LOW_DELAY;
+              state_q     <= S_HRD_CNT;
+            end else begin
+              state_q <= (state_q == S_VUI_NAL_HRD) ? S_VUI_VCL_HRD : S_VUI_LOW_DELAY;
+            end
+          end
+          S_VUI_LOW_DELAY:   state_q <= S_VUI_PIC_STRUCT;
+          S_VUI_PIC_STRUCT:  state_q <= S_VUI_RESTRICT;
+          S_VUI_RESTRICT: begin
+            sps_q.restriction <= el_flag;
+            state_q           <= el_flag ? S_VUI_MV_BOUND : S_DONE;
+          end
+          S_VUI_MV_BOUND:    state_q <= S_VUI_BYTES;
+          S_VUI_BYTES:       state_q <= S_VUI_BITS;
+          S_VUI_BITS:        state_q <= S_VUI_MV_H;
+          S_VUI_MV_H:        state_q <= S_VUI_MV_V;
+          S_VUI_MV_V:        state_q <= S_VUI_REORDER;
+          S_VUI_REORDER: begin
+            sps_q.max_num_reorder <= (el_u > 32'd16) ? 5'd16 : el_u[4:0];
+            state_q               <= S_VUI_DPB;
+          end
+          S_VUI_DPB: begin
+            sps_q.max_dec_buffering <= (el_u > 32'd16) ? 5'd16 : el_u[4:0];
+            if (el_u > 32'd16) begin
+              sps_q.oversize <= 1'b1;
+            end
+            state_q <= S_DONE;
+          end
+
+          // ==================================================================
+          // Hypothetical reference decoder parameters
+          // ==================================================================
+
+          S_HRD_CNT: begin
+            hrd_count_q <= el_u[4:0];
+            hrd_idx_q   <= '0;
+            if (el_u > 32'd31) begin
+              err_q[ERR_HEADER] <= 1'b1;
+              state_q           <= S_DONE;
+            end else begin
+              state_q <= S_HRD_SCALES;
+            end
+          end
+          S_HRD_SCALES: state_q <= S_HRD_RATE;
+          S_HRD_RATE:   state_q <= S_HRD_SIZE;
+          S_HRD_SIZE:   state_q <= S_HRD_CBR;
+          S_HRD_CBR: begin
+            hrd_idx_q <= hrd_idx_q + 5'd1;
+            if (hrd_idx_q == hrd_count_q) begin
+              hrd_count_q <= 5'd3;
+              hrd_idx_q   <= '0;
+              state_q     <= S_HRD_TAIL;
+            end else begin
+              state_q <= S_HRD_RATE;
+            end
+          end
+          S_HRD_TAIL: begin
+            hrd_idx_q <= hrd_idx_q + 5'd1;
+            if (hrd_idx_q == hrd_count_q) begin
+              state_q <= sl_return_q;
+            end
+          end
+
+          // ==================================================================
+          // Picture parameter set
+          // ==================================================================
+
+          S_PPS_ID: begin
+            pps_id_q <= el_u[7:0];
+            if (el_u > 32'd255) begin
+              err_q[ERR_HEADER] <= 1'b1;
+              state_q           <= S_DONE;
+            end else begin
+              state_q <= S_PPS_SPS;
+            end
+          end
+          S_PPS_SPS: begin
+            pps_q.sps_id <= el_u[4:0];
+            if (el_u > 32'd31) begin
+              err_q[ERR_HEADER] <= 1'b1;
+              state_q           <= S_DONE;
+            end else begin
+              state_q <= S_PPS_CABAC;
+            end
+          end
+          S_PPS_CABAC: begin
+            pps_q.cabac <= el_flag;
+            state_q     <= S_PPS_BOTTOM;
+          end
+          S_PPS_BOTTOM: begin
+            pps_q.bottom_poc_present <= el_flag;
+            state_q                  <= S_PPS_GROUPS;
+          end
+          S_PPS_GROUPS: begin
+            // Slice groups are outside High Profile
+            if (el_u != 32'd0) begin
+              err_q[ERR_HEADER] <= 1'b1;
+              state_q           <= S_DONE;
+            end else begin
+              state_q <= S_PPS_REF_L0;
+            end
+          end
+          S_PPS_REF_L0, S_PPS_REF_L1: begin
+            if (el_u > 32'd31) begin
+              err_q[ERR_HEADER] <= 1'b1;
+              state_q           <= S_DONE;
+            end else if (state_q == S_PPS_REF_L0) begin
+              pps_q.num_ref_l0_m1 <= el_u[4:0];
+              state_q             <= S_PPS_REF_L1;
+            end else begin
+              pps_q.num_ref_l1_m1 <= el_u[4:0];
+              state_q             <= S_PPS_WP;
+            end
+          end
+          S_PPS_WP: begin
+            pps_q.weighted_pred <= el_flag;
+            state_q             <= S_PPS_WBP;
+          end
+          S_PPS_WBP: begin
+            pps_q.weighted_bipred <= el_u[1:0];
+            if (el_u[1:0] == 2'd3) begin
+              err_q[ERR_HEADER] <= 1'b1;
+              state_q           <= S_DONE;
+            end else begin
+              state_q <= S_PPS_QP;
+            end
+          end
+          S_PPS_QP: begin
+            pps_q.init_qp_m26 <= el_s[5:0];
+            if (el_s < -32'sd26 || el_s > 32'sd25) begin
+              err_q[ERR_HEADER] <= 1'b1;
+              state_q           <= S_DONE;
+            end else begin
+              state_q <= S_PPS_QS;
+            end
+          end
+          S_PPS_QS: begin
+            state_q <= S_PPS_CQO;
+          end
+          S_PPS_CQO, S_PPS_CQO2: begin
+            if (el_s < -32'sd12 || el_s > 32'sd12) begin
+              err_q[ERR_HEADER] <= 1'b1;
+              state_q           <= S_DONE;
+            end else if (state_q == S_PPS_CQO) begin
+              pps_q.chroma_qp_ofs  <= el_s[4:0];
+              pps_q.chroma_qp_ofs2 <= el_s[4:0];
+              state_q              <= S_PPS_DBF;
+            end else begin
+              pps_q.chroma_qp_ofs2 <= el_s[4:0];
+              state_q              <= S_DONE;
+            end
+          end
+          S_PPS_DBF: begin
+            pps_q.dbf_control <= el_flag;
+            state_q           <= S_PPS_CIP;
+          end
+          S_PPS_CIP: begin
+            pps_q.constrained_intra <= el_flag;
+            state_q                 <= S_PPS_RPC;
+          end
+          S_PPS_RPC: begin
+            pps_q.redundant_pic_cnt <= el_flag;
+            state_q                 <= S_PPS_MORE;
+          end
+          S_PPS_MORE: begin
+            if (view_valid_i) begin
+              state_q <= more_data_i ? S_PPS_T8X8 : S_DONE;
+            end
+          end
+          S_PPS_T8X8: begin
+            pps_q.t8x8_mode <= el_flag;
+            state_q         <= S_PPS_SCALING;
+          end
+          S_PPS_SCALING: begin
+            pps_q.scaling_present <= el_flag;
+            sl_list_q             <= '0;
+            sl_lists_q            <= pps_q.t8x8_mode ? 3'd7 : 3'd5;
+            sl_return_q           <= S_PPS_CQO2;
+            state_q               <= el_flag ? S_SL_FLAG : S_PPS_CQO2;
+          end
+
+          // ==================================================================
+          // Scaling lists: delta_scale until nextScale is zero, then repeats
+          // ==================================================================
+
+          S_SL_FLAG: begin
+            sl_pos_q  <= '0;
+            sl_last_q <= 8'd8;
+            sl_next_q <= 8'd8;
+            if (el_flag) begin
+              state_q <= S_SL_DELTA;
+            end else begin
+              if (nal_type_q == NAL_SPS) begin
+                sps_q.scaling[sl_list_q] <= SL_FALLBACK;
+              end else begin
+                pps_q.scaling[sl_list_q] <= SL_FALLBACK;
+              end
+              sl_list_q <= sl_list_q + 3'd1;
+              state_q   <= (sl_list_q == sl_lists_q) ? sl_return_q : S_SL_FLAG;
+            end
+          end
+          S_SL_DELTA: begin
+            if (el_s < -32'sd128 || el_s > 32'sd127) begin
+              err_q[ERR_HEADER] <= 1'b1;
+              state_q           <= S_DONE;
+            end else begin
+              sl_next_q <= sl_last_q + el_s[7:0];
+              state_q   <= S_SL_FILL;
+            end
+          end
+          S_SL_FILL: begin
+            if (sl_pos_q == '0) begin
+              if (nal_type_q == NAL_SPS) begin
+                sps_q.scaling[sl_list_q] <= (sl_next_q == 8'd0) ? SL_DEFAULT : SL_CODED;
+              end else begin
+                pps_q.scaling[sl_list_q] <= (sl_next_q == 8'd0) ? SL_DEFAULT : SL_CODED;
+              end
+            end
+            sl_last_q <= sl_wdata;
+            sl_pos_q  <= sl_pos_q + 7'd1;
+            if (sl_pos_q == ((sl_list_q < 3'd6) ? 7'd15 : 7'd63)
+                || (sl_pos_q == '0 && sl_next_q == 8'd0)) begin
+              sl_list_q <= sl_list_q + 3'd1;
+              state_q   <= (sl_list_q == sl_lists_q) ? sl_return_q : S_SL_FLAG;
+            end else begin
+              state_q <= (sl_next_q == 8'd0) ? S_SL_FILL : S_SL_DELTA;
+            end
+          end
+
+          default: begin
+            state_q <= S_DONE;
+          end
+        endcase
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Outputs
+  // ==========================================================================
+
+  assign active_o   = (state_q != S_IDLE);
+  assign done_o     = done_q;
+  assign err_o      = err_q;
+  assign sps_o      = sps_q;
+  assign sps_id_o   = sps_id_q;
+  assign pps_o      = pps_q;
+  assign pps_id_o   = pps_id_q;
+  assign sl_we_o    = (state_q == S_SL_FILL || state_q == S_SPS_CYCLE_WR) && !go_i && !abort_i;
+  assign sl_waddr_o = (state_q == S_SPS_CYCLE_WR) ? {cycle_idx_q[5:0], cycle_byte_q} : sl_waddr;
+  assign sl_wdata_o = (state_q == S_SPS_CYCLE_WR) ? cycle_sum_q[8*cycle_byte_q +: 8] : sl_wdata;
+
+  // ==========================================================================
+  // Checks
+  // ==========================================================================
+
+  `HV_ASSERT(a_go_idle, !go_i || state_q == S_IDLE)
+  `HV_ASSERT(a_go_kind, !go_i || nal_type_i == NAL_SPS || nal_type_i == NAL_PPS)
+  `HV_ASSERT_KNOWN(a_state_known, state_q)
+
+endmodule
