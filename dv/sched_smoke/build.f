@@ -1,0 +1,3 @@
+-f rtl/hv_sched.f
+rtl/regs/hv_regs.sv
+dv/sched_smoke/tb_sched_smoke.sv

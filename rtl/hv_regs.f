@@ -1,0 +1,2 @@
+-f rtl/common.f
+rtl/regs/hv_regs.sv

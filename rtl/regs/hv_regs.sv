@@ -1,0 +1,537 @@
+// ============================================================================
+// hv_regs.sv : AXI4-Lite register file
+// ============================================================================
+
+`include "hv_assert.svh"
+
+module hv_regs
+  import hv_pkg::*;
+(
+  input  logic                                clk_i,
+  input  logic                                rst_ni,
+
+  // AXI4-Lite slave
+  input  logic [AXIL_ADDR_W-1:0]              s_axil_awaddr_i,
+  input  logic [2:0]                          s_axil_awprot_i,
+  input  logic                                s_axil_awvalid_i,
+  output logic                                s_axil_awready_o,
+  input  logic [AXIL_DATA_W-1:0]              s_axil_wdata_i,
+  input  logic [AXIL_DATA_W/8-1:0]            s_axil_wstrb_i,
+  input  logic                                s_axil_wvalid_i,
+  output logic                                s_axil_wready_o,
+  output logic [1:0]                          s_axil_bresp_o,
+  output logic                                s_axil_bvalid_o,
+  input  logic                                s_axil_bready_i,
+  input  logic [AXIL_ADDR_W-1:0]              s_axil_araddr_i,
+  input  logic [2:0]                          s_axil_arprot_i,
+  input  logic                                s_axil_arvalid_i,
+  output logic                                s_axil_arready_o,
+  output logic [AXIL_DATA_W-1:0]              s_axil_rdata_o,
+  output logic [1:0]                          s_axil_rresp_o,
+  output logic                                s_axil_rvalid_o,
+  input  logic                                s_axil_rready_i,
+
+  output logic                                irq_o,
+
+  // Configuration
+  output ctx_cfg_t [NUM_CTX-1:0]              ctx_cfg_o,
+  output glb_cfg_t                            glb_cfg_o,
+  output logic                                glb_enable_o,
+  output logic [NUM_CTX-1:0][15:0]            desc_pi_o,
+  output logic [NUM_CTX-1:0][15:0]            comp_ci_o,
+  output logic [NUM_CTX-1:0]                  halt_req_o,
+  output logic                                slot_rel_valid_o,
+  output logic [CTX_W-1:0]                    slot_rel_ctx_o,
+  output logic [SLOT_W-1:0]                   slot_rel_slot_o,
+
+  // Status and events from the scheduler
+  input  ctx_state_e [NUM_CTX-1:0]            ctx_state_i,
+  input  logic [NUM_CTX-1:0]                  job_running_i,
+  input  logic [NUM_CTX-1:0]                  backlogged_i,
+  input  logic [NUM_CTX-1:0][15:0]            desc_ci_i,
+  input  logic [NUM_CTX-1:0][15:0]            comp_pi_i,
+  input  logic [NUM_CTX-1:0]                  irq_set_i,
+  input  logic [NUM_CTX-1:0][ERR_W-1:0]       err_set_i,
+  input  logic                                stat_valid_i,
+  input  logic [CTX_W-1:0]                    stat_ctx_i,
+  input  logic [MBADDR_W:0]                   stat_mbs_i,
+  input  logic [MBADDR_W:0]                   stat_conceal_i,
+  input  logic [47:0]                         stat_cycles_i,
+  input  logic                                stat_error_i,
+
+  // Frame slots from the picture manager
+  input  logic [NUM_CTX-1:0]                  slot_free_i,
+  input  logic [NUM_CTX-1:0][NUM_SLOTS-1:0]   slot_held_i
+);
+
+  // ==========================================================================
+  // Reset values
+  // ==========================================================================
+
+  localparam logic [7:0]  SWITCH_N_RESET = 8'd16;
+  localparam logic [19:0] QUANTUM_RESET  = 20'd2048;
+  localparam dram_map_t   DRAM_MAP_RESET = '{bank_lo: 5'd13, bank_w_m1: 2'd2, row_lo: 5'd16};
+  localparam int unsigned CTX_PAGES      = NUM_CTX;
+  localparam logic [7:0]  FIRST_PAGE     = CTX_PAGE_BASE[15:8];
+
+  // ==========================================================================
+  // Register state
+  // ==========================================================================
+
+  logic                          ready_q;
+  logic                          bvalid_q;
+  logic                          rvalid_q;
+  logic [AXIL_DATA_W-1:0]        rdata_q;
+
+  logic                          glb_enable_q;
+  logic [7:0]                    switch_n_q;
+  logic [19:0]                   quantum_q;
+  dram_map_t                     dram_map_q;
+  logic [NUM_CTX-1:0]            irq_status_q;
+  logic [NUM_CTX-1:0]            irq_enable_q;
+  logic [63:0]                   cycles_q;
+  logic [31:0]                   snap_hi_q;
+  logic                          irq_q;
+
+  ctx_cfg_t [NUM_CTX-1:0]        cfg_q;
+  logic [NUM_CTX-1:0]            enabling_q;
+  logic [NUM_CTX-1:0][15:0]      desc_pi_q;
+  logic [NUM_CTX-1:0][15:0]      comp_ci_q;
+  logic [NUM_CTX-1:0][ERR_W-1:0] error_q;
+  logic [NUM_CTX-1:0][31:0]      stat_jobs_q;
+  logic [NUM_CTX-1:0][31:0]      stat_mbs_q;
+  logic [NUM_CTX-1:0][31:0]      stat_conceal_q;
+  logic [NUM_CTX-1:0][63:0]      stat_cyc_q;
+  logic [NUM_CTX-1:0][31:0]      stat_errors_q;
+
+  // ==========================================================================
+  // AXI4-Lite handshakes
+  // ==========================================================================
+
+  // Both channels of a write are taken in one cycle. A read is decoded in
+  // the cycle after it is taken, so a read taken with a write returns the
+  // value after that write.
+  logic                   wr_take;
+  logic                   wr_full;
+  logic                   rd_take;
+  logic                   rd_pend_q;
+  logic [AXIL_ADDR_W-1:0] rd_addr_q;
+
+  assign s_axil_awready_o = ready_q && !bvalid_q && s_axil_awvalid_i && s_axil_wvalid_i;
+  assign s_axil_wready_o  = s_axil_awready_o;
+  assign s_axil_arready_o = ready_q && !rvalid_q && !rd_pend_q;
+  assign wr_take          = s_axil_awready_o;
+  assign wr_full          = wr_take && (s_axil_wstrb_i == 4'hF);
+  assign rd_take          = s_axil_arvalid_i && s_axil_arready_o;
+
+  assign s_axil_bvalid_o  = bvalid_q;
+  assign s_axil_bresp_o   = 2'b00;
+  assign s_axil_rvalid_o  = rvalid_q;
+  assign s_axil_rresp_o   = 2'b00;
+  assign s_axil_rdata_o   = rdata_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q   <= 1'b0;
+      bvalid_q  <= 1'b0;
+      rvalid_q  <= 1'b0;
+      rd_pend_q <= 1'b0;
+      rd_addr_q <= '0;
+    end else begin
+      ready_q   <= 1'b1;
+      rd_pend_q <= rd_take;
+      if (rd_take) begin
+        rd_addr_q <= s_axil_araddr_i;
+      end
+      if (wr_take) begin
+        bvalid_q <= 1'b1;
+      end else if (s_axil_bready_i) begin
+        bvalid_q <= 1'b0;
+      end
+      if (rd_pend_q) begin
+        rvalid_q <= 1'b1;
+      end else if (s_axil_rready_i) begin
+        rvalid_q <= 1'b0;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Address decode
+  // ==========================================================================
+
+  typedef struct packed {
+    logic             glb;
+    logic             ctx_page;
+    logic [CTX_W-1:0] ctx;
+    logic [7:0]       ofs;
+  } decode_t;
+
+  function automatic decode_t decode(input logic [AXIL_ADDR_W-1:0] addr);
+    decode_t    dec;
+    logic [7:0] page;
+    page         = addr[15:8] - FIRST_PAGE;
+    dec.glb      = (addr[15:8] < FIRST_PAGE);
+    dec.ctx_page = (addr[15:8] >= FIRST_PAGE) && (page < 8'(CTX_PAGES));
+    dec.ctx      = page[CTX_W-1:0];
+    dec.ofs      = addr[7:0];
+    return dec;
+  endfunction
+
+  decode_t wdec;
+  decode_t rdec;
+
+  assign wdec = decode(s_axil_awaddr_i);
+  assign rdec = decode(rd_addr_q);
+
+  // ==========================================================================
+  // Context status
+  // ==========================================================================
+
+  logic [NUM_CTX-1:0] ctx_idle;
+  logic               all_idle;
+
+  // A context being enabled is not idle, although the scheduler has not
+  // moved it to CTX_ACTIVE yet.
+  always_comb begin
+    for (int c = 0; c < NUM_CTX; c++) begin
+      ctx_idle[c] = (((ctx_state_i[c] == CTX_IDLE) && !cfg_q[c].enable) ||
+                     (ctx_state_i[c] == CTX_HALTED)) && !enabling_q[c];
+    end
+  end
+
+  assign all_idle = &ctx_idle;
+
+  // Frame-store base and slot stride against the bank pattern block
+  logic [PAGE_W-1:0]  block_mask;
+  logic [NUM_CTX-1:0] aligned;
+
+  always_comb begin
+    logic [5:0] block_log2;
+    block_log2 = 6'(dram_map_q.bank_lo) + 6'(dram_map_q.bank_w_m1) + 6'd1;
+    block_mask = '0;
+    if (block_log2 > 6'(PAGE_SHIFT)) begin
+      block_mask = PAGE_W'((64'd1 << (block_log2 - 6'(PAGE_SHIFT))) - 64'd1);
+    end
+    for (int c = 0; c < NUM_CTX; c++) begin
+      aligned[c] = ((cfg_q[c].win[WIN_FRAME].base & block_mask) == '0) &&
+                   ((cfg_q[c].slot_stride & block_mask) == '0);
+    end
+  end
+
+  // ==========================================================================
+  // Write decode
+  // ==========================================================================
+
+  // A write with a partial strobe is ignored
+  logic        glb_wr;
+  logic        ctx_wr;
+  logic [31:0] wdata;
+
+  assign glb_wr = wr_full && wdec.glb;
+  assign ctx_wr = wr_full && wdec.ctx_page;
+  assign wdata  = s_axil_wdata_i;
+
+  logic cfg_reg;
+  logic win_reg;
+  logic cfg_refused;
+
+  assign win_reg     = (wdec.ofs >= CREG_WIN_BASE0) &&
+                       (wdec.ofs < CREG_WIN_BASE0 + 8'(8 * NUM_WIN)) && (wdec.ofs[1:0] == 2'b00);
+  assign cfg_reg     = win_reg || (wdec.ofs == CREG_SCHED) || (wdec.ofs == CREG_RINGS) ||
+                       (wdec.ofs == CREG_SLOTS) || (wdec.ofs == CREG_SLOT_STRIDE);
+  assign cfg_refused = ctx_wr && cfg_reg && !ctx_idle[wdec.ctx];
+
+  logic enable_set;
+  logic enable_refused;
+
+  assign enable_set     = ctx_wr && (wdec.ofs == CREG_CTRL) && wdata[0] && !cfg_q[wdec.ctx].enable;
+  assign enable_refused = enable_set && !(((ctx_state_i[wdec.ctx] == CTX_IDLE) ||
+                                           (ctx_state_i[wdec.ctx] == CTX_HALTED)) &&
+                                          aligned[wdec.ctx]);
+
+  // ==========================================================================
+  // Global registers
+  // ==========================================================================
+
+  function automatic logic [31:0] map_to_word(input dram_map_t map);
+    return {11'd0, map.row_lo, 6'd0, map.bank_w_m1, 3'd0, map.bank_lo};
+  endfunction
+
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      glb_enable_q <= 1'b0;
+      switch_n_q   <= SWITCH_N_RESET;
+      quantum_q    <= QUANTUM_RESET;
+      dram_map_q   <= DRAM_MAP_RESET;
+      irq_status_q <= '0;
+      irq_enable_q <= '0;
+      cycles_q     <= '0;
+      snap_hi_q    <= '0;
+      irq_q        <= 1'b0;
+    end else begin
+      cycles_q <= cycles_q + 1'b1;
+
+      if (glb_wr) begin
+        unique case (wdec.ofs)
+          REG_CTRL[7:0]:     glb_enable_q <= wdata[0];
+          REG_SWITCH_N[7:0]: switch_n_q <= wdata[7:0];
+          REG_QUANTUM[7:0]:  quantum_q <= wdata[19:0];
+          REG_DRAM_MAP[7:0]: begin
+            if (all_idle) begin
+              dram_map_q.bank_lo   <= wdata[4:0];
+              dram_map_q.bank_w_m1 <= wdata[9:8];
+              dram_map_q.row_lo    <= wdata[20:16];
+            end
+          end
+          REG_IRQ_ENABLE[7:0]: irq_enable_q <= wdata;
+          default: ;
+        endcase
+      end
+
+      // Status bits set by the scheduler win over a clear in the same cycle
+      irq_status_q <= (irq_status_q & ~((glb_wr && (wdec.ofs == REG_IRQ_STATUS[7:0])) ? wdata : '0)) |
+                      irq_set_i;
+
+      // Snapshot of the upper half, taken when the lower half is read
+      if (rd_pend_q && rdec.glb && (rdec.ofs == REG_CYCLES_LO[7:0])) begin
+        snap_hi_q <= cycles_q[63:32];
+      end
+
+      irq_q <= |(irq_status_q & irq_enable_q);
+    end
+  end
+
+  assign irq_o = irq_q;
+
+  // ==========================================================================
+  // Context registers
+  // ==========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int c = 0; c < NUM_CTX; c++) begin
+        cfg_q[c]        <= '0;
+        cfg_q[c].weight <= 4'd1;
+      end
+      enabling_q <= '0;
+      desc_pi_q  <= '0;
+      comp_ci_q  <= '0;
+      error_q    <= '0;
+      halt_req_o <= '0;
+    end else begin
+      halt_req_o <= '0;
+
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (ctx_state_i[c] == CTX_ACTIVE) begin
+          enabling_q[c] <= 1'b0;
+        end
+      end
+
+      if (ctx_wr && !cfg_refused) begin
+        unique case (wdec.ofs)
+          CREG_CTRL: begin
+            if (!wdata[0]) begin
+              cfg_q[wdec.ctx].enable <= 1'b0;
+            end else if (enable_set && !enable_refused) begin
+              cfg_q[wdec.ctx].enable <= 1'b1;
+              enabling_q[wdec.ctx]   <= 1'b1;
+            end
+            if (wdata[1] && ((ctx_state_i[wdec.ctx] == CTX_ACTIVE) ||
+                             (ctx_state_i[wdec.ctx] == CTX_DRAINING))) begin
+              halt_req_o[wdec.ctx] <= 1'b1;
+            end
+          end
+          CREG_SCHED: begin
+            cfg_q[wdec.ctx].cls    <= sched_class_e'(wdata[0]);
+            cfg_q[wdec.ctx].weight <= wdata[7:4];
+          end
+          CREG_DESC_PI: desc_pi_q[wdec.ctx] <= wdata[15:0];
+          CREG_COMP_CI: comp_ci_q[wdec.ctx] <= wdata[15:0];
+          CREG_RINGS: begin
+            cfg_q[wdec.ctx].desc_ring_log2 <= wdata[3:0];
+            cfg_q[wdec.ctx].comp_ring_log2 <= wdata[11:8];
+          end
+          CREG_SLOTS:       cfg_q[wdec.ctx].slot_count <= wdata[5:0];
+          CREG_SLOT_STRIDE: cfg_q[wdec.ctx].slot_stride <= wdata[PAGE_W-1:0];
+          default: begin
+            if (win_reg && !wdec.ofs[2]) begin
+              cfg_q[wdec.ctx].win[wdec.ofs[5:3]].base <= wdata[PAGE_W-1:0];
+            end else if (win_reg) begin
+              cfg_q[wdec.ctx].win[wdec.ofs[5:3]].size <= wdata[PAGE_W-1:0];
+            end
+          end
+        endcase
+      end
+
+      // Sticky errors: scheduler events, refused writes, W1C
+      for (int c = 0; c < NUM_CTX; c++) begin
+        logic [ERR_W-1:0] clear;
+        logic [ERR_W-1:0] set;
+        clear = (ctx_wr && (wdec.ctx == CTX_W'(c)) && (wdec.ofs == CREG_ERROR)) ?
+                wdata[ERR_W-1:0] : '0;
+        set   = err_set_i[c];
+        if ((cfg_refused || enable_refused) && (wdec.ctx == CTX_W'(c))) begin
+          set[ERR_CONFIG] = 1'b1;
+        end
+        error_q[c] <= (error_q[c] & ~clear) | set;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Statistics
+  // ==========================================================================
+
+  logic stat_clear;
+
+  assign stat_clear = ctx_wr && (wdec.ofs >= CREG_STAT_JOBS) && (wdec.ofs <= CREG_STAT_ERRORS);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stat_jobs_q    <= '0;
+      stat_mbs_q     <= '0;
+      stat_conceal_q <= '0;
+      stat_cyc_q     <= '0;
+      stat_errors_q  <= '0;
+    end else begin
+      if (stat_valid_i) begin
+        stat_jobs_q[stat_ctx_i]    <= stat_jobs_q[stat_ctx_i] + 1'b1;
+        stat_mbs_q[stat_ctx_i]     <= stat_mbs_q[stat_ctx_i] + 32'(stat_mbs_i);
+        stat_conceal_q[stat_ctx_i] <= stat_conceal_q[stat_ctx_i] + 32'(stat_conceal_i);
+        stat_cyc_q[stat_ctx_i]     <= stat_cyc_q[stat_ctx_i] + 64'(stat_cycles_i);
+        stat_errors_q[stat_ctx_i]  <= stat_errors_q[stat_ctx_i] + 32'(stat_error_i);
+      end
+
+      // A clear wins over a count in the same cycle
+      if (stat_clear) begin
+        unique case (wdec.ofs)
+          CREG_STAT_JOBS:    stat_jobs_q[wdec.ctx] <= '0;
+          CREG_STAT_MBS:     stat_mbs_q[wdec.ctx] <= '0;
+          CREG_STAT_CONCEAL: stat_conceal_q[wdec.ctx] <= '0;
+          CREG_STAT_CYC_LO,
+          CREG_STAT_CYC_HI:  stat_cyc_q[wdec.ctx] <= '0;
+          CREG_STAT_ERRORS:  stat_errors_q[wdec.ctx] <= '0;
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Slot release
+  // ==========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_rel_valid_o <= 1'b0;
+      slot_rel_ctx_o   <= '0;
+      slot_rel_slot_o  <= '0;
+    end else begin
+      slot_rel_valid_o <= ctx_wr && (wdec.ofs == CREG_SLOT_REL);
+      slot_rel_ctx_o   <= wdec.ctx;
+      slot_rel_slot_o  <= wdata[SLOT_W-1:0];
+    end
+  end
+
+  // ==========================================================================
+  // Read data
+  // ==========================================================================
+
+  logic [31:0] glb_rdata;
+  logic [31:0] ctx_rdata;
+
+  always_comb begin
+    glb_rdata = '0;
+    unique case (rdec.ofs)
+      REG_ID[7:0]:         glb_rdata = HV_ID_VALUE;
+      REG_CTRL[7:0]:       glb_rdata = 32'(glb_enable_q);
+      REG_SWITCH_N[7:0]:   glb_rdata = 32'(switch_n_q);
+      REG_QUANTUM[7:0]:    glb_rdata = 32'(quantum_q);
+      REG_DRAM_MAP[7:0]:   glb_rdata = map_to_word(dram_map_q);
+      REG_IRQ_STATUS[7:0]: glb_rdata = irq_status_q;
+      REG_IRQ_ENABLE[7:0]: glb_rdata = irq_enable_q;
+      REG_CTX_IDLE[7:0]:   glb_rdata = ctx_idle;
+      REG_CYCLES_LO[7:0]:  glb_rdata = cycles_q[31:0];
+      REG_CYCLES_HI[7:0]:  glb_rdata = snap_hi_q;
+      default:             glb_rdata = '0;
+    endcase
+  end
+
+  always_comb begin
+    ctx_cfg_t cfg;
+    cfg       = cfg_q[rdec.ctx];
+    ctx_rdata = '0;
+    unique case (rdec.ofs)
+      CREG_CTRL:         ctx_rdata = 32'(cfg.enable);
+      CREG_STATUS:       ctx_rdata = {27'd0, slot_free_i[rdec.ctx], backlogged_i[rdec.ctx],
+                                      job_running_i[rdec.ctx], ctx_state_i[rdec.ctx]};
+      CREG_ERROR:        ctx_rdata = 32'(error_q[rdec.ctx]);
+      CREG_SCHED:        ctx_rdata = {24'd0, cfg.weight, 3'd0, cfg.cls};
+      CREG_DESC_PI:      ctx_rdata = 32'(desc_pi_q[rdec.ctx]);
+      CREG_DESC_CI:      ctx_rdata = 32'(desc_ci_i[rdec.ctx]);
+      CREG_COMP_PI:      ctx_rdata = 32'(comp_pi_i[rdec.ctx]);
+      CREG_COMP_CI:      ctx_rdata = 32'(comp_ci_q[rdec.ctx]);
+      CREG_RINGS:        ctx_rdata = {20'd0, cfg.comp_ring_log2, 4'd0, cfg.desc_ring_log2};
+      CREG_SLOTS:        ctx_rdata = 32'(cfg.slot_count);
+      CREG_SLOT_STRIDE:  ctx_rdata = 32'(cfg.slot_stride);
+      CREG_SLOT_HELD:    ctx_rdata = 32'(slot_held_i[rdec.ctx]);
+      CREG_STAT_JOBS:    ctx_rdata = stat_jobs_q[rdec.ctx];
+      CREG_STAT_MBS:     ctx_rdata = stat_mbs_q[rdec.ctx];
+      CREG_STAT_CONCEAL: ctx_rdata = stat_conceal_q[rdec.ctx];
+      CREG_STAT_CYC_LO:  ctx_rdata = stat_cyc_q[rdec.ctx][31:0];
+      CREG_STAT_CYC_HI:  ctx_rdata = stat_cyc_q[rdec.ctx][63:32];
+      CREG_STAT_ERRORS:  ctx_rdata = stat_errors_q[rdec.ctx];
+      default: begin
+        if ((rdec.ofs >= CREG_WIN_BASE0) && (rdec.ofs < CREG_WIN_BASE0 + 8'(8 * NUM_WIN)) &&
+            (rdec.ofs[1:0] == 2'b00)) begin
+          ctx_rdata = rdec.ofs[2] ? 32'(cfg.win[rdec.ofs[5:3]].size) :
+                                    32'(cfg.win[rdec.ofs[5:3]].base);
+        end
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rdata_q <= '0;
+    end else if (rd_pend_q) begin
+      rdata_q <= rdec.glb ? glb_rdata : (rdec.ctx_page ? ctx_rdata : '0);
+    end
+  end
+
+  // ==========================================================================
+  // Outputs
+  // ==========================================================================
+
+  assign ctx_cfg_o    = cfg_q;
+  assign desc_pi_o    = desc_pi_q;
+  assign comp_ci_o    = comp_ci_q;
+  assign glb_enable_o = glb_enable_q;
+
+  always_comb begin
+    glb_cfg_o                 = '0;
+    glb_cfg_o.switch_n        = switch_n_q;
+    glb_cfg_o.quantum         = quantum_q;
+    glb_cfg_o.dram_map        = dram_map_q;
+  end
+
+  // Protection bits are accepted and not checked
+  logic unused_prot;
+
+  assign unused_prot = ^{s_axil_awprot_i, s_axil_arprot_i};
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  `HV_ASSERT(a_bvalid_hold, (bvalid_q && !s_axil_bready_i) |=> bvalid_q)
+  `HV_ASSERT_HANDSHAKE(a_r, s_axil_rvalid_o, s_axil_rready_i, s_axil_rdata_o)
+  `HV_ASSERT(a_aw_with_w, s_axil_awready_o == s_axil_wready_o)
+  `HV_ASSERT(a_enable_idle, !(enable_set && !enable_refused) || ctx_idle[wdec.ctx])
+  `HV_ASSERT(a_one_read, !(rd_pend_q && rvalid_q))
+  `HV_ASSERT_KNOWN(a_irq_known, irq_o)
+  `HV_ASSERT_KNOWN(a_ready_known, s_axil_arready_o)
+
+endmodule

@@ -1,0 +1,726 @@
+// ============================================================================
+// hv_sched.sv : context manager and E-stage scheduler
+// ============================================================================
+
+`include "hv_assert.svh"
+
+module hv_sched
+  import hv_pkg::*;
+  import hv_sched_pkg::*;
+(
+  input  logic                            clk_i,
+  input  logic                            rst_ni,
+
+  // Configuration and software indices from the register file
+  input  ctx_cfg_t [NUM_CTX-1:0]          ctx_cfg_i,
+  input  glb_cfg_t                        glb_cfg_i,
+  input  logic                            glb_enable_i,
+  input  logic [NUM_CTX-1:0][IDX_W-1:0]   desc_pi_i,
+  input  logic [NUM_CTX-1:0][IDX_W-1:0]   comp_ci_i,
+  input  logic [NUM_CTX-1:0]              halt_req_i,
+
+  // Context status and events to the register file
+  output ctx_state_e [NUM_CTX-1:0]        ctx_state_o,
+  output logic [NUM_CTX-1:0]              job_running_o,
+  output logic [NUM_CTX-1:0]              backlogged_o,
+  output logic [NUM_CTX-1:0][IDX_W-1:0]   desc_ci_o,
+  output logic [NUM_CTX-1:0][IDX_W-1:0]   comp_pi_o,
+  output logic [NUM_CTX-1:0]              irq_set_o,
+  output logic [NUM_CTX-1:0][ERR_W-1:0]   err_set_o,
+  output logic                            stat_valid_o,
+  output logic [CTX_W-1:0]                stat_ctx_o,
+  output logic [MBADDR_W:0]               stat_mbs_o,
+  output logic [MBADDR_W:0]               stat_conceal_o,
+  output logic [CYC_W-1:0]                stat_cycles_o,
+  output logic                            stat_error_o,
+
+  // Drain and busy
+  output logic [NUM_CTX-1:0]              drain_o,
+  input  logic [NUM_CTX-1:0]              estage_busy_i,
+  input  logic [NUM_CTX-1:0]              rstage_busy_i,
+  input  logic [NUM_CTX-1:0]              dstage_busy_i,
+  input  logic [NUM_CTX-1:0]              mem_busy_i,
+  input  logic [NUM_CTX-1:0]              wr_pending_i,
+  input  logic                            mem_err_valid_i,
+  input  logic [CTX_W-1:0]                mem_err_ctx_i,
+  input  logic [ERR_W-1:0]                mem_err_code_i,
+  input  logic [NUM_CTX-1:0]              slot_free_i,
+
+  // E stage
+  output logic                            grant_valid_o,
+  input  logic                            grant_ready_i,
+  output grant_t                          grant_o,
+  input  logic                            sp_valid_i,
+  input  sp_req_t                         sp_i,
+  output logic                            sp_ack_o,
+  output logic                            sp_yield_o,
+  input  logic                            switched_i,
+  input  logic                            job_done_valid_i,
+  output logic                            job_done_ready_o,
+  input  job_done_t                       job_done_i,
+  output logic                            stop_o,
+  input  logic                            out_valid_i,
+  output logic                            out_ready_o,
+  input  out_rec_t                        out_i,
+  input  logic [CTX_W-1:0]                out_ctx_i,
+
+  // Memory read client RD_SCHED
+  output logic                            desc_req_valid_o,
+  input  logic                            desc_req_ready_i,
+  output mem_req_t                        desc_req_o,
+  input  logic                            desc_rsp_valid_i,
+  output logic                            desc_rsp_ready_o,
+  input  mem_rsp_t                        desc_rsp_i,
+
+  // Memory write client WR_SCHED
+  output logic                            comp_wreq_valid_o,
+  input  logic                            comp_wreq_ready_i,
+  output mem_req_t                        comp_wreq_o,
+  output logic                            comp_wdat_valid_o,
+  input  logic                            comp_wdat_ready_i,
+  output mem_wdat_t                       comp_wdat_o,
+  input  logic                            comp_wrsp_valid_i,
+  output logic                            comp_wrsp_ready_o,
+  input  mem_wrsp_t                       comp_wrsp_i
+);
+
+  // Completion ring room needed to start a job
+  localparam int unsigned JOB_RECORDS = MAX_OUT_PER_JOB + 1;
+
+  // ==========================================================================
+  // Context table
+  // ==========================================================================
+
+  ctx_fsm_e [NUM_CTX-1:0]            cstate_q;
+  logic [NUM_CTX-1:0]                enable_q;
+  logic [NUM_CTX-1:0]                halt_final_q;
+  logic [NUM_CTX-1:0]                cut_halt_q;
+  logic [NUM_CTX-1:0][IDX_W-1:0]     job_idx_q;
+  logic [NUM_CTX-1:0][IDX_W-1:0]     desc_ci_q;
+  logic [NUM_CTX-1:0][IDX_W-1:0]     comp_pi_q;
+  logic [NUM_CTX-1:0]                desc_loaded_q;
+  logic [NUM_CTX-1:0]                job_active_q;
+  logic [NUM_CTX-1:0]                done_pending_q;
+  logic [NUM_CTX-1:0]                cut_q;
+  logic [NUM_CTX-1:0]                fired_q;
+  logic [NUM_CTX-1:0]                room_q;
+  logic [NUM_CTX-1:0][CYC_W-1:0]     job_cycles_q;
+
+  // E ownership
+  e_fsm_e                            estate_q;
+  logic [CTX_W-1:0]                  hold_ctx_q;
+  grant_t                            grant_q;
+  logic [31:0]                       budget_q;
+  logic                              expired_q;
+  logic                              sp_ack_q;
+  logic                              sp_yield_q;
+
+  // ==========================================================================
+  // Context sets
+  // ==========================================================================
+
+  logic [NUM_CTX-1:0] active;
+  logic [NUM_CTX-1:0] ring_busy;
+  logic [NUM_CTX-1:0] backlogged;
+  logic [NUM_CTX-1:0] in_e;
+  logic [NUM_CTX-1:0] holding;
+  logic [NUM_CTX-1:0] startable;
+  logic [NUM_CTX-1:0] ready_now;
+  logic [NUM_CTX-1:0] runnable;
+  logic [NUM_CTX-1:0] pending;
+  logic [NUM_CTX-1:0] cand;
+  logic [NUM_CTX-1:0] want;
+  logic [NUM_CTX-1:0] runnable_q;
+  logic [NUM_CTX-1:0] cand_q;
+  logic [NUM_CTX-1:0] want_q;
+  logic [NUM_CTX-1:0] busy;
+  logic [NUM_CTX-1:0] fetching;
+  logic [NUM_CTX-1:0] desc_bad;
+  logic [NUM_CTX-1:0] enable_rise;
+  logic [NUM_CTX-1:0] enable_fall;
+  logic [NUM_CTX-1:0] fail_write;
+  logic [NUM_CTX-1:0] need_fetch;
+  logic               charge;
+
+  // Only the quantum is used here, switch intervals are counted in E
+  logic unused_glb;
+
+  assign unused_glb = ^{glb_cfg_i.switch_n_unused, glb_cfg_i.switch_n, glb_cfg_i.dram_map};
+
+  assign charge = (estate_q == ES_RUN) || (estate_q == ES_SAVE) || (estate_q == ES_END);
+
+  always_comb begin
+    for (int c = 0; c < NUM_CTX; c++) begin
+      active[c]     = (cstate_q[c] == CS_ACTIVE);
+      ring_busy[c]  = (desc_pi_i[c] != desc_ci_q[c]);
+      in_e[c]       = (estate_q != ES_FREE) && (hold_ctx_q == CTX_W'(c));
+      holding[c]    = charge && (hold_ctx_q == CTX_W'(c));
+    end
+  end
+
+  assign backlogged = active & (ring_busy | job_active_q);
+  assign startable  = active & ring_busy & ~job_active_q & ~done_pending_q & slot_free_i & room_q &
+                      {NUM_CTX{glb_enable_i}};
+  assign ready_now  = (active & job_active_q & {NUM_CTX{glb_enable_i}}) |
+                      (startable & desc_loaded_q & ~desc_bad);
+  assign runnable   = ready_now & ~in_e;
+  assign pending    = startable & ~desc_loaded_q & ~in_e;
+  assign cand       = runnable | pending;
+  assign want       = cand | (holding & job_active_q & active & {NUM_CTX{estate_q == ES_RUN}});
+  assign busy       = estage_busy_i | rstage_busy_i | dstage_busy_i | mem_busy_i | wr_pending_i;
+  assign need_fetch = active & ring_busy & ~desc_loaded_q & ~job_active_q & ~done_pending_q;
+
+  // The arbiter sees the sets a cycle late, and a grant is checked against
+  // the current state before it is presented.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      runnable_q <= '0;
+      cand_q     <= '0;
+      want_q     <= '0;
+    end else begin
+      runnable_q <= runnable;
+      cand_q     <= cand;
+      want_q     <= want;
+    end
+  end
+
+  // Completion ring room, a cycle late, which only delays a start
+  logic [NUM_CTX-1:0] room;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CTX; c++) begin
+      logic [IDX_W:0] size;
+      logic [IDX_W:0] used;
+      size    = (IDX_W + 1)'(1) << ctx_cfg_i[c].comp_ring_log2;
+      used    = (IDX_W + 1)'(comp_pi_q[c] - comp_ci_i[c]);
+      room[c] = (size >= (IDX_W + 1)'(JOB_RECORDS)) && (used <= size - (IDX_W + 1)'(JOB_RECORDS));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      room_q <= '0;
+    end else begin
+      room_q <= room;
+    end
+  end
+
+  // ==========================================================================
+  // Arbiter
+  // ==========================================================================
+
+  sched_dec_e              dec;
+  logic [CTX_W-1:0]        dec_ctx;
+  logic                    commit;
+  logic [NUM_CTX-1:0]      clear_deficit;
+  logic [NUM_CTX-1:0]      latency;
+  logic [NUM_CTX-1:0][3:0] weight;
+  logic                    sp_seen;
+  logic                    sp_holder;
+  logic                    can_continue;
+  logic                    hold_sp;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CTX; c++) begin
+      latency[c]       = (ctx_cfg_i[c].cls == CLASS_LATENCY);
+      weight[c]        = ctx_cfg_i[c].weight;
+      clear_deficit[c] = enable_rise[c];
+    end
+  end
+
+  assign sp_seen      = (estate_q == ES_RUN) && sp_valid_i && !sp_ack_q;
+  assign sp_holder    = (sp_i.ctx == hold_ctx_q);
+  assign can_continue = sp_holder && (sp_i.kind != SP_JOB_END) && active[hold_ctx_q] &&
+                        glb_enable_i && !expired_q;
+  assign hold_sp      = sp_seen && can_continue;
+
+  hv_sched_arb u_arb (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .quantum_i    (glb_cfg_i.quantum),
+    .weight_i     (weight),
+    .latency_i    (latency),
+    .clear_i      (clear_deficit),
+    .backlogged_i (backlogged),
+    .cand_i       (cand_q),
+    .runnable_i   (runnable_q),
+    .want_i       (want_q),
+    .charge_i     (charge),
+    .hold_ctx_i   (hold_ctx_q),
+    .hold_sp_i    (hold_sp),
+    .dec_o        (dec),
+    .dec_ctx_o    (dec_ctx),
+    .commit_i     (commit)
+  );
+
+  // ==========================================================================
+  // Descriptor fetch
+  // ==========================================================================
+
+  logic                           load_valid;
+  logic [CTX_W-1:0]               load_ctx;
+  logic                           load_err;
+  logic                           e_read;
+  logic                           tag_rd;
+  logic [CTX_W-1:0]               tag_ctx;
+  job_desc_t                      rd_desc;
+  logic [NUM_CTX-1:0][PAGE_W-1:0] desc_base;
+  logic [NUM_CTX-1:0][PAGE_W-1:0] comp_base;
+  logic [NUM_CTX-1:0][3:0]        desc_log2;
+  logic [NUM_CTX-1:0][3:0]        comp_log2;
+  win_cfg_t [NUM_CTX-1:0]         bs_win;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CTX; c++) begin
+      desc_base[c] = ctx_cfg_i[c].win[WIN_DESC].base;
+      comp_base[c] = ctx_cfg_i[c].win[WIN_COMP].base;
+      desc_log2[c] = ctx_cfg_i[c].desc_ring_log2;
+      comp_log2[c] = ctx_cfg_i[c].comp_ring_log2;
+      bs_win[c]    = ctx_cfg_i[c].win[WIN_BITSTREAM];
+    end
+  end
+
+  assign e_read = (estate_q == ES_FREE) && (dec == DEC_GRANT);
+
+  hv_sched_fetch u_fetch (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .need_i           (need_fetch),
+    .ring_base_i      (desc_base),
+    .ring_log2_i      (desc_log2),
+    .desc_ci_i        (desc_ci_q),
+    .bs_win_i         (bs_win),
+    .fetching_o       (fetching),
+    .bad_o            (desc_bad),
+    .load_valid_o     (load_valid),
+    .load_ctx_o       (load_ctx),
+    .load_err_o       (load_err),
+    .rd_en_i          (e_read || tag_rd),
+    .rd_ctx_i         (e_read ? dec_ctx : tag_ctx),
+    .rd_desc_o        (rd_desc),
+    .desc_req_valid_o (desc_req_valid_o),
+    .desc_req_ready_i (desc_req_ready_i),
+    .desc_req_o       (desc_req_o),
+    .desc_rsp_valid_i (desc_rsp_valid_i),
+    .desc_rsp_ready_o (desc_rsp_ready_o),
+    .desc_rsp_i       (desc_rsp_i)
+  );
+
+  // ==========================================================================
+  // Completion writer
+  // ==========================================================================
+
+  logic [NUM_CTX-1:0] writable;
+  logic               comp_active;
+  logic [CTX_W-1:0]   comp_ctx;
+  logic               comp_done;
+  comp_done_t         comp_info;
+  logic               sum_we;
+  logic [CTX_W-1:0]   sum_ctx;
+  job_sum_t           sum;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CTX; c++) begin
+      writable[c] = done_pending_q[c] && !busy[c] && !in_e[c] &&
+                    ((cstate_q[c] == CS_ACTIVE) || (cstate_q[c] == CS_FINISH));
+    end
+  end
+
+  hv_sched_comp u_comp (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .out_valid_i       (out_valid_i),
+    .out_ready_o       (out_ready_o),
+    .out_i             (out_i),
+    .out_ctx_i         (out_ctx_i),
+    .sum_we_i          (sum_we),
+    .sum_ctx_i         (sum_ctx),
+    .sum_i             (sum),
+    .eligible_i        (writable),
+    .ring_base_i       (comp_base),
+    .ring_log2_i       (comp_log2),
+    .comp_pi_i         (comp_pi_q),
+    .job_idx_i         (job_idx_q),
+    .job_cycles_i      (job_cycles_q),
+    .tag_rd_o          (tag_rd),
+    .tag_ctx_o         (tag_ctx),
+    .tag_gnt_i         (!e_read),
+    .tag_i             (rd_desc.tag),
+    .active_o          (comp_active),
+    .active_ctx_o      (comp_ctx),
+    .done_o            (comp_done),
+    .done_info_o       (comp_info),
+    .comp_wreq_valid_o (comp_wreq_valid_o),
+    .comp_wreq_ready_i (comp_wreq_ready_i),
+    .comp_wreq_o       (comp_wreq_o),
+    .comp_wdat_valid_o (comp_wdat_valid_o),
+    .comp_wdat_ready_i (comp_wdat_ready_i),
+    .comp_wdat_o       (comp_wdat_o),
+    .comp_wrsp_valid_i (comp_wrsp_valid_i),
+    .comp_wrsp_ready_o (comp_wrsp_ready_o),
+    .comp_wrsp_i       (comp_wrsp_i)
+  );
+
+  // ==========================================================================
+  // E ownership: grant, switch points, release
+  // ==========================================================================
+
+  logic done_take;
+  logic done_holder;
+  logic release_e;
+  logic grant_take;
+
+  assign job_done_ready_o = 1'b1;
+  assign done_take        = job_done_valid_i;
+  assign done_holder      = done_take && charge && (job_done_i.ctx == hold_ctx_q);
+  assign release_e        = done_holder ||
+                            (switched_i && ((estate_q == ES_SAVE) || (estate_q == ES_END)));
+  assign grant_take       = grant_valid_o && grant_ready_i;
+
+  always_comb begin
+    commit = 1'b0;
+    if (estate_q == ES_FREE) begin
+      commit = (dec == DEC_GRANT);
+    end else if (hold_sp && !done_holder) begin
+      commit = (dec == DEC_CONTINUE);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      estate_q   <= ES_FREE;
+      hold_ctx_q <= '0;
+      grant_q    <= '0;
+      budget_q   <= '0;
+      sp_ack_q   <= 1'b0;
+      sp_yield_q <= 1'b0;
+    end else begin
+      sp_ack_q   <= 1'b0;
+      sp_yield_q <= 1'b0;
+      unique case (estate_q)
+        ES_FREE: begin
+          if (dec == DEC_GRANT) begin
+            hold_ctx_q <= dec_ctx;
+            estate_q   <= ES_LOAD;
+          end
+        end
+        ES_LOAD: begin
+          grant_q.ctx     <= hold_ctx_q;
+          grant_q.resume  <= job_active_q[hold_ctx_q];
+          grant_q.new_job <= !job_active_q[hold_ctx_q];
+          grant_q.desc    <= rd_desc;
+          grant_q.job_seq <= job_active_q[hold_ctx_q] ? job_idx_q[hold_ctx_q] :
+                                                        desc_ci_q[hold_ctx_q];
+          estate_q        <= ready_now[hold_ctx_q] ? ES_GRANT : ES_FREE;
+        end
+        ES_GRANT: begin
+          if (grant_take) begin
+            budget_q <= grant_q.desc.budget;
+            estate_q <= ES_RUN;
+          end
+        end
+        ES_RUN: begin
+          if (done_holder) begin
+            estate_q <= ES_FREE;
+          end else if (sp_seen) begin
+            // A stopped job is left to end itself rather than be saved
+            if (sp_holder && expired_q && (sp_i.kind != SP_JOB_END)) begin
+              sp_ack_q <= 1'b1;
+            end else if (!can_continue) begin
+              sp_ack_q   <= 1'b1;
+              sp_yield_q <= 1'b1;
+              if (sp_holder) begin
+                estate_q <= (sp_i.kind == SP_JOB_END) ? ES_END : ES_SAVE;
+              end
+            end else if (dec == DEC_CONTINUE || dec == DEC_IDLE) begin
+              sp_ack_q <= 1'b1;
+            end else if (dec == DEC_GRANT) begin
+              sp_ack_q   <= 1'b1;
+              sp_yield_q <= 1'b1;
+              estate_q   <= ES_SAVE;
+            end
+          end
+        end
+        default: begin
+          if (release_e) begin
+            estate_q <= ES_FREE;
+          end
+        end
+      endcase
+
+      // A switch point outside a running grant, such as the job-end point
+      // after job_done, is released at once.
+      if (sp_valid_i && !sp_ack_q && (estate_q != ES_RUN)) begin
+        sp_ack_q   <= 1'b1;
+        sp_yield_q <= 1'b1;
+      end
+    end
+  end
+
+  assign grant_valid_o = (estate_q == ES_GRANT);
+  assign grant_o       = grant_q;
+  assign sp_ack_o      = sp_ack_q;
+  assign sp_yield_o    = sp_yield_q;
+
+  // ==========================================================================
+  // Charged cycles and watchdog
+  // ==========================================================================
+
+  logic [CYC_W-1:0] hold_cycles;
+
+  assign hold_cycles = job_cycles_q[hold_ctx_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_cycles_q <= '0;
+      expired_q    <= 1'b0;
+    end else begin
+      if (grant_take && grant_q.new_job) begin
+        job_cycles_q[hold_ctx_q] <= '0;
+      end else if (charge) begin
+        job_cycles_q[hold_ctx_q] <= hold_cycles + 1'b1;
+      end
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (fail_write[c]) begin
+          job_cycles_q[c] <= '0;
+        end
+      end
+      expired_q <= charge && !grant_take && (hold_cycles >= CYC_W'(budget_q));
+    end
+  end
+
+  assign stop_o = expired_q && charge && job_active_q[hold_ctx_q];
+
+  // ==========================================================================
+  // Context states
+  // ==========================================================================
+
+  logic [NUM_CTX-1:0] halt_now;
+  logic [NUM_CTX-1:0] drained;
+  logic [NUM_CTX-1:0] fail_ready;
+  logic [NUM_CTX-1:0] cut_write;
+  logic [NUM_CTX-1:0] halt_done_q;
+  logic [CTX_W:0]     cut_pick;
+  logic [CTX_W:0]     fail_pick;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CTX; c++) begin
+      enable_rise[c] = ctx_cfg_i[c].enable && !enable_q[c];
+      enable_fall[c] = !ctx_cfg_i[c].enable && enable_q[c];
+      halt_now[c]    = halt_req_i[c] ||
+                       (mem_err_valid_i && (mem_err_ctx_i == CTX_W'(c))) ||
+                       (load_valid && load_err && (load_ctx == CTX_W'(c)));
+      drained[c]     = (cstate_q[c] == CS_DRAIN) && !in_e[c] && !fetching[c] && !busy[c] &&
+                       !(comp_active && (comp_ctx == CTX_W'(c)));
+    end
+  end
+
+  // A descriptor whose bitstream lies outside its window fails at start
+  assign fail_ready = active & ring_busy & desc_loaded_q & desc_bad & ~job_active_q &
+                      ~done_pending_q & ~in_e & room_q;
+
+  // Job summaries: E first, then a job cut by a drain, then a failed start
+  assign cut_pick  = lowest_set(drained & job_active_q);
+  assign fail_pick = lowest_set(fail_ready);
+
+  always_comb begin
+    cut_write  = '0;
+    fail_write = '0;
+    if (!done_take && cut_pick[CTX_W]) begin
+      cut_write[cut_pick[CTX_W-1:0]] = 1'b1;
+    end else if (!done_take && fail_pick[CTX_W]) begin
+      fail_write[fail_pick[CTX_W-1:0]] = 1'b1;
+    end
+  end
+
+  always_comb begin
+    sum_we  = 1'b0;
+    sum_ctx = job_done_i.ctx;
+    sum     = '0;
+    if (done_take) begin
+      sum_we            = 1'b1;
+      sum.status        = cut_q[job_done_i.ctx] ?
+                          (cut_halt_q[job_done_i.ctx] ? JOB_HALTED : JOB_ABORTED) :
+                          job_done_i.result.status;
+      sum.errors        = job_done_i.result.errors;
+      sum.mbs_decoded   = job_done_i.result.mbs_decoded;
+      sum.mbs_concealed = job_done_i.result.mbs_concealed;
+      if (fired_q[job_done_i.ctx]) begin
+        sum.errors[ERR_TIMEOUT] = 1'b1;
+      end
+    end else if (cut_pick[CTX_W]) begin
+      sum_we     = 1'b1;
+      sum_ctx    = cut_pick[CTX_W-1:0];
+      sum.status = cut_halt_q[sum_ctx] ? JOB_HALTED : JOB_ABORTED;
+      if (fired_q[sum_ctx]) begin
+        sum.errors[ERR_TIMEOUT] = 1'b1;
+      end
+    end else if (fail_pick[CTX_W]) begin
+      sum_we               = 1'b1;
+      sum_ctx              = fail_pick[CTX_W-1:0];
+      sum.status           = JOB_FAILED;
+      sum.errors[ERR_DESC] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cstate_q       <= {NUM_CTX{CS_IDLE}};
+      enable_q       <= '0;
+      halt_final_q   <= '0;
+      cut_halt_q     <= '0;
+      desc_ci_q      <= '0;
+      comp_pi_q      <= '0;
+      job_idx_q      <= '0;
+      desc_loaded_q  <= '0;
+      job_active_q   <= '0;
+      done_pending_q <= '0;
+      cut_q          <= '0;
+      fired_q        <= '0;
+      halt_done_q    <= '0;
+    end else begin
+      halt_done_q <= '0;
+      for (int c = 0; c < NUM_CTX; c++) begin
+        enable_q[c] <= ctx_cfg_i[c].enable;
+
+        unique case (cstate_q[c])
+          CS_IDLE, CS_HALTED: begin
+            if (enable_rise[c]) begin
+              cstate_q[c]       <= CS_ACTIVE;
+              desc_loaded_q[c]  <= 1'b0;
+              job_active_q[c]   <= 1'b0;
+              done_pending_q[c] <= 1'b0;
+              cut_q[c]          <= 1'b0;
+              fired_q[c]        <= 1'b0;
+            end else if (enable_fall[c]) begin
+              cstate_q[c] <= CS_IDLE;
+            end
+          end
+          CS_ACTIVE: begin
+            if (enable_fall[c] || halt_now[c]) begin
+              cstate_q[c]      <= CS_DRAIN;
+              halt_final_q[c]  <= !enable_fall[c];
+              cut_halt_q[c]    <= !enable_fall[c];
+              desc_loaded_q[c] <= desc_loaded_q[c] && job_active_q[c];
+              cut_q[c]         <= job_active_q[c];
+            end
+          end
+          default: begin
+            // A later halt or disable only changes where the drain ends
+            if (enable_fall[c]) begin
+              halt_final_q[c] <= 1'b0;
+            end else if (halt_now[c]) begin
+              halt_final_q[c] <= 1'b1;
+            end
+            if ((cstate_q[c] == CS_DRAIN) && drained[c] && (!job_active_q[c] || cut_write[c])) begin
+              if (done_pending_q[c] || job_active_q[c]) begin
+                cstate_q[c] <= CS_FINISH;
+              end else begin
+                cstate_q[c]    <= halt_final_q[c] ? CS_HALTED : CS_IDLE;
+                halt_done_q[c] <= halt_final_q[c];
+              end
+            end else if ((cstate_q[c] == CS_FINISH) && comp_done && (comp_ctx == CTX_W'(c))) begin
+              cstate_q[c]    <= halt_final_q[c] ? CS_HALTED : CS_IDLE;
+              halt_done_q[c] <= halt_final_q[c];
+            end
+          end
+        endcase
+
+        // Descriptor arrival, dropped when the ring emptied meanwhile
+        if (load_valid && (load_ctx == CTX_W'(c)) && !load_err && active[c] && ring_busy[c]) begin
+          desc_loaded_q[c] <= 1'b1;
+        end
+        if (!ring_busy[c] && !job_active_q[c] && !done_pending_q[c]) begin
+          desc_loaded_q[c] <= 1'b0;
+        end
+
+        // Job start takes the descriptor off the ring
+        if ((grant_take && (hold_ctx_q == CTX_W'(c)) && grant_q.new_job) || fail_write[c]) begin
+          job_active_q[c] <= !fail_write[c];
+          fired_q[c]      <= 1'b0;
+          job_idx_q[c]    <= desc_ci_q[c];
+          desc_ci_q[c]    <= desc_ci_q[c] + 1'b1;
+        end
+        if (stop_o && (hold_ctx_q == CTX_W'(c))) begin
+          fired_q[c] <= 1'b1;
+        end
+        if ((done_take && (job_done_i.ctx == CTX_W'(c))) || (sum_we && (sum_ctx == CTX_W'(c)))) begin
+          job_active_q[c]   <= 1'b0;
+          done_pending_q[c] <= 1'b1;
+        end
+        if (comp_done && (comp_ctx == CTX_W'(c))) begin
+          done_pending_q[c] <= 1'b0;
+          desc_loaded_q[c]  <= 1'b0;
+          cut_q[c]          <= 1'b0;
+          comp_pi_q[c]      <= comp_pi_q[c] + IDX_W'(comp_info.records);
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Events to the register file
+  // ==========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      irq_set_o      <= '0;
+      err_set_o      <= '0;
+      stat_valid_o   <= 1'b0;
+      stat_ctx_o     <= '0;
+      stat_mbs_o     <= '0;
+      stat_conceal_o <= '0;
+      stat_cycles_o  <= '0;
+      stat_error_o   <= 1'b0;
+    end else begin
+      irq_set_o <= halt_done_q;
+      err_set_o <= '0;
+      if (comp_done) begin
+        irq_set_o[comp_ctx] <= 1'b1;
+        err_set_o[comp_ctx] <= comp_info.errors;
+      end
+      if (mem_err_valid_i) begin
+        err_set_o[mem_err_ctx_i] <= mem_err_code_i |
+                                    ((comp_done && comp_ctx == mem_err_ctx_i) ? comp_info.errors : '0);
+      end
+      stat_valid_o   <= comp_done;
+      stat_ctx_o     <= comp_ctx;
+      stat_mbs_o     <= comp_info.mbs_decoded;
+      stat_conceal_o <= comp_info.mbs_concealed;
+      stat_cycles_o  <= job_cycles_q[comp_ctx];
+      stat_error_o   <= (comp_info.errors != '0);
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NUM_CTX; c++) begin
+      drain_o[c] = (cstate_q[c] == CS_DRAIN);
+      unique case (cstate_q[c])
+        CS_IDLE:   ctx_state_o[c] = CTX_IDLE;
+        CS_ACTIVE: ctx_state_o[c] = CTX_ACTIVE;
+        CS_HALTED: ctx_state_o[c] = CTX_HALTED;
+        default:   ctx_state_o[c] = CTX_DRAINING;
+      endcase
+    end
+  end
+
+  assign job_running_o = job_active_q;
+  assign backlogged_o  = backlogged;
+  assign desc_ci_o     = desc_ci_q;
+  assign comp_pi_o     = comp_pi_q;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  `HV_ASSERT_HANDSHAKE(a_grant, grant_valid_o, grant_ready_i, grant_o)
+  `HV_ASSERT(a_done_job, !done_take || job_active_q[job_done_i.ctx])
+  `HV_ASSERT(a_out_job, !out_valid_i || job_active_q[out_ctx_i])
+  `HV_ASSERT(a_grant_active, !(grant_valid_o && !$past(grant_valid_o)) || active[grant_o.ctx])
+  `HV_ASSERT(a_one_job, (job_active_q & done_pending_q) == '0)
+  `HV_ASSERT(a_fail_not_running, (fail_write & job_active_q) == '0)
+  `HV_ASSERT_KNOWN(a_grant_known, grant_valid_o)
+  `HV_ASSERT_KNOWN(a_stop_known, stop_o)
+  `HV_ASSERT_KNOWN(a_ack_known, sp_ack_o)
+
+endmodule
