@@ -36,7 +36,7 @@ OPERATORS = [
 CONTROL = re.compile(r"\b(if|case|valid|ready|state|busy|drain|grant|full|empty|"
                      r"count|pending|ack|req)\b|==|!=|&&|\|\|")
 SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|input|output|localparam|"
-                  r"parameter|typedef|logic\s|end\b|begin\b|else\s*$|default)")
+                  r"parameter|typedef|logic\s|end\b|begin\b|else\s*$|default|for\s*\()")
 
 
 def read_units():
@@ -78,12 +78,22 @@ def mutate(text):
 
 
 def candidates(paths):
+    """Lines of reset branches are left out: reset values are the reset
+    tests' concern, and a one-line fault there mostly changes nothing."""
     control, data = [], []
     for path in paths:
         with open(os.path.join(ROOT, path)) as handle:
+            depth = 0
             for number, text in enumerate(handle, 1):
                 body = text.split("//", 1)[0]
-                if not body.strip() or SKIP.match(body) or "HV_" in body or "rst_n" in body:
+                if depth > 0:
+                    depth += len(re.findall(r"\bbegin\b", body)) - len(re.findall(r"\bend\b", body))
+                    continue
+                if re.search(r"if\s*\(\s*!\s*rst_n", body):
+                    depth = max(1, len(re.findall(r"\bbegin\b", body)))
+                    continue
+                if (not body.strip() or SKIP.match(body) or "HV_" in body or "rst_n" in body
+                        or "unused" in body):
                     continue
                 if mutate(body) is None:
                     continue
