@@ -1,0 +1,481 @@
+// ============================================================================
+// hv_mem_rd.sv : read queues, read issue and response routing
+// ============================================================================
+
+`include "hv_assert.svh"
+
+module hv_mem_rd
+  import hv_pkg::*;
+  import hv_mem_pkg::*;
+(
+  input  logic                                 clk_i,
+  input  logic                                 rst_ni,
+
+  input  ctx_cfg_t [NUM_CTX-1:0]               ctx_cfg_i,
+  input  glb_cfg_t                             glb_cfg_i,
+  input  logic [NUM_CTX-1:0]                   stop_i,
+
+  // Read clients
+  input  logic [NUM_RD_CLIENTS-1:0]            req_valid_i,
+  output logic [NUM_RD_CLIENTS-1:0]            req_ready_o,
+  input  mem_req_t [NUM_RD_CLIENTS-1:0]        req_i,
+  output logic [NUM_RD_CLIENTS-1:0]            rsp_valid_o,
+  input  logic [NUM_RD_CLIENTS-1:0]            rsp_ready_i,
+  output mem_rsp_t [NUM_RD_CLIENTS-1:0]        rsp_o,
+
+  // AXI4 read address and data
+  output logic [AXI_ID_W-1:0]                  m_axi_arid_o,
+  output logic [AXI_ADDR_W-1:0]                m_axi_araddr_o,
+  output logic [AXI_LEN_W-1:0]                 m_axi_arlen_o,
+  output logic                                 m_axi_arvalid_o,
+  input  logic                                 m_axi_arready_i,
+  input  logic [AXI_ID_W-1:0]                  m_axi_rid_i,
+  input  logic [AXI_DATA_W-1:0]                m_axi_rdata_i,
+  input  logic [1:0]                           m_axi_rresp_i,
+  input  logic                                 m_axi_rlast_i,
+  input  logic                                 m_axi_rvalid_i,
+  output logic                                 m_axi_rready_o,
+
+  // Completions and errors
+  output logic [NUM_RD_CLIENTS-1:0]            done_o,
+  output logic [NUM_RD_CLIENTS-1:0][CTX_W-1:0] done_ctx_o,
+  output logic                                 viol_o,
+  output logic [CTX_W-1:0]                     viol_ctx_o,
+  output logic                                 axi_err_o,
+  output logic [CTX_W-1:0]                     axi_err_ctx_o
+);
+
+  typedef struct packed {
+    logic [RD_ID_W-1:0]    id;
+    logic [AXI_ADDR_W-1:0] addr;
+    logic [AXI_LEN_W-1:0]  len;
+  } ar_t;
+
+  // Requests admitted only with queue space behind the check pipeline
+  logic [NUM_RD_CLIENTS-1:0]              admit;
+  logic [REFQ_W:0]                        ref_free;
+  logic [$clog2(RDQ_DEPTH+1)-1:0]         plain_count;
+  logic                                   plain_room;
+  logic                                   ref_room;
+
+  // Checked requests
+  logic                                   chk_valid;
+  logic                                   chk_ready;
+  chk_req_t                               chk;
+  logic [RD_CLI_W-1:0]                    chk_client;
+
+  // Plain queue and reference queue
+  logic                                   plain_in_ready;
+  logic                                   plain_valid;
+  logic                                   plain_take;
+  rd_entry_t                              plain;
+  logic                                   ref_in_ready;
+  logic                                   ref_valid;
+  logic                                   ref_take;
+  rd_entry_t                              ref_entry;
+  logic [MERGE_W-1:0]                     ref_nsub;
+  rd_sub_t [MERGE_MAX-1:0]                ref_sub;
+  logic                                   prefer_ref_q;
+
+  // Issue stage
+  logic                                   cur_valid_q;
+  rd_entry_t                              cur_q;
+  logic [MERGE_W-1:0]                     cur_nsub_q;
+  rd_sub_t [MERGE_MAX-1:0]                cur_sub_q;
+  logic [MERGE_W-1:0]                     cur_next_q;
+  logic                                   cur_desc_q;
+  logic [REQ_BEATS_W-1:0]                 cur_left_q;
+  logic                                   cur_synth_q;
+  logic                                   cur_free;
+  logic                                   load;
+  logic                                   load_ref;
+
+  logic                                   need_piece;
+  logic [BEAT_SHIFT:0]                    room;
+  logic [BEAT_SHIFT:0]                    piece_beats;
+  logic                                   step;
+  logic                                   desc_more;
+  logic                                   piece_more;
+  logic                                   finish;
+
+  // Response buffers
+  logic [NUM_RD_CLIENTS-1:0]              rob_res;
+  logic [NUM_RD_CLIENTS-1:0][ROB_PTR_W:0] rob_free;
+  logic [NUM_RD_CLIENTS-1:0][ROB_PTR_W-1:0] rob_base;
+  logic [NUM_RD_CLIENTS-1:0]              rob_desc_valid;
+  logic [NUM_RD_CLIENTS-1:0]              rob_desc_ready;
+  logic [NUM_RD_CLIENTS-1:0][DESC_CNT_W-1:0] rob_desc_free;
+  logic [NUM_RD_CLIENTS-1:0][ROB_PTR_W:0] free_next;
+  logic [NUM_RD_CLIENTS-1:0][DESC_CNT_W-1:0] desc_next;
+  logic                                   plain_start;
+  logic                                   ref_start;
+  rob_desc_t                              desc;
+  logic [NUM_RD_CLIENTS-1:0]              rob_wr;
+
+  // ID pool
+  logic [MAX_RD_OUT-1:0]                  id_free_q;
+  rd_id_t [MAX_RD_OUT-1:0]                id_tab_q;
+  logic [MAX_RD_OUT-1:0]                  id_pick;
+  logic [RD_ID_W-1:0]                     id_new;
+  logic                                   id_avail;
+  logic [MAX_RD_OUT-1:0]                  id_alloc;
+  logic [MAX_RD_OUT-1:0]                  id_release;
+
+  // AR and R
+  logic                                   ar_in_ready;
+  ar_t                                    ar_in;
+  ar_t                                    ar_out;
+  logic                                   rready_q;
+  logic                                   r_valid_q;
+  logic [RD_ID_W-1:0]                     r_id_q;
+  logic [AXI_DATA_W-1:0]                  r_data_q;
+  logic                                   r_err_q;
+  logic                                   r_last_q;
+  rd_id_t                                 r_entry;
+
+  // ==========================================================================
+  // Arbitration and window check
+  // ==========================================================================
+
+  // A request enters the check pipeline only when its queue has room for it
+  // and for the two requests ahead of it, so the pipeline never stalls and
+  // a full reference queue cannot hold up plain reads.
+  assign plain_room = (int'(plain_count) + CHK_STAGES < RDQ_DEPTH);
+  assign ref_room   = (int'(ref_free) > CHK_STAGES);
+
+  for (genvar c = 0; c < NUM_RD_CLIENTS; c++) begin : g_admit
+    assign admit[c] = req_valid_i[c] && rready_q && (req_i[c].ref_fetch ? ref_room : plain_room);
+  end
+
+  hv_mem_chk #(
+    .N (NUM_RD_CLIENTS)
+  ) u_chk (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .ctx_cfg_i    (ctx_cfg_i),
+    .glb_cfg_i    (glb_cfg_i),
+    .req_valid_i  (admit),
+    .req_ready_o  (req_ready_o),
+    .req_i        (req_i),
+    .out_valid_o  (chk_valid),
+    .out_ready_i  (chk_ready),
+    .out_o        (chk),
+    .out_client_o (chk_client)
+  );
+
+  assign chk_ready  = chk.ref_fetch ? ref_in_ready : plain_in_ready;
+  assign viol_o     = chk_valid && chk_ready && !chk.ok;
+  assign viol_ctx_o = chk.ctx;
+
+  // ==========================================================================
+  // Queues
+  // ==========================================================================
+
+  hv_fifo #(
+    .T     (rd_entry_t),
+    .DEPTH (RDQ_DEPTH)
+  ) u_plain (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .flush_i     (1'b0),
+    .in_valid_i  (chk_valid && !chk.ref_fetch),
+    .in_ready_o  (plain_in_ready),
+    .in_data_i   ('{client: chk_client, ctx: chk.ctx, pattern: chk.pattern, addr: chk.addr,
+                    len: chk.len, ok: chk.ok, tag: chk.tag}),
+    .out_valid_o (plain_valid),
+    .out_ready_i (plain_take),
+    .out_data_o  (plain),
+    .count_o     (plain_count)
+  );
+
+  hv_mem_refq u_refq (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .glb_cfg_i   (glb_cfg_i),
+    .in_valid_i  (chk_valid && chk.ref_fetch),
+    .in_ready_o  (ref_in_ready),
+    .in_i        (chk),
+    .in_client_i (chk_client),
+    .out_valid_o (ref_valid),
+    .out_ready_i (ref_take),
+    .out_o       (ref_entry),
+    .out_nsub_o  (ref_nsub),
+    .out_sub_o   (ref_sub),
+    .free_o      (ref_free)
+  );
+
+  // An entry starts only when its client can take all of its descriptors
+  // and its first burst. A client that is slow to take its responses then
+  // holds up the other queue only for its own multi-burst reads.
+  function automatic logic can_start(
+    input logic [RD_CLI_W-1:0]                       client,
+    input logic [BEAT_SHIFT-1:0]                     block_beat,
+    input logic [AXI_LEN_W-1:0]                      len,
+    input logic [MERGE_W-1:0]                        nsub,
+    input logic                                      synth,
+    input logic [NUM_RD_CLIENTS-1:0][ROB_PTR_W:0]    free,
+    input logic [NUM_RD_CLIENTS-1:0][DESC_CNT_W-1:0] desc_free
+  );
+    logic [REQ_BEATS_W:0] first;
+    first = (REQ_BEATS_W + 1)'(PIECE_BEATS) - (REQ_BEATS_W + 1)'(block_beat);
+    if ((REQ_BEATS_W + 1)'(len) + 1'b1 < first) begin
+      first = (REQ_BEATS_W + 1)'(len) + 1'b1;
+    end
+    return (desc_free[client] > DESC_CNT_W'(nsub))
+        && (synth || ((REQ_BEATS_W + 1)'(free[client]) >= first));
+  endfunction
+
+  // Space left after the step of the entry that finishes this cycle
+  for (genvar c = 0; c < NUM_RD_CLIENTS; c++) begin : g_next
+    assign free_next[c] = rob_free[c] - (rob_res[c] ? (ROB_PTR_W + 1)'(piece_beats) : '0);
+    assign desc_next[c] = rob_desc_free[c] - DESC_CNT_W'(rob_desc_valid[c]);
+  end
+
+  assign plain_start = plain_valid
+                    && can_start(plain.client, plain.addr[BLOCK_SHIFT-1:BEAT_SHIFT], plain.len,
+                                 '0, !plain.ok || stop_i[plain.ctx], free_next, desc_next);
+  assign ref_start   = ref_valid
+                    && can_start(ref_entry.client, ref_entry.addr[BLOCK_SHIFT-1:BEAT_SHIFT],
+                                 ref_entry.len, ref_nsub,
+                                 !ref_entry.ok || stop_i[ref_entry.ctx], free_next, desc_next);
+
+  // Alternate between the queues when both can start
+  assign load_ref   = ref_start && (!plain_start || prefer_ref_q);
+  assign load       = cur_free && (plain_start || ref_start);
+  assign plain_take = load && !load_ref;
+  assign ref_take   = load && load_ref;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prefer_ref_q <= 1'b0;
+    end else if (load && plain_start && ref_start) begin
+      prefer_ref_q <= !load_ref;
+    end
+  end
+
+  // ==========================================================================
+  // Issue stage: descriptors in order, bursts cut at 256-byte boundaries
+  // ==========================================================================
+
+  assign room        = (BEAT_SHIFT + 1)'(PIECE_BEATS)
+                     - (BEAT_SHIFT + 1)'(cur_q.addr[BLOCK_SHIFT-1:BEAT_SHIFT]);
+  assign piece_beats = (cur_left_q < REQ_BEATS_W'(room)) ? (BEAT_SHIFT + 1)'(cur_left_q) : room;
+  assign need_piece  = !cur_synth_q && (cur_left_q != '0);
+
+  assign step = cur_valid_q
+             && (!cur_desc_q || rob_desc_ready[cur_q.client])
+             && (!need_piece || ((rob_free[cur_q.client] >= (ROB_PTR_W + 1)'(piece_beats))
+                                 && id_avail && ar_in_ready));
+
+  assign desc_more  = cur_desc_q && (cur_next_q != cur_nsub_q);
+  assign piece_more = need_piece && (cur_left_q != REQ_BEATS_W'(piece_beats));
+  assign finish     = step && !desc_more && !piece_more;
+  assign cur_free   = !cur_valid_q || finish;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cur_valid_q <= 1'b0;
+      cur_q       <= '0;
+      cur_nsub_q  <= '0;
+      cur_sub_q   <= '0;
+      cur_next_q  <= '0;
+      cur_desc_q  <= 1'b0;
+      cur_left_q  <= '0;
+      cur_synth_q <= 1'b0;
+    end else if (load) begin
+      cur_valid_q <= 1'b1;
+      cur_next_q  <= '0;
+      cur_desc_q  <= 1'b1;
+      if (load_ref) begin
+        cur_q       <= ref_entry;
+        cur_nsub_q  <= ref_nsub;
+        cur_sub_q   <= ref_sub;
+        cur_left_q  <= REQ_BEATS_W'(ref_entry.len) + 1'b1;
+        cur_synth_q <= !ref_entry.ok || stop_i[ref_entry.ctx];
+      end else begin
+        cur_q        <= plain;
+        cur_nsub_q   <= '0;
+        cur_sub_q    <= '0;
+        cur_sub_q[0] <= '{tag: plain.tag, len: plain.len};
+        cur_left_q   <= REQ_BEATS_W'(plain.len) + 1'b1;
+        cur_synth_q  <= !plain.ok || stop_i[plain.ctx];
+      end
+    end else if (step) begin
+      cur_valid_q <= !finish;
+      if (cur_desc_q) begin
+        cur_next_q <= cur_next_q + 1'b1;
+        cur_desc_q <= desc_more;
+      end
+      if (need_piece) begin
+        cur_q.addr <= cur_q.addr + (AXI_ADDR_W'(piece_beats) << BEAT_SHIFT);
+        cur_left_q <= cur_left_q - REQ_BEATS_W'(piece_beats);
+      end
+    end
+  end
+
+  // The synthetic decision is taken once per entry, so a request whose
+  // first burst went out gets all of its bursts even if a drain starts.
+  always_comb begin
+    desc       = '0;
+    desc.ctx   = cur_q.ctx;
+    desc.tag   = cur_sub_q[cur_next_q].tag;
+    desc.len   = cur_sub_q[cur_next_q].len;
+    desc.synth = cur_synth_q;
+  end
+
+  for (genvar c = 0; c < NUM_RD_CLIENTS; c++) begin : g_issue
+    assign rob_desc_valid[c] = step && cur_desc_q && (cur_q.client == RD_CLI_W'(c));
+    assign rob_res[c]        = step && need_piece && (cur_q.client == RD_CLI_W'(c));
+  end
+
+  // ==========================================================================
+  // ID pool: one burst per ID
+  // ==========================================================================
+
+  assign id_pick  = id_free_q & (~id_free_q + 1'b1);
+  assign id_avail = (id_free_q != '0);
+
+  always_comb begin
+    id_new = '0;
+    for (int unsigned i = 0; i < MAX_RD_OUT; i++) begin
+      if (id_pick[i]) begin
+        id_new = RD_ID_W'(i);
+      end
+    end
+  end
+
+  assign id_alloc   = (step && need_piece) ? id_pick : '0;
+  assign id_release = (r_valid_q && r_last_q) ? (MAX_RD_OUT'(1) << r_id_q) : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      id_free_q <= '1;
+      id_tab_q  <= '0;
+    end else begin
+      id_free_q <= (id_free_q & ~id_alloc) | id_release;
+      if (r_valid_q) begin
+        id_tab_q[r_id_q].ptr <= r_entry.ptr + 1'b1;
+      end
+      if (step && need_piece) begin
+        id_tab_q[id_new] <= '{client: cur_q.client, ctx: cur_q.ctx,
+                              ptr: rob_base[cur_q.client]};
+      end
+    end
+  end
+
+  // ==========================================================================
+  // AR channel
+  // ==========================================================================
+
+  assign ar_in = '{id: id_new, addr: cur_q.addr ^ swizzle(cur_q.pattern, glb_cfg_i.dram_map.bank_lo),
+                   len: AXI_LEN_W'(piece_beats - 1'b1)};
+
+  hv_fifo #(
+    .T     (ar_t),
+    .DEPTH (2)
+  ) u_ar (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .flush_i     (1'b0),
+    .in_valid_i  (step && need_piece),
+    .in_ready_o  (ar_in_ready),
+    .in_data_i   (ar_in),
+    .out_valid_o (m_axi_arvalid_o),
+    .out_ready_i (m_axi_arready_i),
+    .out_data_o  (ar_out),
+    .count_o     ()
+  );
+
+  assign m_axi_arid_o   = AXI_ID_W'(ar_out.id);
+  assign m_axi_araddr_o = ar_out.addr;
+  assign m_axi_arlen_o  = ar_out.len;
+
+  // ==========================================================================
+  // R channel: space is reserved, so it is never held off
+  // ==========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rready_q  <= 1'b0;
+      r_valid_q <= 1'b0;
+      r_id_q    <= '0;
+      r_data_q  <= '0;
+      r_err_q   <= 1'b0;
+      r_last_q  <= 1'b0;
+    end else begin
+      rready_q  <= 1'b1;
+      r_valid_q <= m_axi_rvalid_i && rready_q;
+      if (m_axi_rvalid_i && rready_q) begin
+        r_id_q   <= RD_ID_W'(m_axi_rid_i);
+        r_data_q <= m_axi_rdata_i;
+        r_err_q  <= m_axi_rresp_i[1];
+        r_last_q <= m_axi_rlast_i;
+      end
+    end
+  end
+
+  assign m_axi_rready_o = rready_q;
+  assign r_entry        = id_tab_q[r_id_q];
+  assign axi_err_o      = r_valid_q && r_err_q;
+  assign axi_err_ctx_o  = r_entry.ctx;
+
+  for (genvar c = 0; c < NUM_RD_CLIENTS; c++) begin : g_rob
+    assign rob_wr[c] = r_valid_q && (r_entry.client == RD_CLI_W'(c));
+
+    hv_mem_rob u_rob (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .stop_i       (stop_i),
+      .res_valid_i  (rob_res[c]),
+      .res_beats_i  (piece_beats),
+      .free_o       (rob_free[c]),
+      .base_o       (rob_base[c]),
+      .desc_valid_i (rob_desc_valid[c]),
+      .desc_ready_o (rob_desc_ready[c]),
+      .desc_free_o  (rob_desc_free[c]),
+      .desc_i       (desc),
+      .wr_valid_i   (rob_wr[c]),
+      .wr_ptr_i     (r_entry.ptr),
+      .wr_data_i    (r_data_q),
+      .wr_err_i     (r_err_q),
+      .rsp_valid_o  (rsp_valid_o[c]),
+      .rsp_ready_i  (rsp_ready_i[c]),
+      .rsp_o        (rsp_o[c]),
+      .done_o       (done_o[c]),
+      .done_ctx_o   (done_ctx_o[c])
+    );
+  end
+
+  // Bursts in flight, counted apart from the pool
+  logic [RD_ID_W:0] inflight_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inflight_q <= '0;
+    end else begin
+      inflight_q <= inflight_q + (RD_ID_W + 1)'(step && need_piece)
+                  - (RD_ID_W + 1)'(r_valid_q && r_last_q);
+    end
+  end
+
+  logic unused_rd;
+  assign unused_rd = ^{m_axi_rresp_i[0], cur_q.len, cur_q.ok, cur_q.tag};
+
+  // ==========================================================================
+  // Checks
+  // ==========================================================================
+
+  `HV_ASSERT(a_chk_never_stalls, !chk_valid || chk_ready)
+  `HV_ASSERT(a_r_id_busy, !r_valid_q || !id_free_q[r_id_q])
+  `HV_ASSERT(a_r_id_range, !(m_axi_rvalid_i && rready_q) || ((m_axi_rid_i >> RD_ID_W) == '0))
+  `HV_ASSERT(a_alloc_free, (id_alloc & ~id_free_q) == '0)
+  `HV_ASSERT(a_no_alloc_release_clash, (id_alloc & id_release) == '0)
+  `HV_ASSERT(a_piece_block, !(step && need_piece)
+             || ((cur_q.addr[BLOCK_SHIFT-1:BEAT_SHIFT] + piece_beats) <= (BEAT_SHIFT + 1)'(PIECE_BEATS)))
+  `HV_ASSERT(a_outstanding, $countones(~id_free_q) == int'(inflight_q))
+  `HV_ASSERT(a_outstanding_max, int'(inflight_q) <= MAX_RD_OUT)
+  `HV_ASSERT_HANDSHAKE(a_ar, m_axi_arvalid_o, m_axi_arready_i, ar_out)
+  `HV_ASSERT_KNOWN(a_ar_valid_known, m_axi_arvalid_o)
+  `HV_ASSERT_KNOWN(a_r_ready_known, m_axi_rready_o)
+
+endmodule
