@@ -1,0 +1,2 @@
+-f rtl/hv_cavlc.f
+dv/cavlc/tb_cavlc.sv

@@ -1,0 +1,3 @@
+-f rtl/hv_estage.f
+dv/bsfe/tb_bsfe_mem.sv
+dv/estage/tb_estage.sv

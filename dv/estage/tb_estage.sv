@@ -1,0 +1,724 @@
+// ============================================================================
+// tb_estage.sv : entropy stage on model streams, with forced switches
+// ============================================================================
+
+`timescale 1ns / 1ps
+
+module tb_estage;
+  import hv_pkg::*;
+  import tb_bsfe_mem_pkg::*;
+
+  localparam longint      BS_ADDR      = 64'h0_1000_0000;
+  localparam longint      WORK_ADDR    = 64'h0_2000_0000;
+  localparam longint      FRAME_ADDR   = 64'h0_3000_0000;
+  localparam int unsigned STRIDE_PAGES = 512;
+  localparam int unsigned CTX          = 3;
+  localparam int unsigned WATCHDOG     = 400_000;
+
+  logic clk_i = 1'b0;
+  logic rst_ni = 1'b0;
+
+  always #1 clk_i = !clk_i;
+
+  // ==========================================================================
+  // DUT
+  // ==========================================================================
+
+  ctx_cfg_t [NUM_CTX-1:0]  ctx_cfg;
+  glb_cfg_t                glb_cfg;
+  logic                    grant_valid;
+  logic                    grant_ready;
+  grant_t                  grant;
+  logic                    sp_valid;
+  sp_req_t                 sp;
+  logic                    sp_ack;
+  logic                    sp_yield;
+  logic                    switched;
+  logic                    job_done_valid;
+  logic                    job_done_ready;
+  job_done_t               job_done;
+  logic                    stop;
+  logic                    out_valid;
+  out_rec_t                out_rec;
+  logic [CTX_W-1:0]        out_ctx;
+  logic                    slot_rel_valid;
+  logic [CTX_W-1:0]        slot_rel_ctx;
+  logic [SLOT_W-1:0]       slot_rel_slot;
+  logic [NUM_CTX-1:0]      slot_free;
+  logic [NUM_CTX-1:0][NUM_SLOTS-1:0] slot_held;
+  logic                    spt_alloc_req;
+  logic                    spt_alloc_gnt;
+  logic [SP_TAG_W-1:0]     spt_alloc_tag;
+  logic                    spt_wr_valid;
+  sp_wr_t                  spt_wr;
+  logic                    spt_free_valid;
+  logic [SP_TAG_W-1:0]     spt_free_tag;
+  logic                    coef_wr_valid;
+  logic                    coef_wr_ready;
+  coef_wr_t                coef_wr;
+  logic                    coef_commit;
+  logic                    coef_discard;
+  logic                    mb_valid;
+  logic                    mb_ready;
+  mb_rec_t                 mb;
+  logic [NUM_CTX-1:0]      busy;
+
+  logic [3:0]              m_req_valid;
+  logic [3:0]              m_req_ready;
+  mem_req_t [3:0]          m_req;
+  logic [3:0]              m_rsp_valid;
+  logic [3:0]              m_rsp_ready;
+  mem_rsp_t [3:0]          m_rsp;
+  logic [3:0]              m_wreq_valid;
+  logic [3:0]              m_wreq_ready;
+  mem_req_t [3:0]          m_wreq;
+  logic [3:0]              m_wdat_valid;
+  logic [3:0]              m_wdat_ready;
+  mem_wdat_t [3:0]         m_wdat;
+  logic [3:0]              m_wrsp_valid;
+  logic [3:0]              m_wrsp_ready;
+  mem_wrsp_t [3:0]         m_wrsp;
+
+  hv_estage u_dut (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .ctx_cfg_i         (ctx_cfg),
+    .glb_cfg_i         (glb_cfg),
+    .drain_i           ('0),
+    .grant_valid_i     (grant_valid),
+    .grant_ready_o     (grant_ready),
+    .grant_i           (grant),
+    .sp_valid_o        (sp_valid),
+    .sp_o              (sp),
+    .sp_ack_i          (sp_ack),
+    .sp_yield_i        (sp_yield),
+    .switched_o        (switched),
+    .job_done_valid_o  (job_done_valid),
+    .job_done_ready_i  (job_done_ready),
+    .job_done_o        (job_done),
+    .stop_i            (stop),
+    .out_valid_o       (out_valid),
+    .out_ready_i       (1'b1),
+    .out_o             (out_rec),
+    .out_ctx_o         (out_ctx),
+    .slot_rel_valid_i  (slot_rel_valid),
+    .slot_rel_ctx_i    (slot_rel_ctx),
+    .slot_rel_slot_i   (slot_rel_slot),
+    .slot_free_o       (slot_free),
+    .slot_held_o       (slot_held),
+    .spt_alloc_req_o   (spt_alloc_req),
+    .spt_alloc_gnt_i   (spt_alloc_gnt),
+    .spt_alloc_tag_i   (spt_alloc_tag),
+    .spt_wr_valid_o    (spt_wr_valid),
+    .spt_wr_o          (spt_wr),
+    .spt_free_valid_o  (spt_free_valid),
+    .spt_free_tag_o    (spt_free_tag),
+    .coef_wr_valid_o   (coef_wr_valid),
+    .coef_wr_ready_i   (coef_wr_ready),
+    .coef_wr_o         (coef_wr),
+    .coef_commit_o     (coef_commit),
+    .coef_discard_o    (coef_discard),
+    .mb_valid_o        (mb_valid),
+    .mb_ready_i        (mb_ready),
+    .mb_o              (mb),
+    .bsfe_req_valid_o  (m_req_valid[0]),
+    .bsfe_req_ready_i  (m_req_ready[0]),
+    .bsfe_req_o        (m_req[0]),
+    .bsfe_rsp_valid_i  (m_rsp_valid[0]),
+    .bsfe_rsp_ready_o  (m_rsp_ready[0]),
+    .bsfe_rsp_i        (m_rsp[0]),
+    .bsfe_wreq_valid_o (m_wreq_valid[0]),
+    .bsfe_wreq_ready_i (m_wreq_ready[0]),
+    .bsfe_wreq_o       (m_wreq[0]),
+    .bsfe_wdat_valid_o (m_wdat_valid[0]),
+    .bsfe_wdat_ready_i (m_wdat_ready[0]),
+    .bsfe_wdat_o       (m_wdat[0]),
+    .bsfe_wrsp_valid_i (m_wrsp_valid[0]),
+    .bsfe_wrsp_ready_o (m_wrsp_ready[0]),
+    .bsfe_wrsp_i       (m_wrsp[0]),
+    .pm_req_valid_o    (m_req_valid[1]),
+    .pm_req_ready_i    (m_req_ready[1]),
+    .pm_req_o          (m_req[1]),
+    .pm_rsp_valid_i    (m_rsp_valid[1]),
+    .pm_rsp_ready_o    (m_rsp_ready[1]),
+    .pm_rsp_i          (m_rsp[1]),
+    .pm_wreq_valid_o   (m_wreq_valid[1]),
+    .pm_wreq_ready_i   (m_wreq_ready[1]),
+    .pm_wreq_o         (m_wreq[1]),
+    .pm_wdat_valid_o   (m_wdat_valid[1]),
+    .pm_wdat_ready_i   (m_wdat_ready[1]),
+    .pm_wdat_o         (m_wdat[1]),
+    .pm_wrsp_valid_i   (m_wrsp_valid[1]),
+    .pm_wrsp_ready_o   (m_wrsp_ready[1]),
+    .pm_wrsp_i         (m_wrsp[1]),
+    .esv_req_valid_o   (m_req_valid[2]),
+    .esv_req_ready_i   (m_req_ready[2]),
+    .esv_req_o         (m_req[2]),
+    .esv_rsp_valid_i   (m_rsp_valid[2]),
+    .esv_rsp_ready_o   (m_rsp_ready[2]),
+    .esv_rsp_i         (m_rsp[2]),
+    .esv_wreq_valid_o  (m_wreq_valid[2]),
+    .esv_wreq_ready_i  (m_wreq_ready[2]),
+    .esv_wreq_o        (m_wreq[2]),
+    .esv_wdat_valid_o  (m_wdat_valid[2]),
+    .esv_wdat_ready_i  (m_wdat_ready[2]),
+    .esv_wdat_o        (m_wdat[2]),
+    .esv_wrsp_valid_i  (m_wrsp_valid[2]),
+    .esv_wrsp_ready_o  (m_wrsp_ready[2]),
+    .esv_wrsp_i        (m_wrsp[2]),
+    .mvp_req_valid_o   (m_req_valid[3]),
+    .mvp_req_ready_i   (m_req_ready[3]),
+    .mvp_req_o         (m_req[3]),
+    .mvp_rsp_valid_i   (m_rsp_valid[3]),
+    .mvp_rsp_ready_o   (m_rsp_ready[3]),
+    .mvp_rsp_i         (m_rsp[3]),
+    .mvp_wreq_valid_o  (m_wreq_valid[3]),
+    .mvp_wreq_ready_i  (m_wreq_ready[3]),
+    .mvp_wreq_o        (m_wreq[3]),
+    .mvp_wdat_valid_o  (m_wdat_valid[3]),
+    .mvp_wdat_ready_i  (m_wdat_ready[3]),
+    .mvp_wdat_o        (m_wdat[3]),
+    .mvp_wrsp_valid_i  (m_wrsp_valid[3]),
+    .mvp_wrsp_ready_o  (m_wrsp_ready[3]),
+    .mvp_wrsp_i        (m_wrsp[3]),
+    .busy_o            (busy)
+  );
+
+  for (genvar c = 0; c < 4; c++) begin : g_mem
+    tb_bsfe_mem u_mem (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_valid_i  (m_req_valid[c]),
+      .req_ready_o  (m_req_ready[c]),
+      .req_i        (m_req[c]),
+      .rsp_valid_o  (m_rsp_valid[c]),
+      .rsp_ready_i  (m_rsp_ready[c]),
+      .rsp_o        (m_rsp[c]),
+      .wreq_valid_i (m_wreq_valid[c]),
+      .wreq_ready_o (m_wreq_ready[c]),
+      .wreq_i       (m_wreq[c]),
+      .wdat_valid_i (m_wdat_valid[c]),
+      .wdat_ready_o (m_wdat_ready[c]),
+      .wdat_i       (m_wdat[c]),
+      .wrsp_valid_o (m_wrsp_valid[c]),
+      .wrsp_ready_i (m_wrsp_ready[c]),
+      .wrsp_o       (m_wrsp[c])
+    );
+  end
+
+  // ==========================================================================
+  // Scoreboard
+  // ==========================================================================
+
+  int    passed;
+  int    failed;
+  int    reported;
+  string case_name;
+  int    seed;
+  int    do_switch;
+
+  task automatic check(bit ok, string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      if (reported < 40) $display("ERROR: %s", what);
+      reported++;
+    end
+  endtask
+
+  // ==========================================================================
+  // Stream and access units
+  // ==========================================================================
+
+  byte unsigned stream [$];
+  int           au_start [$];
+  int           au_len [$];
+
+  task automatic load_stream();
+    int fd;
+    int ch;
+    fd = $fopen($sformatf("dv/tests/cases/%s.h264", case_name), "rb");
+    if (fd == 0) begin
+      $display("ERROR: no stream");
+      $display("RESULT: 0 passed, 1 failed");
+      $finish;
+    end
+    while (1) begin
+      ch = $fgetc(fd);
+      if (ch < 0) break;
+      stream.push_back(byte'(ch));
+    end
+    $fclose(fd);
+    foreach (stream[i]) mem[BS_ADDR + i] = stream[i];
+  endtask
+
+  // An access unit starts at a parameter set or delimiter after a slice, or
+  // at a slice with first_mb_in_slice 0 after a slice
+  task automatic split_access_units();
+    int  nal_pos [$];
+    bit  seen_slice;
+    int  start;
+    for (int i = 0; i + 3 < stream.size(); i++) begin
+      if (stream[i] == 0 && stream[i+1] == 0 && stream[i+2] == 1) begin
+        nal_pos.push_back((i > 0 && stream[i-1] == 0) ? i - 1 : i);
+        i += 2;
+      end
+    end
+    start      = 0;
+    seen_slice = 0;
+    foreach (nal_pos[n]) begin
+      int hdr;
+      int nal_type;
+      bit begins;
+      hdr      = (stream[nal_pos[n]] == 0 && stream[nal_pos[n]+1] == 0 && stream[nal_pos[n]+2] == 0)
+               ? nal_pos[n] + 4 : nal_pos[n] + 3;
+      nal_type = stream[hdr] & 8'h1F;
+      begins   = 0;
+      if (nal_type == 1 || nal_type == 5) begin
+        begins = seen_slice && (stream[hdr+1] & 8'h80) != 0;
+        if (begins) seen_slice = 0;
+      end else if (nal_type == 6 || nal_type == 7 || nal_type == 8 || nal_type == 9) begin
+        begins = seen_slice;
+      end
+      if (begins) begin
+        au_start.push_back(start);
+        au_len.push_back(nal_pos[n] - start);
+        start      = nal_pos[n];
+        seen_slice = 0;
+      end
+      if (nal_type == 1 || nal_type == 5) seen_slice = 1;
+    end
+    au_start.push_back(start);
+    au_len.push_back(stream.size() - start);
+  endtask
+
+  // ==========================================================================
+  // Model records
+  // ==========================================================================
+
+  typedef struct {
+    string mbc;
+    int    qp_y;
+    int    qp_cb;
+    int    qp_cr;
+    int    t8x8;
+    int    cbf;
+    int    pf[4];
+    int    rs[4];
+    int    mvx[16];
+    int    mvy[16];
+    int    dbf[3];
+    int    bs_v[16];
+    int    bs_h[16];
+  } mbref_t;
+
+  mbref_t mbrefs[int];
+  int     coefs[int][$];
+  int     max_pic;
+
+  function automatic void parse_ints(string line, int skip, ref int values[$]);
+    int pos;
+    int start;
+    int index;
+    values.delete();
+    pos   = 0;
+    index = 0;
+    while (pos < line.len()) begin
+      while (pos < line.len() && (line[pos] == " " || line[pos] == "\n")) pos++;
+      if (pos >= line.len()) break;
+      start = pos;
+      while (pos < line.len() && line[pos] != " " && line[pos] != "\n") pos++;
+      if (index >= skip) values.push_back(line.substr(start, pos - 1).atoi());
+      index++;
+    end
+  endfunction
+
+  task automatic load_model();
+    int    fd;
+    string line;
+    string key;
+    string kind;
+    int    pic, mb, x, y, sl;
+    int    values[$];
+    int    cur_pic;
+    max_pic = -1;
+    fd = $fopen($sformatf("dv/tests/cases/%s.mb.txt", case_name), "r");
+    while ($fgets(line, fd)) begin
+      if (line.len() < 2 || line[0] == "#") continue;
+      void'($sscanf(line, "%s %d %d", key, pic, mb));
+      if (pic > max_pic) max_pic = pic;
+      if (key == "MB") begin
+        mbref_t r;
+        string  mbc, part, s0, s1, s2, s3;
+        int     t8, qy, qcb, qcr, i16, cm, nba, cbf, cf;
+        void'($sscanf(line, "%s %d %d %d %d %d %s %s %s %s %s %s %d %d %d %d %d %d %h %h %d",
+                      key, pic, mb, x, y, sl, mbc, part, s0, s1, s2, s3, t8, qy, qcb, qcr,
+                      i16, cm, nba, cbf, cf));
+        r.mbc = mbc; r.qp_y = qy; r.qp_cb = qcb; r.qp_cr = qcr; r.t8x8 = t8; r.cbf = cbf;
+        mbrefs[pic * 65536 + mb] = r;
+      end else if (key == "MOT") begin
+        parse_ints(line, 3, values);
+        if (values[0] == 0) begin
+          for (int i = 0; i < 4; i++) begin
+            mbrefs[pic * 65536 + mb].pf[i] = values[1 + i];
+            mbrefs[pic * 65536 + mb].rs[i] = values[9 + i];
+          end
+          for (int i = 0; i < 16; i++) begin
+            mbrefs[pic * 65536 + mb].mvx[i] = values[13 + 2 * i];
+            mbrefs[pic * 65536 + mb].mvy[i] = values[14 + 2 * i];
+          end
+        end
+      end else if (key == "DBF") begin
+        parse_ints(line, 3, values);
+        for (int i = 0; i < 3; i++) mbrefs[pic * 65536 + mb].dbf[i] = values[i];
+        for (int i = 0; i < 16; i++) begin
+          mbrefs[pic * 65536 + mb].bs_v[i] = values[5 + i];
+          mbrefs[pic * 65536 + mb].bs_h[i] = values[21 + i];
+        end
+      end
+    end
+    $fclose(fd);
+
+    // Coefficients as the residual decoders write them
+    fd = $fopen($sformatf("dv/tests/cases/%s.se.txt", case_name), "r");
+    cur_pic = 0;
+    while ($fgets(line, fd)) begin
+      if (line.len() < 2 || line[0] == "#") continue;
+      void'($sscanf(line, "%s", key));
+      if (key == "SLICE") begin
+        void'($sscanf(line, "%s %d", key, cur_pic));
+      end else if (key == "CV") begin
+        parse_ints(line, 10, values);
+        void'($sscanf(line, "%s %d", key, mb));
+        for (int i = 0; i + 1 < values.size(); i += 2) begin
+          coefs[cur_pic * 65536 + mb].push_back(values[i] * 65536 + (values[i+1] & 32'hFFFF));
+        end
+      end else if (key == "SE") begin
+        void'($sscanf(line, "%s %d %s", key, mb, kind));
+        if (kind == "SE_RESIDUAL") begin
+          parse_ints(line, 10, values);
+          for (int i = 0; i + 1 < values.size(); i += 2) begin
+            coefs[cur_pic * 65536 + mb].push_back(values[i] * 65536 + (values[i+1] & 32'hFFFF));
+          end
+        end
+      end
+    end
+    $fclose(fd);
+
+    // I_PCM samples
+    fd = $fopen($sformatf("dv/tests/cases/%s.px.txt", case_name), "r");
+    while ($fgets(line, fd)) begin
+      if (line.len() < 4 || line.substr(0, 3) != "REC ") continue;
+      void'($sscanf(line, "%s %d %d", key, pic, mb));
+      if (mbrefs.exists(pic * 65536 + mb) && mbrefs[pic * 65536 + mb].mbc == "MBC_IPCM") begin
+        parse_ints(line, 3, values);
+        coefs[pic * 65536 + mb].delete();
+        for (int yy = 0; yy < 16; yy++) begin
+          for (int xx = 0; xx < 16; xx++) begin
+            int blk;
+            blk = 8 * (yy / 8) + 4 * (xx / 8) + 2 * ((yy / 4) % 2) + ((xx / 4) % 2);
+            coefs[pic * 65536 + mb].push_back((16 * blk + 4 * (yy % 4) + (xx % 4)) * 65536
+                                              + values[16 * yy + xx]);
+          end
+        end
+        for (int p = 0; p < 2; p++) begin
+          for (int yy = 0; yy < 8; yy++) begin
+            for (int xx = 0; xx < 8; xx++) begin
+              int idx;
+              idx = (p == 0 ? COEF_CB_BASE : COEF_CR_BASE) + 16 * (2 * (yy / 4) + xx / 4)
+                  + 4 * (yy % 4) + (xx % 4);
+              coefs[pic * 65536 + mb].push_back(idx * 65536 + values[256 + 64 * p + 8 * yy + xx]);
+            end
+          end
+        end
+      end
+    end
+    $fclose(fd);
+  endtask
+
+  // ==========================================================================
+  // Slice parameter table and coefficient buffer stand-ins
+  // ==========================================================================
+
+  bit spt_busy [SP_ENTRIES];
+  int spt_pick;
+
+  always_comb begin
+    spt_pick = -1;
+    for (int e = SP_ENTRIES - 1; e >= 0; e--) begin
+      if (!spt_busy[e]) spt_pick = e;
+    end
+  end
+
+  assign spt_alloc_gnt = spt_alloc_req && (spt_pick >= 0);
+  assign spt_alloc_tag = SP_TAG_W'(spt_pick);
+
+  int open_slot [$];
+  int cur_coefs [$];
+  int slot_coefs [$][$];
+  int slots_used;
+
+  assign coef_wr_ready = (slots_used < COEF_SLOTS);
+
+  // ==========================================================================
+  // Records out
+  // ==========================================================================
+
+  int pic_index;
+  int rec_count;
+  int switch_markers;
+
+  task automatic check_rec(mb_rec_t rec);
+    int     addr;
+    int     key;
+    mbref_t r;
+    string  where;
+    int     want[$];
+    int     have[$];
+    addr  = int'(rec.hdr.mb_y) * int'(u_dut.u_mvp.hdr_q.width_mbs) + int'(rec.hdr.mb_x);
+    key   = pic_index * 65536 + addr;
+    where = $sformatf("pic %0d mb %0d", pic_index, addr);
+    have  = slot_coefs.pop_front();
+    if (!mbrefs.exists(key)) return;
+    r = mbrefs[key];
+    check(rec.mbc.name() == r.mbc, $sformatf("%s mbc %s, model %s", where, rec.mbc.name(), r.mbc));
+    check(int'(rec.qp_y) == r.qp_y && int'(rec.qp_cb) == r.qp_cb && int'(rec.qp_cr) == r.qp_cr,
+          $sformatf("%s qp %0d, model %0d", where, rec.qp_y, r.qp_y));
+    check(int'(rec.cbf) == r.cbf, $sformatf("%s cbf %h, model %h", where, rec.cbf, r.cbf));
+    for (int i = 0; i < 16; i++) begin
+      if (int'(rec.mv[0][i].x) != r.mvx[i] || int'(rec.mv[0][i].y) != r.mvy[i]) begin
+        check(0, $sformatf("%s mv %0d (%0d, %0d), model (%0d, %0d)", where, i, rec.mv[0][i].x,
+                           rec.mv[0][i].y, r.mvx[i], r.mvy[i]));
+        break;
+      end
+    end
+    for (int k = 0; k < 4; k++) begin
+      if (r.pf[k] != 0) begin
+        check(int'(rec.ref_slot[0][k]) == r.rs[k],
+              $sformatf("%s ref slot %0d, model %0d", where, rec.ref_slot[0][k], r.rs[k]));
+      end
+    end
+    for (int e = 0; e < 16; e++) begin
+      if (int'(rec.dbf.bs_v[e / 4][e % 4]) != r.bs_v[e] || int'(rec.dbf.bs_h[e / 4][e % 4]) != r.bs_h[e]) begin
+        check(0, $sformatf("%s boundary strength %0d differs", where, e));
+        break;
+      end
+    end
+    if (coefs.exists(key)) want = coefs[key];
+    want.sort();
+    have.sort();
+    check(want == have, $sformatf("%s coefficients: %0d written, model %0d", where, have.size(),
+                                  want.size()));
+  endtask
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      slots_used = 0;
+    end else begin
+      mb_ready <= ($urandom_range(99) < 70);
+      if (coef_wr_valid && coef_wr_ready) begin
+        cur_coefs.push_back(int'(coef_wr.idx) * 65536 + (int'(coef_wr.level) & 32'hFFFF));
+      end
+      if (coef_discard) cur_coefs.delete();
+      if (coef_commit) begin
+        slot_coefs.push_back(cur_coefs);
+        cur_coefs.delete();
+        slots_used++;
+      end
+      if (mb_valid && mb_ready) begin
+        case (mb.hdr.kind)
+          REC_MB: begin
+            if (mb.hdr.first_in_pic && rec_count > 0) pic_index++;
+            rec_count++;
+            check_rec(mb);
+            slots_used--;
+          end
+          REC_END: begin
+            check(spt_busy[mb.hdr.sp_tag], "slice end marker names a free entry");
+            spt_busy[mb.hdr.sp_tag] = 0;
+          end
+          default: switch_markers++;
+        endcase
+      end
+      if (spt_alloc_gnt) spt_busy[spt_pick] = 1;
+      if (spt_free_valid) spt_busy[spt_free_tag] = 0;
+    end
+  end
+
+  // ==========================================================================
+  // Scheduler stand-in
+  // ==========================================================================
+
+  int cur_job;
+  int switches;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      sp_ack   <= 1'b0;
+      sp_yield <= 1'b0;
+    end else begin
+      sp_ack   <= sp_valid && !sp_ack && ($urandom_range(3) == 0);
+      sp_yield <= (do_switch != 0);
+    end
+  end
+
+  task automatic grant_job(int n, bit resume);
+    @(negedge clk_i);
+    grant                = '0;
+    grant.ctx            = CTX_W'(CTX);
+    grant.new_job        = !resume;
+    grant.resume         = resume;
+    grant.desc.addr      = AXI_ADDR_W'(BS_ADDR + au_start[n]);
+    grant.desc.length    = 32'(au_len[n]);
+    grant.desc.eos       = (n == au_start.size() - 1);
+    grant.desc.tag       = 32'(n);
+    grant.job_seq        = 16'(n);
+    grant_valid          = 1'b1;
+    while (!grant_ready) @(negedge clk_i);
+    @(negedge clk_i);
+    grant_valid = 1'b0;
+  endtask
+
+  initial begin
+    job_done_ready = 1'b0;
+    slot_rel_valid = 1'b0;
+    slot_rel_ctx   = CTX_W'(CTX);
+    slot_rel_slot  = '0;
+  end
+
+  // ==========================================================================
+  // Sequence
+  // ==========================================================================
+
+  int cycles;
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("case=%s", case_name)) case_name = "cavlc_p";
+    if (!$value$plusargs("switch=%d", do_switch)) do_switch = 0;
+    void'($urandom(seed));
+    passed = 0; failed = 0; reported = 0;
+    pic_index = 0; rec_count = 0; switch_markers = 0; switches = 0;
+
+    ctx_cfg = '0;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      ctx_cfg[c].enable                   = 1'b1;
+      ctx_cfg[c].weight                   = 4'd1;
+      ctx_cfg[c].win[WIN_BITSTREAM].base  = PAGE_W'(BS_ADDR >> 12);
+      ctx_cfg[c].win[WIN_BITSTREAM].size  = PAGE_W'(4096);
+      ctx_cfg[c].win[WIN_WORK].base       = PAGE_W'(WORK_ADDR >> 12);
+      ctx_cfg[c].win[WIN_WORK].size       = PAGE_W'(WK_SIZE >> 12);
+      ctx_cfg[c].win[WIN_FRAME].base      = PAGE_W'(FRAME_ADDR >> 12);
+      ctx_cfg[c].win[WIN_FRAME].size      = PAGE_W'(32 * STRIDE_PAGES);
+      ctx_cfg[c].slot_stride              = PAGE_W'(STRIDE_PAGES);
+      ctx_cfg[c].slot_count               = 6'd17;
+    end
+    win_lo[WIN_BITSTREAM] = BS_ADDR;
+    win_hi[WIN_BITSTREAM] = BS_ADDR + 4096 * 4096;
+    win_lo[WIN_WORK]      = WORK_ADDR;
+    win_hi[WIN_WORK]      = WORK_ADDR + longint'(WK_SIZE);
+    win_lo[WIN_FRAME]     = FRAME_ADDR;
+    win_hi[WIN_FRAME]     = FRAME_ADDR + 32 * STRIDE_PAGES * 4096;
+    glb_cfg               = '0;
+    glb_cfg.switch_n      = 8'd2;
+    glb_cfg.quantum       = 20'd2048;
+    glb_cfg.dram_map      = '{bank_lo: 5'd13, bank_w_m1: 2'd2, row_lo: 5'd16};
+    grant_valid           = 1'b0;
+    grant                 = '0;
+    stop                  = 1'b0;
+
+    load_stream();
+    split_access_units();
+    load_model();
+    $display("%0d bytes, %0d access units, model pictures up to %0d", stream.size(),
+             au_start.size(), max_pic);
+
+    repeat (5) @(posedge clk_i);
+    rst_ni = 1'b1;
+    repeat (5) @(posedge clk_i);
+
+    for (int n = 0; n < au_start.size(); n++) begin
+      int first_rec;
+      cur_job   = n;
+      first_rec = rec_count;
+      grant_job(n, 0);
+      forever begin
+        @(negedge clk_i);
+        if (switched) begin
+          switches++;
+          repeat ($urandom_range(30)) @(negedge clk_i);
+          grant_job(n, 1);
+        end else if (job_done_valid) begin
+          job_done_ready = 1'b1;
+          check(int'(job_done.result.mbs_decoded) + int'(job_done.result.mbs_concealed)
+                == rec_count - first_rec,
+                $sformatf("job %0d counts %0d and %0d macroblocks for %0d records", n,
+                          job_done.result.mbs_decoded, job_done.result.mbs_concealed,
+                          rec_count - first_rec));
+          check(job_done.result.status == JOB_OK,
+                $sformatf("job %0d status %s errors %h", n, job_done.result.status.name(),
+                          job_done.result.errors));
+          @(negedge clk_i);
+          job_done_ready = 1'b0;
+          break;
+        end
+      end
+      // Software releases every output slot before its next descriptor
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        if (slot_held[CTX][s]) begin
+          slot_rel_valid = 1'b1;
+          slot_rel_slot  = SLOT_W'(s);
+          @(negedge clk_i);
+          slot_rel_valid = 1'b0;
+        end
+      end
+    end
+    repeat (500) @(negedge clk_i);
+    check(rec_count > 0, "no macroblock records");
+    check(violations == 0, $sformatf("%0d accesses outside their windows", violations));
+    $display("%0d records, %0d switches, %0d switch markers", rec_count, switches, switch_markers);
+    $display("RESULT: %0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+  always_ff @(posedge clk_i) begin
+    cycles <= cycles + 1;
+    if (cycles > WATCHDOG) begin
+      $display("ERROR: watchdog expired in job %0d, %0d records, E %s unit %s go %0d, bsfe %s",
+               cur_job, rec_count, u_dut.state_q.name(), u_dut.unit_q.name(), u_dut.unit_go_q,
+               u_dut.u_bsfe.state_q.name());
+      $display("RESULT: %0d passed, %0d failed", passed, failed + 1);
+      $finish;
+    end
+  end
+
+  initial cycles = 0;
+
+  int trace;
+  initial if (!$value$plusargs("trace=%d", trace)) trace = 0;
+
+  int prev_e;
+  int prev_m;
+  always @(posedge clk_i) begin
+    prev_m <= int'(u_dut.u_mbsyn.state_q);
+    if (trace != 0 && rst_ni && u_dut.slice_valid && u_dut.slice_ready) begin
+      $display("%0t slice first %0d slot %0d poc %0d, next expected %0d, pic open %0d slot %0d poc %0d",
+               $time, u_dut.slice_hdr.first_mb, u_dut.slice_hdr.cur_slot, u_dut.slice_hdr.cur_poc,
+               u_dut.u_mbsyn.next_expected_q, u_dut.u_mbsyn.pic_open_q, u_dut.u_mbsyn.pic_slot_q,
+               u_dut.u_mbsyn.pic_poc_q);
+    end
+    if (trace != 0 && rst_ni && u_dut.u_mbsyn.state_q == u_dut.u_mbsyn.ST_ERR && prev_m != int'(u_dut.u_mbsyn.ST_ERR)) begin
+      $display("%0t mbsyn error after state %0d at mb %0d, rsp %0d value %0d err %0d, view %h at_end %0d",
+               $time, prev_m, u_dut.u_mbsyn.mb_addr_q, u_dut.se_rsp_valid, u_dut.se_rsp.value,
+               u_dut.se_rsp.err, u_dut.br_view.bits, u_dut.br_view.at_end);
+    end
+    prev_e <= int'(u_dut.state_q);
+    if (trace != 0 && rst_ni && (int'(u_dut.state_q) != prev_e || sp_ack || switched)) begin
+      $display("%0t E %s unit %s go %0d sp %0d ack %0d yield %0d bsfe %s mbsyn %s", $time,
+               u_dut.state_q.name(), u_dut.unit_q.name(), u_dut.unit_go_q, sp_valid, sp_ack,
+               sp_yield, u_dut.u_bsfe.state_q.name(), u_dut.u_mbsyn.state_q.name());
+    end
+  end
+
+endmodule

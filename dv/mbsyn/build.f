@@ -1,0 +1,2 @@
+-f rtl/hv_mbsyn.f
+dv/mbsyn/tb_mbsyn.sv

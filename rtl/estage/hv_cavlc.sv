@@ -1,0 +1,419 @@
+// ============================================================================
+// hv_cavlc.sv : CAVLC residual block decoder
+// ============================================================================
+
+`include "hv_assert.svh"
+
+module hv_cavlc
+  import hv_pkg::*;
+  import hv_cavlc_tab_pkg::*;
+(
+  input  logic        clk_i,
+  input  logic        rst_ni,
+  input  logic        abort_i,
+
+  // Block requests from the syntax decoder
+  input  logic        res_req_valid_i,
+  output logic        res_req_ready_o,
+  input  cavlc_req_t  res_req_i,
+  output logic        res_rsp_valid_o,
+  output cavlc_rsp_t  res_rsp_o,
+
+  // Bit reader
+  input  logic        br_valid_i,
+  input  br_view_t    br_view_i,
+  output logic        br_take_o,
+  output logic [5:0]  br_count_o,
+
+  // Coefficient buffer
+  output logic        coef_wr_valid_o,
+  input  logic        coef_wr_ready_i,
+  output coef_wr_t    coef_wr_o,
+
+  output logic        busy_o
+);
+
+  localparam int unsigned MAX_LEVELS = 16;
+  localparam int unsigned MAX_PREFIX = 17;
+
+  typedef enum logic [2:0] {
+    ST_IDLE,
+    ST_TOKEN,
+    ST_LEVEL,
+    ST_ZEROS,
+    ST_RUN,
+    ST_DRAIN
+  } state_e;
+
+  state_e                               state_q;
+  cavlc_req_t                           req_q;
+  logic [4:0]                           total_q;
+  logic [1:0]                           ones_q;
+  logic [4:0]                           level_index_q;
+  logic [2:0]                           suffix_len_q;
+  logic [MAX_LEVELS-1:0][LEVEL_W-1:0]   levels_q;
+  logic [3:0]                           zeros_left_q;
+  logic [6:0]                           scan_pos_q;
+  logic                                 err_q;
+
+  logic                                 out_valid_q;
+  coef_wr_t                             out_q;
+  logic                                 out_free;
+
+  logic [31:0]                          bits;
+
+  assign bits     = br_view_i.bits;
+
+  // Block syntax has no alignment or end-of-data checks of its own
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_view;
+  assign unused_view = ^{br_view_i.bit_ofs, br_view_i.more_data, br_view_i.at_end};
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign out_free = !out_valid_q || coef_wr_ready_i;
+
+  // ==========================================================================
+  // coeff_token and trailing ones
+  // ==========================================================================
+
+  token_t     token;
+  logic [2:0] token_sel;
+  logic [2:0] sign_bits;
+  logic       token_err;
+
+  always_comb begin
+    if (req_q.nc_chroma_dc) begin
+      token_sel = 3'd4;
+    end else if (req_q.nc < 5'd2) begin
+      token_sel = 3'd0;
+    end else if (req_q.nc < 5'd4) begin
+      token_sel = 3'd1;
+    end else if (req_q.nc < 5'd8) begin
+      token_sel = 3'd2;
+    end else begin
+      token_sel = 3'd3;
+    end
+
+    case (token_sel)
+      3'd0:    token = token_vlc0(bits[31:16]);
+      3'd1:    token = token_vlc1(bits[31:16]);
+      3'd2:    token = token_vlc2(bits[31:16]);
+      3'd3:    token = token_flc(bits[31:16]);
+      default: token = token_chroma_dc(bits[31:16]);
+    endcase
+  end
+
+  assign sign_bits = 3'((bits << token.len) >> 29);
+  assign token_err = !token.valid || (7'(token.total) > req_q.max_coeff);
+
+  // ==========================================================================
+  // Level prefix and suffix
+  // ==========================================================================
+
+  logic [5:0]              prefix;
+  logic [4:0]              suffix_size;
+  logic [31:0]             after_prefix;
+  logic [13:0]             suffix;
+  logic [16:0]             level_code;
+  logic signed [LEVEL_W-1:0] level_val;
+  logic [15:0]             level_abs;
+  logic [2:0]              suffix_len_next;
+  logic                    level_err;
+  logic [5:0]              level_bits;
+
+  always_comb begin
+    prefix = 6'd32;
+    for (int i = 0; i < 32; i++) begin
+      if (bits[i]) begin
+        prefix = 6'(31 - i);
+      end
+    end
+  end
+
+  always_comb begin
+    if (prefix >= 6'd15) begin
+      suffix_size = 5'(prefix - 6'd3);
+    end else if (prefix == 6'd14 && suffix_len_q == 3'd0) begin
+      suffix_size = 5'd4;
+    end else begin
+      suffix_size = 5'(suffix_len_q);
+    end
+
+    after_prefix = bits << (prefix + 6'd1);
+    suffix       = (suffix_size == 5'd0) ? '0 : 14'(after_prefix >> (6'd32 - 6'(suffix_size)));
+    level_bits   = prefix + 6'd1 + 6'(suffix_size);
+    level_err    = (prefix > 6'(MAX_PREFIX));
+
+    level_code = (17'(prefix > 6'd15 ? 6'd15 : prefix) << suffix_len_q) + 17'(suffix);
+    if (prefix >= 6'd15 && suffix_len_q == 3'd0) begin
+      level_code = level_code + 17'd15;
+    end
+    if (prefix >= 6'd16) begin
+      level_code = level_code + (17'd1 << (prefix - 6'd3)) - 17'd4096;
+    end
+    if (level_index_q == 5'(ones_q) && ones_q != 2'd3) begin
+      level_code = level_code + 17'd2;
+    end
+
+    if (level_code[0]) begin
+      level_abs = 16'((level_code + 17'd1) >> 1);
+      level_val = -LEVEL_W'(level_abs);
+    end else begin
+      level_abs = 16'((level_code + 17'd2) >> 1);
+      level_val = LEVEL_W'(level_abs);
+    end
+
+    suffix_len_next = (suffix_len_q == 3'd0) ? 3'd1 : suffix_len_q;
+    if (suffix_len_next < 3'd6 && level_abs > (16'd3 << (suffix_len_next - 3'd1))) begin
+      suffix_len_next = suffix_len_next + 3'd1;
+    end
+  end
+
+  // ==========================================================================
+  // total_zeros and run_before
+  // ==========================================================================
+
+  small_t     zeros_code;
+  logic       zeros_err;
+  small_t     run_code;
+  logic [2:0] run_sel;
+  logic       run_err;
+  logic       run_coded;
+
+  always_comb begin
+    if (req_q.nc_chroma_dc) begin
+      zeros_code = total_zeros_chroma_dc(total_q[1:0], bits[31:29]);
+    end else begin
+      zeros_code = total_zeros_4x4(total_q[3:0], bits[31:23]);
+    end
+    zeros_err = !zeros_code.valid
+             || (7'(total_q) + 7'(zeros_code.value) > req_q.max_coeff);
+
+    run_sel   = (zeros_left_q > 4'd6) ? 3'd7 : zeros_left_q[2:0];
+    run_code  = run_before(run_sel, bits[31:21]);
+    run_err   = !run_code.valid || (run_code.value > zeros_left_q);
+    run_coded = (zeros_left_q != '0) && (level_index_q != total_q - 5'd1);
+  end
+
+  // ==========================================================================
+  // Scan position to buffer index
+  // ==========================================================================
+
+  logic [COEF_IDX_W-1:0] coef_idx;
+  logic [3:0]            raster4;
+  logic [5:0]            raster8;
+  logic [3:0]            dc_block;
+
+  always_comb begin
+    raster4  = zigzag4(scan_pos_q[3:0]);
+    raster8  = zigzag8({scan_pos_q[3:0], req_q.interleave});
+    dc_block = {raster4[3], raster4[1], raster4[2], raster4[0]};
+
+    case (req_q.cat)
+      CAT_LUMA_DC:   coef_idx = COEF_IDX_W'({dc_block, 4'd0});
+      CAT_CHROMA_DC: coef_idx = req_q.coef_base + COEF_IDX_W'({scan_pos_q[1:0], 4'd0});
+      CAT_LUMA_8X8:  coef_idx = {req_q.coef_base[8:6], raster8};
+      default:       coef_idx = req_q.coef_base + COEF_IDX_W'(raster4);
+    endcase
+  end
+
+  // ==========================================================================
+  // Control
+  // ==========================================================================
+
+  logic       take;
+  logic [5:0] take_count;
+  logic       emit;
+
+  assign res_req_ready_o = (state_q == ST_IDLE) && !abort_i;
+
+  always_comb begin
+    take       = 1'b0;
+    take_count = 6'd1;
+    emit       = 1'b0;
+    case (state_q)
+      ST_TOKEN: begin
+        if (br_valid_i && !token_err) begin
+          take       = 1'b1;
+          take_count = 6'(token.len) + 6'(token.ones);
+        end
+      end
+      ST_LEVEL: begin
+        if (br_valid_i && !level_err) begin
+          take       = 1'b1;
+          take_count = level_bits;
+        end
+      end
+      ST_ZEROS: begin
+        if (7'(total_q) != req_q.max_coeff && br_valid_i && !zeros_err) begin
+          take       = 1'b1;
+          take_count = 6'(zeros_code.len);
+        end
+      end
+      ST_RUN: begin
+        if (out_free) begin
+          if (!run_coded) begin
+            emit = 1'b1;
+          end else if (br_valid_i && !run_err) begin
+            emit       = 1'b1;
+            take       = 1'b1;
+            take_count = 6'(run_code.len);
+          end
+        end
+      end
+      default: ;
+    endcase
+  end
+
+  assign br_take_o  = take && !abort_i;
+  assign br_count_o = take_count;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q       <= ST_IDLE;
+      req_q         <= '0;
+      total_q       <= '0;
+      ones_q        <= '0;
+      level_index_q <= '0;
+      suffix_len_q  <= '0;
+      levels_q      <= '0;
+      zeros_left_q  <= '0;
+      scan_pos_q    <= '0;
+      err_q         <= 1'b0;
+    end else if (abort_i) begin
+      state_q <= ST_IDLE;
+      err_q   <= 1'b0;
+    end else begin
+      case (state_q)
+        ST_IDLE: begin
+          if (res_req_valid_i) begin
+            req_q   <= res_req_i;
+            err_q   <= 1'b0;
+            state_q <= ST_TOKEN;
+          end
+        end
+
+        ST_TOKEN: begin
+          if (br_valid_i) begin
+            total_q       <= token.total;
+            ones_q        <= token.ones;
+            level_index_q <= 5'(token.ones);
+            suffix_len_q  <= (token.total > 5'd10 && token.ones != 2'd3) ? 3'd1 : 3'd0;
+            for (int i = 0; i < 3; i++) begin
+              levels_q[i] <= sign_bits[2-i] ? -LEVEL_W'(1) : LEVEL_W'(1);
+            end
+            if (token_err) begin
+              err_q   <= 1'b1;
+              state_q <= ST_DRAIN;
+            end else if (token.total == '0) begin
+              state_q <= ST_DRAIN;
+            end else if (token.total > 5'(token.ones)) begin
+              state_q <= ST_LEVEL;
+            end else begin
+              state_q <= ST_ZEROS;
+            end
+          end
+        end
+
+        ST_LEVEL: begin
+          if (br_valid_i) begin
+            if (level_err) begin
+              err_q   <= 1'b1;
+              state_q <= ST_DRAIN;
+            end else begin
+              levels_q[level_index_q[3:0]] <= level_val;
+              suffix_len_q                 <= suffix_len_next;
+              level_index_q                <= level_index_q + 5'd1;
+              if (level_index_q == total_q - 5'd1) begin
+                state_q <= ST_ZEROS;
+              end
+            end
+          end
+        end
+
+        ST_ZEROS: begin
+          level_index_q <= '0;
+          if (7'(total_q) == req_q.max_coeff) begin
+            zeros_left_q <= '0;
+            scan_pos_q   <= req_q.start_idx + 7'(total_q) - 7'd1;
+            state_q      <= ST_RUN;
+          end else if (br_valid_i) begin
+            if (zeros_err) begin
+              err_q   <= 1'b1;
+              state_q <= ST_DRAIN;
+            end else begin
+              zeros_left_q <= zeros_code.value;
+              scan_pos_q   <= req_q.start_idx + 7'(total_q) + 7'(zeros_code.value) - 7'd1;
+              state_q      <= ST_RUN;
+            end
+          end
+        end
+
+        ST_RUN: begin
+          if (out_free && run_coded && br_valid_i && run_err) begin
+            err_q   <= 1'b1;
+            state_q <= ST_DRAIN;
+          end else if (emit) begin
+            level_index_q <= level_index_q + 5'd1;
+            if (run_coded) begin
+              zeros_left_q <= zeros_left_q - run_code.value;
+              scan_pos_q   <= scan_pos_q - 7'(run_code.value) - 7'd1;
+            end else begin
+              scan_pos_q   <= scan_pos_q - 7'd1;
+            end
+            if (level_index_q == total_q - 5'd1) begin
+              state_q <= ST_DRAIN;
+            end
+          end
+        end
+
+        ST_DRAIN: begin
+          if (!out_valid_q) begin
+            state_q <= ST_IDLE;
+          end
+        end
+
+        default: state_q <= ST_IDLE;
+      endcase
+    end
+  end
+
+  // ==========================================================================
+  // Coefficient output register and response
+  // ==========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q <= 1'b0;
+      out_q       <= '0;
+    end else if (abort_i) begin
+      out_valid_q <= 1'b0;
+    end else if (emit) begin
+      out_valid_q <= 1'b1;
+      out_q.idx   <= coef_idx;
+      out_q.level <= levels_q[level_index_q[3:0]];
+    end else if (coef_wr_ready_i) begin
+      out_valid_q <= 1'b0;
+    end
+  end
+
+  assign coef_wr_valid_o = out_valid_q;
+  assign coef_wr_o       = out_q;
+
+  assign res_rsp_valid_o       = (state_q == ST_DRAIN) && !out_valid_q && !abort_i;
+  assign res_rsp_o.total_coeff = total_q;
+  assign res_rsp_o.err         = err_q;
+
+  assign busy_o = (state_q != ST_IDLE) || out_valid_q;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  `HV_ASSERT_HANDSHAKE(a_coef_wr, coef_wr_valid_o && !abort_i, coef_wr_ready_i, coef_wr_o)
+  `HV_ASSERT(a_take_valid, !br_take_o || br_valid_i)
+  `HV_ASSERT(a_take_count, !br_take_o || (br_count_o != '0 && br_count_o <= 6'd32))
+  `HV_ASSERT(a_req_idle, !(res_req_valid_i && res_req_ready_o) || state_q == ST_IDLE)
+  `HV_ASSERT(a_pos_range, !(state_q == ST_RUN && emit) || scan_pos_q < 7'd16)
+  `HV_ASSERT_KNOWN(a_state_known, state_q)
+
+endmodule

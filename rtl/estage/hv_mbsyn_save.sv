@@ -1,0 +1,148 @@
+// ============================================================================
+// hv_mbsyn_save.sv : save record transfer of the syntax decoder
+// ============================================================================
+
+`include "hv_assert.svh"
+
+module hv_mbsyn_save
+  import hv_pkg::*;
+  import hv_mbsyn_pkg::*;
+(
+  input  logic                  clk_i,
+  input  logic                  rst_ni,
+  input  logic [CTX_W-1:0]      ctx_i,
+  input  logic [AXI_ADDR_W-1:0] addr_i,
+
+  // Snapshot out, record back
+  input  logic                  save_go_i,
+  input  logic                  restore_go_i,
+  input  mbsyn_save_t           snapshot_i,
+  output mbsyn_save_t           back_o,
+  output logic                  idle_o,
+  output logic                  write_done_o,
+  output logic                  read_done_o,
+
+  // Save record port
+  output logic                  sv_req_valid_o,
+  input  logic                  sv_req_ready_i,
+  output mem_req_t              sv_req_o,
+  input  logic                  sv_rsp_valid_i,
+  output logic                  sv_rsp_ready_o,
+  input  mem_rsp_t              sv_rsp_i,
+  output logic                  sv_wreq_valid_o,
+  input  logic                  sv_wreq_ready_i,
+  output mem_req_t              sv_wreq_o,
+  output logic                  sv_wdat_valid_o,
+  input  logic                  sv_wdat_ready_i,
+  output mem_wdat_t             sv_wdat_o,
+  input  logic                  sv_wrsp_valid_i,
+  output logic                  sv_wrsp_ready_o,
+  input  mem_wrsp_t             sv_wrsp_i
+);
+
+  typedef enum logic [2:0] {
+    SV_IDLE,
+    SV_WREQ,
+    SV_WDAT,
+    SV_WRSP,
+    SV_RREQ,
+    SV_RDAT
+  } sv_state_e;
+
+  localparam int unsigned SAVE_W = SYN_SAVE_BEATS * AXI_DATA_W;
+
+  sv_state_e         state_q;
+  logic [1:0]        beat_q;
+  logic [SAVE_W-1:0] data_q;
+  logic              last_beat;
+
+  assign last_beat = (beat_q == 2'(SYN_SAVE_BEATS - 1));
+  assign back_o    = mbsyn_save_t'(data_q[$bits(mbsyn_save_t)-1:0]);
+  assign idle_o    = (state_q == SV_IDLE);
+
+  // ==========================================================================
+  // Requests and beats
+  // ==========================================================================
+
+  always_comb begin
+    sv_req_valid_o  = (state_q == SV_RREQ);
+    sv_req_o        = '0;
+    sv_req_o.ctx    = ctx_i;
+    sv_req_o.win    = WIN_WORK;
+    sv_req_o.addr   = addr_i;
+    sv_req_o.len    = AXI_LEN_W'(SYN_SAVE_BEATS - 1);
+    sv_wreq_valid_o = (state_q == SV_WREQ);
+    sv_wreq_o       = sv_req_o;
+    sv_wdat_valid_o = (state_q == SV_WDAT);
+    sv_wdat_o.data  = data_q[beat_q*AXI_DATA_W +: AXI_DATA_W];
+    sv_wdat_o.strb  = '1;
+    sv_wdat_o.last  = last_beat;
+  end
+
+  assign sv_rsp_ready_o  = (state_q == SV_RDAT);
+  assign sv_wrsp_ready_o = (state_q == SV_WRSP);
+  assign write_done_o    = (state_q == SV_WRSP) && sv_wrsp_valid_i;
+  assign read_done_o     = (state_q == SV_RDAT) && sv_rsp_valid_i && last_beat;
+
+  // Save transfers are single bursts, and an error response reads as zeros
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_sv;
+  assign unused_sv = ^{sv_rsp_i.tag, sv_rsp_i.last, sv_rsp_i.err, sv_wrsp_i};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ==========================================================================
+  // Sequencing
+  // ==========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= SV_IDLE;
+      beat_q  <= '0;
+    end else begin
+      case (state_q)
+        SV_IDLE: begin
+          beat_q <= '0;
+          if (save_go_i) begin
+            state_q <= SV_WREQ;
+          end else if (restore_go_i) begin
+            state_q <= SV_RREQ;
+          end
+        end
+        SV_WREQ: if (sv_wreq_ready_i) state_q <= SV_WDAT;
+        SV_WDAT: begin
+          if (sv_wdat_ready_i) begin
+            beat_q <= beat_q + 1'b1;
+            if (last_beat) begin
+              state_q <= SV_WRSP;
+            end
+          end
+        end
+        SV_WRSP: if (sv_wrsp_valid_i) state_q <= SV_IDLE;
+        SV_RREQ: if (sv_req_ready_i) state_q <= SV_RDAT;
+        SV_RDAT: begin
+          if (sv_rsp_valid_i) begin
+            beat_q <= beat_q + 1'b1;
+            if (last_beat) begin
+              state_q <= SV_IDLE;
+            end
+          end
+        end
+        default: state_q <= SV_IDLE;
+      endcase
+    end
+  end
+
+  // Snapshot on a save, beats filled on a restore
+  always_ff @(posedge clk_i) begin
+    if (state_q == SV_IDLE && save_go_i) begin
+      data_q <= SAVE_W'(snapshot_i);
+    end else if (state_q == SV_RDAT && sv_rsp_valid_i) begin
+      data_q[beat_q*AXI_DATA_W +: AXI_DATA_W] <= sv_rsp_i.data;
+    end
+  end
+
+  `HV_ASSERT(a_fits, SYN_SAVE_BEATS <= 4)
+  `HV_ASSERT(a_one_go, !(save_go_i && restore_go_i))
+  `HV_ASSERT_HANDSHAKE(a_wdat, sv_wdat_valid_o, sv_wdat_ready_i, sv_wdat_o)
+
+endmodule

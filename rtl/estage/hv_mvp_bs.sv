@@ -1,0 +1,137 @@
+// ============================================================================
+// hv_mvp_bs.sv : deblocking boundary strengths of one macroblock
+// ============================================================================
+
+`include "hv_assert.svh"
+
+module hv_mvp_bs
+  import hv_pkg::*;
+  import hv_mbsyn_pkg::*;
+(
+  input  logic                       clk_i,
+  input  logic                       rst_ni,
+
+  // Current macroblock
+  input  logic                       intra_i,
+  input  logic                       t8x8_i,
+  input  logic [15:0]                nz_i,
+  input  mv_t [15:0]                 mv_i,
+  input  logic [3:0][SLOT_W-1:0]     slot_i,
+  input  logic [3:0]                 pred_i,
+
+  // Neighbours across the macroblock edges
+  input  logic                       left_exists_i,
+  input  mvp_edge_t                  left_i,
+  input  logic                       top_exists_i,
+  input  mvp_edge_t                  top_i,
+
+  output bs_edges_t                  bs_v_o,
+  output bs_edges_t                  bs_h_o
+);
+
+  typedef struct packed {
+    logic              nz;
+    logic              pred;
+    logic [SLOT_W-1:0] slot;
+    mv_t               mv;
+  } side_t;
+
+  function automatic logic mv_far(input mv_t p, input mv_t q);
+    logic signed [MV_W:0] dx;
+    logic signed [MV_W:0] dy;
+    dx = {p.x[MV_W-1], p.x} - {q.x[MV_W-1], q.x};
+    dy = {p.y[MV_W-1], p.y} - {q.y[MV_W-1], q.y};
+    return (dx >= 4) || (dx <= -4) || (dy >= 4) || (dy <= -4);
+  endfunction
+
+  // Strength 2 for coefficients, then 1 for motion; intra is handled outside
+  function automatic logic [BS_W-1:0] inter_bs(input side_t p, input side_t q);
+    if (p.nz || q.nz) begin
+      return 3'd2;
+    end
+    if (p.pred != q.pred || (p.pred && (p.slot != q.slot || mv_far(p.mv, q.mv)))) begin
+      return 3'd1;
+    end
+    return 3'd0;
+  endfunction
+
+  function automatic side_t cur_side(input logic [3:0] blk, input logic [15:0] nz,
+                                     input mv_t [15:0] mvs, input logic [3:0][SLOT_W-1:0] slots,
+                                     input logic [3:0] preds);
+    side_t result;
+    result.nz   = nz[blk];
+    result.pred = preds[blk[3:2]];
+    result.slot = slots[blk[3:2]];
+    result.mv   = mvs[blk];
+    return result;
+  endfunction
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic side_t edge_side(input mvp_edge_t edge_rec, input logic [1:0] index);
+    side_t result;
+    result.nz   = edge_rec.nz[index];
+    result.pred = edge_rec.pred[index[1]];
+    result.slot = edge_rec.ref_slot[index[1]];
+    result.mv   = edge_rec.mv[index];
+    return result;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ==========================================================================
+  // Vertical and horizontal edges, clause 8.7.2.1
+  // ==========================================================================
+
+  always_comb begin
+    for (int e = 0; e < 4; e++) begin
+      for (int s = 0; s < 4; s++) begin
+        side_t p_v;
+        side_t q_v;
+        side_t p_h;
+        side_t q_h;
+        logic  p_v_intra;
+        logic  p_h_intra;
+        logic  p_v_conceal;
+        logic  p_h_conceal;
+
+        q_v = cur_side(blk_idx(2'(e), 2'(s)), nz_i, mv_i, slot_i, pred_i);
+        q_h = cur_side(blk_idx(2'(s), 2'(e)), nz_i, mv_i, slot_i, pred_i);
+        if (e == 0) begin
+          p_v         = edge_side(left_i, 2'(s));
+          p_h         = edge_side(top_i, 2'(s));
+          p_v_intra   = left_i.intra;
+          p_h_intra   = top_i.intra;
+          p_v_conceal = !left_i.avail;
+          p_h_conceal = !top_i.avail;
+        end else begin
+          p_v         = cur_side(blk_idx(2'(e - 1), 2'(s)), nz_i, mv_i, slot_i, pred_i);
+          p_h         = cur_side(blk_idx(2'(s), 2'(e - 1)), nz_i, mv_i, slot_i, pred_i);
+          p_v_intra   = intra_i;
+          p_h_intra   = intra_i;
+          p_v_conceal = 1'b0;
+          p_h_conceal = 1'b0;
+        end
+
+        // Vertical edge e
+        if ((e == 0 && (!left_exists_i || p_v_conceal)) || (t8x8_i && (e == 1 || e == 3))) begin
+          bs_v_o[e][s] = '0;
+        end else if (intra_i || p_v_intra) begin
+          bs_v_o[e][s] = (e == 0) ? 3'd4 : 3'd3;
+        end else begin
+          bs_v_o[e][s] = inter_bs(p_v, q_v);
+        end
+
+        // Horizontal edge e
+        if ((e == 0 && (!top_exists_i || p_h_conceal)) || (t8x8_i && (e == 1 || e == 3))) begin
+          bs_h_o[e][s] = '0;
+        end else if (intra_i || p_h_intra) begin
+          bs_h_o[e][s] = (e == 0) ? 3'd4 : 3'd3;
+        end else begin
+          bs_h_o[e][s] = inter_bs(p_h, q_h);
+        end
+      end
+    end
+  end
+
+  `HV_ASSERT(a_bs_range, bs_v_o[0][0] <= 3'd4)
+
+endmodule

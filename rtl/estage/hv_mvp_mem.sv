@@ -1,0 +1,470 @@
+// ============================================================================
+// hv_mvp_mem.sv : above-row state and co-located motion traffic
+// ============================================================================
+
+`include "hv_assert.svh"
+
+module hv_mvp_mem
+  import hv_pkg::*;
+  import hv_mbsyn_pkg::*;
+(
+  input  logic                  clk_i,
+  input  logic                  rst_ni,
+  input  logic [CTX_W-1:0]      ctx_i,
+  input  logic [AXI_ADDR_W-1:0] work_base_i,
+
+  // New picture: no above record has been written yet
+  input  logic                  pic_start_i,
+
+  // Above stream, restarted at every slice start and resume
+  input  logic                  start_valid_i,
+  input  above_start_t          start_i,
+  output logic                  win_valid_o,
+  input  logic                  win_ready_i,
+  output above_win_t            win_o,
+
+  // Above record writes in raster order
+  input  logic                  aw_valid_i,
+  output logic                  aw_ready_o,
+  input  logic [MBADDR_W-1:0]   aw_addr_i,
+  input  logic [MBX_W-1:0]      aw_x_i,
+  input  edge_t                 aw_data_i,
+
+  // Co-located motion writes
+  input  logic                  cw_valid_i,
+  output logic                  cw_ready_o,
+  input  logic [AXI_ADDR_W-1:0] cw_addr_i,
+  input  logic [SLOT_W-1:0]     cw_slot_i,
+  input  logic [8*AXI_DATA_W-1:0] cw_data_i,
+
+  // Writer position after a restore
+  input  logic                  set_issued_i,
+  input  logic [MBADDR_W-1:0]   set_issued_addr_i,
+
+  // Memory client
+  output logic                  mv_req_valid_o,
+  input  logic                  mv_req_ready_i,
+  output mem_req_t              mv_req_o,
+  input  logic                  mv_rsp_valid_i,
+  output logic                  mv_rsp_ready_o,
+  input  mem_rsp_t              mv_rsp_i,
+  output logic                  mv_wreq_valid_o,
+  input  logic                  mv_wreq_ready_i,
+  output mem_req_t              mv_wreq_o,
+  output logic                  mv_wdat_valid_o,
+  input  logic                  mv_wdat_ready_i,
+  output mem_wdat_t             mv_wdat_o,
+  input  logic                  mv_wrsp_valid_i,
+  output logic                  mv_wrsp_ready_o,
+  input  mem_wrsp_t             mv_wrsp_i,
+
+  output logic                  writes_idle_o,
+  output logic                  idle_o
+);
+
+  localparam int unsigned RING      = 4;
+  localparam int unsigned PEND      = 4;
+  localparam int unsigned REC_BEATS = 4;
+  localparam int unsigned COL_BEATS = 8;
+  localparam int unsigned ADDR_S_W  = MBADDR_W + 2;
+
+  typedef logic signed [ADDR_S_W-1:0] saddr_t;
+
+  // ==========================================================================
+  // Consumer position
+  // ==========================================================================
+
+  logic [MBX_W:0]       width_q;
+  logic [MBX_W-1:0]     cur_x_q;
+  logic [MBY_W-1:0]     cur_y_q;
+  saddr_t               cur_addr_q;
+  logic                 running_q;
+  logic                 restart_wait_q;
+  saddr_t               start_addr;
+
+  assign start_addr = saddr_t'(MBADDR_W'(start_i.mb_y) * MBADDR_W'(start_i.width_mbs))
+                    + saddr_t'(start_i.mb_x);
+
+  // ==========================================================================
+  // Read ring
+  // ==========================================================================
+
+  logic [RING-1:0]                        slot_valid_q;
+  logic [RING-1:0]                        slot_busy_q;
+  saddr_t [RING-1:0]                      slot_tag_q;
+  logic [RING-1:0][1:0]                   slot_beat_q;
+  logic [RING-1:0][REC_BEATS*AXI_DATA_W-1:0] slot_data_q;
+  saddr_t                                 rd_next_q;
+  logic [MBX_W-1:0]                       rd_x_q;
+  logic [2:0]                             rd_inflight_q;
+
+  saddr_t         horizon;
+  logic [1:0]     rd_slot;
+  logic           rd_write_ok;
+  logic           rd_allowed;
+  logic           rd_fire;
+  logic           req_valid_q;
+  mem_req_t       req_q;
+  logic           rsp_fire;
+  logic [1:0]     rsp_slot;
+
+  logic [MBADDR_W-1:0]      issued_q;
+  logic [PEND-1:0]          pend_valid_q;
+  logic [PEND-1:0][MBADDR_W-1:0] pend_addr_q;
+
+  // Oldest record the current macroblock needs (its above-left)
+  assign horizon = cur_addr_q - saddr_t'(width_q) - saddr_t'(1);
+  assign rd_slot = rd_next_q[1:0];
+
+  always_comb begin
+    rd_write_ok = (rd_next_q >= 0) && (rd_next_q < saddr_t'(issued_q));
+    for (int p = 0; p < PEND; p++) begin
+      if (pend_valid_q[p] && saddr_t'(pend_addr_q[p]) == rd_next_q) begin
+        rd_write_ok = 1'b0;
+      end
+    end
+  end
+
+  assign rd_allowed = running_q && !restart_wait_q && !start_valid_i && !req_valid_q
+                   && (rd_next_q >= 0)
+                   && (rd_next_q - horizon < saddr_t'(RING)) && rd_write_ok
+                   && !slot_busy_q[rd_slot]
+                   && (!slot_valid_q[rd_slot] || slot_tag_q[rd_slot] < horizon);
+  assign rd_fire  = rd_allowed;
+  assign rsp_fire = mv_rsp_valid_i;
+  assign rsp_slot = mv_rsp_i.tag[1:0];
+
+  // Reads are claimed in the ring when they are latched, then held until taken
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_valid_q <= 1'b0;
+      req_q       <= '0;
+    end else if (rd_fire) begin
+      req_valid_q   <= 1'b1;
+      req_q         <= '0;
+      req_q.ctx     <= ctx_i;
+      req_q.win     <= WIN_WORK;
+      req_q.addr    <= work_base_i + AXI_ADDR_W'(WK_ABOVE_E) + AXI_ADDR_W'({rd_x_q, 6'd0});
+      req_q.len     <= AXI_LEN_W'(REC_BEATS - 1);
+      req_q.tag     <= MEM_TAG_W'(rd_slot);
+    end else if (mv_req_ready_i) begin
+      req_valid_q <= 1'b0;
+    end
+  end
+
+  assign mv_req_valid_o = req_valid_q;
+  assign mv_req_o       = req_q;
+
+  assign mv_rsp_ready_o = 1'b1;
+
+  // ==========================================================================
+  // Window to the syntax decoder
+  // ==========================================================================
+
+  function automatic logic present(input saddr_t addr, input logic [RING-1:0] valid,
+                                   input saddr_t [RING-1:0] tags, input logic [RING-1:0] busy);
+    logic [1:0] slot;
+    slot = addr[1:0];
+    return valid[slot] && !busy[slot] && tags[slot] == addr;
+  endfunction
+
+  logic   need_d;
+  logic   need_c;
+  saddr_t addr_b;
+
+  assign addr_b = cur_addr_q - saddr_t'(width_q);
+  assign need_d = (cur_x_q != '0);
+  assign need_c = ({1'b0, cur_x_q} + 1'b1 < width_q);
+
+  always_comb begin
+    win_o = '0;
+    if (cur_y_q == '0) begin
+      win_valid_o = running_q;
+    end else begin
+      win_valid_o = running_q
+                 && present(addr_b, slot_valid_q, slot_tag_q, slot_busy_q)
+                 && (!need_d || present(addr_b - 1, slot_valid_q, slot_tag_q, slot_busy_q))
+                 && (!need_c || present(addr_b + 1, slot_valid_q, slot_tag_q, slot_busy_q));
+      win_o.b_valid = 1'b1;
+      win_o.b       = edge_t'(slot_data_q[addr_b[1:0]][$bits(edge_t)-1:0]);
+      win_o.d_valid = need_d;
+      win_o.d       = edge_t'(slot_data_q[2'(addr_b[1:0] - 2'd1)][$bits(edge_t)-1:0]);
+      win_o.c_valid = need_c;
+      win_o.c       = edge_t'(slot_data_q[2'(addr_b[1:0] + 2'd1)][$bits(edge_t)-1:0]);
+    end
+  end
+
+  // ==========================================================================
+  // Stream and ring control
+  // ==========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      width_q        <= '0;
+      cur_x_q        <= '0;
+      cur_y_q        <= '0;
+      cur_addr_q     <= '0;
+      running_q      <= 1'b0;
+      restart_wait_q <= 1'b0;
+      slot_valid_q   <= '0;
+      slot_busy_q    <= '0;
+      slot_tag_q     <= '0;
+      slot_beat_q    <= '0;
+      rd_next_q      <= '0;
+      rd_x_q         <= '0;
+      rd_inflight_q  <= '0;
+    end else begin
+      if (start_valid_i) begin
+        width_q        <= start_i.width_mbs;
+        cur_x_q        <= start_i.mb_x;
+        cur_y_q        <= start_i.mb_y;
+        cur_addr_q     <= start_addr;
+        running_q      <= 1'b1;
+        restart_wait_q <= 1'b1;
+        slot_valid_q   <= '0;
+        if (start_i.mb_y == '0) begin
+          rd_next_q <= '0;
+          rd_x_q    <= '0;
+        end else if (start_i.mb_x != '0) begin
+          rd_next_q <= start_addr - saddr_t'(start_i.width_mbs) - saddr_t'(1);
+          rd_x_q    <= start_i.mb_x - 1'b1;
+        end else begin
+          rd_next_q <= start_addr - saddr_t'(start_i.width_mbs);
+          rd_x_q    <= '0;
+        end
+      end else begin
+        // Reads from before a restart drain before new ones go out
+        if (restart_wait_q && rd_inflight_q == '0) begin
+          restart_wait_q <= 1'b0;
+        end
+
+        if (win_valid_o && win_ready_i) begin
+          cur_addr_q <= cur_addr_q + 1'b1;
+          if ({1'b0, cur_x_q} + 1'b1 == width_q) begin
+            cur_x_q <= '0;
+            cur_y_q <= cur_y_q + 1'b1;
+          end else begin
+            cur_x_q <= cur_x_q + 1'b1;
+          end
+        end
+
+        if (rd_fire) begin
+          slot_valid_q[rd_slot] <= 1'b1;
+          slot_busy_q[rd_slot]  <= 1'b1;
+          slot_tag_q[rd_slot]   <= rd_next_q;
+          slot_beat_q[rd_slot]  <= '0;
+          rd_next_q             <= rd_next_q + 1'b1;
+          rd_x_q                <= ({1'b0, rd_x_q} + 1'b1 == width_q) ? '0 : rd_x_q + 1'b1;
+        end
+      end
+
+      if (rsp_fire) begin
+        slot_beat_q[rsp_slot] <= slot_beat_q[rsp_slot] + 1'b1;
+        if (mv_rsp_i.last) begin
+          slot_busy_q[rsp_slot] <= 1'b0;
+        end
+      end
+
+      case ({rd_fire, rsp_fire && mv_rsp_i.last})
+        2'b10:   rd_inflight_q <= rd_inflight_q + 1'b1;
+        2'b01:   rd_inflight_q <= rd_inflight_q - 1'b1;
+        default: rd_inflight_q <= rd_inflight_q;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rsp_fire) begin
+      slot_data_q[rsp_slot][slot_beat_q[rsp_slot]*AXI_DATA_W +: AXI_DATA_W] <= mv_rsp_i.data;
+    end
+  end
+
+  // ==========================================================================
+  // Writes
+  // ==========================================================================
+
+  typedef enum logic [1:0] {
+    WS_IDLE,
+    WS_REQ,
+    WS_DATA
+  } wr_state_e;
+
+  wr_state_e                   wr_state_q;
+  logic                        wr_col_q;
+  logic [2:0]                  wr_beat_q;
+  logic [1:0]                  wr_pend_q;
+
+  logic                        ab_valid_q;
+  logic [MBX_W-1:0]            ab_x_q;
+  logic [1:0]                  ab_pend_q;
+  logic [REC_BEATS*AXI_DATA_W-1:0] ab_data_q;
+  logic                        cb_valid_q;
+  logic [AXI_ADDR_W-1:0]       cb_addr_q;
+  logic [SLOT_W-1:0]           cb_slot_q;
+  logic [8*AXI_DATA_W-1:0]     cb_data_q;
+  logic [4:0]                  col_out_q;
+
+  logic [1:0]                  pend_free;
+  logic                        pend_any_free;
+
+  always_comb begin
+    pend_free     = '0;
+    pend_any_free = 1'b0;
+    for (int p = PEND - 1; p >= 0; p--) begin
+      if (!pend_valid_q[p]) begin
+        pend_free     = 2'(p);
+        pend_any_free = 1'b1;
+      end
+    end
+  end
+
+  assign aw_ready_o = !ab_valid_q && pend_any_free;
+  assign cw_ready_o = !cb_valid_q && (col_out_q != 5'd31);
+
+  always_comb begin
+    mv_wreq_valid_o = (wr_state_q == WS_REQ);
+    mv_wreq_o       = '0;
+    mv_wreq_o.ctx   = ctx_i;
+    if (wr_col_q) begin
+      mv_wreq_o.win  = WIN_FRAME;
+      mv_wreq_o.addr = cb_addr_q;
+      mv_wreq_o.len  = AXI_LEN_W'(COL_BEATS - 1);
+      mv_wreq_o.swz  = 1'b1;
+      mv_wreq_o.slot = cb_slot_q;
+      mv_wreq_o.tag  = 8'h80;
+    end else begin
+      mv_wreq_o.win  = WIN_WORK;
+      mv_wreq_o.addr = work_base_i + AXI_ADDR_W'(WK_ABOVE_E) + AXI_ADDR_W'({ab_x_q, 6'd0});
+      mv_wreq_o.len  = AXI_LEN_W'(REC_BEATS - 1);
+      mv_wreq_o.tag  = MEM_TAG_W'(wr_pend_q);
+    end
+
+    mv_wdat_valid_o = (wr_state_q == WS_DATA);
+    mv_wdat_o.strb  = '1;
+    if (wr_col_q) begin
+      mv_wdat_o.data = cb_data_q[wr_beat_q*AXI_DATA_W +: AXI_DATA_W];
+      mv_wdat_o.last = (wr_beat_q == 3'(COL_BEATS - 1));
+    end else begin
+      mv_wdat_o.data = ab_data_q[wr_beat_q[1:0]*AXI_DATA_W +: AXI_DATA_W];
+      mv_wdat_o.last = (wr_beat_q == 3'(REC_BEATS - 1));
+    end
+  end
+
+  assign mv_wrsp_ready_o = 1'b1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_state_q   <= WS_IDLE;
+      wr_col_q     <= 1'b0;
+      wr_beat_q    <= '0;
+      wr_pend_q    <= '0;
+      ab_valid_q   <= 1'b0;
+      ab_x_q       <= '0;
+      ab_pend_q    <= '0;
+      cb_valid_q   <= 1'b0;
+      cb_addr_q    <= '0;
+      cb_slot_q    <= '0;
+      col_out_q    <= '0;
+      pend_valid_q <= '0;
+      pend_addr_q  <= '0;
+      issued_q     <= '0;
+    end else begin
+      // Above record accepted: it is pending until its response
+      if (aw_valid_i && aw_ready_o) begin
+        ab_valid_q              <= 1'b1;
+        ab_x_q                  <= aw_x_i;
+        ab_pend_q               <= pend_free;
+        pend_valid_q[pend_free] <= 1'b1;
+        pend_addr_q[pend_free]  <= aw_addr_i;
+      end
+
+      // Writer position advances only in raster order from the picture start
+      if (pic_start_i) begin
+        issued_q <= '0;
+      end else if (set_issued_i) begin
+        issued_q <= set_issued_addr_i;
+      end else if (aw_valid_i && aw_ready_o && aw_addr_i == issued_q) begin
+        issued_q <= issued_q + 1'b1;
+      end
+      if (cw_valid_i && cw_ready_o) begin
+        cb_valid_q <= 1'b1;
+        cb_addr_q  <= cw_addr_i;
+        cb_slot_q  <= cw_slot_i;
+      end
+
+      case (wr_state_q)
+        WS_IDLE: begin
+          wr_beat_q <= '0;
+          if (ab_valid_q) begin
+            wr_col_q   <= 1'b0;
+            wr_pend_q  <= ab_pend_q;
+            wr_state_q <= WS_REQ;
+          end else if (cb_valid_q) begin
+            wr_col_q   <= 1'b1;
+            wr_state_q <= WS_REQ;
+          end
+        end
+        WS_REQ: begin
+          if (mv_wreq_ready_i) begin
+            wr_state_q <= WS_DATA;
+          end
+        end
+        WS_DATA: begin
+          if (mv_wdat_ready_i) begin
+            wr_beat_q <= wr_beat_q + 1'b1;
+            if (mv_wdat_o.last) begin
+              wr_state_q <= WS_IDLE;
+              if (wr_col_q) begin
+                cb_valid_q <= 1'b0;
+              end else begin
+                ab_valid_q <= 1'b0;
+              end
+            end
+          end
+        end
+        default: wr_state_q <= WS_IDLE;
+      endcase
+
+      // Responses
+      if (mv_wrsp_valid_i && !mv_wrsp_i.tag[7]) begin
+        pend_valid_q[mv_wrsp_i.tag[1:0]] <= 1'b0;
+      end
+      case ({wr_state_q == WS_REQ && wr_col_q && mv_wreq_ready_i,
+             mv_wrsp_valid_i && mv_wrsp_i.tag[7]})
+        2'b10:   col_out_q <= col_out_q + 1'b1;
+        2'b01:   col_out_q <= col_out_q - 1'b1;
+        default: col_out_q <= col_out_q;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (aw_valid_i && aw_ready_o) begin
+      ab_data_q <= (REC_BEATS*AXI_DATA_W)'(aw_data_i);
+    end
+    if (cw_valid_i && cw_ready_o) begin
+      cb_data_q <= cw_data_i;
+    end
+  end
+
+  assign writes_idle_o = !ab_valid_q && !cb_valid_q && (pend_valid_q == '0) && (col_out_q == '0)
+                      && (wr_state_q == WS_IDLE);
+  assign idle_o        = writes_idle_o && (rd_inflight_q == '0);
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_rsp;
+  assign unused_rsp = ^{mv_rsp_i.err, mv_rsp_i.tag[7:2], mv_wrsp_i.err, mv_wrsp_i.tag[6:2]};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  `HV_ASSERT_HANDSHAKE(a_rd_req, mv_req_valid_o, mv_req_ready_i, mv_req_o)
+  `HV_ASSERT_HANDSHAKE(a_wr_req, mv_wreq_valid_o, mv_wreq_ready_i, mv_wreq_o)
+  `HV_ASSERT_HANDSHAKE(a_wr_dat, mv_wdat_valid_o, mv_wdat_ready_i, mv_wdat_o)
+  `HV_ASSERT(a_rsp_busy, !mv_rsp_valid_i || slot_busy_q[rsp_slot])
+  `HV_ASSERT(a_inflight_max, rd_inflight_q <= 3'(RING))
+  `HV_ASSERT(a_pend_resp, !(mv_wrsp_valid_i && !mv_wrsp_i.tag[7]) || pend_valid_q[mv_wrsp_i.tag[1:0]])
+
+endmodule

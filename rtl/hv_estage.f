@@ -1,0 +1,42 @@
+-f rtl/common.f
+rtl/estage/hv_bsfe_pkg.sv
+rtl/estage/hv_bsfe_expg.sv
+rtl/estage/hv_bsfe_fetch.sv
+rtl/estage/hv_bsfe_nal.sv
+rtl/estage/hv_bsfe_br.sv
+rtl/estage/hv_bsfe_parse_ps.sv
+rtl/estage/hv_bsfe_parse_sh.sv
+rtl/estage/hv_bsfe_parse.sv
+rtl/estage/hv_bsfe_psmem.sv
+rtl/estage/hv_bsfe_spw.sv
+rtl/estage/hv_bsfe.sv
+rtl/estage/hv_picmgr_slot.sv
+rtl/estage/hv_picmgr_list.sv
+rtl/estage/hv_picmgr_poc.sv
+rtl/estage/hv_picmgr.sv
+rtl/estage/hv_cabad_pkg.sv
+rtl/estage/hv_cabad_init_tab.sv
+rtl/estage/hv_cabad_bin.sv
+rtl/estage/hv_cabad_dual.sv
+rtl/estage/hv_cabad_engine.sv
+rtl/estage/hv_cabad_resctl.sv
+rtl/estage/hv_cabad_binctl.sv
+rtl/estage/hv_cabad_seq.sv
+rtl/estage/hv_cabad_cache.sv
+rtl/estage/hv_cabad_store.sv
+rtl/estage/hv_cabad_ctxinit.sv
+rtl/estage/hv_cabad_coef.sv
+rtl/estage/hv_cabad_save.sv
+rtl/estage/hv_cabad.sv
+rtl/estage/hv_cavlc_tab_pkg.sv
+rtl/estage/hv_cavlc.sv
+rtl/estage/hv_mbsyn_pkg.sv
+rtl/estage/hv_mbsyn_nb.sv
+rtl/estage/hv_mbsyn_expg.sv
+rtl/estage/hv_mbsyn_save.sv
+rtl/estage/hv_mbsyn.sv
+rtl/estage/hv_mvp_pred.sv
+rtl/estage/hv_mvp_bs.sv
+rtl/estage/hv_mvp_mem.sv
+rtl/estage/hv_mvp.sv
+rtl/estage/hv_estage.sv
