@@ -197,10 +197,12 @@ def read_waivers():
     return waived
 
 
-def run(jobs):
+def run(jobs, only=""):
     units = read_units()
     waived = read_waivers()
     rows = [r for r in read_table() if units.get(r["unit"], {}).get("enabled")]
+    if only:
+        rows = [r for r in rows if r["id"] in only.split(",")]
     if not rows:
         print("mutants: no unit has its share enabled yet, none run")
         return 0
@@ -227,11 +229,12 @@ def main():
                         help="control lines of the share, so the table stays half control")
     p_run = sub.add_parser("run")
     p_run.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    p_run.add_argument("--only", default="", help="comma-separated row ids")
     opts = parser.parse_args()
     if opts.cmd == "draw":
         draw(opts.unit, opts.seed, opts.control)
         return 0
-    return run(opts.jobs)
+    return run(opts.jobs, opts.only)
 
 
 if __name__ == "__main__":
