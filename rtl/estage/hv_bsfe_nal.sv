@@ -66,12 +66,18 @@ module hv_bsfe_nal
   logic             out_take;
   logic             zero_in;
   logic             held_gone;
+  logic             eager;
+  logic             eager_hold_q;
+  logic             offer_wait;
 
   // ==========================================================================
   // Input classification
   // ==========================================================================
 
-  assign byte_ready_o = !next_valid_q && !held_release_q && !marker_q;
+  // Input waits while a byte or zero run is offered and not taken, so the
+  // end of its NAL unit cannot change or withdraw the offer
+  assign offer_wait   = out_valid_o && !out_ready_i;
+  assign byte_ready_o = !next_valid_q && !held_release_q && !marker_q && !offer_wait;
   assign take         = byte_valid_i && byte_ready_o;
   assign is_zero      = (byte_i == 8'h00);
   assign start_code   = take && (zeros_q >= 2'd2) && (byte_i == 8'h01);
@@ -79,15 +85,18 @@ module hv_bsfe_nal
   // Inside a NAL unit: three zeros, a start code or the end of the data
   assign nal_end = in_nal_q && !first_q
                 && ((take && (zeros_q >= 2'd2) && (byte_i <= 8'h02))
-                    || (done_i && !byte_valid_i && !next_valid_q));
+                    || (done_i && !byte_valid_i && !next_valid_q && !offer_wait));
   assign ep_byte = in_nal_q && !first_q && (zeros_q == 2'd2) && (byte_i == 8'h03);
 
   // ==========================================================================
   // Output
   // ==========================================================================
 
-  assign emit_held   = held_valid_q && (held_release_q || eager_i);
-  assign emit_zero   = !held_valid_q && (next_valid_q || eager_i) && (run_q != '0);
+  // A byte offered early stays offered until taken, even when the slice
+  // data ends in between, so the output handshake never drops its valid
+  assign eager       = eager_i || eager_hold_q;
+  assign emit_held   = held_valid_q && (held_release_q || eager);
+  assign emit_zero   = !held_valid_q && (next_valid_q || eager) && (run_q != '0);
   assign emit_marker = marker_q && !held_valid_q;
   assign out_take    = out_valid_o && out_ready_i;
   assign held_gone   = out_take && emit_held;
@@ -215,6 +224,14 @@ module hv_bsfe_nal
           next_q.zeros   <= zeros_q;
         end
       end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      eager_hold_q <= 1'b0;
+    end else begin
+      eager_hold_q <= !start_i && eager && out_valid_o && !out_ready_i;
     end
   end
 
