@@ -353,9 +353,20 @@ def case_limits():
     return c
 
 
+def case_manyslots():
+    # Sixteen slots repeat each bank pattern, so the pattern rule picks slots
+    c = Case("manyslots", slots=16)
+    sps = Sps(poc_type=2, max_num_ref_frames=10, dpb_dec=10, log2_max_frame_num=5)
+    c.job([Hdr(sps, idr=1, nal_ref_idc=3)])
+    for k in range(1, 48):
+        c.job([Hdr(sps, frame_num=k % 32, num_ref_l0=4, nal_ref_idc=0 if k % 3 == 0 else 2)])
+    c.job([Hdr(sps, frame_num=48 % 32, nal_ref_idc=0, num_ref_l0=1)], eos=True)
+    return c
+
+
 def main():
     for case in (case_poc0(), case_poc1(), case_poc1c(), case_poc2(), case_gap(), case_longterm(),
-                 case_bframes(), case_overflow(), case_limits()):
+                 case_bframes(), case_overflow(), case_limits(), case_manyslots()):
         case.write()
     return 0
 
