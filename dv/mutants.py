@@ -173,6 +173,8 @@ def run_one(row, jobs_per):
              "--only", row["test"], "--jobs", str(jobs_per), "--timeout", "600"],
             capture_output=True, text=True)
         out = proc.stdout
+        if "no tests found" in out:
+            return row, "catching test missing"
         if "build failed" in out:
             return row, "does not build"
         if "timeout" in out:
