@@ -1,2 +1,70 @@
 -f rtl/common.f
+rtl/mem/hv_mem_pkg.sv
+rtl/mem/hv_mem_chk.sv
+rtl/mem/hv_mem_refq.sv
+rtl/mem/hv_mem_rob.sv
+rtl/mem/hv_mem_rd.sv
+rtl/mem/hv_mem_wr.sv
+rtl/mem/hv_mem.sv
+rtl/sched/hv_sched_pkg.sv
+rtl/sched/hv_sched_arb.sv
+rtl/sched/hv_sched_fetch.sv
+rtl/sched/hv_sched_comp.sv
+rtl/sched/hv_sched.sv
+rtl/regs/hv_regs.sv
+rtl/estage/hv_bsfe_pkg.sv
+rtl/estage/hv_bsfe_expg.sv
+rtl/estage/hv_bsfe_fetch.sv
+rtl/estage/hv_bsfe_nal.sv
+rtl/estage/hv_bsfe_br.sv
+rtl/estage/hv_bsfe_parse_ps.sv
+rtl/estage/hv_bsfe_parse_sh.sv
+rtl/estage/hv_bsfe_parse.sv
+rtl/estage/hv_bsfe_psmem.sv
+rtl/estage/hv_bsfe_spw.sv
+rtl/estage/hv_bsfe.sv
+rtl/estage/hv_picmgr_slot.sv
+rtl/estage/hv_picmgr_list.sv
+rtl/estage/hv_picmgr_poc.sv
+rtl/estage/hv_picmgr.sv
+rtl/estage/hv_cabad_pkg.sv
+rtl/estage/hv_cabad_init_tab.sv
+rtl/estage/hv_cabad_bin.sv
+rtl/estage/hv_cabad_dual.sv
+rtl/estage/hv_cabad_engine.sv
+rtl/estage/hv_cabad_resctl.sv
+rtl/estage/hv_cabad_binctl.sv
+rtl/estage/hv_cabad_seq.sv
+rtl/estage/hv_cabad_cache.sv
+rtl/estage/hv_cabad_store.sv
+rtl/estage/hv_cabad_ctxinit.sv
+rtl/estage/hv_cabad_coef.sv
+rtl/estage/hv_cabad_save.sv
+rtl/estage/hv_cabad.sv
+rtl/estage/hv_cavlc_tab_pkg.sv
+rtl/estage/hv_cavlc.sv
+rtl/estage/hv_mbsyn_pkg.sv
+rtl/estage/hv_mbsyn_nb.sv
+rtl/estage/hv_mbsyn_expg.sv
+rtl/estage/hv_mbsyn_save.sv
+rtl/estage/hv_mbsyn.sv
+rtl/estage/hv_mvp_pred.sv
+rtl/estage/hv_mvp_bs.sv
+rtl/estage/hv_mvp_mem.sv
+rtl/estage/hv_mvp.sv
+rtl/estage/hv_estage.sv
+rtl/rstage/hv_rstage_pkg.sv
+rtl/rstage/hv_iqit_tx4.sv
+rtl/rstage/hv_iqit_tx8.sv
+rtl/rstage/hv_iqit.sv
+rtl/rstage/hv_intra_filter8.sv
+rtl/rstage/hv_intra_pred_nxn.sv
+rtl/rstage/hv_intra.sv
+rtl/rstage/hv_rstage.sv
+rtl/dstage/hv_dbf_pkg.sv
+rtl/dstage/hv_dbf_edge.sv
+rtl/dstage/hv_dbf_store.sv
+rtl/dstage/hv_dbf_wb.sv
+rtl/dstage/hv_dbf_nv12.sv
+rtl/dstage/hv_dbf.sv
 rtl/top/hv_top.sv

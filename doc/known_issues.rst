@@ -1,0 +1,103 @@
+==============================================
+Harpswell-VDEC Known Issues
+==============================================
+
+1. Features Not Built
+=====================
+
+The following features of the requirements are not in the design yet.
+
+==========================================  ==================================================
+Feature                                     State
+==========================================  ==================================================
+Motion compensation (``hv_mc``)             Not in ``hv_top``. R holds an inter record until
+                                            motion compensation exists, so P and B pictures
+                                            do not decode through the top level
+B slices in the E stage                     ``hv_mbsyn`` treats a B slice as a syntax error.
+                                            Spatial and temporal direct, implicit weights and
+                                            B-slice motion-vector prediction are not built.
+                                            ``hv_cabad`` and ``hv_picmgr`` already handle B
+Concealment copy from a reference picture   Needs motion compensation. Concealed macroblocks
+                                            are filled with 128 when list 0 is empty, and the
+                                            most recent DPB reference is not used as fallback
+Concealment of the slice tail at job end    Macroblocks that no slice covers after an error
+                                            are concealed only by a following slice's gap
+E save of the slice parameter entry image   The entry stays allocated while a context is
+                                            switched out in mid-slice, so more than seven such
+                                            contexts exhaust the table and stall E
+SP_JOB_END switch point                     Never raised. A job end reaches the scheduler
+                                            through ``job_done`` only
+coverage, formal, synth and pnr targets     Not written. The only proof run is the eqy
+                                            equivalence of the two-bin CABAD datapath
+                                            (``formal/cabad``)
+==========================================  ==================================================
+
+2. Failing Tests
+================
+
+Each test below fails and stays in the suite. ``dv/xfail.txt`` lists the
+same tests so that CI reports them without failing.
+
+==================================  ===========================================================
+Test                                Reason
+==================================  ===========================================================
+``estage/switch_slices``            After a resume at a NAL switch point the front end skips
+                                    the next slice (picture 1, first_mb 4), whose macroblocks
+                                    then come out as a concealed gap
+``picmgr/manyslots``                With 16 slots and a DPB size of 10, the picture manager
+                                    reports no free slot after the release at job 7 and fails
+                                    job 8. The cause is not found yet. The picture manager's
+                                    mutant share stays out of CI until this test passes
+==================================  ===========================================================
+
+3. Missed Budgets and Targets
+=============================
+
+The following unit budgets of the architecture are not met. Each figure is
+printed by the named test.
+
+============  =========================  ============================  =======================
+Unit          Budget per macroblock      Measured                      Test
+============  =========================  ============================  =======================
+``hv_iqit``   48 cycles                  55 (I_PCM) to 79 (I16x16)     ``iqit/random_lists``
+``hv_dbf``    96 cycles                  141 to 169 without switches   ``dbf/streams_*``
+============  =========================  ============================  =======================
+
+The throughput, MC traffic and fairness targets of the requirements need
+the whole pipeline at the top level, which is not decoding yet, so they are
+not measured. The fairness measurement of ``sched/fairness`` uses a model
+of the E stage (worst share error 3.4 percent). The CABAD bin rate is met
+(section 4 of the README). No unit has been synthesized, so no timing
+figure exists.
+
+4. Weaknesses
+=============
+
+The following weaknesses were found by the unit tests or by reading the
+design, and are not fixed.
+
+- The front end's emulation-prevention filter passes one byte a cycle, so
+  the bit reader sustains about 8 bits a cycle against the CABAD's 16.
+- After a mid-slice restore the front end does not send the slice header
+  again, and relies on the slice parameter entry staying allocated.
+- A drain ends the current slice with the TIMEOUT error bit instead of none.
+- ``sp_weight_a_t`` holds weights in 8 signed bits, so the default luma
+  weight 128 of a log2 denominator of 7 does not fit. SPW_CROP saturates
+  crop offsets at 255 pixels.
+- ``hv_picmgr`` inserts only the last 32 non-existing frames of a
+  frame_num gap, gives them POC 0, and keeps the in-progress picture record
+  with the DPB state at WK_DPB.
+- ``hv_dbf`` does not count its held left macroblock as busy, so a job that
+  ends in mid-row can have its record written before that macroblock's
+  pixels. The NV12 copy needs a left crop offset that is a multiple of 16.
+- ``hv_rstage`` checks a drain when a record's reconstruction starts, so a
+  record already in progress still sends its pixels to D.
+- ``hv_mem`` needs every client to take its responses, needs bank_lo of at
+  least 8 (an assertion checks it, the register does not), and its response
+  buffer RAM of 4,128 bits is just over the macro threshold.
+- No test offers a macroblock to ``hv_iqit`` within 16 cycles of a reset,
+  so a wrong reset value of its 8x8 bank flags goes unseen (mutant 7,
+  waived in ``dv/mutants/waivers.txt``).
+- Verible formatting has not been applied. ``hv_mbsyn.sv``,
+  ``hv_picmgr.sv``, ``hv_bsfe.sv`` and ``hv_bsfe_parse_ps.sv`` are past the
+  600-line split guideline.

@@ -1,0 +1,121 @@
+==============================================
+Harpswell-VDEC Test Plan
+==============================================
+
+1. Approach
+===========
+
+Expected values come from models written from the specifications, never
+from the design: the Python model of the H.264 Recommendation in
+``dv/model``, ffmpeg's decode of the ffmpeg-made streams, and the
+transaction-level model of contexts, scheduling, windows and records in
+``dv/common``. Unit testbenches cover the hardest units. Top-level tests
+decode streams through ``hv_top`` against the AXI4 DRAM model, which has
+random latency, backpressure on every channel, out-of-order responses
+across IDs and a window checker. Every testbench runs from a random
+initial state with assertions on and fixed seeds, and fails on its own
+cycle watchdog.
+
+The column *Bench* names the test as ``bench/test`` in ``dv/*/tests.txt``.
+A case whose bench does not exist yet is marked *planned*.
+
+2. Cases
+========
+
+2.1 Memory and control
+----------------------
+
+The memory, scheduling and register cases are listed in the following table.
+
+=================================================================  =======================
+Case                                                               Bench
+=================================================================  =======================
+Every request completes once to its client with correct data       mem/random
+Windows enforced on the final address, reads as zeros, writes      mem/window
+dropped, the context reported
+4 KB splitting, outstanding limits                                 mem/random
+Drain of a halting context with reads and writes in flight         mem/drain
+Reset in mid-traffic, a request in the first cycle after reset     mem/reset
+Fairness of four contexts weighted 4:2:1:1 over 1 million cycles   sched/fairness
+Latency-class start within one row plus 3,000 cycles               sched/latency
+Latency doorbell after a job that ended in debt                    sched/latency_debt
+Two latency contexts posting together                              sched/latency_pair
+Latency contexts posting short jobs back to back against a         sched/latency_storm
+backlogged normal context (second review S3)
+Halt and disable with traffic in flight, reconfigure, re-enable    sched/halt
+Misaligned frame-store base or slot stride refused (R6)            sched/registers
+Configuration write while not idle ignored with ERR_CONFIG         sched/registers
+Completion ring full: no job starts until COMP_CI makes room (S6)  sched/comp_ring
+Records only after data writes have their responses                sched/records
+Register access in the first cycle after reset                     sched/registers
+=================================================================  =======================
+
+2.2 Entropy stage
+-----------------
+
+The entropy-stage cases are listed in the following table.
+
+=================================================================  =======================
+Case                                                               Bench
+=================================================================  =======================
+Parameter sets and slice headers of every stream                   bsfe/streams
+Emulation prevention across a prefetch boundary                    bsfe/streams
+Exp-Golomb of 31 and 32 leading zeros                              bsfe/expgolomb
+Filler NAL of many KB gives SP_BYTES switch points (S4)            bsfe/filler
+POC types 0, 1 and 2, frame_num gap, MMCO with long-term refs      picmgr/streams
+References filling every slot end within budget (S1)               picmgr/hostile
+Bumping at picture end with no free slot before the grant (S2)     picmgr/bumping
+CAVLC tables, level escapes, total_zeros, run_before, chroma DC    cavlc/tables
+Syntax elements of every CABAC stream against the model            cabad/streams
+Save and restore after every macroblock, after I_PCM, after a      cabad/switch
+nonzero mb_qp_delta (R1)
+CABAC slices ending in cabac_zero_words                            cabad/streams
+Bins per cycle on a residual-heavy intra stream                    cabad/rate
+Macroblock records of every stream against the model               mbsyn/streams
+Motion vectors, reference slots and BS against the model           mvp/streams
+Records with a switch at every switch point equal the unswitched   estage/switch
+records (R1, R2)
+Gap before a slice concealed in raster order (S5)                  planned
+=================================================================  =======================
+
+2.3 Reconstruction and deblocking
+---------------------------------
+
+The reconstruction and deblocking cases are listed in the following table.
+
+=================================================================  =======================
+Case                                                               Bench
+=================================================================  =======================
+Dequantization and inverse transforms against the model            iqit/streams
+Intra prediction of every mode against the model                   intra/streams
+Reconstructed pixels with a switch after every macroblock          rstage/switch
+Deblocked picture of every I stream against the model, random      dbf/streams
+latency and backpressure
+Deblocked picture with a switch after every macroblock             dbf/switch
+NV12 copy of a cropped picture                                     dbf/nv12
+Motion compensation against the model, motion vectors far          planned
+outside all four corners
+Reference-cache aliasing across a context switch                   planned
+=================================================================  =======================
+
+2.4 Top level
+-------------
+
+The top-level cases are listed in the following table.
+
+=================================================================  =======================
+Case                                                               Bench
+=================================================================  =======================
+Reset, identification, configuration read-back, misaligned         top/registers
+enable refused
+I and P streams decoded bit-exact in display order                 planned
+Several contexts at once with a switch at every switch point       planned
+A context whose window is too small halts, the others stay         planned
+bit-exact
+Repeated watchdog expiries, halts and dropped slices, then a       planned
+clean stream in another context (R3)
+Slot released while a switched-out picture waits (R2)              planned
+Preemption on a row that starts mid-slice right after an I_PCM     planned
+macroblock
+Temporal direct with an intra co-located block                     planned
+=================================================================  =======================

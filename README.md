@@ -1,0 +1,96 @@
+# Harpswell-VDEC
+
+Harpswell-VDEC is a multi-stream H.264/AVC High Profile decoder IP for 8-bit
+4:2:0 progressive video, written in SystemVerilog. One engine is shared by up
+to 32 contexts by weight, preempts at macroblock-row boundaries and keeps
+every fault inside the context that caused it. The block reads bitstreams and
+writes tiled reference frames through one AXI4 master, is configured through
+an AXI4-Lite port and raises one level interrupt.
+
+The design is not complete. The status of each unit is given below, and
+[doc/known_issues.rst](doc/known_issues.rst) lists what is missing or fails.
+
+## Block diagram
+
+```
+                 AXI4-Lite                                  AXI4 master 128-bit
+                     |                                              ^
+               +-----------+      +-----------+              +-----------+
+    irq_o <----|  hv_regs  |----->|  hv_sched |<------------>|   hv_mem  |
+               +-----------+      +-----------+              +-----------+
+                                        | grant, switch points  ^  ^  ^
+                                        v                       |  |  |
+  +-----------------------------------------+          +---------------+   +-----------+
+  | E: hv_bsfe  hv_picmgr  hv_mbsyn         |  records | R: hv_iqit    |   | D: hv_dbf |
+  |    hv_cavlc hv_cabad   hv_mvp           |--------->|    hv_intra   |-->|  NV12 copy|
+  |                                         |  coefs   |    hv_mc      |   |           |
+  +-----------------------------------------+          +---------------+   +-----------+
+          slice parameter table (hv_sptab), coefficient buffer (hv_coefbuf)
+```
+
+## Status
+
+The units and their state are listed below. Every unit listed as working
+passes its own testbench against the Python model of the H.264
+Recommendation in `dv/model` (which itself matches ffmpeg's decode of every
+test stream bit for bit) or against a reference written from the
+specification.
+
+| Unit | Works now |
+|---|---|
+| `hv_regs`, `hv_sched` | Register map, descriptor fetch, WDRR with the latency class and debt rules, watchdog, drains, completion records and ring room |
+| `hv_mem` | Separate read and write queues and ID pools, window checks, bank-pattern XOR, 256-byte bursts, reference-fetch ordering and merging, drains; Murphi model of its messages (`make model`) |
+| `hv_bsfe`, `hv_picmgr` | NAL parsing, emulation prevention, SPS, PPS and slice headers, parameter-set tables in the work window, switch points in long NAL data; POC, marking, lists, bumping and frame slots |
+| `hv_cabad` | Two bins a cycle by branch selection with a context-model cache, every CABAC element of I, P and B macroblocks, dirty-group save and restore |
+| `hv_cavlc`, `hv_mbsyn`, `hv_mvp` | I and P macroblock layer in both entropy modes with I_PCM, skip runs, errors and gap concealment; motion-vector prediction, boundary strengths, co-located motion |
+| `hv_estage` | The six E units wired together with save and restore; CAVLC, CABAC and I_PCM streams give the model's records, also with a switch at every switch point |
+| `hv_iqit`, `hv_intra`, `hv_rstage` | Dequantization and transforms, every intra mode, reconstruction of intra, I_PCM and fill-concealed macroblocks |
+| `hv_dbf` | Deblocking of every edge with BS 1 to 4, tiled frame write-back with delayed bottom lines, NV12 copy over 4-macroblock strips |
+| `hv_mc` | Not built |
+
+`hv_top` instantiates every unit above. Decoding through the top level has
+not passed yet. What is missing is listed in
+[doc/known_issues.rst](doc/known_issues.rst).
+
+## Measured results
+
+The following figures were printed by the named tests.
+
+| Figure | Measured | Target | Test |
+|---|---|---|---|
+| CABAD bins per cycle, residual-heavy intra (qp0) | 1.83 | at least 1.5 | `cabad/rate_qp0` |
+| CABAD bins per cycle, ffmpeg intra streams | 1.53 to 1.54 | at least 1.5 | `cabad/rate_cabac_i`, `cabad/rate_cabac_i8x8` |
+| Fairness, worst share error of 4:2:1:1 over 1 million cycles (E-stage model) | 3.4% | within 5% | `sched/fairness` |
+| Latency-class start, worst (E-stage model) | 18,403 cycles | one row plus 3,000 (39,000) | `sched/latency_bound` |
+| Deblocking cycles per macroblock | 141 to 169 | 96 (unit budget) | `dbf/streams_*` |
+
+Throughput per macroblock, MC read traffic and the timing at 333 MHz are
+not measured yet.
+
+## Documents
+
+| Document | Contents |
+|---|---|
+| [doc/interface.rst](doc/interface.rst) | Ports, reset, registers, descriptors, records, memory layouts, ordering, errors |
+| [doc/architecture.rst](doc/architecture.rst) | Units, records, buffers, scheduling, memory, budgets |
+| [doc/design_review.rst](doc/design_review.rst) | Review findings, fixes and covering tests |
+| [doc/known_issues.rst](doc/known_issues.rst) | Missing features, failing tests and missed targets |
+| [sw/hv_regs.h](sw/hv_regs.h) | C register header |
+
+## Build and test
+
+The test command is:
+
+```
+make lint test elab mutants
+```
+
+`make lint` runs Verilator -Wall and slang on every build in `rtl/*.f`,
+`make elab` runs Yosys on each and fails on latches, combinational loops,
+undriven or multiply driven nets, `make test` builds and runs every testbench
+listed in `dv/*/tests.txt` with Verilator, and `make mutants` runs the mutants
+of the units whose share is enabled in `dv/mutants/units.txt`. `make model`
+runs the Murphi models (Debian package rumur), outside CI. Verilator 5, slang
+and Yosys with read_slang must be on the path. The test streams in
+`dv/tests/cases` were made by `dv/gen/make_streams.py` with Debian's ffmpeg,
+which is needed only to make them again.
