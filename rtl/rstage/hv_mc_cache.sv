@@ -77,6 +77,9 @@ module hv_mc_cache
   logic [WIN_COLS-1:0][WIN_ROWS-1:0]     lk_primary;
   logic [WIN_COLS-1:0][WIN_ROWS-1:0]     lk_way;
   logic [WIN_COLS-1:0][WIN_ROWS-1:0]     lk_miss;
+  logic [WIN_COLS-1:0][WIN_ROWS-1:0][MC_BANK_W-1:0] lk_bank;
+  logic [WIN_COLS-1:0][WIN_ROWS-1:0][MC_SET_W-1:0]  lk_set;
+  mc_tag_t [WIN_COLS-1:0][WIN_ROWS-1:0]  lk_tag;
 
   // Window queue
   logic                                  wq_push;
@@ -151,6 +154,19 @@ module hv_mc_cache
   assign lk_noop = (lk_q.kind == WK_NOOP) || drain_i[lk_q.ctx];
 
   always_comb begin
+    for (int c = 0; c < WIN_COLS; c++) begin
+      for (int r = 0; r < WIN_ROWS; r++) begin
+        lk_bank[c][r]     = bank_of(lk_q.lcol[c], lk_q.lrow[r]);
+        lk_set[c][r]      = set_of(lk_q.lcol[c], lk_q.lrow[r]);
+        lk_tag[c][r].ctx  = lk_q.ctx;
+        lk_tag[c][r].slot = lk_q.slot;
+        lk_tag[c][r].col  = lk_q.lcol[c][LCOL_W-1:4];
+        lk_tag[c][r].row  = lk_q.lrow[r][LROW_W-1:4];
+      end
+    end
+  end
+
+  always_comb begin
     logic [MC_BANK_W-1:0] bank;
     logic [MC_SET_W-1:0]  set;
     mc_tag_t              tag;
@@ -164,12 +180,9 @@ module hv_mc_cache
     for (int c = 0; c < WIN_COLS; c++) begin
       for (int r = 0; r < WIN_ROWS; r++) begin
         lk_primary[c][r] = lk_q.col_new[c] && lk_q.row_new[r];
-        bank = bank_of(lk_q.lcol[c], lk_q.lrow[r]);
-        set  = set_of(lk_q.lcol[c], lk_q.lrow[r]);
-        tag.ctx  = lk_q.ctx;
-        tag.slot = lk_q.slot;
-        tag.col  = lk_q.lcol[c][LCOL_W-1:4];
-        tag.row  = lk_q.lrow[r][LROW_W-1:4];
+        bank = lk_bank[c][r];
+        set  = lk_set[c][r];
+        tag  = lk_tag[c][r];
 
         // Tag compare
         found = 1'b0;
@@ -332,7 +345,8 @@ module hv_mc_cache
       end
     end
 
-    mb_index = (MBADDR_W+1)'(seg_row * miss_out.width_mbs) + (MBADDR_W+1)'(lcol[LCOL_W-1:1]);
+    mb_index = (MBADDR_W+1)'(seg_row) * (MBADDR_W+1)'(miss_out.width_mbs) +
+               (MBADDR_W+1)'(lcol[LCOL_W-1:1]);
     if (chroma) begin
       offset = (AXI_ADDR_W'(mb_index) << 7) + AXI_ADDR_W'({lcol[0], first[2:1], 4'd0});
     end else begin
@@ -500,20 +514,13 @@ module hv_mc_cache
       // Allocate at lookup
       for (int c = 0; c < WIN_COLS; c++) begin
         for (int r = 0; r < WIN_ROWS; r++) begin
-          logic [MC_BANK_W-1:0] bank;
-          logic [MC_SET_W-1:0]  set;
-          bank = bank_of(lk_q.lcol[c], lk_q.lrow[r]);
-          set  = set_of(lk_q.lcol[c], lk_q.lrow[r]);
           if (wq_push && !lk_noop && lk_primary[c][r]) begin
-            lru_q[bank][set] <= lk_way[c][r];
+            lru_q[lk_bank[c][r]][lk_set[c][r]] <= lk_way[c][r];
             if (lk_miss[c][r]) begin
-              valid_q[bank][set][lk_way[c][r]]       <= 1'b1;
-              pend_luma_q[bank][set][lk_way[c][r]]   <= 1'b1;
-              pend_chroma_q[bank][set][lk_way[c][r]] <= 1'b1;
-              tag_q[bank][set][lk_way[c][r]].ctx     <= lk_q.ctx;
-              tag_q[bank][set][lk_way[c][r]].slot    <= lk_q.slot;
-              tag_q[bank][set][lk_way[c][r]].col     <= lk_q.lcol[c][LCOL_W-1:4];
-              tag_q[bank][set][lk_way[c][r]].row     <= lk_q.lrow[r][LROW_W-1:4];
+              valid_q[lk_bank[c][r]][lk_set[c][r]][lk_way[c][r]]       <= 1'b1;
+              pend_luma_q[lk_bank[c][r]][lk_set[c][r]][lk_way[c][r]]   <= 1'b1;
+              pend_chroma_q[lk_bank[c][r]][lk_set[c][r]][lk_way[c][r]] <= 1'b1;
+              tag_q[lk_bank[c][r]][lk_set[c][r]][lk_way[c][r]]         <= lk_tag[c][r];
             end
           end
         end

@@ -197,7 +197,7 @@ module hv_mc_front
 
         FS_HEADER: begin
           if (header_done) begin
-            plane_q <= AXI_ADDR_W'(geom_q.width_mbs * geom_q.height_mbs) << 8;
+            plane_q <= (AXI_ADDR_W'(geom_q.width_mbs) * AXI_ADDR_W'(geom_q.height_mbs)) << 8;
             if (beats_q && explicit_mode) begin
               state_q <= FS_WEIGHTS;
             end else begin

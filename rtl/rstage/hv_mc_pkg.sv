@@ -17,7 +17,7 @@ package hv_mc_pkg;
   localparam int unsigned MC_SET_W      = 2;
   localparam int unsigned MC_RAM_DEPTH  = MC_SETS * MC_WAYS;
   localparam int unsigned MC_RAM_ADDR_W = MC_SET_W + 1;
-  localparam int unsigned MC_LOCK_W     = 4;
+  localparam int unsigned MC_LOCK_W     = 6;
 
   // Line coordinates: a line is 8 luma pixels wide and 2 luma rows high
   localparam int unsigned LCOL_W        = MBX_W + 1;
@@ -32,7 +32,7 @@ package hv_mc_pkg;
   localparam int unsigned WIN_LUMA      = 9;
   localparam int unsigned WIN_CHROMA    = 3;
 
-  localparam int unsigned WQ_DEPTH      = 8;
+  localparam int unsigned WQ_DEPTH      = 32;
   localparam int unsigned FILL_ENTRIES  = 16;
   localparam int unsigned FILL_IDX_W    = 4;
 

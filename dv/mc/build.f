@@ -1,0 +1,2 @@
+-f rtl/hv_mc.f
+dv/mc/tb_mc.sv
