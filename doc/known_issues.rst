@@ -10,9 +10,12 @@ The following features of the requirements are not in the design yet.
 ==========================================  ==================================================
 Feature                                     State
 ==========================================  ==================================================
-Motion compensation (``hv_mc``)             Not in ``hv_top``. R holds an inter record until
-                                            motion compensation exists, so P and B pictures
-                                            do not decode through the top level
+Motion compensation in the pipeline         ``hv_mc`` is built and passes its own bench, but
+                                            is not instantiated in ``hv_rstage``, which needs
+                                            an RD_MC client and a second slice-table read
+                                            port for it. R holds an inter record until then,
+                                            so P and B pictures do not decode through the
+                                            top level
 B slices in the E stage                     ``hv_mbsyn`` treats a B slice as a syntax error.
                                             Spatial and temporal direct, implicit weights and
                                             B-slice motion-vector prediction are not built.
@@ -95,6 +98,15 @@ design, and are not fixed.
 - ``hv_mem`` needs every client to take its responses, needs bank_lo of at
   least 8 (an assertion checks it, the register does not), and its response
   buffer RAM of 4,128 bits is just over the macro threshold.
+- Mutant 26 (the P_Skip zero-predictor condition of ``hv_mvp``) survives
+  every mvp test, because no test stream puts a skipped macroblock beside an
+  intra or non-zero-reference neighbour with zero motion. The mvp share of
+  the mutants stays out of CI until such a test exists.
+- ``hv_mc`` locks and looks up one 4x4 block per list rather than a whole
+  partition window, met the 60 percent traffic target only on 64x64
+  streams, takes 200 to 340 cycles a macroblock in its bench against the
+  64-cycle budget, and has single-cycle tag compare and sample gather paths
+  that have not been timed.
 - No test offers a macroblock to ``hv_iqit`` within 16 cycles of a reset,
   so a wrong reset value of its 8x8 bank flags goes unseen (mutant 7,
   waived in ``dv/mutants/waivers.txt``).

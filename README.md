@@ -46,7 +46,7 @@ specification.
 | `hv_estage` | The six E units wired together with save and restore; CAVLC, CABAC and I_PCM streams give the model's records, also with a switch at every switch point |
 | `hv_iqit`, `hv_intra`, `hv_rstage` | Dequantization and transforms, every intra mode, reconstruction of intra, I_PCM and fill-concealed macroblocks |
 | `hv_dbf` | Deblocking of every edge with BS 1 to 4, tiled frame write-back with delayed bottom lines, NV12 copy over 4-macroblock strips |
-| `hv_mc` | Not built |
+| `hv_mc` | Reference cache with context and slot tags, 6-tap and bilinear interpolation, default, explicit and implicit weights; passes its own bench but is not wired into `hv_rstage` yet; Murphi model of the cache pipeline (`make model`) |
 
 `hv_top` instantiates every unit above. Decoding through the top level has
 not passed yet. What is missing is listed in
@@ -63,6 +63,7 @@ The following figures were printed by the named tests.
 | Fairness, worst share error of 4:2:1:1 over 1 million cycles (E-stage model) | 3.4% | within 5% | `sched/fairness` |
 | Latency-class start, worst (E-stage model) | 18,403 cycles | one row plus 3,000 (39,000) | `sched/latency_bound` |
 | Deblocking cycles per macroblock | 141 to 169 | 96 (unit budget) | `dbf/streams_*` |
+| MC fill bytes against an uncached fetch of every window, 64x64 P and B streams | 0.08 to 0.55 | at most 0.60 (on the B-pyramid stream) | `mc/*` (`mc/b_pyramid`: 0.29) |
 
 Throughput per macroblock, MC read traffic and the timing at 333 MHz are
 not measured yet.
