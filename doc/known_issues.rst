@@ -102,6 +102,10 @@ design, and are not fixed.
   every mvp test, because no test stream puts a skipped macroblock beside an
   intra or non-zero-reference neighbour with zero motion. The mvp share of
   the mutants stays out of CI until such a test exists.
+- Mutant 30 (the interpolation stage's busy flag of ``hv_mc``) survives
+  ``mc/drain_mid``, because no test checks that a context stays busy while
+  its samples are in the interpolation pipeline. The mc share of the
+  mutants stays out of CI until such a check exists.
 - ``hv_mc`` locks and looks up one 4x4 block per list rather than a whole
   partition window, met the 60 percent traffic target only on 64x64
   streams, takes 200 to 340 cycles a macroblock in its bench against the
