@@ -23,7 +23,7 @@ B slices in the E stage                     ``hv_mbsyn`` treats a B slice as a s
 Concealment copy from a reference picture   Needs motion compensation. Concealed macroblocks
                                             are filled with 128 when list 0 is empty, and the
                                             most recent DPB reference is not used as fallback
-Concealment of the slice tail at job end    Macroblocks that no slice covers after an error
+Concealment of the slice tail               Macroblocks that no slice covers after an error
                                             are concealed only by a following slice's gap
 E save of the slice parameter entry image   The entry stays allocated while a context is
                                             switched out in mid-slice, so more than seven such
@@ -47,6 +47,24 @@ Test                                Reason
 ``estage/switch_slices``            After a resume at a NAL switch point the front end skips
                                     the next slice (picture 1, first_mb 4), whose macroblocks
                                     then come out as a concealed gap
+``top/cavlc_p``, ``top/errors_sps``  Motion compensation is not wired into R, so the first P
+                                    picture stops the R stage
+``top/multi_cavlc``,                Two or more contexts decoding at the same time: the slice
+``top/multi_cabac``                 parameter table sees a free of an entry that is not
+                                    allocated (``a_free_busy``), or no job record arrives
+``top/multi_cavlc_sw16``,           within 1.2 million cycles. The same streams pass when the
+``top/errors_cavlc``                contexts run one after another (``top/multi_serial``)
+``top/corrupt``                     A context decodes one row and then holds E until its
+                                    budget expires, followed by the slice entry fault above
+``top/window_halt``                 A job halted by an out-of-window write has status 4 but no
+                                    ERR_WINDOW bit in its record, and a neighbour context's
+                                    record gets a stray SKIP_RUN bit
+``top/frame_small``                 Slots that do not fit the frame-store window are not
+                                    refused when the SPS is activated (section 4.6 of the
+                                    interface specification), and the next job then stops the
+                                    front end on an assertion
+``top/corrupt_alone``               After a corrupted slice the rest of the slice is not
+                                    concealed (2 decoded and 1 concealed of 16)
 ``picmgr/manyslots``                With 16 slots and a DPB size of 10, the picture manager
                                     reports no free slot after the release at job 7 and fails
                                     job 8. The cause is not found yet. The picture manager's
@@ -66,9 +84,13 @@ Unit          Budget per macroblock      Measured                      Test
 ``hv_dbf``    96 cycles                  141 to 169 without switches   ``dbf/streams_*``
 ============  =========================  ============================  =======================
 
-The throughput, MC traffic and fairness targets of the requirements need
-the whole pipeline at the top level, which is not decoding yet, so they are
-not measured. The fairness measurement of ``sched/fairness`` uses a model
+The throughput target of at most 300 cycles per macroblock is missed: the
+top-level intra decodes (``top/cavlc_i`` and the other ``top/*`` intra
+tests print MEASURE lines) take about 860 to 1,250 cycles per macroblock
+from doorbell to last record, with 520 to 780 charged E cycles, on 64x64
+pictures. It is not yet measured over the conforming set with P and B
+pictures. The MC traffic target is met only in the ``hv_mc`` unit bench on
+64x64 streams. The fairness measurement of ``sched/fairness`` uses a model
 of the E stage (worst share error 3.4 percent). The CABAD bin rate is met
 (section 4 of the README). No unit has been synthesized, so no timing
 figure exists.

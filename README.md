@@ -48,8 +48,14 @@ specification.
 | `hv_dbf` | Deblocking of every edge with BS 1 to 4, tiled frame write-back with delayed bottom lines, NV12 copy over 4-macroblock strips |
 | `hv_mc` | Reference cache with context and slot tags, 6-tap and bilinear interpolation, default, explicit and implicit weights; passes its own bench but is not wired into `hv_rstage` yet; Murphi model of the cache pipeline (`make model`) |
 
-`hv_top` instantiates every unit above. Decoding through the top level has
-not passed yet. What is missing is listed in
+`hv_top` instantiates every unit above except `hv_mc`. Intra streams
+decode through `hv_top` bit-exact against ffmpeg's decode in display order,
+in CAVLC and CABAC, with the 8x8 transform, custom scaling lists, QP 0 and
+51, constrained intra, several slices, I_PCM and a cropped size, both in
+the tiled frame slots and in the NV12 copies (`top/*` tests), also for
+several contexts run one after another and after a reset in mid-decode.
+Contexts decoding at the same time, P and B pictures and several error
+cases still fail. What is missing is listed in
 [doc/known_issues.rst](doc/known_issues.rst).
 
 ## Measured results
@@ -65,8 +71,10 @@ The following figures were printed by the named tests.
 | Deblocking cycles per macroblock | 141 to 169 | 96 (unit budget) | `dbf/streams_*` |
 | MC fill bytes against an uncached fetch of every window, 64x64 P and B streams | 0.08 to 0.55 | at most 0.60 (on the B-pyramid stream) | `mc/*` (`mc/b_pyramid`: 0.29) |
 
-Throughput per macroblock, MC read traffic and the timing at 333 MHz are
-not measured yet.
+The top-level intra decodes print about 860 to 1,250 cycles per
+macroblock from doorbell to last record (520 to 780 charged E cycles) on
+64x64 pictures, far from the 300-cycle throughput target; this is listed
+as a missed target. The timing at 333 MHz is not measured.
 
 ## Documents
 
