@@ -37,17 +37,17 @@ dropped, the context reported
 Drain of a halting context with reads and writes in flight         mem/drain
 Reset in mid-traffic, a request in the first cycle after reset     mem/reset
 Fairness of four contexts weighted 4:2:1:1 over 1 million cycles   sched/fairness
-Latency-class start within one row plus 3,000 cycles               sched/latency
+Latency-class start within one row plus 3,000 cycles               sched/latency_bound
 Latency doorbell after a job that ended in debt                    sched/latency_debt
 Two latency contexts posting together                              sched/latency_pair
-Latency contexts posting short jobs back to back against a         sched/latency_storm
+Latency contexts posting short jobs back to back against a         sched/latency_stream
 backlogged normal context (second review S3)
-Halt and disable with traffic in flight, reconfigure, re-enable    sched/halt
-Misaligned frame-store base or slot stride refused (R6)            sched/registers
-Configuration write while not idle ignored with ERR_CONFIG         sched/registers
-Completion ring full: no job starts until COMP_CI makes room (S6)  sched/comp_ring
-Records only after data writes have their responses                sched/records
-Register access in the first cycle after reset                     sched/registers
+Halt and disable with traffic in flight, reconfigure, re-enable    sched/halt_disable
+Misaligned frame-store base or slot stride refused (R6)            sched/config
+Configuration write while not idle ignored with ERR_CONFIG         sched/config
+Completion ring full: no job starts until COMP_CI makes room (S6)  sched/comp_full
+Records only after data writes have their responses                sched/irq_stats
+Register access in the first cycle after reset                     sched/config
 =================================================================  =======================
 
 2.2 Entropy stage
@@ -58,24 +58,24 @@ The entropy-stage cases are listed in the following table.
 =================================================================  =======================
 Case                                                               Bench
 =================================================================  =======================
-Parameter sets and slice headers of every stream                   bsfe/streams
+Parameter sets and slice headers of every stream                   bsfe/real_*
 Emulation prevention across a prefetch boundary                    bsfe/streams
-Exp-Golomb of 31 and 32 leading zeros                              bsfe/expgolomb
+Exp-Golomb of 31 and 32 leading zeros                              bsfe/expg
 Filler NAL of many KB gives SP_BYTES switch points (S4)            bsfe/filler
-POC types 0, 1 and 2, frame_num gap, MMCO with long-term refs      picmgr/streams
-References filling every slot end within budget (S1)               picmgr/hostile
-Bumping at picture end with no free slot before the grant (S2)     picmgr/bumping
+POC types 0, 1 and 2, frame_num gap, MMCO with long-term refs      picmgr/poc*, gap, longterm
+References filling every slot end within budget (S1)               picmgr/overflow
+Bumping at picture end with no free slot before the grant (S2)     picmgr/poc0, sched/slot_wait
 CAVLC tables, level escapes, total_zeros, run_before, chroma DC    cavlc/tables
-Syntax elements of every CABAC stream against the model            cabad/streams
-Save and restore after every macroblock, after I_PCM, after a      cabad/switch
+Syntax elements of every CABAC stream against the model            cabad/case_*
+Save and restore after every macroblock, after I_PCM, after a      cabad/save
 nonzero mb_qp_delta (R1)
-CABAC slices ending in cabac_zero_words                            cabad/streams
-Bins per cycle on a residual-heavy intra stream                    cabad/rate
-Macroblock records of every stream against the model               mbsyn/streams
-Motion vectors, reference slots and BS against the model           mvp/streams
-Records with a switch at every switch point equal the unswitched   estage/switch
+CABAC slices ending in cabac_zero_words                            cabad/zero_words
+Bins per cycle on a residual-heavy intra stream                    cabad/rate_qp0
+Macroblock records of every stream against the model               mbsyn/*
+Motion vectors, reference slots and BS against the model           mvp/*
+Records with a switch at every switch point equal the unswitched   estage/switch_cabac
 records (R1, R2)
-Gap before a slice concealed in raster order (S5)                  planned
+Gap before a slice concealed in raster order (S5)                  mbsyn/gap_cavlc
 =================================================================  =======================
 
 2.3 Reconstruction and deblocking
@@ -86,16 +86,16 @@ The reconstruction and deblocking cases are listed in the following table.
 =================================================================  =======================
 Case                                                               Bench
 =================================================================  =======================
-Dequantization and inverse transforms against the model            iqit/streams
-Intra prediction of every mode against the model                   intra/streams
+Dequantization and inverse transforms against the model            iqit/stream_*
+Intra prediction of every mode against the model                   intra/stream_*
 Reconstructed pixels with a switch after every macroblock          rstage/switch
 Deblocked picture of every I stream against the model, random      dbf/streams
 latency and backpressure
 Deblocked picture with a switch after every macroblock             dbf/switch
 NV12 copy of a cropped picture                                     dbf/nv12
-Motion compensation against the model, motion vectors far          planned
+Motion compensation against the model, motion vectors far          mc/mv_far
 outside all four corners
-Reference-cache aliasing across a context switch                   planned
+Reference-cache aliasing across a context switch                   mc/two_ctx_alias
 =================================================================  =======================
 
 2.4 Top level
@@ -106,13 +106,15 @@ The top-level cases are listed in the following table.
 =================================================================  =======================
 Case                                                               Bench
 =================================================================  =======================
+Reset in mid-decode, a register access in the first cycle after    top/reset_mid_decode
+reset, then a clean decode
 Reset, identification, configuration read-back, misaligned         top/registers
 enable refused
-I and P streams decoded bit-exact in display order                 planned
-Several contexts at once with a switch at every switch point       planned
-A context whose window is too small halts, the others stay         planned
+I and P streams decoded bit-exact in display order                 top/cavlc_i and others
+Several contexts at once with a switch at every switch point       top/multi_cavlc
+A context whose window is too small halts, the others stay         top/window_halt
 bit-exact
-Repeated watchdog expiries, halts and dropped slices, then a       planned
+Repeated watchdog expiries, halts and dropped slices, then a       top/corrupt
 clean stream in another context (R3)
 Slot released while a switched-out picture waits (R2)              planned
 Preemption on a row that starts mid-slice right after an I_PCM     planned
