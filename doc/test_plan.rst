@@ -108,7 +108,7 @@ Case                                                               Bench
 =================================================================  =======================
 Reset in mid-decode, a register access in the first cycle after    top/reset_mid_decode
 reset, then a clean decode
-Reset, identification, configuration read-back, misaligned         top/registers
+Reset, identification, configuration read-back, misaligned         top/reg_smoke
 enable refused
 I and P streams decoded bit-exact in display order                 top/cavlc_i and others
 Several contexts at once with a switch at every switch point       top/multi_cavlc
