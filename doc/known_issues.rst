@@ -136,7 +136,7 @@ design, and are not fixed.
 - No test offers a macroblock to ``hv_iqit`` within 16 cycles of a reset,
   so a wrong reset value of its 8x8 bank flags goes unseen (mutant 7,
   waived in ``dv/mutants/waivers.txt``).
-- ``.ci/run`` takes about 35 minutes on an 8-core machine, above the
+- ``.ci/run`` took about 25 minutes on an 8-core machine, above the
   ten-minute aim, mostly because every mutant rebuilds its testbench.
 - Verible formatting has not been applied. ``hv_mbsyn.sv``,
   ``hv_picmgr.sv``, ``hv_bsfe.sv`` and ``hv_bsfe_parse_ps.sv`` are past the
