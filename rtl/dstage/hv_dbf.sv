@@ -224,8 +224,6 @@ module hv_dbf
   logic                       geo_valid_q;
   logic [SP_TAG_W-1:0]        geo_tag_q;
   logic [CTX_W-1:0]           geo_ctx_q;
-  logic [MBX_W:0]             geo_width_q;
-  logic [MBY_W-1:0]           geo_height_q;
 
   // Left (pending) macroblock
   logic                       pend_valid_q;
@@ -767,8 +765,6 @@ module hv_dbf
       geo_valid_q   <= 1'b0;
       geo_tag_q     <= '0;
       geo_ctx_q     <= '0;
-      geo_width_q   <= '0;
-      geo_height_q  <= '0;
       pend_valid_q  <= 1'b0;
       pend_ctx_q    <= '0;
       pend_x_q      <= '0;
@@ -876,8 +872,6 @@ module hv_dbf
                 geo_q.width     <= sp_geom.width_mbs;
                 geo_q.height    <= sp_geom.height_mbs;
                 geo_q.slot      <= sp_geom.cur_slot;
-                geo_width_q     <= sp_geom.width_mbs;
-                geo_height_q    <= sp_geom.height_mbs;
                 nv_cfg_q.width  <= sp_geom.width_mbs;
                 nv_cfg_q.height <= sp_geom.height_mbs;
                 nv_cfg_q.ctx    <= ctx;
@@ -895,7 +889,7 @@ module hv_dbf
                 nv_cfg_q.crop_right  <= sp_rdata_i[15:8];
                 nv_cfg_q.crop_top    <= sp_rdata_i[23:16];
                 nv_cfg_q.crop_bottom <= sp_rdata_i[31:24];
-                nv_lines_q <= 13'({geo_height_q, 4'd0}) - 13'(sp_rdata_i[23:16]) - 13'(sp_rdata_i[31:24]);
+                nv_lines_q <= 13'({geo_q.height, 4'd0}) - 13'(sp_rdata_i[23:16]) - 13'(sp_rdata_i[31:24]);
               end
             endcase
             if (geo_word_q == 3'd6) begin
@@ -908,7 +902,7 @@ module hv_dbf
         end
 
         ST_GEO_DONE: begin
-          geo_q.chroma_ofs    <= 24'({16'(geo_width_q) * 16'(geo_height_q), 8'd0});
+          geo_q.chroma_ofs    <= 24'({16'(geo_q.width) * 16'(geo_q.height), 8'd0});
           nv_cfg_q.chroma_ofs <= 32'(nv_lines_q) * 32'(nv_cfg_q.stride);
           geo_valid_q         <= 1'b1;
           geo_tag_q           <= head.hdr.sp_tag;
