@@ -6,4 +6,11 @@ rtl/rstage/hv_iqit.sv
 rtl/rstage/hv_intra_filter8.sv
 rtl/rstage/hv_intra_pred_nxn.sv
 rtl/rstage/hv_intra.sv
+rtl/rstage/hv_mc_pkg.sv
+rtl/rstage/hv_mc_front.sv
+rtl/rstage/hv_mc_cache.sv
+rtl/rstage/hv_mc_interp.sv
+rtl/rstage/hv_mc_weight.sv
+rtl/rstage/hv_mc_out.sv
+rtl/rstage/hv_mc.sv
 rtl/rstage/hv_rstage.sv

@@ -512,9 +512,10 @@ class Case:
         if weights:
             for lst, idx, e in weights:
                 base = (SPW_WEIGHT_L1 if lst else SPW_WEIGHT_L0) + 2 * idx
-                words[base] = ((e[3] & 255) << 24) | ((e[2] & 255) << 16) | \
-                              ((e[1] & 255) << 8) | (e[0] & 255)
-                words[base + 1] = ((e[5] & 255) << 8) | (e[4] & 255)
+                words[base] = ((e[3] & 255) << 17) | ((e[1] & 255) << 9) | \
+                              (e[0] & 511)
+                words[base + 1] = ((e[5] & 255) << 18) | ((e[4] & 511) << 9) | \
+                                  (e[2] & 511)
         lists = resolve_lists(sps, pps)
         for i in range(8):
             r = raster(lists[i])

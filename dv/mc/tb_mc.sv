@@ -250,12 +250,14 @@ module tb_mc;
       for (int i = 0; i < 32; i++) begin
         logic [SP_WORD_W-1:0] word;
         word = (l == 0) ? SPW_WEIGHT_L0 : SPW_WEIGHT_L1;
-        sp_table[tag][word + SP_WORD_W'(2*i)] = {8'(pic_weight[ctx][p][l][i][3]),
-                                                 8'(pic_weight[ctx][p][l][i][2]),
+        sp_table[tag][word + SP_WORD_W'(2*i)] = {7'd0,
+                                                 8'(pic_weight[ctx][p][l][i][3]),
                                                  8'(pic_weight[ctx][p][l][i][1]),
-                                                 8'(pic_weight[ctx][p][l][i][0])};
-        sp_table[tag][word + SP_WORD_W'(2*i+1)] = {16'd0, 8'(pic_weight[ctx][p][l][i][5]),
-                                                   8'(pic_weight[ctx][p][l][i][4])};
+                                                 9'(pic_weight[ctx][p][l][i][0])};
+        sp_table[tag][word + SP_WORD_W'(2*i+1)] = {6'd0,
+                                                   8'(pic_weight[ctx][p][l][i][5]),
+                                                   9'(pic_weight[ctx][p][l][i][4]),
+                                                   9'(pic_weight[ctx][p][l][i][2])};
       end
     end
   endtask

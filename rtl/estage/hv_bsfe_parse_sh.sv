@@ -402,9 +402,9 @@ module hv_bsfe_parse_sh
           end
           S_SH_LUMA_FLAG: begin
             wt_q        <= '0;
-            wt_q.luma_w <= 8'(9'd1 << sh_q.luma_denom);
-            wt_q.cb_w   <= 8'(9'd1 << sh_q.chroma_denom);
-            wt_q.cr_w   <= 8'(9'd1 << sh_q.chroma_denom);
+            wt_q.luma_w <= 9'(9'd1 << sh_q.luma_denom);
+            wt_q.cb_w   <= 9'(9'd1 << sh_q.chroma_denom);
+            wt_q.cr_w   <= 9'(9'd1 << sh_q.chroma_denom);
             wt_chroma_q <= 1'b0;
             state_q     <= el_flag ? S_SH_LUMA_W : S_SH_CHROMA_FLAG;
           end
@@ -415,7 +415,7 @@ module hv_bsfe_parse_sh
             end else begin
               unique case (state_q)
                 S_SH_LUMA_W: begin
-                  wt_q.luma_w <= el_s[7:0];
+                  wt_q.luma_w <= el_s[8:0];
                   state_q     <= S_SH_LUMA_O;
                 end
                 S_SH_LUMA_O: begin
@@ -424,9 +424,9 @@ module hv_bsfe_parse_sh
                 end
                 S_SH_CHROMA_W: begin
                   if (wt_chroma_q) begin
-                    wt_q.cr_w <= el_s[7:0];
+                    wt_q.cr_w <= el_s[8:0];
                   end else begin
-                    wt_q.cb_w <= el_s[7:0];
+                    wt_q.cb_w <= el_s[8:0];
                   end
                   state_q <= S_SH_CHROMA_O;
                 end

@@ -233,11 +233,11 @@ package hv_bsfe_pkg;
   // Weight table entry as stored while the header is parsed
   typedef struct packed {
     logic signed [7:0]   cr_o;
-    logic signed [7:0]   cr_w;
+    logic signed [8:0]   cr_w;
     logic signed [7:0]   cb_o;
-    logic signed [7:0]   cb_w;
+    logic signed [8:0]   cb_w;
     logic signed [7:0]   luma_o;
-    logic signed [7:0]   luma_w;
+    logic signed [8:0]   luma_w;
   } weight_t;
 
   localparam int unsigned MAX_REF_CMDS = 64;

@@ -7,14 +7,13 @@ lint_off -rule SYNCASYNCNET
 lint_off -rule UNUSEDPARAM -file "*hv_rstage_pkg.sv"
 // Outputs a parent does not need are left open by name
 lint_off -rule PINCONNECTEMPTY
-// Inter prediction signals of hv_rstage wait for hv_mc
-lint_off -rule UNUSEDSIGNAL -file "*hv_rstage.sv" -match "*mc_pred_ready*"
 // The front-end package serves the front end and the picture manager, each using part of it
 lint_off -rule UNUSEDPARAM -file "*hv_bsfe_pkg.sv"
 // Motion compensation reads only the record, slice parameter and weight fields it needs
 lint_off -rule UNUSEDSIGNAL -file "*hv_mc_front.sv" -match "*rec_q*"
 lint_off -rule UNUSEDSIGNAL -file "*hv_mc_front.sv" -match "*geom_q*"
 lint_off -rule UNUSEDSIGNAL -file "*hv_mc_front.sv" -match "*wp_q*"
+lint_off -rule UNUSEDSIGNAL -file "*hv_mc_front.sv" -match "*weight_a*"
 lint_off -rule UNUSEDSIGNAL -file "*hv_mc_front.sv" -match "*weight_b*"
 // Clamped coordinates are wide, and only their low bits pick a sample inside a line
 lint_off -rule UNUSEDSIGNAL -file "*hv_mc_front.sv" -match "*clamped*"

@@ -544,18 +544,20 @@ package hv_pkg;
     logic [2:0]        luma_log2_denom;
   } sp_wp_t;
 
-  // SPW_WEIGHT_Lx: two words per reference index
+  // SPW_WEIGHT_Lx: two words per reference index. Weights take 9 bits
+  // because the default weight of a log2 denominator of 7 is 128.
   typedef struct packed {
+    logic [6:0]        rsvd;
     logic signed [7:0] cb_o;
-    logic signed [7:0] cb_w;
     logic signed [7:0] luma_o;
-    logic signed [7:0] luma_w;
+    logic signed [8:0] luma_w;
   } sp_weight_a_t;
 
   typedef struct packed {
-    logic [15:0]       rsvd;
+    logic [5:0]        rsvd;
     logic signed [7:0] cr_o;
-    logic signed [7:0] cr_w;
+    logic signed [8:0] cr_w;
+    logic signed [8:0] cb_w;
   } sp_weight_b_t;
 
   typedef struct packed {

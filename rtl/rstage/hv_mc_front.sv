@@ -389,7 +389,7 @@ module hv_mc_front
     end else begin
       win_o.wp.wgt[0].w = 9'(weight_a.luma_w);
       win_o.wp.wgt[0].o = 9'(weight_a.luma_o);
-      win_o.wp.wgt[1].w = 9'(weight_a.cb_w);
+      win_o.wp.wgt[1].w = 9'(weight_b.cb_w);
       win_o.wp.wgt[1].o = 9'(weight_a.cb_o);
       win_o.wp.wgt[2].w = 9'(weight_b.cr_w);
       win_o.wp.wgt[2].o = 9'(weight_b.cr_o);

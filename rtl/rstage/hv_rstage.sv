@@ -35,6 +35,21 @@ module hv_rstage
   input  logic                                         sp_rdata_valid_i,
   input  logic [31:0]                                  sp_rdata_i,
 
+  // Second slice parameter table port, for motion compensation
+  output logic                                         mc_sp_rd_valid_o,
+  input  logic                                         mc_sp_rd_ready_i,
+  output sp_rd_t                                       mc_sp_rd_o,
+  input  logic                                         mc_sp_rdata_valid_i,
+  input  logic [31:0]                                  mc_sp_rdata_i,
+
+  // Memory read client RD_MC
+  output logic                                         mc_req_valid_o,
+  input  logic                                         mc_req_ready_i,
+  output mem_req_t                                     mc_req_o,
+  input  logic                                         mc_rsp_valid_i,
+  output logic                                         mc_rsp_ready_o,
+  input  mem_rsp_t                                     mc_rsp_i,
+
   // Memory read client RD_INTRA
   output logic                                         intra_req_valid_o,
   input  logic                                         intra_req_ready_i,
@@ -200,9 +215,8 @@ module hv_rstage
     return {base, PAGE_SHIFT'(0)};
   endfunction
 
-  // Inter and copy-concealed macroblocks need hv_mc, which is not built yet.
-  // Its request goes out with the record and its 24 prediction beats come
-  // back in the pixel beat order.
+  // Inter and copy-concealed macroblocks go to hv_mc with the record, and
+  // its 24 prediction beats come back in the pixel beat order.
   assign needs_mc = (mb_i.hdr.kind == REC_MB) && !drain_i[mb_i.hdr.ctx] &&
                     (is_inter(mb_i.mbc) || (mb_i.mbc == MBC_CONCEAL && !mb_i.conceal_fill));
 
@@ -220,10 +234,37 @@ module hv_rstage
   assign mb_ready_o = run_q && !rq_full && (!needs_mc || mc_req_ready);
   assign rq_push    = mb_valid_i && mb_ready_o;
 
-  assign mc_req_valid = mb_valid_i && !rq_full && needs_mc;
-  assign mc_req_ready = 1'b0;
-  assign mc_pred_valid = 1'b0;
-  assign mc_pred_pix   = '0;
+  assign mc_req_valid = mb_valid_i && run_q && !rq_full && needs_mc;
+
+  // ==========================================================================
+  // Motion compensation
+  // ==========================================================================
+
+  logic [NUM_CTX-1:0] mc_busy;
+
+  hv_mc u_mc (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .drain_i          (drain_i),
+    .busy_o           (mc_busy),
+    .req_valid_i      (mc_req_valid),
+    .req_ready_o      (mc_req_ready),
+    .req_i            (mb_i),
+    .sp_rd_valid_o    (mc_sp_rd_valid_o),
+    .sp_rd_ready_i    (mc_sp_rd_ready_i),
+    .sp_rd_o          (mc_sp_rd_o),
+    .sp_rdata_valid_i (mc_sp_rdata_valid_i),
+    .sp_rdata_i       (mc_sp_rdata_i),
+    .mc_req_valid_o   (mc_req_valid_o),
+    .mc_req_ready_i   (mc_req_ready_i),
+    .mc_req_o         (mc_req_o),
+    .mc_rsp_valid_i   (mc_rsp_valid_i),
+    .mc_rsp_ready_o   (mc_rsp_ready_o),
+    .mc_rsp_i         (mc_rsp_i),
+    .pred_valid_o     (mc_pred_valid),
+    .pred_ready_i     (mc_pred_ready),
+    .pred_pix_o       (mc_pred_pix)
+  );
 
   always_comb begin
     push_entry              = '0;
@@ -756,7 +797,7 @@ module hv_rstage
   // ==========================================================================
 
   always_comb begin
-    busy_o = '0;
+    busy_o = mc_busy;
     for (int i = 0; i < int'(RQ_DEPTH); i++) begin
       if (rq_valid_q[i]) begin
         busy_o[rq_q[i].hdr.ctx] = 1'b1;
@@ -776,8 +817,7 @@ module hv_rstage
   // Checks
   // ==========================================================================
 
-  `HV_ASSERT(a_no_inter, !(mb_valid_i && needs_mc))
-  `HV_ASSERT(a_no_mc_request, !mc_req_valid)
+  `HV_ASSERT_HANDSHAKE(a_mc, mc_req_valid, mc_req_ready, mb_i)
   `HV_COVER(c_read_error, intra_rsp_valid_i && intra_rsp_i.err)
   `HV_COVER(c_write_error, intra_wrsp_valid_i && intra_wrsp_i.err)
   `HV_ASSERT_HANDSHAKE(a_mb, mb_valid_i, mb_ready_o, mb_i)

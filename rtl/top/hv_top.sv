@@ -359,8 +359,10 @@ module hv_top
   // Slice parameter table, coefficient buffer, E-to-R records
   // ==========================================================================
 
-  localparam int unsigned SP_RD_R = 0;
-  localparam int unsigned SP_RD_D = 1;
+  localparam int unsigned SP_RD_R  = 0;
+  localparam int unsigned SP_RD_D  = 1;
+  localparam int unsigned SP_RD_MC = 2;
+  localparam int unsigned SP_RD_N  = 3;
   localparam int unsigned SP_FREE_E = 0;
   localparam int unsigned SP_FREE_D = 1;
 
@@ -371,14 +373,14 @@ module hv_top
   logic [1:0][SP_TAG_W-1:0]       sp_free_tag;
   logic                           sp_wr_valid;
   sp_wr_t                         sp_wr;
-  logic [1:0]                     sp_rd_valid;
-  logic [1:0]                     sp_rd_ready;
-  sp_rd_t [1:0]                   sp_rd;
-  logic [1:0]                     sp_rdata_valid;
+  logic [SP_RD_N-1:0]             sp_rd_valid;
+  logic [SP_RD_N-1:0]             sp_rd_ready;
+  sp_rd_t [SP_RD_N-1:0]           sp_rd;
+  logic [SP_RD_N-1:0]             sp_rdata_valid;
   logic [31:0]                    sp_rdata;
 
   hv_sptab #(
-    .NUM_RD   (2),
+    .NUM_RD   (SP_RD_N),
     .NUM_FREE (2)
   ) u_sptab (
     .clk_i         (clk_i),
@@ -586,6 +588,17 @@ module hv_top
     .sp_rd_o            (sp_rd[SP_RD_R]),
     .sp_rdata_valid_i   (sp_rdata_valid[SP_RD_R]),
     .sp_rdata_i         (sp_rdata),
+    .mc_sp_rd_valid_o   (sp_rd_valid[SP_RD_MC]),
+    .mc_sp_rd_ready_i   (sp_rd_ready[SP_RD_MC]),
+    .mc_sp_rd_o         (sp_rd[SP_RD_MC]),
+    .mc_sp_rdata_valid_i(sp_rdata_valid[SP_RD_MC]),
+    .mc_sp_rdata_i      (sp_rdata),
+    .mc_req_valid_o     (rd_req_valid[RD_MC]),
+    .mc_req_ready_i     (rd_req_ready[RD_MC]),
+    .mc_req_o           (rd_req[RD_MC]),
+    .mc_rsp_valid_i     (rd_rsp_valid[RD_MC]),
+    .mc_rsp_ready_o     (rd_rsp_ready[RD_MC]),
+    .mc_rsp_i           (rd_rsp[RD_MC]),
     .intra_req_valid_o  (rd_req_valid[RD_INTRA]),
     .intra_req_ready_i  (rd_req_ready[RD_INTRA]),
     .intra_req_o        (rd_req[RD_INTRA]),
@@ -608,14 +621,6 @@ module hv_top
     .pix_ready_i        (rd_pix_ready),
     .pix_o              (rd_pix)
   );
-
-  // Motion compensation is not built: its read client stays idle
-  assign rd_req_valid[RD_MC] = 1'b0;
-  assign rd_req[RD_MC]       = '0;
-  assign rd_rsp_ready[RD_MC] = 1'b1;
-
-  logic unused_mc;
-  assign unused_mc = ^{rd_req_ready[RD_MC], rd_rsp_valid[RD_MC], rd_rsp[RD_MC]};
 
   // ==========================================================================
   // D stage
