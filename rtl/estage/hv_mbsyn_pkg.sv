@@ -130,6 +130,80 @@ package hv_mbsyn_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Partition and sub-partition geometry in 4x4 block units
+  typedef struct packed {
+    logic [2:0] num_parts;
+    logic [2:0] num_subs;
+    logic [1:0] x0;
+    logic [1:0] y0;
+    logic [2:0] w;
+    logic [2:0] h;
+  } part_geom_t;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic part_geom_t part_geom(input part_e     part,
+                                           input logic [1:0] part_idx,
+                                           input sub_part_e sub,
+                                           input logic [1:0] sub_idx);
+    part_geom_t geom;
+
+    geom.num_subs = 3'd1;
+    unique case (part)
+      PART_16X16: begin
+        geom.num_parts = 3'd1;
+        geom.x0        = 2'd0;
+        geom.y0        = 2'd0;
+        geom.w         = 3'd4;
+        geom.h         = 3'd4;
+      end
+      PART_16X8: begin
+        geom.num_parts = 3'd2;
+        geom.x0        = 2'd0;
+        geom.y0        = {part_idx[0], 1'b0};
+        geom.w         = 3'd4;
+        geom.h         = 3'd2;
+      end
+      PART_8X16: begin
+        geom.num_parts = 3'd2;
+        geom.x0        = {part_idx[0], 1'b0};
+        geom.y0        = 2'd0;
+        geom.w         = 3'd2;
+        geom.h         = 3'd4;
+      end
+      default: begin
+        geom.num_parts = 3'd4;
+        geom.x0        = {part_idx[0], 1'b0};
+        geom.y0        = {part_idx[1], 1'b0};
+        geom.w         = 3'd2;
+        geom.h         = 3'd2;
+        unique case (sub)
+          SUB_8X4: begin
+            geom.num_subs = 3'd2;
+            geom.y0[0]    = sub_idx[0];
+            geom.h        = 3'd1;
+          end
+          SUB_4X8: begin
+            geom.num_subs = 3'd2;
+            geom.x0[0]    = sub_idx[0];
+            geom.w        = 3'd1;
+          end
+          SUB_4X4: begin
+            geom.num_subs = 3'd4;
+            geom.x0[0]    = sub_idx[0];
+            geom.y0[0]    = sub_idx[1];
+            geom.w        = 3'd1;
+            geom.h        = 3'd1;
+          end
+          default: begin
+            geom.num_subs = 3'd1;
+          end
+        endcase
+      end
+    endcase
+    return geom;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Table 8-15
   function automatic logic [QP_W-1:0] chroma_qp(input logic [QP_W-1:0] qp_y,
                                                 input logic signed [4:0] offset);
