@@ -129,7 +129,9 @@ def main():
     failed, passed, expected = [], 0, []
     built = {}
     with cf.ThreadPoolExecutor(max_workers=max(1, opts.jobs // 2)) as pool:
-        futs = {pool.submit(build, b, opts.build, opts.rtl, 2): b for b, _ in benches}
+        build_jobs = max(2, opts.jobs // len(benches))
+        futs = {pool.submit(build, b, opts.build, opts.rtl, build_jobs): b
+                for b, _ in benches}
         for fut in cf.as_completed(futs):
             built[futs[fut]] = fut.result()
 
