@@ -35,8 +35,13 @@ rtl/estage/hv_mbsyn_nb.sv
 rtl/estage/hv_mbsyn_expg.sv
 rtl/estage/hv_mbsyn_save.sv
 rtl/estage/hv_mbsyn.sv
+rtl/estage/hv_mvp_pkg.sv
+rtl/estage/hv_mvp_recip.sv
+rtl/estage/hv_mvp_scale.sv
 rtl/estage/hv_mvp_pred.sv
 rtl/estage/hv_mvp_bs.sv
 rtl/estage/hv_mvp_mem.sv
+rtl/estage/hv_mvp_temporal.sv
+rtl/estage/hv_mvp_weight.sv
 rtl/estage/hv_mvp.sv
 rtl/estage/hv_estage.sv

@@ -1,6 +1,11 @@
 -f rtl/common.f
 rtl/estage/hv_mbsyn_pkg.sv
+rtl/estage/hv_mvp_pkg.sv
+rtl/estage/hv_mvp_recip.sv
+rtl/estage/hv_mvp_scale.sv
 rtl/estage/hv_mvp_pred.sv
 rtl/estage/hv_mvp_bs.sv
 rtl/estage/hv_mvp_mem.sv
+rtl/estage/hv_mvp_temporal.sv
+rtl/estage/hv_mvp_weight.sv
 rtl/estage/hv_mvp.sv

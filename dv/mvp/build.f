@@ -1,8 +1,13 @@
 +define+WITH_MVP
 -Idv/mbsyn
 -f rtl/hv_mbsyn.f
+rtl/estage/hv_mvp_pkg.sv
+rtl/estage/hv_mvp_recip.sv
+rtl/estage/hv_mvp_scale.sv
 rtl/estage/hv_mvp_pred.sv
 rtl/estage/hv_mvp_bs.sv
 rtl/estage/hv_mvp_mem.sv
+rtl/estage/hv_mvp_temporal.sv
+rtl/estage/hv_mvp_weight.sv
 rtl/estage/hv_mvp.sv
 dv/mbsyn/tb_mbsyn.sv

@@ -7,6 +7,7 @@
 module hv_mvp
   import hv_pkg::*;
   import hv_mbsyn_pkg::*;
+  import hv_mvp_pkg::*;
 (
   input  logic                  clk_i,
   input  logic                  rst_ni,
@@ -26,7 +27,7 @@ module hv_mvp
   input  slice_hdr_t            syn_hdr_i,
   input  logic                  pic_start_i,
 
-  // Reference list 0 entries of the next slice
+  // Reference list entries of the next slice
   input  logic                  ref_valid_i,
   input  ref_entry_t            ref_i,
 
@@ -86,32 +87,49 @@ module hv_mvp
   output logic                  busy_o
 );
 
-  localparam int unsigned NUM_REFS = 32;
-
-  typedef struct packed {
-    logic              valid;
-    logic              long_term;
-    logic [SLOT_W-1:0] slot;
-    logic [POC_W-1:0]  poc;
-  } ref_info_t;
-
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     MS_IDLE,
+    MS_COL,
+    MS_SREF,
+    MS_SMV,
+    MS_SDIR,
+    MS_TEMP,
     MS_PART,
+    MS_WEIGHT,
     MS_BS,
     MS_OUT,
     MS_SAVE,
     MS_RESTORE
   } state_e;
 
+  typedef enum logic [1:0] {
+    CP_ADDR,
+    CP_REQ,
+    CP_WAIT
+  } col_phase_e;
+
   // ==========================================================================
   // Reference lists: staged for the next slice, active for the current one
   // ==========================================================================
 
-  ref_info_t [NUM_REFS-1:0] stage_q;
-  ref_info_t [NUM_REFS-1:0] active_q;
+  ref_list_t [1:0]          stage_q;
+  ref_list_t [1:0]          active_q;
+  ref_list_t [1:0]          stage_used;
   logic [SP_TAG_W-1:0]      active_tag_q;
   logic                     active_set_q;
+
+  // Entries past the active counts of the slice are not references
+  always_comb begin
+    stage_used = stage_q;
+    for (int i = 0; i < NUM_REFS; i++) begin
+      if (syn_hdr_i.slice_type == SLICE_I || 6'(i) >= syn_hdr_i.num_ref_l0) begin
+        stage_used[0][i].valid = 1'b0;
+      end
+      if (syn_hdr_i.slice_type != SLICE_B || 6'(i) >= syn_hdr_i.num_ref_l1) begin
+        stage_used[1][i].valid = 1'b0;
+      end
+    end
+  end
 
   // ==========================================================================
   // State
@@ -124,10 +142,14 @@ module hv_mvp
   /* verilator lint_on UNUSEDSIGNAL */
 
   state_e                   state_q;
+  col_phase_e               col_phase_q;
   above_win_t               win_q;
   syn_edge_t                sedge_q;
   mvp_edge_t                left_q;
-  mv_t [15:0]               mv_q;
+  list_edge_t               left_l1_q;
+  mv_t [1:0][15:0]          mv_q;
+  logic [1:0][3:0]          pf_q;
+  logic [1:0][3:0][REFIDX_W-1:0] ref_q;
   logic [15:0]              done_q;
   logic [1:0]               part_idx_q;
   logic [1:0]               sub_idx_q;
@@ -136,26 +158,47 @@ module hv_mvp
   logic [MBADDR_W-1:0]      next_addr_q;
   logic [MBADDR_W-1:0]      mb_addr_q;
   logic [AXI_ADDR_W-1:0]    col_base_q;
+  logic [AXI_ADDR_W-1:0]    col_addr_q;
+  logic [1:0][5:0]          sref_q;
+  mv_t [1:0]                smv_q;
+  logic                     szero_q;
+  mv_t [1:0][15:0]          dir_mv_q;
+  logic signed [3:0][WEIGHT_W-1:0] w1_q;
+  logic                     temp_start_q;
+  logic                     weight_start_q;
 
   logic                     out_valid_q;
   mb_rec_t                  out_q;
 
   logic                     is_mb;
+  logic                     p_inter;
+  logic                     b_inter;
   logic                     inter;
   logic                     conceal;
+  logic                     skip;
+  logic                     direct16;
+  logic                     implicit;
 
-  assign is_mb   = (syn_q.hdr.kind == REC_MB);
-  assign inter   = (syn_q.mbc == MBC_P) || (syn_q.mbc == MBC_P_SKIP);
-  assign conceal = (syn_q.mbc == MBC_CONCEAL);
+  assign is_mb    = (syn_q.hdr.kind == REC_MB);
+  assign p_inter  = (syn_q.mbc == MBC_P) || (syn_q.mbc == MBC_P_SKIP);
+  assign b_inter  = (syn_q.mbc == MBC_B) || (syn_q.mbc == MBC_B_SKIP);
+  assign inter    = p_inter || b_inter;
+  assign conceal  = (syn_q.mbc == MBC_CONCEAL);
+  assign skip     = (syn_q.mbc == MBC_P_SKIP);
+  assign direct16 = b_inter && (syn_q.direct16 || syn_q.mbc == MBC_B_SKIP);
+  assign implicit = b_inter && (hdr_q.wp_mode == WP_IMPLICIT);
 
   // ==========================================================================
-  // Neighbour macroblocks
+  // Neighbour macroblocks, list 1 from the above records taken with the window
   // ==========================================================================
 
-  logic left_ok;
-  logic above_ok;
-  logic above_right_ok;
-  logic above_left_ok;
+  logic       left_ok;
+  logic       above_ok;
+  logic       above_right_ok;
+  logic       above_left_ok;
+  logic       l1_hit;
+  above_l1_t  l1_above;
+  above_l1_t  l1_found;
 
   assign left_ok        = (syn_q.hdr.mb_x != '0) && left_q.avail
                        && (left_q.slice_id == syn_q.slice_id);
@@ -165,85 +208,64 @@ module hv_mvp
                        && (win_q.c.mvp.slice_id == syn_q.slice_id);
   assign above_left_ok  = win_q.d_valid && win_q.d.mvp.avail
                        && (win_q.d.mvp.slice_id == syn_q.slice_id);
+  assign l1_above       = l1_hit ? l1_found : '0;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic list_edge_t l0_view(input mvp_edge_t edge_rec);
+    list_edge_t view;
+    view.pred     = edge_rec.pred;
+    view.ref_idx  = edge_rec.ref_idx;
+    view.ref_slot = edge_rec.ref_slot;
+    view.mv       = edge_rec.mv;
+    return view;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  list_edge_t [1:0] left_view;
+  list_edge_t [1:0] above_view;
+  list_edge_t [1:0] above_right_view;
+  list_edge_t [1:0] above_left_view;
+
+  assign left_view[0]        = l0_view(left_q);
+  assign left_view[1]        = left_l1_q;
+  assign above_view[0]       = l0_view(win_q.b.mvp);
+  assign above_view[1]       = l1_above.b;
+  assign above_right_view[0] = l0_view(win_q.c.mvp);
+  assign above_right_view[1] = l1_above.c;
+  assign above_left_view[0]  = l0_view(win_q.d.mvp);
+  assign above_left_view[1]  = l1_above.d;
 
   // ==========================================================================
   // Partition walk
   // ==========================================================================
 
-  logic [1:0] part_x0;
-  logic [1:0] part_y0;
-  logic [2:0] part_w;
-  logic [2:0] part_h;
-  logic [2:0] num_parts;
-  logic [2:0] num_subs;
-  logic       skip;
-  logic [3:0] refs_pred;
+  part_e      part_eff;
+  sub_part_e  sub_eff;
+  part_geom_t geom;
+  logic       setup;
+  logic       direct_part;
+  logic [1:0] x0;
+  logic [1:0] y0;
+  logic [2:0] width;
 
-  assign skip      = (syn_q.mbc == MBC_P_SKIP);
-  assign refs_pred = syn_q.pred_flag[0];
+  assign part_eff    = (skip || direct16) ? PART_16X16 : syn_q.part;
+  assign direct_part = direct16 || (b_inter && syn_q.part == PART_8X8 && syn_q.direct8[part_idx_q]);
+  assign sub_eff     = direct_part ? SUB_8X8 : syn_q.sub_part[part_idx_q];
+  assign geom        = part_geom(part_eff, part_idx_q, sub_eff, sub_idx_q);
 
-  always_comb begin
-    case (syn_q.sub_part[part_idx_q])
-      SUB_8X4: num_subs = 3'd2;
-      SUB_4X8: num_subs = 3'd2;
-      SUB_4X4: num_subs = 3'd4;
-      default: num_subs = 3'd1;
-    endcase
+  // Spatial direct predicts the whole macroblock before any partition
+  assign setup = (state_q == MS_SREF) || (state_q == MS_SMV);
+  assign x0    = setup ? 2'd0 : geom.x0;
+  assign y0    = setup ? 2'd0 : geom.y0;
+  assign width = setup ? 3'd4 : geom.w;
 
-    case (skip ? PART_16X16 : syn_q.part)
-      PART_16X16: begin
-        num_parts = 3'd1;
-        part_x0   = 2'd0;
-        part_y0   = 2'd0;
-        part_w    = 3'd4;
-        part_h    = 3'd4;
-      end
-      PART_16X8: begin
-        num_parts = 3'd2;
-        part_x0   = 2'd0;
-        part_y0   = {part_idx_q[0], 1'b0};
-        part_w    = 3'd4;
-        part_h    = 3'd2;
-      end
-      PART_8X16: begin
-        num_parts = 3'd2;
-        part_x0   = {part_idx_q[0], 1'b0};
-        part_y0   = 2'd0;
-        part_w    = 3'd2;
-        part_h    = 3'd4;
-      end
-      default: begin
-        num_parts = 3'd4;
-        part_x0   = {part_idx_q[0], 1'b0};
-        part_y0   = {part_idx_q[1], 1'b0};
-        part_w    = 3'd2;
-        part_h    = 3'd2;
-        case (syn_q.sub_part[part_idx_q])
-          SUB_8X4: begin
-            part_y0 = part_y0 + 2'(sub_idx_q[0]);
-            part_h  = 3'd1;
-          end
-          SUB_4X8: begin
-            part_x0 = part_x0 + 2'(sub_idx_q[0]);
-            part_w  = 3'd1;
-          end
-          SUB_4X4: begin
-            part_x0 = part_x0 + 2'(sub_idx_q[0]);
-            part_y0 = part_y0 + 2'(sub_idx_q[1]);
-            part_w  = 3'd1;
-            part_h  = 3'd1;
-          end
-          default: ;
-        endcase
-      end
-    endcase
-  end
-
-  logic [15:0]       part_mask;
-  logic [3:0]        part_blk;
-  logic signed [5:0] part_ref;
-  mv_t               mvp;
-  mv_t               mv_new;
+  logic [15:0]             part_mask;
+  logic [3:0]              part_blk;
+  mv_t [1:0]               mvp;
+  mv_t [1:0]               mv_new;
+  logic [1:0][5:0]         ref_a;
+  logic [1:0][5:0]         ref_b;
+  logic [1:0][5:0]         ref_c;
 
   always_comb begin
     for (int b = 0; b < 16; b++) begin
@@ -251,51 +273,153 @@ module hv_mvp
       logic [1:0] y;
       x = blk_x(4'(b));
       y = blk_y(4'(b));
-      part_mask[b] = ({1'b0, x} >= {1'b0, part_x0}) && ({1'b0, x} < {1'b0, part_x0} + part_w)
-                  && ({1'b0, y} >= {1'b0, part_y0}) && ({1'b0, y} < {1'b0, part_y0} + part_h);
+      part_mask[b] = ({1'b0, x} >= {1'b0, geom.x0}) && ({1'b0, x} < {1'b0, geom.x0} + geom.w)
+                  && ({1'b0, y} >= {1'b0, geom.y0}) && ({1'b0, y} < {1'b0, geom.y0} + geom.h);
     end
   end
 
-  assign part_blk = blk_idx(part_x0, part_y0);
-  assign part_ref = 6'(syn_q.ref_idx[0][part_blk[3:2]]);
+  assign part_blk = blk_idx(geom.x0, geom.y0);
 
-  hv_mvp_pred u_pred (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_ni),
-    .x0_i             (part_x0),
-    .y0_i             (part_y0),
-    .w_i              (part_w),
-    .part_i           (skip ? PART_16X16 : syn_q.part),
-    .part_second_i    (part_idx_q[0]),
-    .skip_i           (skip),
-    .ref_i            (part_ref),
-    .cur_mv_i         (mv_q),
-    .cur_ref_i        (syn_q.ref_idx[0]),
-    .cur_pred_i       (refs_pred),
-    .done_i           (done_q),
-    .left_ok_i        (left_ok),
-    .left_i           (left_q),
-    .above_ok_i       (above_ok),
-    .above_right_ok_i (above_right_ok),
-    .above_left_ok_i  (above_left_ok),
-    .above_i          (win_q),
-    .mvp_o            (mvp)
+  for (genvar l = 0; l < 2; l++) begin : g_list
+    logic signed [5:0] part_ref;
+
+    assign part_ref = setup ? $signed(sref_q[l]) : 6'(ref_q[l][part_blk[3:2]]);
+
+    hv_mvp_pred u_pred (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .x0_i             (x0),
+      .y0_i             (y0),
+      .w_i              (width),
+      .part_i           (setup ? PART_16X16 : part_eff),
+      .part_second_i    (part_idx_q[0]),
+      .skip_i           (l == 0 && skip),
+      .ref_i            (part_ref),
+      .cur_mv_i         (mv_q[l]),
+      .cur_ref_i        (ref_q[l]),
+      .cur_pred_i       (pf_q[l]),
+      .done_i           (done_q),
+      .left_ok_i        (left_ok),
+      .left_i           (left_view[l]),
+      .above_ok_i       (above_ok),
+      .above_i          (above_view[l]),
+      .above_right_ok_i (above_right_ok),
+      .above_right_i    (above_right_view[l]),
+      .above_left_ok_i  (above_left_ok),
+      .above_left_i     (above_left_view[l]),
+      .mvp_o            (mvp[l]),
+      .ref_a_o          (ref_a[l]),
+      .ref_b_o          (ref_b[l]),
+      .ref_c_o          (ref_c[l])
+    );
+
+    assign mv_new[l].x = mvp[l].x + syn_q.mvd[l][part_blk].x;
+    assign mv_new[l].y = mvp[l].y + syn_q.mvd[l][part_blk].y;
+  end
+
+  // ==========================================================================
+  // Spatial direct, clause 8.4.1.2.2
+  // ==========================================================================
+
+  function automatic logic [5:0] min_positive(input logic [5:0] a, input logic [5:0] b);
+    if (!a[5] && !b[5]) begin
+      return (a < b) ? a : b;
+    end
+    return ($signed(a) > $signed(b)) ? a : b;
+  endfunction
+
+  function automatic logic unit_length(input logic signed [MV_W-1:0] value);
+    return value >= -MV_W'(1) && value <= MV_W'(1);
+  endfunction
+
+  col_mb_t                       col;
+  logic [1:0][5:0]               sref_new;
+  mv_t [1:0][15:0]               sdir_mv;
+  logic [1:0][3:0]               sdir_pf;
+  logic [1:0][3:0][REFIDX_W-1:0] sdir_ref;
+
+  always_comb begin
+    for (int l = 0; l < 2; l++) begin
+      sref_new[l] = min_positive(ref_a[l], min_positive(ref_b[l], ref_c[l]));
+    end
+  end
+
+  // colZeroFlag only with a short-term RefPicList1[0]
+  /* verilator lint_off UNUSEDSIGNAL */
+  always_comb begin
+    for (int b = 0; b < 16; b++) begin
+      logic [3:0] source;
+      logic       col_zero;
+      col_entry_t entry;
+      source   = hdr_q.direct_8x8_inference ? corner_blk(2'(b >> 2)) : 4'(b);
+      entry    = col.entry[b >> 2];
+      col_zero = !active_q[1][0].long_term && !entry.intra && entry.ref_idx == '0
+              && unit_length(col.mv[source].x) && unit_length(col.mv[source].y);
+      for (int l = 0; l < 2; l++) begin
+        if (sref_q[l][5] || szero_q || (sref_q[l] == '0 && col_zero)) begin
+          sdir_mv[l][b] = '0;
+        end else begin
+          sdir_mv[l][b] = smv_q[l];
+        end
+      end
+    end
+    /* verilator lint_on UNUSEDSIGNAL */
+    for (int l = 0; l < 2; l++) begin
+      for (int k = 0; k < 4; k++) begin
+        sdir_pf[l][k]  = !sref_q[l][5];
+        sdir_ref[l][k] = REFIDX_W'(sref_q[l]);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Temporal direct and implicit weights
+  // ==========================================================================
+
+  logic                          temp_done;
+  mv_t [1:0][15:0]               temp_mv;
+  logic [3:0][REFIDX_W-1:0]      temp_ref0;
+  logic                          weight_done;
+  logic signed [3:0][WEIGHT_W-1:0] weight_w1;
+
+  hv_mvp_temporal u_temporal (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .start_i     (temp_start_q),
+    .col_i       (col),
+    .list0_i     (active_q[0]),
+    .col_poc_i   (active_q[1][0].poc),
+    .cur_poc_i   (hdr_q.cur_poc),
+    .inference_i (hdr_q.direct_8x8_inference),
+    .done_o      (temp_done),
+    .mv_o        (temp_mv),
+    .ref0_o      (temp_ref0)
   );
 
-  assign mv_new.x = mvp.x + syn_q.mvd[0][part_blk].x;
-  assign mv_new.y = mvp.y + syn_q.mvd[0][part_blk].y;
+  hv_mvp_weight u_weight (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .start_i   (weight_start_q),
+    .pred_i    (pf_q),
+    .ref_idx_i (ref_q),
+    .list0_i   (active_q[0]),
+    .list1_i   (active_q[1]),
+    .cur_poc_i (hdr_q.cur_poc),
+    .done_o    (weight_done),
+    .w1_o      (weight_w1)
+  );
 
   // ==========================================================================
   // Boundary strengths
   // ==========================================================================
 
-  logic                    filter_left;
-  logic                    filter_top;
-  logic                    filter_inner;
-  logic [3:0][SLOT_W-1:0]  cur_slots;
-  logic [3:0]              cur_pred;
-  bs_edges_t               bs_v;
-  bs_edges_t               bs_h;
+  logic                         filter_left;
+  logic                         filter_top;
+  logic                         filter_inner;
+  logic [1:0][3:0][SLOT_W-1:0]  cur_slots;
+  logic [1:0][3:0]              cur_pred;
+  bs_edges_t                    bs_v;
+  bs_edges_t                    bs_h;
 
   always_comb begin
     // Concealed macroblocks keep their filter flags and get strength 0 on every edge
@@ -305,9 +429,11 @@ module hv_mvp
     filter_top   = filter_inner && (syn_q.hdr.mb_y != '0)
                 && !(hdr_q.dbf_idc == 2'd2
                      && (!win_q.b_valid || win_q.b.mvp.slice_id != syn_q.slice_id));
-    for (int k = 0; k < 4; k++) begin
-      cur_slots[k] = active_q[syn_q.ref_idx[0][k]].slot;
-      cur_pred[k]  = inter && refs_pred[k];
+    for (int l = 0; l < 2; l++) begin
+      for (int k = 0; k < 4; k++) begin
+        cur_slots[l][k] = active_q[l][ref_q[l][k]].slot;
+        cur_pred[l][k]  = inter && pf_q[l][k];
+      end
     end
   end
 
@@ -322,8 +448,10 @@ module hv_mvp
     .pred_i        (cur_pred),
     .left_exists_i (filter_left),
     .left_i        (left_q),
+    .left_l1_i     (left_l1_q),
     .top_exists_i  (filter_top),
     .top_i         (win_q.b.mvp),
+    .top_l1_i      (l1_above.b),
     .bs_v_o        (bs_v),
     .bs_h_o        (bs_h)
   );
@@ -335,6 +463,8 @@ module hv_mvp
   mb_rec_t                 rec;
   mvp_edge_t               bottom;
   mvp_edge_t               right;
+  list_edge_t              bottom_l1;
+  list_edge_t              right_l1;
   edge_t                   above_rec;
   logic [8*AXI_DATA_W-1:0] col_data;
 
@@ -354,15 +484,16 @@ module hv_mvp
       rec.qp_cb        = syn_q.qp_cb;
       rec.qp_cr        = syn_q.qp_cr;
       rec.cbf          = syn_q.cbf;
-      rec.conceal_fill = conceal && !active_q[0].valid;
+      rec.conceal_fill = conceal && !active_q[0][0].valid;
       if (inter) begin
-        rec.pred_flag[0] = 4'hF;
-        rec.ref_idx[0]   = syn_q.ref_idx[0];
-        rec.ref_slot[0]  = cur_slots;
-        rec.mv[0]        = mv_q;
+        rec.pred_flag = pf_q;
+        rec.ref_idx   = ref_q;
+        rec.ref_slot  = cur_slots;
+        rec.mv        = mv_q;
+        rec.impl_w1   = implicit ? w1_q : '0;
       end
       if (conceal) begin
-        rec.ref_slot[0] = {4{active_q[0].slot}};
+        rec.ref_slot[0] = {4{active_q[0][0].slot}};
       end
       rec.dbf.filter_left  = filter_left;
       rec.dbf.filter_top   = filter_top;
@@ -381,40 +512,58 @@ module hv_mvp
     bottom.intra    = is_intra(syn_q.mbc);
     bottom.t8x8     = syn_q.t8x8;
     right           = bottom;
+    bottom_l1       = '0;
+    right_l1        = '0;
     for (int i = 0; i < 4; i++) begin
-      bottom.nz[i] = syn_q.nz_luma[blk_idx(2'(i), 2'd3)];
-      bottom.mv[i] = inter ? mv_q[blk_idx(2'(i), 2'd3)] : '0;
-      right.nz[i]  = syn_q.nz_luma[blk_idx(2'd3, 2'(i))];
-      right.mv[i]  = inter ? mv_q[blk_idx(2'd3, 2'(i))] : '0;
+      bottom.nz[i]    = syn_q.nz_luma[blk_idx(2'(i), 2'd3)];
+      bottom.mv[i]    = inter ? mv_q[0][blk_idx(2'(i), 2'd3)] : '0;
+      bottom_l1.mv[i] = inter ? mv_q[1][blk_idx(2'(i), 2'd3)] : '0;
+      right.nz[i]     = syn_q.nz_luma[blk_idx(2'd3, 2'(i))];
+      right.mv[i]     = inter ? mv_q[0][blk_idx(2'd3, 2'(i))] : '0;
+      right_l1.mv[i]  = inter ? mv_q[1][blk_idx(2'd3, 2'(i))] : '0;
     end
     for (int i = 0; i < 2; i++) begin
-      bottom.pred[i]     = inter;
-      bottom.ref_idx[i]  = syn_q.ref_idx[0][2 + i];
-      bottom.ref_slot[i] = cur_slots[2 + i];
-      right.pred[i]      = inter;
-      right.ref_idx[i]   = syn_q.ref_idx[0][2 * i + 1];
-      right.ref_slot[i]  = cur_slots[2 * i + 1];
+      bottom.pred[i]        = cur_pred[0][2 + i];
+      bottom.ref_idx[i]     = ref_q[0][2 + i];
+      bottom.ref_slot[i]    = cur_slots[0][2 + i];
+      bottom_l1.pred[i]     = cur_pred[1][2 + i];
+      bottom_l1.ref_idx[i]  = ref_q[1][2 + i];
+      bottom_l1.ref_slot[i] = cur_slots[1][2 + i];
+      right.pred[i]         = cur_pred[0][2 * i + 1];
+      right.ref_idx[i]      = ref_q[0][2 * i + 1];
+      right.ref_slot[i]     = cur_slots[0][2 * i + 1];
+      right_l1.pred[i]      = cur_pred[1][2 * i + 1];
+      right_l1.ref_idx[i]   = ref_q[1][2 * i + 1];
+      right_l1.ref_slot[i]  = cur_slots[1][2 * i + 1];
     end
     above_rec.syn = sedge_q;
     above_rec.mvp = bottom;
   end
 
-  // Co-located layout: 16 vectors, then one 8-byte entry per 8x8 block
+  // Co-located layout: the list 0 vector, or list 1 where list 0 is not used
   always_comb begin
-    col_data = '0;
-    for (int b = 0; b < 16; b++) begin
-      col_data[32*b +: 16]      = inter ? mv_q[b].x : '0;
-      col_data[32*b + 16 +: 16] = inter ? mv_q[b].y : '0;
-    end
+    col_mb_t store;
+    store = '0;
     for (int k = 0; k < 4; k++) begin
+      logic                used;
+      logic                list;
       logic [REFIDX_W-1:0] index;
-      index = syn_q.ref_idx[0][k];
-      col_data[512 + 64*k]          = !inter;
-      col_data[512 + 64*k + 1]      = inter && active_q[index].long_term;
-      col_data[512 + 64*k + 8 +: 8] = inter ? 8'(active_q[index].slot) : 8'd0;
-      col_data[512 + 64*k + 16 +: 8] = inter ? 8'(index) : 8'd0;
-      col_data[512 + 64*k + 32 +: 32] = inter ? active_q[index].poc : '0;
+      used  = cur_pred[0][k] || cur_pred[1][k];
+      list  = !cur_pred[0][k];
+      index = ref_q[list][k];
+      for (int i = 0; i < 4; i++) begin
+        store.mv[4 * k + i] = used ? mv_q[list][4 * k + i] : '0;
+      end
+      store.entry[k].intra = !used;
+      if (used) begin
+        store.entry[k].long_term = active_q[list][index].long_term;
+        store.entry[k].from_l1   = list;
+        store.entry[k].slot      = 8'(active_q[list][index].slot);
+        store.entry[k].ref_idx   = 8'(index);
+        store.entry[k].poc       = active_q[list][index].poc;
+      end
     end
+    col_data = store;
   end
 
   // ==========================================================================
@@ -430,8 +579,12 @@ module hv_mvp
   logic                  set_issued;
   logic [MBADDR_W-1:0]   set_issued_addr;
   logic [AXI_ADDR_W-1:0] col_addr;
+  logic                  cr_ready;
+  logic                  cr_done;
+  logic [8*AXI_DATA_W-1:0] cr_data;
 
   assign col_addr = col_base_q + AXI_ADDR_W'({mb_addr_q, 7'd0});
+  assign col      = col_mb_t'(cr_data);
   assign aw_valid = (state_q == MS_OUT) && is_mb && !(out_valid_q && !mb_ready_i) && cw_ready;
   assign cw_valid = (state_q == MS_OUT) && is_mb && !(out_valid_q && !mb_ready_i) && aw_ready;
 
@@ -446,16 +599,26 @@ module hv_mvp
     .win_valid_o       (above_valid_o),
     .win_ready_i       (above_ready_i),
     .win_o             (above_o),
+    .l1_addr_i         (mb_addr_q),
+    .l1_hit_o          (l1_hit),
+    .l1_o              (l1_found),
     .aw_valid_i        (aw_valid),
     .aw_ready_o        (aw_ready),
     .aw_addr_i         (mb_addr_q),
     .aw_x_i            (syn_q.hdr.mb_x),
     .aw_data_i         (above_rec),
+    .aw_l1_i           (bottom_l1),
     .cw_valid_i        (cw_valid),
     .cw_ready_o        (cw_ready),
     .cw_addr_i         (col_addr),
     .cw_slot_i         (hdr_q.cur_slot),
     .cw_data_i         (col_data),
+    .cr_valid_i        (state_q == MS_COL && col_phase_q == CP_REQ),
+    .cr_ready_o        (cr_ready),
+    .cr_addr_i         (col_addr_q),
+    .cr_slot_i         (active_q[1][0].slot),
+    .cr_done_o         (cr_done),
+    .cr_data_o         (cr_data),
     .set_issued_i      (set_issued),
     .set_issued_addr_i (set_issued_addr),
     .mv_req_valid_o    (mv_req_valid_o),
@@ -483,7 +646,8 @@ module hv_mvp
 
   typedef struct packed {
     mvp_edge_t                left;
-    ref_info_t [NUM_REFS-1:0] refs;
+    list_edge_t               left_l1;
+    ref_list_t [1:0]          refs;
     logic [SP_TAG_W-1:0]      tag;
     logic [MBADDR_W-1:0]      next_addr;
   } mvp_save_t;
@@ -502,7 +666,7 @@ module hv_mvp
   } sv_state_e;
 
   sv_state_e          sv_state_q;
-  logic [3:0]         sv_beat_q;
+  logic [4:0]         sv_beat_q;
   logic [SAVE_W-1:0]  sv_data_q;
   mvp_save_t          save_now;
   mvp_save_t          save_back;
@@ -511,6 +675,7 @@ module hv_mvp
   logic               sv_last_rd;
 
   assign save_now.left      = left_q;
+  assign save_now.left_l1   = left_l1_q;
   assign save_now.refs      = active_q;
   assign save_now.next_addr = next_addr_q;
   assign save_now.tag       = active_tag_q;
@@ -520,7 +685,7 @@ module hv_mvp
                    && (sv_state_q == SV_IDLE) && !syn_valid_i;
   assign restore_go = (state_q == MS_IDLE) && restore_req_i && (sv_state_q == SV_IDLE);
   assign sv_last_rd = (sv_state_q == SV_RDAT) && sv_rsp_valid_i
-                   && (sv_beat_q == 4'(MVP_SAVE_BEATS - 1));
+                   && (sv_beat_q == 5'(MVP_SAVE_BEATS - 1));
 
   always_comb begin
     sv_req_valid_o  = (sv_state_q == SV_RREQ);
@@ -534,7 +699,7 @@ module hv_mvp
     sv_wdat_valid_o = (sv_state_q == SV_WDAT);
     sv_wdat_o.data  = sv_data_q[sv_beat_q*AXI_DATA_W +: AXI_DATA_W];
     sv_wdat_o.strb  = '1;
-    sv_wdat_o.last  = (sv_beat_q == 4'(MVP_SAVE_BEATS - 1));
+    sv_wdat_o.last  = (sv_beat_q == 5'(MVP_SAVE_BEATS - 1));
   end
 
   assign sv_rsp_ready_o  = (sv_state_q == SV_RDAT);
@@ -599,29 +764,44 @@ module hv_mvp
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q      <= MS_IDLE;
-      syn_q        <= '0;
-      win_q        <= '0;
-      sedge_q      <= '0;
-      hdr_q        <= '0;
-      left_q       <= '0;
-      mv_q         <= '0;
-      done_q       <= '0;
-      part_idx_q   <= '0;
-      sub_idx_q    <= '0;
-      bs_v_q       <= '0;
-      bs_h_q       <= '0;
-      next_addr_q  <= '0;
-      mb_addr_q    <= '0;
-      col_base_q   <= '0;
-      stage_q      <= '0;
-      active_q     <= '0;
-      active_tag_q <= '0;
-      active_set_q <= 1'b0;
+      state_q        <= MS_IDLE;
+      col_phase_q    <= CP_ADDR;
+      syn_q          <= '0;
+      win_q          <= '0;
+      sedge_q        <= '0;
+      hdr_q          <= '0;
+      left_q         <= '0;
+      left_l1_q      <= '0;
+      mv_q           <= '0;
+      pf_q           <= '0;
+      ref_q          <= '0;
+      done_q         <= '0;
+      part_idx_q     <= '0;
+      sub_idx_q      <= '0;
+      bs_v_q         <= '0;
+      bs_h_q         <= '0;
+      next_addr_q    <= '0;
+      mb_addr_q      <= '0;
+      col_base_q     <= '0;
+      col_addr_q     <= '0;
+      sref_q         <= '0;
+      smv_q          <= '0;
+      szero_q        <= 1'b0;
+      dir_mv_q       <= '0;
+      w1_q           <= '0;
+      temp_start_q   <= 1'b0;
+      weight_start_q <= 1'b0;
+      stage_q        <= '0;
+      active_q       <= '0;
+      active_tag_q   <= '0;
+      active_set_q   <= 1'b0;
     end else begin
-      if (ref_valid_i && !ref_i.list) begin
-        stage_q[ref_i.idx] <= '{valid: ref_i.valid, long_term: ref_i.long_term,
-                                slot: ref_i.slot, poc: ref_i.poc};
+      temp_start_q   <= 1'b0;
+      weight_start_q <= 1'b0;
+
+      if (ref_valid_i) begin
+        stage_q[ref_i.list][ref_i.idx] <= '{valid: ref_i.valid, long_term: ref_i.long_term,
+                                            slot: ref_i.slot, poc: ref_i.poc};
       end
 
       case (state_q)
@@ -631,18 +811,27 @@ module hv_mvp
           end else if (restore_go) begin
             state_q <= MS_RESTORE;
           end else if (syn_valid_i && syn_ready_o) begin
-            syn_q      <= syn_i;
-            win_q      <= syn_above_i;
-            sedge_q    <= syn_edge_i;
-            hdr_q      <= syn_hdr_i;
-            mv_q       <= '0;
-            done_q     <= '0;
-            part_idx_q <= '0;
-            sub_idx_q  <= '0;
-            mb_addr_q  <= MBADDR_W'(syn_i.hdr.mb_y) * MBADDR_W'(syn_hdr_i.width_mbs)
-                        + MBADDR_W'(syn_i.hdr.mb_x);
+            syn_q       <= syn_i;
+            win_q       <= syn_above_i;
+            sedge_q     <= syn_edge_i;
+            hdr_q       <= syn_hdr_i;
+            mv_q        <= '0;
+            done_q      <= '0;
+            part_idx_q  <= '0;
+            sub_idx_q   <= '0;
+            w1_q        <= '0;
+            col_phase_q <= CP_ADDR;
+            mb_addr_q   <= MBADDR_W'(syn_i.hdr.mb_y) * MBADDR_W'(syn_hdr_i.width_mbs)
+                         + MBADDR_W'(syn_i.hdr.mb_x);
+            ref_q       <= syn_i.ref_idx;
+            pf_q        <= syn_i.pred_flag;
+            if (syn_i.mbc == MBC_P || syn_i.mbc == MBC_P_SKIP) begin
+              pf_q     <= '0;
+              pf_q[0]  <= 4'hF;
+              ref_q[1] <= '0;
+            end
             if (!active_set_q || syn_i.hdr.sp_tag != active_tag_q) begin
-              active_q     <= stage_q;
+              active_q     <= stage_used;
               active_tag_q <= syn_i.hdr.sp_tag;
               active_set_q <= 1'b1;
             end
@@ -650,25 +839,120 @@ module hv_mvp
               state_q <= MS_OUT;
             end else if (syn_i.mbc == MBC_P || syn_i.mbc == MBC_P_SKIP) begin
               state_q <= MS_PART;
+            end else if (syn_i.mbc == MBC_B_SKIP || (syn_i.mbc == MBC_B
+                         && (syn_i.direct16 || (syn_i.part == PART_8X8 && syn_i.direct8 != '0)))) begin
+              state_q <= MS_COL;
+            end else if (syn_i.mbc == MBC_B) begin
+              state_q <= MS_PART;
             end else begin
               state_q <= MS_BS;
             end
           end
         end
 
+        // Co-located macroblock of RefPicList1[0]
+        MS_COL: begin
+          unique case (col_phase_q)
+            CP_ADDR: begin
+              col_addr_q  <= frame_base_i
+                           + (AXI_ADDR_W'(active_q[1][0].slot) * AXI_ADDR_W'(slot_stride_i)
+                              << PAGE_SHIFT)
+                           + AXI_ADDR_W'(MBADDR_W'(hdr_q.width_mbs) * MBADDR_W'(hdr_q.height_mbs)) * 384
+                           + AXI_ADDR_W'({mb_addr_q, 7'd0});
+              col_phase_q <= CP_REQ;
+            end
+            CP_REQ: begin
+              if (cr_ready) begin
+                col_phase_q <= CP_WAIT;
+              end
+            end
+            default: begin
+              if (cr_done) begin
+                if (hdr_q.direct_spatial) begin
+                  state_q <= MS_SREF;
+                end else begin
+                  temp_start_q <= 1'b1;
+                  state_q      <= MS_TEMP;
+                end
+              end
+            end
+          endcase
+        end
+
+        MS_SREF: begin
+          sref_q <= sref_new;
+          state_q <= MS_SMV;
+        end
+
+        // Both lists without a reference take index 0 and zero vectors
+        MS_SMV: begin
+          szero_q <= sref_q[0][5] && sref_q[1][5];
+          for (int l = 0; l < 2; l++) begin
+            smv_q[l] <= sref_q[l][5] ? '0 : mvp[l];
+          end
+          if (sref_q[0][5] && sref_q[1][5]) begin
+            sref_q <= '0;
+          end
+          state_q <= MS_SDIR;
+        end
+
+        MS_SDIR: begin
+          dir_mv_q <= sdir_mv;
+          for (int k = 0; k < 4; k++) begin
+            if (direct16 || syn_q.direct8[k]) begin
+              for (int l = 0; l < 2; l++) begin
+                pf_q[l][k]  <= sdir_pf[l][k];
+                ref_q[l][k] <= sdir_ref[l][k];
+              end
+            end
+          end
+          state_q <= MS_PART;
+        end
+
+        MS_TEMP: begin
+          if (temp_done) begin
+            dir_mv_q <= temp_mv;
+            for (int k = 0; k < 4; k++) begin
+              if (direct16 || syn_q.direct8[k]) begin
+                pf_q[0][k]  <= 1'b1;
+                pf_q[1][k]  <= 1'b1;
+                ref_q[0][k] <= temp_ref0[k];
+                ref_q[1][k] <= '0;
+              end
+            end
+            state_q <= MS_PART;
+          end
+        end
+
         MS_PART: begin
           for (int b = 0; b < 16; b++) begin
             if (part_mask[b]) begin
-              mv_q[b]   <= mv_new;
+              for (int l = 0; l < 2; l++) begin
+                if (direct_part) begin
+                  mv_q[l][b] <= dir_mv_q[l][b];
+                end else if (pf_q[l][part_blk[3:2]]) begin
+                  mv_q[l][b] <= mv_new[l];
+                end
+              end
               done_q[b] <= 1'b1;
             end
           end
-          if (!skip && syn_q.part == PART_8X8 && 3'(sub_idx_q) + 3'd1 != num_subs) begin
+          if (!skip && !direct16 && syn_q.part == PART_8X8 && 3'(sub_idx_q) + 3'd1 != geom.num_subs) begin
             sub_idx_q <= sub_idx_q + 1'b1;
-          end else if (!skip && 3'(part_idx_q) + 3'd1 != num_parts) begin
+          end else if (!skip && !direct16 && 3'(part_idx_q) + 3'd1 != geom.num_parts) begin
             sub_idx_q  <= '0;
             part_idx_q <= part_idx_q + 1'b1;
+          end else if (implicit) begin
+            weight_start_q <= 1'b1;
+            state_q        <= MS_WEIGHT;
           end else begin
+            state_q <= MS_BS;
+          end
+        end
+
+        MS_WEIGHT: begin
+          if (weight_done) begin
+            w1_q    <= weight_w1;
             state_q <= MS_BS;
           end
         end
@@ -689,6 +973,7 @@ module hv_mvp
               state_q <= MS_IDLE;
             end else if (aw_ready && cw_ready) begin
               left_q      <= right;
+              left_l1_q   <= right_l1;
               next_addr_q <= mb_addr_q + 1'b1;
               state_q     <= MS_IDLE;
             end
@@ -704,6 +989,7 @@ module hv_mvp
         MS_RESTORE: begin
           if (restore_done_o) begin
             left_q       <= save_back.left;
+            left_l1_q    <= save_back.left_l1;
             active_q     <= save_back.refs;
             next_addr_q  <= save_back.next_addr;
             active_tag_q <= resume_tag_valid_i ? resume_tag_i : save_back.tag;
@@ -748,12 +1034,14 @@ module hv_mvp
 
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_in;
-  assign unused_in = ^{sv_rsp_i.tag, sv_rsp_i.last, sv_rsp_i.err, sv_wrsp_i, ref_i.list};
+  assign unused_in = ^{sv_rsp_i.tag, sv_rsp_i.last, sv_rsp_i.err, sv_wrsp_i};
   /* verilator lint_on UNUSEDSIGNAL */
 
   `HV_ASSERT_HANDSHAKE(a_mb_out, mb_valid_o, mb_ready_i, mb_o)
   `HV_ASSERT(a_syn_idle, !(syn_valid_i && syn_ready_o) || state_q == MS_IDLE)
-  `HV_ASSERT(a_skip_one_part, !(state_q == MS_PART && skip) || part_idx_q == '0)
+  `HV_ASSERT(a_skip_one_part, !(state_q == MS_PART && (skip || direct16)) || part_idx_q == '0)
+  `HV_ASSERT(a_col_ref, !(state_q == MS_COL && col_phase_q == CP_REQ) || active_q[1][0].valid)
+  `HV_ASSERT(a_l1_found, !(state_q == MS_PART && b_inter && above_ok) || l1_hit)
   `HV_ASSERT(a_out_pair, !(emit && is_mb) || (aw_ready && cw_ready))
   `HV_ASSERT(a_save_fits, MVP_SAVE_BEATS * AXI_DATA_W / 8 <= 512)
 

@@ -7,6 +7,7 @@
 module hv_mvp_mem
   import hv_pkg::*;
   import hv_mbsyn_pkg::*;
+  import hv_mvp_pkg::*;
 (
   input  logic                  clk_i,
   input  logic                  rst_ni,
@@ -23,12 +24,18 @@ module hv_mvp_mem
   input  logic                  win_ready_i,
   output above_win_t            win_o,
 
+  // List 1 of the above neighbours of a window already taken
+  input  logic [MBADDR_W-1:0]   l1_addr_i,
+  output logic                  l1_hit_o,
+  output above_l1_t             l1_o,
+
   // Above record writes in raster order
   input  logic                  aw_valid_i,
   output logic                  aw_ready_o,
   input  logic [MBADDR_W-1:0]   aw_addr_i,
   input  logic [MBX_W-1:0]      aw_x_i,
   input  edge_t                 aw_data_i,
+  input  list_edge_t            aw_l1_i,
 
   // Co-located motion writes
   input  logic                  cw_valid_i,
@@ -36,6 +43,14 @@ module hv_mvp_mem
   input  logic [AXI_ADDR_W-1:0] cw_addr_i,
   input  logic [SLOT_W-1:0]     cw_slot_i,
   input  logic [8*AXI_DATA_W-1:0] cw_data_i,
+
+  // Co-located motion reads of one macroblock
+  input  logic                  cr_valid_i,
+  output logic                  cr_ready_o,
+  input  logic [AXI_ADDR_W-1:0] cr_addr_i,
+  input  logic [SLOT_W-1:0]     cr_slot_i,
+  output logic                  cr_done_o,
+  output logic [8*AXI_DATA_W-1:0] cr_data_o,
 
   // Writer position after a restore
   input  logic                  set_issued_i,
@@ -125,20 +140,37 @@ module hv_mvp_mem
     end
   end
 
-  assign rd_allowed = running_q && !restart_wait_q && !start_valid_i && !req_valid_q
+  assign rd_allowed = running_q && !restart_wait_q && !start_valid_i && !req_valid_q && !cr_valid_i
                    && (rd_next_q >= 0)
                    && (rd_next_q - horizon < saddr_t'(RING)) && rd_write_ok
                    && !slot_busy_q[rd_slot]
                    && (!slot_valid_q[rd_slot] || slot_tag_q[rd_slot] < horizon);
   assign rd_fire  = rd_allowed;
-  assign rsp_fire = mv_rsp_valid_i;
+  assign rsp_fire = mv_rsp_valid_i && !mv_rsp_i.tag[6];
   assign rsp_slot = mv_rsp_i.tag[1:0];
 
   // Reads are claimed in the ring when they are latched, then held until taken
+  localparam logic [MEM_TAG_W-1:0] COL_TAG = MEM_TAG_W'(8'h40);
+
+  logic cr_fire;
+
+  assign cr_fire    = cr_valid_i && !req_valid_q;
+  assign cr_ready_o = cr_fire;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       req_valid_q <= 1'b0;
       req_q       <= '0;
+    end else if (cr_fire) begin
+      req_valid_q <= 1'b1;
+      req_q       <= '0;
+      req_q.ctx   <= ctx_i;
+      req_q.win   <= WIN_FRAME;
+      req_q.addr  <= cr_addr_i;
+      req_q.len   <= AXI_LEN_W'(COL_BEATS - 1);
+      req_q.swz   <= 1'b1;
+      req_q.slot  <= cr_slot_i;
+      req_q.tag   <= COL_TAG;
     end else if (rd_fire) begin
       req_valid_q   <= 1'b1;
       req_q         <= '0;
@@ -191,6 +223,93 @@ module hv_mvp_mem
       win_o.d       = edge_t'(slot_data_q[2'(addr_b[1:0] - 2'd1)][$bits(edge_t)-1:0]);
       win_o.c_valid = need_c;
       win_o.c       = edge_t'(slot_data_q[2'(addr_b[1:0] + 2'd1)][$bits(edge_t)-1:0]);
+    end
+  end
+
+  // ==========================================================================
+  // List 1 of the windows taken, by macroblock address
+  // ==========================================================================
+
+  localparam int unsigned L1_ENTRIES = 4;
+
+  logic [L1_ENTRIES-1:0]                 l1_valid_q;
+  logic [L1_ENTRIES-1:0][MBADDR_W-1:0]   l1_tag_q;
+  above_l1_t [L1_ENTRIES-1:0]            l1_data_q;
+  above_l1_t                             l1_win;
+  logic [1:0]                            l1_put;
+  logic [1:0]                            l1_get;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic list_edge_t l1_part(input logic [REC_BEATS*AXI_DATA_W-1:0] data);
+    return list_edge_t'(data[$bits(edge_t) +: $bits(list_edge_t)]);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    l1_win = '0;
+    if (cur_y_q != '0) begin
+      l1_win.b = l1_part(slot_data_q[addr_b[1:0]]);
+      if (need_d) begin
+        l1_win.d = l1_part(slot_data_q[2'(addr_b[1:0] - 2'd1)]);
+      end
+      if (need_c) begin
+        l1_win.c = l1_part(slot_data_q[2'(addr_b[1:0] + 2'd1)]);
+      end
+    end
+  end
+
+  assign l1_put   = cur_addr_q[1:0];
+  assign l1_get   = l1_addr_i[1:0];
+  assign l1_hit_o = l1_valid_q[l1_get] && l1_tag_q[l1_get] == l1_addr_i;
+  assign l1_o     = l1_data_q[l1_get];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      l1_valid_q <= '0;
+      l1_tag_q   <= '0;
+    end else if (win_valid_o && win_ready_i && !start_valid_i) begin
+      l1_valid_q[l1_put] <= 1'b1;
+      l1_tag_q[l1_put]   <= cur_addr_q[MBADDR_W-1:0];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (win_valid_o && win_ready_i && !start_valid_i) begin
+      l1_data_q[l1_put] <= l1_win;
+    end
+  end
+
+  // ==========================================================================
+  // Co-located motion responses
+  // ==========================================================================
+
+  logic [2:0] cr_beat_q;
+  logic       cr_rsp;
+  logic       cr_pending_q;
+
+  assign cr_rsp = mv_rsp_valid_i && mv_rsp_i.tag[6];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cr_beat_q    <= '0;
+      cr_done_o    <= 1'b0;
+      cr_pending_q <= 1'b0;
+    end else begin
+      if (cr_fire) begin
+        cr_pending_q <= 1'b1;
+      end else if (cr_rsp && mv_rsp_i.last) begin
+        cr_pending_q <= 1'b0;
+      end
+      cr_done_o <= cr_rsp && mv_rsp_i.last;
+      if (cr_rsp) begin
+        cr_beat_q <= mv_rsp_i.last ? '0 : cr_beat_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (cr_rsp) begin
+      cr_data_o[cr_beat_q*AXI_DATA_W +: AXI_DATA_W] <= mv_rsp_i.data;
     end
   end
 
@@ -440,7 +559,7 @@ module hv_mvp_mem
 
   always_ff @(posedge clk_i) begin
     if (aw_valid_i && aw_ready_o) begin
-      ab_data_q <= (REC_BEATS*AXI_DATA_W)'(aw_data_i);
+      ab_data_q <= (REC_BEATS*AXI_DATA_W)'({aw_l1_i, aw_data_i});
     end
     if (cw_valid_i && cw_ready_o) begin
       cb_data_q <= cw_data_i;
@@ -449,7 +568,7 @@ module hv_mvp_mem
 
   assign writes_idle_o = !ab_valid_q && !cb_valid_q && (pend_valid_q == '0) && (col_out_q == '0)
                       && (wr_state_q == WS_IDLE);
-  assign idle_o        = writes_idle_o && (rd_inflight_q == '0);
+  assign idle_o        = writes_idle_o && (rd_inflight_q == '0) && !cr_pending_q;
 
   // ==========================================================================
   // Assertions
@@ -457,13 +576,16 @@ module hv_mvp_mem
 
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_rsp;
-  assign unused_rsp = ^{mv_rsp_i.err, mv_rsp_i.tag[7:2], mv_wrsp_i.err, mv_wrsp_i.tag[6:2]};
+  assign unused_rsp = ^{mv_rsp_i.err, mv_rsp_i.tag[7], mv_rsp_i.tag[5:2], mv_wrsp_i.err,
+                        mv_wrsp_i.tag[6:2]};
   /* verilator lint_on UNUSEDSIGNAL */
 
   `HV_ASSERT_HANDSHAKE(a_rd_req, mv_req_valid_o, mv_req_ready_i, mv_req_o)
   `HV_ASSERT_HANDSHAKE(a_wr_req, mv_wreq_valid_o, mv_wreq_ready_i, mv_wreq_o)
   `HV_ASSERT_HANDSHAKE(a_wr_dat, mv_wdat_valid_o, mv_wdat_ready_i, mv_wdat_o)
-  `HV_ASSERT(a_rsp_busy, !mv_rsp_valid_i || slot_busy_q[rsp_slot])
+  `HV_ASSERT(a_rsp_busy, !rsp_fire || slot_busy_q[rsp_slot])
+  `HV_ASSERT(a_rec_fits, $bits(edge_t) + $bits(list_edge_t) <= REC_BEATS * AXI_DATA_W)
+  `HV_ASSERT(a_col_one, !(cr_fire && cr_pending_q))
   `HV_ASSERT(a_inflight_max, rd_inflight_q <= 3'(RING))
   `HV_ASSERT(a_pend_resp, !(mv_wrsp_valid_i && !mv_wrsp_i.tag[7]) || pend_valid_q[mv_wrsp_i.tag[1:0]])
 

@@ -1,5 +1,5 @@
 // ============================================================================
-// hv_mvp_pred.sv : list 0 motion vector prediction of one partition
+// hv_mvp_pred.sv : motion vector prediction of one partition and list
 // ============================================================================
 
 `include "hv_assert.svh"
@@ -7,6 +7,7 @@
 module hv_mvp_pred
   import hv_pkg::*;
   import hv_mbsyn_pkg::*;
+  import hv_mvp_pkg::*;
 (
   input  logic                       clk_i,
   input  logic                       rst_ni,
@@ -20,23 +21,28 @@ module hv_mvp_pred
   input  logic                       skip_i,
   input  logic signed [5:0]          ref_i,
 
-  // Current macroblock so far
+  // Current macroblock so far, this list
   input  mv_t [15:0]                 cur_mv_i,
   input  logic [3:0][REFIDX_W-1:0]   cur_ref_i,
   input  logic [3:0]                 cur_pred_i,
   input  logic [15:0]                done_i,
 
-  // Neighbour macroblocks
+  // Neighbour macroblocks, this list
   input  logic                       left_ok_i,
-  input  mvp_edge_t                  left_i,
+  input  list_edge_t                 left_i,
   input  logic                       above_ok_i,
+  input  list_edge_t                 above_i,
   input  logic                       above_right_ok_i,
+  input  list_edge_t                 above_right_i,
   input  logic                       above_left_ok_i,
-  /* verilator lint_off UNUSEDSIGNAL */
-  input  above_win_t                 above_i,
-  /* verilator lint_on UNUSEDSIGNAL */
+  input  list_edge_t                 above_left_i,
 
-  output mv_t                        mvp_o
+  output mv_t                        mvp_o,
+
+  // Reference indices of A, B and C for spatial direct
+  output logic signed [5:0]          ref_a_o,
+  output logic signed [5:0]          ref_b_o,
+  output logic signed [5:0]          ref_c_o
 );
 
   typedef struct packed {
@@ -50,7 +56,7 @@ module hv_mvp_pred
   // ==========================================================================
 
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic nb_t from_edge(input logic ok, input mvp_edge_t edge_rec,
+  function automatic nb_t from_edge(input logic ok, input list_edge_t edge_rec,
                                     input logic [1:0] index);
     nb_t result;
     result.avail   = ok;
@@ -90,14 +96,14 @@ module hv_mvp_pred
     if (y0_i != 2'd0) begin
       nb_b = from_cur(x0_i, y0_i - 2'd1, cur_mv_i, cur_ref_i, cur_pred_i, done_i);
     end else begin
-      nb_b = from_edge(above_ok_i, above_i.b.mvp, x0_i);
+      nb_b = from_edge(above_ok_i, above_i, x0_i);
     end
 
     if (y0_i == 2'd0) begin
       if (xc < 3'd4) begin
-        nb_c = from_edge(above_ok_i, above_i.b.mvp, xc[1:0]);
+        nb_c = from_edge(above_ok_i, above_i, xc[1:0]);
       end else begin
-        nb_c = from_edge(above_right_ok_i, above_i.c.mvp, 2'd0);
+        nb_c = from_edge(above_right_ok_i, above_right_i, 2'd0);
       end
     end else if (xc < 3'd4) begin
       nb_c = from_cur(xc[1:0], y0_i - 2'd1, cur_mv_i, cur_ref_i, cur_pred_i, done_i);
@@ -108,8 +114,8 @@ module hv_mvp_pred
     case ({x0_i != 2'd0, y0_i != 2'd0})
       2'b11:   nb_d = from_cur(x0_i - 2'd1, y0_i - 2'd1, cur_mv_i, cur_ref_i, cur_pred_i, done_i);
       2'b01:   nb_d = from_edge(left_ok_i, left_i, y0_i - 2'd1);
-      2'b10:   nb_d = from_edge(above_ok_i, above_i.b.mvp, x0_i - 2'd1);
-      default: nb_d = from_edge(above_left_ok_i, above_i.d.mvp, 2'd3);
+      2'b10:   nb_d = from_edge(above_ok_i, above_i, x0_i - 2'd1);
+      default: nb_d = from_edge(above_left_ok_i, above_left_i, 2'd3);
     endcase
 
     if (!nb_c.avail) begin
@@ -189,7 +195,10 @@ module hv_mvp_pred
     end
   end
 
-  assign mvp_o = pred;
+  assign mvp_o   = pred;
+  assign ref_a_o = nb_a.ref_idx;
+  assign ref_b_o = nb_b.ref_idx;
+  assign ref_c_o = nb_c.ref_idx;
 
   `HV_ASSERT(a_width, w_i != '0 && w_i <= 3'd4)
 
