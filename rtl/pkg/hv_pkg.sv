@@ -638,8 +638,12 @@ package hv_pkg;
     logic [16:0]        arg2;
   } ref_cmd_t;
 
-  // One reference list entry from the picture manager
+  // One reference list entry from the picture manager. An entry with recent
+  // set is no list entry: it names the most recently decoded reference
+  // picture of the DPB (valid clear when there is none), the copy source of
+  // concealed macroblocks of a slice whose list 0 is empty.
   typedef struct packed {
+    logic               recent;
     logic               list;
     logic [REFIDX_W-1:0] idx;
     logic               valid;
