@@ -118,6 +118,17 @@ module hv_mvp
   logic [SP_TAG_W-1:0]      active_tag_q;
   logic                     active_set_q;
 
+  // Most recent reference picture of the DPB, for concealment
+  logic                     stage_recent_q;
+  logic [SLOT_W-1:0]        stage_recent_slot_q;
+  logic                     active_recent_q;
+  logic [SLOT_W-1:0]        active_recent_slot_q;
+  logic                     conceal_copy;
+  logic [SLOT_W-1:0]        conceal_slot;
+
+  assign conceal_copy = active_q[0][0].valid || active_recent_q;
+  assign conceal_slot = active_q[0][0].valid ? active_q[0][0].slot : active_recent_slot_q;
+
   // Entries past the active counts of the slice are not references
   always_comb begin
     stage_used = stage_q;
@@ -484,7 +495,7 @@ module hv_mvp
       rec.qp_cb        = syn_q.qp_cb;
       rec.qp_cr        = syn_q.qp_cr;
       rec.cbf          = syn_q.cbf;
-      rec.conceal_fill = conceal && !active_q[0][0].valid;
+      rec.conceal_fill = conceal && !conceal_copy;
       if (inter) begin
         rec.pred_flag = pf_q;
         rec.ref_idx   = ref_q;
@@ -493,7 +504,7 @@ module hv_mvp
         rec.impl_w1   = implicit ? w1_q : '0;
       end
       if (conceal) begin
-        rec.ref_slot[0] = {4{active_q[0][0].slot}};
+        rec.ref_slot[0] = {4{conceal_slot}};
       end
       rec.dbf.filter_left  = filter_left;
       rec.dbf.filter_top   = filter_top;
@@ -648,6 +659,8 @@ module hv_mvp
     mvp_edge_t                left;
     list_edge_t               left_l1;
     ref_list_t [1:0]          refs;
+    logic                     recent;
+    logic [SLOT_W-1:0]        recent_slot;
     logic [SP_TAG_W-1:0]      tag;
     logic [MBADDR_W-1:0]      next_addr;
   } mvp_save_t;
@@ -674,11 +687,13 @@ module hv_mvp
   logic               restore_go;
   logic               sv_last_rd;
 
-  assign save_now.left      = left_q;
-  assign save_now.left_l1   = left_l1_q;
-  assign save_now.refs      = active_q;
-  assign save_now.next_addr = next_addr_q;
-  assign save_now.tag       = active_tag_q;
+  assign save_now.left        = left_q;
+  assign save_now.left_l1     = left_l1_q;
+  assign save_now.recent      = active_recent_q;
+  assign save_now.recent_slot = active_recent_slot_q;
+  assign save_now.refs        = active_q;
+  assign save_now.next_addr   = next_addr_q;
+  assign save_now.tag         = active_tag_q;
   assign save_back          = mvp_save_t'(sv_data_q[$bits(mvp_save_t)-1:0]);
 
   assign save_go    = (state_q == MS_IDLE) && save_req_i && writes_idle && !out_valid_q
@@ -793,13 +808,25 @@ module hv_mvp
       weight_start_q <= 1'b0;
       stage_q        <= '0;
       active_q       <= '0;
-      active_tag_q   <= '0;
-      active_set_q   <= 1'b0;
+      active_tag_q         <= '0;
+      active_set_q         <= 1'b0;
+      stage_recent_q       <= 1'b0;
+      stage_recent_slot_q  <= '0;
+      active_recent_q      <= 1'b0;
+      active_recent_slot_q <= '0;
     end else begin
       temp_start_q   <= 1'b0;
       weight_start_q <= 1'b0;
 
-      if (ref_valid_i) begin
+      // The recent entry is sent with every slice, so a consumed one is dropped
+      if (ref_valid_i && ref_i.recent) begin
+        stage_recent_q      <= ref_i.valid;
+        stage_recent_slot_q <= ref_i.slot;
+      end else if (state_q == MS_IDLE && syn_valid_i && syn_ready_o && !save_go && !restore_go
+                   && (!active_set_q || syn_i.hdr.sp_tag != active_tag_q)) begin
+        stage_recent_q <= 1'b0;
+      end
+      if (ref_valid_i && !ref_i.recent) begin
         stage_q[ref_i.list][ref_i.idx] <= '{valid: ref_i.valid, long_term: ref_i.long_term,
                                             slot: ref_i.slot, poc: ref_i.poc};
       end
@@ -831,9 +858,11 @@ module hv_mvp
               ref_q[1] <= '0;
             end
             if (!active_set_q || syn_i.hdr.sp_tag != active_tag_q) begin
-              active_q     <= stage_used;
-              active_tag_q <= syn_i.hdr.sp_tag;
-              active_set_q <= 1'b1;
+              active_q             <= stage_used;
+              active_tag_q         <= syn_i.hdr.sp_tag;
+              active_set_q         <= 1'b1;
+              active_recent_q      <= stage_recent_q;
+              active_recent_slot_q <= stage_recent_slot_q;
             end
             if (syn_i.hdr.kind != REC_MB) begin
               state_q <= MS_OUT;
@@ -988,13 +1017,15 @@ module hv_mvp
 
         MS_RESTORE: begin
           if (restore_done_o) begin
-            left_q       <= save_back.left;
-            left_l1_q    <= save_back.left_l1;
-            active_q     <= save_back.refs;
-            next_addr_q  <= save_back.next_addr;
-            active_tag_q <= resume_tag_valid_i ? resume_tag_i : save_back.tag;
-            active_set_q <= 1'b1;
-            state_q      <= MS_IDLE;
+            left_q               <= save_back.left;
+            left_l1_q            <= save_back.left_l1;
+            active_q             <= save_back.refs;
+            active_recent_q      <= save_back.recent;
+            active_recent_slot_q <= save_back.recent_slot;
+            next_addr_q          <= save_back.next_addr;
+            active_tag_q         <= resume_tag_valid_i ? resume_tag_i : save_back.tag;
+            active_set_q         <= 1'b1;
+            state_q              <= MS_IDLE;
           end
         end
 
