@@ -328,7 +328,7 @@ class StreamWriter:
         (per list, per index ((w, o), (w, o), (w, o)) or None), dbf
         (disable_deblocking_filter_idc and the two offsets div2), qp, mbs
         (list of macroblock tuples): ('pcm', samples), ('skip',),
-        ('p16', ref_idx[, (mvd_x, mvd_y)]), ('b16', pred, ref0, ref1),
+        ('p16', ref_idx[, (mvd_x, mvd_y)]), ('b16', pred, ref0, ref1[, (mvd_x, mvd_y)]),
         ('direct',), ('bad_mb_type',), ('bad_ref', value), ('skip_run', count).
         """
         last_mb = len(pic['mbs']) if last_mb is None else last_mb
@@ -458,7 +458,8 @@ class StreamWriter:
                 bits.ue(0)
                 bits.ue(0)
             elif kind == 'b16':
-                _, pred, ref0, ref1 = mb
+                pred, ref0, ref1 = mb[1:4]
+                mvd = mb[4] if len(mb) > 4 else (0, 0)
                 bits.ue(pred)
                 for lst, ref, count in ((0, ref0, pic.get('num_ref', 1)),
                                         (1, ref1, pic.get('num_ref1', 1))):
@@ -469,8 +470,8 @@ class StreamWriter:
                             bits.u(1, 1 - ref)
                 for lst in range(2):
                     if pred >> lst & 1:
-                        bits.se(0)
-                        bits.se(0)
+                        bits.se(mvd[0])
+                        bits.se(mvd[1])
                 bits.ue(0)
             elif kind == 'bad_mb_type':
                 bits.ue(40)
