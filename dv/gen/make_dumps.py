@@ -22,7 +22,8 @@ MB_LIMIT = 20
 # that also get pixel dumps. mv_far_cabac decodes to the same pixels as
 # mv_far_cavlc, so it gets none past its first picture.
 FULL = {'mv_far_cavlc': 6, 'mv_far_cabac': 1, 'b_explicit': 4, 'errors_cavlc': 2,
-        'errors_cabac': 2}
+        'errors_cabac': 2, 'b_pyramid_qcif': 0, 'b_long_term': 0,
+        'pskip_nb': 3}
 
 
 def dump(stream):

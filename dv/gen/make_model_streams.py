@@ -177,6 +177,50 @@ def explicit_b_stream():
     return bytes(writer.out)
 
 
+def b_long_term_stream():
+    # Spatial direct beside a moving neighbour, where every co-located block
+    # has reference index 0 and a zero vector: RefPicList1[0] is long-term in
+    # the first group (colZeroFlag 0) and short-term in the second (1)
+    writer = StreamWriter(WIDTH, HEIGHT, poc_type=0, num_ref_frames=2,
+                          max_dec_frame_buffering=2)
+    writer.sps()
+    writer.pps(init_qp=30)
+    still = [('p16', 0)] * (WIDTH * HEIGHT)
+    moving = [('b16', 1, 0, 0, (12, -8)), ('direct',), ('skip',), ('direct',),
+              ('skip',), ('b16', 1, 0, 0, (-6, 10)), ('direct',), ('skip',),
+              ('direct',), ('skip',), ('b16', 3, 0, 0, (9, 5)), ('direct',),
+              ('skip',), ('direct',), ('skip',), ('direct',)]
+    pics = [
+        picture(2, 0, 0, pcm_picture(80), idr=True, long_term=1, qp=30),
+        picture(0, 1, 8, still, mmco=[(4, 0, 2), (6, 0, 1)], qp=30),
+        picture(1, 2, 4, moving, ref=0, num_ref=2, num_ref1=2, spatial=1, qp=30),
+        picture(2, 0, 0, pcm_picture(81), idr=True, idr_id=1, qp=30),
+        picture(0, 1, 8, still, qp=30),
+        picture(1, 2, 4, moving, ref=0, spatial=1, qp=30),
+    ]
+    for pic in pics:
+        writer.slice(pic)
+    return bytes(writer.out)
+
+
+def pskip_stream():
+    # P_Skip beside an intra neighbour, and beside a neighbour with reference
+    # index 1 and a zero vector, with a moving neighbour above each
+    writer = StreamWriter(WIDTH, HEIGHT, poc_type=2, num_ref_frames=2,
+                          max_dec_frame_buffering=2)
+    writer.sps()
+    writer.pps(init_qp=44)
+    moving = [('p16', 0, (16, 8))] + [('p16', 0)] * 3
+    first = moving + [('pcm', samples(91, 4)), ('skip',), ('p16', 0), ('skip',)] \
+        + [('p16', 0)] * 8
+    second = moving + [('p16', 1, (-16, -8)), ('skip',), ('p16', 0), ('skip',)] \
+        + [('p16', 0)] * 8
+    writer.slice(picture(2, 0, 0, pcm_picture(90), idr=True))
+    writer.slice(picture(0, 1, 0, first))
+    writer.slice(picture(0, 2, 0, second, num_ref=2))
+    return bytes(writer.out)
+
+
 def pps_lists_stream():
     # cqm_custom with scaling lists in both parameter sets: the PPS leaves
     # lists out for fall-back rule B and asks for one default list
@@ -267,6 +311,8 @@ STREAMS = (
     ('mv_far_cavlc', lambda: far_stream(False), True),
     ('mv_far_cabac', lambda: far_stream(True), True),
     ('b_explicit', explicit_b_stream, True),
+    ('b_long_term', b_long_term_stream, False),
+    ('pskip_nb', pskip_stream, False),
     ('cqm_pps', pps_lists_stream, True),
     ('errors_cavlc', error_stream, False),
     ('errors_cabac', cabac_error_stream, False),
