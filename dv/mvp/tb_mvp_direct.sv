@@ -1,0 +1,789 @@
+// ============================================================================
+// tb_mvp_direct.sv : MVP driven from the model's macroblock dumps
+// ============================================================================
+
+`timescale 1ns / 1ps
+
+module tb_mvp_direct;
+  import hv_pkg::*;
+  import hv_mbsyn_pkg::*;
+
+  localparam int unsigned WATCHDOG   = 2_000_000;
+  localparam longint      FRAME_BASE = 64'h80_0000;
+  localparam int unsigned STRIDE     = 16;
+
+  logic clk_i = 1'b0;
+  logic rst_ni = 1'b0;
+
+  always #1 clk_i = !clk_i;
+
+  // ==========================================================================
+  // DUT
+  // ==========================================================================
+
+  logic         syn_valid;
+  logic         syn_ready;
+  mb_syn_t      syn;
+  above_win_t   syn_above;
+  slice_hdr_t   syn_hdr;
+  logic         pic_start;
+  logic         ref_valid;
+  ref_entry_t   ref_entry;
+  logic         above_start_valid;
+  above_start_t above_start;
+  logic         above_valid;
+  logic         above_ready;
+  above_win_t   above_win;
+  logic         mb_valid;
+  logic         mb_ready;
+  mb_rec_t      mb_rec;
+  logic         busy;
+
+  logic         sv_rsp_valid;
+  mem_rsp_t     sv_rsp;
+  logic         sv_wrsp_valid;
+  mem_wrsp_t    sv_wrsp;
+
+  logic         mv_req_valid;
+  logic         mv_req_ready;
+  mem_req_t     mv_req;
+  logic         mv_rsp_valid;
+  logic         mv_rsp_ready;
+  mem_rsp_t     mv_rsp;
+  logic         mv_wreq_valid;
+  logic         mv_wreq_ready;
+  mem_req_t     mv_wreq;
+  logic         mv_wdat_valid;
+  logic         mv_wdat_ready;
+  mem_wdat_t    mv_wdat;
+  logic         mv_wrsp_valid;
+  logic         mv_wrsp_ready;
+  mem_wrsp_t    mv_wrsp;
+
+  assign sv_rsp_valid  = 1'b0;
+  assign sv_rsp        = '0;
+  assign sv_wrsp_valid = 1'b0;
+  assign sv_wrsp       = '0;
+
+  hv_mvp u_mvp (
+    .clk_i               (clk_i),
+    .rst_ni              (rst_ni),
+    .ctx_i               (5'd3),
+    .work_base_i         (40'h10_0000),
+    .frame_base_i        (40'(FRAME_BASE)),
+    .slot_stride_i       (PAGE_W'(STRIDE)),
+    .syn_valid_i         (syn_valid),
+    .syn_ready_o         (syn_ready),
+    .syn_i               (syn),
+    .syn_above_i         (syn_above),
+    .syn_edge_i          ('0),
+    .syn_hdr_i           (syn_hdr),
+    .pic_start_i         (pic_start),
+    .ref_valid_i         (ref_valid),
+    .ref_i               (ref_entry),
+    .above_start_valid_i (above_start_valid),
+    .above_start_i       (above_start),
+    .above_valid_o       (above_valid),
+    .above_ready_i       (above_ready),
+    .above_o             (above_win),
+    .mb_valid_o          (mb_valid),
+    .mb_ready_i          (mb_ready),
+    .mb_o                (mb_rec),
+    .save_req_i          (1'b0),
+    .save_done_o         (),
+    .restore_req_i       (1'b0),
+    .restore_done_o      (),
+    .resume_tag_valid_i  (1'b0),
+    .resume_tag_i        ('0),
+    .sv_req_valid_o      (),
+    .sv_req_ready_i      (1'b1),
+    .sv_req_o            (),
+    .sv_rsp_valid_i      (sv_rsp_valid),
+    .sv_rsp_ready_o      (),
+    .sv_rsp_i            (sv_rsp),
+    .sv_wreq_valid_o     (),
+    .sv_wreq_ready_i     (1'b1),
+    .sv_wreq_o           (),
+    .sv_wdat_valid_o     (),
+    .sv_wdat_ready_i     (1'b1),
+    .sv_wdat_o           (),
+    .sv_wrsp_valid_i     (sv_wrsp_valid),
+    .sv_wrsp_ready_o     (),
+    .sv_wrsp_i           (sv_wrsp),
+    .mv_req_valid_o      (mv_req_valid),
+    .mv_req_ready_i      (mv_req_ready),
+    .mv_req_o            (mv_req),
+    .mv_rsp_valid_i      (mv_rsp_valid),
+    .mv_rsp_ready_o      (mv_rsp_ready),
+    .mv_rsp_i            (mv_rsp),
+    .mv_wreq_valid_o     (mv_wreq_valid),
+    .mv_wreq_ready_i     (mv_wreq_ready),
+    .mv_wreq_o           (mv_wreq),
+    .mv_wdat_valid_o     (mv_wdat_valid),
+    .mv_wdat_ready_i     (mv_wdat_ready),
+    .mv_wdat_o           (mv_wdat),
+    .mv_wrsp_valid_i     (mv_wrsp_valid),
+    .mv_wrsp_ready_o     (mv_wrsp_ready),
+    .mv_wrsp_i           (mv_wrsp),
+    .busy_o              (busy)
+  );
+
+  // ==========================================================================
+  // Dumps
+  // ==========================================================================
+
+  typedef struct {
+    int         pic;
+    int         number;
+    slice_hdr_t hdr;
+  } slice_t;
+
+  typedef struct {
+    int pic;
+    int slice;
+    int list;
+    int idx;
+    int slot;
+    int poc;
+    int long_term;
+  } ref_line_t;
+
+  typedef struct {
+    int    pic;
+    int    addr;
+    int    slice;
+    string mbc;
+    string part;
+    string sub[4];
+    int    t8x8;
+    int    cbf;
+    int    direct16;
+    int    direct8;
+    int    pf[2][4];
+    int    ri[2][4];
+    int    rs[2][4];
+    int    mvx[2][16];
+    int    mvy[2][16];
+    int    mvdx[2][16];
+    int    mvdy[2][16];
+    int    impl[4];
+    int    dbf[3];
+    int    bs_v[16];
+    int    bs_h[16];
+  } mbref_t;
+
+  typedef struct {
+    int pic;
+    int slot;
+    int poc;
+    int marking;
+  } dpb_line_t;
+
+  slice_t    slices[$];
+  ref_line_t ref_lines[$];
+  dpb_line_t dpb_lines[$];
+  int        pic_slot[int];
+  mbref_t    mbrefs[int];
+  int        width_mbs;
+  int        height_mbs;
+  string     case_name;
+
+  function automatic int slice_type_of(string name);
+    if (name == "SLICE_P") return 0;
+    if (name == "SLICE_B") return 1;
+    return 2;
+  endfunction
+
+  function automatic int wp_of(string name);
+    if (name == "WP_EXPLICIT") return 1;
+    if (name == "WP_IMPLICIT") return 2;
+    return 0;
+  endfunction
+
+  task automatic fail_load(string what);
+    $display("ERROR: %s", what);
+    $display("RESULT: 0 passed, 1 failed");
+    $finish;
+  endtask
+
+  function automatic void parse_ints(string line, int skip, ref int values[$]);
+    int pos;
+    int start;
+    int index;
+    values.delete();
+    pos   = 0;
+    index = 0;
+    while (pos < line.len()) begin
+      while (pos < line.len() && (line[pos] == " " || line[pos] == "\n")) pos++;
+      if (pos >= line.len()) break;
+      start = pos;
+      while (pos < line.len() && line[pos] != " " && line[pos] != "\n") pos++;
+      if (index >= skip) values.push_back(line.substr(start, pos - 1).atoi());
+      index++;
+    end
+  endfunction
+
+  task automatic load_slices();
+    int    fd;
+    string line;
+    string key;
+    string st;
+    string wp;
+    int    pic, sl, first_mb, idr, nri, fnum, w, h, cabac, cidc, qp, cqo, cqo2, t8;
+    int    ci, ds, d8, nr0, nr1, dbf, ao, bo, sid, slot, poc;
+    fd = $fopen($sformatf("dv/tests/cases/%s.slice.txt", case_name), "r");
+    if (fd == 0) fail_load("no slice file");
+    while ($fgets(line, fd)) begin
+      if (line.len() < 4 || line[0] == "#") continue;
+      void'($sscanf(line, "%s", key));
+      if (key == "SLICE") begin
+        slice_t s;
+        void'($sscanf(line, "%s %d %d %d %s %d %d %d %d %d %d %d %d %d %d %d %d %d %d %s %d %d %d %d %d %d %d %d",
+                      key, pic, sl, first_mb, st, idr, nri, fnum, w, h, cabac, cidc, qp, cqo, cqo2,
+                      t8, ci, ds, d8, wp, nr0, nr1, dbf, ao, bo, sid, slot, poc));
+        s.pic                      = pic;
+        s.number                   = sl;
+        s.hdr                      = '0;
+        s.hdr.ctx                  = 5'd3;
+        s.hdr.sp_tag               = 3'(slices.size());
+        s.hdr.first_mb             = MBADDR_W'(first_mb);
+        s.hdr.slice_type           = slice_type_e'(slice_type_of(st));
+        s.hdr.idr                  = idr[0];
+        s.hdr.nal_ref_idc          = 2'(nri);
+        s.hdr.frame_num            = 16'(fnum);
+        s.hdr.width_mbs            = (MBX_W+1)'(w);
+        s.hdr.height_mbs           = MBY_W'(h);
+        s.hdr.cabac                = cabac[0];
+        s.hdr.slice_qp             = QP_W'(qp);
+        s.hdr.t8x8_mode            = t8[0];
+        s.hdr.constrained_intra    = ci[0];
+        s.hdr.direct_spatial       = ds[0];
+        s.hdr.direct_8x8_inference = d8[0];
+        s.hdr.wp_mode              = wp_mode_e'(wp_of(wp));
+        s.hdr.num_ref_l0           = 6'(nr0);
+        s.hdr.num_ref_l1           = 6'(nr1);
+        s.hdr.dbf_idc              = 2'(dbf);
+        s.hdr.alpha_off            = 5'(ao);
+        s.hdr.beta_off             = 5'(bo);
+        s.hdr.slice_id             = 8'(sid);
+        s.hdr.cur_slot             = SLOT_W'(slot);
+        s.hdr.cur_poc              = POC_W'(poc);
+        width_mbs                  = w;
+        height_mbs                 = h;
+        slices.push_back(s);
+      end else if (key == "REF") begin
+        ref_line_t r;
+        void'($sscanf(line, "%s %d %d %d %d %d %d %d", key, r.pic, r.slice, r.list, r.idx,
+                      r.slot, r.poc, r.long_term));
+        ref_lines.push_back(r);
+      end else if (key == "DPB") begin
+        dpb_line_t d;
+        int        frame_num;
+        void'($sscanf(line, "%s %d %d %d %d %d", key, d.pic, d.slot, frame_num, d.poc, d.marking));
+        dpb_lines.push_back(d);
+      end else if (key == "PIC") begin
+        int job;
+        void'($sscanf(line, "%s %d %d %d", key, pic, job, slot));
+        pic_slot[pic] = slot;
+      end
+    end
+    $fclose(fd);
+  endtask
+
+  task automatic load_mbs();
+    int    fd;
+    string line;
+    string key;
+    int    pic, addr, lst;
+    int    values[$];
+    fd = $fopen($sformatf("dv/tests/cases/%s.mb.txt", case_name), "r");
+    if (fd == 0) fail_load("no macroblock file");
+    while ($fgets(line, fd)) begin
+      if (line.len() < 2 || line[0] == "#") continue;
+      void'($sscanf(line, "%s %d %d %d", key, pic, addr, lst));
+      if (key == "MB") begin
+        mbref_t r;
+        int     x, y, sl, t8, qy, qcb, qcr, i16, cm, nba, cbf, conceal, d16, d8;
+        string  mbc, part, s0, s1, s2, s3;
+        void'($sscanf(line, "%s %d %d %d %d %d %s %s %s %s %s %s %d %d %d %d %d %d %h %h %d %d %h",
+                      key, pic, addr, x, y, sl, mbc, part, s0, s1, s2, s3, t8, qy, qcb, qcr,
+                      i16, cm, nba, cbf, conceal, d16, d8));
+        r          = '{default: 0, mbc: "", part: "", sub: '{default: ""}};
+        r.pic      = pic;
+        r.addr     = addr;
+        r.slice    = sl;
+        r.mbc      = mbc;
+        r.part     = part;
+        r.sub      = '{s0, s1, s2, s3};
+        r.t8x8     = t8;
+        r.cbf      = cbf;
+        r.direct16 = d16;
+        r.direct8  = d8;
+        mbrefs[pic * 65536 + addr] = r;
+      end else if (key == "MOT") begin
+        parse_ints(line, 4, values);
+        for (int k = 0; k < 4; k++) begin
+          mbrefs[pic * 65536 + addr].pf[lst][k] = values[k];
+          mbrefs[pic * 65536 + addr].ri[lst][k] = values[4 + k];
+          mbrefs[pic * 65536 + addr].rs[lst][k] = values[8 + k];
+        end
+        for (int b = 0; b < 16; b++) begin
+          mbrefs[pic * 65536 + addr].mvx[lst][b] = values[12 + 2 * b];
+          mbrefs[pic * 65536 + addr].mvy[lst][b] = values[13 + 2 * b];
+        end
+      end else if (key == "MVD") begin
+        parse_ints(line, 4, values);
+        for (int b = 0; b < 16; b++) begin
+          mbrefs[pic * 65536 + addr].mvdx[lst][b] = values[2 * b];
+          mbrefs[pic * 65536 + addr].mvdy[lst][b] = values[2 * b + 1];
+        end
+      end else if (key == "IMPL") begin
+        parse_ints(line, 3, values);
+        for (int k = 0; k < 4; k++) mbrefs[pic * 65536 + addr].impl[k] = values[k];
+      end else if (key == "DBF") begin
+        parse_ints(line, 3, values);
+        for (int i = 0; i < 3; i++) mbrefs[pic * 65536 + addr].dbf[i] = values[i];
+        for (int i = 0; i < 16; i++) begin
+          mbrefs[pic * 65536 + addr].bs_v[i] = values[5 + i];
+          mbrefs[pic * 65536 + addr].bs_h[i] = values[21 + i];
+        end
+      end
+    end
+    $fclose(fd);
+  endtask
+
+  // ==========================================================================
+  // Scoreboard
+  // ==========================================================================
+
+  int passed;
+  int failed;
+  int reported;
+
+  task automatic check(bit ok, string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      if (reported < 40) $display("ERROR: %s", what);
+      reported++;
+    end
+  endtask
+
+  function automatic mb_class_e class_of(string name);
+    mb_class_e mbc;
+    mbc = mbc.first();
+    forever begin
+      if (mbc.name() == name) return mbc;
+      if (mbc == mbc.last()) break;
+      mbc = mbc.next();
+    end
+    return MBC_CONCEAL;
+  endfunction
+
+  function automatic part_e part_of(string name);
+    part_e part;
+    part = part.first();
+    forever begin
+      if (part.name() == name) return part;
+      if (part == part.last()) break;
+      part = part.next();
+    end
+    return PART_16X16;
+  endfunction
+
+  function automatic sub_part_e sub_of(string name);
+    sub_part_e sub;
+    sub = sub.first();
+    forever begin
+      if (sub.name() == name) return sub;
+      if (sub == sub.last()) break;
+      sub = sub.next();
+    end
+    return SUB_8X8;
+  endfunction
+
+  // Expected copy source of a concealed macroblock: RefPicList0[0], else the
+  // most recently decoded reference picture still in the DPB, else a fill
+  int conceal_every;
+  int expect_slot[int];
+
+  function automatic int recent_ref(int pic);
+    int best;
+    best = -1;
+    for (int p = pic - 1; p >= 0 && best < 0; p--) begin
+      foreach (dpb_lines[i]) begin
+        if (dpb_lines[i].pic == pic - 1 && dpb_lines[i].marking != 0 && pic_slot.exists(p)
+            && dpb_lines[i].slot == pic_slot[p]) begin
+          best = dpb_lines[i].slot;
+        end
+      end
+    end
+    return best;
+  endfunction
+
+  function automatic int conceal_source(int s);
+    foreach (ref_lines[i]) begin
+      if (ref_lines[i].pic == slices[s].pic && ref_lines[i].slice == slices[s].number
+          && ref_lines[i].list == 0 && ref_lines[i].idx == 0 && slices[s].hdr.slice_type != SLICE_I) begin
+        return ref_lines[i].slot;
+      end
+    end
+    return recent_ref(slices[s].pic);
+  endfunction
+
+  task automatic check_rec(mb_rec_t rec);
+    mbref_t r;
+    int     key;
+    int     pic;
+    string  where;
+    pic   = int'(rec.hdr.sp_tag) < 8 ? tag_pic[rec.hdr.sp_tag] : 0;
+    key   = pic * 65536 + int'(rec.hdr.mb_y) * width_mbs + int'(rec.hdr.mb_x);
+    where = $sformatf("pic %0d mb %0d", pic, key % 65536);
+    if (!mbrefs.exists(key)) begin
+      check(0, $sformatf("%s: no model record", where));
+      return;
+    end
+    r = mbrefs[key];
+    if (forced.exists(key)) begin
+      check(rec.mbc == MBC_CONCEAL, $sformatf("%s: class %s, concealed expected", where,
+                                              rec.mbc.name()));
+      if (expect_slot[key] < 0) begin
+        check(rec.conceal_fill, $sformatf("%s: no reference, fill expected", where));
+      end else begin
+        check(!rec.conceal_fill && int'(rec.ref_slot[0][0]) == expect_slot[key],
+              $sformatf("%s: copy from slot %0d fill %0d, expected slot %0d", where,
+                        rec.ref_slot[0][0], rec.conceal_fill, expect_slot[key]));
+      end
+      return;
+    end
+    // With forced concealment the neighbours differ from the model's decode
+    if (conceal_every > 0) begin
+      return;
+    end
+    for (int l = 0; l < 2; l++) begin
+      for (int k = 0; k < 4; k++) begin
+        check(int'(rec.pred_flag[l][k]) == r.pf[l][k],
+              $sformatf("%s %s: pred flag list %0d 8x8 %0d is %0d, model %0d", where, r.mbc, l,
+                        k, rec.pred_flag[l][k], r.pf[l][k]));
+        if (r.pf[l][k] != 0) begin
+          check(int'(rec.ref_idx[l][k]) == r.ri[l][k] && int'(rec.ref_slot[l][k]) == r.rs[l][k],
+                $sformatf("%s %s: list %0d 8x8 %0d ref %0d slot %0d, model %0d slot %0d", where,
+                          r.mbc, l, k, rec.ref_idx[l][k], rec.ref_slot[l][k], r.ri[l][k],
+                          r.rs[l][k]));
+        end
+      end
+      for (int b = 0; b < 16; b++) begin
+        int x;
+        int y;
+        x = r.pf[l][b / 4] != 0 ? int'(rec.mv[l][b].x) : 0;
+        y = r.pf[l][b / 4] != 0 ? int'(rec.mv[l][b].y) : 0;
+        if (x != r.mvx[l][b] || y != r.mvy[l][b]) begin
+          check(0, $sformatf("%s %s: list %0d mv %0d is (%0d, %0d), model (%0d, %0d)", where,
+                             r.mbc, l, b, x, y, r.mvx[l][b], r.mvy[l][b]));
+          break;
+        end
+      end
+    end
+    for (int k = 0; k < 4; k++) begin
+      check(int'(rec.impl_w1[k]) == r.impl[k],
+            $sformatf("%s %s: implicit w1 of 8x8 %0d is %0d, model %0d", where, r.mbc, k,
+                      rec.impl_w1[k], r.impl[k]));
+    end
+    check(int'(rec.dbf.filter_left) == r.dbf[0] && int'(rec.dbf.filter_top) == r.dbf[1]
+          && int'(rec.dbf.filter_inner) == r.dbf[2],
+          $sformatf("%s: filter flags %0d %0d %0d, model %0d %0d %0d", where,
+                    rec.dbf.filter_left, rec.dbf.filter_top, rec.dbf.filter_inner, r.dbf[0],
+                    r.dbf[1], r.dbf[2]));
+    for (int e = 0; e < 4; e++) begin
+      for (int s = 0; s < 4; s++) begin
+        if (int'(rec.dbf.bs_v[e][s]) != r.bs_v[4 * e + s]
+            || int'(rec.dbf.bs_h[e][s]) != r.bs_h[4 * e + s]) begin
+          check(0, $sformatf("%s %s: bs edge %0d seg %0d is v%0d h%0d, model v%0d h%0d", where,
+                             r.mbc, e, s, rec.dbf.bs_v[e][s], rec.dbf.bs_h[e][s],
+                             r.bs_v[4 * e + s], r.bs_h[4 * e + s]));
+          e = 4;
+          break;
+        end
+      end
+    end
+    if (r.mbc == "MBC_B" || r.mbc == "MBC_B_SKIP") b_count++;
+    if (r.direct16 != 0 || r.direct8 != 0 || r.mbc == "MBC_B_SKIP") direct_count++;
+  endtask
+
+  // ==========================================================================
+  // Records out
+  // ==========================================================================
+
+  int tag_pic [8];
+  int rec_count;
+  int b_count;
+  int direct_count;
+  bit forced [int];
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      mb_ready <= 1'b0;
+    end else begin
+      mb_ready <= ($urandom_range(99) < 70);
+      if (mb_valid && mb_ready && mb_rec.hdr.kind == REC_MB) begin
+        rec_count <= rec_count + 1;
+        check_rec(mb_rec);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // DRAM model: random latency and backpressure
+  // ==========================================================================
+
+  logic [AXI_DATA_W-1:0] dram [longint];
+  mem_req_t              rd_queue[$];
+  int                    rd_beat;
+  int                    rd_wait;
+  mem_req_t              wr_queue[$];
+  int                    wr_beat;
+  mem_wrsp_t             wrsp_queue[$];
+  int                    wrsp_wait;
+
+  function automatic logic [AXI_DATA_W-1:0] dram_read(longint addr);
+    if (dram.exists(addr)) return dram[addr];
+    return '0;
+  endfunction
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      mv_rsp_valid  <= 1'b0;
+      mv_wrsp_valid <= 1'b0;
+      rd_beat       <= 0;
+      wr_beat       <= 0;
+      rd_wait       <= 0;
+      wrsp_wait     <= 0;
+    end else begin
+      mv_req_ready  <= ($urandom_range(99) < 60);
+      mv_wreq_ready <= ($urandom_range(99) < 60);
+      mv_wdat_ready <= ($urandom_range(99) < 70);
+
+      if (mv_req_valid && mv_req_ready) rd_queue.push_back(mv_req);
+      if (mv_wreq_valid && mv_wreq_ready) wr_queue.push_back(mv_wreq);
+
+      if (mv_wdat_valid && mv_wdat_ready) begin
+        mem_req_t w;
+        w = wr_queue[0];
+        dram[longint'(w.addr) + 16 * wr_beat] = mv_wdat.data;
+        if (mv_wdat.last) begin
+          mem_wrsp_t rsp;
+          rsp.tag = w.tag;
+          rsp.err = 1'b0;
+          wrsp_queue.push_back(rsp);
+          void'(wr_queue.pop_front());
+          wr_beat <= 0;
+        end else begin
+          wr_beat <= wr_beat + 1;
+        end
+      end
+
+      if (mv_wrsp_valid && mv_wrsp_ready) begin
+        mv_wrsp_valid <= 1'b0;
+      end else if (!mv_wrsp_valid && wrsp_queue.size() != 0) begin
+        if (wrsp_wait == 0) begin
+          mv_wrsp_valid <= 1'b1;
+          mv_wrsp       <= wrsp_queue.pop_front();
+          wrsp_wait     <= $urandom_range(30);
+        end else begin
+          wrsp_wait <= wrsp_wait - 1;
+        end
+      end
+
+      if (mv_rsp_valid && mv_rsp_ready) begin
+        mv_rsp_valid <= 1'b0;
+        if (rd_beat == int'(rd_queue[0].len)) begin
+          void'(rd_queue.pop_front());
+          rd_beat <= 0;
+          rd_wait <= $urandom_range(40);
+        end else begin
+          rd_beat <= rd_beat + 1;
+        end
+      end else if (!mv_rsp_valid && rd_queue.size() != 0) begin
+        if (rd_wait == 0) begin
+          mv_rsp_valid <= 1'b1;
+          mv_rsp.data  <= dram_read(longint'(rd_queue[0].addr) + 16 * rd_beat);
+          mv_rsp.tag   <= rd_queue[0].tag;
+          mv_rsp.last  <= (rd_beat == int'(rd_queue[0].len));
+          mv_rsp.err   <= 1'b0;
+        end else begin
+          rd_wait <= rd_wait - 1;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Stimulus: references, the above window, then the record
+  // ==========================================================================
+
+  task automatic send_refs(int s);
+    int recent;
+    recent = recent_ref(slices[s].pic);
+    @(negedge clk_i);
+    ref_valid        = 1'b1;
+    ref_entry        = '0;
+    ref_entry.recent = 1'b1;
+    ref_entry.valid  = (recent >= 0);
+    ref_entry.slot   = SLOT_W'(recent);
+    @(negedge clk_i);
+    ref_valid = 1'b0;
+    foreach (ref_lines[i]) begin
+      if (ref_lines[i].pic == slices[s].pic && ref_lines[i].slice == slices[s].number) begin
+        @(negedge clk_i);
+        ref_valid           = 1'b1;
+        ref_entry           = '0;
+        ref_entry.list      = ref_lines[i].list[0];
+        ref_entry.idx       = REFIDX_W'(ref_lines[i].idx);
+        ref_entry.valid     = (ref_lines[i].slot >= 0);
+        ref_entry.long_term = ref_lines[i].long_term[0];
+        ref_entry.slot      = SLOT_W'(ref_lines[i].slot);
+        ref_entry.poc       = POC_W'(ref_lines[i].poc);
+        @(negedge clk_i);
+        ref_valid = 1'b0;
+      end
+    end
+  endtask
+
+  function automatic mb_syn_t make_syn(mbref_t r, int s, bit force_conceal);
+    mb_syn_t rec;
+    rec                    = '0;
+    rec.hdr.kind           = REC_MB;
+    rec.hdr.ctx            = 5'd3;
+    rec.hdr.sp_tag         = slices[s].hdr.sp_tag;
+    rec.hdr.mb_x           = MBX_W'(r.addr % width_mbs);
+    rec.hdr.mb_y           = MBY_W'(r.addr / width_mbs);
+    rec.hdr.first_in_slice = (r.addr == int'(slices[s].hdr.first_mb));
+    rec.slice_id           = 8'(r.slice);
+    if (force_conceal) begin
+      rec.mbc = MBC_CONCEAL;
+      return rec;
+    end
+    rec.mbc      = class_of(r.mbc);
+    rec.part     = part_of(r.part);
+    for (int k = 0; k < 4; k++) rec.sub_part[k] = sub_of(r.sub[k]);
+    rec.t8x8     = r.t8x8[0];
+    rec.cbf      = cbf_t'(r.cbf);
+    rec.nz_luma  = 16'(r.cbf);
+    rec.direct16 = r.direct16[0];
+    rec.direct8  = 4'(r.direct8);
+    for (int l = 0; l < 2; l++) begin
+      for (int k = 0; k < 4; k++) begin
+        // Syntax gives no flags or indices for direct 8x8 blocks
+        if (r.direct16 == 0 && r.direct8[k] == 0 && r.mbc != "MBC_B_SKIP") begin
+          rec.pred_flag[l][k] = r.pf[l][k][0];
+          rec.ref_idx[l][k]   = REFIDX_W'(r.ri[l][k]);
+        end
+      end
+      for (int b = 0; b < 16; b++) begin
+        rec.mvd[l][b].x = MV_W'(r.mvdx[l][b]);
+        rec.mvd[l][b].y = MV_W'(r.mvdy[l][b]);
+      end
+    end
+    return rec;
+  endfunction
+
+  task automatic run_slice(int s, int next_first);
+    int last;
+    last = (next_first > 0) ? next_first : width_mbs * height_mbs;
+    @(negedge clk_i);
+    above_start_valid       = 1'b1;
+    above_start.mb_x        = MBX_W'(int'(slices[s].hdr.first_mb) % width_mbs);
+    above_start.mb_y        = MBY_W'(int'(slices[s].hdr.first_mb) / width_mbs);
+    above_start.width_mbs   = (MBX_W+1)'(width_mbs);
+    @(negedge clk_i);
+    above_start_valid = 1'b0;
+    for (int addr = int'(slices[s].hdr.first_mb); addr < last; addr++) begin
+      int     key;
+      bit     force_conceal;
+      mbref_t r;
+      key = slices[s].pic * 65536 + addr;
+      if (!mbrefs.exists(key)) continue;
+      r = mbrefs[key];
+      force_conceal = conceal_every > 0 && (addr % conceal_every) == conceal_every - 1;
+      if (force_conceal) begin
+        forced[key]      = 1;
+        expect_slot[key] = conceal_source(s);
+      end
+      while (!above_valid) @(negedge clk_i);
+      above_ready = 1'b1;
+      syn_above   = above_win;
+      @(negedge clk_i);
+      above_ready = 1'b0;
+      repeat ($urandom_range(3)) @(negedge clk_i);
+      syn       = make_syn(r, s, force_conceal);
+      syn_hdr   = slices[s].hdr;
+      syn_valid = 1'b1;
+      @(posedge clk_i);
+      while (!syn_ready) @(posedge clk_i);
+      @(negedge clk_i);
+      syn_valid = 1'b0;
+      mb_count++;
+    end
+  endtask
+
+  int mb_count;
+  int cycles;
+
+  initial begin
+    int n_slices;
+    int seed;
+    if (!$value$plusargs("case=%s", case_name)) case_name = "b_spatial";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("conceal=%d", conceal_every)) conceal_every = 0;
+    void'($urandom(seed));
+    load_slices();
+    load_mbs();
+    passed = 0; failed = 0; reported = 0;
+    rec_count = 0; mb_count = 0; b_count = 0; direct_count = 0;
+    syn_valid = 1'b0; syn = '0; syn_above = '0; syn_hdr = '0; pic_start = 1'b0;
+    ref_valid = 1'b0; ref_entry = '0; above_start_valid = 1'b0; above_start = '0;
+    above_ready = 1'b0;
+    repeat (5) @(posedge clk_i);
+    rst_ni = 1'b1;
+
+    n_slices = slices.size();
+    for (int s = 0; s < n_slices; s++) begin
+      int next_first;
+      if (!mbrefs.exists(slices[s].pic * 65536 + int'(slices[s].hdr.first_mb))) break;
+      next_first = (s + 1 < n_slices && slices[s + 1].pic == slices[s].pic)
+                 ? int'(slices[s + 1].hdr.first_mb) : 0;
+      tag_pic[slices[s].hdr.sp_tag] = slices[s].pic;
+      // Records of the previous slice leave before its tag is reused
+      while (busy || mb_valid) @(negedge clk_i);
+      send_refs(s);
+      if (s == 0 || slices[s - 1].pic != slices[s].pic) begin
+        @(negedge clk_i);
+        pic_start = 1'b1;
+        @(negedge clk_i);
+        pic_start = 1'b0;
+      end
+      run_slice(s, next_first);
+    end
+    while (busy || mb_valid) @(negedge clk_i);
+    repeat (200) @(negedge clk_i);
+    check(rec_count == mb_count, $sformatf("%0d records for %0d macroblocks", rec_count, mb_count));
+    check(mb_count > 0, "no macroblocks");
+    $display("%0d macroblocks, %0d B, %0d with direct prediction", mb_count, b_count, direct_count);
+    $display("RESULT: %0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+  always_ff @(posedge clk_i) begin
+    cycles <= cycles + 1;
+    if (cycles > WATCHDOG) begin
+      $display("ERROR: watchdog expired after %0d macroblocks, MVP state %s", mb_count,
+               u_mvp.state_q.name());
+      $display("RESULT: %0d passed, %0d failed", passed, failed + 1);
+      $finish;
+    end
+  end
+
+  initial cycles = 0;
+
+endmodule
