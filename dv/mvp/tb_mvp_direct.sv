@@ -729,6 +729,16 @@ module tb_mvp_direct;
 
   int mb_count;
   int cycles;
+  int col_cycles;
+  int col_waits;
+
+  // Cycles a macroblock waits for its co-located motion
+  always_ff @(posedge clk_i) begin
+    if (rst_ni && u_mvp.state_q == u_mvp.MS_COL) begin
+      col_cycles <= col_cycles + 1;
+      if (u_mvp.col_phase_q == u_mvp.CP_ADDR) col_waits <= col_waits + 1;
+    end
+  end
 
   initial begin
     int n_slices;
@@ -741,6 +751,7 @@ module tb_mvp_direct;
     load_mbs();
     passed = 0; failed = 0; reported = 0;
     rec_count = 0; mb_count = 0; b_count = 0; direct_count = 0;
+    col_cycles = 0; col_waits = 0;
     syn_valid = 1'b0; syn = '0; syn_above = '0; syn_hdr = '0; pic_start = 1'b0;
     ref_valid = 1'b0; ref_entry = '0; above_start_valid = 1'b0; above_start = '0;
     above_ready = 1'b0;
@@ -770,6 +781,9 @@ module tb_mvp_direct;
     check(rec_count == mb_count, $sformatf("%0d records for %0d macroblocks", rec_count, mb_count));
     check(mb_count > 0, "no macroblocks");
     $display("%0d macroblocks, %0d B, %0d with direct prediction", mb_count, b_count, direct_count);
+    if (col_waits > 0) begin
+      $display("MEASURE co-located wait: %0d cycles over %0d macroblocks", col_cycles, col_waits);
+    end
     $display("RESULT: %0d passed, %0d failed", passed, failed);
     $finish;
   end

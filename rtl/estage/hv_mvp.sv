@@ -102,9 +102,8 @@ module hv_mvp
     MS_RESTORE
   } state_e;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [0:0] {
     CP_ADDR,
-    CP_REQ,
     CP_WAIT
   } col_phase_e;
 
@@ -344,6 +343,9 @@ module hv_mvp
   endfunction
 
   col_mb_t                       col;
+  col_mb_t                       col_q;
+
+  assign col = col_q;
   logic [1:0][5:0]               sref_new;
   mv_t [1:0][15:0]               sdir_mv;
   logic [1:0][3:0]               sdir_pf;
@@ -590,14 +592,35 @@ module hv_mvp
   logic                  set_issued;
   logic [MBADDR_W-1:0]   set_issued_addr;
   logic [AXI_ADDR_W-1:0] col_addr;
-  logic                  cr_ready;
-  logic                  cr_done;
-  logic [8*AXI_DATA_W-1:0] cr_data;
 
   assign col_addr = col_base_q + AXI_ADDR_W'({mb_addr_q, 7'd0});
-  assign col      = col_mb_t'(cr_data);
-  assign aw_valid = (state_q == MS_OUT) && is_mb && !(out_valid_q && !mb_ready_i) && cw_ready;
-  assign cw_valid = (state_q == MS_OUT) && is_mb && !(out_valid_q && !mb_ready_i) && aw_ready;
+
+  // ==========================================================================
+  // Co-located motion of the next macroblocks of a B slice, read ahead
+  // ==========================================================================
+
+  localparam int unsigned AHEAD = 2;
+
+  logic                  pf_run_q;
+  logic                  pf_base_ok_q;
+  logic [1:0]            pf_left_q;
+  logic [MBADDR_W-1:0]   pf_mb_q;
+  logic [AXI_ADDR_W-1:0] pf_base_q;
+  logic [MBADDR_W-1:0]   pic_mbs;
+  logic                  own_load;
+  logic                  pf_load;
+  logic                  cl_load;
+  logic [MBADDR_W-1:0]   cl_mb;
+  logic [AXI_ADDR_W-1:0] cl_addr;
+  col_state_e            cl_state;
+  col_mb_t               cl_data;
+
+  assign pic_mbs  = MBADDR_W'(hdr_q.width_mbs) * MBADDR_W'(hdr_q.height_mbs);
+  assign own_load = (state_q == MS_COL) && (col_phase_q == CP_WAIT);
+  assign pf_load  = pf_run_q && pf_base_ok_q && !own_load && pf_mb_q < pic_mbs;
+  assign cl_load  = own_load || pf_load;
+  assign cl_mb    = own_load ? mb_addr_q : pf_mb_q;
+  assign cl_addr  = own_load ? col_addr_q : pf_base_q + AXI_ADDR_W'({pf_mb_q, 7'd0});
 
   hv_mvp_mem u_mem (
     .clk_i             (clk_i),
@@ -624,12 +647,12 @@ module hv_mvp
     .cw_addr_i         (col_addr),
     .cw_slot_i         (hdr_q.cur_slot),
     .cw_data_i         (col_data),
-    .cr_valid_i        (state_q == MS_COL && col_phase_q == CP_REQ),
-    .cr_ready_o        (cr_ready),
-    .cr_addr_i         (col_addr_q),
-    .cr_slot_i         (active_q[1][0].slot),
-    .cr_done_o         (cr_done),
-    .cr_data_o         (cr_data),
+    .cl_load_i         (cl_load),
+    .cl_mb_i           (cl_mb),
+    .cl_addr_i         (cl_addr),
+    .cl_slot_i         (active_q[1][0].slot),
+    .cl_state_o        (cl_state),
+    .cl_data_o         (cl_data),
     .set_issued_i      (set_issued),
     .set_issued_addr_i (set_issued_addr),
     .mv_req_valid_o    (mv_req_valid_o),
@@ -771,6 +794,36 @@ module hv_mvp
   assign set_issued      = restore_done_o;
   assign set_issued_addr = save_back.next_addr;
 
+  // Read ahead from the macroblock after the one taken
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pf_run_q     <= 1'b0;
+      pf_base_ok_q <= 1'b0;
+      pf_left_q    <= '0;
+      pf_mb_q      <= '0;
+      pf_base_q    <= '0;
+    end else if (state_q == MS_IDLE && syn_valid_i && syn_ready_o && !save_go && !restore_go) begin
+      pf_run_q     <= syn_i.hdr.kind == REC_MB && syn_hdr_i.slice_type == SLICE_B;
+      pf_base_ok_q <= 1'b0;
+      pf_left_q    <= 2'(AHEAD);
+      pf_mb_q      <= MBADDR_W'(syn_i.hdr.mb_y) * MBADDR_W'(syn_hdr_i.width_mbs)
+                    + MBADDR_W'(syn_i.hdr.mb_x) + 1'b1;
+    end else if (pf_run_q && !pf_base_ok_q) begin
+      pf_base_ok_q <= 1'b1;
+      pf_run_q     <= active_q[1][0].valid;
+      pf_base_q    <= frame_base_i
+                    + (AXI_ADDR_W'(active_q[1][0].slot) * AXI_ADDR_W'(slot_stride_i) << PAGE_SHIFT)
+                    + AXI_ADDR_W'(pic_mbs) * 384;
+    end else if (pf_run_q && !own_load) begin
+      pf_mb_q   <= pf_mb_q + 1'b1;
+      pf_left_q <= pf_left_q - 1'b1;
+      pf_run_q  <= (pf_left_q != 2'd1);
+    end
+  end
+  assign aw_valid = (state_q == MS_OUT) && is_mb && !(out_valid_q && !mb_ready_i) && cw_ready;
+  assign cw_valid = (state_q == MS_OUT) && is_mb && !(out_valid_q && !mb_ready_i) && aw_ready;
+
+
   // ==========================================================================
   // Sequencer
   // ==========================================================================
@@ -799,6 +852,7 @@ module hv_mvp
       mb_addr_q      <= '0;
       col_base_q     <= '0;
       col_addr_q     <= '0;
+      col_q          <= '0;
       sref_q         <= '0;
       smv_q          <= '0;
       szero_q        <= 1'b0;
@@ -886,17 +940,13 @@ module hv_mvp
               col_addr_q  <= frame_base_i
                            + (AXI_ADDR_W'(active_q[1][0].slot) * AXI_ADDR_W'(slot_stride_i)
                               << PAGE_SHIFT)
-                           + AXI_ADDR_W'(MBADDR_W'(hdr_q.width_mbs) * MBADDR_W'(hdr_q.height_mbs)) * 384
+                           + AXI_ADDR_W'(pic_mbs) * 384
                            + AXI_ADDR_W'({mb_addr_q, 7'd0});
-              col_phase_q <= CP_REQ;
-            end
-            CP_REQ: begin
-              if (cr_ready) begin
-                col_phase_q <= CP_WAIT;
-              end
+              col_phase_q <= CP_WAIT;
             end
             default: begin
-              if (cr_done) begin
+              if (cl_state == CE_READY) begin
+                col_q <= cl_data;
                 if (hdr_q.direct_spatial) begin
                   state_q <= MS_SREF;
                 end else begin
@@ -1071,7 +1121,7 @@ module hv_mvp
   `HV_ASSERT_HANDSHAKE(a_mb_out, mb_valid_o, mb_ready_i, mb_o)
   `HV_ASSERT(a_syn_idle, !(syn_valid_i && syn_ready_o) || state_q == MS_IDLE)
   `HV_ASSERT(a_skip_one_part, !(state_q == MS_PART && (skip || direct16)) || part_idx_q == '0)
-  `HV_ASSERT(a_col_ref, !(state_q == MS_COL && col_phase_q == CP_REQ) || active_q[1][0].valid)
+  `HV_ASSERT(a_col_ref, !own_load || active_q[1][0].valid)
   `HV_ASSERT(a_l1_found, !(state_q == MS_PART && b_inter && above_ok) || l1_hit)
   `HV_ASSERT(a_out_pair, !(emit && is_mb) || (aw_ready && cw_ready))
   `HV_ASSERT(a_save_fits, MVP_SAVE_BEATS * AXI_DATA_W / 8 <= 512)

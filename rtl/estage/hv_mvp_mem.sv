@@ -44,13 +44,13 @@ module hv_mvp_mem
   input  logic [SLOT_W-1:0]     cw_slot_i,
   input  logic [8*AXI_DATA_W-1:0] cw_data_i,
 
-  // Co-located motion reads of one macroblock
-  input  logic                  cr_valid_i,
-  output logic                  cr_ready_o,
-  input  logic [AXI_ADDR_W-1:0] cr_addr_i,
-  input  logic [SLOT_W-1:0]     cr_slot_i,
-  output logic                  cr_done_o,
-  output logic [8*AXI_DATA_W-1:0] cr_data_o,
+  // Co-located motion of a macroblock: looked up, and loaded when asked for
+  input  logic                  cl_load_i,
+  input  logic [MBADDR_W-1:0]   cl_mb_i,
+  input  logic [AXI_ADDR_W-1:0] cl_addr_i,
+  input  logic [SLOT_W-1:0]     cl_slot_i,
+  output col_state_e            cl_state_o,
+  output col_mb_t               cl_data_o,
 
   // Writer position after a restore
   input  logic                  set_issued_i,
@@ -127,6 +127,31 @@ module hv_mvp_mem
   logic [PEND-1:0]          pend_valid_q;
   logic [PEND-1:0][MBADDR_W-1:0] pend_addr_q;
 
+  localparam logic [MEM_TAG_W-1:0] COL_TAG = MEM_TAG_W'(8'h40);
+  localparam int unsigned          COL_ENTRIES = 4;
+
+  // Co-located entries by macroblock address modulo 4
+  col_state_e [COL_ENTRIES-1:0]                  ce_state_q;
+  logic [COL_ENTRIES-1:0][MBADDR_W-1:0]          ce_mb_q;
+  logic [COL_ENTRIES-1:0][AXI_ADDR_W-1:0]        ce_addr_q;
+  logic [COL_ENTRIES-1:0][SLOT_W-1:0]            ce_slot_q;
+  logic [COL_ENTRIES-1:0][CTX_W-1:0]             ce_ctx_q;
+  logic [COL_ENTRIES-1:0][2:0]                   ce_beat_q;
+  col_mb_t [COL_ENTRIES-1:0]                     ce_data_q;
+  logic                                          ce_issue;
+  logic [1:0]                                    ce_pick;
+
+  always_comb begin
+    ce_issue = 1'b0;
+    ce_pick  = '0;
+    for (int e = COL_ENTRIES - 1; e >= 0; e--) begin
+      if (ce_state_q[e] == CE_NEED) begin
+        ce_issue = !req_valid_q;
+        ce_pick  = 2'(e);
+      end
+    end
+  end
+
   // Oldest record the current macroblock needs (its above-left)
   assign horizon = cur_addr_q - saddr_t'(width_q) - saddr_t'(1);
   assign rd_slot = rd_next_q[1:0];
@@ -140,7 +165,7 @@ module hv_mvp_mem
     end
   end
 
-  assign rd_allowed = running_q && !restart_wait_q && !start_valid_i && !req_valid_q && !cr_valid_i
+  assign rd_allowed = running_q && !restart_wait_q && !start_valid_i && !req_valid_q && !ce_issue
                    && (rd_next_q >= 0)
                    && (rd_next_q - horizon < saddr_t'(RING)) && rd_write_ok
                    && !slot_busy_q[rd_slot]
@@ -150,27 +175,20 @@ module hv_mvp_mem
   assign rsp_slot = mv_rsp_i.tag[1:0];
 
   // Reads are claimed in the ring when they are latched, then held until taken
-  localparam logic [MEM_TAG_W-1:0] COL_TAG = MEM_TAG_W'(8'h40);
-
-  logic cr_fire;
-
-  assign cr_fire    = cr_valid_i && !req_valid_q;
-  assign cr_ready_o = cr_fire;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       req_valid_q <= 1'b0;
       req_q       <= '0;
-    end else if (cr_fire) begin
+    end else if (ce_issue) begin
       req_valid_q <= 1'b1;
       req_q       <= '0;
-      req_q.ctx   <= ctx_i;
+      req_q.ctx   <= ce_ctx_q[ce_pick];
       req_q.win   <= WIN_FRAME;
-      req_q.addr  <= cr_addr_i;
+      req_q.addr  <= ce_addr_q[ce_pick];
       req_q.len   <= AXI_LEN_W'(COL_BEATS - 1);
       req_q.swz   <= 1'b1;
-      req_q.slot  <= cr_slot_i;
-      req_q.tag   <= COL_TAG;
+      req_q.slot  <= ce_slot_q[ce_pick];
+      req_q.tag   <= COL_TAG | MEM_TAG_W'(ce_pick);
     end else if (rd_fire) begin
       req_valid_q   <= 1'b1;
       req_q         <= '0;
@@ -280,36 +298,65 @@ module hv_mvp_mem
   end
 
   // ==========================================================================
-  // Co-located motion responses
+  // Co-located entries: load, responses and lookup
   // ==========================================================================
 
-  logic [2:0] cr_beat_q;
-  logic       cr_rsp;
-  logic       cr_pending_q;
+  logic [1:0] cl_index;
+  logic       cl_match;
+  logic       ce_rsp;
+  logic [1:0] ce_rsp_index;
 
-  assign cr_rsp = mv_rsp_valid_i && mv_rsp_i.tag[6];
+  assign cl_index     = cl_mb_i[1:0];
+  assign cl_match     = ce_mb_q[cl_index] == cl_mb_i && ce_addr_q[cl_index] == cl_addr_i;
+  assign cl_state_o   = cl_match ? ce_state_q[cl_index] : CE_NONE;
+  assign cl_data_o    = ce_data_q[cl_index];
+  assign ce_rsp       = mv_rsp_valid_i && mv_rsp_i.tag[6];
+  assign ce_rsp_index = mv_rsp_i.tag[1:0];
 
+  // An entry in flight is never taken over, so its data stays its own
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cr_beat_q    <= '0;
-      cr_done_o    <= 1'b0;
-      cr_pending_q <= 1'b0;
+      ce_state_q <= {COL_ENTRIES{CE_NONE}};
+      ce_mb_q    <= '0;
+      ce_addr_q  <= '0;
+      ce_slot_q  <= '0;
+      ce_ctx_q   <= '0;
+      ce_beat_q  <= '0;
     end else begin
-      if (cr_fire) begin
-        cr_pending_q <= 1'b1;
-      end else if (cr_rsp && mv_rsp_i.last) begin
-        cr_pending_q <= 1'b0;
+      if (cl_load_i && !cl_match && ce_state_q[cl_index] != CE_FLIGHT) begin
+        ce_state_q[cl_index] <= CE_NEED;
+        ce_mb_q[cl_index]    <= cl_mb_i;
+        ce_addr_q[cl_index]  <= cl_addr_i;
+        ce_slot_q[cl_index]  <= cl_slot_i;
+        ce_ctx_q[cl_index]   <= ctx_i;
       end
-      cr_done_o <= cr_rsp && mv_rsp_i.last;
-      if (cr_rsp) begin
-        cr_beat_q <= mv_rsp_i.last ? '0 : cr_beat_q + 1'b1;
+      if (ce_issue) begin
+        ce_state_q[ce_pick] <= CE_FLIGHT;
+        ce_beat_q[ce_pick]  <= '0;
+      end
+      if (ce_rsp) begin
+        ce_beat_q[ce_rsp_index] <= ce_beat_q[ce_rsp_index] + 1'b1;
+        if (mv_rsp_i.last) begin
+          ce_state_q[ce_rsp_index] <= CE_READY;
+        end
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (cr_rsp) begin
-      cr_data_o[cr_beat_q*AXI_DATA_W +: AXI_DATA_W] <= mv_rsp_i.data;
+    if (ce_rsp) begin
+      ce_data_q[ce_rsp_index][ce_beat_q[ce_rsp_index]*AXI_DATA_W +: AXI_DATA_W] <= mv_rsp_i.data;
+    end
+  end
+
+  logic ce_busy;
+
+  always_comb begin
+    ce_busy = 1'b0;
+    for (int e = 0; e < COL_ENTRIES; e++) begin
+      if (ce_state_q[e] == CE_NEED || ce_state_q[e] == CE_FLIGHT) begin
+        ce_busy = 1'b1;
+      end
     end
   end
 
@@ -568,7 +615,7 @@ module hv_mvp_mem
 
   assign writes_idle_o = !ab_valid_q && !cb_valid_q && (pend_valid_q == '0) && (col_out_q == '0)
                       && (wr_state_q == WS_IDLE);
-  assign idle_o        = writes_idle_o && (rd_inflight_q == '0) && !cr_pending_q;
+  assign idle_o        = writes_idle_o && (rd_inflight_q == '0) && !ce_busy;
 
   // ==========================================================================
   // Assertions
@@ -585,7 +632,7 @@ module hv_mvp_mem
   `HV_ASSERT_HANDSHAKE(a_wr_dat, mv_wdat_valid_o, mv_wdat_ready_i, mv_wdat_o)
   `HV_ASSERT(a_rsp_busy, !rsp_fire || slot_busy_q[rsp_slot])
   `HV_ASSERT(a_rec_fits, $bits(edge_t) + $bits(list_edge_t) <= REC_BEATS * AXI_DATA_W)
-  `HV_ASSERT(a_col_one, !(cr_fire && cr_pending_q))
+  `HV_ASSERT(a_col_rsp, !ce_rsp || ce_state_q[ce_rsp_index] == CE_FLIGHT)
   `HV_ASSERT(a_inflight_max, rd_inflight_q <= 3'(RING))
   `HV_ASSERT(a_pend_resp, !(mv_wrsp_valid_i && !mv_wrsp_i.tag[7]) || pend_valid_q[mv_wrsp_i.tag[1:0]])
 

@@ -53,6 +53,14 @@ package hv_mvp_pkg;
     mv_t [15:0]                 mv;
   } col_mb_t;
 
+  // Co-located entry of the MVP's memory client
+  typedef enum logic [1:0] {
+    CE_NONE,
+    CE_NEED,
+    CE_FLIGHT,
+    CE_READY
+  } col_state_e;
+
   // Corner 4x4 block of an 8x8 block under direct_8x8_inference_flag
   function automatic logic [3:0] corner_blk(input logic [1:0] b8);
     return {b8, b8};
