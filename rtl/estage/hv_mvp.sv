@@ -1122,7 +1122,7 @@ module hv_mvp
   `HV_ASSERT(a_syn_idle, !(syn_valid_i && syn_ready_o) || state_q == MS_IDLE)
   `HV_ASSERT(a_skip_one_part, !(state_q == MS_PART && (skip || direct16)) || part_idx_q == '0)
   `HV_ASSERT(a_col_ref, !own_load || active_q[1][0].valid)
-  `HV_ASSERT(a_l1_found, !(state_q == MS_PART && b_inter && above_ok) || l1_hit)
+  `HV_ASSERT(a_l1_found, !(state_q == MS_BS && is_mb && !conceal && win_q.b_valid) || l1_hit)
   `HV_ASSERT(a_out_pair, !(emit && is_mb) || (aw_ready && cw_ready))
   `HV_ASSERT(a_save_fits, MVP_SAVE_BEATS * AXI_DATA_W / 8 <= 512)
 
