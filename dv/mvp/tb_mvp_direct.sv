@@ -688,9 +688,19 @@ module tb_mvp_direct;
     return rec;
   endfunction
 
+  // The window taker runs up to ahead macroblocks in front of the records,
+  // as the syntax decoder does
+  int         ahead;
+  above_win_t windows[$];
+
   task automatic run_slice(int s, int next_first);
     int last;
+    int addrs[$];
     last = (next_first > 0) ? next_first : width_mbs * height_mbs;
+    for (int addr = int'(slices[s].hdr.first_mb); addr < last; addr++) begin
+      if (mbrefs.exists(slices[s].pic * 65536 + addr)) addrs.push_back(addr);
+    end
+    windows.delete();
     @(negedge clk_i);
     above_start_valid       = 1'b1;
     above_start.mb_x        = MBX_W'(int'(slices[s].hdr.first_mb) % width_mbs);
@@ -698,33 +708,43 @@ module tb_mvp_direct;
     above_start.width_mbs   = (MBX_W+1)'(width_mbs);
     @(negedge clk_i);
     above_start_valid = 1'b0;
-    for (int addr = int'(slices[s].hdr.first_mb); addr < last; addr++) begin
-      int     key;
-      bit     force_conceal;
-      mbref_t r;
-      key = slices[s].pic * 65536 + addr;
-      if (!mbrefs.exists(key)) continue;
-      r = mbrefs[key];
-      force_conceal = conceal_every > 0 && (addr % conceal_every) == conceal_every - 1;
-      if (force_conceal) begin
-        forced[key]      = 1;
-        expect_slot[key] = conceal_source(s);
+    fork
+      begin
+        foreach (addrs[i]) begin
+          while (windows.size() >= ahead || !above_valid) @(negedge clk_i);
+          above_ready = 1'b1;
+          windows.push_back(above_win);
+          @(negedge clk_i);
+          above_ready = 1'b0;
+          repeat ($urandom_range(8)) @(negedge clk_i);
+        end
       end
-      while (!above_valid) @(negedge clk_i);
-      above_ready = 1'b1;
-      syn_above   = above_win;
-      @(negedge clk_i);
-      above_ready = 1'b0;
-      repeat ($urandom_range(3)) @(negedge clk_i);
-      syn       = make_syn(r, s, force_conceal);
-      syn_hdr   = slices[s].hdr;
-      syn_valid = 1'b1;
-      @(posedge clk_i);
-      while (!syn_ready) @(posedge clk_i);
-      @(negedge clk_i);
-      syn_valid = 1'b0;
-      mb_count++;
-    end
+      begin
+        foreach (addrs[i]) begin
+          int     key;
+          bit     force_conceal;
+          mbref_t r;
+          key = slices[s].pic * 65536 + addrs[i];
+          r   = mbrefs[key];
+          force_conceal = conceal_every > 0 && (addrs[i] % conceal_every) == conceal_every - 1;
+          if (force_conceal) begin
+            forced[key]      = 1;
+            expect_slot[key] = conceal_source(s);
+          end
+          while (windows.size() == 0) @(negedge clk_i);
+          repeat ($urandom_range(3)) @(negedge clk_i);
+          syn_above = windows.pop_front();
+          syn       = make_syn(r, s, force_conceal);
+          syn_hdr   = slices[s].hdr;
+          syn_valid = 1'b1;
+          @(posedge clk_i);
+          while (!syn_ready) @(posedge clk_i);
+          @(negedge clk_i);
+          syn_valid = 1'b0;
+          mb_count++;
+        end
+      end
+    join
   endtask
 
   int mb_count;
@@ -746,6 +766,7 @@ module tb_mvp_direct;
     if (!$value$plusargs("case=%s", case_name)) case_name = "b_spatial";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("conceal=%d", conceal_every)) conceal_every = 0;
+    if (!$value$plusargs("ahead=%d", ahead)) ahead = 2;
     void'($urandom(seed));
     load_slices();
     load_mbs();
