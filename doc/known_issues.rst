@@ -17,12 +17,20 @@ Motion compensation in the pipeline         ``hv_mc`` is built and passes its ow
                                             so P and B pictures do not decode through the
                                             top level
 B slices in the E stage                     ``hv_mbsyn`` treats a B slice as a syntax error.
-                                            Spatial and temporal direct, implicit weights and
-                                            B-slice motion-vector prediction are not built.
-                                            ``hv_cabad`` and ``hv_picmgr`` already handle B
-Concealment copy from a reference picture   Needs motion compensation. Concealed macroblocks
-                                            are filled with 128 when list 0 is empty, and the
-                                            most recent DPB reference is not used as fallback
+                                            ``hv_mvp`` predicts B macroblocks (both lists,
+                                            spatial and temporal direct, implicit weights, B
+                                            boundary strengths) and passes its own bench on
+                                            the model's records, so only the syntax is
+                                            missing. ``hv_cabad`` and ``hv_picmgr`` already
+                                            handle B
+Concealment copy from a reference picture   Needs motion compensation. ``hv_mvp`` names
+                                            RefPicList0[0] as the copy source, or else the
+                                            DPB's most recent reference picture from a
+                                            reference entry with ``recent`` set, but
+                                            ``hv_picmgr`` does not send that entry yet, so a
+                                            concealed macroblock of a slice with an empty
+                                            list 0 is filled with 128. ``hv_bsfe`` must skip
+                                            such an entry when it writes reference POCs
 Concealment of the slice tail               Macroblocks that no slice covers after an error
                                             are concealed only by a following slice's gap
 E save of the slice parameter entry image   The entry stays allocated while a context is
@@ -47,8 +55,8 @@ Test                                Reason
 ``estage/switch_slices``            After a resume at a NAL switch point the front end skips
                                     the next slice (picture 1, first_mb 4), whose macroblocks
                                     then come out as a concealed gap
-``top/cavlc_p``, ``top/errors_sps``  Motion compensation is not wired into R, so the first P
-                                    picture stops the R stage
+``top/cavlc_p``,                    Motion compensation is not wired into R, so the first P
+``top/errors_sps``                  picture stops the R stage
 ``top/multi_cavlc``,                Two or more contexts decoding at the same time: the slice
 ``top/multi_cabac``                 parameter table sees a free of an entry that is not
                                     allocated (``a_free_busy``), or no job record arrives
@@ -120,10 +128,22 @@ design, and are not fixed.
 - ``hv_mem`` needs every client to take its responses, needs bank_lo of at
   least 8 (an assertion checks it, the register does not), and its response
   buffer RAM of 4,128 bits is just over the macro threshold.
-- Mutant 26 (the P_Skip zero-predictor condition of ``hv_mvp``) survives
-  every mvp test, because no test stream puts a skipped macroblock beside an
-  intra or non-zero-reference neighbour with zero motion. The mvp share of
-  the mutants stays out of CI until such a test exists.
+- ``hv_mvp`` switches to the reference lists staged by the picture manager
+  when the first macroblock of a slice arrives. Entries of the next slice
+  that arrive before that macroblock would be taken for the current slice.
+  No test sends them that early.
+- ``hv_mvp`` reads the co-located motion of the next two macroblocks of a B
+  slice ahead, with the current slice's RefPicList1[0]. The first direct
+  macroblock of each slice waits for a whole read, and a read ahead across
+  a slice boundary is wasted and read again. ``mvp/b_pyramid_qcif`` prints
+  the wait (MEASURE line).
+- List 1 of the above neighbours is taken from a four-entry table that
+  ``hv_mvp_mem`` fills when the syntax decoder takes a window, so the syntax
+  decoder must not run more than three windows ahead of ``hv_mvp``
+  (assertion ``a_l1_found``).
+- The direct, implicit-weight and DistScaleFactor paths of ``hv_mvp`` have
+  not been timed, and its cycles per B macroblock have not been measured
+  against the 64-cycle budget.
 - Mutant 30 (the interpolation stage's busy flag of ``hv_mc``) survives
   ``mc/drain_mid``, because no test checks that a context stays busy while
   its samples are in the interpolation pipeline. The mc share of the

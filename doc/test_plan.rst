@@ -73,6 +73,16 @@ CABAC slices ending in cabac_zero_words                            cabad/zero_wo
 Bins per cycle on a residual-heavy intra stream                    cabad/rate_qp0
 Macroblock records of every stream against the model               mbsyn/*
 Motion vectors, reference slots and BS against the model           mvp/*
+B prediction of both lists with the 16x8 and 8x16 rules, direct    mvp/b_spatial
+modes, implicit weights and B boundary strengths against the
+model's records (also mvp/b_explicit, b_pyramid, b_pyramid_qcif)
+Temporal direct with an intra co-located block                     mvp/b_temporal
+Spatial direct colZeroFlag with a long-term and a short-term       mvp/b_long_term
+RefPicList1[0]
+P_Skip beside an intra neighbour and beside one with reference     mvp/pskip_nb
+index 1 and zero motion
+Copy source of concealed macroblocks: RefPicList0[0], the DPB's    mvp/conceal_l0
+most recent reference or a fill (also mvp/conceal_dpb)
 Records with a switch at every switch point equal the unswitched   estage/switch_cabac
 records (R1, R2)
 Gap before a slice concealed in raster order (S5)                  mbsyn/gap_cavlc
