@@ -108,38 +108,23 @@ module hv_mvp
   } col_phase_e;
 
   // ==========================================================================
-  // Reference lists: staged for the next slice, active for the current one
+  // Active reference lists and the concealment source
   // ==========================================================================
 
-  ref_list_t [1:0]          stage_q;
   ref_list_t [1:0]          active_q;
-  ref_list_t [1:0]          stage_used;
   logic [SP_TAG_W-1:0]      active_tag_q;
   logic                     active_set_q;
-
-  // Most recent reference picture of the DPB, for concealment
-  logic                     stage_recent_q;
-  logic [SLOT_W-1:0]        stage_recent_slot_q;
   logic                     active_recent_q;
   logic [SLOT_W-1:0]        active_recent_slot_q;
+  logic                     accept;
+  logic [MBADDR_W-1:0]      accept_addr;
+  logic                     take;
   logic                     conceal_copy;
   logic [SLOT_W-1:0]        conceal_slot;
 
+  // Concealed macroblocks copy from RefPicList0[0], else the DPB's most recent reference
   assign conceal_copy = active_q[0][0].valid || active_recent_q;
   assign conceal_slot = active_q[0][0].valid ? active_q[0][0].slot : active_recent_slot_q;
-
-  // Entries past the active counts of the slice are not references
-  always_comb begin
-    stage_used = stage_q;
-    for (int i = 0; i < NUM_REFS; i++) begin
-      if (syn_hdr_i.slice_type == SLICE_I || 6'(i) >= syn_hdr_i.num_ref_l0) begin
-        stage_used[0][i].valid = 1'b0;
-      end
-      if (syn_hdr_i.slice_type != SLICE_B || 6'(i) >= syn_hdr_i.num_ref_l1) begin
-        stage_used[1][i].valid = 1'b0;
-      end
-    end
-  end
 
   // ==========================================================================
   // State
@@ -199,7 +184,7 @@ module hv_mvp
   assign implicit = b_inter && (hdr_q.wp_mode == WP_IMPLICIT);
 
   // ==========================================================================
-  // Neighbour macroblocks, list 1 from the above records taken with the window
+  // Neighbour macroblocks, list 1 from the records taken with the window
   // ==========================================================================
 
   logic       left_ok;
@@ -220,170 +205,90 @@ module hv_mvp
                        && (win_q.d.mvp.slice_id == syn_q.slice_id);
   assign l1_above       = l1_hit ? l1_found : '0;
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic list_edge_t l0_view(input mvp_edge_t edge_rec);
-    list_edge_t view;
-    view.pred     = edge_rec.pred;
-    view.ref_idx  = edge_rec.ref_idx;
-    view.ref_slot = edge_rec.ref_slot;
-    view.mv       = edge_rec.mv;
-    return view;
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  list_edge_t [1:0] left_view;
-  list_edge_t [1:0] above_view;
-  list_edge_t [1:0] above_right_view;
-  list_edge_t [1:0] above_left_view;
-
-  assign left_view[0]        = l0_view(left_q);
-  assign left_view[1]        = left_l1_q;
-  assign above_view[0]       = l0_view(win_q.b.mvp);
-  assign above_view[1]       = l1_above.b;
-  assign above_right_view[0] = l0_view(win_q.c.mvp);
-  assign above_right_view[1] = l1_above.c;
-  assign above_left_view[0]  = l0_view(win_q.d.mvp);
-  assign above_left_view[1]  = l1_above.d;
-
   // ==========================================================================
   // Partition walk
   // ==========================================================================
 
-  part_e      part_eff;
-  sub_part_e  sub_eff;
-  part_geom_t geom;
-  logic       setup;
-  logic       direct_part;
-  logic [1:0] x0;
-  logic [1:0] y0;
-  logic [2:0] width;
+  part_e           part_eff;
+  sub_part_e       sub_eff;
+  /* verilator lint_off UNUSEDSIGNAL */
+  part_geom_t      geom;
+  logic [3:0]      part_blk;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic            setup;
+  logic            direct_part;
+  logic [15:0]     part_mask;
+  mv_t [1:0]       mvp;
+  mv_t [1:0]       mv_new;
+  logic [1:0][5:0] ref_a;
+  logic [1:0][5:0] ref_b;
+  logic [1:0][5:0] ref_c;
 
   assign part_eff    = (skip || direct16) ? PART_16X16 : syn_q.part;
   assign direct_part = direct16 || (b_inter && syn_q.part == PART_8X8 && syn_q.direct8[part_idx_q]);
   assign sub_eff     = direct_part ? SUB_8X8 : syn_q.sub_part[part_idx_q];
-  assign geom        = part_geom(part_eff, part_idx_q, sub_eff, sub_idx_q);
 
   // Spatial direct predicts the whole macroblock before any partition
   assign setup = (state_q == MS_SREF) || (state_q == MS_SMV);
-  assign x0    = setup ? 2'd0 : geom.x0;
-  assign y0    = setup ? 2'd0 : geom.y0;
-  assign width = setup ? 3'd4 : geom.w;
 
-  logic [15:0]             part_mask;
-  logic [3:0]              part_blk;
-  mv_t [1:0]               mvp;
-  mv_t [1:0]               mv_new;
-  logic [1:0][5:0]         ref_a;
-  logic [1:0][5:0]         ref_b;
-  logic [1:0][5:0]         ref_c;
-
-  always_comb begin
-    for (int b = 0; b < 16; b++) begin
-      logic [1:0] x;
-      logic [1:0] y;
-      x = blk_x(4'(b));
-      y = blk_y(4'(b));
-      part_mask[b] = ({1'b0, x} >= {1'b0, geom.x0}) && ({1'b0, x} < {1'b0, geom.x0} + geom.w)
-                  && ({1'b0, y} >= {1'b0, geom.y0}) && ({1'b0, y} < {1'b0, geom.y0} + geom.h);
-    end
-  end
-
-  assign part_blk = blk_idx(geom.x0, geom.y0);
-
-  for (genvar l = 0; l < 2; l++) begin : g_list
-    logic signed [5:0] part_ref;
-
-    assign part_ref = setup ? $signed(sref_q[l]) : 6'(ref_q[l][part_blk[3:2]]);
-
-    hv_mvp_pred u_pred (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .x0_i             (x0),
-      .y0_i             (y0),
-      .w_i              (width),
-      .part_i           (setup ? PART_16X16 : part_eff),
-      .part_second_i    (part_idx_q[0]),
-      .skip_i           (l == 0 && skip),
-      .ref_i            (part_ref),
-      .cur_mv_i         (mv_q[l]),
-      .cur_ref_i        (ref_q[l]),
-      .cur_pred_i       (pf_q[l]),
-      .done_i           (done_q),
-      .left_ok_i        (left_ok),
-      .left_i           (left_view[l]),
-      .above_ok_i       (above_ok),
-      .above_i          (above_view[l]),
-      .above_right_ok_i (above_right_ok),
-      .above_right_i    (above_right_view[l]),
-      .above_left_ok_i  (above_left_ok),
-      .above_left_i     (above_left_view[l]),
-      .mvp_o            (mvp[l]),
-      .ref_a_o          (ref_a[l]),
-      .ref_b_o          (ref_b[l]),
-      .ref_c_o          (ref_c[l])
-    );
-
-    assign mv_new[l].x = mvp[l].x + syn_q.mvd[l][part_blk].x;
-    assign mv_new[l].y = mvp[l].y + syn_q.mvd[l][part_blk].y;
-  end
+  hv_mvp_walk u_walk (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .setup_i          (setup),
+    .part_i           (part_eff),
+    .sub_i            (sub_eff),
+    .part_idx_i       (part_idx_q),
+    .sub_idx_i        (sub_idx_q),
+    .skip_i           (skip),
+    .setup_ref_i      (sref_q),
+    .mvd_i            (syn_q.mvd),
+    .mv_i             (mv_q),
+    .ref_idx_i        (ref_q),
+    .pred_i           (pf_q),
+    .done_i           (done_q),
+    .left_ok_i        (left_ok),
+    .above_ok_i       (above_ok),
+    .above_right_ok_i (above_right_ok),
+    .above_left_ok_i  (above_left_ok),
+    .left_i           (left_q),
+    .left_l1_i        (left_l1_q),
+    .above_i          (win_q),
+    .above_l1_i       (l1_above),
+    .geom_o           (geom),
+    .mask_o           (part_mask),
+    .blk_o            (part_blk),
+    .mvp_o            (mvp),
+    .mv_new_o         (mv_new),
+    .ref_a_o          (ref_a),
+    .ref_b_o          (ref_b),
+    .ref_c_o          (ref_c)
+  );
 
   // ==========================================================================
   // Spatial direct, clause 8.4.1.2.2
   // ==========================================================================
 
-  function automatic logic [5:0] min_positive(input logic [5:0] a, input logic [5:0] b);
-    if (!a[5] && !b[5]) begin
-      return (a < b) ? a : b;
-    end
-    return ($signed(a) > $signed(b)) ? a : b;
-  endfunction
-
-  function automatic logic unit_length(input logic signed [MV_W-1:0] value);
-    return value >= -MV_W'(1) && value <= MV_W'(1);
-  endfunction
-
-  col_mb_t                       col;
   col_mb_t                       col_q;
-
-  assign col = col_q;
   logic [1:0][5:0]               sref_new;
   mv_t [1:0][15:0]               sdir_mv;
   logic [1:0][3:0]               sdir_pf;
   logic [1:0][3:0][REFIDX_W-1:0] sdir_ref;
 
-  always_comb begin
-    for (int l = 0; l < 2; l++) begin
-      sref_new[l] = min_positive(ref_a[l], min_positive(ref_b[l], ref_c[l]));
-    end
-  end
-
-  // colZeroFlag only with a short-term RefPicList1[0]
-  /* verilator lint_off UNUSEDSIGNAL */
-  always_comb begin
-    for (int b = 0; b < 16; b++) begin
-      logic [3:0] source;
-      logic       col_zero;
-      col_entry_t entry;
-      source   = hdr_q.direct_8x8_inference ? corner_blk(2'(b >> 2)) : 4'(b);
-      entry    = col.entry[b >> 2];
-      col_zero = !active_q[1][0].long_term && !entry.intra && entry.ref_idx == '0
-              && unit_length(col.mv[source].x) && unit_length(col.mv[source].y);
-      for (int l = 0; l < 2; l++) begin
-        if (sref_q[l][5] || szero_q || (sref_q[l] == '0 && col_zero)) begin
-          sdir_mv[l][b] = '0;
-        end else begin
-          sdir_mv[l][b] = smv_q[l];
-        end
-      end
-    end
-    /* verilator lint_on UNUSEDSIGNAL */
-    for (int l = 0; l < 2; l++) begin
-      for (int k = 0; k < 4; k++) begin
-        sdir_pf[l][k]  = !sref_q[l][5];
-        sdir_ref[l][k] = REFIDX_W'(sref_q[l]);
-      end
-    end
-  end
+  hv_mvp_spatial u_spatial (
+    .ref_a_i     (ref_a),
+    .ref_b_i     (ref_b),
+    .ref_c_i     (ref_c),
+    .ref_o       (sref_new),
+    .ref_i       (sref_q),
+    .mvp_i       (smv_q),
+    .zero_i      (szero_q),
+    .col_i       (col_q),
+    .col_long_i  (active_q[1][0].long_term),
+    .inference_i (hdr_q.direct_8x8_inference),
+    .mv_o        (sdir_mv),
+    .pred_o      (sdir_pf),
+    .ref_idx_o   (sdir_ref)
+  );
 
   // ==========================================================================
   // Temporal direct and implicit weights
@@ -399,7 +304,7 @@ module hv_mvp
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
     .start_i     (temp_start_q),
-    .col_i       (col),
+    .col_i       (col_q),
     .list0_i     (active_q[0]),
     .col_poc_i   (active_q[1][0].poc),
     .cur_poc_i   (hdr_q.cur_poc),
@@ -474,110 +379,41 @@ module hv_mvp
   // ==========================================================================
 
   mb_rec_t                 rec;
-  mvp_edge_t               bottom;
-  mvp_edge_t               right;
   list_edge_t              bottom_l1;
+  mvp_edge_t               right;
   list_edge_t              right_l1;
   edge_t                   above_rec;
   logic [8*AXI_DATA_W-1:0] col_data;
 
-  always_comb begin
-    rec              = '0;
-    rec.hdr          = syn_q.hdr;
-    rec.mbc          = syn_q.mbc;
-    if (is_mb) begin
-      rec.part         = syn_q.part;
-      rec.sub_part     = syn_q.sub_part;
-      rec.intra_mode   = syn_q.intra_mode;
-      rec.i16_mode     = syn_q.i16_mode;
-      rec.chroma_mode  = syn_q.chroma_mode;
-      rec.nb_avail     = syn_q.nb_avail;
-      rec.t8x8         = syn_q.t8x8;
-      rec.qp_y         = syn_q.qp_y;
-      rec.qp_cb        = syn_q.qp_cb;
-      rec.qp_cr        = syn_q.qp_cr;
-      rec.cbf          = syn_q.cbf;
-      rec.conceal_fill = conceal && !conceal_copy;
-      if (inter) begin
-        rec.pred_flag = pf_q;
-        rec.ref_idx   = ref_q;
-        rec.ref_slot  = cur_slots;
-        rec.mv        = mv_q;
-        rec.impl_w1   = implicit ? w1_q : '0;
-      end
-      if (conceal) begin
-        rec.ref_slot[0] = {4{conceal_slot}};
-      end
-      rec.dbf.filter_left  = filter_left;
-      rec.dbf.filter_top   = filter_top;
-      rec.dbf.filter_inner = filter_inner;
-      rec.dbf.alpha_off    = hdr_q.alpha_off;
-      rec.dbf.beta_off     = hdr_q.beta_off;
-      rec.dbf.bs_v         = bs_v_q;
-      rec.dbf.bs_h         = bs_h_q;
-    end
-  end
-
-  always_comb begin
-    bottom          = '0;
-    bottom.avail    = !conceal;
-    bottom.slice_id = syn_q.slice_id;
-    bottom.intra    = is_intra(syn_q.mbc);
-    bottom.t8x8     = syn_q.t8x8;
-    right           = bottom;
-    bottom_l1       = '0;
-    right_l1        = '0;
-    for (int i = 0; i < 4; i++) begin
-      bottom.nz[i]    = syn_q.nz_luma[blk_idx(2'(i), 2'd3)];
-      bottom.mv[i]    = inter ? mv_q[0][blk_idx(2'(i), 2'd3)] : '0;
-      bottom_l1.mv[i] = inter ? mv_q[1][blk_idx(2'(i), 2'd3)] : '0;
-      right.nz[i]     = syn_q.nz_luma[blk_idx(2'd3, 2'(i))];
-      right.mv[i]     = inter ? mv_q[0][blk_idx(2'd3, 2'(i))] : '0;
-      right_l1.mv[i]  = inter ? mv_q[1][blk_idx(2'd3, 2'(i))] : '0;
-    end
-    for (int i = 0; i < 2; i++) begin
-      bottom.pred[i]        = cur_pred[0][2 + i];
-      bottom.ref_idx[i]     = ref_q[0][2 + i];
-      bottom.ref_slot[i]    = cur_slots[0][2 + i];
-      bottom_l1.pred[i]     = cur_pred[1][2 + i];
-      bottom_l1.ref_idx[i]  = ref_q[1][2 + i];
-      bottom_l1.ref_slot[i] = cur_slots[1][2 + i];
-      right.pred[i]         = cur_pred[0][2 * i + 1];
-      right.ref_idx[i]      = ref_q[0][2 * i + 1];
-      right.ref_slot[i]     = cur_slots[0][2 * i + 1];
-      right_l1.pred[i]      = cur_pred[1][2 * i + 1];
-      right_l1.ref_idx[i]   = ref_q[1][2 * i + 1];
-      right_l1.ref_slot[i]  = cur_slots[1][2 * i + 1];
-    end
-    above_rec.syn = sedge_q;
-    above_rec.mvp = bottom;
-  end
-
-  // Co-located layout: the list 0 vector, or list 1 where list 0 is not used
-  always_comb begin
-    col_mb_t store;
-    store = '0;
-    for (int k = 0; k < 4; k++) begin
-      logic                used;
-      logic                list;
-      logic [REFIDX_W-1:0] index;
-      used  = cur_pred[0][k] || cur_pred[1][k];
-      list  = !cur_pred[0][k];
-      index = ref_q[list][k];
-      for (int i = 0; i < 4; i++) begin
-        store.mv[4 * k + i] = used ? mv_q[list][4 * k + i] : '0;
-      end
-      store.entry[k].intra = !used;
-      if (used) begin
-        store.entry[k].long_term = active_q[list][index].long_term;
-        store.entry[k].from_l1   = list;
-        store.entry[k].slot      = 8'(active_q[list][index].slot);
-        store.entry[k].ref_idx   = 8'(index);
-        store.entry[k].poc       = active_q[list][index].poc;
-      end
-    end
-    col_data = store;
-  end
+  hv_mvp_rec u_rec (
+    .syn_i          (syn_q),
+    .edge_i         (sedge_q),
+    .is_mb_i        (is_mb),
+    .inter_i        (inter),
+    .conceal_i      (conceal),
+    .implicit_i     (implicit),
+    .pred_i         (cur_pred),
+    .ref_idx_i      (ref_q),
+    .ref_slot_i     (cur_slots),
+    .mv_i           (mv_q),
+    .w1_i           (w1_q),
+    .lists_i        (active_q),
+    .conceal_copy_i (conceal_copy),
+    .conceal_slot_i (conceal_slot),
+    .filter_left_i  (filter_left),
+    .filter_top_i   (filter_top),
+    .filter_inner_i (filter_inner),
+    .alpha_off_i    (hdr_q.alpha_off),
+    .beta_off_i     (hdr_q.beta_off),
+    .bs_v_i         (bs_v_q),
+    .bs_h_i         (bs_h_q),
+    .rec_o          (rec),
+    .above_o        (above_rec),
+    .bottom_l1_o    (bottom_l1),
+    .right_o        (right),
+    .right_l1_o     (right_l1),
+    .col_o          (col_data)
+  );
 
   // ==========================================================================
   // Memory traffic
@@ -594,21 +430,18 @@ module hv_mvp
   logic [AXI_ADDR_W-1:0] col_addr;
 
   assign col_addr = col_base_q + AXI_ADDR_W'({mb_addr_q, 7'd0});
+  assign aw_valid = (state_q == MS_OUT) && is_mb && !(out_valid_q && !mb_ready_i) && cw_ready;
+  assign cw_valid = (state_q == MS_OUT) && is_mb && !(out_valid_q && !mb_ready_i) && aw_ready;
 
   // ==========================================================================
   // Co-located motion of the next macroblocks of a B slice, read ahead
   // ==========================================================================
 
-  localparam int unsigned AHEAD = 2;
-
-  logic                  pf_run_q;
-  logic                  pf_base_ok_q;
-  logic [1:0]            pf_left_q;
-  logic [MBADDR_W-1:0]   pf_mb_q;
-  logic [AXI_ADDR_W-1:0] pf_base_q;
   logic [MBADDR_W-1:0]   pic_mbs;
   logic                  own_load;
   logic                  pf_load;
+  logic [MBADDR_W-1:0]   pf_mb;
+  logic [AXI_ADDR_W-1:0] pf_addr;
   logic                  cl_load;
   logic [MBADDR_W-1:0]   cl_mb;
   logic [AXI_ADDR_W-1:0] cl_addr;
@@ -617,10 +450,26 @@ module hv_mvp
 
   assign pic_mbs  = MBADDR_W'(hdr_q.width_mbs) * MBADDR_W'(hdr_q.height_mbs);
   assign own_load = (state_q == MS_COL) && (col_phase_q == CP_WAIT);
-  assign pf_load  = pf_run_q && pf_base_ok_q && !own_load && pf_mb_q < pic_mbs;
   assign cl_load  = own_load || pf_load;
-  assign cl_mb    = own_load ? mb_addr_q : pf_mb_q;
-  assign cl_addr  = own_load ? col_addr_q : pf_base_q + AXI_ADDR_W'({pf_mb_q, 7'd0});
+  assign cl_mb    = own_load ? mb_addr_q : pf_mb;
+  assign cl_addr  = own_load ? col_addr_q : pf_addr;
+
+  hv_mvp_ahead u_ahead (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .take_i        (accept),
+    .b_slice_i     (syn_i.hdr.kind == REC_MB && syn_hdr_i.slice_type == SLICE_B),
+    .mb_i          (accept_addr),
+    .col_valid_i   (active_q[1][0].valid),
+    .col_slot_i    (active_q[1][0].slot),
+    .frame_base_i  (frame_base_i),
+    .slot_stride_i (slot_stride_i),
+    .pic_mbs_i     (pic_mbs),
+    .busy_i        (own_load),
+    .load_o        (pf_load),
+    .load_mb_o     (pf_mb),
+    .load_addr_o   (pf_addr)
+  );
 
   hv_mvp_mem u_mem (
     .clk_i             (clk_i),
@@ -678,37 +527,13 @@ module hv_mvp
   // Save record
   // ==========================================================================
 
-  typedef struct packed {
-    mvp_edge_t                left;
-    list_edge_t               left_l1;
-    ref_list_t [1:0]          refs;
-    logic                     recent;
-    logic [SLOT_W-1:0]        recent_slot;
-    logic [SP_TAG_W-1:0]      tag;
-    logic [MBADDR_W-1:0]      next_addr;
-  } mvp_save_t;
-
-  localparam int unsigned MVP_SAVE_BEATS = ($bits(mvp_save_t) + AXI_DATA_W - 1) / AXI_DATA_W;
-  localparam int unsigned SAVE_W     = MVP_SAVE_BEATS * AXI_DATA_W;
-  localparam logic [23:0] SAVE_OFS   = WK_SAVE_E + 24'h200;
-
-  typedef enum logic [2:0] {
-    SV_IDLE,
-    SV_WREQ,
-    SV_WDAT,
-    SV_WRSP,
-    SV_RREQ,
-    SV_RDAT
-  } sv_state_e;
-
-  sv_state_e          sv_state_q;
-  logic [4:0]         sv_beat_q;
-  logic [SAVE_W-1:0]  sv_data_q;
-  mvp_save_t          save_now;
-  mvp_save_t          save_back;
-  logic               save_go;
-  logic               restore_go;
-  logic               sv_last_rd;
+  mvp_save_t save_now;
+  mvp_save_t save_back;
+  logic      save_go;
+  logic      restore_go;
+  logic      sv_idle;
+  logic      sv_saved;
+  logic      sv_restored;
 
   assign save_now.left        = left_q;
   assign save_now.left_l1     = left_l1_q;
@@ -717,112 +542,73 @@ module hv_mvp
   assign save_now.refs        = active_q;
   assign save_now.next_addr   = next_addr_q;
   assign save_now.tag         = active_tag_q;
-  assign save_back          = mvp_save_t'(sv_data_q[$bits(mvp_save_t)-1:0]);
 
   assign save_go    = (state_q == MS_IDLE) && save_req_i && writes_idle && !out_valid_q
-                   && (sv_state_q == SV_IDLE) && !syn_valid_i;
-  assign restore_go = (state_q == MS_IDLE) && restore_req_i && (sv_state_q == SV_IDLE);
-  assign sv_last_rd = (sv_state_q == SV_RDAT) && sv_rsp_valid_i
-                   && (sv_beat_q == 5'(MVP_SAVE_BEATS - 1));
+                   && sv_idle && !syn_valid_i;
+  assign restore_go = (state_q == MS_IDLE) && restore_req_i && sv_idle;
 
-  always_comb begin
-    sv_req_valid_o  = (sv_state_q == SV_RREQ);
-    sv_req_o        = '0;
-    sv_req_o.ctx    = ctx_i;
-    sv_req_o.win    = WIN_WORK;
-    sv_req_o.addr   = work_base_i + AXI_ADDR_W'(SAVE_OFS);
-    sv_req_o.len    = AXI_LEN_W'(MVP_SAVE_BEATS - 1);
-    sv_wreq_valid_o = (sv_state_q == SV_WREQ);
-    sv_wreq_o       = sv_req_o;
-    sv_wdat_valid_o = (sv_state_q == SV_WDAT);
-    sv_wdat_o.data  = sv_data_q[sv_beat_q*AXI_DATA_W +: AXI_DATA_W];
-    sv_wdat_o.strb  = '1;
-    sv_wdat_o.last  = (sv_beat_q == 5'(MVP_SAVE_BEATS - 1));
-  end
+  hv_mvp_save u_save (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .ctx_i           (ctx_i),
+    .work_base_i     (work_base_i),
+    .save_go_i       (save_go),
+    .restore_go_i    (restore_go),
+    .save_i          (save_now),
+    .idle_o          (sv_idle),
+    .saved_o         (sv_saved),
+    .restored_o      (sv_restored),
+    .restore_o       (save_back),
+    .sv_req_valid_o  (sv_req_valid_o),
+    .sv_req_ready_i  (sv_req_ready_i),
+    .sv_req_o        (sv_req_o),
+    .sv_rsp_valid_i  (sv_rsp_valid_i),
+    .sv_rsp_ready_o  (sv_rsp_ready_o),
+    .sv_rsp_i        (sv_rsp_i),
+    .sv_wreq_valid_o (sv_wreq_valid_o),
+    .sv_wreq_ready_i (sv_wreq_ready_i),
+    .sv_wreq_o       (sv_wreq_o),
+    .sv_wdat_valid_o (sv_wdat_valid_o),
+    .sv_wdat_ready_i (sv_wdat_ready_i),
+    .sv_wdat_o       (sv_wdat_o),
+    .sv_wrsp_valid_i (sv_wrsp_valid_i),
+    .sv_wrsp_ready_o (sv_wrsp_ready_o),
+    .sv_wrsp_i       (sv_wrsp_i)
+  );
 
-  assign sv_rsp_ready_o  = (sv_state_q == SV_RDAT);
-  assign sv_wrsp_ready_o = (sv_state_q == SV_WRSP);
-  assign save_done_o     = (state_q == MS_SAVE) && (sv_state_q == SV_WRSP) && sv_wrsp_valid_i;
-  assign restore_done_o  = (state_q == MS_RESTORE) && sv_last_rd;
+  // ==========================================================================
+  // Reference lists: staged for the next slice, active for the current one
+  // ==========================================================================
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sv_state_q <= SV_IDLE;
-      sv_beat_q  <= '0;
-    end else begin
-      case (sv_state_q)
-        SV_IDLE: begin
-          sv_beat_q <= '0;
-          if (save_go) begin
-            sv_state_q <= SV_WREQ;
-          end else if (restore_go) begin
-            sv_state_q <= SV_RREQ;
-          end
-        end
-        SV_WREQ: if (sv_wreq_ready_i) sv_state_q <= SV_WDAT;
-        SV_WDAT: begin
-          if (sv_wdat_ready_i) begin
-            sv_beat_q <= sv_beat_q + 1'b1;
-            if (sv_wdat_o.last) begin
-              sv_state_q <= SV_WRSP;
-            end
-          end
-        end
-        SV_WRSP: if (sv_wrsp_valid_i) sv_state_q <= SV_IDLE;
-        SV_RREQ: if (sv_req_ready_i) sv_state_q <= SV_RDAT;
-        SV_RDAT: begin
-          if (sv_rsp_valid_i) begin
-            sv_beat_q <= sv_beat_q + 1'b1;
-            if (sv_last_rd) begin
-              sv_state_q <= SV_IDLE;
-            end
-          end
-        end
-        default: sv_state_q <= SV_IDLE;
-      endcase
-    end
-  end
+  assign accept      = (state_q == MS_IDLE) && syn_valid_i && syn_ready_o && !save_go
+                    && !restore_go;
+  assign accept_addr = MBADDR_W'(syn_i.hdr.mb_y) * MBADDR_W'(syn_hdr_i.width_mbs)
+                     + MBADDR_W'(syn_i.hdr.mb_x);
+  assign take        = accept && (!active_set_q || syn_i.hdr.sp_tag != active_tag_q);
 
-  always_ff @(posedge clk_i) begin
-    if (save_go) begin
-      sv_data_q <= SAVE_W'(save_now);
-    end else if (sv_state_q == SV_RDAT && sv_rsp_valid_i) begin
-      sv_data_q[sv_beat_q*AXI_DATA_W +: AXI_DATA_W] <= sv_rsp_i.data;
-    end
-  end
+  hv_mvp_lists u_lists (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .ref_valid_i        (ref_valid_i),
+    .ref_i              (ref_i),
+    .take_i             (take),
+    .take_tag_i         (syn_i.hdr.sp_tag),
+    .take_hdr_i         (syn_hdr_i),
+    .restore_i          (restore_done_o),
+    .restore_data_i     (save_back),
+    .resume_tag_valid_i (resume_tag_valid_i),
+    .resume_tag_i       (resume_tag_i),
+    .active_o           (active_q),
+    .tag_o              (active_tag_q),
+    .set_o              (active_set_q),
+    .recent_o           (active_recent_q),
+    .recent_slot_o      (active_recent_slot_q)
+  );
 
+  assign save_done_o     = (state_q == MS_SAVE) && sv_saved;
+  assign restore_done_o  = (state_q == MS_RESTORE) && sv_restored;
   assign set_issued      = restore_done_o;
   assign set_issued_addr = save_back.next_addr;
-
-  // Read ahead from the macroblock after the one taken
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pf_run_q     <= 1'b0;
-      pf_base_ok_q <= 1'b0;
-      pf_left_q    <= '0;
-      pf_mb_q      <= '0;
-      pf_base_q    <= '0;
-    end else if (state_q == MS_IDLE && syn_valid_i && syn_ready_o && !save_go && !restore_go) begin
-      pf_run_q     <= syn_i.hdr.kind == REC_MB && syn_hdr_i.slice_type == SLICE_B;
-      pf_base_ok_q <= 1'b0;
-      pf_left_q    <= 2'(AHEAD);
-      pf_mb_q      <= MBADDR_W'(syn_i.hdr.mb_y) * MBADDR_W'(syn_hdr_i.width_mbs)
-                    + MBADDR_W'(syn_i.hdr.mb_x) + 1'b1;
-    end else if (pf_run_q && !pf_base_ok_q) begin
-      pf_base_ok_q <= 1'b1;
-      pf_run_q     <= active_q[1][0].valid;
-      pf_base_q    <= frame_base_i
-                    + (AXI_ADDR_W'(active_q[1][0].slot) * AXI_ADDR_W'(slot_stride_i) << PAGE_SHIFT)
-                    + AXI_ADDR_W'(pic_mbs) * 384;
-    end else if (pf_run_q && !own_load) begin
-      pf_mb_q   <= pf_mb_q + 1'b1;
-      pf_left_q <= pf_left_q - 1'b1;
-      pf_run_q  <= (pf_left_q != 2'd1);
-    end
-  end
-  assign aw_valid = (state_q == MS_OUT) && is_mb && !(out_valid_q && !mb_ready_i) && cw_ready;
-  assign cw_valid = (state_q == MS_OUT) && is_mb && !(out_valid_q && !mb_ready_i) && aw_ready;
-
 
   // ==========================================================================
   // Sequencer
@@ -860,30 +646,9 @@ module hv_mvp
       w1_q           <= '0;
       temp_start_q   <= 1'b0;
       weight_start_q <= 1'b0;
-      stage_q        <= '0;
-      active_q       <= '0;
-      active_tag_q         <= '0;
-      active_set_q         <= 1'b0;
-      stage_recent_q       <= 1'b0;
-      stage_recent_slot_q  <= '0;
-      active_recent_q      <= 1'b0;
-      active_recent_slot_q <= '0;
     end else begin
       temp_start_q   <= 1'b0;
       weight_start_q <= 1'b0;
-
-      // The recent entry is sent with every slice, so a consumed one is dropped
-      if (ref_valid_i && ref_i.recent) begin
-        stage_recent_q      <= ref_i.valid;
-        stage_recent_slot_q <= ref_i.slot;
-      end else if (state_q == MS_IDLE && syn_valid_i && syn_ready_o && !save_go && !restore_go
-                   && (!active_set_q || syn_i.hdr.sp_tag != active_tag_q)) begin
-        stage_recent_q <= 1'b0;
-      end
-      if (ref_valid_i && !ref_i.recent) begin
-        stage_q[ref_i.list][ref_i.idx] <= '{valid: ref_i.valid, long_term: ref_i.long_term,
-                                            slot: ref_i.slot, poc: ref_i.poc};
-      end
 
       case (state_q)
         MS_IDLE: begin
@@ -902,21 +667,13 @@ module hv_mvp
             sub_idx_q   <= '0;
             w1_q        <= '0;
             col_phase_q <= CP_ADDR;
-            mb_addr_q   <= MBADDR_W'(syn_i.hdr.mb_y) * MBADDR_W'(syn_hdr_i.width_mbs)
-                         + MBADDR_W'(syn_i.hdr.mb_x);
+            mb_addr_q   <= accept_addr;
             ref_q       <= syn_i.ref_idx;
             pf_q        <= syn_i.pred_flag;
             if (syn_i.mbc == MBC_P || syn_i.mbc == MBC_P_SKIP) begin
               pf_q     <= '0;
               pf_q[0]  <= 4'hF;
               ref_q[1] <= '0;
-            end
-            if (!active_set_q || syn_i.hdr.sp_tag != active_tag_q) begin
-              active_q             <= stage_used;
-              active_tag_q         <= syn_i.hdr.sp_tag;
-              active_set_q         <= 1'b1;
-              active_recent_q      <= stage_recent_q;
-              active_recent_slot_q <= stage_recent_slot_q;
             end
             if (syn_i.hdr.kind != REC_MB) begin
               state_q <= MS_OUT;
@@ -1069,12 +826,7 @@ module hv_mvp
           if (restore_done_o) begin
             left_q               <= save_back.left;
             left_l1_q            <= save_back.left_l1;
-            active_q             <= save_back.refs;
-            active_recent_q      <= save_back.recent;
-            active_recent_slot_q <= save_back.recent_slot;
             next_addr_q          <= save_back.next_addr;
-            active_tag_q         <= resume_tag_valid_i ? resume_tag_i : save_back.tag;
-            active_set_q         <= 1'b1;
             state_q              <= MS_IDLE;
           end
         end
@@ -1107,16 +859,11 @@ module hv_mvp
   assign mb_valid_o = out_valid_q;
   assign mb_o       = out_q;
 
-  assign busy_o = (state_q != MS_IDLE) || out_valid_q || !mem_idle || (sv_state_q != SV_IDLE);
+  assign busy_o = (state_q != MS_IDLE) || out_valid_q || !mem_idle || !sv_idle;
 
   // ==========================================================================
   // Assertions
   // ==========================================================================
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_in;
-  assign unused_in = ^{sv_rsp_i.tag, sv_rsp_i.last, sv_rsp_i.err, sv_wrsp_i};
-  /* verilator lint_on UNUSEDSIGNAL */
 
   `HV_ASSERT_HANDSHAKE(a_mb_out, mb_valid_o, mb_ready_i, mb_o)
   `HV_ASSERT(a_syn_idle, !(syn_valid_i && syn_ready_o) || state_q == MS_IDLE)
@@ -1124,6 +871,5 @@ module hv_mvp
   `HV_ASSERT(a_col_ref, !own_load || active_q[1][0].valid)
   `HV_ASSERT(a_l1_found, !(state_q == MS_BS && is_mb && !conceal && win_q.b_valid) || l1_hit)
   `HV_ASSERT(a_out_pair, !(emit && is_mb) || (aw_ready && cw_ready))
-  `HV_ASSERT(a_save_fits, MVP_SAVE_BEATS * AXI_DATA_W / 8 <= 512)
 
 endmodule

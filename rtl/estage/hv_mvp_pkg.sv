@@ -4,6 +4,7 @@
 
 package hv_mvp_pkg;
   import hv_pkg::*;
+  import hv_mbsyn_pkg::*;
 
   localparam int unsigned NUM_REFS = 32;
   localparam int unsigned DSF_W    = 11;
@@ -52,6 +53,17 @@ package hv_mvp_pkg;
     col_entry_t [3:0]           entry;
     mv_t [15:0]                 mv;
   } col_mb_t;
+
+  // Save record of the MVP
+  typedef struct packed {
+    mvp_edge_t                  left;
+    list_edge_t                 left_l1;
+    ref_list_t [1:0]            refs;
+    logic                       recent;
+    logic [SLOT_W-1:0]          recent_slot;
+    logic [SP_TAG_W-1:0]        tag;
+    logic [MBADDR_W-1:0]        next_addr;
+  } mvp_save_t;
 
   // Co-located entry of the MVP's memory client
   typedef enum logic [1:0] {
