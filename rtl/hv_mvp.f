@@ -8,7 +8,6 @@ rtl/estage/hv_mvp_walk.sv
 rtl/estage/hv_mvp_bs.sv
 rtl/estage/hv_mvp_spatial.sv
 rtl/estage/hv_mvp_rec.sv
-rtl/estage/hv_mvp_save.sv
 rtl/estage/hv_mvp_lists.sv
 rtl/estage/hv_mvp_ahead.sv
 rtl/estage/hv_mvp_mem.sv

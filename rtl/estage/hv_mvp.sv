@@ -527,13 +527,29 @@ module hv_mvp
   // Save record
   // ==========================================================================
 
-  mvp_save_t save_now;
-  mvp_save_t save_back;
-  logic      save_go;
-  logic      restore_go;
-  logic      sv_idle;
-  logic      sv_saved;
-  logic      sv_restored;
+  localparam int unsigned MVP_SAVE_BEATS = ($bits(mvp_save_t) + AXI_DATA_W - 1) / AXI_DATA_W;
+  localparam int unsigned SAVE_W     = MVP_SAVE_BEATS * AXI_DATA_W;
+  localparam logic [23:0] SAVE_OFS   = WK_SAVE_E + 24'h200;
+
+  typedef enum logic [2:0] {
+    SV_IDLE,
+    SV_WREQ,
+    SV_WDAT,
+    SV_WRSP,
+    SV_RREQ,
+    SV_RDAT
+  } sv_state_e;
+
+  sv_state_e          sv_state_q;
+  logic [4:0]         sv_beat_q;
+  logic [SAVE_W-1:0]  sv_data_q;
+  mvp_save_t          save_now;
+  mvp_save_t          save_back;
+  logic               save_go;
+  logic               restore_go;
+  logic               sv_last_rd;
+
+  assign save_back  = mvp_save_t'(sv_data_q[$bits(mvp_save_t)-1:0]);
 
   assign save_now.left        = left_q;
   assign save_now.left_l1     = left_l1_q;
@@ -544,37 +560,79 @@ module hv_mvp
   assign save_now.tag         = active_tag_q;
 
   assign save_go    = (state_q == MS_IDLE) && save_req_i && writes_idle && !out_valid_q
-                   && sv_idle && !syn_valid_i;
-  assign restore_go = (state_q == MS_IDLE) && restore_req_i && sv_idle;
+                   && (sv_state_q == SV_IDLE) && !syn_valid_i;
+  assign restore_go = (state_q == MS_IDLE) && restore_req_i && (sv_state_q == SV_IDLE);
+  assign sv_last_rd = (sv_state_q == SV_RDAT) && sv_rsp_valid_i
+                   && (sv_beat_q == 5'(MVP_SAVE_BEATS - 1));
 
-  hv_mvp_save u_save (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .ctx_i           (ctx_i),
-    .work_base_i     (work_base_i),
-    .save_go_i       (save_go),
-    .restore_go_i    (restore_go),
-    .save_i          (save_now),
-    .idle_o          (sv_idle),
-    .saved_o         (sv_saved),
-    .restored_o      (sv_restored),
-    .restore_o       (save_back),
-    .sv_req_valid_o  (sv_req_valid_o),
-    .sv_req_ready_i  (sv_req_ready_i),
-    .sv_req_o        (sv_req_o),
-    .sv_rsp_valid_i  (sv_rsp_valid_i),
-    .sv_rsp_ready_o  (sv_rsp_ready_o),
-    .sv_rsp_i        (sv_rsp_i),
-    .sv_wreq_valid_o (sv_wreq_valid_o),
-    .sv_wreq_ready_i (sv_wreq_ready_i),
-    .sv_wreq_o       (sv_wreq_o),
-    .sv_wdat_valid_o (sv_wdat_valid_o),
-    .sv_wdat_ready_i (sv_wdat_ready_i),
-    .sv_wdat_o       (sv_wdat_o),
-    .sv_wrsp_valid_i (sv_wrsp_valid_i),
-    .sv_wrsp_ready_o (sv_wrsp_ready_o),
-    .sv_wrsp_i       (sv_wrsp_i)
-  );
+  always_comb begin
+    sv_req_valid_o  = (sv_state_q == SV_RREQ);
+    sv_req_o        = '0;
+    sv_req_o.ctx    = ctx_i;
+    sv_req_o.win    = WIN_WORK;
+    sv_req_o.addr   = work_base_i + AXI_ADDR_W'(SAVE_OFS);
+    sv_req_o.len    = AXI_LEN_W'(MVP_SAVE_BEATS - 1);
+    sv_wreq_valid_o = (sv_state_q == SV_WREQ);
+    sv_wreq_o       = sv_req_o;
+    sv_wdat_valid_o = (sv_state_q == SV_WDAT);
+    sv_wdat_o.data  = sv_data_q[sv_beat_q*AXI_DATA_W +: AXI_DATA_W];
+    sv_wdat_o.strb  = '1;
+    sv_wdat_o.last  = (sv_beat_q == 5'(MVP_SAVE_BEATS - 1));
+  end
+
+  assign sv_rsp_ready_o  = (sv_state_q == SV_RDAT);
+  assign sv_wrsp_ready_o = (sv_state_q == SV_WRSP);
+  assign save_done_o     = (state_q == MS_SAVE) && (sv_state_q == SV_WRSP) && sv_wrsp_valid_i;
+  assign restore_done_o  = (state_q == MS_RESTORE) && sv_last_rd;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sv_state_q <= SV_IDLE;
+      sv_beat_q  <= '0;
+    end else begin
+      case (sv_state_q)
+        SV_IDLE: begin
+          sv_beat_q <= '0;
+          if (save_go) begin
+            sv_state_q <= SV_WREQ;
+          end else if (restore_go) begin
+            sv_state_q <= SV_RREQ;
+          end
+        end
+        SV_WREQ: if (sv_wreq_ready_i) sv_state_q <= SV_WDAT;
+        SV_WDAT: begin
+          if (sv_wdat_ready_i) begin
+            sv_beat_q <= sv_beat_q + 1'b1;
+            if (sv_wdat_o.last) begin
+              sv_state_q <= SV_WRSP;
+            end
+          end
+        end
+        SV_WRSP: if (sv_wrsp_valid_i) sv_state_q <= SV_IDLE;
+        SV_RREQ: if (sv_req_ready_i) sv_state_q <= SV_RDAT;
+        SV_RDAT: begin
+          if (sv_rsp_valid_i) begin
+            sv_beat_q <= sv_beat_q + 1'b1;
+            if (sv_last_rd) begin
+              sv_state_q <= SV_IDLE;
+            end
+          end
+        end
+        default: sv_state_q <= SV_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (save_go) begin
+      sv_data_q <= SAVE_W'(save_now);
+    end else if (sv_state_q == SV_RDAT && sv_rsp_valid_i) begin
+      sv_data_q[sv_beat_q*AXI_DATA_W +: AXI_DATA_W] <= sv_rsp_i.data;
+    end
+  end
+
+  assign set_issued      = restore_done_o;
+  assign set_issued_addr = save_back.next_addr;
 
   // ==========================================================================
   // Reference lists: staged for the next slice, active for the current one
@@ -605,10 +663,6 @@ module hv_mvp
     .recent_slot_o      (active_recent_slot_q)
   );
 
-  assign save_done_o     = (state_q == MS_SAVE) && sv_saved;
-  assign restore_done_o  = (state_q == MS_RESTORE) && sv_restored;
-  assign set_issued      = restore_done_o;
-  assign set_issued_addr = save_back.next_addr;
 
   // ==========================================================================
   // Sequencer
@@ -859,17 +913,23 @@ module hv_mvp
   assign mb_valid_o = out_valid_q;
   assign mb_o       = out_q;
 
-  assign busy_o = (state_q != MS_IDLE) || out_valid_q || !mem_idle || !sv_idle;
+  assign busy_o = (state_q != MS_IDLE) || out_valid_q || !mem_idle || (sv_state_q != SV_IDLE);
 
   // ==========================================================================
   // Assertions
   // ==========================================================================
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_in;
+  assign unused_in = ^{sv_rsp_i.tag, sv_rsp_i.last, sv_rsp_i.err, sv_wrsp_i};
+  /* verilator lint_on UNUSEDSIGNAL */
 
   `HV_ASSERT_HANDSHAKE(a_mb_out, mb_valid_o, mb_ready_i, mb_o)
   `HV_ASSERT(a_syn_idle, !(syn_valid_i && syn_ready_o) || state_q == MS_IDLE)
   `HV_ASSERT(a_skip_one_part, !(state_q == MS_PART && (skip || direct16)) || part_idx_q == '0)
   `HV_ASSERT(a_col_ref, !own_load || active_q[1][0].valid)
   `HV_ASSERT(a_l1_found, !(state_q == MS_BS && is_mb && !conceal && win_q.b_valid) || l1_hit)
+  `HV_ASSERT(a_save_fits, MVP_SAVE_BEATS * AXI_DATA_W / 8 <= 512)
   `HV_ASSERT(a_out_pair, !(emit && is_mb) || (aw_ready && cw_ready))
 
 endmodule
