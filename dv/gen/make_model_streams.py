@@ -203,6 +203,33 @@ def b_long_term_stream():
     return bytes(writer.out)
 
 
+def b_edges_stream():
+    # Temporal direct and implicit weights at their exceptions: a long-term
+    # list 0 picture (mvL0 = mvCol, default weights), then a B picture after
+    # both of its references, whose DistScaleFactor / 4 leaves -64..128
+    writer = StreamWriter(WIDTH, HEIGHT, poc_type=0, num_ref_frames=2,
+                          max_dec_frame_buffering=2)
+    writer.sps()
+    writer.pps(init_qp=30, weighted_bipred_idc=2)
+    moving = [('p16', 0, (8, -4))] + [('p16', 0)] * 7 + [('p16', 0, (-5, 6))] \
+        + [('p16', 0)] * 7
+    mixed_b = [('b16', 3, 0, 0), ('direct',), ('skip',), ('b16', 1, 1, 0),
+               ('direct',), ('b16', 3, 1, 1), ('skip',), ('b16', 2, 0, 1),
+               ('b16', 3, 0, 1), ('direct',), ('skip',), ('b16', 3, 1, 0),
+               ('skip',), ('direct',), ('b16', 3, 0, 0), ('skip',)]
+    pics = [
+        picture(2, 0, 0, pcm_picture(100), idr=True, long_term=1, qp=30),
+        picture(0, 1, 8, moving, mmco=[(4, 0, 2), (6, 0, 1)], qp=30),
+        picture(1, 2, 4, mixed_b, ref=0, num_ref=2, num_ref1=2, spatial=0, qp=30),
+        picture(2, 0, 0, pcm_picture(101), idr=True, idr_id=1, qp=30),
+        picture(0, 1, 8, moving, qp=30),
+        picture(1, 2, 40, mixed_b, ref=0, num_ref=2, num_ref1=2, spatial=0, qp=30),
+    ]
+    for pic in pics:
+        writer.slice(pic)
+    return bytes(writer.out)
+
+
 def pskip_stream():
     # P_Skip beside an intra neighbour, and beside a neighbour with reference
     # index 1 and a zero vector, with a moving neighbour above each
@@ -313,6 +340,7 @@ STREAMS = (
     ('b_explicit', explicit_b_stream, True),
     ('b_long_term', b_long_term_stream, False),
     ('pskip_nb', pskip_stream, False),
+    ('b_edges', b_edges_stream, False),
     ('cqm_pps', pps_lists_stream, True),
     ('errors_cavlc', error_stream, False),
     ('errors_cabac', cabac_error_stream, False),
