@@ -159,5 +159,6 @@ design, and are not fixed.
 - ``.ci/run`` took about 25 minutes on an 8-core machine, above the
   ten-minute aim, mostly because every mutant rebuilds its testbench.
 - Verible formatting has not been applied. ``hv_mbsyn.sv``,
-  ``hv_picmgr.sv``, ``hv_bsfe.sv`` and ``hv_bsfe_parse_ps.sv`` are past the
-  600-line split guideline.
+  ``hv_picmgr.sv``, ``hv_bsfe.sv``, ``hv_bsfe_parse_ps.sv`` and ``hv_mvp.sv``
+  (780 lines that are neither blank nor comments) are past the 600-line split
+  guideline.

@@ -79,6 +79,9 @@ model's records (also mvp/b_explicit, b_pyramid, b_pyramid_qcif)
 Temporal direct with an intra co-located block                     mvp/b_temporal
 Spatial direct colZeroFlag with a long-term and a short-term       mvp/b_long_term
 RefPicList1[0]
+Temporal direct with a long-term list 0 picture, implicit          mvp/b_edges
+weights falling back to 32 for long-term pictures and for a
+DistScaleFactor out of range
 P_Skip beside an intra neighbour and beside one with reference     mvp/pskip_nb
 index 1 and zero motion
 Copy source of concealed macroblocks: RefPicList0[0], the DPB's    mvp/conceal_l0
