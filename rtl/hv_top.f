@@ -56,6 +56,7 @@ rtl/estage/hv_estage.sv
 rtl/rstage/hv_rstage_pkg.sv
 rtl/rstage/hv_iqit_tx4.sv
 rtl/rstage/hv_iqit_tx8.sv
+rtl/rstage/hv_iqit_dc.sv
 rtl/rstage/hv_iqit.sv
 rtl/rstage/hv_intra_filter8.sv
 rtl/rstage/hv_intra_pred_nxn.sv

@@ -9,6 +9,7 @@ module tb_iqit;
   import hv_pkg::*;
   import hv_rstage_pkg::*;
   import tb_recon_ref_pkg::*;
+  import hv_rbench_pkg::*;
 
   // ==========================================================================
   // Clock, reset and settings
@@ -16,6 +17,10 @@ module tb_iqit;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
+  logic dut_reset = 1'b0;
+  logic dut_rst_n;
+
+  assign dut_rst_n = rst_n && !dut_reset;
 
   always #1.5 clk = !clk;
 
@@ -23,10 +28,17 @@ module tb_iqit;
   int   qp_mode      = 0;
   int   flat_lists   = 0;
   int   class_mode   = -1;
+  int   reset_every  = 0;
   int   watchdog     = 2000000;
   int   errors       = 0;
   int   checked      = 0;
-  int   max_cycles [4];
+
+  // Per class (hv_pkg::mb_class_e): cycles between first reads of back-to-back
+  // macroblocks, how many were measured, and first read to done
+  localparam int BUDGET = 48;
+  int   max_interval [9];
+  int   num_interval [9];
+  int   max_latency [9];
 
   // ==========================================================================
   // Design and the common blocks around it
@@ -101,7 +113,7 @@ module tb_iqit;
 
   hv_iqit u_dut (
     .clk_i            (clk),
-    .rst_ni           (rst_n),
+    .rst_ni           (dut_rst_n),
     .job_valid_i      (job_valid),
     .job_ready_o      (job_ready),
     .job_i            (job),
@@ -189,6 +201,8 @@ module tb_iqit;
   // Coefficient producer, with gaps between writes
   // ==========================================================================
 
+  int committed = 0;
+
   task automatic produce(input mb_t mb);
     int order [$];
     for (int i = 0; i < 384; i++) begin
@@ -213,6 +227,7 @@ module tb_iqit;
     cb_commit   <= 1'b1;
     @(posedge clk);
     cb_commit   <= 1'b0;
+    committed++;
   endtask
 
   // ==========================================================================
@@ -255,16 +270,90 @@ module tb_iqit;
   endtask
 
   // ==========================================================================
-  // Residual capture and checking
+  // Job offers
   // ==========================================================================
 
-  int got [384];
+  // Jobs go out back to back in groups of four, each group once its four
+  // slots are committed, so that the design sees its next job and slot in
+  // time and its own rate is what gets measured
+  int offered [$];
+  int real_jobs [$];
+  int done_count = 0;
+  bit after_reset [int];
+
+  task automatic offer_all();
+    int total;
+    total = mb_queue.size();
+    foreach (mb_queue[n]) begin
+      mb_t mb;
+      mb = mb_queue[n];
+      if (n % 4 == 0) begin
+        job_valid <= 1'b0;
+        while (committed < ((n + 4 < total) ? n + 4 : total)) @(posedge clk);
+      end
+      if (mb.new_slice) begin
+        job_valid <= 1'b0;
+        while (done_count != n) @(posedge clk);
+        load_lists(mb);
+      end
+      if (reset_every > 0 && n > 0 && n % reset_every == 0) begin
+        // Reset of the design alone, then the next job within two cycles
+        job_valid <= 1'b0;
+        while (done_count != n) @(posedge clk);
+        @(posedge clk);
+        dut_reset <= 1'b1;
+        @(posedge clk);
+        dut_reset <= 1'b0;
+        after_reset[n] = 1'b1;
+      end
+      job_valid  <= 1'b1;
+      job.noop   <= mb.noop;
+      job.mbc    <= mb_class_e'(mb.mbc);
+      job.t8x8   <= mb.t8x8;
+      job.qp_y   <= QP_W'(mb.qp[0]);
+      job.qp_cb  <= QP_W'(mb.qp[1]);
+      job.qp_cr  <= QP_W'(mb.qp[2]);
+      job.sp_tag <= cur_tag;
+      @(posedge clk);
+      while (!job_ready) @(posedge clk);
+      offered.push_back(n);
+      if (!mb.noop) real_jobs.push_back(n);
+    end
+    job_valid <= 1'b0;
+  endtask
+
+  // ==========================================================================
+  // Reads, residuals and completions
+  // ==========================================================================
+
+  int  reads = 0;
+  int  first_read [int];
+  bit  next_ready [int];
+  int  got [384];
+  bit  seen [384];
+  int  columns = 0;
+  bit  doubled = 1'b0;
+  int  sets [$][384];
+  bit  set_doubled [$];
+
+  function automatic int cycle_now();
+    return int'($time / 3);
+  endfunction
 
   // Element selects are cut to their width before use, because the simulator
   // widens a variable element select of a packed struct member
   always @(posedge clk) begin
+    if (dut_rst_n && cb_rd_en) begin
+      int index;
+      index = real_jobs[reads / 48];
+      if (reads % 48 == 0) first_read[index] = cycle_now();
+      if (reads % 48 == 47) begin
+        next_ready[index] = (int'(u_coefbuf.used_q) >= 2) && job_valid;
+      end
+      reads++;
+    end
     for (int p = 0; p < 2; p++) begin
-      if (rst_n && res_valid[p]) begin
+      if (dut_rst_n && res_valid[p]) begin
         int b;
         int c;
         int q;
@@ -275,60 +364,104 @@ module tb_iqit;
         k = (b - 16) % 4;
         for (int r = 0; r < 4; r++) begin
           int value;
+          int pos;
           value = int'($signed(RES_W'(res[p].data[r])));
+          pos   = 0;
           if (b < 16) begin
             for (int by = 0; by < 4; by++) begin
               for (int bx = 0; bx < 4; bx++) begin
-                if (blk_index(bx, by) == b) got[16*(4*by+r) + 4*bx+c] = value;
+                if (blk_index(bx, by) == b) pos = 16*(4*by+r) + 4*bx+c;
               end
             end
           end else begin
-            got[256+64*q+8*(4*(k/2)+r)+4*(k%2)+c] = value;
+            pos = 256+64*q+8*(4*(k/2)+r)+4*(k%2)+c;
           end
+          if (seen[pos]) doubled = 1'b1;
+          seen[pos] = 1'b1;
+          got[pos]  = value;
+        end
+        columns++;
+        if (columns == 96) begin
+          sets.push_back(got);
+          set_doubled.push_back(doubled);
+          foreach (seen[i]) seen[i] = 1'b0;
+          columns = 0;
+          doubled = 1'b0;
         end
       end
     end
+    if (dut_rst_n && done) complete();
   end
 
-  task automatic run_job(input mb_t mb);
-    int start;
-    int cycles;
-    if (mb.new_slice) load_lists(mb);
-    foreach (got[i]) got[i] = 32'h7fff_ffff;
-    job_valid   <= 1'b1;
-    job.noop    <= mb.noop;
-    job.mbc     <= mb_class_e'(mb.mbc);
-    job.t8x8    <= mb.t8x8;
-    job.qp_y    <= QP_W'(mb.qp[0]);
-    job.qp_cb   <= QP_W'(mb.qp[1]);
-    job.qp_cr   <= QP_W'(mb.qp[2]);
-    job.sp_tag  <= cur_tag;
-    @(posedge clk);
-    while (!job_ready) @(posedge clk);
-    job_valid <= 1'b0;
-    // Cycles count from the first coefficient read, after the lists and the
-    // coefficients are in place
-    if (!mb.noop) begin
-      while (!cb_rd_en) @(posedge clk);
+  function automatic void complete();
+    int  n;
+    mb_t mb;
+    int  bad;
+    int  values [384];
+    if (offered.size() == 0) begin
+      $display("ERROR: done without a job");
+      errors++;
+      return;
     end
-    start = $time;
-    while (!done) @(posedge clk);
-    cycles = int'(($time - start) / 3);
-    @(posedge clk);
-    if (!mb.noop) begin
-      int bad = 0;
-      if (mb.mbc < 4 && cycles > max_cycles[mb.mbc]) max_cycles[mb.mbc] = cycles;
-      for (int i = 0; i < 384; i++) begin
-        if (got[i] != mb.expected[i]) begin
-          if (bad < 4) begin
-            $display("ERROR: class %0d t8x8 %0d qp %0d/%0d/%0d position %0d got %0d expected %0d",
-                     mb.mbc, mb.t8x8, mb.qp[0], mb.qp[1], mb.qp[2], i, got[i], mb.expected[i]);
-          end
-          bad++;
-        end
+    n  = offered.pop_front();
+    mb = mb_queue[n];
+    done_count++;
+    // Columns of the next macroblock may already be on their way
+    if (mb.noop) begin
+      if (sets.size() != 0) begin
+        $display("ERROR: job %0d is a no-op but %0d residual columns came out", n,
+                 columns + 96 * sets.size());
+        errors++;
       end
-      if (bad != 0) errors++;
-      checked++;
+      return;
+    end
+    if (sets.size() == 0) begin
+      $display("ERROR: job %0d done after %0d of its 96 residual columns", n, columns);
+      errors++;
+      return;
+    end
+    values = sets.pop_front();
+    if (set_doubled.pop_front()) begin
+      $display("ERROR: job %0d has a residual column written twice", n);
+      errors++;
+    end
+    bad = 0;
+    for (int i = 0; i < 384; i++) begin
+      if (values[i] != mb.expected[i]) begin
+        if (bad < 4) begin
+          $display("ERROR: job %0d class %0d t8x8 %0d qp %0d/%0d/%0d position %0d got %0d expected %0d",
+                   n, mb.mbc, mb.t8x8, mb.qp[0], mb.qp[1], mb.qp[2], i, values[i], mb.expected[i]);
+        end
+        bad++;
+      end
+    end
+    if (bad != 0) errors++;
+    checked++;
+    if (mb.mbc >= 0 && mb.mbc < 9) begin
+      int latency;
+      latency = cycle_now() - first_read[n];
+      if (latency > max_latency[mb.mbc]) max_latency[mb.mbc] = latency;
+    end
+  endfunction
+
+  // Cycles from a macroblock's first read to the next one's, where the next
+  // job and its slot were waiting at the last read
+  task automatic measure();
+    for (int i = 0; i + 1 < real_jobs.size(); i++) begin
+      int n;
+      int m;
+      int interval;
+      n = real_jobs[i];
+      m = real_jobs[i+1];
+      if (m != n + 1 || !next_ready[n] || mb_queue[m].new_slice || after_reset.exists(m)) continue;
+      interval = first_read[m] - first_read[n];
+      if (interval > max_interval[mb_queue[n].mbc]) max_interval[mb_queue[n].mbc] = interval;
+      num_interval[mb_queue[n].mbc]++;
+      if (interval > BUDGET) begin
+        $display("ERROR: job %0d class %0d took %0d cycles, budget %0d", n, mb_queue[n].mbc,
+                 interval, BUDGET);
+        errors++;
+      end
     end
   endtask
 
@@ -336,131 +469,44 @@ module tb_iqit;
   // Streams: coefficients, lists and residuals from the model's dumps
   // ==========================================================================
 
-  function automatic void split(input string line, ref string tokens [$]);
-    string token;
-    tokens.delete();
-    token = "";
-    for (int i = 0; i < line.len(); i++) begin
-      if (line[i] == " " || line[i] == "\n" || line[i] == "\t") begin
-        if (token.len() != 0) tokens.push_back(token);
-        token = "";
-      end else begin
-        token = {token, string'(line[i])};
-      end
-    end
-    if (token.len() != 0) tokens.push_back(token);
-  endfunction
-
-  function automatic int class_of(string name);
-    case (name)
-      "MBC_I4X4":    return CLS_I4X4;
-      "MBC_I8X8":    return CLS_I8X8;
-      "MBC_I16X16":  return CLS_I16X16;
-      "MBC_IPCM":    return CLS_IPCM;
-      "MBC_P":       return 4;
-      "MBC_P_SKIP":  return 5;
-      "MBC_B":       return 6;
-      "MBC_B_SKIP":  return 7;
-      default:       return CLS_CONCEAL;
-    endcase
-  endfunction
-
-  typedef int coefs_t [384];
-  typedef int list4_t [6][16];
-  typedef int list8_t [2][64];
-
   task automatic load_stream(input string prefix);
     int       fd;
     string    line;
     string    tokens [$];
-    int       pic;
-    coefs_t   coef_of [int];
-    coefs_t   res_of [int];
-    coefs_t   rec_of [int];
+    values_t  coef_of [int];
+    values_t  res_of [int];
+    values_t  rec_of [int];
     list4_t   list4_of [int];
     list8_t   list8_of [int];
     int       last_slice;
 
-    // Coefficients as the entropy decoders write them
-    pic = 0;
-    fd = $fopen({prefix, ".se.txt"}, "r");
-    if (fd == 0) begin
-      $display("ERROR: cannot open %s.se.txt", prefix);
+    if (!read_coefs(prefix, coef_of) || !read_lists(prefix, list4_of, list8_of)
+        || !read_px(prefix, res_of, rec_of)) begin
+      $display("ERROR: cannot read the model dumps of %s", prefix);
       errors++;
       return;
     end
-    while ($fgets(line, fd) != 0) begin
-      int first;
-      split(line, tokens);
-      first = -1;
-      if (tokens.size() > 4 && tokens[0] == "SLICE") pic = tokens[1].atoi();
-      if (tokens.size() > 9 && tokens[0] == "SE" && tokens[2] == "SE_RESIDUAL") first = 10;
-      if (tokens.size() > 9 && tokens[0] == "CV") first = 10;
-      if (first > 0) begin
-        int key = pic * 65536 + tokens[1].atoi();
-        if (!coef_of.exists(key)) begin
-          coefs_t zero;
-          foreach (zero[i]) zero[i] = 0;
-          coef_of[key] = zero;
-        end
-        for (int t = first; t + 1 < tokens.size(); t += 2) begin
-          coef_of[key][tokens[t].atoi()] = tokens[t+1].atoi();
-        end
-      end
-    end
-    $fclose(fd);
-
-    // Scaling lists per slice, flat where none is given
-    fd = $fopen({prefix, ".slice.txt"}, "r");
-    while ($fgets(line, fd) != 0) begin
-      split(line, tokens);
-      if (tokens.size() == 20 && tokens[0] == "SCALE4") begin
-        int key = tokens[1].atoi() * 256 + tokens[2].atoi();
-        if (!list4_of.exists(key)) begin
-          list4_t flat;
-          foreach (flat[i, j]) flat[i][j] = 16;
-          list4_of[key] = flat;
-        end
-        for (int i = 0; i < 16; i++) list4_of[key][tokens[3].atoi()][i] = tokens[4+i].atoi();
-      end
-      if (tokens.size() == 68 && tokens[0] == "SCALE8") begin
-        int key = tokens[1].atoi() * 256 + tokens[2].atoi();
-        if (!list8_of.exists(key)) begin
-          list8_t flat;
-          foreach (flat[i, j]) flat[i][j] = 16;
-          list8_of[key] = flat;
-        end
-        for (int i = 0; i < 64; i++) list8_of[key][tokens[3].atoi()][i] = tokens[4+i].atoi();
-      end
-    end
-    $fclose(fd);
-
-    fd = $fopen({prefix, ".px.txt"}, "r");
-    while ($fgets(line, fd) != 0) begin
-      split(line, tokens);
-      if (tokens.size() == 387 && (tokens[0] == "RES" || tokens[0] == "REC")) begin
-        coefs_t values;
-        for (int i = 0; i < 384; i++) values[i] = tokens[3+i].atoi();
-        if (tokens[0] == "RES") res_of[tokens[1].atoi() * 65536 + tokens[2].atoi()] = values;
-        else rec_of[tokens[1].atoi() * 65536 + tokens[2].atoi()] = values;
-      end
-    end
-    $fclose(fd);
 
     // Macroblocks in decoding order; I_PCM levels are the samples, which
     // come back as the residual
     last_slice = -1;
     fd = $fopen({prefix, ".mb.txt"}, "r");
+    if (fd == 0) begin
+      $display("ERROR: cannot open %s.mb.txt", prefix);
+      errors++;
+      return;
+    end
     while ($fgets(line, fd) != 0) begin
       split(line, tokens);
       if (tokens.size() > 20 && tokens[0] == "MB") begin
         mb_t mb;
         int  key;
         int  slice_key;
-        key       = tokens[1].atoi() * 65536 + tokens[2].atoi();
+        key       = mb_key(tokens[1].atoi(), tokens[2].atoi());
         slice_key = tokens[1].atoi() * 256 + tokens[5].atoi();
         if (!res_of.exists(key)) continue;
         mb.mbc  = class_of(tokens[6]);
+        if (mb.mbc < 0) mb.mbc = CLS_CONCEAL;
         mb.t8x8 = (tokens[12].atoi() != 0);
         mb.noop = 1'b0;
         for (int p = 0; p < 3; p++) mb.qp[p] = tokens[13+p].atoi();
@@ -500,11 +546,21 @@ module tb_iqit;
     int    list4 [6][16];
     int    list8 [2][64];
     string stream;
+    string names [9];
     void'($value$plusargs("mbs=%d", num_mbs));
     void'($value$plusargs("qp_mode=%d", qp_mode));
     void'($value$plusargs("flat=%d", flat_lists));
     void'($value$plusargs("class=%d", class_mode));
-    foreach (max_cycles[i]) max_cycles[i] = 0;
+    void'($value$plusargs("reset_every=%d", reset_every));
+    foreach (max_interval[i]) begin
+      max_interval[i] = 0;
+      num_interval[i] = 0;
+      max_latency[i]  = 0;
+    end
+    foreach (got[i]) begin
+      got[i]  = 0;
+      seen[i] = 1'b0;
+    end
 
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -532,12 +588,24 @@ module tb_iqit;
         foreach (mb_queue[n]) produce(mb_queue[n]);
       end
       begin
-        foreach (mb_queue[n]) run_job(mb_queue[n]);
+        offer_all();
+        while (done_count != mb_queue.size()) @(posedge clk);
       end
     join
+    repeat (20) @(posedge clk);
+    if (columns != 0 || sets.size() != 0) begin
+      $display("ERROR: %0d residual columns without a job", columns + 96 * sets.size());
+      errors++;
+    end
+    measure();
 
-    $display("cycles per macroblock, most seen: I4x4 %0d, I8x8 %0d, I16x16 %0d, I_PCM %0d",
-             max_cycles[0], max_cycles[1], max_cycles[2], max_cycles[3]);
+    names = '{"I4x4", "I8x8", "I16x16", "I_PCM", "P", "P_Skip", "B", "B_Skip", "concealed"};
+    foreach (names[c]) begin
+      if (num_interval[c] != 0 || max_latency[c] != 0) begin
+        $display("MEASURE: class %s cycles per macroblock %0d (budget %0d, %0d back to back), first read to done %0d",
+                 names[c], max_interval[c], BUDGET, num_interval[c], max_latency[c]);
+      end
+    end
     $display("RESULT: %0d passed, %0d failed", checked - errors, errors);
     $finish;
   end

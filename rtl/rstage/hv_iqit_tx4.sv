@@ -7,7 +7,9 @@
 module hv_iqit_tx4
   import hv_pkg::*;
   import hv_rstage_pkg::*;
-(
+#(
+  parameter int unsigned OUT_DELAY = 0
+) (
   input  logic                clk_i,
   input  logic                rst_ni,
 
@@ -22,6 +24,13 @@ module hv_iqit_tx4
   output res_col_t [1:0]      res_o
 );
 
+  typedef struct packed {
+    logic [BLK_W-1:0]         blk;
+    logic [1:0]               col;
+    logic                     bypass;
+    tx_t [3:0]                data;
+  } col_sum_t;
+
   logic [1:0]                 full_q;
   logic [1:0][BLK_W-1:0]      blk_q;
   logic [1:0]                 bypass_q;
@@ -30,6 +39,8 @@ module hv_iqit_tx4
   logic                       rd_bank_q;
   logic                       half_seen_q;
   logic                       col_phase_q;
+  logic                       sum_valid_q;
+  col_sum_t [1:0]             sum_q;
   logic                       out_valid_q;
   res_col_t [1:0]             out_q;
   tx_t [1:0][3:0]             row_out;
@@ -109,14 +120,16 @@ module hv_iqit_tx4
   end
 
   // ==========================================================================
-  // Column pass, two columns a cycle
+  // Column pass, two columns a cycle, then rounding
   // ==========================================================================
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      sum_valid_q <= 1'b0;
       out_valid_q <= 1'b0;
     end else begin
-      out_valid_q <= col_fire;
+      sum_valid_q <= col_fire;
+      out_valid_q <= sum_valid_q;
     end
   end
 
@@ -124,27 +137,64 @@ module hv_iqit_tx4
     if (col_fire) begin
       for (int p = 0; p < 2; p++) begin
         tx_t [3:0] column;
-        tx_t [3:0] result;
         for (int r = 0; r < 4; r++) begin
           column[r] = bank_q[rd_bank_q][r][2*col_phase_q+p];
         end
-        result       = butterfly(column);
-        out_q[p].blk <= blk_q[rd_bank_q];
-        out_q[p].col <= 2'(2 * col_phase_q + p);
+        sum_q[p].blk    <= blk_q[rd_bank_q];
+        sum_q[p].col    <= 2'(2 * col_phase_q + p);
+        sum_q[p].bypass <= bypass_q[rd_bank_q];
+        sum_q[p].data   <= bypass_q[rd_bank_q] ? column : butterfly(column);
+      end
+    end
+    if (sum_valid_q) begin
+      for (int p = 0; p < 2; p++) begin
+        out_q[p].blk <= sum_q[p].blk;
+        out_q[p].col <= sum_q[p].col;
         for (int r = 0; r < 4; r++) begin
-          if (bypass_q[rd_bank_q]) begin
-            out_q[p].data[r] <= RES_W'(column[r]);
+          if (sum_q[p].bypass) begin
+            out_q[p].data[r] <= RES_W'(sum_q[p].data[r]);
           end else begin
-            out_q[p].data[r] <= RES_W'((result[r] + TX_W'(32)) >>> 6);
+            out_q[p].data[r] <= RES_W'((sum_q[p].data[r] + TX_W'(32)) >>> 6);
           end
         end
       end
     end
   end
 
-  assign res_valid_o = {2{out_valid_q}};
-  assign res_o       = out_q;
-  assign idle_o      = (full_q == '0) && !half_seen_q && !out_valid_q;
+  // ==========================================================================
+  // Output delay to the latency of the 8x8 transform
+  // ==========================================================================
+
+  if (OUT_DELAY == 0) begin : g_direct
+    assign res_valid_o = {2{out_valid_q}};
+    assign res_o       = out_q;
+  end else begin : g_delay
+    logic [OUT_DELAY-1:0]          dly_valid_q;
+    res_col_t [OUT_DELAY-1:0][1:0] dly_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        dly_valid_q <= '0;
+      end else begin
+        dly_valid_q[0] <= out_valid_q;
+        for (int s = 1; s < int'(OUT_DELAY); s++) begin
+          dly_valid_q[s] <= dly_valid_q[s-1];
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      dly_q[0] <= out_q;
+      for (int s = 1; s < int'(OUT_DELAY); s++) begin
+        dly_q[s] <= dly_q[s-1];
+      end
+    end
+
+    assign res_valid_o = {2{dly_valid_q[OUT_DELAY-1]}};
+    assign res_o       = dly_q[OUT_DELAY-1];
+  end
+
+  assign idle_o = (full_q == '0) && !half_seen_q && !sum_valid_q && !out_valid_q;
 
   // ==========================================================================
   // Checks
