@@ -41,7 +41,7 @@ RCMD_RPLM_L0, RCMD_RPLM_L1, RCMD_MMCO = 0, 1, 2
 
 # Slice parameter words
 SPW_GEOM, SPW_POC, SPW_CROP, SPW_WP, SPW_QPOFS = 0x00, 0x01, 0x02, 0x03, 0x04
-SPW_JOB = 0x0C
+SPW_JOB, SPW_CROP_TB = 0x0C, 0x0D
 SPW_WEIGHT_L0, SPW_WEIGHT_L1 = 0x60, 0xA0
 SPW_SCALE4, SPW_SCALE8 = 0xE0, 0xE0 + 24
 
@@ -527,10 +527,12 @@ class Case:
             (pps.get("cqo", 0) & 31)
         crop = sps.get("crop")
         if crop:
-            px = [min(255, 2 * v) for v in crop]
-            words[SPW_CROP] = px[0] | (px[1] << 8) | (px[2] << 16) | (px[3] << 24)
+            px = [2 * v for v in crop]
+            words[SPW_CROP] = px[0] | (px[1] << 16)
+            words[SPW_CROP_TB] = px[2] | (px[3] << 16)
         else:
             words[SPW_CROP] = 0
+            words[SPW_CROP_TB] = 0
         words[SPW_WP] = (wp_mode << 19) | (nl1 << 13) | (nl0 << 7) | \
             ((s["denoms"][1] if weights else 0) << 3) | (s["denoms"][0] if weights else 0)
         for w in sorted(words):
@@ -668,8 +670,19 @@ def case_ep():
     return c
 
 
+def case_crop():
+    c = Case("crop", 6)
+    # 4096x2304 with a left crop of 6 pixels and right and bottom crops past 255
+    sps = base_sps(id=4, poc_type=2, w=256, h=144, crop=[3, 150, 1, 140], level=52)
+    c.sps_nal(sps)
+    c.pps_nal(dict(id=3, sps_id=4))
+    c.slice_nal(dict(pps=3, type=7, idr=1), 64)
+    c.job()
+    return c
+
+
 def main():
-    for case in (case_basic(), case_expg(), case_filler(), case_errors(), case_ep()):
+    for case in (case_basic(), case_expg(), case_filler(), case_errors(), case_ep(), case_crop()):
         case.write()
     return 0
 

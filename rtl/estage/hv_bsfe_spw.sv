@@ -227,7 +227,7 @@ module hv_bsfe_spw
         end
         W_FIXED: begin
           word_q <= word_q + 4'd1;
-          if (word_q == 4'(SPW_JOB)) begin
+          if (word_q == 4'(SPW_CROP_TB)) begin
             wt_list_q  <= 1'b0;
             wt_idx_q   <= '0;
             wt_phase_q <= '0;
@@ -342,7 +342,8 @@ module hv_bsfe_spw
   sp_wp_t       wp;
   sp_weight_a_t weight_a;
   sp_weight_b_t weight_b;
-  logic [3:0][7:0] crop_px;
+  sp_crop_t        crop_lr;
+  sp_crop_t        crop_tb;
 
   always_comb begin
     geom            = '0;
@@ -368,13 +369,14 @@ module hv_bsfe_spw
     weight_b.cr_w   = wt_rdata_i.cr_w;
     weight_b.cr_o   = wt_rdata_i.cr_o;
 
-    // Crop offsets in pixels, saturated to the field width
-    crop_px = '0;
+    // Crop offsets in pixels, two per word
+    crop_lr = '0;
+    crop_tb = '0;
     if (sps_i.crop) begin
-      crop_px[0] = (sps_i.crop_left   > 11'd127) ? 8'hFF : {sps_i.crop_left[6:0], 1'b0};
-      crop_px[1] = (sps_i.crop_right  > 11'd127) ? 8'hFF : {sps_i.crop_right[6:0], 1'b0};
-      crop_px[2] = (sps_i.crop_top    > 11'd127) ? 8'hFF : {sps_i.crop_top[6:0], 1'b0};
-      crop_px[3] = (sps_i.crop_bottom > 11'd127) ? 8'hFF : {sps_i.crop_bottom[6:0], 1'b0};
+      crop_lr.near_ofs = CROP_W'({sps_i.crop_left, 1'b0});
+      crop_lr.far_ofs  = CROP_W'({sps_i.crop_right, 1'b0});
+      crop_tb.near_ofs = CROP_W'({sps_i.crop_top, 1'b0});
+      crop_tb.far_ofs  = CROP_W'({sps_i.crop_bottom, 1'b0});
     end
   end
 
@@ -390,7 +392,8 @@ module hv_bsfe_spw
         unique case (SP_WORD_W'(word_q))
           SPW_GEOM:      sp_wr_o.data = 32'(geom);
           SPW_POC:       sp_wr_o.data = poc_i;
-          SPW_CROP:      sp_wr_o.data = crop_px;
+          SPW_CROP:      sp_wr_o.data = crop_lr;
+          SPW_CROP_TB:   sp_wr_o.data = crop_tb;
           SPW_WP:        sp_wr_o.data = wp[31:0];
           SPW_QPOFS:     sp_wr_o.data = {19'b0, pps_i.chroma_qp_ofs2, 3'b0, pps_i.chroma_qp_ofs};
           SPW_NV12_CTL:  sp_wr_o.data = {desc_i.nv12_stride, 15'b0, desc_i.nv12_en};

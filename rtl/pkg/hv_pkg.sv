@@ -497,9 +497,9 @@ package hv_pkg;
   // SPW_FRAME_LO/HI hold the byte address of the current picture's frame
   // slot, SPW_SLOT_BASE the frame-store window base and SPW_STRIDE the slot
   // stride (4 KB pages), SPW_JOB the job tag. SPW_NV12_CTL holds the enable
-  // in bit 0 and the stride in bits 31:16, SPW_CROP the crop offsets of the
-  // SPS in pixels (left 7:0, right 15:8, top 23:16, bottom 31:24). The
-  // reference POC words hold PicOrderCnt per reference index.
+  // in bit 0 and the stride in bits 31:16, SPW_CROP and SPW_CROP_TB the crop
+  // offsets of the SPS in pixels (sp_crop_t: left and right, top and
+  // bottom). The reference POC words hold PicOrderCnt per reference index.
   // ==========================================================================
 
   localparam logic [SP_WORD_W-1:0] SPW_GEOM       = 9'h00;
@@ -515,12 +515,21 @@ package hv_pkg;
   localparam logic [SP_WORD_W-1:0] SPW_FRAME_HI   = 9'h0A;
   localparam logic [SP_WORD_W-1:0] SPW_STRIDE     = 9'h0B;
   localparam logic [SP_WORD_W-1:0] SPW_JOB        = 9'h0C;
+  localparam logic [SP_WORD_W-1:0] SPW_CROP_TB    = 9'h0D;
   localparam logic [SP_WORD_W-1:0] SPW_REF_POC_L0 = 9'h20;
   localparam logic [SP_WORD_W-1:0] SPW_REF_POC_L1 = 9'h40;
   localparam logic [SP_WORD_W-1:0] SPW_WEIGHT_L0  = 9'h60;
   localparam logic [SP_WORD_W-1:0] SPW_WEIGHT_L1  = 9'hA0;
   localparam logic [SP_WORD_W-1:0] SPW_SCALE4     = 9'hE0;
   localparam logic [SP_WORD_W-1:0] SPW_SCALE8     = 9'hE0 + 9'd24;
+
+  // SPW_CROP and SPW_CROP_TB fields, offsets in pixels
+  localparam int unsigned CROP_W = 16;
+
+  typedef struct packed {
+    logic [CROP_W-1:0] far_ofs;
+    logic [CROP_W-1:0] near_ofs;
+  } sp_crop_t;
 
   // SPW_GEOM fields
   // Widths in macroblocks need one bit more than positions (256 at 4096)
