@@ -155,6 +155,8 @@ module tb_dbf;
   int  width_mbs;
   int  height_mbs;
   int  crop[4];
+  int  crop_ovr[4];
+  string crop_arg;
   int  nv12_on;
   localparam logic [AXI_ADDR_W-1:0] NV12_BASE   = 40'h03_0000_0000;
   localparam logic [AXI_ADDR_W-1:0] NV12_PIC    = 40'h00_0100_0000;
@@ -372,8 +374,8 @@ module tb_dbf;
         SPW_NV12_CTL: sp_rdata <= {16'(NV12_STRIDE), 15'd0, 1'(nv12_on)};
         SPW_NV12_LO:  sp_rdata <= nv12_addr(entry_pic[sp_rd.entry]) & 32'hffff_ffff;
         SPW_NV12_HI:  sp_rdata <= 32'(nv12_addr(entry_pic[sp_rd.entry]) >> 32);
-        SPW_CROP:     sp_rdata <= {8'(16 * height_mbs - crop[1] - crop[3]), 8'(crop[1]),
-                                   8'(16 * width_mbs - crop[0] - crop[2]), 8'(crop[0])};
+        SPW_CROP:     sp_rdata <= {16'(16 * width_mbs - crop[0] - crop[2]), 16'(crop[0])};
+        SPW_CROP_TB:  sp_rdata <= {16'(16 * height_mbs - crop[1] - crop[3]), 16'(crop[1])};
         default:      sp_rdata <= 32'hdead_beef;
       endcase
     end
@@ -590,6 +592,17 @@ module tb_dbf;
 
     load_dumps(prefix, pictures);
     $display("NOTE: %0d macroblocks of %0dx%0d from %s", mbs.size(), width_mbs, height_mbs, prefix);
+
+    // Crop of the NV12 copy other than the stream's (left, right, top, bottom)
+    if ($value$plusargs("crop=%s", crop_arg)
+        && $sscanf(crop_arg, "%d,%d,%d,%d", crop_ovr[0], crop_ovr[1], crop_ovr[2], crop_ovr[3]) == 4) begin
+      crop[0] = crop_ovr[0];
+      crop[1] = crop_ovr[2];
+      crop[2] = 16 * width_mbs - crop_ovr[0] - crop_ovr[1];
+      crop[3] = 16 * height_mbs - crop_ovr[2] - crop_ovr[3];
+      $display("NOTE: crop left %0d right %0d top %0d bottom %0d", crop_ovr[0], crop_ovr[1],
+               crop_ovr[2], crop_ovr[3]);
+    end
     check(mbs.size() != 0, "stream has macroblocks");
 
     rst_n = 1'b0;

@@ -289,8 +289,10 @@ module hv_dbf
   logic [AXI_ADDR_W-1:0]      pend_work_base;
 
   sp_geom_t                   sp_geom;
+  sp_crop_t                   sp_crop;
 
   assign sp_geom   = sp_geom_t'(sp_rdata_i);
+  assign sp_crop   = sp_crop_t'(sp_rdata_i);
   assign ctx       = head.hdr.ctx;
   assign mb_x      = head.hdr.mb_x;
   assign mb_y      = head.hdr.mb_y;
@@ -400,7 +402,7 @@ module hv_dbf
                             issue_step.plane, issue_step.horiz, issue_step.edge_idx);
 
   logic unused_fields;
-  assign unused_fields = ^{dbf_rsp_i.tag, dbf_rsp_i.last, dbf_rsp_i.err, head.intra, head.pcm,
+  assign unused_fields = ^{sp_crop.near_ofs[CROP_W-1:PIX_POS_W], sp_crop.far_ofs[CROP_W-1:PIX_POS_W], dbf_rsp_i.tag, dbf_rsp_i.last, dbf_rsp_i.err, head.intra, head.pcm,
                            head.conceal, pq_data.last, sp_geom.rsvd, sp_geom.slice_type,
                            sp_geom.ref_pic, a_step_q.seg, b_step_q.seg, issue_step.seg, next_hdr};
   assign issue  = (state_q == ST_FILTER) && (todo_q != '0) && !hazard;
@@ -721,7 +723,8 @@ module hv_dbf
       3'd3:    sp_rd_o.word = SPW_NV12_CTL;
       3'd4:    sp_rd_o.word = SPW_NV12_LO;
       3'd5:    sp_rd_o.word = SPW_NV12_HI;
-      default: sp_rd_o.word = SPW_CROP;
+      3'd6:    sp_rd_o.word = SPW_CROP;
+      default: sp_rd_o.word = SPW_CROP_TB;
     endcase
   end
 
@@ -884,15 +887,18 @@ module hv_dbf
               end
               3'd4: nv_cfg_q.base[31:0] <= sp_rdata_i;
               3'd5: nv_cfg_q.base[AXI_ADDR_W-1:32] <= sp_rdata_i[AXI_ADDR_W-33:0];
+              3'd6: begin
+                nv_cfg_q.crop_left  <= PIX_POS_W'(sp_crop.near_ofs);
+                nv_cfg_q.crop_right <= PIX_POS_W'(sp_crop.far_ofs);
+              end
               default: begin
-                nv_cfg_q.crop_left   <= sp_rdata_i[7:0];
-                nv_cfg_q.crop_right  <= sp_rdata_i[15:8];
-                nv_cfg_q.crop_top    <= sp_rdata_i[23:16];
-                nv_cfg_q.crop_bottom <= sp_rdata_i[31:24];
-                nv_lines_q <= 13'({geo_q.height, 4'd0}) - 13'(sp_rdata_i[23:16]) - 13'(sp_rdata_i[31:24]);
+                nv_cfg_q.crop_top    <= PIX_POS_W'(sp_crop.near_ofs);
+                nv_cfg_q.crop_bottom <= PIX_POS_W'(sp_crop.far_ofs);
+                nv_lines_q <= 13'({geo_q.height, 4'd0}) - PIX_POS_W'(sp_crop.near_ofs)
+                            - PIX_POS_W'(sp_crop.far_ofs);
               end
             endcase
-            if (geo_word_q == 3'd6) begin
+            if (geo_word_q == 3'd7) begin
               state_q <= ST_GEO_DONE;
             end else begin
               geo_word_q <= geo_word_q + 1'b1;

@@ -48,14 +48,16 @@ module hv_dbf_nv12
   localparam int unsigned EARLY_ROWS = 24 * 4;
   localparam int unsigned LATE_ROWS  = 6 * 4;
 
-  typedef enum logic [2:0] {
-    N_IDLE    = 3'd0,
-    N_CAPTURE = 3'd1,
-    N_LINE    = 3'd2,
-    N_ADDR    = 3'd3,
-    N_REQ     = 3'd4,
-    N_READ    = 3'd5,
-    N_DATA    = 3'd6
+  typedef enum logic [3:0] {
+    N_IDLE    = 4'd0,
+    N_CAPTURE = 4'd1,
+    N_LINE    = 4'd2,
+    N_ADDR    = 4'd3,
+    N_REQ     = 4'd4,
+    N_READ    = 4'd5,
+    N_DATA    = 4'd6,
+    N_HOLD    = 4'd7,
+    N_HOLD_IN = 4'd8
   } nstate_e;
 
   typedef struct packed {
@@ -75,8 +77,17 @@ module hv_dbf_nv12
   strip_t                early_q;
   strip_t                late_strip_q;
   strip_t                strip;
-  logic [MBX_W-1:0]      beat_x_q;
-  logic [MBX_W-1:0]      end_x_q;
+  logic [MBX_W-1:0]      beat_q;
+  logic [MBX_W-1:0]      end_q;
+  logic [PIX_POS_W-1:0]  first_px_q;
+  logic [PIX_POS_W-1:0]  last_px_q;
+  logic [127:0]          hold_q;
+  logic [127:0]          cur_rdata;
+  logic [3:0]            shift;
+  logic [MBX_W-1:0]      crop_col;
+  logic [MBX_W-1:0]      src_col;
+  logic [PIX_POS_W-1:0]  first_px;
+  logic [PIX_POS_W-1:0]  last_px;
   logic [AXI_ADDR_W-1:0] addr_q;
   logic [12:0]           pic_line;
   logic [12:0]           out_line;
@@ -173,21 +184,37 @@ module hv_dbf_nv12
     end
   end
 
-  // Strobes of the beat that holds the crop's right edge
-  function automatic logic [15:0] beat_strobe(input logic [MBX_W-1:0] mb_x,
-                                              input logic [MBX_W:0]   width,
-                                              input logic [7:0]       crop_right);
-    logic [12:0] right_edge;
-    logic [15:0] strobe;
-    right_edge = 13'({width, 4'd0}) - 13'(crop_right);
-    for (int b = 0; b < 16; b++) begin
-      strobe[b] = (13'({mb_x, 4'd0}) + 13'(b)) < right_edge;
-    end
-    return strobe;
-  endfunction
+  // An output beat q holds picture pixels 16q + crop_left onwards, so with
+  // a left crop that is not a multiple of 16 it takes the tail of one stored
+  // beat and the head of the next, and the first and last beats of a strip
+  // line are partial
+  assign shift    = cfg_i.crop_left[3:0];
+  assign crop_col = MBX_W'(cfg_i.crop_left >> 4);
 
-  assign ram_re    = (state_q == N_READ);
-  assign ram_raddr = {ram_line, beat_x_q[1:0]};
+  always_comb begin
+    logic [PIX_POS_W-1:0] right_edge;
+    right_edge = PIX_POS_W'({cfg_i.width, 4'd0}) - cfg_i.crop_right - 1'b1;
+    first_px   = PIX_POS_W'({vis_first, 4'd0});
+    if (first_px < cfg_i.crop_left) begin
+      first_px = cfg_i.crop_left;
+    end
+    last_px = PIX_POS_W'({vis_last, 4'd0}) + PIX_POS_W'(15);
+    if (last_px > right_edge) begin
+      last_px = right_edge;
+    end
+  end
+
+  // Stored beat read for the hold register, then for each output beat
+  always_comb begin
+    src_col = beat_q + crop_col;
+    if (state_q != N_HOLD && shift != 4'd0) begin
+      src_col = src_col + 1'b1;
+    end
+  end
+
+  assign ram_re    = (state_q == N_READ) || (state_q == N_HOLD);
+  assign ram_raddr = {ram_line, src_col[1:0]};
+  assign cur_rdata = late_q ? late_rdata : early_rdata;
 
   // ==========================================================================
   // Request and data
@@ -198,15 +225,22 @@ module hv_dbf_nv12
     wreq_o.ctx  = cfg_i.ctx;
     wreq_o.win  = WIN_OUTPUT;
     wreq_o.addr = addr_q;
-    wreq_o.len  = AXI_LEN_W'(end_x_q - beat_x_q);
+    wreq_o.len  = AXI_LEN_W'(end_q - beat_q);
     wreq_o.tag  = {2'd3, 1'b0, cfg_i.ctx};
+  end
+
+  always_comb begin
+    wdat_o.data = (shift == 4'd0) ? cur_rdata : 128'({cur_rdata, hold_q} >> (8 * shift));
+    for (int b = 0; b < 16; b++) begin
+      logic [PIX_POS_W-1:0] x;
+      x              = PIX_POS_W'({beat_q, 4'd0}) + PIX_POS_W'(b) + cfg_i.crop_left;
+      wdat_o.strb[b] = (x >= first_px_q) && (x <= last_px_q);
+    end
   end
 
   assign wreq_valid_o = (state_q == N_REQ);
   assign wdat_valid_o = (state_q == N_DATA);
-  assign wdat_o.data  = late_q ? late_rdata : early_rdata;
-  assign wdat_o.strb  = beat_strobe(beat_x_q, cfg_i.width, cfg_i.crop_right);
-  assign wdat_o.last  = (beat_x_q == end_x_q);
+  assign wdat_o.last  = (beat_q == end_q);
   assign idle_o       = (state_q == N_IDLE);
 
   // A capture that does not continue its open strip must wait for its emission
@@ -238,8 +272,11 @@ module hv_dbf_nv12
       x_q          <= '0;
       early_q      <= '0;
       late_strip_q <= '0;
-      beat_x_q     <= '0;
-      end_x_q      <= '0;
+      beat_q       <= '0;
+      end_q        <= '0;
+      first_px_q   <= '0;
+      last_px_q    <= '0;
+      hold_q       <= '0;
       addr_q       <= '0;
     end else begin
       unique case (state_q)
@@ -287,9 +324,11 @@ module hv_dbf_nv12
         // Next visible line of the strip
         N_LINE: begin
           if (line_visible && (vis_first <= vis_last)) begin
-            beat_x_q <= vis_first;
-            end_x_q  <= vis_last;
-            state_q  <= N_ADDR;
+            beat_q     <= MBX_W'((first_px - cfg_i.crop_left) >> 4);
+            end_q      <= MBX_W'((last_px - cfg_i.crop_left) >> 4);
+            first_px_q <= first_px;
+            last_px_q  <= last_px;
+            state_q    <= N_ADDR;
           end else if (line_q == last_line) begin
             if (late_q) begin
               late_strip_q.open <= 1'b0;
@@ -306,7 +345,16 @@ module hv_dbf_nv12
           addr_q <= cfg_i.base
                   + (chroma_line ? AXI_ADDR_W'(cfg_i.chroma_ofs) : '0)
                   + AXI_ADDR_W'(out_line) * AXI_ADDR_W'(cfg_i.stride)
-                  + AXI_ADDR_W'({beat_x_q, 4'd0}) - AXI_ADDR_W'(cfg_i.crop_left);
+                  + AXI_ADDR_W'({beat_q, 4'd0});
+          state_q <= (shift != 4'd0) ? N_HOLD : N_REQ;
+        end
+
+        N_HOLD: begin
+          state_q <= N_HOLD_IN;
+        end
+
+        N_HOLD_IN: begin
+          hold_q  <= cur_rdata;
           state_q <= N_REQ;
         end
 
@@ -322,7 +370,8 @@ module hv_dbf_nv12
 
         N_DATA: begin
           if (wdat_ready_i) begin
-            if (beat_x_q == end_x_q) begin
+            hold_q <= cur_rdata;
+            if (beat_q == end_q) begin
               if (line_q == last_line) begin
                 if (late_q) begin
                   late_strip_q.open <= 1'b0;
@@ -335,8 +384,8 @@ module hv_dbf_nv12
                 state_q <= N_LINE;
               end
             end else begin
-              beat_x_q <= beat_x_q + 1'b1;
-              state_q  <= N_READ;
+              beat_q  <= beat_q + 1'b1;
+              state_q <= N_READ;
             end
           end
         end
@@ -355,7 +404,7 @@ module hv_dbf_nv12
 
   `HV_ASSERT(a_cap_idle, !cap_start_i || (state_q == N_IDLE))
   `HV_ASSERT(a_emit_idle, !emit_start_i || (state_q == N_IDLE))
-  `HV_ASSERT(a_left_crop_aligned, !early_q.open || (cfg_i.crop_left[3:0] == 4'd0))
+  `HV_ASSERT(a_left_crop_even, !early_q.open || !cfg_i.crop_left[0])
   `HV_ASSERT_HANDSHAKE(a_wreq, wreq_valid_o, wreq_ready_i, wreq_o)
   `HV_ASSERT_HANDSHAKE(a_wdat, wdat_valid_o, wdat_ready_i, wdat_o)
 

@@ -8,6 +8,9 @@ package hv_dbf_pkg;
   // Threshold tables of the H.264 Recommendation, Tables 8-16 and 8-17
   // ==========================================================================
 
+  // Pixel positions and crop offsets inside a 4096x4096 picture
+  localparam int unsigned PIX_POS_W = 13;
+
   localparam logic [7:0] ALPHA_TAB [52] = '{
     8'd0,   8'd0,   8'd0,   8'd0,   8'd0,   8'd0,   8'd0,   8'd0,
     8'd0,   8'd0,   8'd0,   8'd0,   8'd0,   8'd0,   8'd0,   8'd0,
@@ -128,10 +131,10 @@ package hv_dbf_pkg;
     logic [31:0]                   chroma_ofs;
     logic [hv_pkg::MBX_W:0]        width;
     logic [hv_pkg::MBY_W-1:0]      height;
-    logic [7:0]                    crop_left;
-    logic [7:0]                    crop_right;
-    logic [7:0]                    crop_top;
-    logic [7:0]                    crop_bottom;
+    logic [PIX_POS_W-1:0]          crop_left;
+    logic [PIX_POS_W-1:0]          crop_right;
+    logic [PIX_POS_W-1:0]          crop_top;
+    logic [PIX_POS_W-1:0]          crop_bottom;
   } nv12_cfg_t;
 
   typedef enum logic [1:0] {
