@@ -9,6 +9,7 @@ module tb_intra;
   import hv_pkg::*;
   import hv_rstage_pkg::*;
   import tb_recon_ref_pkg::*;
+  import hv_rbench_pkg::*;
 
   // ==========================================================================
   // Clock, reset and settings
@@ -82,36 +83,6 @@ module tb_intra;
     if (roll < 10) return CLS_I16X16;
     if (roll < 11) return CLS_IPCM;
     return CLS_CONCEAL;
-  endfunction
-
-  // A mode is drawn among those whose samples are available
-  function automatic int pick_block_mode(bit top, bit left, bit corner);
-    int options [$];
-    options.push_back(2);
-    if (top) begin
-      options.push_back(0);
-      options.push_back(3);
-      options.push_back(7);
-    end
-    if (left) begin
-      options.push_back(1);
-      options.push_back(8);
-    end
-    if (top && left && corner) begin
-      options.push_back(4);
-      options.push_back(5);
-      options.push_back(6);
-    end
-    return options[$urandom_range(options.size() - 1)];
-  endfunction
-
-  function automatic int pick_whole_mode(bit top, bit left, bit corner, bit chroma);
-    int options [$];
-    options.push_back(chroma ? 0 : 2);
-    if (top) options.push_back(chroma ? 2 : 0);
-    if (left) options.push_back(1);
-    if (top && left && corner) options.push_back(3);
-    return options[$urandom_range(options.size() - 1)];
   endfunction
 
   task automatic write_residual();
@@ -307,31 +278,6 @@ module tb_intra;
   // Streams: the model's macroblock records and pixel data
   // ==========================================================================
 
-  function automatic void split(input string line, ref string tokens [$]);
-    string token;
-    tokens.delete();
-    token = "";
-    for (int i = 0; i < line.len(); i++) begin
-      if (line[i] == " " || line[i] == "\n" || line[i] == "\t") begin
-        if (token.len() != 0) tokens.push_back(token);
-        token = "";
-      end else begin
-        token = {token, string'(line[i])};
-      end
-    end
-    if (token.len() != 0) tokens.push_back(token);
-  endfunction
-
-  function automatic int class_of(string name);
-    case (name)
-      "MBC_I4X4":   return CLS_I4X4;
-      "MBC_I8X8":   return CLS_I8X8;
-      "MBC_I16X16": return CLS_I16X16;
-      "MBC_IPCM":   return CLS_IPCM;
-      default:      return -1;
-    endcase
-  endfunction
-
   typedef struct {
     int        pic;
     int        addr;
@@ -340,8 +286,7 @@ module tb_intra;
     intra_mb_t mb;
   } dump_mb_t;
 
-  typedef int samples_t [384];
-  typedef int modes_t [16];
+  typedef values_t samples_t;
 
   task automatic run_stream(input string prefix);
     int         fd;
@@ -395,17 +340,11 @@ module tb_intra;
     end
     $fclose(fd);
 
-    fd = $fopen({prefix, ".px.txt"}, "r");
-    while ($fgets(line, fd) != 0) begin
-      split(line, tokens);
-      if (tokens.size() == 387 && (tokens[0] == "RES" || tokens[0] == "REC")) begin
-        samples_t values;
-        for (int i = 0; i < 384; i++) values[i] = tokens[3+i].atoi();
-        if (tokens[0] == "RES") res_of[tokens[1].atoi() * 65536 + tokens[2].atoi()] = values;
-        else rec_of[tokens[1].atoi() * 65536 + tokens[2].atoi()] = values;
-      end
+    if (!read_px(prefix, res_of, rec_of)) begin
+      $display("ERROR: cannot open %s.px.txt", prefix);
+      errors++;
+      return;
     end
-    $fclose(fd);
 
     // Every intra macroblock with pixel data, with its neighbours taken from
     // the model's reconstruction of the picture
@@ -416,7 +355,7 @@ module tb_intra;
       intra_mb_t mb;
       samples_t  expected;
       key = mbs[k].pic * 65536 + mbs[k].addr;
-      if (mbs[k].mb.mbc < 0 || !rec_of.exists(key) || !modes_of.exists(key)) continue;
+      if (mbs[k].mb.mbc < 0 || mbs[k].mb.mbc > CLS_IPCM || !rec_of.exists(key) || !modes_of.exists(key)) continue;
       mb       = mbs[k].mb;
       expected = rec_of[key];
       for (int i = 0; i < 16; i++) mb.modes[i] = modes_of[key][i];
