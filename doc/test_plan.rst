@@ -87,12 +87,14 @@ The reconstruction and deblocking cases are listed in the following table.
 Case                                                               Bench
 =================================================================  =======================
 Dequantization and inverse transforms against the model            iqit/stream_*
+IQ/IT jobs offered within two cycles of a reset of the unit         iqit/reset_early
 Intra prediction of every mode against the model                   intra/stream_*
 Reconstructed pixels with a switch after every macroblock          rstage/switch
 Deblocked picture of every I stream against the model, random      dbf/streams
 latency and backpressure
 Deblocked picture with a switch after every macroblock             dbf/switch
 NV12 copy of a cropped picture                                     dbf/nv12
+NV12 copy with a left crop of 22 pixels                            dbf/nv12_crop
 Motion compensation against the model, motion vectors far          mc/mv_far
 outside all four corners
 Reference-cache aliasing across a context switch                   mc/two_ctx_alias
