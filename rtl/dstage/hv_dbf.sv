@@ -53,8 +53,6 @@ module hv_dbf
   output logic [NUM_CTX-1:0]            busy_o
 );
 
-  localparam int unsigned STEPS = 48;
-
   typedef enum logic [4:0] {
     ST_IDLE        = 5'd0,
     ST_FLUSH_OTHER = 5'd1,
@@ -241,16 +239,11 @@ module hv_dbf
   logic [QP_W-1:0]            above_qp_cb_q;
   logic [QP_W-1:0]            above_qp_cr_q;
 
-  // Filter sequencer
-  logic [STEPS-1:0]           todo_q;
-  logic                       a_valid_q;
-  dbf_step_t                  a_step_q;
-  dbf_thr_t                   a_thr_q;
-  logic [3:0][BS_W-1:0]       a_bs_q;
-  logic [3:0][3:0][7:0]       a_p_q;
-  logic [3:0][3:0][7:0]       a_q_q;
-  dbf_step_t                  b_step_q;
+  // Filter
+  logic                       filter_start;
+  logic                       filter_done;
   logic                       b_valid;
+  dbf_step_t                  b_step;
   logic [3:0][2:0][7:0]       b_p;
   logic [3:0][2:0][7:0]       b_q;
 
@@ -304,169 +297,40 @@ module hv_dbf
   assign last_col  = ({1'b0, mb_x} == geo_q.width - 1'b1);
 
   // ==========================================================================
-  // Filter steps
+  // Edge filter
   // ==========================================================================
 
-  function automatic dbf_step_t step_of(input int unsigned index);
-    dbf_step_t step;
-    logic [3:0] k;
-    step = '0;
-    if (index < 32) begin
-      step.plane    = PLANE_Y;
-      step.horiz    = (index >= 16);
-      step.edge_idx = 2'(index >> 2);
-      step.seg      = 2'(index);
-    end else begin
-      k             = 4'(index - 32);
-      step.horiz    = k[3];
-      step.edge_idx = {1'b0, k[2]};
-      step.plane    = k[1] ? PLANE_CR : PLANE_CB;
-      step.seg      = {1'b0, k[0]};
-    end
-    return step;
-  endfunction
+  logic left_ok;
+  logic top_ok;
 
-  function automatic logic [3:0][BS_W-1:0] step_bs(input dbf_step_t step,
-                                                   input bs_edges_t bs_v,
-                                                   input bs_edges_t bs_h);
-    logic [3:0][BS_W-1:0] bs;
-    logic [1:0]           luma_edge;
-    for (int lane = 0; lane < 4; lane++) begin
-      if (step.plane == PLANE_Y) begin
-        bs[lane] = step.horiz ? bs_h[step.edge_idx][step.seg] : bs_v[step.edge_idx][step.seg];
-      end else begin
-        luma_edge = {step.edge_idx[0], 1'b0};
-        bs[lane]  = step.horiz ? bs_h[luma_edge][{step.seg[0], 1'(lane >> 1)}]
-                               : bs_v[luma_edge][{step.seg[0], 1'(lane >> 1)}];
-      end
-    end
-    return bs;
-  endfunction
+  assign left_ok      = head.dbf.filter_left && left_is_pending;
+  assign top_ok       = head.dbf.filter_top && (mb_y != '0);
+  assign filter_start = (state_q == ST_FILTER_PREP);
 
-  logic [STEPS-1:0] active_mask;
-  logic             left_ok;
-  logic             top_ok;
-
-  assign left_ok = head.dbf.filter_left && left_is_pending;
-  assign top_ok  = head.dbf.filter_top && (mb_y != '0);
-
-  always_comb begin
-    dbf_step_t step;
-    logic      edge_on;
-    for (int unsigned i = 0; i < STEPS; i++) begin
-      step = step_of(i);
-      if (step.edge_idx == 2'd0) begin
-        edge_on = step.horiz ? top_ok : left_ok;
-      end else begin
-        edge_on = head.dbf.filter_inner
-               && !((step.plane == PLANE_Y) && head.t8x8 && step.edge_idx[0]);
-      end
-      active_mask[i] = edge_on && (step_bs(step, head.dbf.bs_v, head.dbf.bs_h) != '0);
-    end
-  end
-
-  // Next step and hazard
-  logic [STEPS-1:0] pick;
-  logic [5:0]       pick_idx;
-  logic             hazard;
-  logic             issue;
-
-  assign pick = todo_q & (~todo_q + 1'b1);
-
-  always_comb begin
-    pick_idx = '0;
-    for (int unsigned i = 0; i < STEPS; i++) begin
-      if (pick[i]) begin
-        pick_idx = 6'(i);
-      end
-    end
-  end
-
-  assign issue_step = step_of(int'(pick_idx));
-
-  // A step in flight on the same plane blocks a step on another edge
-  function automatic logic conflicts(input logic      valid,
-                                     input plane_e    busy_plane,
-                                     input logic      busy_horiz,
-                                     input logic [1:0] busy_edge,
-                                     input plane_e    next_plane,
-                                     input logic      next_horiz,
-                                     input logic [1:0] next_edge);
-    return valid && (busy_plane == next_plane)
-        && ((busy_horiz != next_horiz) || (busy_edge != next_edge));
-  endfunction
-
-  assign hazard = conflicts(a_valid_q, a_step_q.plane, a_step_q.horiz, a_step_q.edge_idx,
-                            issue_step.plane, issue_step.horiz, issue_step.edge_idx)
-               || conflicts(b_valid, b_step_q.plane, b_step_q.horiz, b_step_q.edge_idx,
-                            issue_step.plane, issue_step.horiz, issue_step.edge_idx);
+  hv_dbf_filter u_filter (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .start_i    (filter_start),
+    .run_i      (state_q == ST_FILTER),
+    .head_i     (head),
+    .left_ok_i  (left_ok),
+    .top_ok_i   (top_ok),
+    .left_qp_i  ({pend_qp_cr_q, pend_qp_cb_q, pend_qp_y_q}),
+    .above_qp_i ({above_qp_cr_q, above_qp_cb_q, above_qp_y_q}),
+    .done_o     (filter_done),
+    .rd_step_o  (issue_step),
+    .rd_p_i     (rd_p),
+    .rd_q_i     (rd_q),
+    .wr_valid_o (b_valid),
+    .wr_step_o  (b_step),
+    .wr_p_o     (b_p),
+    .wr_q_o     (b_q)
+  );
 
   logic unused_fields;
-  assign unused_fields = ^{sp_crop.near_ofs[CROP_W-1:PIX_POS_W], sp_crop.far_ofs[CROP_W-1:PIX_POS_W], dbf_rsp_i.tag, dbf_rsp_i.last, dbf_rsp_i.err, head.intra, head.pcm,
-                           head.conceal, pq_data.last, sp_geom.rsvd, sp_geom.slice_type,
-                           sp_geom.ref_pic, a_step_q.seg, b_step_q.seg, issue_step.seg, next_hdr};
-  assign issue  = (state_q == ST_FILTER) && (todo_q != '0) && !hazard;
-
-  // Thresholds of the issued step
-  dbf_thr_t issue_thr;
-
-  always_comb begin
-    logic [QP_W-1:0] qp_p;
-    logic [QP_W-1:0] qp_q;
-    unique case (issue_step.plane)
-      PLANE_CB: qp_q = head.qp_cb;
-      PLANE_CR: qp_q = head.qp_cr;
-      default:  qp_q = head.qp_y;
-    endcase
-    qp_p = qp_q;
-    if (issue_step.edge_idx == 2'd0) begin
-      unique case (issue_step.plane)
-        PLANE_CB: qp_p = issue_step.horiz ? above_qp_cb_q : pend_qp_cb_q;
-        PLANE_CR: qp_p = issue_step.horiz ? above_qp_cr_q : pend_qp_cr_q;
-        default:  qp_p = issue_step.horiz ? above_qp_y_q : pend_qp_y_q;
-      endcase
-    end
-    issue_thr = thresholds(qp_p, qp_q, head.dbf.alpha_off, head.dbf.beta_off);
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      a_valid_q <= 1'b0;
-      a_step_q  <= '0;
-      b_step_q  <= '0;
-    end else begin
-      a_valid_q <= issue;
-      if (issue) begin
-        a_step_q <= issue_step;
-      end
-      if (a_valid_q) begin
-        b_step_q <= a_step_q;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (issue) begin
-      a_thr_q <= issue_thr;
-      a_bs_q  <= step_bs(issue_step, head.dbf.bs_v, head.dbf.bs_h);
-      a_p_q   <= rd_p;
-      a_q_q   <= rd_q;
-    end
-  end
-
-  hv_dbf_edge u_edge (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .valid_i  (a_valid_q),
-    .chroma_i (a_step_q.plane != PLANE_Y),
-    .thr_i    (a_thr_q),
-    .bs_i     (a_bs_q),
-    .p_i      (a_p_q),
-    .q_i      (a_q_q),
-    .valid_o  (b_valid),
-    .p_o      (b_p),
-    .q_o      (b_q)
-  );
+  assign unused_fields = ^{sp_crop.near_ofs[CROP_W-1:PIX_POS_W], sp_crop.far_ofs[CROP_W-1:PIX_POS_W],
+                           dbf_rsp_i.tag, dbf_rsp_i.last, dbf_rsp_i.err, pq_data.last, sp_geom.rsvd,
+                           sp_geom.slice_type, sp_geom.ref_pic, next_hdr};
 
   // ==========================================================================
   // Pixel store and writer
@@ -485,7 +349,7 @@ module hv_dbf
     .rd_p_o       (rd_p),
     .rd_q_o       (rd_q),
     .wr_valid_i   (b_valid),
-    .wr_step_i    (b_step_q),
+    .wr_step_i    (b_step),
     .wr_p_i       (b_p),
     .wr_q_i       (b_q),
     .wb_kind_i    (wb_kind),
@@ -780,7 +644,6 @@ module hv_dbf
       above_qp_y_q  <= '0;
       above_qp_cb_q <= '0;
       above_qp_cr_q <= '0;
-      todo_q        <= '0;
     end else begin
       unique case (state_q)
 
@@ -990,15 +853,11 @@ module hv_dbf
         end
 
         ST_FILTER_PREP: begin
-          todo_q  <= active_mask;
           state_q <= ST_FILTER;
         end
 
         ST_FILTER: begin
-          if (issue) begin
-            todo_q <= todo_q & ~pick;
-          end
-          if ((todo_q == '0) && !a_valid_q && !b_valid) begin
+          if (filter_done) begin
             state_q <= ST_WB_LEFT;
           end
         end
@@ -1140,6 +999,5 @@ module hv_dbf
   `HV_ASSERT_HANDSHAKE(a_req, dbf_req_valid_o, dbf_req_ready_i, dbf_req_o)
   `HV_ASSERT_HANDSHAKE(a_sp_rd, sp_rd_valid_o, sp_rd_ready_i, sp_rd_o)
   `HV_COVER(c_restore, state_q == ST_RESTORE)
-  `HV_COVER(c_strong_edge, issue && (step_bs(issue_step, head.dbf.bs_v, head.dbf.bs_h) == {4{3'd4}}))
 
 endmodule
