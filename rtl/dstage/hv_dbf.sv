@@ -88,97 +88,44 @@ module hv_dbf
   logic                       hq_valid;
   logic                       hq_pop;
   rd_hdr_t                    head;
+  logic                       next_valid;
+  rd_hdr_t                    next_hdr;
   logic                       pq_valid;
   logic                       pq_pop;
   rd_pix_t                    pq_data;
-  logic [NUM_CTX-1:0][1:0]    queued_q;
+  logic [NUM_CTX-1:0]         queued;
 
-  // Header queue with both entries visible, for the above-row prefetch
-  rd_hdr_t                    hq_q [R2D_DEPTH];
-  logic                       hq_rd_q;
-  logic                       hq_wr_q;
-  logic [1:0]                 hq_count_q;
-  logic                       next_valid;
-  rd_hdr_t                    next_hdr;
-
-  assign hdr_ready_o = (hq_count_q != 2'd2);
-  assign hq_valid    = (hq_count_q != 2'd0);
-  assign head        = hq_q[hq_rd_q];
-  assign next_valid  = (hq_count_q == 2'd2);
-  assign next_hdr    = hq_q[!hq_rd_q];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      hq_rd_q    <= 1'b0;
-      hq_wr_q    <= 1'b0;
-      hq_count_q <= '0;
-    end else begin
-      if (hdr_valid_i && hdr_ready_o) begin
-        hq_wr_q <= !hq_wr_q;
-      end
-      if (hq_pop) begin
-        hq_rd_q <= !hq_rd_q;
-      end
-      case ({hdr_valid_i && hdr_ready_o, hq_pop})
-        2'b10:   hq_count_q <= hq_count_q + 1'b1;
-        2'b01:   hq_count_q <= hq_count_q - 1'b1;
-        default: hq_count_q <= hq_count_q;
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (hdr_valid_i && hdr_ready_o) begin
-      hq_q[hq_wr_q] <= hdr_i;
-    end
-  end
-
-  hv_fifo #(
-    .T     (rd_pix_t),
-    .DEPTH (R2D_DEPTH * PIX_BEATS)
-  ) u_pix_q (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .flush_i     (1'b0),
-    .in_valid_i  (pix_valid_i),
-    .in_ready_o  (pix_ready_o),
-    .in_data_i   (pix_i),
-    .out_valid_o (pq_valid),
-    .out_ready_i (pq_pop),
-    .out_data_o  (pq_data),
-    .count_o     ()
+  hv_dbf_inq u_inq (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .hdr_valid_i  (hdr_valid_i),
+    .hdr_ready_o  (hdr_ready_o),
+    .hdr_i        (hdr_i),
+    .pix_valid_i  (pix_valid_i),
+    .pix_ready_o  (pix_ready_o),
+    .pix_i        (pix_i),
+    .hq_pop_i     (hq_pop),
+    .hq_valid_o   (hq_valid),
+    .head_o       (head),
+    .next_valid_o (next_valid),
+    .next_hdr_o   (next_hdr),
+    .pq_pop_i     (pq_pop),
+    .pq_valid_o   (pq_valid),
+    .pq_data_o    (pq_data),
+    .queued_o     (queued)
   );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      queued_q <= '0;
-    end else begin
-      for (int c = 0; c < NUM_CTX; c++) begin
-        case ({hdr_valid_i && hdr_ready_o && (hdr_i.hdr.ctx == CTX_W'(c)),
-               hq_pop && (head.hdr.ctx == CTX_W'(c))})
-          2'b10:   queued_q[c] <= queued_q[c] + 1'b1;
-          2'b01:   queued_q[c] <= queued_q[c] - 1'b1;
-          default: queued_q[c] <= queued_q[c];
-        endcase
-      end
-    end
-  end
 
   // ==========================================================================
   // Above-row prefetch for the next record
   // ==========================================================================
 
-  logic                       pf_req_q;
-  logic                       pf_inflight_q;
-  logic                       pf_valid_q;
-  logic [CTX_W-1:0]           pf_ctx_q;
-  logic [MBX_W-1:0]           pf_x_q;
-  logic [MBY_W-1:0]           pf_y_q;
-  logic [2:0]                 pf_beat_q;
-  logic [7:0][127:0]          pf_buf_q;
-  logic                       pf_start;
+  logic                       pf_req;
+  logic                       pf_inflight;
   logic                       pf_match;
-  logic                       pf_drop;
+  logic [CTX_W-1:0]           pf_ctx;
+  logic [MBX_W-1:0]           pf_x;
+  logic [7:0][127:0]          pf_buf;
+  logic [NUM_CTX-1:0]         pf_busy;
   logic                       ahead_hit;
   logic                       main_reading;
 
@@ -189,9 +136,8 @@ module hv_dbf
   state_e                     state_q;
   state_e                     after_wb_q;
   logic [4:0]                 beat_q;
-  logic [2:0]                 geo_word_q;
-  nv12_cfg_t                  nv_cfg_q;
-  logic [12:0]                nv_lines_q;
+  logic [2:0]                 geo_word;
+  nv12_cfg_t                  nv_cfg;
   logic                       nv_late_q;
   logic                       nv_full_q;
   logic [MBX_W-1:0]           nv_x_q;
@@ -218,10 +164,10 @@ module hv_dbf
   mem_req_t                   wb_wreq;
   logic                       wb_wdat_valid;
   mem_wdat_t                  wb_wdat;
-  dbf_geo_t                   geo_q;
-  logic                       geo_valid_q;
-  logic [SP_TAG_W-1:0]        geo_tag_q;
-  logic [CTX_W-1:0]           geo_ctx_q;
+  dbf_geo_t                   geo;
+  logic                       geo_valid;
+  logic [SP_TAG_W-1:0]        geo_tag;
+  logic [CTX_W-1:0]           geo_ctx;
 
   // Left (pending) macroblock
   logic                       pend_valid_q;
@@ -281,11 +227,6 @@ module hv_dbf
   logic [AXI_ADDR_W-1:0]      work_base;
   logic [AXI_ADDR_W-1:0]      pend_work_base;
 
-  sp_geom_t                   sp_geom;
-  sp_crop_t                   sp_crop;
-
-  assign sp_geom   = sp_geom_t'(sp_rdata_i);
-  assign sp_crop   = sp_crop_t'(sp_rdata_i);
   assign ctx       = head.hdr.ctx;
   assign mb_x      = head.hdr.mb_x;
   assign mb_y      = head.hdr.mb_y;
@@ -294,7 +235,7 @@ module hv_dbf
   assign pend_work_base = {ctx_cfg_i[pend_ctx_q].win[WIN_WORK].base, 12'd0};
   assign left_is_pending = pend_valid_q && (pend_ctx_q == ctx) && (pend_y_q == mb_y)
                         && (mb_x != '0) && (pend_x_q == mb_x - 1'b1);
-  assign last_col  = ({1'b0, mb_x} == geo_q.width - 1'b1);
+  assign last_col  = ({1'b0, mb_x} == geo.width - 1'b1);
 
   // ==========================================================================
   // Edge filter
@@ -328,9 +269,7 @@ module hv_dbf
   );
 
   logic unused_fields;
-  assign unused_fields = ^{sp_crop.near_ofs[CROP_W-1:PIX_POS_W], sp_crop.far_ofs[CROP_W-1:PIX_POS_W],
-                           dbf_rsp_i.tag, dbf_rsp_i.last, dbf_rsp_i.err, pq_data.last, sp_geom.rsvd,
-                           sp_geom.slice_type, sp_geom.ref_pic, next_hdr};
+  assign unused_fields = ^{dbf_rsp_i.tag, dbf_rsp_i.last, dbf_rsp_i.err, pq_data.last, next_hdr};
 
   // ==========================================================================
   // Pixel store and writer
@@ -343,7 +282,7 @@ module hv_dbf
     .load_sel_i   (load_sel),
     .load_beat_i  (beat_q),
     .load_data_i  ((state_q == ST_LOAD) ? pq_data.data
-                  : (state_q == ST_ABOVE_COPY) ? pf_buf_q[beat_q[2:0]] : dbf_rsp_i.data),
+                  : (state_q == ST_ABOVE_COPY) ? pf_buf[beat_q[2:0]] : dbf_rsp_i.data),
     .shift_i      (shift),
     .rd_step_i    (issue_step),
     .rd_p_o       (rd_p),
@@ -384,7 +323,7 @@ module hv_dbf
     .wrsp_ready_o (dbf_wrsp_ready_o),
     .wrsp_i       (dbf_wrsp_i),
     .ext_fire_i   (nv_wreq_valid && dbf_wreq_ready_i),
-    .ext_ctx_i    (nv_cfg_q.ctx),
+    .ext_ctx_i    (nv_cfg.ctx),
     .query_ctx_i  (ctx),
     .query_col_i  (mb_x),
     .query_hit_o  (above_hit),
@@ -398,7 +337,7 @@ module hv_dbf
   hv_dbf_nv12 u_nv12 (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
-    .cfg_i          (nv_cfg_q),
+    .cfg_i          (nv_cfg),
     .cap_start_i    (nv_cap_start),
     .cap_late_i     (nv_late_q),
     .cap_full_i     (nv_full_q),
@@ -437,8 +376,8 @@ module hv_dbf
     nv_drop       = 1'b0;
     unique case (state_q)
       ST_NV_CAP: begin
-        nv_emit_start = nv_cfg_q.enable && nv_idle && nv_conflict;
-        nv_cap_start  = nv_cfg_q.enable && nv_idle && !nv_conflict;
+        nv_emit_start = nv_cfg.enable && nv_idle && nv_conflict;
+        nv_cap_start  = nv_cfg.enable && nv_idle && !nv_conflict;
       end
       ST_NV_POST: begin
         nv_emit_start = nv_idle && (nv_late_q ? nv_late_due : nv_early_due);
@@ -448,7 +387,7 @@ module hv_dbf
         nv_emit_late  = !nv_early_open;
       end
       ST_IDLE: begin
-        nv_drop = hq_valid && draining && (nv_cfg_q.ctx == ctx) && nv_idle;
+        nv_drop = hq_valid && draining && (nv_cfg.ctx == ctx) && nv_idle;
       end
       default: begin
       end
@@ -484,7 +423,7 @@ module hv_dbf
         wb_start = wb_idle;
         wb_mode  = WM_LATE;
         wb_ctx   = ctx;
-        wb_geo   = geo_q;
+        wb_geo   = geo;
         wb_x     = mb_x;
         wb_y     = mb_y - 1'b1;
       end
@@ -505,10 +444,10 @@ module hv_dbf
     dbf_req_o      = '0;
     dbf_req_o.ctx  = ctx;
     dbf_req_o.win  = WIN_WORK;
-    if (pf_req_q) begin
-      dbf_req_o.ctx  = pf_ctx_q;
-      dbf_req_o.addr = {ctx_cfg_i[pf_ctx_q].win[WIN_WORK].base, 12'd0} + AXI_ADDR_W'(WK_ABOVE_D)
-                     + AXI_ADDR_W'({pf_x_q, 7'd0});
+    if (pf_req) begin
+      dbf_req_o.ctx  = pf_ctx;
+      dbf_req_o.addr = {ctx_cfg_i[pf_ctx].win[WIN_WORK].base, 12'd0} + AXI_ADDR_W'(WK_ABOVE_D)
+                     + AXI_ADDR_W'({pf_x, 7'd0});
       dbf_req_o.len  = AXI_LEN_W'(7);
     end else if (state_q == ST_RESTORE_REQ) begin
       dbf_req_o.addr = work_base + AXI_ADDR_W'(WK_SAVE_D);
@@ -519,82 +458,67 @@ module hv_dbf
     end
   end
 
-  // The next record's lines above are read while the current one is filtered.
-  // Its column must not be one that the current or left macroblock still
-  // writes, and no write to it may be in flight.
+  // The next record's lines above are read while the current one is filtered
   assign main_reading = (state_q == ST_RESTORE_REQ) || (state_q == ST_RESTORE)
                      || (state_q == ST_ABOVE_REQ) || (state_q == ST_ABOVE);
-  assign pf_start = next_valid && (next_hdr.hdr.kind == REC_MB) && (next_hdr.hdr.mb_y != '0)
-                 && !drain_i[next_hdr.hdr.ctx] && !pf_req_q && !pf_inflight_q && !pf_valid_q
-                 && !main_reading && !ahead_hit
-                 && !((head.hdr.kind == REC_MB) && (head.hdr.ctx == next_hdr.hdr.ctx)
-                      && ((next_hdr.hdr.mb_x == head.hdr.mb_x) || (next_hdr.hdr.mb_x + 1'b1 == head.hdr.mb_x)))
-                 && !(pend_valid_q && (pend_ctx_q == next_hdr.hdr.ctx) && (pend_x_q == next_hdr.hdr.mb_x));
-  assign pf_match = pf_valid_q && (pf_ctx_q == ctx) && (pf_x_q == mb_x) && (pf_y_q == mb_y);
-  assign pf_drop  = (state_q == ST_IDLE) && hq_valid && (head.hdr.kind == REC_MB) && pf_valid_q && !pf_match;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pf_req_q      <= 1'b0;
-      pf_inflight_q <= 1'b0;
-      pf_valid_q    <= 1'b0;
-      pf_ctx_q      <= '0;
-      pf_x_q        <= '0;
-      pf_y_q        <= '0;
-      pf_beat_q     <= '0;
-    end else begin
-      if (pf_start) begin
-        pf_req_q <= 1'b1;
-        pf_ctx_q <= next_hdr.hdr.ctx;
-        pf_x_q   <= next_hdr.hdr.mb_x;
-        pf_y_q   <= next_hdr.hdr.mb_y;
-      end else if (pf_req_q && dbf_req_ready_i) begin
-        pf_req_q      <= 1'b0;
-        pf_inflight_q <= 1'b1;
-        pf_beat_q     <= '0;
-      end
-      if (pf_inflight_q && dbf_rsp_valid_i) begin
-        pf_beat_q <= pf_beat_q + 1'b1;
-        if (pf_beat_q == 3'd7) begin
-          pf_inflight_q <= 1'b0;
-          pf_valid_q    <= 1'b1;
-        end
-      end
-      if (pf_drop || (state_q == ST_ABOVE_COPY && beat_q == 5'd7)) begin
-        pf_valid_q <= 1'b0;
-      end
-    end
-  end
+  hv_dbf_prefetch u_prefetch (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .next_valid_i   (next_valid),
+    .next_hdr_i     (next_hdr.hdr),
+    .head_i         (head.hdr),
+    .head_valid_i   (hq_valid),
+    .idle_i         (state_q == ST_IDLE),
+    .drain_i        (drain_i),
+    .main_reading_i (main_reading),
+    .ahead_hit_i    (ahead_hit),
+    .pend_valid_i   (pend_valid_q),
+    .pend_ctx_i     (pend_ctx_q),
+    .pend_x_i       (pend_x_q),
+    .copy_done_i    ((state_q == ST_ABOVE_COPY) && (beat_q == 5'd7)),
+    .req_ready_i    (dbf_req_ready_i),
+    .rsp_valid_i    (dbf_rsp_valid_i),
+    .rsp_data_i     (dbf_rsp_i.data),
+    .req_o          (pf_req),
+    .inflight_o     (pf_inflight),
+    .match_o        (pf_match),
+    .ctx_o          (pf_ctx),
+    .x_o            (pf_x),
+    .buf_o          (pf_buf),
+    .busy_o         (pf_busy)
+  );
 
-  always_ff @(posedge clk_i) begin
-    if (pf_inflight_q && dbf_rsp_valid_i) begin
-      pf_buf_q[pf_beat_q] <= dbf_rsp_i.data;
-    end
-  end
-
-  assign dbf_req_valid_o = pf_req_q
-                        || (state_q == ST_RESTORE_REQ && !save_pend[ctx] && !pf_inflight_q)
-                        || (state_q == ST_ABOVE_REQ && !above_hit && !pf_inflight_q && !pf_match);
-  assign dbf_rsp_ready_o = pf_inflight_q || (state_q == ST_RESTORE) || (state_q == ST_ABOVE);
+  assign dbf_req_valid_o = pf_req
+                        || (state_q == ST_RESTORE_REQ && !save_pend[ctx] && !pf_inflight)
+                        || (state_q == ST_ABOVE_REQ && !above_hit && !pf_inflight && !pf_match);
+  assign dbf_rsp_ready_o = pf_inflight || (state_q == ST_RESTORE) || (state_q == ST_ABOVE);
 
   assign sp_rd_valid_o  = (state_q == ST_GEO_REQ);
   assign sp_rd_o.entry  = head.hdr.sp_tag;
-  always_comb begin
-    unique case (geo_word_q)
-      3'd0:    sp_rd_o.word = SPW_GEOM;
-      3'd1:    sp_rd_o.word = SPW_FRAME_LO;
-      3'd2:    sp_rd_o.word = SPW_FRAME_HI;
-      3'd3:    sp_rd_o.word = SPW_NV12_CTL;
-      3'd4:    sp_rd_o.word = SPW_NV12_LO;
-      3'd5:    sp_rd_o.word = SPW_NV12_HI;
-      3'd6:    sp_rd_o.word = SPW_CROP;
-      default: sp_rd_o.word = SPW_CROP_TB;
-    endcase
-  end
+
+  hv_dbf_geo u_geo (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .wait_i           (state_q == ST_GEO_WAIT),
+    .done_i           (state_q == ST_GEO_DONE),
+    .clear_i          ((state_q == ST_IDLE) && hq_valid && (head.hdr.kind == REC_END)),
+    .ctx_i            (ctx),
+    .tag_i            (head.hdr.sp_tag),
+    .sp_rdata_valid_i (sp_rdata_valid_i),
+    .sp_rdata_i       (sp_rdata_i),
+    .word_o           (geo_word),
+    .sp_word_o        (sp_rd_o.word),
+    .geo_o            (geo),
+    .nv_cfg_o         (nv_cfg),
+    .valid_o          (geo_valid),
+    .tag_o            (geo_tag),
+    .ctx_o            (geo_ctx)
+  );
 
   assign load_valid = ((state_q == ST_LOAD) && pq_valid)
                    || (state_q == ST_ABOVE_COPY)
-                   || ((state_q == ST_RESTORE || state_q == ST_ABOVE) && dbf_rsp_valid_i && !pf_inflight_q);
+                   || ((state_q == ST_RESTORE || state_q == ST_ABOVE) && dbf_rsp_valid_i && !pf_inflight);
   always_comb begin
     unique case (state_q)
       ST_RESTORE: load_sel = LD_RESTORE;
@@ -619,19 +543,12 @@ module hv_dbf
       state_q       <= ST_IDLE;
       after_wb_q    <= ST_IDLE;
       beat_q        <= '0;
-      geo_word_q    <= '0;
-      nv_cfg_q      <= '0;
-      nv_lines_q    <= '0;
       nv_late_q     <= 1'b0;
       nv_full_q     <= 1'b0;
       nv_x_q        <= '0;
       nv_y_q        <= '0;
       nv_phase_q    <= '0;
       nv_ret_q      <= ST_IDLE;
-      geo_q         <= '0;
-      geo_valid_q   <= 1'b0;
-      geo_tag_q     <= '0;
-      geo_ctx_q     <= '0;
       pend_valid_q  <= 1'b0;
       pend_ctx_q    <= '0;
       pend_x_q      <= '0;
@@ -652,9 +569,6 @@ module hv_dbf
           if (hq_valid) begin
             unique case (head.hdr.kind)
               REC_END: begin
-                if (geo_tag_q == head.hdr.sp_tag) begin
-                  geo_valid_q <= 1'b0;
-                end
                 state_q <= ST_POP;
               end
               REC_SWITCH: begin
@@ -684,8 +598,7 @@ module hv_dbf
                 end else if (pend_valid_q && !left_is_pending) begin
                   state_q    <= ST_FLUSH_OTHER;
                   after_wb_q <= ST_IDLE;
-                end else if (!geo_valid_q || (geo_tag_q != head.hdr.sp_tag) || (geo_ctx_q != ctx)) begin
-                  geo_word_q <= '0;
+                end else if (!geo_valid || (geo_tag != head.hdr.sp_tag) || (geo_ctx != ctx)) begin
                   if (nv_early_open || nv_late_open) begin
                     nv_ret_q <= ST_IDLE;
                     state_q  <= ST_NV_FLUSH;
@@ -733,61 +646,23 @@ module hv_dbf
         end
         ST_GEO_WAIT: begin
           if (sp_rdata_valid_i) begin
-            unique case (geo_word_q)
-              3'd0: begin
-                geo_q.width     <= sp_geom.width_mbs;
-                geo_q.height    <= sp_geom.height_mbs;
-                geo_q.slot      <= sp_geom.cur_slot;
-                nv_cfg_q.width  <= sp_geom.width_mbs;
-                nv_cfg_q.height <= sp_geom.height_mbs;
-                nv_cfg_q.ctx    <= ctx;
-              end
-              3'd1: geo_q.slot_addr[31:0] <= sp_rdata_i;
-              3'd2: geo_q.slot_addr[AXI_ADDR_W-1:32] <= sp_rdata_i[AXI_ADDR_W-33:0];
-              3'd3: begin
-                nv_cfg_q.enable <= sp_rdata_i[0];
-                nv_cfg_q.stride <= sp_rdata_i[31:16];
-              end
-              3'd4: nv_cfg_q.base[31:0] <= sp_rdata_i;
-              3'd5: nv_cfg_q.base[AXI_ADDR_W-1:32] <= sp_rdata_i[AXI_ADDR_W-33:0];
-              3'd6: begin
-                nv_cfg_q.crop_left  <= PIX_POS_W'(sp_crop.near_ofs);
-                nv_cfg_q.crop_right <= PIX_POS_W'(sp_crop.far_ofs);
-              end
-              default: begin
-                nv_cfg_q.crop_top    <= PIX_POS_W'(sp_crop.near_ofs);
-                nv_cfg_q.crop_bottom <= PIX_POS_W'(sp_crop.far_ofs);
-                nv_lines_q <= 13'({geo_q.height, 4'd0}) - PIX_POS_W'(sp_crop.near_ofs)
-                            - PIX_POS_W'(sp_crop.far_ofs);
-              end
-            endcase
-            if (geo_word_q == 3'd7) begin
-              state_q <= ST_GEO_DONE;
-            end else begin
-              geo_word_q <= geo_word_q + 1'b1;
-              state_q    <= ST_GEO_REQ;
-            end
+            state_q <= (geo_word == 3'd7) ? ST_GEO_DONE : ST_GEO_REQ;
           end
         end
 
         ST_GEO_DONE: begin
-          geo_q.chroma_ofs    <= 24'({16'(geo_q.width) * 16'(geo_q.height), 8'd0});
-          nv_cfg_q.chroma_ofs <= 32'(nv_lines_q) * 32'(nv_cfg_q.stride);
-          geo_valid_q         <= 1'b1;
-          geo_tag_q           <= head.hdr.sp_tag;
-          geo_ctx_q           <= ctx;
-          state_q             <= ST_IDLE;
+          state_q <= ST_IDLE;
         end
 
         // Left macroblock from the save record
         ST_RESTORE_REQ: begin
-          if (!pf_req_q && dbf_req_valid_o && dbf_req_ready_i) begin
+          if (!pf_req && dbf_req_valid_o && dbf_req_ready_i) begin
             beat_q  <= '0;
             state_q <= ST_RESTORE;
           end
         end
         ST_RESTORE: begin
-          if (dbf_rsp_valid_i && !pf_inflight_q) begin
+          if (dbf_rsp_valid_i && !pf_inflight) begin
             beat_q <= beat_q + 1'b1;
             if (beat_q == 5'd24) begin
               pend_valid_q      <= 1'b1;
@@ -797,7 +672,7 @@ module hv_dbf
               pend_qp_y_q       <= dbf_rsp_i.data[16 +: QP_W];
               pend_qp_cb_q      <= dbf_rsp_i.data[24 +: QP_W];
               pend_qp_cr_q      <= dbf_rsp_i.data[32 +: QP_W];
-              pend_geo_q        <= geo_q;
+              pend_geo_q        <= geo;
               left_saved_q[ctx] <= 1'b0;
               state_q           <= ST_IDLE;
             end
@@ -809,7 +684,7 @@ module hv_dbf
           if (pf_match) begin
             beat_q  <= '0;
             state_q <= ST_ABOVE_COPY;
-          end else if (!pf_req_q && dbf_req_valid_o && dbf_req_ready_i) begin
+          end else if (!pf_req && dbf_req_valid_o && dbf_req_ready_i) begin
             beat_q  <= '0;
             state_q <= ST_ABOVE;
           end
@@ -818,9 +693,9 @@ module hv_dbf
         ST_ABOVE_COPY: begin
           beat_q <= beat_q + 1'b1;
           if (beat_q == 5'd6) begin
-            above_qp_y_q  <= pf_buf_q[6][QP_W-1:0];
-            above_qp_cb_q <= pf_buf_q[6][8 +: QP_W];
-            above_qp_cr_q <= pf_buf_q[6][16 +: QP_W];
+            above_qp_y_q  <= pf_buf[6][QP_W-1:0];
+            above_qp_cb_q <= pf_buf[6][8 +: QP_W];
+            above_qp_cr_q <= pf_buf[6][16 +: QP_W];
           end
           if (beat_q == 5'd7) begin
             beat_q  <= '0;
@@ -828,7 +703,7 @@ module hv_dbf
           end
         end
         ST_ABOVE: begin
-          if (dbf_rsp_valid_i && !pf_inflight_q) begin
+          if (dbf_rsp_valid_i && !pf_inflight) begin
             beat_q <= beat_q + 1'b1;
             if (beat_q == 5'd6) begin
               above_qp_y_q  <= dbf_rsp_i.data[QP_W-1:0];
@@ -901,7 +776,7 @@ module hv_dbf
           pend_qp_y_q  <= head.qp_y;
           pend_qp_cb_q <= head.qp_cb;
           pend_qp_cr_q <= head.qp_cr;
-          pend_geo_q   <= geo_q;
+          pend_geo_q   <= geo;
           state_q      <= last_col ? ST_WB_ROW_END : ST_POP;
         end
 
@@ -922,7 +797,7 @@ module hv_dbf
 
         // NV12 capture of final lines, emission of a complete strip
         ST_NV_CAP: begin
-          if (!nv_cfg_q.enable) begin
+          if (!nv_cfg.enable) begin
             state_q <= nv_ret_q;
           end else if (nv_emit_start) begin
             state_q <= ST_NV_WAIT;
@@ -985,8 +860,7 @@ module hv_dbf
   // ==========================================================================
 
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_busy
-    assign busy_o[c] = (queued_q[c] != '0) || wr_busy[c] || save_pend[c]
-                    || ((pf_req_q || pf_inflight_q) && (pf_ctx_q == CTX_W'(c)));
+    assign busy_o[c] = queued[c] || wr_busy[c] || save_pend[c] || pf_busy[c];
   end
 
   // ==========================================================================
