@@ -207,6 +207,24 @@ module hv_dbf
   logic [127:0]               wb_data;
   logic                       above_hit;
   logic [NUM_CTX-1:0]         wr_busy;
+  logic                       bg_mode;
+  logic                       bg_launch;
+  logic                       bg_busy;
+  logic [CTX_W-1:0]           bg_busy_ctx;
+  logic                       bg_start;
+  wb_mode_e                   bg_wb_mode;
+  logic [CTX_W-1:0]           bg_wb_ctx;
+  dbf_geo_t                   bg_wb_geo;
+  logic [MBX_W-1:0]           bg_wb_x;
+  logic [MBY_W-1:0]           bg_wb_y;
+  logic [127:0]               bg_wb_meta;
+  logic                       bg_parked;
+  logic                       bg_query_hit;
+  logic                       bg_ahead_hit;
+  logic                       above_busy;
+  logic                       ahead_busy;
+  logic                       wb_start_main;
+  logic                       bg_mode_left;
   logic [NUM_CTX-1:0]         save_pend;
 
   // Store access
@@ -225,14 +243,12 @@ module hv_dbf
   logic                       left_is_pending;
   logic                       last_col;
   logic [AXI_ADDR_W-1:0]      work_base;
-  logic [AXI_ADDR_W-1:0]      pend_work_base;
 
   assign ctx       = head.hdr.ctx;
   assign mb_x      = head.hdr.mb_x;
   assign mb_y      = head.hdr.mb_y;
   assign draining  = drain_i[ctx];
   assign work_base = {ctx_cfg_i[ctx].win[WIN_WORK].base, 12'd0};
-  assign pend_work_base = {ctx_cfg_i[pend_ctx_q].win[WIN_WORK].base, 12'd0};
   assign left_is_pending = pend_valid_q && (pend_ctx_q == ctx) && (pend_y_q == mb_y)
                         && (mb_x != '0) && (pend_x_q == mb_x - 1'b1);
   assign last_col  = ({1'b0, mb_x} == geo.width - 1'b1);
@@ -281,9 +297,12 @@ module hv_dbf
     .load_valid_i (load_valid),
     .load_sel_i   (load_sel),
     .load_beat_i  (beat_q),
-    .load_data_i  ((state_q == ST_LOAD) ? pq_data.data
-                  : (state_q == ST_ABOVE_COPY) ? pf_buf[beat_q[2:0]] : dbf_rsp_i.data),
+    .load_data_i  ((state_q == ST_LOAD) ? pq_data.data : dbf_rsp_i.data),
+    .above_all_i  (state_q == ST_ABOVE_COPY),
+    .above_buf_i  (pf_buf),
     .shift_i      (shift),
+    .park_i       (bg_launch),
+    .wb_parked_i  (bg_parked),
     .rd_step_i    (issue_step),
     .rd_p_o       (rd_p),
     .rd_q_o       (rd_q),
@@ -307,7 +326,7 @@ module hv_dbf
     .geo_i        (wb_geo),
     .mb_x_i       (wb_x),
     .mb_y_i       (wb_y),
-    .work_base_i  ((wb_ctx == pend_ctx_q) ? pend_work_base : work_base),
+    .work_base_i  ({ctx_cfg_i[wb_ctx].win[WIN_WORK].base, 12'd0}),
     .meta_i       (wb_meta),
     .idle_o       (wb_idle),
     .wb_kind_o    (wb_kind),
@@ -394,9 +413,10 @@ module hv_dbf
     endcase
   end
 
-  // Writer commands: the pending macroblock, or the late lines above
+  // Writer commands: the pending macroblock, or the late lines above. The
+  // background write-out of a parked macroblock goes first.
   always_comb begin
-    wb_start = 1'b0;
+    wb_start_main = 1'b0;
     wb_mode  = WM_FLUSH_EARLY;
     wb_ctx   = pend_ctx_q;
     wb_geo   = pend_geo_q;
@@ -416,25 +436,85 @@ module hv_dbf
     end
     unique case (state_q)
       ST_FLUSH_OTHER, ST_WB_LEFT, ST_WB_ROW_END: begin
-        wb_start = wb_idle && pend_valid_q;
-        wb_mode  = (pend_y_q == pend_geo_q.height - 1'b1) ? WM_FLUSH_FULL : WM_FLUSH_EARLY;
+        wb_start_main = wb_idle && pend_valid_q && !bg_busy && !bg_mode_left;
+        wb_mode       = (pend_y_q == pend_geo_q.height - 1'b1) ? WM_FLUSH_FULL : WM_FLUSH_EARLY;
       end
       ST_WB_LATE: begin
-        wb_start = wb_idle;
-        wb_mode  = WM_LATE;
-        wb_ctx   = ctx;
-        wb_geo   = geo;
-        wb_x     = mb_x;
-        wb_y     = mb_y - 1'b1;
+        wb_start_main = wb_idle && !bg_busy;
+        wb_mode       = WM_LATE;
+        wb_ctx        = ctx;
+        wb_geo        = geo;
+        wb_x          = mb_x;
+        wb_y          = mb_y - 1'b1;
       end
       ST_SAVE: begin
-        wb_start = wb_idle && pend_valid_q;
-        wb_mode  = WM_SAVE;
+        wb_start_main = wb_idle && pend_valid_q && !bg_busy;
+        wb_mode       = WM_SAVE;
       end
       default: begin
       end
     endcase
+    wb_start = wb_start_main;
+    if (bg_busy) begin
+      wb_start = bg_start;
+      wb_mode  = bg_wb_mode;
+      wb_ctx   = bg_wb_ctx;
+      wb_geo   = bg_wb_geo;
+      wb_x     = bg_wb_x;
+      wb_y     = bg_wb_y;
+      wb_meta  = bg_wb_meta;
+    end
   end
+
+  // ==========================================================================
+  // Background write-out
+  // ==========================================================================
+
+  // Without the NV12 copy the left macroblock and the lines above are parked
+  // at the shift and written while the next macroblock is loaded and
+  // filtered. The NV12 capture reads the held macroblock, so with the copy
+  // enabled the writes stay in line with the sequencer.
+  assign bg_mode      = !nv_cfg.enable;
+  assign bg_mode_left = bg_mode && (state_q == ST_WB_LEFT);
+  assign bg_launch    = (state_q == ST_SHIFT) && bg_mode;
+
+  hv_dbf_bg u_bg (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .launch_i      (bg_launch),
+    .flush_i       (pend_valid_q),
+    .late_i        (mb_y != '0),
+    .row_end_i     (last_col),
+    .ctx_i         (ctx),
+    .left_x_i      (pend_x_q),
+    .left_y_i      (pend_y_q),
+    .left_qp_i     ({pend_qp_cr_q, pend_qp_cb_q, pend_qp_y_q}),
+    .left_geo_i    (pend_geo_q),
+    .cur_x_i       (mb_x),
+    .cur_y_i       (mb_y),
+    .cur_qp_i      ({head.qp_cr, head.qp_cb, head.qp_y}),
+    .cur_geo_i     (geo),
+    .wb_idle_i     (wb_idle),
+    .start_o       (bg_start),
+    .mode_o        (bg_wb_mode),
+    .ctx_o         (bg_wb_ctx),
+    .geo_o         (bg_wb_geo),
+    .x_o           (bg_wb_x),
+    .y_o           (bg_wb_y),
+    .meta_o        (bg_wb_meta),
+    .parked_o      (bg_parked),
+    .query_ctx_i   (ctx),
+    .query_col_i   (mb_x),
+    .query_hit_o   (bg_query_hit),
+    .ahead_ctx_i   (next_hdr.hdr.ctx),
+    .ahead_col_i   (next_hdr.hdr.mb_x),
+    .ahead_hit_o   (bg_ahead_hit),
+    .busy_o        (bg_busy),
+    .busy_ctx_o    (bg_busy_ctx)
+  );
+
+  assign above_busy = above_hit || bg_query_hit;
+  assign ahead_busy = ahead_hit || bg_ahead_hit;
 
   // ==========================================================================
   // Memory reads, slice parameters
@@ -472,11 +552,11 @@ module hv_dbf
     .idle_i         (state_q == ST_IDLE),
     .drain_i        (drain_i),
     .main_reading_i (main_reading),
-    .ahead_hit_i    (ahead_hit),
+    .ahead_hit_i    (ahead_busy),
     .pend_valid_i   (pend_valid_q),
     .pend_ctx_i     (pend_ctx_q),
     .pend_x_i       (pend_x_q),
-    .copy_done_i    ((state_q == ST_ABOVE_COPY) && (beat_q == 5'd7)),
+    .copy_done_i    (state_q == ST_ABOVE_COPY),
     .req_ready_i    (dbf_req_ready_i),
     .rsp_valid_i    (dbf_rsp_valid_i),
     .rsp_data_i     (dbf_rsp_i.data),
@@ -491,7 +571,7 @@ module hv_dbf
 
   assign dbf_req_valid_o = pf_req
                         || (state_q == ST_RESTORE_REQ && !save_pend[ctx] && !pf_inflight)
-                        || (state_q == ST_ABOVE_REQ && !above_hit && !pf_inflight && !pf_match);
+                        || (state_q == ST_ABOVE_REQ && !above_busy && !pf_inflight && !pf_match);
   assign dbf_rsp_ready_o = pf_inflight || (state_q == ST_RESTORE) || (state_q == ST_ABOVE);
 
   assign sp_rd_valid_o  = (state_q == ST_GEO_REQ);
@@ -517,13 +597,11 @@ module hv_dbf
   );
 
   assign load_valid = ((state_q == ST_LOAD) && pq_valid)
-                   || (state_q == ST_ABOVE_COPY)
                    || ((state_q == ST_RESTORE || state_q == ST_ABOVE) && dbf_rsp_valid_i && !pf_inflight);
   always_comb begin
     unique case (state_q)
       ST_RESTORE: load_sel = LD_RESTORE;
       ST_ABOVE:   load_sel = LD_ABOVE;
-      ST_ABOVE_COPY: load_sel = LD_ABOVE;
       default:    load_sel = LD_PIX;
     endcase
   end
@@ -619,7 +697,7 @@ module hv_dbf
 
         // Flush a left macroblock that no right neighbour will follow
         ST_FLUSH_OTHER: begin
-          if (wb_start) begin
+          if (wb_start_main) begin
             pend_valid_q <= 1'b0;
             after_wb_q   <= ST_NV_CAP;
             nv_late_q    <= 1'b0;
@@ -690,17 +768,13 @@ module hv_dbf
           end
         end
 
+        // Every prefetched beat in one cycle
         ST_ABOVE_COPY: begin
-          beat_q <= beat_q + 1'b1;
-          if (beat_q == 5'd6) begin
-            above_qp_y_q  <= pf_buf[6][QP_W-1:0];
-            above_qp_cb_q <= pf_buf[6][8 +: QP_W];
-            above_qp_cr_q <= pf_buf[6][16 +: QP_W];
-          end
-          if (beat_q == 5'd7) begin
-            beat_q  <= '0;
-            state_q <= ST_LOAD;
-          end
+          above_qp_y_q  <= pf_buf[6][QP_W-1:0];
+          above_qp_cb_q <= pf_buf[6][8 +: QP_W];
+          above_qp_cr_q <= pf_buf[6][16 +: QP_W];
+          beat_q        <= '0;
+          state_q       <= ST_LOAD;
         end
         ST_ABOVE: begin
           if (dbf_rsp_valid_i && !pf_inflight) begin
@@ -739,9 +813,13 @@ module hv_dbf
 
         // Left macroblock is final apart from its bottom lines
         ST_WB_LEFT: begin
-          if (!pend_valid_q) begin
+          if (bg_mode) begin
+            if (!bg_busy) begin
+              state_q <= ST_SHIFT;
+            end
+          end else if (!pend_valid_q) begin
             state_q <= (mb_y != '0) ? ST_WB_LATE : ST_SHIFT;
-          end else if (wb_start) begin
+          end else if (wb_start_main) begin
             pend_valid_q <= 1'b0;
             after_wb_q   <= ST_NV_CAP;
             nv_late_q    <= 1'b0;
@@ -756,7 +834,7 @@ module hv_dbf
 
         // Bottom lines of the macroblock above are final
         ST_WB_LATE: begin
-          if (wb_start) begin
+          if (wb_start_main) begin
             after_wb_q <= ST_NV_CAP;
             nv_late_q  <= 1'b1;
             nv_full_q  <= 1'b0;
@@ -778,11 +856,16 @@ module hv_dbf
           pend_qp_cr_q <= head.qp_cr;
           pend_geo_q   <= geo;
           state_q      <= last_col ? ST_WB_ROW_END : ST_POP;
+          // The background write-out takes the row-end flush as well
+          if (bg_mode && last_col) begin
+            pend_valid_q <= 1'b0;
+            state_q      <= ST_POP;
+          end
         end
 
         // Nothing follows on the right at a row end
         ST_WB_ROW_END: begin
-          if (wb_start) begin
+          if (wb_start_main) begin
             pend_valid_q <= 1'b0;
             after_wb_q   <= ST_NV_CAP;
             nv_late_q    <= 1'b0;
@@ -829,7 +912,7 @@ module hv_dbf
         end
 
         ST_SAVE: begin
-          if (wb_start) begin
+          if (wb_start_main) begin
             pend_valid_q      <= 1'b0;
             left_saved_q[ctx] <= 1'b1;
             after_wb_q        <= ST_POP;
@@ -860,7 +943,8 @@ module hv_dbf
   // ==========================================================================
 
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_busy
-    assign busy_o[c] = queued[c] || wr_busy[c] || save_pend[c] || pf_busy[c];
+    assign busy_o[c] = queued[c] || wr_busy[c] || save_pend[c] || pf_busy[c]
+                    || (bg_busy && (bg_busy_ctx == CTX_W'(c)));
   end
 
   // ==========================================================================

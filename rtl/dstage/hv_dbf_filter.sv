@@ -148,10 +148,11 @@ module hv_dbf_filter
   end
 
   assign pick_step = step_at(pick_slot);
+  // The store is read one cycle after the pick, so a step in the last stage
+  // has written its samples by then
   assign hazard    = conflicts(s_valid_q, s_step_q, pick_step)
                   || conflicts(a_valid_q, a_step_q, pick_step)
-                  || conflicts(e_valid_q, e_step_q, pick_step)
-                  || conflicts(b_valid, b_step_q, pick_step);
+                  || conflicts(e_valid_q, e_step_q, pick_step);
   assign issue     = run_i && (todo_q != '0) && !hazard;
 
   // Thresholds of the picked step

@@ -16,9 +16,13 @@ module hv_dbf_store
   input  load_sel_e             load_sel_i,
   input  logic [4:0]            load_beat_i,
   input  logic [127:0]          load_data_i,
+  input  logic                  above_all_i,
+  input  logic [7:0][127:0]     above_buf_i,
 
-  // Current macroblock becomes the left macroblock
+  // Current macroblock becomes the left macroblock; the left macroblock
+  // and the lines above the current one are parked for the writer
   input  logic                  shift_i,
+  input  logic                  park_i,
 
   // Filter read, combinational
   input  dbf_step_t             rd_step_i,
@@ -31,7 +35,8 @@ module hv_dbf_store
   input  logic [3:0][2:0][7:0]  wr_p_i,
   input  logic [3:0][2:0][7:0]  wr_q_i,
 
-  // Write-back beat, combinational
+  // Write-back beat, combinational, of the parked or the held macroblock
+  input  logic                  wb_parked_i,
   input  wb_kind_e              wb_kind_i,
   input  logic [4:0]            wb_beat_i,
   output logic [127:0]          wb_data_o,
@@ -53,6 +58,15 @@ module hv_dbf_store
   logic [7:0] luma_q [LROWS][LCOLS];
   logic [7:0] cb_q   [CROWS][CCOLS];
   logic [7:0] cr_q   [CROWS][CCOLS];
+
+  // Parked copy in the same row and column numbering: rows 4-19 of the
+  // left columns, and rows 0-3 of the current columns
+  logic [7:0] park_luma_q [LROWS-4][16];
+  logic [7:0] park_cb_q   [CROWS-2][8];
+  logic [7:0] park_cr_q   [CROWS-2][8];
+  logic [7:0] late_luma_q [4][16];
+  logic [7:0] late_cb_q   [2][8];
+  logic [7:0] late_cr_q   [2][8];
 
   // ==========================================================================
   // Filter read
@@ -168,6 +182,47 @@ module hv_dbf_store
       endcase
     end
 
+    // Lines above from the prefetch buffer, all beats at once
+    if (above_all_i) begin
+      for (int y = 0; y < 4; y++) begin
+        for (int x = 0; x < 16; x++) begin
+          luma_q[y][16 + x] <= above_buf_i[y][8*x +: 8];
+        end
+      end
+      for (int x = 0; x < 8; x++) begin
+        cb_q[0][8 + x] <= above_buf_i[4][8*x +: 8];
+        cb_q[1][8 + x] <= above_buf_i[4][64 + 8*x +: 8];
+        cr_q[0][8 + x] <= above_buf_i[5][8*x +: 8];
+        cr_q[1][8 + x] <= above_buf_i[5][64 + 8*x +: 8];
+      end
+    end
+
+    // Parked copy for the writer
+    if (park_i) begin
+      for (int y = 0; y < LROWS - 4; y++) begin
+        for (int x = 0; x < 16; x++) begin
+          park_luma_q[y][x] <= luma_q[4 + y][x];
+        end
+      end
+      for (int y = 0; y < CROWS - 2; y++) begin
+        for (int x = 0; x < 8; x++) begin
+          park_cb_q[y][x] <= cb_q[2 + y][x];
+          park_cr_q[y][x] <= cr_q[2 + y][x];
+        end
+      end
+      for (int y = 0; y < 4; y++) begin
+        for (int x = 0; x < 16; x++) begin
+          late_luma_q[y][x] <= luma_q[y][16 + x];
+        end
+      end
+      for (int y = 0; y < 2; y++) begin
+        for (int x = 0; x < 8; x++) begin
+          late_cb_q[y][x] <= cb_q[y][8 + x];
+          late_cr_q[y][x] <= cr_q[y][8 + x];
+        end
+      end
+    end
+
     // Current to left
     if (shift_i) begin
       for (int y = 4; y < LROWS; y++) begin
@@ -231,58 +286,82 @@ module hv_dbf_store
   // Write-back beats
   // ==========================================================================
 
-  function automatic logic [63:0] luma_half(input logic [4:0] row, input logic [4:0] col);
+  // Pixels as the writer sees them, from the parked copy when it is selected
+  function automatic logic [7:0] luma_px(input logic parked, input logic [4:0] row, input logic [4:0] col);
+    if (parked && row >= 5'd4) begin
+      return park_luma_q[4'(row - 5'd4)][col[3:0]];
+    end
+    if (parked) begin
+      return late_luma_q[row[1:0]][col[3:0]];
+    end
+    return luma_q[row][col];
+  endfunction
+
+  function automatic logic [7:0] chroma_px_wb(input logic parked, input plane_e plane,
+                                              input logic [3:0] row, input logic [3:0] col);
+    if (parked && row >= 4'd2) begin
+      return (plane == PLANE_CB) ? park_cb_q[3'(row - 4'd2)][col[2:0]] : park_cr_q[3'(row - 4'd2)][col[2:0]];
+    end
+    if (parked) begin
+      return (plane == PLANE_CB) ? late_cb_q[row[0]][col[2:0]] : late_cr_q[row[0]][col[2:0]];
+    end
+    return (plane == PLANE_CB) ? cb_q[row][col] : cr_q[row][col];
+  endfunction
+
+  function automatic logic [63:0] luma_half(input logic parked, input logic [4:0] row, input logic [4:0] col);
     logic [63:0] half;
     for (int x = 0; x < 8; x++) begin
-      half[8*x +: 8] = luma_q[row][col + 5'(x)];
+      half[8*x +: 8] = luma_px(parked, row, col + 5'(x));
     end
     return half;
   endfunction
 
-  function automatic logic [63:0] chroma_unit(input logic [3:0] row, input logic [3:0] col);
+  function automatic logic [63:0] chroma_unit(input logic parked, input logic [3:0] row, input logic [3:0] col);
     logic [63:0] unit;
     for (int x = 0; x < 4; x++) begin
-      unit[16*x +: 8]     = cb_q[row[3:0]][col + 4'(x)];
-      unit[16*x + 8 +: 8] = cr_q[row[3:0]][col + 4'(x)];
+      unit[16*x +: 8]     = chroma_px_wb(parked, PLANE_CB, row, col + 4'(x));
+      unit[16*x + 8 +: 8] = chroma_px_wb(parked, PLANE_CR, row, col + 4'(x));
     end
     return unit;
   endfunction
 
-  function automatic logic [63:0] chroma_line(input plane_e plane, input logic [3:0] row);
+  function automatic logic [63:0] chroma_line(input logic parked, input plane_e plane, input logic [3:0] row);
     logic [63:0] line;
     for (int x = 0; x < 8; x++) begin
-      line[8*x +: 8] = (plane == PLANE_CB) ? cb_q[row[3:0]][x] : cr_q[row[3:0]][x];
+      line[8*x +: 8] = chroma_px_wb(parked, plane, row, 4'(x));
     end
     return line;
   endfunction
 
   always_comb begin
-    int beat;
+    int   beat;
+    logic parked;
     beat      = int'(wb_beat_i);
+    parked    = wb_parked_i;
     wb_data_o = '0;
     unique case (wb_kind_i)
-      WB_LUMA0:   wb_data_o = {luma_half(5'(5 + 2*beat), 5'd0), luma_half(5'(4 + 2*beat), 5'd0)};
-      WB_LUMA1:   wb_data_o = {luma_half(5'(5 + 2*beat), 5'd8), luma_half(5'(4 + 2*beat), 5'd8)};
-      WB_CHROMA0: wb_data_o = {chroma_unit(4'(3 + 2*beat), 4'd0), chroma_unit(4'(2 + 2*beat), 4'd0)};
-      WB_CHROMA1: wb_data_o = {chroma_unit(4'(3 + 2*beat), 4'd4), chroma_unit(4'(2 + 2*beat), 4'd4)};
-      WB_LATE_L0: wb_data_o = {luma_half(5'(1 + 2*beat), 5'd16), luma_half(5'(2*beat), 5'd16)};
-      WB_LATE_L1: wb_data_o = {luma_half(5'(1 + 2*beat), 5'd24), luma_half(5'(2*beat), 5'd24)};
-      WB_LATE_C0: wb_data_o = {chroma_unit(4'd1, 4'd8), chroma_unit(4'd0, 4'd8)};
-      WB_LATE_C1: wb_data_o = {chroma_unit(4'd1, 4'd12), chroma_unit(4'd0, 4'd12)};
+      WB_LUMA0:   wb_data_o = {luma_half(parked, 5'(5 + 2*beat), 5'd0), luma_half(parked, 5'(4 + 2*beat), 5'd0)};
+      WB_LUMA1:   wb_data_o = {luma_half(parked, 5'(5 + 2*beat), 5'd8), luma_half(parked, 5'(4 + 2*beat), 5'd8)};
+      WB_CHROMA0: wb_data_o = {chroma_unit(parked, 4'(3 + 2*beat), 4'd0), chroma_unit(parked, 4'(2 + 2*beat), 4'd0)};
+      WB_CHROMA1: wb_data_o = {chroma_unit(parked, 4'(3 + 2*beat), 4'd4), chroma_unit(parked, 4'(2 + 2*beat), 4'd4)};
+      WB_LATE_L0: wb_data_o = {luma_half(parked, 5'(1 + 2*beat), 5'd16), luma_half(parked, 5'(2*beat), 5'd16)};
+      WB_LATE_L1: wb_data_o = {luma_half(parked, 5'(1 + 2*beat), 5'd24), luma_half(parked, 5'(2*beat), 5'd24)};
+      WB_LATE_C0: wb_data_o = {chroma_unit(parked, 4'd1, 4'd8), chroma_unit(parked, 4'd0, 4'd8)};
+      WB_LATE_C1: wb_data_o = {chroma_unit(parked, 4'd1, 4'd12), chroma_unit(parked, 4'd0, 4'd12)};
       WB_ABOVE: begin
         if (beat < 4) begin
-          wb_data_o = {luma_half(5'(16 + beat), 5'd8), luma_half(5'(16 + beat), 5'd0)};
+          wb_data_o = {luma_half(parked, 5'(16 + beat), 5'd8), luma_half(parked, 5'(16 + beat), 5'd0)};
         end else if (beat == 4) begin
-          wb_data_o = {chroma_line(PLANE_CB, 4'd9), chroma_line(PLANE_CB, 4'd8)};
+          wb_data_o = {chroma_line(parked, PLANE_CB, 4'd9), chroma_line(parked, PLANE_CB, 4'd8)};
         end else if (beat == 5) begin
-          wb_data_o = {chroma_line(PLANE_CR, 4'd9), chroma_line(PLANE_CR, 4'd8)};
+          wb_data_o = {chroma_line(parked, PLANE_CR, 4'd9), chroma_line(parked, PLANE_CR, 4'd8)};
         end
       end
       WB_SAVE: begin
         if (beat < 16) begin
-          wb_data_o = {luma_half(5'(4 + beat), 5'd8), luma_half(5'(4 + beat), 5'd0)};
+          wb_data_o = {luma_half(parked, 5'(4 + beat), 5'd8), luma_half(parked, 5'(4 + beat), 5'd0)};
         end else if (beat < 24) begin
-          wb_data_o = {chroma_line(PLANE_CR, 4'(2 + beat - 16)), chroma_line(PLANE_CB, 4'(2 + beat - 16))};
+          wb_data_o = {chroma_line(parked, PLANE_CR, 4'(2 + beat - 16)), chroma_line(parked, PLANE_CB, 4'(2 + beat - 16))};
         end
       end
       default: wb_data_o = '0;
@@ -303,15 +382,16 @@ module hv_dbf_store
     logic [4:0] line;
     line = line_sel_i[4:0];
     if (!line_sel_i[5]) begin
-      line_data_o = (line < 5'd16) ? {luma_half(5'd4 + line, 5'd8), luma_half(5'd4 + line, 5'd0)}
+      line_data_o = (line < 5'd16) ? {luma_half(1'b0, 5'd4 + line, 5'd8), luma_half(1'b0, 5'd4 + line, 5'd0)}
                                    : chroma_pairs(4'(line - 5'd14), 4'd0);
     end else begin
-      line_data_o = (line < 5'd4) ? {luma_half(line, 5'd24), luma_half(line, 5'd16)}
+      line_data_o = (line < 5'd4) ? {luma_half(1'b0, line, 5'd24), luma_half(1'b0, line, 5'd16)}
                                   : chroma_pairs(4'(line - 5'd4), 4'd8);
     end
   end
 
   `HV_ASSERT(a_no_load_during_filter, !(load_valid_i && wr_valid_i))
+  `HV_ASSERT(a_one_above_load, !(above_all_i && load_valid_i))
   `HV_ASSERT(a_no_shift_during_filter, !(shift_i && wr_valid_i))
 
 endmodule

@@ -1,0 +1,218 @@
+// ============================================================================
+// hv_dbf_bg.sv : background write-out of a parked macroblock
+// ============================================================================
+
+`include "hv_assert.svh"
+
+module hv_dbf_bg
+  import hv_pkg::*;
+  import hv_dbf_pkg::*;
+(
+  input  logic                      clk_i,
+  input  logic                      rst_ni,
+
+  // Launch at the shift: which writes follow, and their macroblocks
+  input  logic                      launch_i,
+  input  logic                      flush_i,
+  input  logic                      late_i,
+  input  logic                      row_end_i,
+  input  logic [CTX_W-1:0]          ctx_i,
+  input  logic [MBX_W-1:0]          left_x_i,
+  input  logic [MBY_W-1:0]          left_y_i,
+  input  logic [2:0][QP_W-1:0]      left_qp_i,
+  input  dbf_geo_t                  left_geo_i,
+  input  logic [MBX_W-1:0]          cur_x_i,
+  input  logic [MBY_W-1:0]          cur_y_i,
+  input  logic [2:0][QP_W-1:0]      cur_qp_i,
+  input  dbf_geo_t                  cur_geo_i,
+
+  // Writer commands
+  input  logic                      wb_idle_i,
+  output logic                      start_o,
+  output wb_mode_e                  mode_o,
+  output logic [CTX_W-1:0]          ctx_o,
+  output dbf_geo_t                  geo_o,
+  output logic [MBX_W-1:0]          x_o,
+  output logic [MBY_W-1:0]          y_o,
+  output logic [127:0]              meta_o,
+  output logic                      parked_o,
+
+  // Above-row columns not yet written
+  input  logic [CTX_W-1:0]          query_ctx_i,
+  input  logic [MBX_W-1:0]          query_col_i,
+  output logic                      query_hit_o,
+  input  logic [CTX_W-1:0]          ahead_ctx_i,
+  input  logic [MBX_W-1:0]          ahead_col_i,
+  output logic                      ahead_hit_o,
+
+  output logic                      busy_o,
+  output logic [CTX_W-1:0]          busy_ctx_o
+);
+
+  typedef enum logic [2:0] {
+    BG_IDLE,
+    BG_FLUSH,
+    BG_LATE,
+    BG_ROW,
+    BG_DRAIN
+  } bg_state_e;
+
+  bg_state_e                  state_q;
+  logic                       flush_q;
+  logic                       late_q;
+  logic                       row_q;
+  logic                       parked_q;
+  logic [CTX_W-1:0]           ctx_q;
+  logic [MBX_W-1:0]           left_x_q;
+  logic [MBY_W-1:0]           left_y_q;
+  logic [2:0][QP_W-1:0]       left_qp_q;
+  dbf_geo_t                   left_geo_q;
+  logic [MBX_W-1:0]           cur_x_q;
+  logic [MBY_W-1:0]           cur_y_q;
+  logic [2:0][QP_W-1:0]       cur_qp_q;
+  dbf_geo_t                   cur_geo_q;
+  bg_state_e                  after_flush;
+  bg_state_e                  after_late;
+
+  // ==========================================================================
+  // Job order: parked left macroblock, late lines above, row-end flush
+  // ==========================================================================
+
+  assign after_late  = row_q ? BG_ROW : BG_DRAIN;
+  assign after_flush = late_q ? BG_LATE : after_late;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q    <= BG_IDLE;
+      flush_q    <= 1'b0;
+      late_q     <= 1'b0;
+      row_q      <= 1'b0;
+      parked_q   <= 1'b0;
+      ctx_q      <= '0;
+      left_x_q   <= '0;
+      left_y_q   <= '0;
+      left_qp_q  <= '0;
+      left_geo_q <= '0;
+      cur_x_q    <= '0;
+      cur_y_q    <= '0;
+      cur_qp_q   <= '0;
+      cur_geo_q  <= '0;
+    end else begin
+      unique case (state_q)
+        BG_IDLE: begin
+          if (launch_i) begin
+            flush_q    <= flush_i;
+            late_q     <= late_i;
+            row_q      <= row_end_i;
+            ctx_q      <= ctx_i;
+            left_x_q   <= left_x_i;
+            left_y_q   <= left_y_i;
+            left_qp_q  <= left_qp_i;
+            left_geo_q <= left_geo_i;
+            cur_x_q    <= cur_x_i;
+            cur_y_q    <= cur_y_i;
+            cur_qp_q   <= cur_qp_i;
+            cur_geo_q  <= cur_geo_i;
+            if (flush_i) begin
+              state_q <= BG_FLUSH;
+            end else if (late_i) begin
+              state_q <= BG_LATE;
+            end else if (row_end_i) begin
+              state_q <= BG_ROW;
+            end
+          end
+        end
+        BG_FLUSH: begin
+          if (start_o) begin
+            parked_q <= 1'b1;
+            state_q  <= after_flush;
+          end
+        end
+        BG_LATE: begin
+          if (start_o) begin
+            parked_q <= 1'b1;
+            state_q  <= after_late;
+          end
+        end
+        BG_ROW: begin
+          if (start_o) begin
+            parked_q <= 1'b0;
+            state_q  <= BG_DRAIN;
+          end
+        end
+        default: begin
+          if (wb_idle_i) begin
+            flush_q  <= 1'b0;
+            late_q   <= 1'b0;
+            row_q    <= 1'b0;
+            parked_q <= 1'b0;
+            state_q  <= BG_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  // ==========================================================================
+  // Writer command of the current job
+  // ==========================================================================
+
+  always_comb begin
+    start_o = wb_idle_i && ((state_q == BG_FLUSH) || (state_q == BG_LATE) || (state_q == BG_ROW));
+    mode_o  = WM_FLUSH_EARLY;
+    ctx_o   = ctx_q;
+    geo_o   = left_geo_q;
+    x_o     = left_x_q;
+    y_o     = left_y_q;
+    meta_o  = '0;
+    meta_o[QP_W-1:0]   = left_qp_q[0];
+    meta_o[8 +: QP_W]  = left_qp_q[1];
+    meta_o[16 +: QP_W] = left_qp_q[2];
+    unique case (state_q)
+      BG_FLUSH: begin
+        mode_o = (left_y_q == left_geo_q.height - 1'b1) ? WM_FLUSH_FULL : WM_FLUSH_EARLY;
+      end
+      BG_LATE: begin
+        mode_o = WM_LATE;
+        geo_o  = cur_geo_q;
+        x_o    = cur_x_q;
+        y_o    = cur_y_q - 1'b1;
+      end
+      BG_ROW: begin
+        mode_o = (cur_y_q == cur_geo_q.height - 1'b1) ? WM_FLUSH_FULL : WM_FLUSH_EARLY;
+        geo_o  = cur_geo_q;
+        x_o    = cur_x_q;
+        y_o    = cur_y_q;
+        meta_o[QP_W-1:0]   = cur_qp_q[0];
+        meta_o[8 +: QP_W]  = cur_qp_q[1];
+        meta_o[16 +: QP_W] = cur_qp_q[2];
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  // The parked selection holds while the writer reads the job's beats
+  assign parked_o = (state_q == BG_FLUSH) || (state_q == BG_LATE) || parked_q;
+
+  // ==========================================================================
+  // Columns whose above-row beats are still to be written
+  // ==========================================================================
+
+  function automatic logic hit(input logic [CTX_W-1:0] ctx, input logic [MBX_W-1:0] col);
+    return (state_q != BG_IDLE) && (ctx == ctx_q)
+        && ((flush_q && (col == left_x_q)) || (row_q && (col == cur_x_q)));
+  endfunction
+
+  assign query_hit_o = hit(query_ctx_i, query_col_i);
+  assign ahead_hit_o = hit(ahead_ctx_i, ahead_col_i);
+  assign busy_o      = (state_q != BG_IDLE);
+  assign busy_ctx_o  = ctx_q;
+
+  // ==========================================================================
+  // Checks
+  // ==========================================================================
+
+  `HV_ASSERT(a_launch_idle, !launch_i || (state_q == BG_IDLE))
+
+endmodule
