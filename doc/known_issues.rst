@@ -65,6 +65,13 @@ Test                                Reason
                                     front end on an assertion
 ``top/corrupt_alone``               After a corrupted slice the rest of the slice is not
                                     concealed (2 decoded and 1 concealed of 16)
+``bsfe/basic``,                     Weight words 61, 63 and 65 of slice 0 read 00001000 and
+``bsfe/basic_switch``,              000bf200 against 00001008 and 000bf209. The three tests
+``bsfe/stop_basic``                 fail the same way on the tree before the 16-bit crop
+                                    words. With them, ``basic_switch`` also loses a slice of
+                                    job 1 and ``stop_basic`` stops on ``a_pm_stable`` (the
+                                    picture request's damaged flag follows a stop while the
+                                    request waits)
 ``picmgr/manyslots``                With 16 slots and a DPB size of 10, the picture manager
                                     reports no free slot after the release at job 7 and fails
                                     job 8. The cause is not found yet. The picture manager's
@@ -80,9 +87,26 @@ printed by the named test.
 ============  =========================  ============================  =======================
 Unit          Budget per macroblock      Measured                      Test
 ============  =========================  ============================  =======================
-``hv_iqit``   48 cycles                  55 (I_PCM) to 79 (I16x16)     ``iqit/random_lists``
-``hv_dbf``    96 cycles                  141 to 169 without switches   ``dbf/streams_*``
+``hv_dbf``    96 cycles                  111 to 134 without switches   ``dbf/streams_*``
 ============  =========================  ============================  =======================
+
+The ``hv_dbf`` figure is the bench's run time over its macroblocks, with
+read and write latencies of up to 160 cycles and 70 percent ready, on 64x64
+pictures (``dbf/streams_cqm``, with 400 cycles and 30 percent, prints 226).
+The filter takes 48 cycles with every edge filtered, and the left
+macroblock and the lines above are written while the next macroblock is
+loaded and filtered. Most of the rest is the wait for the lines above: the
+prefetch looks one record ahead, and in a picture four macroblocks wide the
+above-row entry it reads is written three macroblocks earlier, so its write
+response must return before the read can start. With the NV12 copy enabled
+the writes are not overlapped (``dbf/nv12`` prints 243).
+
+``hv_iqit`` meets its budget: the ``iqit/*`` tests print 48 cycles between
+the first coefficient reads of back-to-back macroblocks for every class.
+A macroblock takes 70 to 91 cycles from its first read to ``done``, and
+``hv_rstage`` offers the next job only after ``done``, so the R stage does
+not gain the overlap until it offers the next job while the coefficient
+pass of the previous one ends.
 
 The throughput target of at most 300 cycles per macroblock is missed: the
 top-level intra decodes (``top/cavlc_i`` and the other ``top/*`` intra
@@ -107,14 +131,24 @@ design, and are not fixed.
   again, and relies on the slice parameter entry staying allocated.
 - A drain ends the current slice with the TIMEOUT error bit instead of none.
 - ``sp_weight_a_t`` holds weights in 8 signed bits, so the default luma
-  weight 128 of a log2 denominator of 7 does not fit. SPW_CROP saturates
-  crop offsets at 255 pixels.
+  weight 128 of a log2 denominator of 7 does not fit.
 - ``hv_picmgr`` inserts only the last 32 non-existing frames of a
   frame_num gap, gives them POC 0, and keeps the in-progress picture record
   with the DPB state at WK_DPB.
 - ``hv_dbf`` does not count its held left macroblock as busy, so a job that
   ends in mid-row can have its record written before that macroblock's
-  pixels. The NV12 copy needs a left crop offset that is a multiple of 16.
+  pixels. Counting it as busy alone would hold the job record for ever,
+  because nothing tells D that the job has ended, so the fix needs a job-end
+  input or marker from the scheduler or the E stage.
+- ``hv_dbf.sv`` has about 820 lines of logic, past the 600-line split
+  guideline, after the filter sequencer, input queues, prefetch, slice
+  geometry and background writer were moved to modules of their own.
+- The deblocking pixel store is built of flip-flops with wide read
+  multiplexers for the filter, writer and NV12 paths, and its timing at
+  333 MHz has not been checked.
+- The NV12 copy with a crop offset past 255 pixels is tested only through
+  the slice parameter words (``bsfe/crop``), because the deblocking bench
+  has no picture wider or taller than 176 pixels.
 - ``hv_rstage`` checks a drain when a record's reconstruction starts, so a
   record already in progress still sends its pixels to D.
 - ``hv_mem`` needs every client to take its responses, needs bank_lo of at
@@ -133,9 +167,6 @@ design, and are not fixed.
   streams, takes 200 to 340 cycles a macroblock in its bench against the
   64-cycle budget, and has single-cycle tag compare and sample gather paths
   that have not been timed.
-- No test offers a macroblock to ``hv_iqit`` within 16 cycles of a reset,
-  so a wrong reset value of its 8x8 bank flags goes unseen (mutant 7,
-  waived in ``dv/mutants/waivers.txt``).
 - ``.ci/run`` took about 25 minutes on an 8-core machine, above the
   ten-minute aim, mostly because every mutant rebuilds its testbench.
 - Verible formatting has not been applied. ``hv_mbsyn.sv``,

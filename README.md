@@ -45,7 +45,7 @@ specification.
 | `hv_cavlc`, `hv_mbsyn`, `hv_mvp` | I and P macroblock layer in both entropy modes with I_PCM, skip runs, errors and gap concealment; motion-vector prediction, boundary strengths, co-located motion |
 | `hv_estage` | The six E units wired together with save and restore; CAVLC, CABAC and I_PCM streams give the model's records, also with a switch at every switch point |
 | `hv_iqit`, `hv_intra`, `hv_rstage` | Dequantization and transforms, every intra mode, reconstruction of intra, I_PCM and fill-concealed macroblocks |
-| `hv_dbf` | Deblocking of every edge with BS 1 to 4, tiled frame write-back with delayed bottom lines, NV12 copy over 4-macroblock strips |
+| `hv_dbf` | Deblocking of every edge with BS 1 to 4, tiled frame write-back with delayed bottom lines overlapped with the next macroblock, NV12 copy over 4-macroblock strips with any even crop |
 | `hv_mc` | Reference cache with context and slot tags, 6-tap and bilinear interpolation, default, explicit and implicit weights; passes its own bench but is not wired into `hv_rstage` yet; Murphi model of the cache pipeline (`make model`) |
 
 `hv_top` instantiates every unit above except `hv_mc`. Intra streams
@@ -68,7 +68,8 @@ The following figures were printed by the named tests.
 | CABAD bins per cycle, ffmpeg intra streams | 1.53 to 1.54 | at least 1.5 | `cabad/rate_cabac_i`, `cabad/rate_cabac_i8x8` |
 | Fairness, worst share error of 4:2:1:1 over 1 million cycles (E-stage model) | 3.4% | within 5% | `sched/fairness` |
 | Latency-class start, worst (E-stage model) | 18,403 cycles | one row plus 3,000 (39,000) | `sched/latency_bound` |
-| Deblocking cycles per macroblock | 141 to 169 | 96 (unit budget) | `dbf/streams_*` |
+| IQ/IT cycles per macroblock, back to back, every class | 48 | 48 (unit budget) | `iqit/*` |
+| Deblocking cycles per macroblock | 111 to 134 | 96 (unit budget) | `dbf/streams_*` |
 | MC fill bytes against an uncached fetch of every window, 64x64 P and B streams | 0.08 to 0.55 | at most 0.60 (on the B-pyramid stream) | `mc/*` (`mc/b_pyramid`: 0.29) |
 
 The top-level intra decodes print about 860 to 1,250 cycles per
