@@ -66,6 +66,7 @@ rtl/estage/hv_estage.sv
 rtl/rstage/hv_rstage_pkg.sv
 rtl/rstage/hv_iqit_tx4.sv
 rtl/rstage/hv_iqit_tx8.sv
+rtl/rstage/hv_iqit_dc.sv
 rtl/rstage/hv_iqit.sv
 rtl/rstage/hv_intra_filter8.sv
 rtl/rstage/hv_intra_pred_nxn.sv
@@ -80,6 +81,11 @@ rtl/rstage/hv_mc.sv
 rtl/rstage/hv_rstage.sv
 rtl/dstage/hv_dbf_pkg.sv
 rtl/dstage/hv_dbf_edge.sv
+rtl/dstage/hv_dbf_inq.sv
+rtl/dstage/hv_dbf_prefetch.sv
+rtl/dstage/hv_dbf_geo.sv
+rtl/dstage/hv_dbf_bg.sv
+rtl/dstage/hv_dbf_filter.sv
 rtl/dstage/hv_dbf_store.sv
 rtl/dstage/hv_dbf_wb.sv
 rtl/dstage/hv_dbf_nv12.sv

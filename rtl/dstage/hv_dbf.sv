@@ -53,8 +53,6 @@ module hv_dbf
   output logic [NUM_CTX-1:0]            busy_o
 );
 
-  localparam int unsigned STEPS = 48;
-
   typedef enum logic [4:0] {
     ST_IDLE        = 5'd0,
     ST_FLUSH_OTHER = 5'd1,
@@ -90,97 +88,44 @@ module hv_dbf
   logic                       hq_valid;
   logic                       hq_pop;
   rd_hdr_t                    head;
+  logic                       next_valid;
+  rd_hdr_t                    next_hdr;
   logic                       pq_valid;
   logic                       pq_pop;
   rd_pix_t                    pq_data;
-  logic [NUM_CTX-1:0][1:0]    queued_q;
+  logic [NUM_CTX-1:0]         queued;
 
-  // Header queue with both entries visible, for the above-row prefetch
-  rd_hdr_t                    hq_q [R2D_DEPTH];
-  logic                       hq_rd_q;
-  logic                       hq_wr_q;
-  logic [1:0]                 hq_count_q;
-  logic                       next_valid;
-  rd_hdr_t                    next_hdr;
-
-  assign hdr_ready_o = (hq_count_q != 2'd2);
-  assign hq_valid    = (hq_count_q != 2'd0);
-  assign head        = hq_q[hq_rd_q];
-  assign next_valid  = (hq_count_q == 2'd2);
-  assign next_hdr    = hq_q[!hq_rd_q];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      hq_rd_q    <= 1'b0;
-      hq_wr_q    <= 1'b0;
-      hq_count_q <= '0;
-    end else begin
-      if (hdr_valid_i && hdr_ready_o) begin
-        hq_wr_q <= !hq_wr_q;
-      end
-      if (hq_pop) begin
-        hq_rd_q <= !hq_rd_q;
-      end
-      case ({hdr_valid_i && hdr_ready_o, hq_pop})
-        2'b10:   hq_count_q <= hq_count_q + 1'b1;
-        2'b01:   hq_count_q <= hq_count_q - 1'b1;
-        default: hq_count_q <= hq_count_q;
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (hdr_valid_i && hdr_ready_o) begin
-      hq_q[hq_wr_q] <= hdr_i;
-    end
-  end
-
-  hv_fifo #(
-    .T     (rd_pix_t),
-    .DEPTH (R2D_DEPTH * PIX_BEATS)
-  ) u_pix_q (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .flush_i     (1'b0),
-    .in_valid_i  (pix_valid_i),
-    .in_ready_o  (pix_ready_o),
-    .in_data_i   (pix_i),
-    .out_valid_o (pq_valid),
-    .out_ready_i (pq_pop),
-    .out_data_o  (pq_data),
-    .count_o     ()
+  hv_dbf_inq u_inq (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .hdr_valid_i  (hdr_valid_i),
+    .hdr_ready_o  (hdr_ready_o),
+    .hdr_i        (hdr_i),
+    .pix_valid_i  (pix_valid_i),
+    .pix_ready_o  (pix_ready_o),
+    .pix_i        (pix_i),
+    .hq_pop_i     (hq_pop),
+    .hq_valid_o   (hq_valid),
+    .head_o       (head),
+    .next_valid_o (next_valid),
+    .next_hdr_o   (next_hdr),
+    .pq_pop_i     (pq_pop),
+    .pq_valid_o   (pq_valid),
+    .pq_data_o    (pq_data),
+    .queued_o     (queued)
   );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      queued_q <= '0;
-    end else begin
-      for (int c = 0; c < NUM_CTX; c++) begin
-        case ({hdr_valid_i && hdr_ready_o && (hdr_i.hdr.ctx == CTX_W'(c)),
-               hq_pop && (head.hdr.ctx == CTX_W'(c))})
-          2'b10:   queued_q[c] <= queued_q[c] + 1'b1;
-          2'b01:   queued_q[c] <= queued_q[c] - 1'b1;
-          default: queued_q[c] <= queued_q[c];
-        endcase
-      end
-    end
-  end
 
   // ==========================================================================
   // Above-row prefetch for the next record
   // ==========================================================================
 
-  logic                       pf_req_q;
-  logic                       pf_inflight_q;
-  logic                       pf_valid_q;
-  logic [CTX_W-1:0]           pf_ctx_q;
-  logic [MBX_W-1:0]           pf_x_q;
-  logic [MBY_W-1:0]           pf_y_q;
-  logic [2:0]                 pf_beat_q;
-  logic [7:0][127:0]          pf_buf_q;
-  logic                       pf_start;
+  logic                       pf_req;
+  logic                       pf_inflight;
   logic                       pf_match;
-  logic                       pf_drop;
+  logic [CTX_W-1:0]           pf_ctx;
+  logic [MBX_W-1:0]           pf_x;
+  logic [7:0][127:0]          pf_buf;
+  logic [NUM_CTX-1:0]         pf_busy;
   logic                       ahead_hit;
   logic                       main_reading;
 
@@ -191,9 +136,8 @@ module hv_dbf
   state_e                     state_q;
   state_e                     after_wb_q;
   logic [4:0]                 beat_q;
-  logic [2:0]                 geo_word_q;
-  nv12_cfg_t                  nv_cfg_q;
-  logic [12:0]                nv_lines_q;
+  logic [2:0]                 geo_word;
+  nv12_cfg_t                  nv_cfg;
   logic                       nv_late_q;
   logic                       nv_full_q;
   logic [MBX_W-1:0]           nv_x_q;
@@ -220,10 +164,10 @@ module hv_dbf
   mem_req_t                   wb_wreq;
   logic                       wb_wdat_valid;
   mem_wdat_t                  wb_wdat;
-  dbf_geo_t                   geo_q;
-  logic                       geo_valid_q;
-  logic [SP_TAG_W-1:0]        geo_tag_q;
-  logic [CTX_W-1:0]           geo_ctx_q;
+  dbf_geo_t                   geo;
+  logic                       geo_valid;
+  logic [SP_TAG_W-1:0]        geo_tag;
+  logic [CTX_W-1:0]           geo_ctx;
 
   // Left (pending) macroblock
   logic                       pend_valid_q;
@@ -241,16 +185,11 @@ module hv_dbf
   logic [QP_W-1:0]            above_qp_cb_q;
   logic [QP_W-1:0]            above_qp_cr_q;
 
-  // Filter sequencer
-  logic [STEPS-1:0]           todo_q;
-  logic                       a_valid_q;
-  dbf_step_t                  a_step_q;
-  dbf_thr_t                   a_thr_q;
-  logic [3:0][BS_W-1:0]       a_bs_q;
-  logic [3:0][3:0][7:0]       a_p_q;
-  logic [3:0][3:0][7:0]       a_q_q;
-  dbf_step_t                  b_step_q;
+  // Filter
+  logic                       filter_start;
+  logic                       filter_done;
   logic                       b_valid;
+  dbf_step_t                  b_step;
   logic [3:0][2:0][7:0]       b_p;
   logic [3:0][2:0][7:0]       b_q;
 
@@ -268,6 +207,24 @@ module hv_dbf
   logic [127:0]               wb_data;
   logic                       above_hit;
   logic [NUM_CTX-1:0]         wr_busy;
+  logic                       bg_mode;
+  logic                       bg_launch;
+  logic                       bg_busy;
+  logic [CTX_W-1:0]           bg_busy_ctx;
+  logic                       bg_start;
+  wb_mode_e                   bg_wb_mode;
+  logic [CTX_W-1:0]           bg_wb_ctx;
+  dbf_geo_t                   bg_wb_geo;
+  logic [MBX_W-1:0]           bg_wb_x;
+  logic [MBY_W-1:0]           bg_wb_y;
+  logic [127:0]               bg_wb_meta;
+  logic                       bg_parked;
+  logic                       bg_query_hit;
+  logic                       bg_ahead_hit;
+  logic                       above_busy;
+  logic                       ahead_busy;
+  logic                       wb_start_main;
+  logic                       bg_mode_left;
   logic [NUM_CTX-1:0]         save_pend;
 
   // Store access
@@ -286,185 +243,49 @@ module hv_dbf
   logic                       left_is_pending;
   logic                       last_col;
   logic [AXI_ADDR_W-1:0]      work_base;
-  logic [AXI_ADDR_W-1:0]      pend_work_base;
 
-  sp_geom_t                   sp_geom;
-
-  assign sp_geom   = sp_geom_t'(sp_rdata_i);
   assign ctx       = head.hdr.ctx;
   assign mb_x      = head.hdr.mb_x;
   assign mb_y      = head.hdr.mb_y;
   assign draining  = drain_i[ctx];
   assign work_base = {ctx_cfg_i[ctx].win[WIN_WORK].base, 12'd0};
-  assign pend_work_base = {ctx_cfg_i[pend_ctx_q].win[WIN_WORK].base, 12'd0};
   assign left_is_pending = pend_valid_q && (pend_ctx_q == ctx) && (pend_y_q == mb_y)
                         && (mb_x != '0) && (pend_x_q == mb_x - 1'b1);
-  assign last_col  = ({1'b0, mb_x} == geo_q.width - 1'b1);
+  assign last_col  = ({1'b0, mb_x} == geo.width - 1'b1);
 
   // ==========================================================================
-  // Filter steps
+  // Edge filter
   // ==========================================================================
 
-  function automatic dbf_step_t step_of(input int unsigned index);
-    dbf_step_t step;
-    logic [3:0] k;
-    step = '0;
-    if (index < 32) begin
-      step.plane    = PLANE_Y;
-      step.horiz    = (index >= 16);
-      step.edge_idx = 2'(index >> 2);
-      step.seg      = 2'(index);
-    end else begin
-      k             = 4'(index - 32);
-      step.horiz    = k[3];
-      step.edge_idx = {1'b0, k[2]};
-      step.plane    = k[1] ? PLANE_CR : PLANE_CB;
-      step.seg      = {1'b0, k[0]};
-    end
-    return step;
-  endfunction
+  logic left_ok;
+  logic top_ok;
 
-  function automatic logic [3:0][BS_W-1:0] step_bs(input dbf_step_t step,
-                                                   input bs_edges_t bs_v,
-                                                   input bs_edges_t bs_h);
-    logic [3:0][BS_W-1:0] bs;
-    logic [1:0]           luma_edge;
-    for (int lane = 0; lane < 4; lane++) begin
-      if (step.plane == PLANE_Y) begin
-        bs[lane] = step.horiz ? bs_h[step.edge_idx][step.seg] : bs_v[step.edge_idx][step.seg];
-      end else begin
-        luma_edge = {step.edge_idx[0], 1'b0};
-        bs[lane]  = step.horiz ? bs_h[luma_edge][{step.seg[0], 1'(lane >> 1)}]
-                               : bs_v[luma_edge][{step.seg[0], 1'(lane >> 1)}];
-      end
-    end
-    return bs;
-  endfunction
+  assign left_ok      = head.dbf.filter_left && left_is_pending;
+  assign top_ok       = head.dbf.filter_top && (mb_y != '0);
+  assign filter_start = (state_q == ST_FILTER_PREP);
 
-  logic [STEPS-1:0] active_mask;
-  logic             left_ok;
-  logic             top_ok;
-
-  assign left_ok = head.dbf.filter_left && left_is_pending;
-  assign top_ok  = head.dbf.filter_top && (mb_y != '0);
-
-  always_comb begin
-    dbf_step_t step;
-    logic      edge_on;
-    for (int unsigned i = 0; i < STEPS; i++) begin
-      step = step_of(i);
-      if (step.edge_idx == 2'd0) begin
-        edge_on = step.horiz ? top_ok : left_ok;
-      end else begin
-        edge_on = head.dbf.filter_inner
-               && !((step.plane == PLANE_Y) && head.t8x8 && step.edge_idx[0]);
-      end
-      active_mask[i] = edge_on && (step_bs(step, head.dbf.bs_v, head.dbf.bs_h) != '0);
-    end
-  end
-
-  // Next step and hazard
-  logic [STEPS-1:0] pick;
-  logic [5:0]       pick_idx;
-  logic             hazard;
-  logic             issue;
-
-  assign pick = todo_q & (~todo_q + 1'b1);
-
-  always_comb begin
-    pick_idx = '0;
-    for (int unsigned i = 0; i < STEPS; i++) begin
-      if (pick[i]) begin
-        pick_idx = 6'(i);
-      end
-    end
-  end
-
-  assign issue_step = step_of(int'(pick_idx));
-
-  // A step in flight on the same plane blocks a step on another edge
-  function automatic logic conflicts(input logic      valid,
-                                     input plane_e    busy_plane,
-                                     input logic      busy_horiz,
-                                     input logic [1:0] busy_edge,
-                                     input plane_e    next_plane,
-                                     input logic      next_horiz,
-                                     input logic [1:0] next_edge);
-    return valid && (busy_plane == next_plane)
-        && ((busy_horiz != next_horiz) || (busy_edge != next_edge));
-  endfunction
-
-  assign hazard = conflicts(a_valid_q, a_step_q.plane, a_step_q.horiz, a_step_q.edge_idx,
-                            issue_step.plane, issue_step.horiz, issue_step.edge_idx)
-               || conflicts(b_valid, b_step_q.plane, b_step_q.horiz, b_step_q.edge_idx,
-                            issue_step.plane, issue_step.horiz, issue_step.edge_idx);
+  hv_dbf_filter u_filter (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .start_i    (filter_start),
+    .run_i      (state_q == ST_FILTER),
+    .head_i     (head),
+    .left_ok_i  (left_ok),
+    .top_ok_i   (top_ok),
+    .left_qp_i  ({pend_qp_cr_q, pend_qp_cb_q, pend_qp_y_q}),
+    .above_qp_i ({above_qp_cr_q, above_qp_cb_q, above_qp_y_q}),
+    .done_o     (filter_done),
+    .rd_step_o  (issue_step),
+    .rd_p_i     (rd_p),
+    .rd_q_i     (rd_q),
+    .wr_valid_o (b_valid),
+    .wr_step_o  (b_step),
+    .wr_p_o     (b_p),
+    .wr_q_o     (b_q)
+  );
 
   logic unused_fields;
-  assign unused_fields = ^{dbf_rsp_i.tag, dbf_rsp_i.last, dbf_rsp_i.err, head.intra, head.pcm,
-                           head.conceal, pq_data.last, sp_geom.rsvd, sp_geom.slice_type,
-                           sp_geom.ref_pic, a_step_q.seg, b_step_q.seg, issue_step.seg, next_hdr};
-  assign issue  = (state_q == ST_FILTER) && (todo_q != '0) && !hazard;
-
-  // Thresholds of the issued step
-  dbf_thr_t issue_thr;
-
-  always_comb begin
-    logic [QP_W-1:0] qp_p;
-    logic [QP_W-1:0] qp_q;
-    unique case (issue_step.plane)
-      PLANE_CB: qp_q = head.qp_cb;
-      PLANE_CR: qp_q = head.qp_cr;
-      default:  qp_q = head.qp_y;
-    endcase
-    qp_p = qp_q;
-    if (issue_step.edge_idx == 2'd0) begin
-      unique case (issue_step.plane)
-        PLANE_CB: qp_p = issue_step.horiz ? above_qp_cb_q : pend_qp_cb_q;
-        PLANE_CR: qp_p = issue_step.horiz ? above_qp_cr_q : pend_qp_cr_q;
-        default:  qp_p = issue_step.horiz ? above_qp_y_q : pend_qp_y_q;
-      endcase
-    end
-    issue_thr = thresholds(qp_p, qp_q, head.dbf.alpha_off, head.dbf.beta_off);
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      a_valid_q <= 1'b0;
-      a_step_q  <= '0;
-      b_step_q  <= '0;
-    end else begin
-      a_valid_q <= issue;
-      if (issue) begin
-        a_step_q <= issue_step;
-      end
-      if (a_valid_q) begin
-        b_step_q <= a_step_q;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (issue) begin
-      a_thr_q <= issue_thr;
-      a_bs_q  <= step_bs(issue_step, head.dbf.bs_v, head.dbf.bs_h);
-      a_p_q   <= rd_p;
-      a_q_q   <= rd_q;
-    end
-  end
-
-  hv_dbf_edge u_edge (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .valid_i  (a_valid_q),
-    .chroma_i (a_step_q.plane != PLANE_Y),
-    .thr_i    (a_thr_q),
-    .bs_i     (a_bs_q),
-    .p_i      (a_p_q),
-    .q_i      (a_q_q),
-    .valid_o  (b_valid),
-    .p_o      (b_p),
-    .q_o      (b_q)
-  );
+  assign unused_fields = ^{dbf_rsp_i.tag, dbf_rsp_i.last, dbf_rsp_i.err, pq_data.last, next_hdr};
 
   // ==========================================================================
   // Pixel store and writer
@@ -476,14 +297,17 @@ module hv_dbf
     .load_valid_i (load_valid),
     .load_sel_i   (load_sel),
     .load_beat_i  (beat_q),
-    .load_data_i  ((state_q == ST_LOAD) ? pq_data.data
-                  : (state_q == ST_ABOVE_COPY) ? pf_buf_q[beat_q[2:0]] : dbf_rsp_i.data),
+    .load_data_i  ((state_q == ST_LOAD) ? pq_data.data : dbf_rsp_i.data),
+    .above_all_i  (state_q == ST_ABOVE_COPY),
+    .above_buf_i  (pf_buf),
     .shift_i      (shift),
+    .park_i       (bg_launch),
+    .wb_parked_i  (bg_parked),
     .rd_step_i    (issue_step),
     .rd_p_o       (rd_p),
     .rd_q_o       (rd_q),
     .wr_valid_i   (b_valid),
-    .wr_step_i    (b_step_q),
+    .wr_step_i    (b_step),
     .wr_p_i       (b_p),
     .wr_q_i       (b_q),
     .wb_kind_i    (wb_kind),
@@ -502,7 +326,7 @@ module hv_dbf
     .geo_i        (wb_geo),
     .mb_x_i       (wb_x),
     .mb_y_i       (wb_y),
-    .work_base_i  ((wb_ctx == pend_ctx_q) ? pend_work_base : work_base),
+    .work_base_i  ({ctx_cfg_i[wb_ctx].win[WIN_WORK].base, 12'd0}),
     .meta_i       (wb_meta),
     .idle_o       (wb_idle),
     .wb_kind_o    (wb_kind),
@@ -518,7 +342,7 @@ module hv_dbf
     .wrsp_ready_o (dbf_wrsp_ready_o),
     .wrsp_i       (dbf_wrsp_i),
     .ext_fire_i   (nv_wreq_valid && dbf_wreq_ready_i),
-    .ext_ctx_i    (nv_cfg_q.ctx),
+    .ext_ctx_i    (nv_cfg.ctx),
     .query_ctx_i  (ctx),
     .query_col_i  (mb_x),
     .query_hit_o  (above_hit),
@@ -532,7 +356,7 @@ module hv_dbf
   hv_dbf_nv12 u_nv12 (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
-    .cfg_i          (nv_cfg_q),
+    .cfg_i          (nv_cfg),
     .cap_start_i    (nv_cap_start),
     .cap_late_i     (nv_late_q),
     .cap_full_i     (nv_full_q),
@@ -571,8 +395,8 @@ module hv_dbf
     nv_drop       = 1'b0;
     unique case (state_q)
       ST_NV_CAP: begin
-        nv_emit_start = nv_cfg_q.enable && nv_idle && nv_conflict;
-        nv_cap_start  = nv_cfg_q.enable && nv_idle && !nv_conflict;
+        nv_emit_start = nv_cfg.enable && nv_idle && nv_conflict;
+        nv_cap_start  = nv_cfg.enable && nv_idle && !nv_conflict;
       end
       ST_NV_POST: begin
         nv_emit_start = nv_idle && (nv_late_q ? nv_late_due : nv_early_due);
@@ -582,16 +406,17 @@ module hv_dbf
         nv_emit_late  = !nv_early_open;
       end
       ST_IDLE: begin
-        nv_drop = hq_valid && draining && (nv_cfg_q.ctx == ctx) && nv_idle;
+        nv_drop = hq_valid && draining && (nv_cfg.ctx == ctx) && nv_idle;
       end
       default: begin
       end
     endcase
   end
 
-  // Writer commands: the pending macroblock, or the late lines above
+  // Writer commands: the pending macroblock, or the late lines above. The
+  // background write-out of a parked macroblock goes first.
   always_comb begin
-    wb_start = 1'b0;
+    wb_start_main = 1'b0;
     wb_mode  = WM_FLUSH_EARLY;
     wb_ctx   = pend_ctx_q;
     wb_geo   = pend_geo_q;
@@ -611,25 +436,85 @@ module hv_dbf
     end
     unique case (state_q)
       ST_FLUSH_OTHER, ST_WB_LEFT, ST_WB_ROW_END: begin
-        wb_start = wb_idle && pend_valid_q;
-        wb_mode  = (pend_y_q == pend_geo_q.height - 1'b1) ? WM_FLUSH_FULL : WM_FLUSH_EARLY;
+        wb_start_main = wb_idle && pend_valid_q && !bg_busy && !bg_mode_left;
+        wb_mode       = (pend_y_q == pend_geo_q.height - 1'b1) ? WM_FLUSH_FULL : WM_FLUSH_EARLY;
       end
       ST_WB_LATE: begin
-        wb_start = wb_idle;
-        wb_mode  = WM_LATE;
-        wb_ctx   = ctx;
-        wb_geo   = geo_q;
-        wb_x     = mb_x;
-        wb_y     = mb_y - 1'b1;
+        wb_start_main = wb_idle && !bg_busy;
+        wb_mode       = WM_LATE;
+        wb_ctx        = ctx;
+        wb_geo        = geo;
+        wb_x          = mb_x;
+        wb_y          = mb_y - 1'b1;
       end
       ST_SAVE: begin
-        wb_start = wb_idle && pend_valid_q;
-        wb_mode  = WM_SAVE;
+        wb_start_main = wb_idle && pend_valid_q && !bg_busy;
+        wb_mode       = WM_SAVE;
       end
       default: begin
       end
     endcase
+    wb_start = wb_start_main;
+    if (bg_busy) begin
+      wb_start = bg_start;
+      wb_mode  = bg_wb_mode;
+      wb_ctx   = bg_wb_ctx;
+      wb_geo   = bg_wb_geo;
+      wb_x     = bg_wb_x;
+      wb_y     = bg_wb_y;
+      wb_meta  = bg_wb_meta;
+    end
   end
+
+  // ==========================================================================
+  // Background write-out
+  // ==========================================================================
+
+  // Without the NV12 copy the left macroblock and the lines above are parked
+  // at the shift and written while the next macroblock is loaded and
+  // filtered. The NV12 capture reads the held macroblock, so with the copy
+  // enabled the writes stay in line with the sequencer.
+  assign bg_mode      = !nv_cfg.enable;
+  assign bg_mode_left = bg_mode && (state_q == ST_WB_LEFT);
+  assign bg_launch    = (state_q == ST_SHIFT) && bg_mode;
+
+  hv_dbf_bg u_bg (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .launch_i      (bg_launch),
+    .flush_i       (pend_valid_q),
+    .late_i        (mb_y != '0),
+    .row_end_i     (last_col),
+    .ctx_i         (ctx),
+    .left_x_i      (pend_x_q),
+    .left_y_i      (pend_y_q),
+    .left_qp_i     ({pend_qp_cr_q, pend_qp_cb_q, pend_qp_y_q}),
+    .left_geo_i    (pend_geo_q),
+    .cur_x_i       (mb_x),
+    .cur_y_i       (mb_y),
+    .cur_qp_i      ({head.qp_cr, head.qp_cb, head.qp_y}),
+    .cur_geo_i     (geo),
+    .wb_idle_i     (wb_idle),
+    .start_o       (bg_start),
+    .mode_o        (bg_wb_mode),
+    .ctx_o         (bg_wb_ctx),
+    .geo_o         (bg_wb_geo),
+    .x_o           (bg_wb_x),
+    .y_o           (bg_wb_y),
+    .meta_o        (bg_wb_meta),
+    .parked_o      (bg_parked),
+    .query_ctx_i   (ctx),
+    .query_col_i   (mb_x),
+    .query_hit_o   (bg_query_hit),
+    .ahead_ctx_i   (next_hdr.hdr.ctx),
+    .ahead_col_i   (next_hdr.hdr.mb_x),
+    .ahead_hit_o   (bg_ahead_hit),
+    .busy_o        (bg_busy),
+    .busy_ctx_o    (bg_busy_ctx)
+  );
+
+  assign above_busy = above_hit || bg_query_hit;
+  assign ahead_busy = ahead_hit || bg_ahead_hit;
 
   // ==========================================================================
   // Memory reads, slice parameters
@@ -639,10 +524,10 @@ module hv_dbf
     dbf_req_o      = '0;
     dbf_req_o.ctx  = ctx;
     dbf_req_o.win  = WIN_WORK;
-    if (pf_req_q) begin
-      dbf_req_o.ctx  = pf_ctx_q;
-      dbf_req_o.addr = {ctx_cfg_i[pf_ctx_q].win[WIN_WORK].base, 12'd0} + AXI_ADDR_W'(WK_ABOVE_D)
-                     + AXI_ADDR_W'({pf_x_q, 7'd0});
+    if (pf_req) begin
+      dbf_req_o.ctx  = pf_ctx;
+      dbf_req_o.addr = {ctx_cfg_i[pf_ctx].win[WIN_WORK].base, 12'd0} + AXI_ADDR_W'(WK_ABOVE_D)
+                     + AXI_ADDR_W'({pf_x, 7'd0});
       dbf_req_o.len  = AXI_LEN_W'(7);
     end else if (state_q == ST_RESTORE_REQ) begin
       dbf_req_o.addr = work_base + AXI_ADDR_W'(WK_SAVE_D);
@@ -653,86 +538,70 @@ module hv_dbf
     end
   end
 
-  // The next record's lines above are read while the current one is filtered.
-  // Its column must not be one that the current or left macroblock still
-  // writes, and no write to it may be in flight.
+  // The next record's lines above are read while the current one is filtered
   assign main_reading = (state_q == ST_RESTORE_REQ) || (state_q == ST_RESTORE)
                      || (state_q == ST_ABOVE_REQ) || (state_q == ST_ABOVE);
-  assign pf_start = next_valid && (next_hdr.hdr.kind == REC_MB) && (next_hdr.hdr.mb_y != '0)
-                 && !drain_i[next_hdr.hdr.ctx] && !pf_req_q && !pf_inflight_q && !pf_valid_q
-                 && !main_reading && !ahead_hit
-                 && !((head.hdr.kind == REC_MB) && (head.hdr.ctx == next_hdr.hdr.ctx)
-                      && ((next_hdr.hdr.mb_x == head.hdr.mb_x) || (next_hdr.hdr.mb_x + 1'b1 == head.hdr.mb_x)))
-                 && !(pend_valid_q && (pend_ctx_q == next_hdr.hdr.ctx) && (pend_x_q == next_hdr.hdr.mb_x));
-  assign pf_match = pf_valid_q && (pf_ctx_q == ctx) && (pf_x_q == mb_x) && (pf_y_q == mb_y);
-  assign pf_drop  = (state_q == ST_IDLE) && hq_valid && (head.hdr.kind == REC_MB) && pf_valid_q && !pf_match;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pf_req_q      <= 1'b0;
-      pf_inflight_q <= 1'b0;
-      pf_valid_q    <= 1'b0;
-      pf_ctx_q      <= '0;
-      pf_x_q        <= '0;
-      pf_y_q        <= '0;
-      pf_beat_q     <= '0;
-    end else begin
-      if (pf_start) begin
-        pf_req_q <= 1'b1;
-        pf_ctx_q <= next_hdr.hdr.ctx;
-        pf_x_q   <= next_hdr.hdr.mb_x;
-        pf_y_q   <= next_hdr.hdr.mb_y;
-      end else if (pf_req_q && dbf_req_ready_i) begin
-        pf_req_q      <= 1'b0;
-        pf_inflight_q <= 1'b1;
-        pf_beat_q     <= '0;
-      end
-      if (pf_inflight_q && dbf_rsp_valid_i) begin
-        pf_beat_q <= pf_beat_q + 1'b1;
-        if (pf_beat_q == 3'd7) begin
-          pf_inflight_q <= 1'b0;
-          pf_valid_q    <= 1'b1;
-        end
-      end
-      if (pf_drop || (state_q == ST_ABOVE_COPY && beat_q == 5'd7)) begin
-        pf_valid_q <= 1'b0;
-      end
-    end
-  end
+  hv_dbf_prefetch u_prefetch (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .next_valid_i   (next_valid),
+    .next_hdr_i     (next_hdr.hdr),
+    .head_i         (head.hdr),
+    .head_valid_i   (hq_valid),
+    .idle_i         (state_q == ST_IDLE),
+    .drain_i        (drain_i),
+    .main_reading_i (main_reading),
+    .ahead_hit_i    (ahead_busy),
+    .pend_valid_i   (pend_valid_q),
+    .pend_ctx_i     (pend_ctx_q),
+    .pend_x_i       (pend_x_q),
+    .copy_done_i    (state_q == ST_ABOVE_COPY),
+    .req_ready_i    (dbf_req_ready_i),
+    .rsp_valid_i    (dbf_rsp_valid_i),
+    .rsp_data_i     (dbf_rsp_i.data),
+    .req_o          (pf_req),
+    .inflight_o     (pf_inflight),
+    .match_o        (pf_match),
+    .ctx_o          (pf_ctx),
+    .x_o            (pf_x),
+    .buf_o          (pf_buf),
+    .busy_o         (pf_busy)
+  );
 
-  always_ff @(posedge clk_i) begin
-    if (pf_inflight_q && dbf_rsp_valid_i) begin
-      pf_buf_q[pf_beat_q] <= dbf_rsp_i.data;
-    end
-  end
-
-  assign dbf_req_valid_o = pf_req_q
-                        || (state_q == ST_RESTORE_REQ && !save_pend[ctx] && !pf_inflight_q)
-                        || (state_q == ST_ABOVE_REQ && !above_hit && !pf_inflight_q && !pf_match);
-  assign dbf_rsp_ready_o = pf_inflight_q || (state_q == ST_RESTORE) || (state_q == ST_ABOVE);
+  assign dbf_req_valid_o = pf_req
+                        || (state_q == ST_RESTORE_REQ && !save_pend[ctx] && !pf_inflight)
+                        || (state_q == ST_ABOVE_REQ && !above_busy && !pf_inflight && !pf_match);
+  assign dbf_rsp_ready_o = pf_inflight || (state_q == ST_RESTORE) || (state_q == ST_ABOVE);
 
   assign sp_rd_valid_o  = (state_q == ST_GEO_REQ);
   assign sp_rd_o.entry  = head.hdr.sp_tag;
-  always_comb begin
-    unique case (geo_word_q)
-      3'd0:    sp_rd_o.word = SPW_GEOM;
-      3'd1:    sp_rd_o.word = SPW_FRAME_LO;
-      3'd2:    sp_rd_o.word = SPW_FRAME_HI;
-      3'd3:    sp_rd_o.word = SPW_NV12_CTL;
-      3'd4:    sp_rd_o.word = SPW_NV12_LO;
-      3'd5:    sp_rd_o.word = SPW_NV12_HI;
-      default: sp_rd_o.word = SPW_CROP;
-    endcase
-  end
+
+  hv_dbf_geo u_geo (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .wait_i           (state_q == ST_GEO_WAIT),
+    .done_i           (state_q == ST_GEO_DONE),
+    .clear_i          ((state_q == ST_IDLE) && hq_valid && (head.hdr.kind == REC_END)),
+    .ctx_i            (ctx),
+    .tag_i            (head.hdr.sp_tag),
+    .sp_rdata_valid_i (sp_rdata_valid_i),
+    .sp_rdata_i       (sp_rdata_i),
+    .word_o           (geo_word),
+    .sp_word_o        (sp_rd_o.word),
+    .geo_o            (geo),
+    .nv_cfg_o         (nv_cfg),
+    .valid_o          (geo_valid),
+    .tag_o            (geo_tag),
+    .ctx_o            (geo_ctx)
+  );
 
   assign load_valid = ((state_q == ST_LOAD) && pq_valid)
-                   || (state_q == ST_ABOVE_COPY)
-                   || ((state_q == ST_RESTORE || state_q == ST_ABOVE) && dbf_rsp_valid_i && !pf_inflight_q);
+                   || ((state_q == ST_RESTORE || state_q == ST_ABOVE) && dbf_rsp_valid_i && !pf_inflight);
   always_comb begin
     unique case (state_q)
       ST_RESTORE: load_sel = LD_RESTORE;
       ST_ABOVE:   load_sel = LD_ABOVE;
-      ST_ABOVE_COPY: load_sel = LD_ABOVE;
       default:    load_sel = LD_PIX;
     endcase
   end
@@ -752,19 +621,12 @@ module hv_dbf
       state_q       <= ST_IDLE;
       after_wb_q    <= ST_IDLE;
       beat_q        <= '0;
-      geo_word_q    <= '0;
-      nv_cfg_q      <= '0;
-      nv_lines_q    <= '0;
       nv_late_q     <= 1'b0;
       nv_full_q     <= 1'b0;
       nv_x_q        <= '0;
       nv_y_q        <= '0;
       nv_phase_q    <= '0;
       nv_ret_q      <= ST_IDLE;
-      geo_q         <= '0;
-      geo_valid_q   <= 1'b0;
-      geo_tag_q     <= '0;
-      geo_ctx_q     <= '0;
       pend_valid_q  <= 1'b0;
       pend_ctx_q    <= '0;
       pend_x_q      <= '0;
@@ -777,7 +639,6 @@ module hv_dbf
       above_qp_y_q  <= '0;
       above_qp_cb_q <= '0;
       above_qp_cr_q <= '0;
-      todo_q        <= '0;
     end else begin
       unique case (state_q)
 
@@ -786,9 +647,6 @@ module hv_dbf
           if (hq_valid) begin
             unique case (head.hdr.kind)
               REC_END: begin
-                if (geo_tag_q == head.hdr.sp_tag) begin
-                  geo_valid_q <= 1'b0;
-                end
                 state_q <= ST_POP;
               end
               REC_SWITCH: begin
@@ -818,8 +676,7 @@ module hv_dbf
                 end else if (pend_valid_q && !left_is_pending) begin
                   state_q    <= ST_FLUSH_OTHER;
                   after_wb_q <= ST_IDLE;
-                end else if (!geo_valid_q || (geo_tag_q != head.hdr.sp_tag) || (geo_ctx_q != ctx)) begin
-                  geo_word_q <= '0;
+                end else if (!geo_valid || (geo_tag != head.hdr.sp_tag) || (geo_ctx != ctx)) begin
                   if (nv_early_open || nv_late_open) begin
                     nv_ret_q <= ST_IDLE;
                     state_q  <= ST_NV_FLUSH;
@@ -840,7 +697,7 @@ module hv_dbf
 
         // Flush a left macroblock that no right neighbour will follow
         ST_FLUSH_OTHER: begin
-          if (wb_start) begin
+          if (wb_start_main) begin
             pend_valid_q <= 1'b0;
             after_wb_q   <= ST_NV_CAP;
             nv_late_q    <= 1'b0;
@@ -867,58 +724,23 @@ module hv_dbf
         end
         ST_GEO_WAIT: begin
           if (sp_rdata_valid_i) begin
-            unique case (geo_word_q)
-              3'd0: begin
-                geo_q.width     <= sp_geom.width_mbs;
-                geo_q.height    <= sp_geom.height_mbs;
-                geo_q.slot      <= sp_geom.cur_slot;
-                nv_cfg_q.width  <= sp_geom.width_mbs;
-                nv_cfg_q.height <= sp_geom.height_mbs;
-                nv_cfg_q.ctx    <= ctx;
-              end
-              3'd1: geo_q.slot_addr[31:0] <= sp_rdata_i;
-              3'd2: geo_q.slot_addr[AXI_ADDR_W-1:32] <= sp_rdata_i[AXI_ADDR_W-33:0];
-              3'd3: begin
-                nv_cfg_q.enable <= sp_rdata_i[0];
-                nv_cfg_q.stride <= sp_rdata_i[31:16];
-              end
-              3'd4: nv_cfg_q.base[31:0] <= sp_rdata_i;
-              3'd5: nv_cfg_q.base[AXI_ADDR_W-1:32] <= sp_rdata_i[AXI_ADDR_W-33:0];
-              default: begin
-                nv_cfg_q.crop_left   <= sp_rdata_i[7:0];
-                nv_cfg_q.crop_right  <= sp_rdata_i[15:8];
-                nv_cfg_q.crop_top    <= sp_rdata_i[23:16];
-                nv_cfg_q.crop_bottom <= sp_rdata_i[31:24];
-                nv_lines_q <= 13'({geo_q.height, 4'd0}) - 13'(sp_rdata_i[23:16]) - 13'(sp_rdata_i[31:24]);
-              end
-            endcase
-            if (geo_word_q == 3'd6) begin
-              state_q <= ST_GEO_DONE;
-            end else begin
-              geo_word_q <= geo_word_q + 1'b1;
-              state_q    <= ST_GEO_REQ;
-            end
+            state_q <= (geo_word == 3'd7) ? ST_GEO_DONE : ST_GEO_REQ;
           end
         end
 
         ST_GEO_DONE: begin
-          geo_q.chroma_ofs    <= 24'({16'(geo_q.width) * 16'(geo_q.height), 8'd0});
-          nv_cfg_q.chroma_ofs <= 32'(nv_lines_q) * 32'(nv_cfg_q.stride);
-          geo_valid_q         <= 1'b1;
-          geo_tag_q           <= head.hdr.sp_tag;
-          geo_ctx_q           <= ctx;
-          state_q             <= ST_IDLE;
+          state_q <= ST_IDLE;
         end
 
         // Left macroblock from the save record
         ST_RESTORE_REQ: begin
-          if (!pf_req_q && dbf_req_valid_o && dbf_req_ready_i) begin
+          if (!pf_req && dbf_req_valid_o && dbf_req_ready_i) begin
             beat_q  <= '0;
             state_q <= ST_RESTORE;
           end
         end
         ST_RESTORE: begin
-          if (dbf_rsp_valid_i && !pf_inflight_q) begin
+          if (dbf_rsp_valid_i && !pf_inflight) begin
             beat_q <= beat_q + 1'b1;
             if (beat_q == 5'd24) begin
               pend_valid_q      <= 1'b1;
@@ -928,7 +750,7 @@ module hv_dbf
               pend_qp_y_q       <= dbf_rsp_i.data[16 +: QP_W];
               pend_qp_cb_q      <= dbf_rsp_i.data[24 +: QP_W];
               pend_qp_cr_q      <= dbf_rsp_i.data[32 +: QP_W];
-              pend_geo_q        <= geo_q;
+              pend_geo_q        <= geo;
               left_saved_q[ctx] <= 1'b0;
               state_q           <= ST_IDLE;
             end
@@ -940,26 +762,22 @@ module hv_dbf
           if (pf_match) begin
             beat_q  <= '0;
             state_q <= ST_ABOVE_COPY;
-          end else if (!pf_req_q && dbf_req_valid_o && dbf_req_ready_i) begin
+          end else if (!pf_req && dbf_req_valid_o && dbf_req_ready_i) begin
             beat_q  <= '0;
             state_q <= ST_ABOVE;
           end
         end
 
+        // Every prefetched beat in one cycle
         ST_ABOVE_COPY: begin
-          beat_q <= beat_q + 1'b1;
-          if (beat_q == 5'd6) begin
-            above_qp_y_q  <= pf_buf_q[6][QP_W-1:0];
-            above_qp_cb_q <= pf_buf_q[6][8 +: QP_W];
-            above_qp_cr_q <= pf_buf_q[6][16 +: QP_W];
-          end
-          if (beat_q == 5'd7) begin
-            beat_q  <= '0;
-            state_q <= ST_LOAD;
-          end
+          above_qp_y_q  <= pf_buf[6][QP_W-1:0];
+          above_qp_cb_q <= pf_buf[6][8 +: QP_W];
+          above_qp_cr_q <= pf_buf[6][16 +: QP_W];
+          beat_q        <= '0;
+          state_q       <= ST_LOAD;
         end
         ST_ABOVE: begin
-          if (dbf_rsp_valid_i && !pf_inflight_q) begin
+          if (dbf_rsp_valid_i && !pf_inflight) begin
             beat_q <= beat_q + 1'b1;
             if (beat_q == 5'd6) begin
               above_qp_y_q  <= dbf_rsp_i.data[QP_W-1:0];
@@ -984,24 +802,24 @@ module hv_dbf
         end
 
         ST_FILTER_PREP: begin
-          todo_q  <= active_mask;
           state_q <= ST_FILTER;
         end
 
         ST_FILTER: begin
-          if (issue) begin
-            todo_q <= todo_q & ~pick;
-          end
-          if ((todo_q == '0) && !a_valid_q && !b_valid) begin
+          if (filter_done) begin
             state_q <= ST_WB_LEFT;
           end
         end
 
         // Left macroblock is final apart from its bottom lines
         ST_WB_LEFT: begin
-          if (!pend_valid_q) begin
+          if (bg_mode) begin
+            if (!bg_busy) begin
+              state_q <= ST_SHIFT;
+            end
+          end else if (!pend_valid_q) begin
             state_q <= (mb_y != '0) ? ST_WB_LATE : ST_SHIFT;
-          end else if (wb_start) begin
+          end else if (wb_start_main) begin
             pend_valid_q <= 1'b0;
             after_wb_q   <= ST_NV_CAP;
             nv_late_q    <= 1'b0;
@@ -1016,7 +834,7 @@ module hv_dbf
 
         // Bottom lines of the macroblock above are final
         ST_WB_LATE: begin
-          if (wb_start) begin
+          if (wb_start_main) begin
             after_wb_q <= ST_NV_CAP;
             nv_late_q  <= 1'b1;
             nv_full_q  <= 1'b0;
@@ -1036,13 +854,18 @@ module hv_dbf
           pend_qp_y_q  <= head.qp_y;
           pend_qp_cb_q <= head.qp_cb;
           pend_qp_cr_q <= head.qp_cr;
-          pend_geo_q   <= geo_q;
+          pend_geo_q   <= geo;
           state_q      <= last_col ? ST_WB_ROW_END : ST_POP;
+          // The background write-out takes the row-end flush as well
+          if (bg_mode && last_col) begin
+            pend_valid_q <= 1'b0;
+            state_q      <= ST_POP;
+          end
         end
 
         // Nothing follows on the right at a row end
         ST_WB_ROW_END: begin
-          if (wb_start) begin
+          if (wb_start_main) begin
             pend_valid_q <= 1'b0;
             after_wb_q   <= ST_NV_CAP;
             nv_late_q    <= 1'b0;
@@ -1057,7 +880,7 @@ module hv_dbf
 
         // NV12 capture of final lines, emission of a complete strip
         ST_NV_CAP: begin
-          if (!nv_cfg_q.enable) begin
+          if (!nv_cfg.enable) begin
             state_q <= nv_ret_q;
           end else if (nv_emit_start) begin
             state_q <= ST_NV_WAIT;
@@ -1089,7 +912,7 @@ module hv_dbf
         end
 
         ST_SAVE: begin
-          if (wb_start) begin
+          if (wb_start_main) begin
             pend_valid_q      <= 1'b0;
             left_saved_q[ctx] <= 1'b1;
             after_wb_q        <= ST_POP;
@@ -1120,8 +943,8 @@ module hv_dbf
   // ==========================================================================
 
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_busy
-    assign busy_o[c] = (queued_q[c] != '0) || wr_busy[c] || save_pend[c]
-                    || ((pf_req_q || pf_inflight_q) && (pf_ctx_q == CTX_W'(c)));
+    assign busy_o[c] = queued[c] || wr_busy[c] || save_pend[c] || pf_busy[c]
+                    || (bg_busy && (bg_busy_ctx == CTX_W'(c)));
   end
 
   // ==========================================================================
@@ -1134,6 +957,5 @@ module hv_dbf
   `HV_ASSERT_HANDSHAKE(a_req, dbf_req_valid_o, dbf_req_ready_i, dbf_req_o)
   `HV_ASSERT_HANDSHAKE(a_sp_rd, sp_rd_valid_o, sp_rd_ready_i, sp_rd_o)
   `HV_COVER(c_restore, state_q == ST_RESTORE)
-  `HV_COVER(c_strong_edge, issue && (step_bs(issue_step, head.dbf.bs_v, head.dbf.bs_h) == {4{3'd4}}))
 
 endmodule
