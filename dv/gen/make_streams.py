@@ -57,14 +57,23 @@ STREAMS = (
      ':partitions=all:subme=7', ''),
 )
 
+# Product sizes, kept as ffmpeg's per-frame MD5 because their decodes are large
+LARGE_STREAMS = (
+    ('hd_cavlc_i', 'testsrc2', '1920x1080', 2, 'cabac=0:keyint=1:8x8dct=1', ''),
+    ('hd_cabac', 'testsrc2', '1920x1080', 3,
+     'cabac=1:bframes=1:b-adapt=0:ref=2:8x8dct=1:partitions=all', ''),
+    ('uhd_cavlc', 'mandelbrot', '4096x2160', 3,
+     'cabac=0:bframes=1:b-adapt=0:ref=2:8x8dct=1:partitions=all', ''),
+)
+
 
 def run(cmd):
     subprocess.run(cmd, check=True, stdout=subprocess.DEVNULL, stderr=subprocess.PIPE)
 
 
-def make(name, source, size, frames, params, extra):
+def make(name, source, size, frames, params, extra, large=False):
     stream = os.path.join(CASES, name + '.h264')
-    picture = os.path.join(CASES, name + '.yuv')
+    picture = os.path.join(CASES, name + ('.framemd5' if large else '.yuv'))
     filters = f'{source}=size={size}:rate=25'
     if extra:
         filters += ',' + extra
@@ -73,7 +82,7 @@ def make(name, source, size, frames, params, extra):
          '-c:v', 'libx264', '-profile:v', 'high', '-pix_fmt', 'yuv420p',
          '-x264-params', f'{COMMON}:{params}', '-f', 'h264', stream])
     run(['ffmpeg', '-nostdin', '-y', '-hide_banner', '-loglevel', 'error',
-         '-i', stream, '-f', 'rawvideo', '-pix_fmt', 'yuv420p',
+         '-i', stream, '-f', 'framemd5' if large else 'rawvideo', '-pix_fmt', 'yuv420p',
          '-fps_mode', 'passthrough', picture])
 
 
@@ -82,11 +91,12 @@ def main():
     parser.add_argument('names', nargs='*')
     opts = parser.parse_args()
     os.makedirs(CASES, exist_ok=True)
-    for name, *spec in STREAMS:
-        if opts.names and name not in opts.names:
-            continue
-        make(name, *spec)
-        print(f'{name}: done')
+    for streams, large in ((STREAMS, False), (LARGE_STREAMS, True)):
+        for name, *spec in streams:
+            if opts.names and name not in opts.names:
+                continue
+            make(name, *spec, large=large)
+            print(f'{name}: done')
     return 0
 
 
