@@ -1,0 +1,425 @@
+#!/usr/bin/env python3
+# =============================================================================
+# run_perf.py : conforming-set throughput and scheduling runs
+# =============================================================================
+"""Decodes the ffmpeg-made streams through hv_top in tb_perf and prints the
+cycles per macroblock, the stage profile, the fixed costs, the CABAD bin
+rate, the fairness shares and the latency-class start. Decoded pictures are
+compared with ffmpeg's decode by per-frame MD5. A run that gives no figures
+fails. A missed throughput or bin-rate target is printed and does not fail.
+
+Usage: run_perf.py [--jobs N] [--only NAME ...]   every run (make perf)
+       run_perf.py --ci NAME --bench BINARY        one stream, for CI
+"""
+
+import argparse
+import concurrent.futures as cf
+import hashlib
+import os
+import re
+import subprocess
+import sys
+
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+CASES = os.path.join(ROOT, "dv", "tests", "cases")
+sys.path.insert(0, os.path.join(ROOT, "dv"))
+sys.path.insert(0, os.path.join(ROOT, "dv", "gen"))
+sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
+
+import make_streams  # noqa: E402
+import run_tests  # noqa: E402
+from hvmodel.bitstream import NalUnit, BitReader, split_nal_units  # noqa: E402
+from hvmodel.params import Sps  # noqa: E402
+
+TARGET_CYCLES_PER_MB = 300
+TARGET_BINS_PER_CYCLE = 1.5
+FAIR_TOLERANCE = 0.05
+SEED = 1
+
+# Streams decoded only up to their first access units, with the reason
+FIRST_JOBS = {"qp0": 1}
+
+PERF_RE = re.compile(r"^PERF (\w+) (.*)$", re.M)
+RESULT_RE = run_tests.RESULT_RE
+
+
+# -----------------------------------------------------------------------------
+# Streams and plans
+# -----------------------------------------------------------------------------
+
+def conforming_candidates():
+    return [s[0] for s in make_streams.STREAMS] + [s[0] for s in make_streams.LARGE_STREAMS]
+
+
+def access_units(data):
+    """(offset, length) of each access unit, split as the top-level bench does."""
+    starts = []
+    i = 0
+    while i + 3 < len(data):
+        if data[i] == 0 and data[i + 1] == 0 and data[i + 2] == 1:
+            start = i - 1 if i > 0 and data[i - 1] == 0 else i
+            kind = data[i + 3] & 0x1F
+            first = (data[i + 4] >> 7) if i + 4 < len(data) else 0
+            starts.append((start, kind, first))
+            i += 3
+        else:
+            i += 1
+    units, pending = [], None
+    for start, kind, first in starts:
+        if kind not in (1, 5):
+            if pending is None:
+                pending = start
+            continue
+        if first:
+            units.append(pending if pending is not None else start)
+        pending = None
+    return [(u, (units[k + 1] if k + 1 < len(units) else len(data)) - u)
+            for k, u in enumerate(units)]
+
+
+def first_sps(data):
+    for payload in split_nal_units(data):
+        nal = NalUnit(payload)
+        if nal.nal_unit_type == 7:
+            return Sps(BitReader(nal.rbsp))
+    raise ValueError("no SPS")
+
+
+def expected_md5(name, frame_bytes):
+    md5_path = os.path.join(CASES, name + ".framemd5")
+    if os.path.isfile(md5_path):
+        with open(md5_path) as handle:
+            return [line.split(",")[-1].strip() for line in handle
+                    if line.strip() and not line.startswith("#")]
+    with open(os.path.join(CASES, name + ".yuv"), "rb") as handle:
+        yuv = handle.read()
+    if len(yuv) % frame_bytes:
+        raise ValueError(f"{name}.yuv is not a whole number of frames")
+    return [hashlib.md5(yuv[k:k + frame_bytes]).hexdigest()
+            for k in range(0, len(yuv), frame_bytes)]
+
+
+def write_plan(name, folder, jobs=0):
+    """Plan file for tb_perf and the expected MD5 list of the pictures it outputs."""
+    with open(os.path.join(CASES, name + ".h264"), "rb") as handle:
+        data = handle.read()
+    sps = first_sps(data)
+    left, right, top, bottom = sps.crop
+    crop_w = 16 * sps.width_mbs - 2 * (left + right)
+    crop_h = 16 * sps.height_mbs - 2 * (top + bottom)
+    frame_bytes = crop_w * crop_h * 3 // 2
+    units = access_units(data)
+    md5 = expected_md5(name, frame_bytes)
+    if jobs:
+        units, md5 = units[:jobs], md5[:jobs]
+    plan = os.path.join(folder, f"{name}.plan")
+    with open(plan, "w") as out:
+        out.write(f"name {name}\n")
+        out.write(f"stream {os.path.relpath(os.path.join(CASES, name + '.h264'), ROOT)}\n")
+        out.write(f"geometry {sps.width_mbs} {sps.height_mbs} {sps.dpb_size} {2 * left} "
+                  f"{2 * top} {crop_w} {crop_h}\n")
+        out.write(f"frames {len(md5)}\n")
+        for offset, length in units:
+            out.write(f"au {offset} {length}\n")
+    return plan, md5, frame_bytes
+
+
+# -----------------------------------------------------------------------------
+# Bench runs
+# -----------------------------------------------------------------------------
+
+def run_bench(bench, args, log):
+    cmd = [bench, "+verilator+rand+reset+2", f"+verilator+seed+{SEED}", f"+seed={SEED}"] + args
+    with open(log, "w") as out:
+        proc = subprocess.run(cmd, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT)
+    text = open(log, errors="replace").read()
+    found = RESULT_RE.findall(text)
+    ok = (proc.returncode == 0 and found and int(found[-1][1]) == 0 and "%Error" not in text)
+    lines = {}
+    for kind, rest in PERF_RE.findall(text):
+        lines.setdefault(kind, []).append(rest.split())
+    return bool(ok), lines
+
+
+def fields(words):
+    """Keyword-value pairs of a PERF line."""
+    out = {}
+    for k in range(0, len(words) - 1, 2):
+        try:
+            out[words[k]] = int(words[k + 1])
+        except ValueError:
+            out[words[k]] = words[k + 1]
+    return out
+
+
+def decode_stream(bench, folder, name):
+    jobs = FIRST_JOBS.get(name, 0)
+    plan, md5, frame_bytes = write_plan(name, folder, jobs)
+    out = os.path.join(folder, f"{name}.out.yuv")
+    if os.path.exists(out):
+        os.remove(out)
+    log = os.path.join(folder, f"{name}.log")
+    ok, lines = run_bench(bench, ["+test=decode", f"+plan={plan}", f"+out={out}"], log)
+    result = {"name": name, "log": log, "bench_ok": ok, "lines": lines}
+    if "stream" not in lines or "unit" not in lines or "fixed" not in lines:
+        result["error"] = "no figures in the log"
+        return result
+    result["stream"] = fields(lines["stream"][0][1:])
+    got = []
+    if os.path.isfile(out):
+        with open(out, "rb") as handle:
+            pictures = handle.read()
+        got = [hashlib.md5(pictures[k:k + frame_bytes]).hexdigest()
+               for k in range(0, len(pictures) - frame_bytes + 1, frame_bytes)]
+    first_bad = next((k for k in range(max(len(md5), len(got)))
+                      if k >= len(md5) or k >= len(got) or md5[k] != got[k]), None)
+    result["md5_ok"] = first_bad is None
+    result["md5_note"] = ("all match" if first_bad is None else
+                          f"output picture {first_bad} differs or is missing "
+                          f"({len(got)} of {len(md5)} pictures output)")
+    return result
+
+
+# -----------------------------------------------------------------------------
+# Reports
+# -----------------------------------------------------------------------------
+
+def print_profile(results):
+    units = {}
+    order = []
+    mbs = sum(r["stream"]["mbs"] for r in results)
+    for r in results:
+        for words in r["lines"]["unit"]:
+            unit = words[1]
+            values = fields(words[2:])
+            if unit not in units:
+                units[unit] = [0, 0, 0]
+                order.append(unit)
+            units[unit][0] += values["busy"]
+            units[unit][1] += values["starved"]
+            units[unit][2] += values["blocked"]
+    print(f"  {'unit':<12}{'busy/MB':>10}{'starved/MB':>12}{'blocked/MB':>12}")
+    for unit in order:
+        busy, starved, blocked = (v / max(mbs, 1) for v in units[unit])
+        print(f"  {unit:<12}{busy:>10.1f}{starved:>12.1f}{blocked:>12.1f}")
+
+
+def print_fixed(results):
+    total = {k: 0 for k in ("picture_start", "picture_end", "slice_gap", "mb_gap")}
+    count = dict(total)
+    for r in results:
+        words = r["lines"]["fixed"][0]
+        for k in total:
+            at = words.index(k)
+            total[k] += int(words[at + 1])
+            count[k] += int(words[at + 2])
+
+    def mean(k):
+        return total[k] / count[k] if count[k] else None
+
+    start, end, slice_gap, mb_gap = (mean(k) for k in ("picture_start", "picture_end",
+                                                       "slice_gap", "mb_gap"))
+    print(f"  picture start, grant to first macroblock out of E: "
+          f"{start:.0f} cycles over {count['picture_start']} pictures" if start is not None
+          else "  picture start: no picture")
+    print(f"  picture end, last macroblock out of E to job end: "
+          f"{end:.0f} cycles over {count['picture_end']} pictures" if end is not None
+          else "  picture end: no picture")
+    if slice_gap is not None and mb_gap is not None:
+        print(f"  slice, gap before a slice's first macroblock less the mean macroblock gap: "
+              f"{slice_gap - mb_gap:.0f} cycles over {count['slice_gap']} slices "
+              f"(gap {slice_gap:.0f}, macroblock gap {mb_gap:.0f})")
+    else:
+        print("  slice: no stream with a second slice in a picture")
+
+
+def count_bins(name, jobs):
+    """Bins of the first access units of a CABAC stream, counted by the model."""
+    from hvmodel import cabac
+    from hvmodel.decoder import Decoder
+    with open(os.path.join(CASES, name + ".h264"), "rb") as handle:
+        data = handle.read()
+    units = access_units(data)
+    end = units[jobs - 1][0] + units[jobs - 1][1]
+    counter = [0]
+
+    def counted(method):
+        def wrapper(self, *args):
+            counter[0] += 1
+            return method(self, *args)
+        return wrapper
+
+    for method in ("decision", "bypass", "terminate"):
+        setattr(cabac.Cabad, method, counted(getattr(cabac.Cabad, method)))
+    Decoder(None, None, warn=open(os.devnull, "w")).decode(data[:end])
+    return counter[0]
+
+
+def report_streams(results, xfail):
+    problems = []
+    good = [r for r in results if "error" not in r and r["bench_ok"] and r["md5_ok"]]
+    print("\nPer stream (cycles from the first doorbell to the last job record):")
+    print(f"  {'stream':<18}{'MBs':>8}{'cycles':>12}{'cycles/MB':>11}{'charged/MB':>12}  result")
+    for r in results:
+        key = f"perf/{r['name']}"
+        if "error" in r:
+            print(f"  {r['name']:<18}{'-':>8}{'-':>12}{'-':>11}{'-':>12}  ERROR {r['error']}, "
+                  f"see {os.path.relpath(r['log'], ROOT)}")
+            problems.append(f"{key}: {r['error']}")
+            continue
+        s = r["stream"]
+        per_mb = s["cycles"] / s["mbs"] if s["mbs"] else float("nan")
+        charged = s["charged"] / s["mbs"] if s["mbs"] else float("nan")
+        conforming = r in good
+        state = "bit-exact" if conforming else (
+            f"FAIL ({r['md5_note']}, bench checks {'pass' if r['bench_ok'] else 'fail'})")
+        if not conforming:
+            state += " (known)" if key in xfail else ""
+            if key not in xfail:
+                problems.append(f"{key}: not bit-exact")
+        print(f"  {r['name']:<18}{s['mbs']:>8}{s['cycles']:>12}{per_mb:>11.1f}{charged:>12.1f}  "
+              f"{state}")
+    if not good:
+        problems.append("no stream of the conforming set decoded bit-exact")
+        return problems
+    mbs = sum(r["stream"]["mbs"] for r in good)
+    cycles = sum(r["stream"]["cycles"] for r in good)
+    mean = sum(r["stream"]["cycles"] / r["stream"]["mbs"] for r in good) / len(good)
+    print(f"\nConforming set: {len(good)} streams, {mbs} macroblocks")
+    print(f"  cycles per macroblock over the set: {cycles / mbs:.1f} "
+          f"(mean of the stream figures {mean:.1f}), target at most {TARGET_CYCLES_PER_MB}: "
+          f"{'met' if cycles / mbs <= TARGET_CYCLES_PER_MB else 'MISSED'}")
+    print("\nStage profile over the conforming set, cycles per macroblock:")
+    print_profile(good)
+    print("\nFixed cycles over the conforming set:")
+    print_fixed(good)
+    for r in good:
+        if len(good) > 1:
+            print(f"\nStage profile of {r['name']}, cycles per macroblock:")
+            print_profile([r])
+    return problems
+
+
+def report_bins(result):
+    cabad = fields(result["lines"]["cabad"][0]) if "cabad" in result["lines"] else {}
+    if not cabad or not cabad.get("element_cycles"):
+        return ["perf/bins_qp0: no CABAD element cycles in the log"]
+    bins = count_bins(result["name"], FIRST_JOBS.get(result["name"], 1))
+    rate = bins / cabad["element_cycles"]
+    print(f"\nCABAD on {result['name']} (first picture, intra): {bins} bins (model), "
+          f"{cabad['element_cycles']} cycles with an element open, "
+          f"{cabad['init_cycles']} in initialization, save and restore; "
+          f"{cabad['requests']} requests, {cabad['responses']} responses")
+    print(f"  bins per cycle: {rate:.3f}, target at least {TARGET_BINS_PER_CYCLE}: "
+          f"{'met' if rate >= TARGET_BINS_PER_CYCLE else 'MISSED'}")
+    return []
+
+
+def run_fair(bench, folder, xfail):
+    names = ["hd_cavlc_i", "hd_cabac", "cabac_i", "cavlc_i8x8"]
+    plans = [write_plan(n, folder, 1)[0] for n in names]
+    log = os.path.join(folder, "fair.log")
+    ok, lines = run_bench(bench, ["+test=fair"] + [f"+plan{k}={p}" for k, p in
+                                                  enumerate(plans)], log)
+    print("\nFairness, four backlogged contexts weighted 4:2:1:1 over 1,000,000 cycles:")
+    if "fair" not in lines:
+        print(f"  ERROR no figures, see {os.path.relpath(log, ROOT)}")
+        return ["perf/fair: no figures"]
+    rows = [fields(w) for w in lines["fair"] if w[0] == "ctx"]
+    total = sum(r["charged"] for r in rows)
+    worst = 0.0
+    for r in rows:
+        share = r["charged"] / total if total else 0.0
+        target = r["weight"] / 8
+        error = (share - target) / target
+        worst = max(worst, abs(error))
+        print(f"  context {r['ctx']:>2} {r['stream']:<12} weight {r['weight']} charged "
+              f"{r['charged']:>8} share {share:.4f} target {target:.4f} error {100 * error:+.1f}%")
+    passed = ok and total > 0 and worst <= FAIR_TOLERANCE
+    print(f"  worst share error {100 * worst:.1f}%, limit {100 * FAIR_TOLERANCE:.0f}%, "
+          f"bench checks {'pass' if ok else 'fail'}: {'PASS' if passed else 'FAIL'}")
+    if not passed:
+        return [] if "perf/fair" in xfail else ["perf/fair: failed"]
+    return []
+
+
+def run_latency(bench, folder, xfail, switch_n):
+    name = "latency" if switch_n is None else f"latency_sw{switch_n}"
+    big = write_plan("hd_cavlc_i", folder, 1)[0]
+    small = write_plan("cabac_i", folder, 1)[0]
+    args = ["+test=latency", f"+plan={big}", f"+lplan={small}"]
+    if switch_n is not None:
+        args.append(f"+switch_n={switch_n}")
+    log = os.path.join(folder, f"{name}.log")
+    ok, lines = run_bench(bench, args, log)
+    label = "SWITCH_N 16 (reset value)" if switch_n is None else f"SWITCH_N {switch_n}"
+    print(f"\nLatency-class start, {label}, doorbell to first macroblock record out of E:")
+    if "latency" not in lines:
+        print(f"  ERROR no figures, see {os.path.relpath(log, ROOT)}")
+        return [f"perf/{name}: no figures"]
+    f = fields(lines["latency"][0])
+    print(f"  {f['start']} cycles; preempted stream hd_cavlc_i rows: longest {f['row_longest']}, "
+          f"mean {f['row_mean']} over {f['rows']}; bound {f['bound']} (longest row plus 3,000): "
+          f"{'PASS' if ok else 'FAIL'}")
+    if not ok:
+        return [] if f"perf/{name}" in xfail else [f"perf/{name}: failed"]
+    return []
+
+
+# -----------------------------------------------------------------------------
+# Main
+# -----------------------------------------------------------------------------
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--jobs", type=int, default=3)
+    parser.add_argument("--only", nargs="*", default=None, help="streams to decode")
+    parser.add_argument("--ci", help="decode one stream with a built bench and report")
+    parser.add_argument("--bench", help="tb_perf binary, built when not given")
+    parser.add_argument("--out", default=os.path.join(ROOT, "build", "perf"))
+    parser.add_argument("--no-sched", action="store_true", help="skip fairness and latency")
+    opts = parser.parse_args()
+
+    folder = os.path.join(opts.out, "ci" if opts.ci else "runs")
+    os.makedirs(folder, exist_ok=True)
+    bench = opts.bench
+    if not bench:
+        ok, log = run_tests.build("perf", os.path.join(opts.out, "obj"), ROOT, opts.jobs)
+        if not ok:
+            print(f"tb_perf did not build, see {log}")
+            print("RESULT: 0 passed, 1 failed")
+            return 1
+        bench = os.path.join(opts.out, "obj", "perf", "tb_perf")
+    bench = os.path.abspath(bench)
+    if not os.path.isfile(bench):
+        print(f"no bench binary at {bench}")
+        print("RESULT: 0 passed, 1 failed")
+        return 1
+    xfail = run_tests.load_xfail()
+
+    names = [opts.ci] if opts.ci else (opts.only or conforming_candidates())
+    print(f"DRAM model: mean latency 150 cycles (75 to 225), 70% ready on every channel; "
+          f"seed {SEED}")
+    with cf.ThreadPoolExecutor(max_workers=1 if opts.ci else opts.jobs) as pool:
+        results = list(pool.map(lambda n: decode_stream(bench, folder, n), names))
+
+    problems = report_streams(results, {} if opts.ci else xfail)
+    qp0 = next((r for r in results if r["name"] == "qp0" and "error" not in r), None)
+    if qp0 is not None:
+        problems += report_bins(qp0)
+    elif not opts.ci and "qp0" in names:
+        problems.append("perf/bins_qp0: the qp0 run gave no figures")
+    if not opts.ci and not opts.no_sched:
+        problems += run_fair(bench, folder, xfail)
+        problems += run_latency(bench, folder, xfail, None)
+        problems += run_latency(bench, folder, xfail, 0)
+
+    print()
+    for line in problems:
+        print(f"FAIL  {line}")
+    print(f"RESULT: {1 if not problems else 0} passed, {len(problems)} failed")
+    return 1 if problems else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

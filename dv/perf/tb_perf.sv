@@ -1,0 +1,683 @@
+// ============================================================================
+// tb_perf.sv : throughput, stage profile and scheduling bench for hv_top
+// ============================================================================
+
+module tb_perf;
+
+  import hv_pkg::*;
+  import hv_tb_pkg::*;
+  import tb_perf_pkg::*;
+
+  localparam longint unsigned WATCHDOG_DEFAULT = 64'd400_000_000;
+  localparam longint unsigned FAIR_CYCLES      = 64'd1_000_000;
+  localparam int unsigned     LATENCY_EXTRA    = 3000;
+
+  // ==========================================================================
+  // Clock and reset
+  // ==========================================================================
+
+  logic clk;
+  logic rst_n;
+  logic irq;
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // Reset falls at time 1, so every asynchronous reset acts before the first clock edge
+  initial begin
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
+  end
+
+  always @(posedge clk) perf_cycle++;
+
+  // ==========================================================================
+  // AXI4 master wires
+  // ==========================================================================
+
+  logic [  AXI_ID_W-1:0] awid;
+  logic [AXI_ADDR_W-1:0] awaddr;
+  logic [ AXI_LEN_W-1:0] awlen;
+  logic [           2:0] awsize;
+  logic [           1:0] awburst;
+  logic                  awlock;
+  logic [           3:0] awcache;
+  logic [           2:0] awprot;
+  logic [           3:0] awqos;
+  logic                  awvalid;
+  logic                  awready;
+  logic [AXI_DATA_W-1:0] wdata;
+  logic [AXI_STRB_W-1:0] wstrb;
+  logic                  wlast;
+  logic                  wvalid;
+  logic                  wready;
+  logic [  AXI_ID_W-1:0] bid;
+  logic [           1:0] bresp;
+  logic                  bvalid;
+  logic                  bready;
+  logic [  AXI_ID_W-1:0] arid;
+  logic [AXI_ADDR_W-1:0] araddr;
+  logic [ AXI_LEN_W-1:0] arlen;
+  logic [           2:0] arsize;
+  logic [           1:0] arburst;
+  logic                  arlock;
+  logic [           3:0] arcache;
+  logic [           2:0] arprot;
+  logic [           3:0] arqos;
+  logic                  arvalid;
+  logic                  arready;
+  logic [  AXI_ID_W-1:0] rid;
+  logic [AXI_DATA_W-1:0] rdata;
+  logic [           1:0] rresp;
+  logic                  rlast;
+  logic                  rvalid;
+  logic                  rready;
+
+  hv_axil_if axil (.clk_i(clk));
+
+  // ==========================================================================
+  // Design and DRAM model
+  // ==========================================================================
+
+  hv_top u_dut (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .m_axi_awid_o    (awid),
+      .m_axi_awaddr_o  (awaddr),
+      .m_axi_awlen_o   (awlen),
+      .m_axi_awsize_o  (awsize),
+      .m_axi_awburst_o (awburst),
+      .m_axi_awlock_o  (awlock),
+      .m_axi_awcache_o (awcache),
+      .m_axi_awprot_o  (awprot),
+      .m_axi_awqos_o   (awqos),
+      .m_axi_awvalid_o (awvalid),
+      .m_axi_awready_i (awready),
+      .m_axi_wdata_o   (wdata),
+      .m_axi_wstrb_o   (wstrb),
+      .m_axi_wlast_o   (wlast),
+      .m_axi_wvalid_o  (wvalid),
+      .m_axi_wready_i  (wready),
+      .m_axi_bid_i     (bid),
+      .m_axi_bresp_i   (bresp),
+      .m_axi_bvalid_i  (bvalid),
+      .m_axi_bready_o  (bready),
+      .m_axi_arid_o    (arid),
+      .m_axi_araddr_o  (araddr),
+      .m_axi_arlen_o   (arlen),
+      .m_axi_arsize_o  (arsize),
+      .m_axi_arburst_o (arburst),
+      .m_axi_arlock_o  (arlock),
+      .m_axi_arcache_o (arcache),
+      .m_axi_arprot_o  (arprot),
+      .m_axi_arqos_o   (arqos),
+      .m_axi_arvalid_o (arvalid),
+      .m_axi_arready_i (arready),
+      .m_axi_rid_i     (rid),
+      .m_axi_rdata_i   (rdata),
+      .m_axi_rresp_i   (rresp),
+      .m_axi_rlast_i   (rlast),
+      .m_axi_rvalid_i  (rvalid),
+      .m_axi_rready_o  (rready),
+      .s_axil_awaddr_i (axil.awaddr),
+      .s_axil_awprot_i (axil.awprot),
+      .s_axil_awvalid_i(axil.awvalid),
+      .s_axil_awready_o(axil.awready),
+      .s_axil_wdata_i  (axil.wdata),
+      .s_axil_wstrb_i  (axil.wstrb),
+      .s_axil_wvalid_i (axil.wvalid),
+      .s_axil_wready_o (axil.wready),
+      .s_axil_bresp_o  (axil.bresp),
+      .s_axil_bvalid_o (axil.bvalid),
+      .s_axil_bready_i (axil.bready),
+      .s_axil_araddr_i (axil.araddr),
+      .s_axil_arprot_i (axil.arprot),
+      .s_axil_arvalid_i(axil.arvalid),
+      .s_axil_arready_o(axil.arready),
+      .s_axil_rdata_o  (axil.rdata),
+      .s_axil_rresp_o  (axil.rresp),
+      .s_axil_rvalid_o (axil.rvalid),
+      .s_axil_rready_i (axil.rready),
+      .irq_o           (irq)
+  );
+
+  hv_axi_dram u_dram (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .awid_i   (awid),
+      .awaddr_i (awaddr),
+      .awlen_i  (awlen),
+      .awsize_i (awsize),
+      .awburst_i(awburst),
+      .awvalid_i(awvalid),
+      .awready_o(awready),
+      .wdata_i  (wdata),
+      .wstrb_i  (wstrb),
+      .wlast_i  (wlast),
+      .wvalid_i (wvalid),
+      .wready_o (wready),
+      .bid_o    (bid),
+      .bresp_o  (bresp),
+      .bvalid_o (bvalid),
+      .bready_i (bready),
+      .arid_i   (arid),
+      .araddr_i (araddr),
+      .arlen_i  (arlen),
+      .arsize_i (arsize),
+      .arburst_i(arburst),
+      .arvalid_i(arvalid),
+      .arready_o(arready),
+      .rid_o    (rid),
+      .rdata_o  (rdata),
+      .rresp_o  (rresp),
+      .rlast_o  (rlast),
+      .rvalid_o (rvalid),
+      .rready_i (rready)
+  );
+
+  // ==========================================================================
+  // Stage and unit profile
+  // ==========================================================================
+
+  // Each cycle a unit is blocked (its output offered and not taken), busy
+  // (working, by its own busy flag or an element in flight) or starved
+  typedef enum int {
+    U_E,
+    U_BSFE,
+    U_PICMGR,
+    U_MBSYN,
+    U_CAVLC,
+    U_CABAD,
+    U_MVP,
+    U_R,
+    U_IQIT,
+    U_INTRA,
+    U_MC,
+    U_D,
+    U_DBF_WB,
+    U_DBF_NV12,
+    NUM_UNITS
+  } unit_e;
+
+  localparam string UNIT_NAME[NUM_UNITS] = '{
+      "E", "E.bsfe", "E.picmgr", "E.mbsyn", "E.cavlc", "E.cabad", "E.mvp",
+      "R", "R.iqit", "R.intra", "R.mc",
+      "D", "D.wb", "D.nv12"
+  };
+
+  logic [NUM_UNITS-1:0] unit_busy;
+  logic [NUM_UNITS-1:0] unit_blocked;
+  longint unsigned      count_busy    [NUM_UNITS];
+  longint unsigned      count_blocked [NUM_UNITS];
+  longint unsigned      count_starved [NUM_UNITS];
+  longint unsigned      profile_cycles;
+  bit                   profile_on = 0;
+
+  // Jobs in flight in the R units that have a done pulse and no output handshake
+  int unsigned          iqit_jobs;
+  int unsigned          intra_jobs;
+
+  always_comb begin
+    unit_busy    = '0;
+    unit_blocked = '0;
+
+    // E stage and its units
+    unit_blocked[U_E]        = u_dut.u_estage.mb_valid_o && !u_dut.u_estage.mb_ready_i;
+    unit_busy[U_E]           = u_dut.u_estage.busy_o;
+    unit_blocked[U_BSFE]     = (u_dut.u_estage.u_bsfe.slice_valid_o &&
+                                !u_dut.u_estage.u_bsfe.slice_ready_i) ||
+                               (u_dut.u_estage.u_bsfe.pm_valid_o &&
+                                !u_dut.u_estage.u_bsfe.pm_ready_i);
+    unit_busy[U_BSFE]        = u_dut.u_estage.u_bsfe.busy_o;
+    unit_blocked[U_PICMGR]   = u_dut.u_estage.u_picmgr.out_valid_o &&
+                               !u_dut.u_estage.u_picmgr.out_ready_i;
+    unit_busy[U_PICMGR]      = u_dut.u_estage.u_picmgr.busy_o;
+    unit_blocked[U_MBSYN]    = u_dut.u_estage.u_mbsyn.syn_valid_o &&
+                               !u_dut.u_estage.u_mbsyn.syn_ready_i;
+    unit_busy[U_MBSYN]       = u_dut.u_estage.u_mbsyn.busy_o;
+    unit_blocked[U_CAVLC]    = u_dut.u_estage.u_cavlc.coef_wr_valid_o &&
+                               !u_dut.u_estage.u_cavlc.coef_wr_ready_i;
+    unit_busy[U_CAVLC]       = u_dut.u_estage.u_cavlc.busy_o &&
+                               u_dut.u_estage.u_cavlc.br_valid_i;
+    unit_blocked[U_CABAD]    = u_dut.u_estage.u_cabad.coef_wr_valid_o &&
+                               !u_dut.u_estage.u_cabad.coef_wr_ready_i;
+    unit_busy[U_CABAD]       = !u_dut.u_estage.u_cabad.idle_o &&
+                               u_dut.u_estage.u_cabad.br_valid_i;
+    unit_blocked[U_MVP]      = u_dut.u_estage.u_mvp.mb_valid_o &&
+                               !u_dut.u_estage.u_mvp.mb_ready_i;
+    unit_busy[U_MVP]         = u_dut.u_estage.u_mvp.busy_o;
+
+    // R stage and its units
+    unit_blocked[U_R]        = (u_dut.u_rstage.hdr_valid_o && !u_dut.u_rstage.hdr_ready_i) ||
+                               (u_dut.u_rstage.pix_valid_o && !u_dut.u_rstage.pix_ready_i);
+    unit_busy[U_R]           = u_dut.u_rstage.busy_o;
+    unit_busy[U_IQIT]        = iqit_jobs != 0;
+    unit_busy[U_INTRA]       = intra_jobs != 0 &&
+                               !(u_dut.u_rstage.u_intra.inter_ready_o &&
+                                 !u_dut.u_rstage.u_intra.inter_valid_i);
+    unit_blocked[U_MC]       = u_dut.u_rstage.u_mc.pred_valid_o &&
+                               !u_dut.u_rstage.u_mc.pred_ready_i;
+    unit_busy[U_MC]          = u_dut.u_rstage.u_mc.busy_o;
+
+    // D stage and its writers
+    unit_blocked[U_D]        = (u_dut.u_dbf.dbf_wreq_valid_o && !u_dut.u_dbf.dbf_wreq_ready_i) ||
+                               (u_dut.u_dbf.dbf_wdat_valid_o && !u_dut.u_dbf.dbf_wdat_ready_i);
+    unit_busy[U_D]           = u_dut.u_dbf.busy_o;
+    unit_blocked[U_DBF_WB]   = (u_dut.u_dbf.u_wb.wreq_valid_o && !u_dut.u_dbf.u_wb.wreq_ready_i) ||
+                               (u_dut.u_dbf.u_wb.wdat_valid_o && !u_dut.u_dbf.u_wb.wdat_ready_i);
+    unit_busy[U_DBF_WB]      = !u_dut.u_dbf.u_wb.idle_o;
+    unit_blocked[U_DBF_NV12] = (u_dut.u_dbf.u_nv12.wreq_valid_o &&
+                                !u_dut.u_dbf.u_nv12.wreq_ready_i) ||
+                               (u_dut.u_dbf.u_nv12.wdat_valid_o &&
+                                !u_dut.u_dbf.u_nv12.wdat_ready_i);
+    unit_busy[U_DBF_NV12]    = !u_dut.u_dbf.u_nv12.idle_o;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      iqit_jobs  <= 0;
+      intra_jobs <= 0;
+    end else begin
+      iqit_jobs <= iqit_jobs +
+                   ((u_dut.u_rstage.u_iqit.job_valid_i && u_dut.u_rstage.u_iqit.job_ready_o) ? 1 : 0) -
+                   ((u_dut.u_rstage.u_iqit.done_o && iqit_jobs != 0) ? 1 : 0);
+      intra_jobs <= intra_jobs +
+                    ((u_dut.u_rstage.u_intra.job_valid_i && u_dut.u_rstage.u_intra.job_ready_o) ? 1 : 0) -
+                    ((u_dut.u_rstage.u_intra.done_o && intra_jobs != 0) ? 1 : 0);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && profile_on) begin
+      profile_cycles++;
+      for (int u = 0; u < NUM_UNITS; u++) begin
+        if (unit_blocked[u]) count_blocked[u]++;
+        else if (unit_busy[u]) count_busy[u]++;
+        else count_starved[u]++;
+      end
+    end
+  end
+
+  function automatic void profile_clear();
+    profile_cycles = 0;
+    for (int u = 0; u < NUM_UNITS; u++) begin
+      count_busy[u]    = 0;
+      count_blocked[u] = 0;
+      count_starved[u] = 0;
+    end
+  endfunction
+
+  function automatic void profile_report(string label, longint unsigned macroblocks);
+    if (macroblocks == 0) macroblocks = 1;
+    $display("PERF profile %s cycles %0d mbs %0d", label, profile_cycles, macroblocks);
+    for (int u = 0; u < NUM_UNITS; u++) begin
+      $display("PERF unit %s %s busy %0d starved %0d blocked %0d", label, UNIT_NAME[u],
+               count_busy[u], count_starved[u], count_blocked[u]);
+    end
+  endfunction
+
+  // ==========================================================================
+  // CABAD elements, by request handshake and response
+  // ==========================================================================
+
+  longint unsigned cabad_requests;
+  longint unsigned cabad_responses;
+  longint unsigned cabad_element_cycles;
+  longint unsigned cabad_init_cycles;
+  bit              cabad_in_init;
+  int unsigned     cabad_open;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cabad_open    <= 0;
+      cabad_in_init <= 1'b0;
+    end else begin
+      if (profile_on && cabad_open != 0) begin
+        if (cabad_in_init) cabad_init_cycles++;
+        else cabad_element_cycles++;
+      end
+      if (u_dut.u_estage.u_cabad.se_req_valid_i && u_dut.u_estage.u_cabad.se_req_ready_o) begin
+        if (profile_on) cabad_requests++;
+        cabad_in_init <= u_dut.u_estage.u_cabad.se_req_i.kind inside {SE_ENGINE_INIT, SE_SLICE_INIT,
+                                                                      SE_SAVE, SE_RESTORE};
+      end
+      if (u_dut.u_estage.u_cabad.se_rsp_valid_o && profile_on) cabad_responses++;
+      cabad_open <= cabad_open +
+                    ((u_dut.u_estage.u_cabad.se_req_valid_i &&
+                      u_dut.u_estage.u_cabad.se_req_ready_o) ? 1 : 0) -
+                    ((u_dut.u_estage.u_cabad.se_rsp_valid_o && cabad_open != 0) ? 1 : 0);
+    end
+  end
+
+  // ==========================================================================
+  // Macroblock records leaving E, grants and job ends
+  // ==========================================================================
+
+  longint unsigned grant_cycle      [NUM_CTX];
+  bit              pic_open         [NUM_CTX];
+  longint unsigned last_mb_cycle    [NUM_CTX];
+  bit              last_mb_seen     [NUM_CTX];
+  longint unsigned last_pic_cycle   [NUM_CTX];
+  bit              pic_end_open     [NUM_CTX];
+  longint unsigned row_start_cycle  [NUM_CTX];
+  longint unsigned row_longest      [NUM_CTX];
+  longint unsigned row_total        [NUM_CTX];
+  int unsigned     rows_done        [NUM_CTX];
+  longint unsigned mbs_out          [NUM_CTX];
+  longint unsigned pic_start_sum;
+  longint unsigned pic_start_count;
+  longint unsigned pic_end_sum;
+  longint unsigned pic_end_count;
+  longint unsigned slice_gap_sum;
+  longint unsigned slice_gap_count;
+  longint unsigned mb_gap_sum;
+  longint unsigned mb_gap_count;
+  int              watch_ctx = -1;
+  longint unsigned watch_first_mb;
+  bit              watch_seen;
+
+  wire     e_out_fire  = u_dut.u_estage.mb_valid_o && u_dut.u_estage.mb_ready_i;
+  wire     grant_fire  = u_dut.u_estage.grant_valid_i && u_dut.u_estage.grant_ready_o;
+  wire     done_fire   = u_dut.u_estage.job_done_valid_o && u_dut.u_estage.job_done_ready_i;
+  mb_rec_t e_out;
+  grant_t  grant_now;
+  assign e_out     = u_dut.u_estage.mb_o;
+  assign grant_now = u_dut.u_estage.grant_i;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (grant_fire && grant_now.new_job) begin
+        grant_cycle[grant_now.ctx] = perf_cycle;
+        pic_open[grant_now.ctx]    = 1;
+      end
+
+      if (e_out_fire && e_out.hdr.kind == REC_MB) begin
+        automatic int c = int'(e_out.hdr.ctx);
+        mbs_out[c]++;
+        if (e_out.hdr.first_in_pic) begin
+          row_start_cycle[c] = perf_cycle;
+          if (pic_open[c] && profile_on) begin
+            pic_start_sum += perf_cycle - grant_cycle[c];
+            pic_start_count++;
+          end
+          pic_open[c] = 0;
+        end else if (last_mb_seen[c] && profile_on) begin
+          if (e_out.hdr.first_in_slice) begin
+            slice_gap_sum += perf_cycle - last_mb_cycle[c];
+            slice_gap_count++;
+          end else begin
+            mb_gap_sum += perf_cycle - last_mb_cycle[c];
+            mb_gap_count++;
+          end
+        end
+        if (e_out.hdr.row_end) begin
+          if (perf_cycle - row_start_cycle[c] > row_longest[c]) begin
+            row_longest[c] = perf_cycle - row_start_cycle[c];
+          end
+          row_total[c] += perf_cycle - row_start_cycle[c];
+          rows_done[c]++;
+          row_start_cycle[c] = perf_cycle;
+        end
+        if (e_out.hdr.last_in_pic) begin
+          last_pic_cycle[c] = perf_cycle;
+          pic_end_open[c]   = 1;
+          last_mb_seen[c]   = 0;
+        end else begin
+          last_mb_cycle[c] = perf_cycle;
+          last_mb_seen[c]  = 1;
+        end
+        if (c == watch_ctx && !watch_seen) begin
+          watch_first_mb = perf_cycle;
+          watch_seen     = 1;
+        end
+      end
+
+      if (done_fire) begin
+        automatic int c = int'(u_dut.u_estage.job_done_o.ctx);
+        if (pic_end_open[c] && profile_on) begin
+          pic_end_sum += perf_cycle - last_pic_cycle[c];
+          pic_end_count++;
+        end
+        pic_end_open[c] = 0;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Test body
+  // ==========================================================================
+
+  hv_axil_driver bus;
+  hv_reg_model   model;
+  hv_reg_agent   regs;
+  hv_ctx_driver  ctx_drv[NUM_CTX];
+
+  longint unsigned region_base = 64'h10_0000_0000;
+
+  function automatic hv_perf_stream load_plan(string plusarg);
+    hv_perf_stream stream;
+    string         plan;
+    if (!$value$plusargs({plusarg, "=%s"}, plan)) begin
+      tb_fail($sformatf("+%s= not given", plusarg));
+      return null;
+    end
+    stream = new();
+    if (!stream.load(plan)) return null;
+    tb_note($sformatf("%s: %0dx%0d macroblocks, DPB %0d, %0d access units, %0d bytes",
+                      stream.name, stream.width_mbs, stream.height_mbs, stream.dpb_size,
+                      stream.au_offset.size(), stream.data.size()));
+    return stream;
+  endfunction
+
+  // Every context gets its own 4 GB region
+  function automatic hv_perf_run make_run(int ctx, hv_perf_stream stream);
+    hv_perf_run run;
+    run = new(ctx, stream, ctx_drv[ctx], regs, u_dram.store, axil,
+              region_base + 64'h1_0000_0000 * ctx);
+    return run;
+  endfunction
+
+  function automatic void fixed_report();
+    $display("PERF fixed picture_start %0d %0d picture_end %0d %0d slice_gap %0d %0d mb_gap %0d %0d",
+             pic_start_sum, pic_start_count, pic_end_sum, pic_end_count, slice_gap_sum,
+             slice_gap_count, mb_gap_sum, mb_gap_count);
+  endfunction
+
+  task automatic traffic_report(longint unsigned macroblocks);
+    hv_dram_store store;
+    store = u_dram.store;
+    $display("PERF traffic read_bursts %0d write_bursts %0d read_beats %0d write_beats %0d activations %0d",
+             store.read_bursts, store.write_bursts, store.read_beats, store.write_beats,
+             store.activations);
+  endtask
+
+  // ==========================================================================
+  // Tests
+  // ==========================================================================
+
+  // One stream in one context, pictures dumped for the MD5 step
+  task automatic test_decode();
+    hv_perf_stream stream;
+    hv_perf_run    run;
+    string         out_path;
+    stream = load_plan("plan");
+    if (stream == null) return;
+    run = make_run(0, stream);
+    if ($value$plusargs("out=%s", out_path)) run.out_path = out_path;
+    run.setup(model.map());
+    u_dram.store.clear_counters();
+    profile_clear();
+    cabad_requests       = 0;
+    cabad_responses      = 0;
+    cabad_element_cycles = 0;
+    cabad_init_cycles    = 0;
+    regs.write(REG_CTRL, 32'h1);
+    profile_on = 1;
+    run.run();
+    profile_on = 0;
+
+    tb_check(run.outputs_seen == stream.frames, $sformatf(
+             "%s: %0d pictures output, expected %0d", stream.name, run.outputs_seen,
+             stream.frames));
+    tb_check(run.nv12_errors == 0, $sformatf("%s: %0d NV12 samples differ from the slot",
+                                             stream.name, run.nv12_errors));
+    $display("PERF stream %s jobs %0d of %0d mbs %0d cycles %0d charged %0d outputs %0d stalled %0d",
+             stream.name, run.jobs_ended, run.job_count, run.mbs_total,
+             run.end_cycle - run.doorbell_cycle, run.charged_total, run.outputs_seen,
+             run.stalled);
+    profile_report(stream.name, run.mbs_total);
+    fixed_report();
+    $display("PERF cabad requests %0d responses %0d element_cycles %0d init_cycles %0d",
+             cabad_requests, cabad_responses, cabad_element_cycles, cabad_init_cycles);
+    traffic_report(run.mbs_total);
+  endtask
+
+  // Four backlogged contexts weighted 4:2:1:1, charged cycles over 1 million cycles
+  task automatic test_fair();
+    hv_perf_stream   streams[4];
+    hv_perf_run      runs   [4];
+    int              ctx    [4] = '{1, 6, 17, 30};
+    int unsigned     weight [4] = '{4, 2, 1, 1};
+    longint unsigned charged_start [4];
+    longint unsigned charged_end  [4];
+    longint unsigned total;
+    longint unsigned window;
+    logic     [31:0] low;
+    logic     [31:0] high;
+    window = FAIR_CYCLES;
+    void'($value$plusargs("window=%d", window));
+    for (int i = 0; i < 4; i++) begin
+      streams[i] = load_plan($sformatf("plan%0d", i));
+      if (streams[i] == null) return;
+      runs[i]             = make_run(ctx[i], streams[i]);
+      runs[i].weight      = weight[i];
+      runs[i].repeat_jobs = 1;
+      runs[i].setup(model.map());
+    end
+    regs.write(REG_CTRL, 32'h1);
+    fork
+      runs[0].run();
+      runs[1].run();
+      runs[2].run();
+      runs[3].run();
+    join_none
+
+    // Warm up until every context has decoded a macroblock
+    for (int wait_cycles = 0; wait_cycles < 2_000_000; wait_cycles += 1000) begin
+      if (mbs_out[ctx[0]] != 0 && mbs_out[ctx[1]] != 0 && mbs_out[ctx[2]] != 0 &&
+          mbs_out[ctx[3]] != 0) break;
+      repeat (1000) @(posedge clk);
+    end
+    for (int i = 0; i < 4; i++) begin
+      ctx_drv[ctx[i]].read_reg(CREG_STAT_CYC_LO, low);
+      ctx_drv[ctx[i]].read_reg(CREG_STAT_CYC_HI, high);
+      charged_start[i] = {high, low};
+    end
+    repeat (window) @(posedge clk);
+    total = 0;
+    for (int i = 0; i < 4; i++) begin
+      ctx_drv[ctx[i]].read_reg(CREG_STAT_CYC_LO, low);
+      ctx_drv[ctx[i]].read_reg(CREG_STAT_CYC_HI, high);
+      charged_end[i] = {high, low};
+      total += charged_end[i] - charged_start[i];
+    end
+    for (int i = 0; i < 4; i++) begin
+      $display("PERF fair ctx %0d stream %s weight %0d charged %0d mbs %0d jobs %0d stalled %0d",
+               ctx[i], streams[i].name, weight[i], charged_end[i] - charged_start[i], mbs_out[ctx[i]],
+               runs[i].jobs_ended, runs[i].stalled);
+      tb_check(!runs[i].stalled && mbs_out[ctx[i]] != 0, $sformatf(
+               "context %0d did not decode throughout the window", ctx[i]));
+    end
+    $display("PERF fair window %0d total %0d", window, total);
+    for (int i = 0; i < 4; i++) runs[i].stop = 1;
+  endtask
+
+  // A latency-class job posted while a normal context decodes a large intra picture
+  task automatic test_latency();
+    hv_perf_stream   long_stream;
+    hv_perf_stream   short_stream;
+    hv_perf_run      normal;
+    hv_perf_run      urgent;
+    int unsigned     switch_n;
+    longint unsigned doorbell;
+    longint unsigned bound;
+    int              wait_mbs;
+    long_stream   = load_plan("plan");
+    short_stream = load_plan("lplan");
+    if (long_stream == null || short_stream == null) return;
+    if ($value$plusargs("switch_n=%d", switch_n)) regs.write(REG_SWITCH_N, 32'(switch_n));
+    normal         = make_run(2, long_stream);
+    urgent         = make_run(9, short_stream);
+    urgent.latency = 1;
+    normal.setup(model.map());
+    urgent.setup(model.map());
+    regs.write(REG_CTRL, 32'h1);
+    fork
+      normal.run();
+    join_none
+
+    // Doorbell in the middle of the third row
+    wait_mbs = 2 * long_stream.width_mbs + long_stream.width_mbs / 2;
+    while (mbs_out[2] < wait_mbs && !normal.done) @(posedge clk);
+    watch_ctx  = 9;
+    watch_seen = 0;
+    doorbell   = perf_cycle;
+    fork
+      urgent.run();
+    join_none
+    while (!watch_seen && perf_cycle - doorbell < 2_000_000) @(posedge clk);
+    while (!urgent.done) @(posedge clk);
+    normal.stop = 1;
+
+    bound = row_longest[2] + LATENCY_EXTRA;
+    $display("PERF latency doorbell %0d first_mb %0d start %0d row_longest %0d rows %0d row_mean %0d bound %0d seen %0d",
+             doorbell, watch_first_mb, watch_first_mb - doorbell, row_longest[2], rows_done[2],
+             (rows_done[2] != 0) ? row_total[2] / rows_done[2] : 0, bound, watch_seen);
+    tb_check(rows_done[2] >= 2, "the normal context finished fewer than two rows before the doorbell");
+    tb_check(watch_seen && watch_first_mb - doorbell <= bound, $sformatf(
+             "latency-class start %0d cycles, bound %0d", watch_first_mb - doorbell, bound));
+    tb_check(urgent.jobs_ended == urgent.job_count && urgent.bad_jobs == 0,
+             "latency-class job did not end with status 0");
+  endtask
+
+  // ==========================================================================
+  // Main
+  // ==========================================================================
+
+  initial begin
+    string test_name;
+    bus   = new(axil);
+    model = new();
+    regs  = new(bus, model);
+    for (int c = 0; c < NUM_CTX; c++) ctx_drv[c] = new(c, regs, u_dram.store);
+    bus.init();
+    u_dram.store.check_windows = 1;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "decode";
+
+    repeat (10) @(posedge clk);
+    #1 rst_n = 1'b1;
+    model.reset();
+
+    case (test_name)
+      "decode":  test_decode();
+      "fair":    test_fair();
+      "latency": test_latency();
+      default:   tb_fail($sformatf("unknown test %s", test_name));
+    endcase
+
+    tb_check(u_dram.store.violations == 0, "a burst left the registered windows");
+    repeat (10) @(posedge clk);
+    tb_report();
+    $finish;
+  end
+
+  initial begin
+    longint unsigned watchdog;
+    if (!$value$plusargs("watchdog=%d", watchdog)) watchdog = WATCHDOG_DEFAULT;
+    repeat (watchdog) @(posedge clk);
+    tb_fail("watchdog expired");
+    tb_report();
+    $finish;
+  end
+
+endmodule
