@@ -9,7 +9,7 @@ VLT        := rtl/lint/verilator.vlt
 JOBS       ?= $(shell nproc)
 export TMPDIR ?= /tmp
 
-.PHONY: all lint test elab model mutants clean
+.PHONY: all lint test elab model mutants perf clean
 
 all: lint test elab
 
@@ -37,6 +37,12 @@ model:
 
 mutants:
 	python3 dv/mutants.py run --jobs $(JOBS)
+
+# Conforming-set throughput, stage profile and scheduling runs, outside CI
+PERF_JOBS ?= 3
+
+perf:
+	python3 dv/perf/run_perf.py --jobs $(PERF_JOBS)
 
 clean:
 	rm -rf build

@@ -129,7 +129,7 @@ def write_plan(name, folder, jobs=0):
 # -----------------------------------------------------------------------------
 
 def run_bench(bench, args, log):
-    cmd = [bench, "+verilator+rand+reset+2", f"+verilator+seed+{SEED}", f"+seed={SEED}"] + args
+    cmd = ["stdbuf", "-oL", bench, "+verilator+rand+reset+2", f"+verilator+seed+{SEED}", f"+seed={SEED}"] + args
     with open(log, "w") as out:
         proc = subprocess.run(cmd, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT)
     text = open(log, errors="replace").read()
@@ -316,15 +316,16 @@ def report_bins(result):
 
 
 def run_fair(bench, folder, xfail):
+    """Text and problems of the 4:2:1:1 run."""
     names = ["hd_cavlc_i", "hd_cabac", "cabac_i", "cavlc_i8x8"]
     plans = [write_plan(n, folder, 1)[0] for n in names]
     log = os.path.join(folder, "fair.log")
     ok, lines = run_bench(bench, ["+test=fair"] + [f"+plan{k}={p}" for k, p in
                                                   enumerate(plans)], log)
-    print("\nFairness, four backlogged contexts weighted 4:2:1:1 over 1,000,000 cycles:")
+    text = ["\nFairness, four backlogged contexts weighted 4:2:1:1 over 1,000,000 cycles:"]
     if "fair" not in lines:
-        print(f"  ERROR no figures, see {os.path.relpath(log, ROOT)}")
-        return ["perf/fair: no figures"]
+        text.append(f"  ERROR no figures, see {os.path.relpath(log, ROOT)}")
+        return "\n".join(text) + "\n", ["perf/fair: no figures"]
     rows = [fields(w) for w in lines["fair"] if w[0] == "ctx"]
     total = sum(r["charged"] for r in rows)
     worst = 0.0
@@ -333,37 +334,37 @@ def run_fair(bench, folder, xfail):
         target = r["weight"] / 8
         error = (share - target) / target
         worst = max(worst, abs(error))
-        print(f"  context {r['ctx']:>2} {r['stream']:<12} weight {r['weight']} charged "
-              f"{r['charged']:>8} share {share:.4f} target {target:.4f} error {100 * error:+.1f}%")
+        text.append(f"  context {r['ctx']:>2} {r['stream']:<12} weight {r['weight']} charged "
+                    f"{r['charged']:>8} share {share:.4f} target {target:.4f} "
+                    f"error {100 * error:+.1f}%")
     passed = ok and total > 0 and worst <= FAIR_TOLERANCE
-    print(f"  worst share error {100 * worst:.1f}%, limit {100 * FAIR_TOLERANCE:.0f}%, "
-          f"bench checks {'pass' if ok else 'fail'}: {'PASS' if passed else 'FAIL'}")
-    if not passed:
-        return [] if "perf/fair" in xfail else ["perf/fair: failed"]
-    return []
+    text.append(f"  worst share error {100 * worst:.1f}%, limit {100 * FAIR_TOLERANCE:.0f}%, "
+                f"bench checks {'pass' if ok else 'fail'}: {'PASS' if passed else 'FAIL'}")
+    problems = [] if passed or "perf/fair" in xfail else ["perf/fair: failed"]
+    return "\n".join(text) + "\n", problems
 
 
 def run_latency(bench, folder, xfail, switch_n):
+    """Text and problems of one latency-class run."""
     name = "latency" if switch_n is None else f"latency_sw{switch_n}"
-    big = write_plan("hd_cavlc_i", folder, 1)[0]
-    small = write_plan("cabac_i", folder, 1)[0]
-    args = ["+test=latency", f"+plan={big}", f"+lplan={small}"]
+    long_plan = write_plan("hd_cavlc_i", folder, 1)[0]
+    short_plan = write_plan("cabac_i", folder, 1)[0]
+    args = ["+test=latency", f"+plan={long_plan}", f"+lplan={short_plan}"]
     if switch_n is not None:
         args.append(f"+switch_n={switch_n}")
     log = os.path.join(folder, f"{name}.log")
     ok, lines = run_bench(bench, args, log)
     label = "SWITCH_N 16 (reset value)" if switch_n is None else f"SWITCH_N {switch_n}"
-    print(f"\nLatency-class start, {label}, doorbell to first macroblock record out of E:")
+    text = [f"\nLatency-class start, {label}, doorbell to first macroblock record out of E:"]
     if "latency" not in lines:
-        print(f"  ERROR no figures, see {os.path.relpath(log, ROOT)}")
-        return [f"perf/{name}: no figures"]
+        text.append(f"  ERROR no figures, see {os.path.relpath(log, ROOT)}")
+        return "\n".join(text) + "\n", [f"perf/{name}: no figures"]
     f = fields(lines["latency"][0])
-    print(f"  {f['start']} cycles; preempted stream hd_cavlc_i rows: longest {f['row_longest']}, "
-          f"mean {f['row_mean']} over {f['rows']}; bound {f['bound']} (longest row plus 3,000): "
-          f"{'PASS' if ok else 'FAIL'}")
-    if not ok:
-        return [] if f"perf/{name}" in xfail else [f"perf/{name}: failed"]
-    return []
+    text.append(f"  {f['start']} cycles; preempted stream hd_cavlc_i rows: longest "
+                f"{f['row_longest']}, mean {f['row_mean']} over {f['rows']}; bound {f['bound']} "
+                f"(longest row plus 3,000): {'PASS' if ok else 'FAIL'}")
+    problems = [] if ok or f"perf/{name}" in xfail else [f"perf/{name}: failed"]
+    return "\n".join(text) + "\n", problems
 
 
 # -----------------------------------------------------------------------------
@@ -400,8 +401,18 @@ def main():
     names = [opts.ci] if opts.ci else (opts.only or conforming_candidates())
     print(f"DRAM model: mean latency 150 cycles (75 to 225), 70% ready on every channel; "
           f"seed {SEED}")
+
+    # Largest runs first, the scheduling runs beside the decodes
+    order = sorted(names, key=lambda n: -os.path.getsize(os.path.join(CASES, n + ".h264")))
+    sched = not opts.ci and not opts.no_sched
     with cf.ThreadPoolExecutor(max_workers=1 if opts.ci else opts.jobs) as pool:
-        results = list(pool.map(lambda n: decode_stream(bench, folder, n), names))
+        futures = {n: pool.submit(decode_stream, bench, folder, n) for n in order[:2]}
+        if sched:
+            fair = pool.submit(run_fair, bench, folder, xfail)
+            latency = [pool.submit(run_latency, bench, folder, xfail, s) for s in (None, 0)]
+        for n in order[2:]:
+            futures[n] = pool.submit(decode_stream, bench, folder, n)
+        results = [futures[n].result() for n in names]
 
     problems = report_streams(results, {} if opts.ci else xfail)
     qp0 = next((r for r in results if r["name"] == "qp0" and "error" not in r), None)
@@ -409,10 +420,11 @@ def main():
         problems += report_bins(qp0)
     elif not opts.ci and "qp0" in names:
         problems.append("perf/bins_qp0: the qp0 run gave no figures")
-    if not opts.ci and not opts.no_sched:
-        problems += run_fair(bench, folder, xfail)
-        problems += run_latency(bench, folder, xfail, None)
-        problems += run_latency(bench, folder, xfail, 0)
+    if sched:
+        for future in [fair] + latency:
+            text, found = future.result()
+            print(text, end="")
+            problems += found
 
     print()
     for line in problems:

@@ -394,6 +394,7 @@ module tb_perf;
       if (e_out_fire && e_out.hdr.kind == REC_MB) begin
         automatic int c = int'(e_out.hdr.ctx);
         mbs_out[c]++;
+        perf_activity = perf_cycle;
         if (e_out.hdr.first_in_pic) begin
           row_start_cycle[c] = perf_cycle;
           if (pic_open[c] && profile_on) begin
@@ -601,6 +602,9 @@ module tb_perf;
     int unsigned     switch_n;
     longint unsigned doorbell;
     longint unsigned bound;
+    longint unsigned row_before;
+    longint unsigned row_mean;
+    int unsigned     rows_before;
     int              wait_mbs;
     long_stream   = load_plan("plan");
     short_stream = load_plan("lplan");
@@ -619,9 +623,14 @@ module tb_perf;
     // Doorbell in the middle of the third row
     wait_mbs = 2 * long_stream.width_mbs + long_stream.width_mbs / 2;
     while (mbs_out[2] < wait_mbs && !normal.done) @(posedge clk);
-    watch_ctx  = 9;
-    watch_seen = 0;
-    doorbell   = perf_cycle;
+
+    // Row times of the preempted stream before the doorbell only
+    rows_before = rows_done[2];
+    row_before  = row_longest[2];
+    row_mean    = (rows_before != 0) ? row_total[2] / rows_before : 0;
+    watch_ctx   = 9;
+    watch_seen  = 0;
+    doorbell    = perf_cycle;
     fork
       urgent.run();
     join_none
@@ -629,11 +638,11 @@ module tb_perf;
     while (!urgent.done) @(posedge clk);
     normal.stop = 1;
 
-    bound = row_longest[2] + LATENCY_EXTRA;
+    bound = row_before + LATENCY_EXTRA;
     $display("PERF latency doorbell %0d first_mb %0d start %0d row_longest %0d rows %0d row_mean %0d bound %0d seen %0d",
-             doorbell, watch_first_mb, watch_first_mb - doorbell, row_longest[2], rows_done[2],
-             (rows_done[2] != 0) ? row_total[2] / rows_done[2] : 0, bound, watch_seen);
-    tb_check(rows_done[2] >= 2, "the normal context finished fewer than two rows before the doorbell");
+             doorbell, watch_first_mb, watch_first_mb - doorbell, row_before, rows_before,
+             row_mean, bound, watch_seen);
+    tb_check(rows_before >= 2, "the normal context finished fewer than two rows before the doorbell");
     tb_check(watch_seen && watch_first_mb - doorbell <= bound, $sformatf(
              "latency-class start %0d cycles, bound %0d", watch_first_mb - doorbell, bound));
     tb_check(urgent.jobs_ended == urgent.job_count && urgent.bad_jobs == 0,
@@ -669,6 +678,16 @@ module tb_perf;
     repeat (10) @(posedge clk);
     tb_report();
     $finish;
+  end
+
+  // Heartbeat for long runs
+  always @(posedge clk) begin
+    if (perf_cycle % 64'd2_000_000 == 0 && perf_cycle != 0) begin
+      longint unsigned total;
+      total = 0;
+      for (int c = 0; c < NUM_CTX; c++) total += mbs_out[c];
+      tb_note($sformatf("cycle %0d: %0d macroblock records out of E", perf_cycle, total));
+    end
   end
 
   initial begin

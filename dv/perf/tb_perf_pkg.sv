@@ -7,8 +7,9 @@ package tb_perf_pkg;
   import hv_pkg::*;
   import hv_tb_pkg::*;
 
-  // Clock count, advanced by the testbench
-  longint unsigned perf_cycle = 0;
+  // Clock count, and the last cycle a macroblock record left E
+  longint unsigned perf_cycle    = 0;
+  longint unsigned perf_activity = 0;
 
   // ==========================================================================
   // Stream plan, written by run_perf.py from the model's SPS parser
@@ -118,7 +119,7 @@ package tb_perf_pkg;
     bit                 repeat_jobs  = 0;
     string              out_path     = "";
     int unsigned        poll_gap     = 64;
-    longint unsigned    stall_limit  = 64'd3_000_000;
+    longint unsigned    stall_limit  = 64'd1_000_000;
 
     // Layout
     int                 slot_count;
@@ -258,10 +259,10 @@ package tb_perf_pkg;
       while (!stop && (repeat_jobs || jobs_ended < job_count)) begin
         post_more();
         drv.collect(count);
-        if (count != 0) last_progress = perf_cycle;
+        if (count != 0 || perf_activity > last_progress) last_progress = perf_cycle;
         while (drv.records.size() != 0) take_record(drv.records.pop_front());
         if (perf_cycle - last_progress > stall_limit) begin
-          tb_fail($sformatf("context %0d %s: no record for %0d cycles, %0d of %0d jobs ended",
+          tb_fail($sformatf("context %0d %s: no record and no macroblock for %0d cycles, %0d of %0d jobs ended",
                             ctx, stream.name, stall_limit, jobs_ended, job_count));
           stalled = 1;
           break;
