@@ -17,6 +17,7 @@ import concurrent.futures as cf
 import hashlib
 import os
 import re
+import shutil
 import subprocess
 import sys
 
@@ -112,7 +113,8 @@ def write_plan(name, folder, jobs=0):
     md5 = expected_md5(name, frame_bytes)
     if jobs:
         units, md5 = units[:jobs], md5[:jobs]
-    plan = os.path.join(folder, f"{name}.plan")
+    geometry = (sps.width_mbs, 2 * left, 2 * top, crop_w, crop_h)
+    plan = os.path.join(folder, f"{name}.plan" if not jobs else f"{name}.first{jobs}.plan")
     with open(plan, "w") as out:
         out.write(f"name {name}\n")
         out.write(f"stream {os.path.relpath(os.path.join(CASES, name + '.h264'), ROOT)}\n")
@@ -121,20 +123,29 @@ def write_plan(name, folder, jobs=0):
         out.write(f"frames {len(md5)}\n")
         for offset, length in units:
             out.write(f"au {offset} {length}\n")
-    return plan, md5, frame_bytes
+    return plan, md5, frame_bytes, geometry
 
 
 # -----------------------------------------------------------------------------
 # Bench runs
 # -----------------------------------------------------------------------------
 
+REUSE = False
+
+
 def run_bench(bench, args, log):
+    if REUSE and os.path.isfile(log):
+        return read_log(log, 0)
     cmd = ["stdbuf", "-oL", bench, "+verilator+rand+reset+2", f"+verilator+seed+{SEED}", f"+seed={SEED}"] + args
     with open(log, "w") as out:
         proc = subprocess.run(cmd, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT)
+    return read_log(log, proc.returncode)
+
+
+def read_log(log, code):
     text = open(log, errors="replace").read()
     found = RESULT_RE.findall(text)
-    ok = (proc.returncode == 0 and found and int(found[-1][1]) == 0 and "%Error" not in text)
+    ok = (code == 0 and found and int(found[-1][1]) == 0 and "%Error" not in text)
     lines = {}
     for kind, rest in PERF_RE.findall(text):
         lines.setdefault(kind, []).append(rest.split())
@@ -154,18 +165,23 @@ def fields(words):
 
 def decode_stream(bench, folder, name):
     jobs = FIRST_JOBS.get(name, 0)
-    plan, md5, frame_bytes = write_plan(name, folder, jobs)
+    plan, md5, frame_bytes, geometry = write_plan(name, folder, jobs)
     out = os.path.join(folder, f"{name}.out.yuv")
-    if os.path.exists(out):
-        os.remove(out)
     log = os.path.join(folder, f"{name}.log")
+    if os.path.exists(out) and not (REUSE and os.path.isfile(log)):
+        os.remove(out)
     ok, lines = run_bench(bench, ["+test=decode", f"+plan={plan}", f"+out={out}"], log)
-    result = {"name": name, "log": log, "bench_ok": ok, "lines": lines}
+    result = {"name": name, "log": log, "bench_ok": ok, "lines": lines, "plan": geometry}
     if "stream" not in lines or "unit" not in lines or "fixed" not in lines:
         result["error"] = "no figures in the log"
+        if "partial" in lines:
+            last = fields(lines["partial"][-1])
+            result["error"] += (f" (partial: {last['mbs']} macroblocks out of E in "
+                                f"{last['cycles']} cycles, "
+                                f"{last['cycles'] / max(last['mbs'], 1):.1f} cycles each)")
         return result
     result["stream"] = fields(lines["stream"][0][1:])
-    got = []
+    got, pictures = [], b""
     if os.path.isfile(out):
         with open(out, "rb") as handle:
             pictures = handle.read()
@@ -177,7 +193,51 @@ def decode_stream(bench, folder, name):
     result["md5_note"] = ("all match" if first_bad is None else
                           f"output picture {first_bad} differs or is missing "
                           f"({len(got)} of {len(md5)} pictures output)")
+    if first_bad is not None and first_bad < len(got):
+        where = locate(name, folder, pictures, first_bad, frame_bytes, result["plan"])
+        if where:
+            result["md5_note"] += f", first difference {where}"
     return result
+
+
+def reference_yuv(name, folder):
+    """ffmpeg's decode: the committed .yuv, or a decode into the run folder."""
+    path = os.path.join(CASES, name + ".yuv")
+    if os.path.isfile(path):
+        return path
+    path = os.path.join(folder, name + ".ref.yuv")
+    if not os.path.isfile(path) and shutil.which("ffmpeg"):
+        subprocess.run(["ffmpeg", "-nostdin", "-y", "-hide_banner", "-loglevel", "error",
+                        "-i", os.path.join(CASES, name + ".h264"), "-f", "rawvideo",
+                        "-pix_fmt", "yuv420p", "-fps_mode", "passthrough", path], check=False)
+    return path if os.path.isfile(path) else None
+
+
+def locate(name, folder, pictures, index, frame_bytes, geometry):
+    """Plane, sample and macroblock of the first differing sample of a picture."""
+    path = reference_yuv(name, folder)
+    if path is None:
+        return ""
+    with open(path, "rb") as handle:
+        handle.seek(index * frame_bytes)
+        want = handle.read(frame_bytes)
+    have = pictures[index * frame_bytes:(index + 1) * frame_bytes]
+    at = next((k for k in range(min(len(want), len(have))) if want[k] != have[k]), None)
+    if at is None:
+        return ""
+    width_mbs, crop_x, crop_y, crop_w, crop_h = geometry
+    luma = crop_w * crop_h
+    if at < luma:
+        plane, x, y, size = "Y", at % crop_w, at // crop_w, 16
+        mb_x, mb_y = (x + crop_x) // 16, (y + crop_y) // 16
+    else:
+        rest = (at - luma) % (luma // 4)
+        plane = "Cb" if at - luma < luma // 4 else "Cr"
+        x, y = rest % (crop_w // 2), rest // (crop_w // 2)
+        mb_x, mb_y = (x + crop_x // 2) // 8, (y + crop_y // 2) // 8
+    count = sum(1 for k in range(min(len(want), len(have))) if want[k] != have[k])
+    return (f"{plane} ({x},{y}) in macroblock {mb_y * width_mbs + mb_x}, expected "
+            f"{want[at]}, decoded {have[at]}, {count} samples differ")
 
 
 # -----------------------------------------------------------------------------
@@ -379,7 +439,11 @@ def main():
     parser.add_argument("--bench", help="tb_perf binary, built when not given")
     parser.add_argument("--out", default=os.path.join(ROOT, "build", "perf"))
     parser.add_argument("--no-sched", action="store_true", help="skip fairness and latency")
+    parser.add_argument("--reuse", action="store_true",
+                        help="report from the logs already in the run folder")
     opts = parser.parse_args()
+    global REUSE
+    REUSE = opts.reuse
 
     folder = os.path.join(opts.out, "ci" if opts.ci else "runs")
     os.makedirs(folder, exist_ok=True)
@@ -402,16 +466,15 @@ def main():
     print(f"DRAM model: mean latency 150 cycles (75 to 225), 70% ready on every channel; "
           f"seed {SEED}")
 
-    # Largest runs first, the scheduling runs beside the decodes
+    # The two largest first, then the rest smallest first, then the scheduling runs
     order = sorted(names, key=lambda n: -os.path.getsize(os.path.join(CASES, n + ".h264")))
+    order = order[:2] + order[:1:-1]
     sched = not opts.ci and not opts.no_sched
     with cf.ThreadPoolExecutor(max_workers=1 if opts.ci else opts.jobs) as pool:
-        futures = {n: pool.submit(decode_stream, bench, folder, n) for n in order[:2]}
+        futures = {n: pool.submit(decode_stream, bench, folder, n) for n in order}
         if sched:
             fair = pool.submit(run_fair, bench, folder, xfail)
             latency = [pool.submit(run_latency, bench, folder, xfail, s) for s in (None, 0)]
-        for n in order[2:]:
-            futures[n] = pool.submit(decode_stream, bench, folder, n)
         results = [futures[n].result() for n in names]
 
     problems = report_streams(results, {} if opts.ci else xfail)

@@ -680,13 +680,20 @@ module tb_perf;
     $finish;
   end
 
-  // Heartbeat for long runs
+  // Heartbeat for long runs, with the profile so far of a decode
   always @(posedge clk) begin
     if (perf_cycle % 64'd2_000_000 == 0 && perf_cycle != 0) begin
       longint unsigned total;
       total = 0;
       for (int c = 0; c < NUM_CTX; c++) total += mbs_out[c];
       tb_note($sformatf("cycle %0d: %0d macroblock records out of E", perf_cycle, total));
+      if (profile_on) begin
+        $display("PERF partial cycles %0d mbs %0d", profile_cycles, total);
+        for (int u = 0; u < NUM_UNITS; u++) begin
+          $display("PERF punit partial %s busy %0d starved %0d blocked %0d", UNIT_NAME[u],
+                   count_busy[u], count_starved[u], count_blocked[u]);
+        end
+      end
     end
   end
 
