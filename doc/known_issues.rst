@@ -69,6 +69,39 @@ Test                                Reason
                                     reports no free slot after the release at job 7 and fails
                                     job 8. The cause is not found yet. The picture manager's
                                     mutant share stays out of CI until this test passes
+``perf/cavlc_p``,                   Every P picture decoded through ``hv_top`` has its whole
+``perf/cabac_p``,                   Cb plane written as 0, while luma and Cr match (cavlc_p,
+``perf/cavlc_p_qcif``,              context 0, output picture 1, macroblock 0: Cb (0,0)
+``perf/cabac_p_qcif``,              expected 136, decoded 0, all 1,024 Cb samples differ).
+``perf/qp51``, ``perf/cqm_jvt``,    The intra first picture of each stream matches. The
+``perf/cqm_custom``,                suspected cause is the Cb half of the inter prediction
+``perf/slices``,                    path in R, which was wired last
+``perf/slices_cabac``,
+``perf/constrained``,
+``perf/cropped``
+``perf/weighted``                   Output picture 2 (job 2, the second explicitly weighted P
+                                    picture) differs from macroblock 0: Y (0,0) expected 38,
+                                    decoded 255, 6,106 of 6,144 samples differ. Picture 1
+                                    matches
+``perf/b_spatial``,                 B slices are taken as a syntax error (B slices are not
+``perf/b_temporal``,                built in the E stage): each B job ends with status 1,
+``perf/b_pyramid``,                 ERROR bit 1, 0 decoded and 1 concealed of 16 macroblocks,
+``perf/b_pyramid_qcif``             and the rest of the picture is not written (b_spatial,
+                                    output picture 1, job 2, macroblock 0: Y (0,0) expected
+                                    83, decoded 0)
+``perf/hd_cabac``,                  Each holds a P and a B picture, so the two cases above
+``perf/uhd_cavlc``                  apply. Neither was run to its end yet (section 3)
+``perf/latency``                    With SWITCH_N 16, the latency-class job's first record
+                                    leaves E 8,862 cycles after its doorbell (bound 83,385),
+                                    but then neither context gives a macroblock record or a
+                                    job record for 1 million cycles. With SWITCH_N 0
+                                    (``perf/latency_sw0``) the same run passes
+``perf/fair``                       Four contexts weighted 4:2:1:1 with SWITCH_N 16: context 1
+                                    (hd_cavlc_i) and then context 6 (hd_cabac) each give 16
+                                    macroblock records, after which no context gives a record
+                                    for 1 million cycles and none is charged a cycle in the
+                                    measuring window, so no share can be measured (expected
+                                    within 5 percent of 0.5, 0.25, 0.125, 0.125)
 ==================================  ===========================================================
 
 3. Missed Budgets and Targets
@@ -88,8 +121,14 @@ The throughput target of at most 300 cycles per macroblock is missed: the
 top-level intra decodes (``top/cavlc_i`` and the other ``top/*`` intra
 tests print MEASURE lines) take about 860 to 1,250 cycles per macroblock
 from doorbell to last record, with 520 to 780 charged E cycles, on 64x64
-pictures. It is not yet measured over the conforming set with P and B
-pictures. The MC traffic target is met only in the ``hv_mc`` unit bench on
+pictures. Over the conforming set (``make perf``: the four 64x64 intra
+streams, the first picture of qp0 and the 1920x1080 intra stream
+``hd_cavlc_i``) the average is 688 cycles per macroblock, and 684 on
+``hd_cavlc_i``, where E is busy 684 cycles of every macroblock and D is
+blocked on its writes for 439. The 4096x2160 stream ``uhd_cavlc`` was not
+run to its end (about 667 cycles per macroblock over its first 3,000
+macroblocks), and ``hd_cabac`` was not run. No P or B stream is in the set
+yet. The MC traffic target is met only in the ``hv_mc`` unit bench on
 64x64 streams. The fairness measurement of ``sched/fairness`` uses a model
 of the E stage (worst share error 3.4 percent). The CABAD bin rate is met
 (section 4 of the README). No unit has been synthesized, so no timing
@@ -138,6 +177,13 @@ design, and are not fixed.
   waived in ``dv/mutants/waivers.txt``).
 - ``.ci/run`` took about 25 minutes on an 8-core machine, above the
   ten-minute aim, mostly because every mutant rebuilds its testbench.
+- The stage profile of ``make perf`` takes a unit as busy from its own
+  busy or idle port. ``hv_estage`` and ``hv_bsfe`` keep that port set
+  while a context holds E, so their busy cycles include waiting on memory
+  and on the units behind them. ``hv_iqit`` and ``hv_intra`` have no output
+  handshake, so they are never counted as blocked.
+- ``perf/cabac_i`` builds ``hv_top`` a second time in CI, for the perf
+  bench, which adds several minutes to ``make test``.
 - Verible formatting has not been applied. ``hv_mbsyn.sv``,
   ``hv_picmgr.sv``, ``hv_bsfe.sv`` and ``hv_bsfe_parse_ps.sv`` are past the
   600-line split guideline.

@@ -375,17 +375,22 @@ def report_bins(result):
     return []
 
 
-def run_fair(bench, folder, xfail):
+def run_fair(bench, folder, xfail, switch_n=None):
     """Text and problems of the 4:2:1:1 run."""
+    name = "fair" if switch_n is None else f"fair_sw{switch_n}"
     names = ["hd_cavlc_i", "hd_cabac", "cabac_i", "cavlc_i8x8"]
     plans = [write_plan(n, folder, 1)[0] for n in names]
-    log = os.path.join(folder, "fair.log")
-    ok, lines = run_bench(bench, ["+test=fair"] + [f"+plan{k}={p}" for k, p in
-                                                  enumerate(plans)], log)
-    text = ["\nFairness, four backlogged contexts weighted 4:2:1:1 over 1,000,000 cycles:"]
+    args = ["+test=fair"] + [f"+plan{k}={p}" for k, p in enumerate(plans)]
+    if switch_n is not None:
+        args.append(f"+switch_n={switch_n}")
+    log = os.path.join(folder, f"{name}.log")
+    ok, lines = run_bench(bench, args, log)
+    label = "SWITCH_N 16 (reset value)" if switch_n is None else f"SWITCH_N {switch_n}"
+    text = [f"\nFairness, four backlogged contexts weighted 4:2:1:1 over 1,000,000 cycles, "
+            f"{label}:"]
     if "fair" not in lines:
         text.append(f"  ERROR no figures, see {os.path.relpath(log, ROOT)}")
-        return "\n".join(text) + "\n", ["perf/fair: no figures"]
+        return "\n".join(text) + "\n", [f"perf/{name}: no figures"]
     rows = [fields(w) for w in lines["fair"] if w[0] == "ctx"]
     total = sum(r["charged"] for r in rows)
     worst = 0.0
@@ -400,7 +405,7 @@ def run_fair(bench, folder, xfail):
     passed = ok and total > 0 and worst <= FAIR_TOLERANCE
     text.append(f"  worst share error {100 * worst:.1f}%, limit {100 * FAIR_TOLERANCE:.0f}%, "
                 f"bench checks {'pass' if ok else 'fail'}: {'PASS' if passed else 'FAIL'}")
-    problems = [] if passed or "perf/fair" in xfail else ["perf/fair: failed"]
+    problems = [] if passed or f"perf/{name}" in xfail else [f"perf/{name}: failed"]
     return "\n".join(text) + "\n", problems
 
 
@@ -473,7 +478,7 @@ def main():
     with cf.ThreadPoolExecutor(max_workers=1 if opts.ci else opts.jobs) as pool:
         futures = {n: pool.submit(decode_stream, bench, folder, n) for n in order}
         if sched:
-            fair = pool.submit(run_fair, bench, folder, xfail)
+            fair = [pool.submit(run_fair, bench, folder, xfail, s) for s in (None, 0)]
             latency = [pool.submit(run_latency, bench, folder, xfail, s) for s in (None, 0)]
         results = [futures[n].result() for n in names]
 
@@ -484,7 +489,7 @@ def main():
     elif not opts.ci and "qp0" in names:
         problems.append("perf/bins_qp0: the qp0 run gave no figures")
     if sched:
-        for future in [fair] + latency:
+        for future in fair + latency:
             text, found = future.result()
             print(text, end="")
             problems += found

@@ -545,8 +545,10 @@ module tb_perf;
     longint unsigned window;
     logic     [31:0] low;
     logic     [31:0] high;
+    int unsigned     switch_n;
     window = FAIR_CYCLES;
     void'($value$plusargs("window=%d", window));
+    if ($value$plusargs("switch_n=%d", switch_n)) regs.write(REG_SWITCH_N, 32'(switch_n));
     for (int i = 0; i < 4; i++) begin
       streams[i] = load_plan($sformatf("plan%0d", i));
       if (streams[i] == null) return;

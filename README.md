@@ -70,11 +70,32 @@ The following figures were printed by the named tests.
 | Latency-class start, worst (E-stage model) | 18,403 cycles | one row plus 3,000 (39,000) | `sched/latency_bound` |
 | Deblocking cycles per macroblock | 141 to 169 | 96 (unit budget) | `dbf/streams_*` |
 | MC fill bytes against an uncached fetch of every window, 64x64 P and B streams | 0.08 to 0.55 | at most 0.60 (on the B-pyramid stream) | `mc/*` (`mc/b_pyramid`: 0.29) |
+| Cycles per macroblock through `hv_top`, conforming set (6 streams, 16,464 macroblocks) | 688 | at most 300 | `make perf` |
+| Cycles per macroblock, 1920x1080 intra CAVLC (`hd_cavlc_i`) | 684 | | `make perf` |
+| Cycles per macroblock, 64x64 intra streams of the set | 860 to 2,195 | | `make perf`, `perf/cabac_i` (1,036) |
+| Fixed cycles per picture, grant to first macroblock out of E, and last macroblock to job end | 3,292 and 278 | | `make perf` |
+| CABAD bins per cycle with an element open, qp0 first picture through `hv_top` | 1.86 | at least 1.5 | `make perf` |
+| Latency-class start through `hv_top`, 1920x1080 intra stream preempted, SWITCH_N 0 | 47,295 cycles | longest row plus 3,000 (83,385) | `make perf` (`perf/latency_sw0`) |
 
 The top-level intra decodes print about 860 to 1,250 cycles per
 macroblock from doorbell to last record (520 to 780 charged E cycles) on
 64x64 pictures, far from the 300-cycle throughput target; this is listed
 as a missed target. The timing at 333 MHz is not measured.
+
+`make perf` decodes every ffmpeg-made stream of `dv/tests/cases` through
+`hv_top` with the DRAM model at a mean latency of 150 cycles and 70 percent
+ready on every channel, compares each output picture with ffmpeg's decode
+by MD5, and prints the figures above with a busy, starved and blocked
+profile of E, R and D and of each unit inside them. The conforming set is
+the streams that decode bit-exact: `cavlc_i`, `cabac_i`, `cavlc_i8x8`,
+`cabac_i8x8`, the first picture of `qp0` and `hd_cavlc_i`. At 1920x1080, E
+is busy for 684 cycles of every macroblock while R is blocked for 618 and D
+for 439, D waiting on its frame and NV12 writes. The P and B streams, the
+1920x1080 and 4096x2160 streams with P and B pictures, the fairness run and
+the latency run at SWITCH_N 16 fail and are listed in
+[doc/known_issues.rst](doc/known_issues.rst). `make perf` takes hours,
+mostly for the 4096x2160 stream, and is not part of CI, which runs
+`perf/cabac_i` instead.
 
 ## Documents
 
