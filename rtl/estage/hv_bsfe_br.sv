@@ -7,7 +7,10 @@
 module hv_bsfe_br
   import hv_pkg::*;
   import hv_bsfe_pkg::*;
-(
+#(
+  parameter int unsigned LANES  = 4,
+  localparam int unsigned LANE_W = $clog2(LANES + 1)
+) (
   input  logic             clk_i,
   input  logic             rst_ni,
 
@@ -20,10 +23,11 @@ module hv_bsfe_br
   input  logic             eager_i,
   input  logic [OFS_W-1:0] start_end_ofs_i,
 
-  // RBSP bytes
+  // RBSP bytes, in_count_i of them from in_i; ready takes LANES
   input  logic             in_valid_i,
+  input  logic [LANE_W-1:0] in_count_i,
   output logic             in_ready_o,
-  input  rbsp_byte_t       in_i,
+  input  rbsp_byte_t [LANES-1:0] in_i,
 
   // View and take
   output logic             view_valid_o,
@@ -43,8 +47,10 @@ module hv_bsfe_br
   output logic [OFS_W-1:0] end_ofs_o
 );
 
-  localparam int unsigned DEPTH = 8;
-  localparam int unsigned CNT_W = 4;
+  // Room for a full input beside the 40-bit window, so input and takes
+  // can both run every cycle
+  localparam int unsigned DEPTH = 8 + LANES;
+  localparam int unsigned CNT_W = $clog2(DEPTH + 1);
 
   rbsp_byte_t             items_q [DEPTH];
   logic [CNT_W-1:0]       count_q;
@@ -57,6 +63,9 @@ module hv_bsfe_br
   logic                   unused_low;
   logic                   end_in_buf;
   logic [3:0]             in_zeros;
+  logic [7:0]             last_data;
+  logic signed [7:0]      last_end;
+  logic                   last_valid;
   logic signed [7:0]      rem_bits;
   logic signed [7:0]      ones_q;
   logic signed [7:0]      rem_after;
@@ -83,14 +92,24 @@ module hv_bsfe_br
   assign shifted    = window << bit_ofs_q;
   assign unused_low = ^shifted[7:0];
 
-  assign end_in_buf = (count_q != '0) && items_q[3'(count_q - 1'b1)].last;
+  assign end_in_buf = (count_q != '0) && items_q[count_q - 1'b1].last;
 
   // Distance from the next bit to the last one bit buffered, so the stop
   // bit is known whatever item closes the unit
   always_comb begin
+    last_valid = 1'b0;
+    last_data  = '0;
+    last_end   = '0;
+    for (int j = 0; j < LANES; j++) begin
+      if (LANE_W'(j) < in_count_i && in_i[j].data != 8'h00) begin
+        last_valid = 1'b1;
+        last_data  = in_i[j].data;
+        last_end   = 8'(8 * (j + 1));
+      end
+    end
     in_zeros = 4'd8;
     for (int b = 7; b >= 0; b--) begin
-      if (in_i.data[b]) begin
+      if (last_data[b]) begin
         in_zeros = 4'(b);
       end
     end
@@ -145,11 +164,11 @@ module hv_bsfe_br
     if (ones_after < -8'sd32) begin
       ones_after = -8'sd32;
     end
-    if (push && in_i.data != 8'h00) begin
-      ones_after = rem_after + 8'sd8 - $signed({4'b0, in_zeros});
+    if (push && last_valid) begin
+      ones_after = rem_after + last_end - $signed({4'b0, in_zeros});
     end
   end
-  assign in_ready_o   = (count_q != CNT_W'(DEPTH)) && !end_in_buf && !past_end_q;
+  assign in_ready_o   = (count_q <= CNT_W'(DEPTH - LANES)) && !end_in_buf && !past_end_q;
   assign push         = in_valid_i && in_ready_o;
   assign past_end_o   = past_end_q;
   assign popped_o     = pop;
@@ -180,14 +199,18 @@ module hv_bsfe_br
         end
       end
       if (push) begin
-        items_q[3'(kept)] <= in_i;
+        for (int j = 0; j < LANES; j++) begin
+          if (LANE_W'(j) < in_count_i) begin
+            items_q[kept + CNT_W'(j)] <= in_i[j];
+          end
+        end
       end
-      count_q <= kept + CNT_W'(push);
+      count_q <= kept + (push ? CNT_W'(in_count_i) : '0);
       ones_q  <= ones_after;
       if (pop_last) begin
         past_end_q <= 1'b1;
         bit_ofs_q  <= '0;
-        end_ofs_q  <= items_q[3'(count_q - 1'b1)].ofs + 1'b1;
+        end_ofs_q  <= items_q[count_q - 1'b1].ofs + 1'b1;
       end else if (take_i && !past_end_q) begin
         bit_ofs_q <= new_pos[2:0];
       end
@@ -205,6 +228,7 @@ module hv_bsfe_br
   `HV_ASSERT(a_take_valid, !take_i || view_valid_o)
   `HV_ASSERT(a_pop_range, pop <= count_q)
   `HV_ASSERT(a_count_range, count_q <= CNT_W'(DEPTH))
+  `HV_ASSERT(a_in_count, !in_valid_i || (in_count_i != '0 && in_count_i <= LANE_W'(LANES)))
   `HV_ASSERT_KNOWN(a_view_valid_known, view_valid_o)
 
 endmodule

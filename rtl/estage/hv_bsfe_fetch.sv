@@ -7,7 +7,10 @@
 module hv_bsfe_fetch
   import hv_pkg::*;
   import hv_bsfe_pkg::*;
-(
+#(
+  parameter int unsigned LANES  = 4,
+  localparam int unsigned LANE_W = $clog2(LANES + 1)
+) (
   input  logic                  clk_i,
   input  logic                  rst_ni,
 
@@ -19,11 +22,12 @@ module hv_bsfe_fetch
   input  logic [OFS_W-1:0]      ofs_i,
   input  logic                  stop_i,
 
-  // Raw bytes in stream order
+  // Raw bytes in stream order, up to LANES a cycle from the current beat
   output logic                  byte_valid_o,
-  input  logic                  byte_ready_i,
-  output logic [7:0]            byte_o,
+  output logic [LANE_W-1:0]     byte_count_o,
+  output logic [8*LANES-1:0]    bytes_o,
   output logic [OFS_W-1:0]      byte_ofs_o,
+  input  logic [LANE_W-1:0]     take_i,
   output logic                  done_o,
   output logic                  err_o,
   output logic                  busy_o,
@@ -49,6 +53,7 @@ module hv_bsfe_fetch
   logic [AXI_ADDR_W-1:0]    read_addr_q;
   logic [OFS_W-1:0]         ofs_q;
   logic [OFS_W-1:0]         length_q;
+  logic [OFS_W-1:0]         left_q;
   logic                     running_q;
   logic                     err_q;
   logic                     flushing_q;
@@ -72,6 +77,7 @@ module hv_bsfe_fetch
   beat_idx_t                next_beat;
   logic                     next_ready;
   logic                     byte_take;
+  logic [4:0]               beat_left;
   logic                     beat_end;
   logic                     region_end;
   logic                     stream_end;
@@ -150,18 +156,38 @@ module hv_bsfe_fetch
   // Byte output
   // ==========================================================================
 
-  // The RAM output register holds the current beat until the next read
+  // The RAM output register holds the current beat until the next read.
+  // Bytes are offered up to the end of the beat, so a take never spans two.
   assign read_beat  = read_addr_q[6:4];
-  assign stream_end = (ofs_q == length_q);
+  assign stream_end = (left_q == '0);
+  assign beat_left  = 5'd16 - {1'b0, read_addr_q[3:0]};
   assign byte_valid_o = running_q && beat_valid_q && !stream_end;
-  assign byte_o       = ram_rdata[8*read_addr_q[3:0] +: 8];
   assign byte_ofs_o   = ofs_q;
   assign done_o       = running_q && stream_end;
   assign err_o        = err_q;
   assign busy_o       = (inflight_q != '0) || pend_q;
 
-  assign byte_take  = byte_valid_o && byte_ready_i;
-  assign beat_end   = byte_take && (read_addr_q[3:0] == 4'hF);
+  always_comb begin
+    bytes_o = '0;
+    for (int i = 0; i < LANES; i++) begin
+      if (int'(read_addr_q[3:0]) + i < 16) begin
+        bytes_o[8*i +: 8] = ram_rdata[8*(int'(read_addr_q[3:0]) + i) +: 8];
+      end
+    end
+    byte_count_o = '0;
+    if (byte_valid_o) begin
+      byte_count_o = LANE_W'(LANES);
+      if (beat_left < 5'(LANES)) begin
+        byte_count_o = LANE_W'(beat_left);
+      end
+      if (left_q < OFS_W'(byte_count_o)) begin
+        byte_count_o = LANE_W'(left_q);
+      end
+    end
+  end
+
+  assign byte_take  = byte_valid_o && (take_i != '0);
+  assign beat_end   = byte_take && (5'(take_i) == beat_left);
   assign region_end = beat_end && (read_beat == last_q[read_region_q]);
 
   // Next beat to load: in this region, or the first of the next region
@@ -191,6 +217,7 @@ module hv_bsfe_fetch
       read_addr_q    <= '0;
       ofs_q          <= '0;
       length_q       <= '0;
+      left_q         <= '0;
       running_q      <= 1'b0;
       err_q          <= 1'b0;
       flushing_q     <= 1'b0;
@@ -236,6 +263,7 @@ module hv_bsfe_fetch
         read_addr_q    <= base_i + AXI_ADDR_W'(ofs_i);
         ofs_q          <= ofs_i;
         length_q       <= length_i;
+        left_q         <= length_i - ofs_i;
         running_q      <= 1'b1;
         err_q          <= 1'b0;
         flushing_q     <= (inflight_next != '0) || (pend_q && !issue);
@@ -267,8 +295,9 @@ module hv_bsfe_fetch
 
         // Drain
         if (byte_take) begin
-          read_addr_q <= read_addr_q + 1'b1;
-          ofs_q       <= ofs_q + 1'b1;
+          read_addr_q <= read_addr_q + AXI_ADDR_W'(take_i);
+          ofs_q       <= ofs_q + OFS_W'(take_i);
+          left_q      <= left_q - OFS_W'(take_i);
         end
         if (region_end) begin
           region_busy_q[read_region_q] <= 1'b0;
@@ -297,6 +326,8 @@ module hv_bsfe_fetch
              <= 4'(last_q[region_t'(rsp_i.tag)] - first_q[region_t'(rsp_i.tag)])))
   `HV_ASSERT(a_no_stray_rsp, !rsp_valid_i || inflight_q != '0)
   `HV_ASSERT(a_stale_flushing, !stale_q || flushing_q)
+  `HV_ASSERT(a_take_count, take_i <= byte_count_o)
+  `HV_ASSERT(a_left_match, !running_q || (left_q == length_q - ofs_q))
   `HV_ASSERT_KNOWN(a_req_valid_known, req_valid_o)
 
 endmodule

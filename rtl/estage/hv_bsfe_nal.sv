@@ -7,7 +7,10 @@
 module hv_bsfe_nal
   import hv_pkg::*;
   import hv_bsfe_pkg::*;
-(
+#(
+  parameter int unsigned LANES  = 4,
+  localparam int unsigned LANE_W = $clog2(LANES + 1)
+) (
   input  logic             clk_i,
   input  logic             rst_ni,
 
@@ -20,17 +23,19 @@ module hv_bsfe_nal
   // Pass bytes on at once, without holding back the last one
   input  logic             eager_i,
 
-  // Raw bytes
+  // Raw bytes, byte_count_i of them from bytes_i, take_o of them taken
   input  logic             byte_valid_i,
-  output logic             byte_ready_o,
-  input  logic [7:0]       byte_i,
+  input  logic [LANE_W-1:0] byte_count_i,
+  input  logic [8*LANES-1:0] bytes_i,
   input  logic [OFS_W-1:0] byte_ofs_i,
+  output logic [LANE_W-1:0] take_o,
   input  logic             done_i,
 
-  // RBSP bytes
+  // RBSP bytes, out_count_o of them from out_o; ready takes LANES
   output logic             out_valid_o,
+  output logic [LANE_W-1:0] out_count_o,
   input  logic             out_ready_i,
-  output rbsp_byte_t       out_o,
+  output rbsp_byte_t [LANES-1:0] out_o,
   output logic             au_end_o,
   output logic             in_nal_o,
   output logic [1:0]       zeros_o
@@ -69,6 +74,20 @@ module hv_bsfe_nal
   logic             eager;
   logic             eager_hold_q;
   logic             offer_wait;
+  logic             byte_ready;
+  logic [7:0]       byte_in;
+  logic             slow_valid;
+  rbsp_byte_t       slow_out;
+
+  // Bulk path
+  logic [1:0]       lane_zeros [LANES+1];
+  logic [LANES-1:0] lane_ep;
+  logic [LANES-1:0] lane_run;
+  logic [LANE_W-1:0] bulk_count;
+  logic [LANE_W-1:0] bulk_items;
+  logic             bulk_ok;
+  logic             bulk;
+  rbsp_byte_t [LANES-1:0] bulk_out;
 
   // ==========================================================================
   // Input classification
@@ -76,17 +95,76 @@ module hv_bsfe_nal
 
   // Input waits while a byte or zero run is offered and not taken, so the
   // end of its NAL unit cannot change or withdraw the offer
-  assign offer_wait   = out_valid_o && !out_ready_i;
-  assign byte_ready_o = !next_valid_q && !held_release_q && !marker_q && !offer_wait;
-  assign take         = byte_valid_i && byte_ready_o;
-  assign is_zero      = (byte_i == 8'h00);
-  assign start_code   = take && (zeros_q >= 2'd2) && (byte_i == 8'h01);
+  assign byte_in    = bytes_i[7:0];
+  assign offer_wait = slow_valid && !out_ready_i;
+  // In eager mode the input also waits for the held byte and zero run to
+  // leave, so the filter empties and the bulk path can take over
+  assign byte_ready = !next_valid_q && !held_release_q && !marker_q && !offer_wait && !bulk
+                   && !(eager && (held_valid_q || run_q != '0));
+  assign take       = byte_valid_i && byte_ready;
+  assign is_zero    = (byte_in == 8'h00);
+  assign start_code = take && (zeros_q >= 2'd2) && (byte_in == 8'h01);
 
   // Inside a NAL unit: three zeros, a start code or the end of the data
   assign nal_end = in_nal_q && !first_q
-                && ((take && (zeros_q >= 2'd2) && (byte_i <= 8'h02))
+                && ((take && (zeros_q >= 2'd2) && (byte_in <= 8'h02))
                     || (done_i && !byte_valid_i && !next_valid_q && !offer_wait));
-  assign ep_byte = in_nal_q && !first_q && (zeros_q == 2'd2) && (byte_i == 8'h03);
+  assign ep_byte = in_nal_q && !first_q && (zeros_q == 2'd2) && (byte_in == 8'h03);
+
+  // ==========================================================================
+  // Bulk path
+  // ==========================================================================
+
+  // Eager data bytes of an open unit pass several a cycle once nothing is
+  // pending. Zero bytes go out at once as in the eager byte path, prevention
+  // bytes are dropped, and the run stops before a byte that ends the unit,
+  // which the byte path then takes.
+  always_comb begin
+    lane_zeros[0] = zeros_q;
+    lane_ep       = '0;
+    lane_run      = '0;
+    for (int i = 0; i < LANES; i++) begin
+      lane_ep[i]  = (lane_zeros[i] == 2'd2) && (bytes_i[8*i +: 8] == 8'h03);
+      lane_run[i] = (LANE_W'(i) < byte_count_i)
+                 && !((lane_zeros[i] == 2'd2) && (bytes_i[8*i +: 8] <= 8'h02));
+      if (lane_ep[i] || bytes_i[8*i +: 8] != 8'h00) begin
+        lane_zeros[i+1] = 2'd0;
+      end else begin
+        lane_zeros[i+1] = lane_zeros[i] + 2'd1;
+      end
+    end
+  end
+
+  // Length of the leading run of lanes
+  always_comb begin
+    bulk_count = LANE_W'(LANES);
+    for (int i = LANES - 1; i >= 0; i--) begin
+      if (!lane_run[i]) begin
+        bulk_count = LANE_W'(i);
+      end
+    end
+  end
+
+  assign bulk_ok = eager && in_nal_q && !first_q && !start_i && byte_valid_i
+                && !held_valid_q && !next_valid_q && (run_q == '0) && !marker_q
+                && out_ready_i;
+  assign bulk    = bulk_ok && (bulk_count != '0);
+
+  // Items packed without the prevention bytes
+  always_comb begin
+    bulk_out   = '0;
+    bulk_items = '0;
+    for (int i = 0; i < LANES; i++) begin
+      if (LANE_W'(i) < bulk_count && !lane_ep[i]) begin
+        bulk_out[bulk_items].data  = bytes_i[8*i +: 8];
+        bulk_out[bulk_items].ofs   = byte_ofs_i + OFS_W'(i);
+        bulk_out[bulk_items].zeros = lane_zeros[i];
+        bulk_items                 = bulk_items + 1'b1;
+      end
+    end
+  end
+
+  assign take_o = bulk ? bulk_count : LANE_W'(take);
 
   // ==========================================================================
   // Output
@@ -98,25 +176,38 @@ module hv_bsfe_nal
   assign emit_held   = held_valid_q && (held_release_q || eager);
   assign emit_zero   = !held_valid_q && (next_valid_q || eager) && (run_q != '0);
   assign emit_marker = marker_q && !held_valid_q;
-  assign out_take    = out_valid_o && out_ready_i;
+  assign slow_valid  = emit_held || emit_zero || emit_marker;
+  assign out_take    = slow_valid && out_ready_i;
   assign held_gone   = out_take && emit_held;
   assign zero_in     = take && !nal_end && in_nal_q && !first_q && !ep_byte && is_zero;
-  assign out_valid_o = emit_held || emit_zero || emit_marker;
   assign au_end_o    = done_i && !in_nal_q && !held_valid_q && !next_valid_q && !marker_q;
   assign in_nal_o    = in_nal_q && !first_q;
   assign zeros_o     = zeros_q;
 
   always_comb begin
-    out_o = '0;
+    slow_out = '0;
     if (emit_held) begin
-      out_o      = held_q;
-      out_o.last = held_last_q;
+      slow_out      = held_q;
+      slow_out.last = held_last_q;
     end else if (emit_zero) begin
-      out_o.ofs   = run_ofs_q;
-      out_o.zeros = {1'b0, run_odd_q};
+      slow_out.ofs   = run_ofs_q;
+      slow_out.zeros = {1'b0, run_odd_q};
     end else begin
-      out_o.last  = 1'b1;
-      out_o.ofs   = marker_ofs_q;
+      slow_out.last  = 1'b1;
+      slow_out.ofs   = marker_ofs_q;
+    end
+  end
+
+  always_comb begin
+    if (bulk) begin
+      out_valid_o = (bulk_items != '0);
+      out_count_o = bulk_items;
+      out_o       = bulk_out;
+    end else begin
+      out_valid_o = slow_valid;
+      out_count_o = LANE_W'(slow_valid);
+      out_o       = '0;
+      out_o[0]    = slow_out;
     end
   end
 
@@ -151,6 +242,8 @@ module hv_bsfe_nal
       run_odd_q      <= 1'b0;
       next_valid_q   <= 1'b0;
       marker_q       <= 1'b0;
+    end else if (bulk) begin
+      zeros_q <= lane_zeros[bulk_count];
     end else begin
 
       // Emission
@@ -185,9 +278,11 @@ module hv_bsfe_nal
           held_last_q    <= 1'b1;
         end else begin
           // A unit with no byte left shows its end as one zero byte, placed
-          // so that the search resumes at the first byte not yet emitted
+          // so that a resume searches again from the zeros just before the
+          // end. Those zeros may have been passed on in eager mode already,
+          // and a resume after them would miss the start code they begin.
           marker_q     <= 1'b1;
-          marker_ofs_q <= ((run_q != '0) ? run_ofs_q : byte_ofs_i) - 1'b1;
+          marker_ofs_q <= byte_ofs_i - OFS_W'(zeros_q) - 1'b1;
         end
       end else if (in_nal_q && first_q && done_i && !byte_valid_i) begin
         in_nal_q <= 1'b0;
@@ -202,7 +297,7 @@ module hv_bsfe_nal
           zeros_q         <= is_zero ? 2'd1 : 2'd0;
           next_valid_q    <= 1'b1;
           next_q          <= '0;
-          next_q.data     <= byte_i;
+          next_q.data     <= byte_in;
           next_q.first    <= 1'b1;
           next_q.ofs      <= byte_ofs_i;
           next_q.zeros    <= zeros_q;
@@ -219,7 +314,7 @@ module hv_bsfe_nal
           held_release_q <= held_valid_q && !held_gone;
           next_valid_q   <= 1'b1;
           next_q         <= '0;
-          next_q.data    <= byte_i;
+          next_q.data    <= byte_in;
           next_q.ofs     <= byte_ofs_i;
           next_q.zeros   <= zeros_q;
         end
@@ -231,7 +326,7 @@ module hv_bsfe_nal
     if (!rst_ni) begin
       eager_hold_q <= 1'b0;
     end else begin
-      eager_hold_q <= !start_i && eager && out_valid_o && !out_ready_i;
+      eager_hold_q <= !start_i && eager && slow_valid && !out_ready_i;
     end
   end
 
@@ -242,6 +337,8 @@ module hv_bsfe_nal
   `HV_ASSERT(a_out_hold, (out_valid_o && !out_ready_i && !start_i) |=> out_valid_o)
   `HV_ASSERT(a_out_stable, (out_valid_o && !out_ready_i && !start_i) |=> $stable(out_o))
   `HV_ASSERT(a_one_source, $onehot0({emit_held, emit_zero, emit_marker}))
+  `HV_ASSERT(a_bulk_alone, !bulk || !slow_valid)
+  `HV_ASSERT(a_take_count, take_o <= byte_count_i)
   `HV_ASSERT(a_zeros_in_nal, !(in_nal_q && !first_q) || zeros_q <= 2'd2)
   `HV_ASSERT_KNOWN(a_out_valid_known, out_valid_o)
 
