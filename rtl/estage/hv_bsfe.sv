@@ -139,6 +139,10 @@ module hv_bsfe
 
   localparam int unsigned SAVE_BEATS = 4;
 
+  // Raw bytes a cycle through the emulation-prevention filter
+  localparam int unsigned RAW_LANES  = 4;
+  localparam int unsigned RAW_LANE_W = $clog2(RAW_LANES + 1);
+
   top_state_e          state_q;
   logic [CTX_W-1:0]    ctx_q;
   job_desc_t           desc_q;
@@ -172,8 +176,9 @@ module hv_bsfe
   logic                fetch_start;
   logic [OFS_W-1:0]    fetch_ofs;
   logic                fetch_valid;
-  logic                fetch_ready;
-  logic [7:0]          fetch_byte;
+  logic [RAW_LANE_W-1:0] fetch_count;
+  logic [8*RAW_LANES-1:0] fetch_bytes;
+  logic [RAW_LANE_W-1:0] fetch_take;
   logic [OFS_W-1:0]    fetch_byte_ofs;
   logic                fetch_done;
   logic                fetch_err;
@@ -190,13 +195,13 @@ module hv_bsfe
   logic                nal_first;
   logic [1:0]          nal_zeros;
   logic                rbsp_valid;
+  logic [RAW_LANE_W-1:0] rbsp_count;
   logic                rbsp_ready;
-  rbsp_byte_t          rbsp;
+  rbsp_byte_t [RAW_LANES-1:0] rbsp;
   logic                au_end;
   logic                filter_in_nal;
   logic [1:0]          filter_zeros;
   logic                freeze;
-  logic                raw_take;
 
   // Bit reader
   logic                br_start;
@@ -271,7 +276,9 @@ module hv_bsfe
   // Byte path: prefetch, NAL filter, bit reader
   // ==========================================================================
 
-  hv_bsfe_fetch u_fetch (
+  hv_bsfe_fetch #(
+    .LANES (RAW_LANES)
+  ) u_fetch (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
     .start_i      (fetch_start),
@@ -281,9 +288,10 @@ module hv_bsfe
     .ofs_i        (fetch_ofs),
     .stop_i       (abort),
     .byte_valid_o (fetch_valid),
-    .byte_ready_i (fetch_ready),
-    .byte_o       (fetch_byte),
+    .byte_count_o (fetch_count),
+    .bytes_o      (fetch_bytes),
     .byte_ofs_o   (fetch_byte_ofs),
+    .take_i       (fetch_take),
     .done_o       (fetch_done),
     .err_o        (fetch_err),
     .busy_o       (fetch_busy),
@@ -295,7 +303,9 @@ module hv_bsfe
     .rsp_i        (bs_rsp_i)
   );
 
-  hv_bsfe_nal u_nal (
+  hv_bsfe_nal #(
+    .LANES (RAW_LANES)
+  ) u_nal (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
     .start_i        (nal_start),
@@ -304,11 +314,13 @@ module hv_bsfe
     .start_zeros_i  (nal_zeros),
     .eager_i        (state_q == T_DATA && slice_q.cabac),
     .byte_valid_i   (fetch_valid && !freeze),
-    .byte_ready_o   (raw_take),
-    .byte_i         (fetch_byte),
+    .byte_count_i   (fetch_count),
+    .bytes_i        (fetch_bytes),
     .byte_ofs_i     (fetch_byte_ofs),
+    .take_o         (fetch_take),
     .done_i         (fetch_done),
     .out_valid_o    (rbsp_valid),
+    .out_count_o    (rbsp_count),
     .out_ready_i    (rbsp_ready),
     .out_o          (rbsp),
     .au_end_o       (au_end),
@@ -322,9 +334,9 @@ module hv_bsfe
                     || (save_mode_q == SAVE_SKIP && (state_q == T_SAVE_WAIT
                         || state_q == T_SAVE_REQ || state_q == T_SAVE_DATA
                         || state_q == T_SAVE_RSP));
-  assign fetch_ready = raw_take && !freeze;
-
-  hv_bsfe_br u_br (
+  hv_bsfe_br #(
+    .LANES (RAW_LANES)
+  ) u_br (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
     .start_i          (br_start),
@@ -333,6 +345,7 @@ module hv_bsfe
     .eager_i          (state_q == T_DATA && slice_q.cabac),
     .start_end_ofs_i  (br_start_end_ofs),
     .in_valid_i       (rbsp_valid),
+    .in_count_i       (rbsp_count),
     .in_ready_o       (rbsp_ready),
     .in_i             (rbsp),
     .view_valid_o     (view_valid),
@@ -957,7 +970,7 @@ module hv_bsfe
           end else if (past_end) begin
             state_q <= T_SP_NAL;
           end else if (skip) begin
-            skipped_q <= skipped_q + 16'(fetch_valid && fetch_ready);
+            skipped_q <= skipped_q + 16'(fetch_take);
           end else begin
             state_q <= T_SP_BYTES;
           end
