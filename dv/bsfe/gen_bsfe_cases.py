@@ -351,7 +351,8 @@ class Case:
     def raw(self, data):
         self.add(data)
 
-    def slice_nal(self, s, payload_bits, zero_words=0, truncate=None, expect=True, density=2):
+    def slice_nal(self, s, payload_bits, zero_words=0, truncate=None, expect=True, density=2,
+                  payload=None):
         pps = self.pps[s["pps"]]
         sps = self.sps.get(pps["sps_id"], base_sps())
         idr = s.get("idr", 0)
@@ -479,7 +480,11 @@ class Case:
             while len(b.bits) % 8:
                 b.bits.append(1)
         # Sparse payloads give long zero runs and many emulation-prevention bytes
-        for _ in range(payload_bits):
+        if payload is not None:
+            for byte in payload:
+                b.u(8, byte)
+            payload_bits = 8 * len(payload)
+        for _ in range(payload_bits if payload is None else 0):
             b.bits.append(1 if self.rng.randrange(density) == 0 else 0)
         # Payloads end on a one bit, so the stop bit is unambiguous
         if payload_bits:
@@ -668,8 +673,53 @@ def case_ep():
     return c
 
 
+def case_dense():
+    # Long CABAC slices of random bits, for the bit rate of slice data
+    c = Case("dense", 6)
+    sps = base_sps(id=0, poc_type=2)
+    c.sps_nal(sps)
+    c.pps_nal(dict(id=0, sps_id=0, cabac=1))
+    c.slice_nal(dict(pps=0, type=7, idr=1), 160000)
+    c.slice_nal(dict(pps=0, type=7, idr=1, first_mb=150), 96000, zero_words=20)
+    c.job()
+    return c
+
+
+def ep_payload(rng, count, step):
+    # Three zero bytes and a byte of 0 to 3 every step bytes, so that the
+    # prevention bytes fall at every offset of a beat and of a burst
+    data = bytearray()
+    for i in range(count):
+        data += bytes(rng.randrange(1, 256) for _ in range(step))
+        data += bytes([0, 0, rng.randrange(4)])
+        if i % 5 == 0:
+            data += bytes([0, 0, 0, 0])
+    data += bytes([0x5A])
+    return bytes(data)
+
+
+def case_ep_align():
+    c = Case("ep_align", 7)
+    sps = base_sps(id=1, poc_type=2)
+    c.sps_nal(sps)
+    c.pps_nal(dict(id=0, sps_id=1, cabac=1))
+    c.pps_nal(dict(id=1, sps_id=1, cabac=0))
+    rng = c.rng
+    for k, step in enumerate((0, 1, 2, 5, 13)):
+        c.slice_nal(dict(pps=k % 2, type=7, idr=1, first_mb=20 * k), 0,
+                    payload=ep_payload(rng, 300, step), zero_words=3 * (1 - k % 2))
+    c.job()
+    unit = bytes(c.stream)
+    eps = [i for i in range(2, len(unit)) if unit[i] == 3 and unit[i - 1] == 0 and unit[i - 2] == 0]
+    beat = sorted(set(i % 16 for i in eps))
+    c.exp.insert(0, "# %d emulation-prevention bytes at %d of 16 beat offsets"
+                 % (len(eps), len(beat)))
+    return c
+
+
 def main():
-    for case in (case_basic(), case_expg(), case_filler(), case_errors(), case_ep()):
+    for case in (case_basic(), case_expg(), case_filler(), case_errors(), case_ep(),
+                 case_dense(), case_ep_align()):
         case.write()
     return 0
 

@@ -41,6 +41,11 @@ module tb_bsfe;
   int        switches;
   longint    cycles;
 
+  // CABAC slice data rate with a reader that takes 32 bits whenever it can
+  int        rate_min;
+  longint    rate_bits;
+  longint    rate_cycles;
+
   // ==========================================================================
   // Design under test
   // ==========================================================================
@@ -679,6 +684,9 @@ module tb_bsfe;
         while (pos < s.data_bits && !stopped) begin
           int n;
           int want;
+          if (rate_min != 0 && pos != 0 && h.cabac) begin
+            rate_cycles++;
+          end
           if (($urandom % 1000) < switch_pct) begin
             switch_out_and_back();
             @(negedge clk_i);
@@ -692,7 +700,7 @@ module tb_bsfe;
             continue;
           end
           want = s.data_bits - pos;
-          n = 1 + ($urandom % 32);
+          n = (rate_min != 0) ? 32 : 1 + ($urandom % 32);
           if (n > want) begin
             n = want;
           end
@@ -709,6 +717,9 @@ module tb_bsfe;
           br_count = 6'(n);
           @(negedge clk_i);
           br_take  = 1'b0;
+          if (rate_min != 0 && h.cabac) begin
+            rate_bits += (pos == 0) ? 0 : n;
+          end
           pos += n;
         end
         while (!br_valid && !stopped) begin
@@ -1128,6 +1139,9 @@ module tb_bsfe;
     if (!$value$plusargs("drain=%d", drain_mode)) begin
       drain_mode = 0;
     end
+    if (!$value$plusargs("rate_min=%d", rate_min)) begin
+      rate_min = 0;
+    end
     if (drain_mode != 0) begin
       stop_mode = drain_mode;
     end
@@ -1271,6 +1285,14 @@ module tb_bsfe;
                       sp_bytes_seen, switches, stops));
     if (stop_mode != 0) begin
       tb_check(stops > 0, "a job was stopped");
+    end
+    if (rate_min != 0) begin
+      real rate;
+      rate = (rate_cycles == 0) ? 0.0 : real'(rate_bits) / real'(rate_cycles);
+      $display("MEASURE bsfe CABAC slice data bits per cycle %0.2f (%0d bits in %0d cycles)",
+               rate, rate_bits, rate_cycles);
+      tb_check(rate_bits > 0 && rate >= real'(rate_min),
+               $sformatf("slice data rate %0.2f bits a cycle, at least %0d", rate, rate_min));
     end
     tb_report();
     $finish;

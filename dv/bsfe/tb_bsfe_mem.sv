@@ -70,10 +70,16 @@ module tb_bsfe_mem
   bit        rd_gap;
   bit        rd_hold;
 
+  // A fixed read latency gives a memory without gaps or backpressure
+  int        fixed_lat;
+
   initial begin
     cycle = 0;
     beat  = 0;
     wbeat = 0;
+    if (!$value$plusargs("mem_lat=%d", fixed_lat)) begin
+      fixed_lat = 0;
+    end
   end
 
   always_ff @(posedge clk_i) begin
@@ -90,8 +96,8 @@ module tb_bsfe_mem
       rd_gap      <= 1'b0;
       rd_hold     <= 1'b0;
     end else begin
-      req_ready_o <= ($urandom % 4) != 0;
-      rd_gap      <= ($urandom % 5) == 0;
+      req_ready_o <= (fixed_lat != 0) || (($urandom % 4) != 0);
+      rd_gap      <= (fixed_lat == 0) && (($urandom % 5) == 0);
       rd_hold     <= rsp_valid_o && !rsp_ready_i;
     end
   end
@@ -100,7 +106,7 @@ module tb_bsfe_mem
     if (rst_ni && req_valid_i && req_ready_o) begin
       pending_t p;
       p.req = req_i;
-      p.due = cycle + 10 + ($urandom % 60);
+      p.due = cycle + ((fixed_lat != 0) ? fixed_lat : 10 + ($urandom % 60));
       check_req(int'(req_i.win), longint'(req_i.addr), int'(req_i.len) + 1);
       reads.push_back(p);
     end
