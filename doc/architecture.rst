@@ -199,6 +199,7 @@ budget of each unit is given in the following table.
 =====================  ================================================
 Unit                   Budget per macroblock
 =====================  ================================================
+Front end              16 bits a cycle of CABAC slice data
 CABAD                  2 bins a cycle peak, 1.5 on residual-heavy intra
 CAVLC                  1 coefficient a cycle
 MB syntax and MVP      64 cycles for 16 partitions and both lists
@@ -207,6 +208,15 @@ Intra                  96 cycles for Intra 4x4 with reconstruction
 MC                     64 cycles for a bi-predicted 16x16
 Deblocking             96 cycles with every edge filtered
 =====================  ================================================
+
+The front end takes up to four raw bytes a cycle from one 16-byte beat of
+its bitstream buffer. In CABAC slice data the emulation-prevention filter
+passes them on together, dropping prevention bytes and stopping before a
+byte that ends the NAL unit. Headers and CAVLC slice data pass one byte a
+cycle, because the filter holds back the last byte and any zero run until
+the next byte shows whether they end the unit. The 1 KB buffer holds eight
+128-byte bursts, so at 16 bits a cycle about 450 cycles of data are
+requested ahead of the reader, well beyond 150 cycles of DRAM latency.
 
 At 150 cycles of DRAM latency, 32 outstanding reads and 16 writes allow 64
 read and 32 write bursts per 300-cycle macroblock. The design keeps within

@@ -60,6 +60,10 @@ Case                                                               Bench
 =================================================================  =======================
 Parameter sets and slice headers of every stream                   bsfe/real_*
 Emulation prevention across a prefetch boundary                    bsfe/streams
+Emulation-prevention bytes at every offset of a beat, in CABAC     bsfe/ep_align,
+and CAVLC slices, also with switches                               bsfe/ep_align_switch
+Slice data of at least 16 bits a cycle with a fixed memory         bsfe/rate_dense,
+latency of 150 cycles                                              bsfe/ep_align_rate
 Exp-Golomb of 31 and 32 leading zeros                              bsfe/expg
 Filler NAL of many KB gives SP_BYTES switch points (S4)            bsfe/filler
 POC types 0, 1 and 2, frame_num gap, MMCO with long-term refs      picmgr/poc*, gap, longterm
