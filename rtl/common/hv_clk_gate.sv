@@ -9,7 +9,18 @@ module hv_clk_gate (
   output logic clk_o
 );
 
-  // Latch-based model; a technology build maps this to an ICG cell
+`ifdef HV_ASAP7
+
+  ICGx1_ASAP7_75t_R u_icg (
+    .CLK  (clk_i),
+    .ENA  (en_i),
+    .SE   (test_en_i),
+    .GCLK (clk_o)
+  );
+
+`else
+
+  // Latch-based model of the integrated clock gate
   logic en_latched;
 
   always_latch begin
@@ -19,5 +30,7 @@ module hv_clk_gate (
   end
 
   assign clk_o = clk_i && en_latched;
+
+`endif
 
 endmodule
