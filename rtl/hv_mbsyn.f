@@ -2,5 +2,9 @@
 rtl/estage/hv_mbsyn_pkg.sv
 rtl/estage/hv_mbsyn_nb.sv
 rtl/estage/hv_mbsyn_expg.sv
+rtl/estage/hv_mbsyn_elem.sv
+rtl/estage/hv_mbsyn_pred.sv
+rtl/estage/hv_mbsyn_res.sv
+rtl/estage/hv_mbsyn_rec.sv
 rtl/estage/hv_mbsyn_save.sv
 rtl/estage/hv_mbsyn.sv

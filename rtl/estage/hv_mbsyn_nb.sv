@@ -27,8 +27,8 @@ module hv_mbsyn_nb
   input  logic [15:0][4:0]                    cur_tc_y_i,
   input  logic [15:0]                         cur_cbf_y_i,
   input  logic [15:0][3:0]                    cur_mode_i,
-  input  logic [15:0][1:0][MVD_ABS_W-1:0]     cur_mvd_abs_i,
-  input  logic [3:0]                          cur_ref_gt0_i,
+  input  logic [15:0][1:0][1:0][MVD_ABS_W-1:0] cur_mvd_abs_i,
+  input  logic [1:0][3:0]                     cur_ref_gt0_i,
   input  logic [1:0][3:0][4:0]                cur_tc_c_i,
   input  logic [1:0][3:0]                     cur_cbf_c_i,
 
@@ -36,6 +36,7 @@ module hv_mbsyn_nb
   input  logic [3:0]                          blk_i,
   input  logic [1:0]                          cblk_i,
   input  logic                                plane_i,
+  input  logic                                list_i,
 
   // Macroblock availability
   output nb_avail_t                           nb_avail_o,
@@ -59,6 +60,7 @@ module hv_mbsyn_nb
   // Macroblock-level terms
   output logic [1:0]                          skip_inc_o,
   output logic [1:0]                          mbtype_inc_o,
+  output logic [1:0]                          mbtype_inc_b_o,
   output logic [1:0]                          t8x8_inc_o,
   output logic [1:0]                          chroma_inc_o,
   output logic [7:0]                          cbp_cond_o
@@ -184,7 +186,9 @@ module hv_mbsyn_nb
     endcase
   end
 
-  // ref_idx and mvd, clauses 9.3.3.1.1.6 and 9.3.3.1.1.7
+  // ref_idx and mvd of list list_i, clauses 9.3.3.1.1.6 and 9.3.3.1.1.7.
+  // Skipped, direct and intra blocks and unused lists carry ref_gt0 and
+  // mvd_abs of zero, so no further condition is needed here.
   logic                 ref_a;
   logic                 ref_b;
   logic [MVD_ABS_W:0]   sum_x;
@@ -192,12 +196,16 @@ module hv_mbsyn_nb
   logic [1:0][MVD_ABS_W-1:0] mvd_a;
   logic [1:0][MVD_ABS_W-1:0] mvd_b;
 
-  assign ref_a = a_int ? cur_ref_gt0_i[a_blk[3:2]] : (left_ok && left_i.ref_gt0[by[1]]);
-  assign ref_b = b_int ? cur_ref_gt0_i[b_blk[3:2]] : (above_ok && above.ref_gt0[bx[1]]);
+  assign ref_a = a_int ? cur_ref_gt0_i[list_i][a_blk[3:2]]
+                       : (left_ok && left_i.ref_gt0[list_i][by[1]]);
+  assign ref_b = b_int ? cur_ref_gt0_i[list_i][b_blk[3:2]]
+                       : (above_ok && above.ref_gt0[list_i][bx[1]]);
   assign ref_inc_o = {ref_b, ref_a};
 
-  assign mvd_a = a_int ? cur_mvd_abs_i[a_blk] : (left_ok ? left_i.mvd_abs[by] : '0);
-  assign mvd_b = b_int ? cur_mvd_abs_i[b_blk] : (above_ok ? above.mvd_abs[bx] : '0);
+  assign mvd_a = a_int ? cur_mvd_abs_i[a_blk][list_i]
+                       : (left_ok ? left_i.mvd_abs[by][list_i] : '0);
+  assign mvd_b = b_int ? cur_mvd_abs_i[b_blk][list_i]
+                       : (above_ok ? above.mvd_abs[bx][list_i] : '0);
   assign sum_x = {1'b0, mvd_a[0]} + {1'b0, mvd_b[0]};
   assign sum_y = {1'b0, mvd_a[1]} + {1'b0, mvd_b[1]};
 
@@ -276,11 +284,14 @@ module hv_mbsyn_nb
   // Macroblock-level context terms, clause 9.3.3.1.1
   // ==========================================================================
 
-  assign skip_inc_o   = 2'(left_ok && left_i.mbc != MBC_P_SKIP)
-                      + 2'(above_ok && above.mbc != MBC_P_SKIP);
+  assign skip_inc_o   = 2'(left_ok && !is_skip(left_i.mbc)) + 2'(above_ok && !is_skip(above.mbc));
 
   assign mbtype_inc_o = 2'(left_ok && left_i.mbc != MBC_I4X4 && left_i.mbc != MBC_I8X8)
                       + 2'(above_ok && above.mbc != MBC_I4X4 && above.mbc != MBC_I8X8);
+
+  // B_Skip and B_Direct_16x16 neighbours count as absent
+  assign mbtype_inc_b_o = 2'(left_ok && !is_skip(left_i.mbc) && !left_i.direct16)
+                        + 2'(above_ok && !is_skip(above.mbc) && !above.direct16);
 
   assign t8x8_inc_o   = 2'(left_ok && left_i.t8x8) + 2'(above_ok && above.t8x8);
 

@@ -13,7 +13,8 @@ package hv_mbsyn_pkg;
   // the two 4x4 blocks of each plane along the same edge.
   // ==========================================================================
 
-  localparam int unsigned MVD_ABS_W = 7;
+  // |mvd| saturates at 63, which keeps every ctxIdxInc class of a two-term sum
+  localparam int unsigned MVD_ABS_W = 6;
 
   typedef struct packed {
     logic                              avail;
@@ -32,8 +33,9 @@ package hv_mbsyn_pkg;
     logic [1:0][4:0]                   tc_cr;
     logic [3:0][3:0]                   mode;
     logic [1:0]                        chroma_mode;
-    logic [1:0]                        ref_gt0;
-    logic [3:0][1:0][MVD_ABS_W-1:0]    mvd_abs;
+    logic                              direct16;
+    logic [1:0][1:0]                   ref_gt0;
+    logic [3:0][1:0][1:0][MVD_ABS_W-1:0] mvd_abs;
   } syn_edge_t;
 
   typedef struct packed {
@@ -83,6 +85,25 @@ package hv_mbsyn_pkg;
     CV_BITS
   } cv_code_e;
 
+  // Element request of one sequencer and its completion
+  typedef struct packed {
+    logic                              need;
+    logic                              from_reader;
+    cv_code_e                          code;
+    logic [5:0]                        nbits;
+    logic [5:0]                        te_max;
+    se_kind_e                          kind;
+    logic [2:0]                        inc;
+    logic [15:0]                       aux;
+  } elem_req_t;
+
+  typedef struct packed {
+    logic                              done;
+    logic signed [31:0]                value;
+    logic                              err;
+    logic                              trunc;
+  } elem_rsp_t;
+
   // ==========================================================================
   // Save record of the syntax decoder
   // ==========================================================================
@@ -104,6 +125,7 @@ package hv_mbsyn_pkg;
     logic [MBADDR_W-1:0]               next_expected;
     logic [SLOT_W-1:0]                 pic_slot;
     logic [POC_W-1:0]                  pic_poc;
+    logic                              end_held;
     syn_edge_t                         left;
   } mbsyn_save_t;
 
@@ -204,6 +226,58 @@ package hv_mbsyn_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Inter mb_type of B slices, Table 7-14: partition shape and the lists
+  // each partition predicts from (bit 0 list 0, bit 1 list 1)
+  typedef struct packed {
+    part_e                             part;
+    logic [1:0][1:0]                   lists;
+  } b_type_t;
+
+  function automatic b_type_t b_type(input logic [4:0] mb_type);
+    b_type_t          info;
+    logic [3:0]       pair;
+    logic [8:0][3:0]  pairs;
+    pairs = {4'b11_11, 4'b10_11, 4'b01_11, 4'b11_10, 4'b11_01, 4'b01_10, 4'b10_01,
+             4'b10_10, 4'b01_01};
+    info  = '0;
+    if (mb_type <= 5'd3) begin
+      info.part   = PART_16X16;
+      info.lists[0] = mb_type[1:0];
+    end else begin
+      pair        = 4'((mb_type - 5'd4) >> 1);
+      info.part   = mb_type[0] ? PART_8X16 : PART_16X8;
+      info.lists[0] = pairs[pair][1:0];
+      info.lists[1] = pairs[pair][3:2];
+    end
+    return info;
+  endfunction
+
+  // sub_mb_type of B slices, Table 7-18 (type 0 is direct)
+  typedef struct packed {
+    sub_part_e                         sub;
+    logic [1:0]                        lists;
+  } b_sub_t;
+
+  function automatic b_sub_t b_sub_type(input logic [3:0] sub_type);
+    b_sub_t info;
+    unique case (sub_type)
+      4'd1:    info = '{sub: SUB_8X8, lists: 2'b01};
+      4'd2:    info = '{sub: SUB_8X8, lists: 2'b10};
+      4'd3:    info = '{sub: SUB_8X8, lists: 2'b11};
+      4'd4:    info = '{sub: SUB_8X4, lists: 2'b01};
+      4'd5:    info = '{sub: SUB_4X8, lists: 2'b01};
+      4'd6:    info = '{sub: SUB_8X4, lists: 2'b10};
+      4'd7:    info = '{sub: SUB_4X8, lists: 2'b10};
+      4'd8:    info = '{sub: SUB_8X4, lists: 2'b11};
+      4'd9:    info = '{sub: SUB_4X8, lists: 2'b11};
+      4'd10:   info = '{sub: SUB_4X4, lists: 2'b01};
+      4'd11:   info = '{sub: SUB_4X4, lists: 2'b10};
+      4'd12:   info = '{sub: SUB_4X4, lists: 2'b11};
+      default: info = '{sub: SUB_8X8, lists: 2'b00};
+    endcase
+    return info;
+  endfunction
+
   // Table 8-15
   function automatic logic [QP_W-1:0] chroma_qp(input logic [QP_W-1:0] qp_y,
                                                 input logic signed [4:0] offset);
@@ -283,6 +357,10 @@ package hv_mbsyn_pkg;
 
   function automatic logic is_intra(input mb_class_e mbc);
     return mbc == MBC_I4X4 || mbc == MBC_I8X8 || mbc == MBC_I16X16 || mbc == MBC_IPCM;
+  endfunction
+
+  function automatic logic is_skip(input mb_class_e mbc);
+    return mbc == MBC_P_SKIP || mbc == MBC_B_SKIP;
   endfunction
 
 endpackage

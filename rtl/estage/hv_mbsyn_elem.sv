@@ -1,0 +1,102 @@
+// ============================================================================
+// hv_mbsyn_elem.sv : element transport to the bit reader and CABAD
+// ============================================================================
+
+`include "hv_assert.svh"
+
+module hv_mbsyn_elem
+  import hv_pkg::*;
+  import hv_mbsyn_pkg::*;
+(
+  input  logic                  clk_i,
+  input  logic                  rst_ni,
+  input  logic                  stop_i,
+
+  // Request of the active sequencer
+  input  elem_req_t             req_i,
+  output elem_rsp_t             rsp_o,
+
+  // Bit reader
+  input  logic                  br_valid_i,
+  input  logic [31:0]           br_bits_i,
+  input  logic                  br_at_end_i,
+  output logic                  br_take_o,
+  output logic [5:0]            br_count_o,
+
+  // CABAD
+  output logic                  se_req_valid_o,
+  input  logic                  se_req_ready_i,
+  output se_kind_e              se_kind_o,
+  output logic [2:0]            se_inc_o,
+  output logic [15:0]           se_aux_o,
+  input  logic                  se_rsp_valid_i,
+  input  logic signed [31:0]    se_value_i,
+  input  logic                  se_err_i
+);
+
+  logic               sent_q;
+  logic signed [31:0] cv_value;
+  logic [5:0]         cv_len;
+  logic               cv_err;
+
+  hv_mbsyn_expg u_expg (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .bits_i   (br_bits_i),
+    .code_i   (req_i.code),
+    .nbits_i  (req_i.nbits),
+    .te_max_i (req_i.te_max),
+    .value_o  (cv_value),
+    .len_o    (cv_len),
+    .err_o    (cv_err)
+  );
+
+  // ==========================================================================
+  // Completion
+  // ==========================================================================
+
+  always_comb begin
+    rsp_o       = '0;
+    rsp_o.value = cv_value;
+    if (req_i.need && !stop_i) begin
+      if (req_i.from_reader) begin
+        rsp_o.done  = br_valid_i;
+        rsp_o.err   = cv_err || br_at_end_i;
+        rsp_o.trunc = br_at_end_i;
+      end else begin
+        rsp_o.done  = sent_q && se_rsp_valid_i;
+        rsp_o.value = se_value_i;
+        rsp_o.err   = se_err_i;
+      end
+    end
+  end
+
+  assign se_req_valid_o = req_i.need && !req_i.from_reader && !sent_q && !stop_i;
+  assign se_kind_o      = req_i.kind;
+  assign se_inc_o       = req_i.inc;
+  assign se_aux_o       = req_i.aux;
+
+  assign br_take_o  = rsp_o.done && req_i.from_reader && !cv_err && !br_at_end_i;
+  assign br_count_o = cv_len;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sent_q <= 1'b0;
+    end else begin
+      if (se_req_valid_o && se_req_ready_i) begin
+        sent_q <= 1'b1;
+      end
+      if ((sent_q && se_rsp_valid_i) || stop_i) begin
+        sent_q <= 1'b0;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  `HV_ASSERT(a_take_valid, !br_take_o || br_valid_i)
+  `HV_ASSERT(a_take_count, !br_take_o || (br_count_o != '0 && br_count_o <= 6'd32))
+
+endmodule

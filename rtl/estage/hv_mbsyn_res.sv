@@ -1,0 +1,348 @@
+// ============================================================================
+// hv_mbsyn_res.sv : residual block sequencing of one macroblock
+// ============================================================================
+
+`include "hv_assert.svh"
+
+module hv_mbsyn_res
+  import hv_pkg::*;
+  import hv_mbsyn_pkg::*;
+(
+  input  logic                  clk_i,
+  input  logic                  rst_ni,
+  input  logic                  stop_i,
+
+  // Macroblock control
+  input  logic                  clear_i,
+  input  logic                  active_i,
+  input  logic                  pcm_fill_i,
+  input  logic                  cabac_i,
+  input  mb_class_e             mbc_i,
+  input  logic [5:0]            cbp_i,
+  input  logic                  t8x8_i,
+  output logic                  done_o,
+  output logic                  fail_o,
+
+  // Neighbour terms of the block of interest
+  output logic [3:0]            nb_blk_o,
+  output logic [1:0]            nb_cblk_o,
+  output logic                  nb_plane_o,
+  input  logic [4:0]            nc_luma_i,
+  input  logic [4:0]            nc_chroma_i,
+  input  logic [1:0]            cbf_inc_luma_i,
+  input  logic [1:0]            cbf_inc_chroma_i,
+  input  logic [1:0]            cbf_inc_dc_y_i,
+  input  logic [1:0]            cbf_inc_dc_c_i,
+
+  // CABAC residual blocks
+  output elem_req_t             req_o,
+  output blk_cat_e              cat_o,
+  output logic [COEF_IDX_W-1:0] base_o,
+  output logic [6:0]            max_o,
+  input  logic                  se_done_i,
+  input  se_rsp_t               se_rsp_i,
+
+  // CAVLC residual blocks
+  output logic                  res_req_valid_o,
+  input  logic                  res_req_ready_i,
+  output cavlc_req_t            res_req_o,
+  input  logic                  res_rsp_valid_i,
+  input  cavlc_rsp_t            res_rsp_i,
+
+  // Coefficient counts and flags
+  output logic [15:0][4:0]      tc_y_o,
+  output logic [15:0]           cbf_y_o,
+  output logic [15:0]           nz_y_o,
+  output logic [1:0][3:0][4:0]  tc_c_o,
+  output logic [1:0][3:0]       cbf_c_o,
+  output logic [2:0]            cbf_dc_o
+);
+
+  typedef enum logic [2:0] {
+    RP_LUMA_DC,
+    RP_LUMA,
+    RP_CHROMA_DC,
+    RP_CHROMA_AC,
+    RP_DONE
+  } res_phase_e;
+
+  res_phase_e            phase_q;
+  logic [3:0]            blk_q;
+  logic [2:0]            idx_q;
+  logic                  sent_q;
+  logic [15:0][4:0]      tc_y_q;
+  logic [15:0]           cbf_y_q;
+  logic [15:0]           nz_y_q;
+  logic [1:0][3:0][4:0]  tc_c_q;
+  logic [1:0][3:0]       cbf_c_q;
+  logic [2:0]            cbf_dc_q;
+
+  logic                  plane;
+  logic [1:0]            cblk;
+  logic                  skip;
+  logic                  active;
+  logic                  res_done;
+  logic [6:0]            count;
+  logic                  res_err;
+  blk_cat_e              cat;
+  logic [COEF_IDX_W-1:0] base;
+  logic [6:0]            max_coeff;
+  logic [6:0]            start;
+  logic [4:0]            nc;
+  logic                  nc_dc;
+  logic [1:0]            inc;
+
+  assign plane = idx_q[2];
+  assign cblk  = idx_q[1:0];
+
+  // ==========================================================================
+  // Blocks to code
+  // ==========================================================================
+
+  always_comb begin
+    skip = 1'b0;
+    unique case (phase_q)
+      RP_LUMA_DC:   skip = (mbc_i != MBC_I16X16);
+      RP_LUMA: begin
+        if (mbc_i == MBC_I16X16) begin
+          skip = (cbp_i[3:0] == 4'd0);
+        end else begin
+          skip = !cbp_i[{1'b0, blk_q[3:2]}] || (cabac_i && t8x8_i && blk_q[1:0] != 2'd0);
+        end
+      end
+      RP_CHROMA_DC: skip = (cbp_i[5:4] == 2'd0);
+      RP_CHROMA_AC: skip = (cbp_i[5:4] != 2'd2);
+      default:      skip = 1'b1;
+    endcase
+  end
+
+  always_comb begin
+    nb_blk_o   = blk_q;
+    nb_cblk_o  = cblk;
+    nb_plane_o = plane;
+    if (phase_q == RP_CHROMA_DC) begin
+      nb_plane_o = idx_q[0];
+    end
+    if (phase_q == RP_LUMA_DC) begin
+      nb_blk_o = 4'd0;
+    end
+  end
+
+  // ==========================================================================
+  // Block requests
+  // ==========================================================================
+
+  always_comb begin
+    cat       = CAT_LUMA_4X4;
+    base      = COEF_IDX_W'({blk_q, 4'd0});
+    max_coeff = 7'd16;
+    start     = 7'd0;
+    nc        = nc_luma_i;
+    nc_dc     = 1'b0;
+    inc       = cbf_inc_luma_i;
+    unique case (phase_q)
+      RP_LUMA_DC: begin
+        cat  = CAT_LUMA_DC;
+        base = '0;
+        inc  = cbf_inc_dc_y_i;
+      end
+      RP_LUMA: begin
+        if (mbc_i == MBC_I16X16) begin
+          cat       = CAT_LUMA_AC;
+          max_coeff = 7'd15;
+          start     = 7'd1;
+        end else if (t8x8_i) begin
+          cat       = CAT_LUMA_8X8;
+          base      = COEF_IDX_W'({blk_q[3:2], 6'd0});
+          inc       = 2'd0;
+          max_coeff = cabac_i ? 7'd64 : 7'd16;
+        end
+      end
+      RP_CHROMA_DC: begin
+        cat       = CAT_CHROMA_DC;
+        base      = idx_q[0] ? COEF_IDX_W'(COEF_CR_BASE) : COEF_IDX_W'(COEF_CB_BASE);
+        max_coeff = 7'd4;
+        nc        = '0;
+        nc_dc     = 1'b1;
+        inc       = cbf_inc_dc_c_i;
+      end
+      default: begin
+        cat       = CAT_CHROMA_AC;
+        base      = (plane ? COEF_IDX_W'(COEF_CR_BASE) : COEF_IDX_W'(COEF_CB_BASE))
+                  + COEF_IDX_W'({cblk, 4'd0});
+        max_coeff = 7'd15;
+        start     = 7'd1;
+        nc        = nc_chroma_i;
+        inc       = cbf_inc_chroma_i;
+      end
+    endcase
+  end
+
+  assign active = active_i && !skip && !stop_i;
+
+  always_comb begin
+    req_o             = '0;
+    req_o.need        = active_i && cabac_i && !skip;
+    req_o.from_reader = 1'b0;
+    req_o.code        = CV_UE;
+    req_o.nbits       = 6'd1;
+    req_o.kind        = SE_RESIDUAL;
+    req_o.inc         = 3'(inc);
+  end
+
+  assign cat_o  = cat;
+  assign base_o = base;
+  assign max_o  = max_coeff;
+
+  assign res_req_valid_o        = active && !cabac_i && !sent_q;
+  assign res_req_o.cat          = cat;
+  assign res_req_o.nc           = nc;
+  assign res_req_o.nc_chroma_dc = nc_dc;
+  assign res_req_o.coef_base    = base;
+  assign res_req_o.start_idx    = start;
+  assign res_req_o.max_coeff    = max_coeff;
+  assign res_req_o.interleave   = (cat == CAT_LUMA_8X8) ? blk_q[1:0] : 2'd0;
+
+  always_comb begin
+    if (cabac_i) begin
+      res_done = active && se_done_i;
+      count    = se_rsp_i.value[0] ? se_rsp_i.num_coeff : 7'd0;
+      res_err  = se_rsp_i.err;
+    end else begin
+      res_done = active && sent_q && res_rsp_valid_i;
+      count    = 7'(res_rsp_i.total_coeff);
+      res_err  = res_rsp_i.err;
+    end
+  end
+
+  assign done_o = active_i && (phase_q == RP_DONE);
+  assign fail_o = res_done && res_err;
+
+  // ==========================================================================
+  // Sequencer
+  // ==========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_q  <= RP_LUMA_DC;
+      blk_q    <= '0;
+      idx_q    <= '0;
+      sent_q   <= 1'b0;
+      tc_y_q   <= '0;
+      cbf_y_q  <= '0;
+      nz_y_q   <= '0;
+      tc_c_q   <= '0;
+      cbf_c_q  <= '0;
+      cbf_dc_q <= '0;
+    end else begin
+      if (res_req_valid_o && res_req_ready_i) begin
+        sent_q <= 1'b1;
+      end
+      if ((sent_q && res_rsp_valid_i) || stop_i) begin
+        sent_q <= 1'b0;
+      end
+
+      if (clear_i) begin
+        phase_q  <= RP_LUMA_DC;
+        blk_q    <= '0;
+        idx_q    <= '0;
+        tc_y_q   <= '0;
+        cbf_y_q  <= '0;
+        nz_y_q   <= '0;
+        tc_c_q   <= '0;
+        cbf_c_q  <= '0;
+        cbf_dc_q <= '0;
+      end else if (pcm_fill_i) begin
+        tc_y_q   <= {16{5'd16}};
+        cbf_y_q  <= '1;
+        nz_y_q   <= '1;
+        tc_c_q   <= {8{5'd16}};
+        cbf_c_q  <= '1;
+        cbf_dc_q <= '1;
+      end else if (active_i && skip) begin
+        unique case (phase_q)
+          RP_LUMA_DC: phase_q <= RP_LUMA;
+          RP_LUMA: begin
+            if (mbc_i == MBC_I16X16 || blk_q[3:2] == 2'd3) begin
+              blk_q   <= '0;
+              phase_q <= RP_CHROMA_DC;
+            end else if (!cbp_i[{1'b0, blk_q[3:2]}]) begin
+              blk_q <= {blk_q[3:2] + 2'd1, 2'd0};
+            end else begin
+              blk_q <= blk_q + 1'b1;
+            end
+          end
+          RP_CHROMA_DC: phase_q <= RP_CHROMA_AC;
+          RP_CHROMA_AC: phase_q <= RP_DONE;
+          default: ;
+        endcase
+      end else if (res_done && !res_err) begin
+        unique case (phase_q)
+          RP_LUMA_DC: begin
+            cbf_dc_q[0] <= (count != '0);
+            phase_q     <= RP_LUMA;
+          end
+          RP_LUMA: begin
+            if (cabac_i && t8x8_i) begin
+              for (int b = 0; b < 4; b++) begin
+                tc_y_q[{blk_q[3:2], 2'(b)}]  <= (count > 7'd16) ? 5'd16 : 5'(count);
+                cbf_y_q[{blk_q[3:2], 2'(b)}] <= 1'b1;
+                nz_y_q[{blk_q[3:2], 2'(b)}]  <= (count != '0);
+              end
+            end else begin
+              tc_y_q[blk_q]  <= 5'(count);
+              cbf_y_q[blk_q] <= (count != '0) || t8x8_i;
+              if (t8x8_i) begin
+                if (count != '0) begin
+                  for (int b = 0; b < 4; b++) begin
+                    nz_y_q[{blk_q[3:2], 2'(b)}] <= 1'b1;
+                  end
+                end
+              end else begin
+                nz_y_q[blk_q] <= (count != '0);
+              end
+            end
+            if (blk_q == 4'd15) begin
+              blk_q   <= '0;
+              phase_q <= RP_CHROMA_DC;
+            end else begin
+              blk_q <= blk_q + 1'b1;
+            end
+          end
+          RP_CHROMA_DC: begin
+            cbf_dc_q[1 + int'(idx_q[0])] <= (count != '0);
+            idx_q <= idx_q + 1'b1;
+            if (idx_q[0]) begin
+              idx_q   <= '0;
+              phase_q <= RP_CHROMA_AC;
+            end
+          end
+          default: begin
+            tc_c_q[plane][cblk]  <= 5'(count);
+            cbf_c_q[plane][cblk] <= (count != '0);
+            idx_q <= idx_q + 1'b1;
+            if (idx_q == 3'd7) begin
+              phase_q <= RP_DONE;
+            end
+          end
+        endcase
+      end
+    end
+  end
+
+  assign tc_y_o   = tc_y_q;
+  assign cbf_y_o  = cbf_y_q;
+  assign nz_y_o   = nz_y_q;
+  assign tc_c_o   = tc_c_q;
+  assign cbf_c_o  = cbf_c_q;
+  assign cbf_dc_o = cbf_dc_q;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  `HV_ASSERT_HANDSHAKE(a_res_req, res_req_valid_o && !stop_i, res_req_ready_i, res_req_o)
+  `HV_ASSERT(a_res_clear_idle, !(clear_i && sent_q && !res_rsp_valid_i) || stop_i)
+  `HV_ASSERT_KNOWN(a_phase_known, phase_q)
+
+endmodule
