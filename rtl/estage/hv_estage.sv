@@ -409,6 +409,7 @@ module hv_estage
     .slice_last_mb_o     (slice_last_mb),
     .err_valid_o         (mbsyn_err_valid),
     .err_o               (mbsyn_err),
+    .job_end_i           (state_q == E_DONE && job_end_valid),
     .sp_valid_o          (mbsyn_sp_valid),
     .sp_kind_o           (mbsyn_sp_kind),
     .sp_ack_i            (sp_ack_i && mbsyn_sp_valid && state_q == E_RUN),
