@@ -24,6 +24,10 @@ MB_LIMIT = 20
 FULL = {'mv_far_cavlc': 6, 'mv_far_cabac': 1, 'b_explicit': 4, 'errors_cavlc': 2,
         'errors_cabac': 2}
 
+# Streams past MB_LIMIT that still get macroblock dumps up to their first P
+# and B pictures, with the pictures that also get pixel dumps
+LARGE = {'b_pyramid_qcif': 0}
+
 
 def dump(stream):
     name = os.path.splitext(os.path.basename(stream))[0]
@@ -35,8 +39,8 @@ def dump(stream):
     frames = probe.decode(data)
     mbs = frames[0].width_mbs * frames[0].height_mbs if frames else 1
     types = {f.headers[0].slice_type: f.index for f in reversed(frames) if f.headers}
-    pictures = max(types.values(), default=0) + 1 if mbs <= MB_LIMIT else 0
-    px_pictures = pictures
+    pictures = max(types.values(), default=0) + 1 if mbs <= MB_LIMIT or name in LARGE else 0
+    px_pictures = LARGE.get(name, pictures)
     if name in FULL:
         pictures = len(frames)
         px_pictures = FULL[name]
