@@ -92,6 +92,7 @@ module tb_mbsyn;
   logic         mvp_save_req;
   logic         mvp_restore_req;
   logic         stop;
+  logic         job_end;
 
   hv_mbsyn u_mbsyn (
     .clk_i               (clk_i),
@@ -110,6 +111,7 @@ module tb_mbsyn;
     .slice_last_mb_o     (),
     .err_valid_o         (err_valid),
     .err_o               (err_bits),
+    .job_end_i           (job_end),
     .sp_valid_o          (sp_valid),
     .sp_kind_o           (sp_kind),
     .sp_ack_i            (sp_ack),
@@ -215,6 +217,12 @@ module tb_mbsyn;
     int    ri[4];
     int    pf[4];
     int    rs[4];
+    int    ri1[4];
+    int    pf1[4];
+    int    direct16;
+    int    direct8;
+    int    mvdx[2][16];
+    int    mvdy[2][16];
     int    mvx[16];
     int    mvy[16];
     int    nz[16];
@@ -377,10 +385,11 @@ module tb_mbsyn;
       if (key == "MB") begin
         mbref_t r;
         string  mbc, part, s0, s1, s2, s3;
-        int     t8, qy, qcb, qcr, i16, cm, nba, cbf, cf;
-        void'($sscanf(line, "%s %d %d %d %d %d %s %s %s %s %s %s %d %d %d %d %d %d %h %h %d",
+        int     t8, qy, qcb, qcr, i16, cm, nba, cbf, cf, d16, d8;
+        void'($sscanf(line, "%s %d %d %d %d %d %s %s %s %s %s %s %d %d %d %d %d %d %h %h %d %d %h",
                       key, pic, mb, x, y, sl, mbc, part, s0, s1, s2, s3, t8, qy, qcb, qcr,
-                      i16, cm, nba, cbf, cf));
+                      i16, cm, nba, cbf, cf, d16, d8));
+        r.direct16 = d16; r.direct8 = d8;
         r.pic = pic; r.mb = mb; r.mbc = mbc; r.part = part;
         r.sub[0] = s0; r.sub[1] = s1; r.sub[2] = s2; r.sub[3] = s3;
         r.t8x8 = t8; r.qp_y = qy; r.qp_cb = qcb; r.qp_cr = qcr; r.i16_mode = i16;
@@ -401,6 +410,17 @@ module tb_mbsyn;
             mbrefs[pic * 65536 + mb].mvx[i] = values[13 + 2 * i];
             mbrefs[pic * 65536 + mb].mvy[i] = values[14 + 2 * i];
           end
+        end else begin
+          for (int i = 0; i < 4; i++) begin
+            mbrefs[pic * 65536 + mb].pf1[i] = values[1 + i];
+            mbrefs[pic * 65536 + mb].ri1[i] = values[5 + i];
+          end
+        end
+      end else if (key == "MVD") begin
+        void'(parse_ints(line, 3, values));
+        for (int i = 0; i < 16; i++) begin
+          mbrefs[pic * 65536 + mb].mvdx[values[0]][i] = values[1 + 2 * i];
+          mbrefs[pic * 65536 + mb].mvdy[values[0]][i] = values[2 + 2 * i];
         end
       end else if (key == "NZ") begin
         void'(parse_ints(line, 3, values));
@@ -442,6 +462,7 @@ module tb_mbsyn;
   int failed;
   int errors_reported;
   int cur_pic;
+  int rec_pic [8];
 
   task automatic check(bit ok, string what);
     if (!ok) begin
@@ -478,7 +499,7 @@ module tb_mbsyn;
       return;
     end
     check(rec.mbc.name() == r.mbc, $sformatf("%s mbc %s, model %s", where, rec.mbc.name(), r.mbc));
-    check(rec.part.name() == r.part || r.mbc != "MBC_P",
+    check(rec.part.name() == r.part || (r.mbc != "MBC_P" && r.mbc != "MBC_B" && r.mbc != "MBC_B_SKIP"),
           $sformatf("%s part %s, model %s", where, rec.part.name(), r.part));
     check(int'(rec.t8x8) == r.t8x8, $sformatf("%s t8x8 %0d, model %0d", where, rec.t8x8, r.t8x8));
     check(int'(rec.qp_y) == r.qp_y && int'(rec.qp_cb) == r.qp_cb && int'(rec.qp_cr) == r.qp_cr,
@@ -503,6 +524,38 @@ module tb_mbsyn;
               $sformatf("%s sub %0d %s, model %s", where, k, rec.sub_part[k].name(), r.sub[k]));
         check(int'(rec.ref_idx[0][k]) == r.ri[k],
               $sformatf("%s ref_idx %0d is %0d, model %0d", where, k, rec.ref_idx[0][k], r.ri[k]));
+      end
+    end
+    // B records: direct flags, and lists, ref_idx and mvd of the coded partitions
+    if (r.mbc == "MBC_B" || r.mbc == "MBC_B_SKIP") begin
+      check(int'(rec.direct16) == r.direct16 && int'(rec.direct8) == r.direct8,
+            $sformatf("%s direct %0d %h, model %0d %h", where, rec.direct16, rec.direct8,
+                      r.direct16, r.direct8));
+      for (int k = 0; k < 4; k++) begin
+        check(rec.sub_part[k].name() == r.sub[k],
+              $sformatf("%s sub %0d %s, model %s", where, k, rec.sub_part[k].name(), r.sub[k]));
+        if (!r.direct8[k]) begin
+          check(int'(rec.pred_flag[0][k]) == r.pf[k] && int'(rec.pred_flag[1][k]) == r.pf1[k],
+                $sformatf("%s lists of %0d are %0d %0d, model %0d %0d", where, k,
+                          rec.pred_flag[0][k], rec.pred_flag[1][k], r.pf[k], r.pf1[k]));
+          check((r.pf[k] == 0 || int'(rec.ref_idx[0][k]) == r.ri[k])
+                && (r.pf1[k] == 0 || int'(rec.ref_idx[1][k]) == r.ri1[k]),
+                $sformatf("%s ref_idx of %0d are %0d %0d, model %0d %0d", where, k,
+                          rec.ref_idx[0][k], rec.ref_idx[1][k], r.ri[k], r.ri1[k]));
+        end
+      end
+    end
+    if (r.mbc == "MBC_P" || r.mbc == "MBC_B" || r.mbc == "MBC_B_SKIP") begin
+      for (int l = 0; l < 2; l++) begin
+        for (int i = 0; i < 16; i++) begin
+          if (int'(rec.mvd[l][i].x) != r.mvdx[l][i] || int'(rec.mvd[l][i].y) != r.mvdy[l][i]) begin
+            check(0, $sformatf("%s mvd %0d of list %0d is (%0d, %0d), model (%0d, %0d)", where,
+                               i, l, rec.mvd[l][i].x, rec.mvd[l][i].y, r.mvdx[l][i],
+                               r.mvdy[l][i]));
+            l = 2;
+            break;
+          end
+        end
       end
     end
   endtask
@@ -609,10 +662,12 @@ module tb_mbsyn;
         "SE_MB_SKIP", "SE_SUB_MB_TYPE", "SE_CHROMA_PRED": put_ue(el.value);
         "SE_MB_TYPE": begin
           put_ue(el.value);
-          intra = (hdr.slice_type == SLICE_I) || (el.value >= 5);
+          intra = (hdr.slice_type == SLICE_I) || (hdr.slice_type == SLICE_P && el.value >= 5)
+               || (hdr.slice_type == SLICE_B && el.value >= 23);
         end
         "SE_REF_IDX": begin
-          if (hdr.num_ref_l0 == 2) put_bits(el.value == 0 ? 1 : 0, 1);
+          // te(v) with a range of 1 is one inverted bit
+          if ((el.aux[2] ? hdr.num_ref_l1 : hdr.num_ref_l0) == 2) put_bits(el.value == 0 ? 1 : 0, 1);
           else put_ue(el.value);
         end
         "SE_MVD_X", "SE_MVD_Y", "SE_QP_DELTA": put_se(el.value);
@@ -891,13 +946,23 @@ module tb_mbsyn;
   int mb_count;
   int end_count;
   int switch_count;
+  int missing_count;
+  int expect_missing;
+
+  // Macroblocks concealed for no slice are reported once a held slice end is released
+  always_ff @(posedge clk_i) begin
+    if (rst_ni && err_valid && err_bits[ERR_MISSING_MB]) begin
+      missing_count <= missing_count + 1;
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (rst_ni && syn_valid && syn_ready) begin
       case (syn.hdr.kind)
         REC_MB: begin
           mb_count <= mb_count + 1;
-          check_syn(syn, cur_pic);
+          // Concealed records of a held slice end belong to that slice's picture
+          check_syn(syn, rec_pic[syn.hdr.sp_tag]);
         end
         REC_END:    end_count <= end_count + 1;
         default:    switch_count <= switch_count + 1;
@@ -995,6 +1060,7 @@ module tb_mbsyn;
     if (!$value$plusargs("errors=%d", expect_errors)) expect_errors = 0;
     if (!$value$plusargs("stop_at=%d", stop_at)) stop_at = 0;
     if (!$value$plusargs("drop=%d", drop_slice)) drop_slice = -1;
+    if (!$value$plusargs("missing=%d", expect_missing)) expect_missing = 0;
     dropped_lo  = -1;
     dropped_hi  = -1;
     dropped_pic = -1;
@@ -1016,10 +1082,11 @@ module tb_mbsyn;
     if (n_slices == 0 || mbrefs.size() == 0) fail_load("empty dump");
 
     passed = 0; failed = 0; errors_reported = 0;
-    mb_count = 0; end_count = 0; switch_count = 0;
+    mb_count = 0; end_count = 0; switch_count = 0; missing_count = 0;
     slice_valid = 1'b0;
     slice_hdr   = '0;
     stop        = 1'b0;
+    job_end     = 1'b0;
     bit_pos     = 0;
     slice_index = 0;
     elem_index  = 0;
@@ -1029,16 +1096,22 @@ module tb_mbsyn;
 
     for (int s = 0; s < n_slices; s++) begin
       // A dropped slice leaves a gap that the next slice of the picture conceals
+      // The last slice of a picture leaves a tail that the picture end conceals
       if (s == drop_slice) begin
         dropped_pic = slices[s].pic;
         dropped_lo  = int'(slices[s].hdr.first_mb);
-        dropped_hi  = int'(slices[s + 1].hdr.first_mb) - 1;
+        if (s + 1 < n_slices && slices[s + 1].pic == slices[s].pic) begin
+          dropped_hi = int'(slices[s + 1].hdr.first_mb) - 1;
+        end else begin
+          dropped_hi = int'(slices[s].hdr.width_mbs) * int'(slices[s].hdr.height_mbs) - 1;
+        end
         continue;
       end
       @(negedge clk_i);
       slice_index = s;
       elem_index  = 0;
       cur_pic     = slices[s].pic;
+      rec_pic[slices[s].hdr.sp_tag] = slices[s].pic;
       if (slices[s].hdr.cabac) build_cabac(s);
       else build_cavlc(s, slices[s].hdr);
       bit_pos     = 0;
@@ -1088,6 +1161,12 @@ module tb_mbsyn;
             $sformatf("slice %0d used %0d of %0d elements", s, elem_index, elems[s].size()));
       repeat (4) @(negedge clk_i);
     end
+    // Job end: a held slice end conceals the rest of its picture
+    repeat (20) @(negedge clk_i);
+    job_end = 1'b1;
+    repeat (2) @(negedge clk_i);
+    while (busy) @(negedge clk_i);
+    job_end = 1'b0;
     repeat (2000) @(negedge clk_i);
 `ifdef WITH_MVP
     check(rec_count == mb_count, $sformatf("%0d records out of the MVP for %0d macroblocks",
@@ -1097,6 +1176,11 @@ module tb_mbsyn;
     check(end_count == n_slices - (drop_slice >= 0 ? 1 : 0),
           $sformatf("%0d slice end markers for %0d slices", end_count, n_slices));
     check(mb_count > 0, "no macroblocks");
+    check(mb_count == mbrefs.size(), $sformatf("%0d macroblock records for %0d in the model's pictures",
+                                               mb_count, mbrefs.size()));
+    check((missing_count > 0) == (expect_missing != 0),
+          $sformatf("%0d MISSING_MB reports, %0s expected", missing_count,
+                    expect_missing != 0 ? "some" : "none"));
     $display("%0d macroblocks, %0d switches", mb_count, switch_count);
     $display("RESULT: %0d passed, %0d failed", passed, failed);
     $finish;
