@@ -462,7 +462,7 @@ module tb_mbsyn;
   int failed;
   int errors_reported;
   int cur_pic;
-  int rec_pic [8];
+  int syn_pic [8];
 
   task automatic check(bit ok, string what);
     if (!ok) begin
@@ -962,7 +962,7 @@ module tb_mbsyn;
         REC_MB: begin
           mb_count <= mb_count + 1;
           // Concealed records of a held slice end belong to that slice's picture
-          check_syn(syn, rec_pic[syn.hdr.sp_tag]);
+          check_syn(syn, syn_pic[syn.hdr.sp_tag]);
         end
         REC_END:    end_count <= end_count + 1;
         default:    switch_count <= switch_count + 1;
@@ -1060,7 +1060,7 @@ module tb_mbsyn;
     if (!$value$plusargs("errors=%d", expect_errors)) expect_errors = 0;
     if (!$value$plusargs("stop_at=%d", stop_at)) stop_at = 0;
     if (!$value$plusargs("drop=%d", drop_slice)) drop_slice = -1;
-    if (!$value$plusargs("missing=%d", expect_missing)) expect_missing = 0;
+    if (!$value$plusargs("missing=%d", expect_missing)) expect_missing = expect_errors;
     dropped_lo  = -1;
     dropped_hi  = -1;
     dropped_pic = -1;
@@ -1111,7 +1111,7 @@ module tb_mbsyn;
       slice_index = s;
       elem_index  = 0;
       cur_pic     = slices[s].pic;
-      rec_pic[slices[s].hdr.sp_tag] = slices[s].pic;
+      syn_pic[slices[s].hdr.sp_tag] = slices[s].pic;
       if (slices[s].hdr.cabac) build_cabac(s);
       else build_cavlc(s, slices[s].hdr);
       bit_pos     = 0;
