@@ -37,6 +37,9 @@ rtl/estage/hv_mbsyn_elem.sv
 rtl/estage/hv_mbsyn_pred.sv
 rtl/estage/hv_mbsyn_res.sv
 rtl/estage/hv_mbsyn_rec.sv
+rtl/estage/hv_mbsyn_intra.sv
+rtl/estage/hv_mbsyn_pcm.sv
+rtl/estage/hv_mbsyn_mb.sv
 rtl/estage/hv_mbsyn_save.sv
 rtl/estage/hv_mbsyn.sv
 rtl/estage/hv_mvp_pred.sv

@@ -108,7 +108,7 @@ module hv_mbsyn
   output logic                  busy_o
 );
 
-  typedef enum logic [5:0] {
+  typedef enum logic [4:0] {
     ST_IDLE,
     ST_FLUSH,
     ST_FLUSH_END,
@@ -124,20 +124,7 @@ module hv_mbsyn
     ST_SKIP_RUN,
     ST_SKIP_FLAG,
     ST_SKIP_EMIT,
-    ST_MB_TYPE,
-    ST_T8X8_I,
-    ST_PREV_MODE,
-    ST_REM_MODE,
-    ST_MODE_SET,
-    ST_CHROMA,
-    ST_PRED,
-    ST_CBP,
-    ST_T8X8_P,
-    ST_QPD,
-    ST_RES,
-    ST_PCM_ALIGN,
-    ST_PCM,
-    ST_PCM_INIT,
+    ST_LAYER,
     ST_EMIT,
     ST_EOS,
     ST_ERR,
@@ -153,7 +140,6 @@ module hv_mbsyn
   state_e                     state_q;
   slice_hdr_t                 hdr_q;
   logic                       cabac;
-  logic                       slice_b;
   logic [MBADDR_W-1:0]        mb_addr_q;
   logic [MBX_W-1:0]           mb_x_q;
   logic [MBY_W-1:0]           mb_y_q;
@@ -186,18 +172,6 @@ module hv_mbsyn
   logic                       run_read_q;
   syn_edge_t                  left_q;
 
-  // Current macroblock
-  mb_class_e                  mbc_q;
-  logic [1:0]                 i16_mode_q;
-  logic [1:0]                 chroma_mode_q;
-  logic [5:0]                 cbp_q;
-  logic                       t8x8_q;
-  logic signed [6:0]          qpd_q;
-  logic [QP_W-1:0]            qp_q;
-  logic [15:0][3:0]           mode_q;
-  logic [3:0]                 blk_q;
-  logic [3:0]                 prev_mode_q;
-
   // Errors
   logic                       err_q;
   logic [ERR_W-1:0]           err_bits_q;
@@ -211,138 +185,25 @@ module hv_mbsyn
   slice_hdr_t                 syn_hdr_q;
   logic                       out_free;
 
-  logic                       cur_intra;
-  logic [15:0]                slice_aux;
-
-  assign cabac     = hdr_q.cabac;
-  assign slice_b   = (hdr_q.slice_type == SLICE_B);
-  assign out_free  = !syn_valid_q || syn_ready_i;
-  assign cur_intra = is_intra(mbc_q);
-  assign slice_aux = {14'd0, hdr_q.slice_type};
-
-  // ==========================================================================
-  // Neighbour terms
-  // ==========================================================================
-
-  logic [3:0] nb_blk;
-  logic [1:0] nb_cblk;
-  logic       nb_plane;
-  logic       nb_list;
-  nb_avail_t  nb_avail;
-  nb_avail_t  intra_avail;
-  logic [4:0] nc_luma;
-  logic [4:0] nc_chroma;
-  logic [1:0] cbf_inc_luma;
-  logic [1:0] cbf_inc_chroma;
-  logic [1:0] cbf_inc_dc_y;
-  logic [1:0] cbf_inc_dc_c;
-  logic [3:0] pred_mode;
-  logic       blk_left_ok;
-  logic       blk_top_ok;
-  logic       blk_corner_ok;
-  logic [1:0] ref_inc;
-  logic [1:0] mvd_inc_x;
-  logic [1:0] mvd_inc_y;
-  logic [1:0] skip_inc;
-  logic [1:0] mbtype_inc;
-  logic [1:0] mbtype_inc_b;
-  logic [1:0] t8x8_inc;
-  logic [1:0] chroma_inc;
-  logic [7:0] cbp_cond;
-
-  // Prediction fields
-  part_e                               part;
-  sub_part_e [3:0]                     sub;
-  logic                                direct16;
-  logic [3:0]                          direct8;
-  logic                                small_parts;
-  logic [1:0][3:0]                     pred_flag;
-  logic [1:0][3:0][REFIDX_W-1:0]       ref_idx;
-  logic [1:0][3:0]                     ref_gt0;
-  mv_t [1:0][15:0]                     mvd;
-  logic [15:0][1:0][1:0][MVD_ABS_W-1:0] mvd_abs;
-
-  // Residual fields
-  logic [15:0][4:0]                    tc_y;
-  logic [15:0]                         cbf_y;
-  logic [15:0]                         nz_y;
-  logic [1:0][3:0][4:0]                tc_c;
-  logic [1:0][3:0]                     cbf_c;
-  logic [2:0]                          cbf_dc;
-
-  hv_mbsyn_nb u_nb (
-    .clk_i               (clk_i),
-    .rst_ni              (rst_ni),
-    .slice_id_i          (hdr_q.slice_id),
-    .constrained_intra_i (hdr_q.constrained_intra),
-    .cur_intra_i         (cur_intra),
-    .mb_x_i              (mb_x_q),
-    .mb_y_i              (mb_y_q),
-    .width_mbs_i         (hdr_q.width_mbs),
-    .left_i              (left_q),
-    .above_i             (above_q),
-    .cur_tc_y_i          (tc_y),
-    .cur_cbf_y_i         (cbf_y),
-    .cur_mode_i          (mode_q),
-    .cur_mvd_abs_i       (mvd_abs),
-    .cur_ref_gt0_i       (ref_gt0),
-    .cur_tc_c_i          (tc_c),
-    .cur_cbf_c_i         (cbf_c),
-    .blk_i               (nb_blk),
-    .cblk_i              (nb_cblk),
-    .plane_i             (nb_plane),
-    .list_i              (nb_list),
-    .nb_avail_o          (nb_avail),
-    .intra_avail_o       (intra_avail),
-    .nc_luma_o           (nc_luma),
-    .nc_chroma_o         (nc_chroma),
-    .cbf_inc_luma_o      (cbf_inc_luma),
-    .cbf_inc_chroma_o    (cbf_inc_chroma),
-    .cbf_inc_dc_y_o      (cbf_inc_dc_y),
-    .cbf_inc_dc_c_o      (cbf_inc_dc_c),
-    .pred_mode_o         (pred_mode),
-    .blk_left_ok_o       (blk_left_ok),
-    .blk_top_ok_o        (blk_top_ok),
-    .blk_corner_ok_o     (blk_corner_ok),
-    .ref_inc_o           (ref_inc),
-    .mvd_inc_x_o         (mvd_inc_x),
-    .mvd_inc_y_o         (mvd_inc_y),
-    .skip_inc_o          (skip_inc),
-    .mbtype_inc_o        (mbtype_inc),
-    .mbtype_inc_b_o      (mbtype_inc_b),
-    .t8x8_inc_o          (t8x8_inc),
-    .chroma_inc_o        (chroma_inc),
-    .cbp_cond_o          (cbp_cond)
-  );
+  assign cabac    = hdr_q.cabac;
+  assign out_free = !syn_valid_q || syn_ready_i;
 
   // ==========================================================================
   // Element transport
   // ==========================================================================
 
   elem_req_t          own_req;
-  elem_req_t          pred_req;
-  elem_req_t          res_req;
+  elem_req_t          mb_req;
   elem_req_t          req;
   elem_rsp_t          rsp;
-  elem_rsp_t          pred_rsp;
+  elem_rsp_t          mb_rsp;
   logic               elem_done;
   logic signed [31:0] elem_value;
   logic               elem_err;
   logic               elem_trunc;
-  blk_cat_e           res_cat;
-  logic [COEF_IDX_W-1:0] res_base;
-  logic [6:0]         res_max;
+  logic [1:0]         skip_inc;
 
-  always_comb begin
-    unique case (state_q)
-      ST_PRED: begin
-        req             = pred_req;
-        req.from_reader = !cabac;
-      end
-      ST_RES:  req = res_req;
-      default: req = own_req;
-    endcase
-  end
+  assign req = (state_q == ST_LAYER) ? mb_req : own_req;
 
   hv_mbsyn_elem u_elem (
     .clk_i          (clk_i),
@@ -365,31 +226,25 @@ module hv_mbsyn
     .se_err_i       (se_rsp_i.err)
   );
 
-  assign se_req_o.cat       = res_cat;
-  assign se_req_o.coef_base = res_base;
-  assign se_req_o.max_coeff = res_max;
-  assign se_req_o.is_cb     = 1'b0;
-
-  assign elem_done  = rsp.done;
-  assign elem_value = rsp.value;
-  assign elem_err   = rsp.err;
-  assign elem_trunc = rsp.trunc;
+  assign se_req_o.is_cb = 1'b0;
+  assign elem_done      = rsp.done;
+  assign elem_value     = rsp.value;
+  assign elem_err       = rsp.err;
+  assign elem_trunc     = rsp.trunc;
 
   always_comb begin
-    pred_rsp      = rsp;
-    pred_rsp.done = rsp.done && (state_q == ST_PRED);
+    mb_rsp      = rsp;
+    mb_rsp.done = rsp.done && (state_q == ST_LAYER);
   end
 
-  // Requests of the macroblock-level sequencer
-  logic t8x8_p_present;
-
+  // Requests of the slice-level sequencer
   always_comb begin
     own_req             = '0;
     own_req.from_reader = !cabac;
     own_req.code        = CV_UE;
     own_req.nbits       = 6'd1;
     own_req.te_max      = 6'd1;
-    own_req.kind        = SE_MB_TYPE;
+    own_req.kind        = SE_MB_SKIP;
     unique case (state_q)
       ST_CINIT: begin
         own_req.need        = 1'b1;
@@ -397,13 +252,13 @@ module hv_mbsyn
         own_req.kind        = SE_SLICE_INIT;
         own_req.aux         = {6'd0, hdr_q.slice_type, hdr_q.cabac_init_idc, hdr_q.slice_qp};
       end
-      ST_CALIGN, ST_PCM_ALIGN: begin
+      ST_CALIGN: begin
         own_req.need        = (br_view_i.bit_ofs != 3'd0);
         own_req.from_reader = 1'b1;
         own_req.code        = CV_BITS;
         own_req.nbits       = 6'(4'd8 - {1'b0, br_view_i.bit_ofs});
       end
-      ST_EINIT, ST_PCM_INIT: begin
+      ST_EINIT: begin
         own_req.need        = 1'b1;
         own_req.from_reader = 1'b0;
         own_req.kind        = SE_ENGINE_INIT;
@@ -414,59 +269,8 @@ module hv_mbsyn
       end
       ST_SKIP_FLAG: begin
         own_req.need = 1'b1;
-        own_req.kind = SE_MB_SKIP;
-        own_req.aux  = slice_aux;
+        own_req.aux  = {14'd0, hdr_q.slice_type};
         own_req.inc  = 3'(skip_inc);
-      end
-      ST_MB_TYPE: begin
-        own_req.need = 1'b1;
-        own_req.kind = SE_MB_TYPE;
-        own_req.aux  = slice_aux;
-        if (hdr_q.slice_type == SLICE_I) begin
-          own_req.inc = 3'(mbtype_inc);
-        end else if (slice_b) begin
-          own_req.inc = 3'(mbtype_inc_b);
-        end
-      end
-      ST_T8X8_I, ST_T8X8_P: begin
-        own_req.need = (state_q == ST_T8X8_I) || t8x8_p_present;
-        own_req.code = CV_BIT;
-        own_req.kind = SE_T8X8;
-        own_req.aux  = slice_aux;
-        own_req.inc  = 3'(t8x8_inc);
-      end
-      ST_PREV_MODE: begin
-        own_req.need = 1'b1;
-        own_req.code = CV_MODE;
-        own_req.kind = SE_PREV_INTRA;
-      end
-      ST_REM_MODE: begin
-        own_req.need = 1'b1;
-        own_req.kind = SE_REM_INTRA;
-      end
-      ST_CHROMA: begin
-        own_req.need = 1'b1;
-        own_req.kind = SE_CHROMA_PRED;
-        own_req.aux  = slice_aux;
-        own_req.inc  = 3'(chroma_inc);
-      end
-      ST_CBP: begin
-        own_req.need = 1'b1;
-        own_req.kind = SE_CBP;
-        own_req.aux  = {8'd0, cbp_cond};
-      end
-      ST_QPD: begin
-        own_req.need = 1'b1;
-        own_req.code = CV_SE;
-        own_req.kind = SE_QP_DELTA;
-        own_req.aux  = slice_aux;
-        own_req.inc  = 3'(prev_valid_q && prev_qpd_nz_q);
-      end
-      ST_PCM: begin
-        own_req.need        = pcm_wr_ready_i || !pcm_wr_valid_o;
-        own_req.from_reader = 1'b1;
-        own_req.code        = CV_BITS;
-        own_req.nbits       = 6'd8;
       end
       ST_EOS: begin
         own_req.need = cabac;
@@ -477,221 +281,30 @@ module hv_mbsyn
   end
 
   // ==========================================================================
-  // Inter prediction and residual sequencers
-  // ==========================================================================
-
-  logic            mb_clear;
-  logic            pred_start;
-  part_e           pred_part;
-  logic [1:0][1:0] pred_lists;
-  logic            pred_direct16;
-  logic            pred_ref0;
-  logic            pred_done;
-  logic            pred_fail;
-  logic [3:0]      pred_fail_bit;
-  logic [3:0]      pred_blk;
-  logic            res_done;
-  logic            res_fail;
-  logic [3:0]      res_blk;
-  logic            pcm_fill;
-
-  hv_mbsyn_pred u_pred (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .slice_b_i     (slice_b),
-    .inference_i   (hdr_q.direct_8x8_inference),
-    .num_ref_l0_i  (hdr_q.num_ref_l0),
-    .num_ref_l1_i  (hdr_q.num_ref_l1),
-    .slice_aux_i   (slice_aux),
-    .clear_i       (mb_clear),
-    .start_i       (pred_start),
-    .part_i        (pred_part),
-    .lists_i       (pred_lists),
-    .direct16_i    (pred_direct16),
-    .ref0_i        (pred_ref0),
-    .done_o        (pred_done),
-    .fail_o        (pred_fail),
-    .fail_bit_o    (pred_fail_bit),
-    .req_o         (pred_req),
-    .rsp_i         (pred_rsp),
-    .nb_blk_o      (pred_blk),
-    .nb_list_o     (nb_list),
-    .ref_inc_i     (ref_inc),
-    .mvd_inc_x_i   (mvd_inc_x),
-    .mvd_inc_y_i   (mvd_inc_y),
-    .part_o        (part),
-    .sub_o         (sub),
-    .direct16_o    (direct16),
-    .direct8_o     (direct8),
-    .small_o       (small_parts),
-    .pred_flag_o   (pred_flag),
-    .ref_idx_o     (ref_idx),
-    .ref_gt0_o     (ref_gt0),
-    .mvd_o         (mvd),
-    .mvd_abs_o     (mvd_abs)
-  );
-
-  hv_mbsyn_res u_res (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_ni),
-    .stop_i           (stop_i),
-    .clear_i          (mb_clear),
-    .active_i         (state_q == ST_RES),
-    .pcm_fill_i       (pcm_fill),
-    .cabac_i          (cabac),
-    .mbc_i            (mbc_q),
-    .cbp_i            (cbp_q),
-    .t8x8_i           (t8x8_q),
-    .done_o           (res_done),
-    .fail_o           (res_fail),
-    .nb_blk_o         (res_blk),
-    .nb_cblk_o        (nb_cblk),
-    .nb_plane_o       (nb_plane),
-    .nc_luma_i        (nc_luma),
-    .nc_chroma_i      (nc_chroma),
-    .cbf_inc_luma_i   (cbf_inc_luma),
-    .cbf_inc_chroma_i (cbf_inc_chroma),
-    .cbf_inc_dc_y_i   (cbf_inc_dc_y),
-    .cbf_inc_dc_c_i   (cbf_inc_dc_c),
-    .req_o            (res_req),
-    .cat_o            (res_cat),
-    .base_o           (res_base),
-    .max_o            (res_max),
-    .se_done_i        (rsp.done && state_q == ST_RES),
-    .se_rsp_i         (se_rsp_i),
-    .res_req_valid_o  (res_req_valid_o),
-    .res_req_ready_i  (res_req_ready_i),
-    .res_req_o        (res_req_o),
-    .res_rsp_valid_i  (res_rsp_valid_i),
-    .res_rsp_i        (res_rsp_i),
-    .tc_y_o           (tc_y),
-    .cbf_y_o          (cbf_y),
-    .nz_y_o           (nz_y),
-    .tc_c_o           (tc_c),
-    .cbf_c_o          (cbf_c),
-    .cbf_dc_o         (cbf_dc)
-  );
-
-  // Block of interest for the neighbour unit
-  always_comb begin
-    unique case (state_q)
-      ST_PREV_MODE, ST_REM_MODE, ST_MODE_SET: nb_blk = t8x8_q ? {blk_q[1:0], 2'b00} : blk_q;
-      ST_PRED: nb_blk = pred_blk;
-      default: nb_blk = res_blk;
-    endcase
-  end
-
-  // transform_size_8x8_flag of inter macroblocks
-  assign t8x8_p_present = hdr_q.t8x8_mode && !cur_intra && (cbp_q[3:0] != 4'd0) && !small_parts;
-
-  // ==========================================================================
-  // mb_type
-  // ==========================================================================
-
-  logic [5:0]  intra_base;
-  logic        mbt_inter;
-  b_type_t     b_info;
-  logic [4:0]  i16_code;
-  logic [2:0]  i16_group;
-  logic [1:0]  i16_chroma;
-
-  always_comb begin
-    unique case (hdr_q.slice_type)
-      SLICE_P: intra_base = 6'd5;
-      SLICE_B: intra_base = 6'd23;
-      default: intra_base = 6'd0;
-    endcase
-  end
-
-  assign mbt_inter  = (elem_value < 32'(intra_base));
-  assign b_info     = b_type(elem_value[4:0]);
-  assign i16_code   = 5'(elem_value) - 5'd1 - 5'(intra_base);
-  assign i16_group  = 3'(i16_code >> 2);
-  assign i16_chroma = (i16_group >= 3'd3) ? 2'(i16_group - 3'd3) : i16_group[1:0];
-
-  // Partition start of an inter mb_type
-  always_comb begin
-    pred_part     = PART_16X16;
-    pred_lists    = {2'b01, 2'b01};
-    pred_direct16 = 1'b0;
-    pred_ref0     = 1'b0;
-    if (slice_b) begin
-      pred_direct16 = (elem_value[4:0] == 5'd0);
-      if (elem_value[4:0] == 5'd22) begin
-        pred_part = PART_8X8;
-      end else begin
-        pred_part  = b_info.part;
-        pred_lists = b_info.lists;
-      end
-    end else begin
-      unique case (elem_value[2:0])
-        3'd0:    pred_part = PART_16X16;
-        3'd1:    pred_part = PART_16X8;
-        3'd2:    pred_part = PART_8X16;
-        default: pred_part = PART_8X8;
-      endcase
-      pred_ref0 = (elem_value[2:0] == 3'd4);
-    end
-  end
-
-  assign pred_start = (state_q == ST_MB_TYPE) && elem_done && !elem_err && mbt_inter;
-
-  // ==========================================================================
-  // Decoded element checks
-  // ==========================================================================
-
-  logic [QP_W-1:0]    qp_new;
-  logic signed [7:0]  qp_wide;
-
-  always_comb begin
-    qp_wide = $signed({2'b00, qp_pred_q}) + $signed(elem_value[7:0]);
-    if (qp_wide < 0) begin
-      qp_new = QP_W'(qp_wide + 8'sd52);
-    end else if (qp_wide > 8'sd51) begin
-      qp_new = QP_W'(qp_wide - 8'sd52);
-    end else begin
-      qp_new = QP_W'(qp_wide);
-    end
-  end
-
-  // Mode checks against the neighbours that a prediction reads
-  logic [3:0] new_mode;
-  logic       mode_bad;
-  logic       i16_bad;
-  logic       chroma_bad;
-
-  assign new_mode = (prev_mode_q == 4'd8) ? pred_mode
-                  : ((prev_mode_q < pred_mode) ? prev_mode_q : prev_mode_q + 4'd1);
-
-  assign mode_bad   = (mode_needs_left(new_mode) && !blk_left_ok)
-                   || (mode_needs_top(new_mode) && !blk_top_ok)
-                   || (mode_needs_corner(new_mode) && !blk_corner_ok);
-  assign i16_bad    = ((i16_mode_q == 2'd0 || i16_mode_q == 2'd3) && !intra_avail.b)
-                   || ((i16_mode_q == 2'd1 || i16_mode_q == 2'd3) && !intra_avail.a)
-                   || (i16_mode_q == 2'd3 && !intra_avail.d);
-  assign chroma_bad = ((elem_value[1:0] == 2'd2 || elem_value[1:0] == 2'd3) && !intra_avail.b)
-                   || ((elem_value[1:0] == 2'd1 || elem_value[1:0] == 2'd3) && !intra_avail.a)
-                   || (elem_value[1:0] == 2'd3 && !intra_avail.d);
-
-  // ==========================================================================
-  // Records
+  // Macroblock layer
   // ==========================================================================
 
   logic       pic_last;
   logic       row_last;
+  logic       conceal_now;
+  logic       mb_clear;
+  logic       mb_done;
+  logic       mb_fail;
+  logic [3:0] mb_fail_bit;
+  logic       mb_busy;
+  logic [QP_W-1:0] mb_qp;
+  logic       mb_qpd_nz;
   mb_syn_t    rec;
   syn_edge_t  bottom;
   syn_edge_t  right;
-  logic       emit_mb;
-  logic       emit_marker;
-  logic       hold_end;
-  rec_kind_e  marker_kind;
-  logic       conceal_now;
 
   assign pic_last = (mb_addr_q == pic_size_q - 1'b1);
   assign row_last = ({1'b0, mb_x_q} == hdr_q.width_mbs - 1'b1);
 
-  hv_mbsyn_rec u_rec (
+  hv_mbsyn_mb u_mb (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .stop_i           (stop_i),
     .hdr_i            (hdr_q),
     .mb_x_i           (mb_x_q),
     .mb_y_i           (mb_y_q),
@@ -700,85 +313,47 @@ module hv_mbsyn
     .first_in_slice_i (first_mb_q),
     .row_end_i        (row_last),
     .conceal_i        (conceal_now),
-    .mbc_i            (mbc_q),
-    .qp_i             (qp_q),
-    .t8x8_i           (t8x8_q),
-    .i16_mode_i       (i16_mode_q),
-    .chroma_mode_i    (chroma_mode_q),
-    .cbp_i            (cbp_q),
-    .nb_avail_i       (nb_avail),
-    .intra_avail_i    (intra_avail),
-    .mode_i           (mode_q),
-    .part_i           (part),
-    .sub_i            (sub),
-    .direct16_i       (direct16),
-    .direct8_i        (direct8),
-    .pred_flag_i      (pred_flag),
-    .ref_idx_i        (ref_idx),
-    .ref_gt0_i        (ref_gt0),
-    .mvd_i            (mvd),
-    .mvd_abs_i        (mvd_abs),
-    .tc_y_i           (tc_y),
-    .cbf_y_i          (cbf_y),
-    .nz_y_i           (nz_y),
-    .tc_c_i           (tc_c),
-    .cbf_c_i          (cbf_c),
-    .cbf_dc_i         (cbf_dc),
+    .left_i           (left_q),
+    .above_i          (above_q),
+    .qp_pred_i        (qp_pred_q),
+    .qpd_inc_i        (prev_valid_q && prev_qpd_nz_q),
+    .clear_i          (mb_clear),
+    .start_i          (state_q == ST_LAYER),
+    .done_o           (mb_done),
+    .fail_o           (mb_fail),
+    .fail_bit_o       (mb_fail_bit),
+    .busy_o           (mb_busy),
+    .req_o            (mb_req),
+    .rsp_i            (mb_rsp),
+    .bit_ofs_i        (br_view_i.bit_ofs),
+    .res_cat_o        (se_req_o.cat),
+    .res_base_o       (se_req_o.coef_base),
+    .res_max_o        (se_req_o.max_coeff),
+    .se_rsp_i         (se_rsp_i),
+    .skip_inc_o       (skip_inc),
+    .res_req_valid_o  (res_req_valid_o),
+    .res_req_ready_i  (res_req_ready_i),
+    .res_req_o        (res_req_o),
+    .res_rsp_valid_i  (res_rsp_valid_i),
+    .res_rsp_i        (res_rsp_i),
+    .pcm_wr_valid_o   (pcm_wr_valid_o),
+    .pcm_wr_ready_i   (pcm_wr_ready_i),
+    .pcm_wr_o         (pcm_wr_o),
+    .qp_o             (mb_qp),
+    .qpd_nz_o         (mb_qpd_nz),
     .rec_o            (rec),
     .bottom_o         (bottom),
     .right_o          (right)
   );
 
   // ==========================================================================
-  // I_PCM samples
-  // ==========================================================================
-
-  logic                  pcm_valid_q;
-  coef_wr_t              pcm_q;
-  logic [8:0]            pcm_idx_q;
-  logic [COEF_IDX_W-1:0] pcm_pos;
-
-  // Luma sample (y, x) of the raster scan goes to block b at 4*(y%4) + x%4
-  always_comb begin
-    logic [3:0] y;
-    logic [3:0] x;
-    logic [2:0] cy;
-    logic [2:0] cx;
-    y  = pcm_idx_q[7:4];
-    x  = pcm_idx_q[3:0];
-    cy = pcm_idx_q[5:3];
-    cx = pcm_idx_q[2:0];
-    if (pcm_idx_q < 9'd256) begin
-      pcm_pos = COEF_IDX_W'({blk_idx(x[3:2], y[3:2]), y[1:0], x[1:0]});
-    end else if (pcm_idx_q < 9'd320) begin
-      pcm_pos = COEF_IDX_W'(COEF_CB_BASE) + COEF_IDX_W'({cy[2], cx[2], cy[1:0], cx[1:0]});
-    end else begin
-      pcm_pos = COEF_IDX_W'(COEF_CR_BASE) + COEF_IDX_W'({cy[2], cx[2], cy[1:0], cx[1:0]});
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pcm_valid_q <= 1'b0;
-      pcm_q       <= '0;
-    end else if (stop_i) begin
-      pcm_valid_q <= 1'b0;
-    end else if (state_q == ST_PCM && elem_done) begin
-      pcm_valid_q <= 1'b1;
-      pcm_q.idx   <= pcm_pos;
-      pcm_q.level <= LEVEL_W'(elem_value[7:0]);
-    end else if (pcm_wr_ready_i) begin
-      pcm_valid_q <= 1'b0;
-    end
-  end
-
-  assign pcm_wr_valid_o = pcm_valid_q;
-  assign pcm_wr_o       = pcm_q;
-  assign pcm_fill       = (state_q == ST_PCM) && elem_done && !elem_err && (pcm_idx_q == 9'd383);
-
-  // ==========================================================================
   // Output register
   // ==========================================================================
+
+  logic       emit_mb;
+  logic       emit_marker;
+  logic       hold_end;
+  rec_kind_e  marker_kind;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -957,7 +532,7 @@ module hv_mbsyn
                      || (state_q == ST_GAP && mb_addr_q != hdr_q.first_mb && mb_addr_q < pic_size_q)
                      || (state_q == ST_FLUSH && mb_addr_q < flush_to_q)
                      || (state_q == ST_ERR && mb_addr_q < pic_size_q))
-                    && out_free && coef_room_i && !pcm_valid_q && !stop_i;
+                    && out_free && coef_room_i && !mb_busy && !stop_i;
   assign hold_end    = (state_q == ST_END) && !stop_i && !err_bits_q[ERR_TIMEOUT] && pic_open_q
                     && (next_expected_q < pic_size_q);
   assign emit_marker = (((state_q == ST_END) && !hold_end) || (state_q == ST_SWITCH)
@@ -968,20 +543,6 @@ module hv_mbsyn
   assign coef_discard_o = (state_q == ST_ERR && emit_mb) || (stop_i && state_q != ST_IDLE);
 
   assign mb_clear = (state_q == ST_SLICE) || (state_q == ST_MB);
-
-  // Clear of the current macroblock fields
-  task automatic clear_mb();
-    mbc_q         <= slice_b ? MBC_B_SKIP : MBC_P_SKIP;
-    i16_mode_q    <= '0;
-    chroma_mode_q <= '0;
-    cbp_q         <= '0;
-    t8x8_q        <= 1'b0;
-    qpd_q         <= '0;
-    qp_q          <= qp_pred_q;
-    mode_q        <= {16{4'd2}};
-    blk_q         <= '0;
-    pcm_idx_q     <= '0;
-  endtask
 
   /* verilator lint_off UNUSEDSIGNAL */
   task automatic fail(input int unsigned bit_index);
@@ -1039,17 +600,6 @@ module hv_mbsyn
       skip_left_q     <= '0;
       run_read_q      <= 1'b0;
       left_q          <= '0;
-      mbc_q           <= MBC_P_SKIP;
-      i16_mode_q      <= '0;
-      chroma_mode_q   <= '0;
-      cbp_q           <= '0;
-      t8x8_q          <= 1'b0;
-      qpd_q           <= '0;
-      qp_q            <= '0;
-      mode_q          <= '0;
-      blk_q           <= '0;
-      pcm_idx_q       <= '0;
-      prev_mode_q     <= '0;
       err_q           <= 1'b0;
       err_bits_q      <= '0;
       slice_err_q     <= 1'b0;
@@ -1133,7 +683,6 @@ module hv_mbsyn
             mb_addr_q     <= next_expected_q;
             mb_x_q        <= next_x_q;
             mb_y_q        <= next_y_q;
-            clear_mb();
             if (hdr_q.first_mb < next_expected_q) begin
               err_bits_q[ERR_SLICE_ORDER] <= 1'b1;
               slice_err_q                 <= 1'b1;
@@ -1166,7 +715,7 @@ module hv_mbsyn
           end
 
           ST_CALIGN: begin
-            if (!req.need || elem_done) begin
+            if (!own_req.need || elem_done) begin
               state_q <= ST_EINIT;
             end
           end
@@ -1182,7 +731,6 @@ module hv_mbsyn
           // ------------------------------------------------------------------
           // The other units may still be restoring, so hold before the first element
           ST_MB: begin
-            clear_mb();
             if (hold_i) begin
               state_q <= ST_MB;
             end else if (mb_addr_q >= pic_size_q) begin
@@ -1191,7 +739,7 @@ module hv_mbsyn
               state_q <= ST_SP;
             end else if (above_have_q) begin
               if (hdr_q.slice_type == SLICE_I) begin
-                state_q <= ST_MB_TYPE;
+                state_q <= ST_LAYER;
               end else if (cabac) begin
                 state_q <= ST_SKIP_FLAG;
               end else if (!run_read_q) begin
@@ -1199,7 +747,7 @@ module hv_mbsyn
               end else if (skip_left_q != '0) begin
                 state_q <= ST_SKIP_EMIT;
               end else begin
-                state_q <= ST_MB_TYPE;
+                state_q <= ST_LAYER;
               end
             end
           end
@@ -1236,7 +784,7 @@ module hv_mbsyn
               end else if (elem_value > 32'(pic_size_q - mb_addr_q)) begin
                 fail(ERR_SKIP_RUN);
               end else if (elem_value == 0) begin
-                state_q <= ST_MB_TYPE;
+                state_q <= ST_LAYER;
               end else begin
                 state_q <= ST_SKIP_EMIT;
               end
@@ -1250,7 +798,7 @@ module hv_mbsyn
               end else if (elem_value[0]) begin
                 state_q <= ST_SKIP_EMIT;
               end else begin
-                state_q <= ST_MB_TYPE;
+                state_q <= ST_LAYER;
               end
             end
           end
@@ -1272,188 +820,13 @@ module hv_mbsyn
           end
 
           // ------------------------------------------------------------------
-          // mb_type and intra prediction
+          // Macroblock layer in its own sequencer
           // ------------------------------------------------------------------
-          ST_MB_TYPE: begin
+          ST_LAYER: begin
             run_read_q <= 1'b0;
-            if (elem_done) begin
-              if (elem_err) begin
-                fail(elem_trunc ? ERR_TRUNCATED : ERR_SYNTAX);
-              end else if (mbt_inter) begin
-                mbc_q   <= slice_b ? MBC_B : MBC_P;
-                state_q <= ST_PRED;
-              end else if (elem_value > 32'(intra_base) + 32'sd25) begin
-                fail(ERR_SYNTAX);
-              end else if (elem_value == 32'(intra_base)) begin
-                mbc_q   <= MBC_I4X4;
-                state_q <= hdr_q.t8x8_mode ? ST_T8X8_I : ST_PREV_MODE;
-              end else if (elem_value == 32'(intra_base) + 32'sd25) begin
-                mbc_q   <= MBC_IPCM;
-                state_q <= ST_PCM_ALIGN;
-              end else begin
-                mbc_q      <= MBC_I16X16;
-                i16_mode_q <= i16_code[1:0];
-                cbp_q      <= {i16_chroma, (i16_code >= 5'd12) ? 4'hF : 4'h0};
-                state_q    <= ST_CHROMA;
-              end
-            end
-          end
-
-          ST_T8X8_I: begin
-            if (elem_done) begin
-              if (elem_err) begin
-                fail(ERR_SYNTAX);
-              end else begin
-                t8x8_q  <= elem_value[0];
-                mbc_q   <= elem_value[0] ? MBC_I8X8 : MBC_I4X4;
-                state_q <= ST_PREV_MODE;
-              end
-            end
-          end
-
-          ST_PREV_MODE: begin
-            if (elem_done) begin
-              if (elem_err) begin
-                fail(ERR_SYNTAX);
-              end else if (cabac && !elem_value[0]) begin
-                state_q <= ST_REM_MODE;
-              end else begin
-                prev_mode_q <= cabac ? 4'd8 : elem_value[3:0];
-                state_q     <= ST_MODE_SET;
-              end
-            end
-          end
-
-          ST_REM_MODE: begin
-            if (elem_done) begin
-              if (elem_err) begin
-                fail(ERR_SYNTAX);
-              end else begin
-                prev_mode_q <= {1'b0, elem_value[2:0]};
-                state_q     <= ST_MODE_SET;
-              end
-            end
-          end
-
-          ST_MODE_SET: begin
-            if (mode_bad) begin
-              fail(ERR_SYNTAX);
-            end else begin
-              if (t8x8_q) begin
-                for (int b = 0; b < 4; b++) begin
-                  mode_q[{blk_q[1:0], 2'(b)}] <= new_mode;
-                end
-              end else begin
-                mode_q[blk_q] <= new_mode;
-              end
-              blk_q <= blk_q + 1'b1;
-              if ((t8x8_q && blk_q == 4'd3) || blk_q == 4'd15) begin
-                blk_q   <= '0;
-                state_q <= ST_CHROMA;
-              end else begin
-                state_q <= ST_PREV_MODE;
-              end
-            end
-          end
-
-          ST_CHROMA: begin
-            if (elem_done) begin
-              if (elem_err || elem_value > 3 || chroma_bad || (mbc_q == MBC_I16X16 && i16_bad)) begin
-                fail(ERR_SYNTAX);
-              end else begin
-                chroma_mode_q <= elem_value[1:0];
-                state_q       <= (mbc_q == MBC_I16X16) ? ST_QPD : ST_CBP;
-              end
-            end
-          end
-
-          // Inter prediction syntax in its own sequencer
-          ST_PRED: begin
-            if (pred_fail) begin
-              fail(int'(pred_fail_bit));
-            end else if (pred_done) begin
-              state_q <= ST_CBP;
-            end
-          end
-
-          // ------------------------------------------------------------------
-          // coded_block_pattern, transform size, QP
-          // ------------------------------------------------------------------
-          ST_CBP: begin
-            if (elem_done) begin
-              if (elem_err || (!cabac && elem_value > 47)) begin
-                fail(ERR_SYNTAX);
-              end else begin
-                if (cabac) begin
-                  cbp_q <= elem_value[5:0];
-                end else if (cur_intra) begin
-                  cbp_q <= cbp_intra(elem_value[5:0]);
-                end else begin
-                  cbp_q <= cbp_inter(elem_value[5:0]);
-                end
-                state_q <= ST_T8X8_P;
-              end
-            end
-          end
-
-          ST_T8X8_P: begin
-            if (!t8x8_p_present) begin
-              state_q <= (cbp_q != 6'd0) ? ST_QPD : ST_RES;
-            end else if (elem_done) begin
-              if (elem_err) begin
-                fail(ERR_SYNTAX);
-              end else begin
-                t8x8_q  <= elem_value[0];
-                state_q <= ST_QPD;
-              end
-            end
-          end
-
-          ST_QPD: begin
-            if (elem_done) begin
-              if (elem_err || elem_value < -26 || elem_value > 25) begin
-                fail(ERR_SYNTAX);
-              end else begin
-                qpd_q   <= 7'(elem_value);
-                qp_q    <= qp_new;
-                state_q <= ST_RES;
-              end
-            end
-          end
-
-          // Residual blocks in their own sequencer
-          ST_RES: begin
-            if (res_fail) begin
-              fail(ERR_SYNTAX);
-            end else if (res_done) begin
-              state_q <= ST_EMIT;
-            end
-          end
-
-          // ------------------------------------------------------------------
-          // I_PCM
-          // ------------------------------------------------------------------
-          ST_PCM_ALIGN: begin
-            if (req.need && elem_done && elem_err) begin
-              fail(ERR_TRUNCATED);
-            end else if (!req.need || elem_done) begin
-              state_q <= ST_PCM;
-            end
-          end
-
-          ST_PCM: begin
-            if (elem_done && elem_err) begin
-              fail(ERR_TRUNCATED);
-            end else if (elem_done) begin
-              pcm_idx_q <= pcm_idx_q + 1'b1;
-              if (pcm_idx_q == 9'd383) begin
-                state_q <= cabac ? ST_PCM_INIT : ST_EMIT;
-              end
-            end
-          end
-
-          ST_PCM_INIT: begin
-            if (elem_done) begin
+            if (mb_fail) begin
+              fail(int'(mb_fail_bit));
+            end else if (mb_done) begin
               state_q <= ST_EMIT;
             end
           end
@@ -1465,8 +838,8 @@ module hv_mbsyn
             if (emit_mb) begin
               left_q        <= right;
               prev_valid_q  <= 1'b1;
-              prev_qpd_nz_q <= (qpd_q != '0);
-              qp_pred_q     <= qp_q;
+              prev_qpd_nz_q <= mb_qpd_nz;
+              qp_pred_q     <= mb_qp;
               advance();
               state_q <= ST_EOS;
             end
@@ -1567,7 +940,7 @@ module hv_mbsyn
                         && (err_bits_q != '0);
   assign err_o           = err_bits_q;
 
-  assign busy_o = (state_q != ST_IDLE) || syn_valid_q || pcm_valid_q || !sv_idle
+  assign busy_o = (state_q != ST_IDLE) || syn_valid_q || mb_busy || !sv_idle
                || (end_held_q && (job_end_i || stop_i));
 
   // ==========================================================================
@@ -1576,7 +949,6 @@ module hv_mbsyn
 
   `HV_ASSERT_HANDSHAKE(a_syn, syn_valid_o, syn_ready_i, syn_o)
   `HV_ASSERT_HANDSHAKE(a_se_req, se_req_valid_o && !stop_i, se_req_ready_i, se_req_o)
-  `HV_ASSERT_HANDSHAKE(a_pcm_wr, pcm_wr_valid_o && !stop_i, pcm_wr_ready_i, pcm_wr_o)
   `HV_ASSERT(a_one_requester, !(se_req_valid_o && res_req_valid_o))
   `HV_ASSERT(a_commit_room, !coef_commit_o || coef_room_i)
   `HV_ASSERT(a_mb_in_pic, !(emit_mb && !conceal_now) || mb_addr_q < pic_size_q)
