@@ -5,6 +5,7 @@
 from . import tables
 from .bitstream import BitReader
 from .cabac import Cabad
+from .syntax import B_SUB_TYPES, SUB_PARTS, b_mb_info
 
 SLICE_TYPE_CODE = {0: 5, 1: 6, 2: 7}
 
@@ -329,7 +330,9 @@ class StreamWriter:
         (disable_deblocking_filter_idc and the two offsets div2), qp, mbs
         (list of macroblock tuples): ('pcm', samples), ('skip',),
         ('p16', ref_idx[, (mvd_x, mvd_y)]), ('b16', pred, ref0, ref1),
-        ('direct',), ('bad_mb_type',), ('bad_ref', value), ('skip_run', count).
+        ('direct',), ('bad_mb_type',), ('bad_ref', value), ('skip_run', count),
+        ('bmb', mb_type, sub_types, refs, mvds) for any B mb_type 1 to 22 in
+        CAVLC, where refs and mvds are lists consumed in syntax order.
         """
         last_mb = len(pic['mbs']) if last_mb is None else last_mb
         bits = BitWriter()
@@ -472,6 +475,8 @@ class StreamWriter:
                         bits.se(0)
                         bits.se(0)
                 bits.ue(0)
+            elif kind == 'bmb':
+                self.b_mb_cavlc(bits, pic, mb)
             elif kind == 'bad_mb_type':
                 bits.ue(40)
             elif kind == 'bad_ref':
@@ -483,6 +488,39 @@ class StreamWriter:
         if run:
             bits.ue(run)
         bits.trailing()
+
+    @staticmethod
+    def b_mb_cavlc(bits, pic, mb):
+        """B macroblock with cbp 0: mb_type, sub_mb_types, ref_idx and mvd."""
+        _, mb_type, sub_types, refs, mvds = mb
+        refs, mvds = list(refs), list(mvds)
+        counts = (pic.get('num_ref', 1), pic.get('num_ref1', 1))
+        bits.ue(mb_type)
+        if mb_type == 22:
+            for value in sub_types:
+                bits.ue(value)
+            preds = [0 if B_SUB_TYPES[v] is None else B_SUB_TYPES[v][0] for v in sub_types]
+            shapes = [len(SUB_PARTS[0 if B_SUB_TYPES[v] is None else B_SUB_TYPES[v][1]])
+                      for v in sub_types]
+        else:
+            _, preds = b_mb_info(mb_type)
+            shapes = [1] * len(preds)
+        for lst in range(2):
+            for pred in preds:
+                if pred >> lst & 1 and counts[lst] > 1:
+                    ref = refs.pop(0) % counts[lst]
+                    if counts[lst] > 2:
+                        bits.ue(ref)
+                    else:
+                        bits.u(1, 1 - ref)
+        for lst in range(2):
+            for pred, count in zip(preds, shapes):
+                if pred >> lst & 1:
+                    for _ in range(count):
+                        mvd = mvds.pop(0)
+                        bits.se(mvd[0])
+                        bits.se(mvd[1])
+        bits.ue(0)
 
     def cabac_data(self, bits, pic, first_mb, mbs):
         while len(bits.bits) % 8:
