@@ -4,6 +4,7 @@
 # ===========================================================================
 
 import os
+import random
 import subprocess
 import sys
 
@@ -177,6 +178,49 @@ def explicit_b_stream():
     return bytes(writer.out)
 
 
+def b_macroblocks(seed, kinds):
+    """B picture: each entry is an mb_type, 's' skip, 'd' B_Direct_16x16 or a
+    tuple of four sub_mb_types for B_8x8, with random ref_idx and mvd."""
+    rng = random.Random(seed)
+    mbs = []
+    for kind in kinds:
+        refs = [rng.randrange(4) for _ in range(8)]
+        mvds = [(rng.randrange(-40, 41), rng.randrange(-40, 41)) for _ in range(32)]
+        if kind == 's':
+            mbs.append(('skip',))
+        elif kind == 'd':
+            mbs.append(('direct',))
+        elif isinstance(kind, tuple):
+            mbs.append(('bmb', 22, kind, refs, mvds))
+        else:
+            mbs.append(('bmb', kind, (), refs, mvds))
+    return mbs
+
+
+def b_syntax_stream():
+    # Every B mb_type and sub_mb_type, te() and ue() ref_idx in both lists
+    writer = StreamWriter(WIDTH, HEIGHT, poc_type=0, num_ref_frames=3,
+                          max_dec_frame_buffering=3)
+    writer.sps()
+    writer.pps(init_qp=30)
+    first = b_macroblocks(80, [1, 2, 3, 4, 's', 5, 6, 7, 8, 'd', 9, 10, 11, 12, 13, 14])
+    second = b_macroblocks(81, [15, 16, (0, 1, 2, 3), 17, 18, 's', (4, 5, 6, 7), 19,
+                                'd', 20, (8, 9, 10, 11), 21, 's', (12, 0, 3, 10),
+                                (9, 12, 0, 4), 2])
+    pics = [
+        picture(2, 0, 0, pcm_picture(82), idr=True, qp=30),
+        picture(0, 1, 12, mixed(83, '0P00P0000P0000P0'), qp=30),
+        picture(0, 2, 24, mixed(84, '01P10P0100P1010P'), num_ref=2, qp=30),
+        picture(1, 3, 4, first, ref=0, num_ref=3, num_ref1=2, spatial=1, qp=30),
+        picture(1, 3, 16, second, ref=0, num_ref=2, num_ref1=3, spatial=0, qp=30),
+        picture(1, 3, 20, second[8:] + second[:8], ref=0, num_ref=3, num_ref1=3,
+                spatial=1, qp=30),
+    ]
+    for pic in pics:
+        writer.slice(pic)
+    return bytes(writer.out)
+
+
 def pps_lists_stream():
     # cqm_custom with scaling lists in both parameter sets: the PPS leaves
     # lists out for fall-back rule B and asks for one default list
@@ -267,6 +311,7 @@ STREAMS = (
     ('mv_far_cavlc', lambda: far_stream(False), True),
     ('mv_far_cabac', lambda: far_stream(True), True),
     ('b_explicit', explicit_b_stream, True),
+    ('b_syntax', b_syntax_stream, True),
     ('cqm_pps', pps_lists_stream, True),
     ('errors_cavlc', error_stream, False),
     ('errors_cabac', cabac_error_stream, False),
