@@ -5,7 +5,7 @@
 from . import tables
 from .bitstream import BitReader
 from .cabac import Cabad
-from .syntax import B_SUB_TYPES, SUB_PARTS, b_mb_info
+from .syntax import B_SUB_TYPES, MB_PARTS, SUB_PARTS, b_mb_info, blk4
 
 SLICE_TYPE_CODE = {0: 5, 1: 6, 2: 7}
 
@@ -331,8 +331,9 @@ class StreamWriter:
         (list of macroblock tuples): ('pcm', samples), ('skip',),
         ('p16', ref_idx[, (mvd_x, mvd_y)]), ('b16', pred, ref0, ref1),
         ('direct',), ('bad_mb_type',), ('bad_ref', value), ('skip_run', count),
-        ('bmb', mb_type, sub_types, refs, mvds) for any B mb_type 1 to 22 in
-        CAVLC, where refs and mvds are lists consumed in syntax order.
+        ('bmb', mb_type, sub_types, refs, mvds) for any B mb_type 1 to 22,
+        where refs and mvds are lists consumed in syntax order. CABAC B
+        slices take only 'skip', 'direct' and 'bmb'.
         """
         last_mb = len(pic['mbs']) if last_mb is None else last_mb
         bits = BitWriter()
@@ -529,6 +530,9 @@ class StreamWriter:
         enc.model.init_contexts(pic['type'], 0, pic['qp'])
         kinds = {}
         slice_type = pic['type']
+        if slice_type == 1:
+            self.cabac_b_data(bits, enc, pic, first_mb, mbs)
+            return
         for offset, mb in enumerate(mbs):
             addr = first_mb + offset
             left = kinds.get(addr - 1) if addr % self.width else None
@@ -573,6 +577,156 @@ class StreamWriter:
             kinds[addr] = mb
             enc.terminate(1 if offset == len(mbs) - 1 else 0)
         bits.align_zero()
+
+    @staticmethod
+    def b_shape(mb):
+        """Partitions of a coded B macroblock as (rect, pred, sub rects) and the
+        8x8 blocks that are direct."""
+        if mb[0] == 'direct':
+            return [], [True] * 4
+        _, mb_type, sub_types, _, _ = mb
+        if mb_type != 22:
+            part, preds = b_mb_info(mb_type)
+            return [(rect, pred, [rect]) for rect, pred in zip(MB_PARTS[part], preds)], \
+                [False] * 4
+        parts = []
+        direct = []
+        for index, value in enumerate(sub_types):
+            x, y = 8 * (index & 1), 8 * (index >> 1)
+            direct.append(B_SUB_TYPES[value] is None)
+            if B_SUB_TYPES[value] is None:
+                parts.append(((x, y, 8, 8), 0, []))
+                continue
+            pred, sub = B_SUB_TYPES[value]
+            rects = [(x + sx, y + sy, w, h) for sx, sy, w, h in SUB_PARTS[sub]]
+            parts.append(((x, y, 8, 8), pred, rects))
+        return parts, direct
+
+    def cabac_b_data(self, bits, enc, pic, first_mb, mbs):
+        """B slice data with cbp 0, context increments of clause 9.3.3.1.1."""
+        counts = (pic.get('num_ref', 1), pic.get('num_ref1', 1))
+        done = {}
+        for offset, mb in enumerate(mbs):
+            addr = first_mb + offset
+            left = done.get(addr - 1) if addr % self.width else None
+            above = done.get(addr - self.width)
+            cur = {'skip': mb[0] == 'skip', 'direct16': mb[0] in ('skip', 'direct'),
+                   'ref': [[-1] * 4, [-1] * 4], 'direct8': [False] * 4,
+                   'mvd': [[(0, 0)] * 16, [(0, 0)] * 16], 'mb': mb}
+
+            def look(x, y, cur=cur, left=left, above=above):
+                if x < 0:
+                    return left, x + 16, y
+                if y < 0:
+                    return above, x, y + 16
+                return cur, x, y
+
+            inc = sum(1 for nb in (left, above) if nb is not None and not nb['skip'])
+            enc.decision(24 + inc, int(cur['skip']))
+            if not cur['skip']:
+                inc = sum(1 for nb in (left, above)
+                          if nb is not None and not nb['skip'] and not nb['direct16'])
+                mb_type = 0 if mb[0] == 'direct' else mb[1]
+                self.b_mb_type(enc, mb_type, inc)
+                parts, cur['direct8'] = self.b_shape(mb)
+                if mb_type == 22:
+                    for value in mb[2]:
+                        self.b_sub_type(enc, value)
+                refs = list(mb[3]) if mb[0] == 'bmb' else []
+                mvds = list(mb[4]) if mb[0] == 'bmb' else []
+                for lst in range(2):
+                    for rect, pred, _ in parts:
+                        if not pred >> lst & 1:
+                            continue
+                        ref = 0
+                        if counts[lst] > 1:
+                            ref = refs.pop(0) % counts[lst]
+                            inc = 0
+                            for weight, (nx, ny) in ((1, (rect[0] - 1, rect[1])),
+                                                     (2, (rect[0], rect[1] - 1))):
+                                nb, xw, yw = look(nx, ny)
+                                b8 = 2 * (yw >> 3) + (xw >> 3)
+                                if nb is not None and not nb['direct16'] \
+                                        and not nb['direct8'][b8] and nb['ref'][lst][b8] > 0:
+                                    inc += weight
+                            ctx = 54 + inc
+                            for index in range(ref):
+                                enc.decision(ctx, 1)
+                                ctx = 54 + (4 if index == 0 else 5)
+                            enc.decision(ctx, 0)
+                        for b8 in range(4):
+                            bx, by = 8 * (b8 & 1), 8 * (b8 >> 1)
+                            if rect[0] <= bx < rect[0] + rect[2] and rect[1] <= by < rect[1] + rect[3]:
+                                cur['ref'][lst][b8] = ref
+                for lst in range(2):
+                    for _, pred, rects in parts:
+                        if not pred >> lst & 1:
+                            continue
+                        for x, y, w, h in rects:
+                            mvd = mvds.pop(0)
+                            for comp, base in ((0, 40), (1, 47)):
+                                total = 0
+                                for nx, ny in ((x - 1, y), (x, y - 1)):
+                                    nb, xw, yw = look(nx, ny)
+                                    if nb is not None:
+                                        total += abs(nb['mvd'][lst][blk4(xw, yw)][comp])
+                                enc.mvd(base, 0 if total < 3 else (2 if total > 32 else 1),
+                                        mvd[comp])
+                            for by in range(y, y + h, 4):
+                                for bx in range(x, x + w, 4):
+                                    cur['mvd'][lst][blk4(bx, by)] = mvd
+                self.cbp_zero(enc, left['mb'] if left else None, above['mb'] if above else None)
+            done[addr] = cur
+            enc.terminate(1 if offset == len(mbs) - 1 else 0)
+        bits.align_zero()
+
+    @staticmethod
+    def b_mb_type(enc, value, inc):
+        """mb_type of B slices, 1 to 22, in the binarization of Table 9-37."""
+        enc.decision(27 + inc, int(value != 0))
+        if value == 0:
+            return
+        enc.decision(30, int(value > 2))
+        if value <= 2:
+            enc.decision(32, value - 1)
+            return
+        if value <= 10:
+            code, extra = value - 3, None
+        elif value == 11:
+            code, extra = 14, None
+        elif value == 22:
+            code, extra = 15, None
+        else:
+            code, extra = (value + 4) >> 1, (value + 4) & 1
+        enc.decision(31, code >> 3)
+        for shift in (2, 1, 0):
+            enc.decision(32, (code >> shift) & 1)
+        if extra is not None:
+            enc.decision(32, extra)
+
+    @staticmethod
+    def b_sub_type(enc, value):
+        """sub_mb_type of B slices in the binarization of Table 9-38."""
+        enc.decision(36, int(value != 0))
+        if value == 0:
+            return
+        enc.decision(37, int(value > 2))
+        if value <= 2:
+            enc.decision(39, value - 1)
+            return
+        if value <= 6:
+            enc.decision(38, 0)
+            enc.decision(39, (value - 3) >> 1)
+            enc.decision(39, (value - 3) & 1)
+        elif value <= 10:
+            enc.decision(38, 1)
+            enc.decision(39, 0)
+            enc.decision(39, (value - 7) >> 1)
+            enc.decision(39, (value - 7) & 1)
+        else:
+            enc.decision(38, 1)
+            enc.decision(39, 1)
+            enc.decision(39, value - 11)
 
     @staticmethod
     def cbp_zero(enc, left, above):
