@@ -22,7 +22,8 @@ MB_LIMIT = 20
 # that also get pixel dumps. mv_far_cabac decodes to the same pixels as
 # mv_far_cavlc, so it gets none past its first picture.
 FULL = {'mv_far_cavlc': 6, 'mv_far_cabac': 1, 'b_explicit': 4, 'errors_cavlc': 2,
-        'errors_cabac': 2, 'b_syntax': 3}
+        'errors_cabac': 2, 'b_syntax': 3,
+        'b_syntax_cabac': 3}
 
 # Streams past MB_LIMIT that still get macroblock dumps up to their first P
 # and B pictures, with the pictures that also get pixel dumps

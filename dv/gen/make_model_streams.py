@@ -197,9 +197,9 @@ def b_macroblocks(seed, kinds):
     return mbs
 
 
-def b_syntax_stream():
+def b_syntax_stream(cabac):
     # Every B mb_type and sub_mb_type, te() and ue() ref_idx in both lists
-    writer = StreamWriter(WIDTH, HEIGHT, poc_type=0, num_ref_frames=3,
+    writer = StreamWriter(WIDTH, HEIGHT, cabac=cabac, poc_type=0, num_ref_frames=3,
                           max_dec_frame_buffering=3)
     writer.sps()
     writer.pps(init_qp=30)
@@ -311,7 +311,8 @@ STREAMS = (
     ('mv_far_cavlc', lambda: far_stream(False), True),
     ('mv_far_cabac', lambda: far_stream(True), True),
     ('b_explicit', explicit_b_stream, True),
-    ('b_syntax', b_syntax_stream, True),
+    ('b_syntax', lambda: b_syntax_stream(False), True),
+    ('b_syntax_cabac', lambda: b_syntax_stream(True), True),
     ('cqm_pps', pps_lists_stream, True),
     ('errors_cavlc', error_stream, False),
     ('errors_cabac', cabac_error_stream, False),
