@@ -276,6 +276,7 @@ module hv_mbsyn_mb
   // ==========================================================================
 
   logic            intra_start;
+  logic            intra_i16;
   logic            intra_done;
   logic            intra_fail;
   logic [3:0]      intra_blk;
@@ -305,7 +306,7 @@ module hv_mbsyn_mb
     .slice_aux_i     (slice_aux),
     .clear_i         (clear_i),
     .start_i         (intra_start),
-    .i16_i           (rsp_i.value != 32'(intra_base)),
+    .i16_i           (intra_i16),
     .i16_mode_i      (i16_mode_q),
     .done_o          (intra_done),
     .fail_o          (intra_fail),
@@ -482,6 +483,7 @@ module hv_mbsyn_mb
   assign pred_start  = type_ok && type_inter;
   assign intra_start = type_ok && !type_inter && rsp_i.value <= 32'(intra_base) + 32'sd24;
   assign pcm_start   = type_ok && rsp_i.value == 32'(intra_base) + 32'sd25;
+  assign intra_i16   = (rsp_i.value != 32'(intra_base));
 
   // ==========================================================================
   // Element checks
