@@ -40,6 +40,7 @@ rtl/estage/hv_mbsyn_rec.sv
 rtl/estage/hv_mbsyn_intra.sv
 rtl/estage/hv_mbsyn_pcm.sv
 rtl/estage/hv_mbsyn_mb.sv
+rtl/estage/hv_mbsyn_out.sv
 rtl/estage/hv_mbsyn_save.sv
 rtl/estage/hv_mbsyn.sv
 rtl/estage/hv_mvp_pred.sv

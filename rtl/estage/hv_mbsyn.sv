@@ -179,10 +179,6 @@ module hv_mbsyn
 
   // Output record
   logic                       syn_valid_q;
-  mb_syn_t                    syn_q;
-  above_win_t                 syn_above_q;
-  syn_edge_t                  syn_edge_q;
-  slice_hdr_t                 syn_hdr_q;
   logic                       out_free;
 
   assign cabac    = hdr_q.cabac;
@@ -192,25 +188,45 @@ module hv_mbsyn
   // Element transport
   // ==========================================================================
 
-  elem_req_t          own_req;
+  slice_req_e         slice_req;
   elem_req_t          mb_req;
-  elem_req_t          req;
   elem_rsp_t          rsp;
   elem_rsp_t          mb_rsp;
+  logic               req_need;
   logic               elem_done;
   logic signed [31:0] elem_value;
   logic               elem_err;
   logic               elem_trunc;
   logic [1:0]         skip_inc;
 
-  assign req = (state_q == ST_LAYER) ? mb_req : own_req;
+  always_comb begin
+    unique case (state_q)
+      ST_CINIT:     slice_req = SR_INIT;
+      ST_CALIGN:    slice_req = SR_ALIGN;
+      ST_EINIT:     slice_req = SR_ENGINE;
+      ST_SKIP_RUN:  slice_req = SR_RUN;
+      ST_SKIP_FLAG: slice_req = SR_SKIP;
+      ST_EOS:       slice_req = SR_EOS;
+      ST_LAYER:     slice_req = SR_LAYER;
+      default:      slice_req = SR_NONE;
+    endcase
+  end
 
   hv_mbsyn_elem u_elem (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
     .stop_i         (stop_i),
-    .req_i          (req),
+    .slice_req_i    (slice_req),
+    .slice_type_i   (hdr_q.slice_type),
+    .cabac_i        (cabac),
+    .init_idc_i     (hdr_q.cabac_init_idc),
+    .slice_qp_i     (hdr_q.slice_qp),
+    .bit_ofs_i      (br_view_i.bit_ofs),
+    .skip_inc_i     (skip_inc),
+    .mb_req_i       (mb_req),
+    .need_o         (req_need),
     .rsp_o          (rsp),
+    .mb_rsp_o       (mb_rsp),
     .br_valid_i     (br_valid_i),
     .br_bits_i      (br_view_i.bits),
     .br_at_end_i    (br_view_i.at_end),
@@ -231,54 +247,6 @@ module hv_mbsyn
   assign elem_value     = rsp.value;
   assign elem_err       = rsp.err;
   assign elem_trunc     = rsp.trunc;
-
-  always_comb begin
-    mb_rsp      = rsp;
-    mb_rsp.done = rsp.done && (state_q == ST_LAYER);
-  end
-
-  // Requests of the slice-level sequencer
-  always_comb begin
-    own_req             = '0;
-    own_req.from_reader = !cabac;
-    own_req.code        = CV_UE;
-    own_req.nbits       = 6'd1;
-    own_req.te_max      = 6'd1;
-    own_req.kind        = SE_MB_SKIP;
-    unique case (state_q)
-      ST_CINIT: begin
-        own_req.need        = 1'b1;
-        own_req.from_reader = 1'b0;
-        own_req.kind        = SE_SLICE_INIT;
-        own_req.aux         = {6'd0, hdr_q.slice_type, hdr_q.cabac_init_idc, hdr_q.slice_qp};
-      end
-      ST_CALIGN: begin
-        own_req.need        = (br_view_i.bit_ofs != 3'd0);
-        own_req.from_reader = 1'b1;
-        own_req.code        = CV_BITS;
-        own_req.nbits       = 6'(4'd8 - {1'b0, br_view_i.bit_ofs});
-      end
-      ST_EINIT: begin
-        own_req.need        = 1'b1;
-        own_req.from_reader = 1'b0;
-        own_req.kind        = SE_ENGINE_INIT;
-      end
-      ST_SKIP_RUN: begin
-        own_req.need        = 1'b1;
-        own_req.from_reader = 1'b1;
-      end
-      ST_SKIP_FLAG: begin
-        own_req.need = 1'b1;
-        own_req.aux  = {14'd0, hdr_q.slice_type};
-        own_req.inc  = 3'(skip_inc);
-      end
-      ST_EOS: begin
-        own_req.need = cabac;
-        own_req.kind = SE_END_OF_SLICE;
-      end
-      default: ;
-    endcase
-  end
 
   // ==========================================================================
   // Macroblock layer
@@ -355,41 +323,27 @@ module hv_mbsyn
   logic       hold_end;
   rec_kind_e  marker_kind;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      syn_valid_q <= 1'b0;
-      syn_q       <= '0;
-      syn_above_q <= '0;
-      syn_edge_q  <= '0;
-      syn_hdr_q   <= '0;
-    end else if (emit_mb) begin
-      syn_hdr_q   <= hdr_q;
-      syn_valid_q <= 1'b1;
-      syn_q       <= rec;
-      syn_above_q <= (state_q == ST_GAP || state_q == ST_FLUSH) ? '0 : above_q;
-      syn_edge_q  <= bottom;
-    end else if (emit_marker) begin
-      syn_valid_q          <= 1'b1;
-      syn_q                <= '0;
-      syn_q.hdr.kind       <= marker_kind;
-      syn_q.hdr.ctx        <= hdr_q.ctx;
-      syn_q.hdr.sp_tag     <= hdr_q.sp_tag;
-      syn_q.hdr.mb_x       <= mb_x_q;
-      syn_q.hdr.mb_y       <= mb_y_q;
-      syn_q.slice_id       <= hdr_q.slice_id;
-      syn_above_q          <= '0;
-      syn_edge_q           <= '0;
-      syn_hdr_q            <= hdr_q;
-    end else if (syn_ready_i) begin
-      syn_valid_q <= 1'b0;
-    end
-  end
+  hv_mbsyn_out u_out (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .emit_mb_i     (emit_mb),
+    .emit_marker_i (emit_marker),
+    .marker_kind_i (marker_kind),
+    .rec_i         (rec),
+    .above_i       ((state_q == ST_GAP || state_q == ST_FLUSH) ? '0 : above_q),
+    .edge_i        (bottom),
+    .hdr_i         (hdr_q),
+    .mb_x_i        (mb_x_q),
+    .mb_y_i        (mb_y_q),
+    .syn_valid_o   (syn_valid_q),
+    .syn_ready_i   (syn_ready_i),
+    .syn_o         (syn_o),
+    .syn_above_o   (syn_above_o),
+    .syn_edge_o    (syn_edge_o),
+    .syn_hdr_o     (syn_hdr_o)
+  );
 
   assign syn_valid_o = syn_valid_q;
-  assign syn_o       = syn_q;
-  assign syn_above_o = syn_above_q;
-  assign syn_edge_o  = syn_edge_q;
-  assign syn_hdr_o   = syn_hdr_q;
   assign cur_hdr_o   = hdr_q;
 
   // ==========================================================================
@@ -715,7 +669,7 @@ module hv_mbsyn
           end
 
           ST_CALIGN: begin
-            if (!own_req.need || elem_done) begin
+            if (!req_need || elem_done) begin
               state_q <= ST_EINIT;
             end
           end

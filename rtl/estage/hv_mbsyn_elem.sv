@@ -12,9 +12,18 @@ module hv_mbsyn_elem
   input  logic                  rst_ni,
   input  logic                  stop_i,
 
-  // Request of the active sequencer
-  input  elem_req_t             req_i,
+  // Slice-level requests, or the macroblock layer's
+  input  slice_req_e            slice_req_i,
+  input  slice_type_e           slice_type_i,
+  input  logic                  cabac_i,
+  input  logic [1:0]            init_idc_i,
+  input  logic [QP_W-1:0]       slice_qp_i,
+  input  logic [2:0]            bit_ofs_i,
+  input  logic [1:0]            skip_inc_i,
+  input  elem_req_t             mb_req_i,
+  output logic                  need_o,
   output elem_rsp_t             rsp_o,
+  output elem_rsp_t             mb_rsp_o,
 
   // Bit reader
   input  logic                  br_valid_i,
@@ -35,9 +44,60 @@ module hv_mbsyn_elem
 );
 
   logic               sent_q;
+  elem_req_t          own_req;
+  elem_req_t          req_i;
   logic signed [31:0] cv_value;
   logic [5:0]         cv_len;
   logic               cv_err;
+
+  // ==========================================================================
+  // Requests
+  // ==========================================================================
+
+  always_comb begin
+    own_req             = '0;
+    own_req.from_reader = !cabac_i;
+    own_req.code        = CV_UE;
+    own_req.nbits       = 6'd1;
+    own_req.te_max      = 6'd1;
+    own_req.kind        = SE_MB_SKIP;
+    unique case (slice_req_i)
+      SR_INIT: begin
+        own_req.need        = 1'b1;
+        own_req.from_reader = 1'b0;
+        own_req.kind        = SE_SLICE_INIT;
+        own_req.aux         = {6'd0, slice_type_i, init_idc_i, slice_qp_i};
+      end
+      SR_ALIGN: begin
+        own_req.need        = (bit_ofs_i != 3'd0);
+        own_req.from_reader = 1'b1;
+        own_req.code        = CV_BITS;
+        own_req.nbits       = 6'(4'd8 - {1'b0, bit_ofs_i});
+      end
+      SR_ENGINE: begin
+        own_req.need        = 1'b1;
+        own_req.from_reader = 1'b0;
+        own_req.kind        = SE_ENGINE_INIT;
+      end
+      SR_RUN: begin
+        own_req.need        = 1'b1;
+        own_req.from_reader = 1'b1;
+      end
+      SR_SKIP: begin
+        own_req.need = 1'b1;
+        own_req.aux  = {14'd0, slice_type_i};
+        own_req.inc  = 3'(skip_inc_i);
+      end
+      SR_EOS: begin
+        own_req.need = cabac_i;
+        own_req.kind = SE_END_OF_SLICE;
+      end
+      default: ;
+    endcase
+  end
+
+  assign req_i  = (slice_req_i == SR_LAYER) ? mb_req_i : own_req;
+  assign need_o = req_i.need;
 
   hv_mbsyn_expg u_expg (
     .clk_i    (clk_i),
@@ -69,6 +129,11 @@ module hv_mbsyn_elem
         rsp_o.err   = se_err_i;
       end
     end
+  end
+
+  always_comb begin
+    mb_rsp_o      = rsp_o;
+    mb_rsp_o.done = rsp_o.done && (slice_req_i == SR_LAYER);
   end
 
   assign se_req_valid_o = req_i.need && !req_i.from_reader && !sent_q && !stop_i;

@@ -85,6 +85,18 @@ package hv_mbsyn_pkg;
     CV_BITS
   } cv_code_e;
 
+  // Requests of the slice-level sequencer, or the macroblock layer's own
+  typedef enum logic [2:0] {
+    SR_NONE,
+    SR_INIT,
+    SR_ALIGN,
+    SR_ENGINE,
+    SR_RUN,
+    SR_SKIP,
+    SR_EOS,
+    SR_LAYER
+  } slice_req_e;
+
   // Element request of one sequencer and its completion
   typedef struct packed {
     logic                              need;
