@@ -16,15 +16,14 @@ Motion compensation in the pipeline         ``hv_mc`` is built and passes its ow
                                             port for it. R holds an inter record until then,
                                             so P and B pictures do not decode through the
                                             top level
-B slices in the E stage                     ``hv_mbsyn`` treats a B slice as a syntax error.
-                                            Spatial and temporal direct, implicit weights and
-                                            B-slice motion-vector prediction are not built.
-                                            ``hv_cabad`` and ``hv_picmgr`` already handle B
+B-slice motion in the E stage               ``hv_mbsyn`` decodes every B macroblock and
+                                            marks its direct blocks, but spatial and temporal
+                                            direct, implicit weights and B-slice
+                                            motion-vector prediction in ``hv_mvp`` are not
+                                            built
 Concealment copy from a reference picture   Needs motion compensation. Concealed macroblocks
                                             are filled with 128 when list 0 is empty, and the
                                             most recent DPB reference is not used as fallback
-Concealment of the slice tail               Macroblocks that no slice covers after an error
-                                            are concealed only by a following slice's gap
 E save of the slice parameter entry image   The entry stays allocated while a context is
                                             switched out in mid-slice, so more than seven such
                                             contexts exhaust the table and stall E
@@ -63,8 +62,6 @@ Test                                Reason
                                     refused when the SPS is activated (section 4.6 of the
                                     interface specification), and the next job then stops the
                                     front end on an assertion
-``top/corrupt_alone``               After a corrupted slice the rest of the slice is not
-                                    concealed (2 decoded and 1 concealed of 16)
 ``picmgr/manyslots``                With 16 slots and a DPB size of 10, the picture manager
                                     reports no free slot after the release at job 7 and fails
                                     job 8. The cause is not found yet. The picture manager's
@@ -138,6 +135,21 @@ design, and are not fixed.
   waived in ``dv/mutants/waivers.txt``).
 - ``.ci/run`` took about 25 minutes on an 8-core machine, above the
   ten-minute aim, mostly because every mutant rebuilds its testbench.
-- Verible formatting has not been applied. ``hv_mbsyn.sv``,
-  ``hv_picmgr.sv``, ``hv_bsfe.sv`` and ``hv_bsfe_parse_ps.sv`` are past the
-  600-line split guideline.
+- Verible formatting has not been applied. ``hv_picmgr.sv``,
+  ``hv_bsfe.sv`` and ``hv_bsfe_parse_ps.sv`` are past the 600-line split
+  guideline, and ``hv_mbsyn.sv`` holds about 670 lines of logic besides its
+  port list, 125 of them port connections of its submodules.
+- A slice that ends short of the picture end holds its end marker in
+  ``hv_mbsyn`` until the next slice arrives or the job ends, so that the
+  macroblocks after it are concealed under its own slice parameters. Its
+  slice parameter entry stays allocated for that time.
+- ``hv_mbsyn`` sets MISSING_MB only for macroblocks concealed up to the
+  picture end (at the job end or at the next picture), as the interface
+  specification defines the bit. The Python model also sets it for a gap
+  before a slice, so job error bits of such a stream differ from the
+  model's.
+- ``hv_mbsyn`` accepts an mvd from -32768 to 32767, while the model refuses
+  one outside -8192 to 8191.
+- The above record of the E stage (``edge_t``) has 355 of its 512 bits in
+  use after the B-slice context fields were added to the syntax edge, which
+  leaves 157 bits for the list-1 motion of the MVP edge.

@@ -72,6 +72,15 @@ nonzero mb_qp_delta (R1)
 CABAC slices ending in cabac_zero_words                            cabad/zero_words
 Bins per cycle on a residual-heavy intra stream                    cabad/rate_qp0
 Macroblock records of every stream against the model               mbsyn/*
+Every B mb_type and sub_mb_type, ref_idx of both lists in te()     mbsyn/b_syntax,
+and ue(), in CAVLC and CABAC                                       b_syntax_cabac
+CABAC context increments of B elements from both lists'            mbsyn/b_syntax_cabac,
+neighbours, B_Skip and B_Direct_16x16 neighbours as absent         b_spatial, b_pyramid
+B records with a switch at every switch point                      mbsyn/switch_b_*
+Rest of a slice concealed after an error, picture completed        mbsyn/errors_cavlc,
+                                                                   top/corrupt_alone
+Picture tail concealed at the next picture or the job end,         mbsyn/tail_*
+with MISSING_MB
 Motion vectors, reference slots and BS against the model           mvp/*
 Records with a switch at every switch point equal the unswitched   estage/switch_cabac
 records (R1, R2)
