@@ -23,7 +23,7 @@ MB_LIMIT = 20
 # mv_far_cavlc, so it gets none past its first picture.
 FULL = {'mv_far_cavlc': 6, 'mv_far_cabac': 1, 'b_explicit': 4, 'errors_cavlc': 2,
         'errors_cabac': 2, 'b_pyramid_qcif': 0, 'b_long_term': 0,
-        'pskip_nb': 3, 'b_edges': 0}
+        'pskip_nb': 3, 'b_edges': 0, 'b_syntax': 3, 'b_syntax_cabac': 3}
 
 
 def dump(stream):
@@ -36,8 +36,8 @@ def dump(stream):
     frames = probe.decode(data)
     mbs = frames[0].width_mbs * frames[0].height_mbs if frames else 1
     types = {f.headers[0].slice_type: f.index for f in reversed(frames) if f.headers}
-    pictures = max(types.values(), default=0) + 1 if mbs <= MB_LIMIT else 0
-    px_pictures = pictures
+    pictures = max(types.values(), default=0) + 1 if mbs <= MB_LIMIT or name in LARGE else 0
+    px_pictures = LARGE.get(name, pictures)
     if name in FULL:
         pictures = len(frames)
         px_pictures = FULL[name]
