@@ -36,8 +36,8 @@ def dump(stream):
     frames = probe.decode(data)
     mbs = frames[0].width_mbs * frames[0].height_mbs if frames else 1
     types = {f.headers[0].slice_type: f.index for f in reversed(frames) if f.headers}
-    pictures = max(types.values(), default=0) + 1 if mbs <= MB_LIMIT or name in LARGE else 0
-    px_pictures = LARGE.get(name, pictures)
+    pictures = max(types.values(), default=0) + 1 if mbs <= MB_LIMIT else 0
+    px_pictures = pictures
     if name in FULL:
         pictures = len(frames)
         px_pictures = FULL[name]
