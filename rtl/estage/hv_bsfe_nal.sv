@@ -185,9 +185,15 @@ module hv_bsfe_nal
           held_last_q    <= 1'b1;
         end else begin
           // A unit with no byte left shows its end as one zero byte, placed
-          // so that the search resumes at the first byte not yet emitted
+          // so that the search resumes at the first zero of the start code.
+          // Eager output may have passed those zeros on already, so the
+          // place comes from the zero count rather than the pending run.
           marker_q     <= 1'b1;
-          marker_ofs_q <= ((run_q != '0) ? run_ofs_q : byte_ofs_i) - 1'b1;
+          if (take) begin
+            marker_ofs_q <= byte_ofs_i - OFS_W'(zeros_q) - 1'b1;
+          end else begin
+            marker_ofs_q <= ((run_q != '0) ? run_ofs_q : byte_ofs_i) - 1'b1;
+          end
         end
       end else if (in_nal_q && first_q && done_i && !byte_valid_i) begin
         in_nal_q <= 1'b0;
