@@ -406,8 +406,12 @@ module tb_picmgr;
     eos       = j.eos;
     errs      = j.errs;
     fail      = j.fail;
+    // The SLOTS register holds the count that the front end passes on
     foreach (reqs[n]) begin
       reqs[n].slice.ctx = CTX_W'(ctx);
+      if (reqs[n].kind == PM_SLICE) begin
+        ctx_cfg[ctx].slot_count = reqs[n].slice.slot_count;
+      end
     end
     all_errs = 0;
     opened   = 1'b0;
