@@ -42,6 +42,7 @@
 #define HV_DRAM_ROW_LO_SHIFT    16
 #define HV_DRAM_ROW_LO_MASK     0x001F0000u
 #define HV_DRAM_MAP_RESET       0x0010020Du
+#define HV_DRAM_BANK_LO_MIN     8u
 
 // ============================================================================
 // Context pages

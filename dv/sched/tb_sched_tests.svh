@@ -136,6 +136,10 @@ task automatic test_config();
   drv.write_reg(CREG_ERROR, 32'hFFFF_FFFF);
 
   // A smaller pattern block makes the same stride legal
+  regs.write(REG_DRAM_MAP, 32'h0010_0007);
+  regs.check(REG_DRAM_MAP, "DRAM_MAP with bank_lo 7");
+  regs.write(REG_DRAM_MAP, 32'h0010_0000);
+  regs.check(REG_DRAM_MAP, "DRAM_MAP with bank_lo 0");
   regs.write(REG_DRAM_MAP, 32'h0010_000C);
   regs.check(REG_DRAM_MAP, "DRAM_MAP while idle");
   drv.enable_ctx();

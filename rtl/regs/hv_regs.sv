@@ -71,6 +71,7 @@ module hv_regs
   localparam logic [7:0]  SWITCH_N_RESET = 8'd16;
   localparam logic [19:0] QUANTUM_RESET  = 20'd2048;
   localparam dram_map_t   DRAM_MAP_RESET = '{bank_lo: 5'd13, bank_w_m1: 2'd2, row_lo: 5'd16};
+  localparam logic [4:0]  BANK_LO_MIN    = 5'd8;
   localparam int unsigned CTX_PAGES      = NUM_CTX;
   localparam logic [7:0]  FIRST_PAGE     = CTX_PAGE_BASE[15:8];
 
@@ -279,7 +280,7 @@ module hv_regs
           REG_SWITCH_N[7:0]: switch_n_q <= wdata[7:0];
           REG_QUANTUM[7:0]:  quantum_q <= wdata[19:0];
           REG_DRAM_MAP[7:0]: begin
-            if (all_idle) begin
+            if (all_idle && wdata[4:0] >= BANK_LO_MIN) begin
               dram_map_q.bank_lo   <= wdata[4:0];
               dram_map_q.bank_w_m1 <= wdata[9:8];
               dram_map_q.row_lo    <= wdata[20:16];
