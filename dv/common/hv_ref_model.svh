@@ -161,7 +161,7 @@ class hv_reg_model;
       REG_CTRL:       glb_ctrl = data & 32'h1;
       REG_SWITCH_N:   switch_n = data & 32'hFF;
       REG_QUANTUM:    quantum = data & 32'hF_FFFF;
-      REG_DRAM_MAP:   if (all_idle()) dram_map = data & 32'h001F_031F;
+      REG_DRAM_MAP:   if (all_idle() && data[4:0] >= 8) dram_map = data & 32'h001F_031F;
       REG_IRQ_ENABLE: irq_enable = data;
       default:        ;
     endcase
