@@ -330,6 +330,8 @@ module tb_picmgr;
     for (int c = 0; c < NUM_CTX; c++) begin
       ctx_cfg[c].win[WIN_WORK].base = PAGE_W'((WORK_ADDR >> 12) + 64 * c);
       ctx_cfg[c].win[WIN_WORK].size = PAGE_W'(WK_SIZE >> 12);
+      ctx_cfg[c].win[WIN_FRAME].size = PAGE_W'(NUM_SLOTS * 1024);
+      ctx_cfg[c].slot_stride         = PAGE_W'(1024);
       ctx_cfg[c].slot_count         = 6'd8;
     end
     glb_cfg                     = '0;

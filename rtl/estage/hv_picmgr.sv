@@ -163,6 +163,8 @@ module hv_picmgr
 
   // Picture start
   logic [15:0]        pic_mbs_q;
+  logic [PAGE_W+5:0]  slot_pages_q;
+  logic               slots_fit;
   logic [20:0]        dpb_acc_q;
   logic [4:0]         dpb_n_q;
   logic [15:0]        gap_fn_q;
@@ -215,6 +217,10 @@ module hv_picmgr
   assign sl        = req_q.slice;
   assign sps       = req_q.slice.sps;
   assign work_base = {cfg.win[WIN_WORK].base, 12'h000};
+
+  // Every slot inside the frame-store window, each of 512 bytes a macroblock
+  assign slots_fit = (slot_pages_q <= (PAGE_W+6)'(cfg.win[WIN_FRAME].size))
+                  && ({cfg.slot_stride, 3'b000} >= (PAGE_W+3)'(pic_mbs_q));
   assign max_frame_num = 17'd1 << sps.log2_max_frame_num;
 
   // ==========================================================================
@@ -569,6 +575,7 @@ module hv_picmgr
       group1_q      <= '0;
       emit_idx_q    <= '0;
       pic_mbs_q     <= '0;
+      slot_pages_q  <= '0;
       dpb_acc_q     <= '0;
       dpb_n_q       <= '0;
       gap_fn_q      <= '0;
@@ -686,7 +693,8 @@ module hv_picmgr
         // ====================================================================
 
         M_ACT: begin
-          pic_mbs_q <= 16'({8'b0, sps.width_mbs_m1} + 16'd1) * 16'({8'b0, sps.height_mbs_m1} + 16'd1);
+          pic_mbs_q    <= 16'({8'b0, sps.width_mbs_m1} + 16'd1) * 16'({8'b0, sps.height_mbs_m1} + 16'd1);
+          slot_pages_q <= (PAGE_W+6)'(cfg.slot_count) * (PAGE_W+6)'(cfg.slot_stride);
           dpb_n_q   <= 5'd16;
           if (sps.oversize || sps.height_mbs_m1 > 8'(MAX_HEIGHT_MBS - 1)) begin
             errors_q[ERR_SPS_LIMIT] <= 1'b1;
@@ -707,7 +715,8 @@ module hv_picmgr
             dpb_acc_q <= '0;
             st_q.dpb_size <= sps.restriction ? sps.max_dec_buffering : dpb_n_q;
             if (sps.max_num_ref_frames > (sps.restriction ? sps.max_dec_buffering : dpb_n_q)
-                || 6'(sps.restriction ? sps.max_dec_buffering : dpb_n_q) + 6'd1 > sl.slot_count) begin
+                || 6'(sps.restriction ? sps.max_dec_buffering : dpb_n_q) + 6'd1 > sl.slot_count
+                || !slots_fit) begin
               errors_q[ERR_SPS_LIMIT] <= 1'b1;
               fail_q                  <= 1'b1;
               state_q                 <= M_RSP;
