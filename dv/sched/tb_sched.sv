@@ -318,6 +318,9 @@ module tb_sched;
                  ));
         tb_check(actual[0][11:8] == (halt_intent[c] ? JOB_HALTED : JOB_ABORTED), $sformatf(
                  "context %0d drained job status %0d", c, actual[0][11:8]));
+        tb_check(actual[0][31:16] == 16'(drain_errors[c]), $sformatf(
+                 "context %0d drained job errors %h, expected %h", c, actual[0][31:16],
+                 drain_errors[c]));
         u_estage.in_job[c] = 0;
         return;
       end
@@ -466,6 +469,7 @@ module tb_sched;
     cycles_per_mb[c]   = mb_cycles;
     outputs_per_job[c] = 1;
     halt_intent[c]     = 0;
+    drain_errors[c]    = '0;
     drv.enable_ctx();
   endtask
 

@@ -222,7 +222,7 @@ module tb_sched_estage
           if (stop_seen) begin
             begin_end(JOB_TIMEOUT, ERR_W'(1) << ERR_TIMEOUT);
           end else if (count == 0 && drain_i[ctx]) begin
-            begin_end(halt_intent[ctx] ? JOB_HALTED : JOB_ABORTED, '0);
+            begin_end(halt_intent[ctx] ? JOB_HALTED : JOB_ABORTED, drain_errors[ctx]);
           end else if (count == 0) begin
             state = E_RUN;
             count = cycles_per_mb[ctx];
@@ -240,7 +240,7 @@ module tb_sched_estage
             if (first_mb_time[ctx] == 0) first_mb_time[ctx] = now;
             pending_until[ctx] = now + urange(50, write_tail_max);
             if (drain_i[ctx]) begin
-              begin_end(halt_intent[ctx] ? JOB_HALTED : JOB_ABORTED, '0);
+              begin_end(halt_intent[ctx] ? JOB_HALTED : JOB_ABORTED, drain_errors[ctx]);
             end else if (mbs_done[ctx] >= mbs_total[ctx]) begin
               begin_end(JOB_OK, '0);
             end else if (at_switch_point(ctx, kind)) begin

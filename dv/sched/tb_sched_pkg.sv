@@ -49,6 +49,7 @@ package tb_sched_pkg;
   int unsigned switch_n = 16;
   int unsigned write_tail_max = 600;
   bit halt_intent[NUM_CTX];
+  logic [ERR_W-1:0] drain_errors[NUM_CTX];
 
   // Job end: 0 result only, 1 switch point then result, 2 both at once
   int unsigned job_end_mode = 0;
@@ -88,6 +89,7 @@ package tb_sched_pkg;
       next_desc_index[c] = 0;
       job_charged[c]     = 0;
       halt_intent[c]     = 0;
+      drain_errors[c]    = '0;
       first_mb_time[c]   = 0;
       first_sp_time[c]   = 0;
     end

@@ -644,8 +644,9 @@ task automatic test_mem_error();
   run_cycles(60000);
 
   // Window violation reported for context 1
-  feeder_mask    = 2'h1;
-  halt_intent[1] = 1;
+  feeder_mask     = 2'h1;
+  halt_intent[1]  = 1;
+  drain_errors[1] = ERR_W'(1) << ERR_WINDOW;
   @(posedge clk);
   mem_err_valid <= 1'b1;
   mem_err_ctx   <= CTX_W'(1);

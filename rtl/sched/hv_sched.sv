@@ -500,6 +500,8 @@ module hv_sched
   logic [NUM_CTX-1:0] fail_ready;
   logic [NUM_CTX-1:0] cut_write;
   logic [NUM_CTX-1:0] halt_done_q;
+  logic [NUM_CTX-1:0] win_err_q;
+  logic [NUM_CTX-1:0] axi_err_q;
   logic [CTX_W:0]     cut_pick;
   logic [CTX_W:0]     fail_pick;
 
@@ -548,6 +550,8 @@ module hv_sched
       if (fired_q[job_done_i.ctx]) begin
         sum.errors[ERR_TIMEOUT] = 1'b1;
       end
+      sum.errors[ERR_WINDOW] = sum.errors[ERR_WINDOW] || win_err_q[job_done_i.ctx];
+      sum.errors[ERR_AXI]    = sum.errors[ERR_AXI] || axi_err_q[job_done_i.ctx];
     end else if (cut_pick[CTX_W]) begin
       sum_we     = 1'b1;
       sum_ctx    = cut_pick[CTX_W-1:0];
@@ -555,6 +559,8 @@ module hv_sched
       if (fired_q[sum_ctx]) begin
         sum.errors[ERR_TIMEOUT] = 1'b1;
       end
+      sum.errors[ERR_WINDOW] = win_err_q[sum_ctx];
+      sum.errors[ERR_AXI]    = axi_err_q[sum_ctx];
     end else if (fail_pick[CTX_W]) begin
       sum_we               = 1'b1;
       sum_ctx              = fail_pick[CTX_W-1:0];
@@ -578,6 +584,8 @@ module hv_sched
       cut_q          <= '0;
       fired_q        <= '0;
       halt_done_q    <= '0;
+      win_err_q      <= '0;
+      axi_err_q      <= '0;
     end else begin
       halt_done_q <= '0;
       for (int c = 0; c < NUM_CTX; c++) begin
@@ -635,9 +643,17 @@ module hv_sched
         end
 
         // Job start takes the descriptor off the ring
+        // Memory errors of the running job go into its record
+        if (mem_err_valid_i && (mem_err_ctx_i == CTX_W'(c)) && job_active_q[c]) begin
+          win_err_q[c] <= win_err_q[c] || mem_err_code_i[ERR_WINDOW];
+          axi_err_q[c] <= axi_err_q[c] || mem_err_code_i[ERR_AXI];
+        end
+
         if ((grant_take && (hold_ctx_q == CTX_W'(c)) && grant_q.new_job) || fail_write[c]) begin
           job_active_q[c] <= !fail_write[c];
           fired_q[c]      <= 1'b0;
+          win_err_q[c]    <= 1'b0;
+          axi_err_q[c]    <= 1'b0;
           job_idx_q[c]    <= desc_ci_q[c];
           desc_ci_q[c]    <= desc_ci_q[c] + 1'b1;
         end
