@@ -56,8 +56,20 @@ module hv_mbsyn_save
   logic [SAVE_W-1:0] data_q;
   logic              last_beat;
 
+  logic [SAVE_W-1:0] back_bits;
+
   assign last_beat = (beat_q == 2'(SYN_SAVE_BEATS - 1));
-  assign back_o    = mbsyn_save_t'(data_q[$bits(mbsyn_save_t)-1:0]);
+
+  // The record is taken with the last beat, so that beat is merged in as it
+  // arrives rather than read from the previous context's snapshot
+  always_comb begin
+    back_bits = data_q;
+    if (state_q == SV_RDAT && sv_rsp_valid_i) begin
+      back_bits[beat_q*AXI_DATA_W +: AXI_DATA_W] = sv_rsp_i.data;
+    end
+  end
+
+  assign back_o = mbsyn_save_t'(back_bits[$bits(mbsyn_save_t)-1:0]);
   assign idle_o    = (state_q == SV_IDLE);
 
   // ==========================================================================
