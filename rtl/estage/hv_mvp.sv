@@ -504,6 +504,7 @@ module hv_mvp
   sv_state_e          sv_state_q;
   logic [3:0]         sv_beat_q;
   logic [SAVE_W-1:0]  sv_data_q;
+  logic [SAVE_W-1:0]  sv_back_bits;
   mvp_save_t          save_now;
   mvp_save_t          save_back;
   logic               save_go;
@@ -514,7 +515,16 @@ module hv_mvp
   assign save_now.refs      = active_q;
   assign save_now.next_addr = next_addr_q;
   assign save_now.tag       = active_tag_q;
-  assign save_back          = mvp_save_t'(sv_data_q[$bits(mvp_save_t)-1:0]);
+  assign save_back          = mvp_save_t'(sv_back_bits[$bits(mvp_save_t)-1:0]);
+
+  // The last beat is merged in as it arrives, because the record is taken
+  // with it and the buffer still holds the previous context's snapshot
+  always_comb begin
+    sv_back_bits = sv_data_q;
+    if (sv_state_q == SV_RDAT && sv_rsp_valid_i) begin
+      sv_back_bits[sv_beat_q*AXI_DATA_W +: AXI_DATA_W] = sv_rsp_i.data;
+    end
+  end
 
   assign save_go    = (state_q == MS_IDLE) && save_req_i && writes_idle && !out_valid_q
                    && (sv_state_q == SV_IDLE) && !syn_valid_i;
