@@ -56,7 +56,10 @@ module hv_mbsyn_save
   logic [SAVE_W-1:0] data_q;
   logic              last_beat;
 
+  // The padding of the last beat is not part of the record
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [SAVE_W-1:0] back_bits;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign last_beat = (beat_q == 2'(SYN_SAVE_BEATS - 1));
 

@@ -504,7 +504,10 @@ module hv_mvp
   sv_state_e          sv_state_q;
   logic [3:0]         sv_beat_q;
   logic [SAVE_W-1:0]  sv_data_q;
+  // The padding of the last beat is not part of the record
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [SAVE_W-1:0]  sv_back_bits;
+  /* verilator lint_on UNUSEDSIGNAL */
   mvp_save_t          save_now;
   mvp_save_t          save_back;
   logic               save_go;
