@@ -39,4 +39,5 @@ rtl/estage/hv_mvp_pred.sv
 rtl/estage/hv_mvp_bs.sv
 rtl/estage/hv_mvp_mem.sv
 rtl/estage/hv_mvp.sv
+rtl/estage/hv_estage_spimg.sv
 rtl/estage/hv_estage.sv

@@ -52,6 +52,7 @@ rtl/estage/hv_mvp_pred.sv
 rtl/estage/hv_mvp_bs.sv
 rtl/estage/hv_mvp_mem.sv
 rtl/estage/hv_mvp.sv
+rtl/estage/hv_estage_spimg.sv
 rtl/estage/hv_estage.sv
 rtl/rstage/hv_rstage_pkg.sv
 rtl/rstage/hv_iqit_tx4.sv

@@ -103,6 +103,9 @@ module hv_bsfe
   input  logic                          ref_valid_i,
   input  ref_entry_t                    ref_i,
 
+  // Restored or running inside slice data
+  output logic                          slice_open_o,
+
   output logic [NUM_CTX-1:0]            busy_o
 );
 
@@ -1031,6 +1034,8 @@ module hv_bsfe
       endcase
     end
   end
+
+  assign slice_open_o = (state_q == T_DATA);
 
   assign busy_o = (fetch_busy || ps_busy || state_q != T_IDLE)
                 ? (NUM_CTX'(1) << ctx_q) : '0;

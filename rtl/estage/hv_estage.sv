@@ -50,6 +50,11 @@ module hv_estage
   output sp_wr_t                          spt_wr_o,
   output logic                            spt_free_valid_o,
   output logic [SP_TAG_W-1:0]             spt_free_tag_o,
+  output logic                            spt_rd_valid_o,
+  input  logic                            spt_rd_ready_i,
+  output sp_rd_t                          spt_rd_o,
+  input  logic                            spt_rdata_valid_i,
+  input  logic [31:0]                     spt_rdata_i,
 
   // Coefficient buffer write side
   output logic                            coef_wr_valid_o,
@@ -134,15 +139,17 @@ module hv_estage
   output logic [NUM_CTX-1:0]              busy_o
 );
 
-  localparam int unsigned UNITS   = 5;
-  localparam logic [23:0] CNT_OFS = WK_SAVE_E + 24'h40;
+  localparam int unsigned UNITS     = 6;
+  localparam logic [23:0] CNT_OFS   = WK_SAVE_E + 24'h40;
+  localparam logic [23:0] SPIMG_OFS = WK_SAVE_E + 24'h1800;
 
   typedef enum logic [2:0] {
     U_BSFE  = 3'd0,
-    U_MBSYN = 3'd1,
-    U_MVP   = 3'd2,
-    U_CABAD = 3'd3,
-    U_CNT   = 3'd4
+    U_SPIMG = 3'd1,
+    U_MBSYN = 3'd2,
+    U_MVP   = 3'd3,
+    U_CABAD = 3'd4,
+    U_CNT   = 3'd5
   } unit_e;
 
   typedef enum logic [2:0] {
@@ -151,6 +158,7 @@ module hv_estage
     E_RUN,
     E_MARK,
     E_SAVE,
+    E_FREE,
     E_SWITCHED,
     E_DONE
   } state_e;
@@ -167,6 +175,8 @@ module hv_estage
   logic [MBADDR_W:0]      mbs_q;
   logic [MBADDR_W:0]      concealed_q;
   logic [ERR_W-1:0]       errors_q;
+  logic                   mid_slice_q;
+  logic [SP_TAG_W-1:0]    free_tag_q;
 
   logic [AXI_ADDR_W-1:0]  work_base;
   logic [AXI_ADDR_W-1:0]  frame_base;
@@ -213,6 +223,15 @@ module hv_estage
   ref_entry_t  ref_entry;
   logic [NUM_CTX-1:0] bsfe_busy;
   logic [NUM_CTX-1:0] picmgr_busy;
+  logic               bsfe_alloc_req;
+  logic               bsfe_wr_valid;
+  sp_wr_t             bsfe_wr;
+  logic               bsfe_slice_open;
+  logic               img_alloc_req;
+  logic               img_wr_valid;
+  sp_wr_t             img_wr;
+  logic               resume_tag_valid;
+  logic [SP_TAG_W-1:0] resume_tag;
 
   // Per-unit save ports
   logic [UNITS-1:0]      save_req;
@@ -288,11 +307,11 @@ module hv_estage
     .slice_end_i     (slice_end),
     .slice_err_i     (slice_err),
     .slice_last_mb_i (slice_last_mb),
-    .spt_alloc_req_o (spt_alloc_req_o),
+    .spt_alloc_req_o (bsfe_alloc_req),
     .spt_alloc_gnt_i (spt_alloc_gnt_i),
     .spt_alloc_tag_i (spt_alloc_tag_i),
-    .spt_wr_valid_o  (spt_wr_valid_o),
-    .spt_wr_o        (spt_wr_o),
+    .spt_wr_valid_o  (bsfe_wr_valid),
+    .spt_wr_o        (bsfe_wr),
     .spt_free_valid_o(spt_free_valid_o),
     .spt_free_tag_o  (spt_free_tag_o),
     .pm_valid_o      (pm_valid),
@@ -305,8 +324,57 @@ module hv_estage
     .pm_rsp_i        (pm_result),
     .ref_valid_i     (ref_valid),
     .ref_i           (ref_entry),
+    .slice_open_o    (bsfe_slice_open),
     .busy_o          (bsfe_busy)
   );
+
+  // Slice parameter entry image of a context switched out in mid-slice
+  hv_estage_spimg u_spimg (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .ctx_i              (ctx_q),
+    .base_i             (work_base + AXI_ADDR_W'(SPIMG_OFS)),
+    .save_req_i         (save_req[U_SPIMG]),
+    .save_open_i        (mid_slice_q),
+    .save_tag_i         (free_tag_q),
+    .save_done_o        (save_done[U_SPIMG]),
+    .restore_req_i      (restore_req[U_SPIMG]),
+    .restore_open_i     (bsfe_slice_open),
+    .restore_done_o     (restore_done[U_SPIMG]),
+    .resume_tag_valid_o (resume_tag_valid),
+    .resume_tag_o       (resume_tag),
+    .alloc_req_o        (img_alloc_req),
+    .alloc_gnt_i        (spt_alloc_gnt_i),
+    .alloc_tag_i        (spt_alloc_tag_i),
+    .rd_valid_o         (spt_rd_valid_o),
+    .rd_ready_i         (spt_rd_ready_i),
+    .rd_o               (spt_rd_o),
+    .rdata_valid_i      (spt_rdata_valid_i),
+    .rdata_i            (spt_rdata_i),
+    .wr_valid_o         (img_wr_valid),
+    .wr_o               (img_wr),
+    .sv_req_valid_o     (u_req_valid[U_SPIMG]),
+    .sv_req_ready_i     (esv_req_ready_i && unit_q == U_SPIMG),
+    .sv_req_o           (u_req[U_SPIMG]),
+    .sv_rsp_valid_i     (esv_rsp_valid_i && unit_q == U_SPIMG),
+    .sv_rsp_ready_o     (u_rsp_ready[U_SPIMG]),
+    .sv_rsp_i           (esv_rsp_i),
+    .sv_wreq_valid_o    (u_wreq_valid[U_SPIMG]),
+    .sv_wreq_ready_i    (esv_wreq_ready_i && unit_q == U_SPIMG),
+    .sv_wreq_o          (u_wreq[U_SPIMG]),
+    .sv_wdat_valid_o    (u_wdat_valid[U_SPIMG]),
+    .sv_wdat_ready_i    (esv_wdat_ready_i && unit_q == U_SPIMG),
+    .sv_wdat_o          (u_wdat[U_SPIMG]),
+    .sv_wrsp_valid_i    (esv_wrsp_valid_i && unit_q == U_SPIMG),
+    .sv_wrsp_ready_o    (u_wrsp_ready[U_SPIMG]),
+    .sv_wrsp_i          (esv_wrsp_i)
+  );
+
+  // The front end allocates and writes at slice start, the image unit only
+  // while the context is restored, so the two never meet
+  assign spt_alloc_req_o = bsfe_alloc_req || img_alloc_req;
+  assign spt_wr_valid_o  = bsfe_wr_valid || img_wr_valid;
+  assign spt_wr_o        = img_wr_valid ? img_wr : bsfe_wr;
 
   hv_picmgr u_picmgr (
     .clk_i            (clk_i),
@@ -418,8 +486,8 @@ module hv_estage
     .save_done_o         (save_done[U_MBSYN]),
     .restore_req_i       (restore_req[U_MBSYN]),
     .restore_done_o      (restore_done[U_MBSYN]),
-    .resume_tag_valid_i  (1'b0),
-    .resume_tag_i        ('0),
+    .resume_tag_valid_i  (resume_tag_valid),
+    .resume_tag_i        (resume_tag),
     .cur_hdr_o           (cur_hdr),
     .sv_req_valid_o      (u_req_valid[U_MBSYN]),
     .sv_req_ready_i      (esv_req_ready_i && unit_q == U_MBSYN),
@@ -580,8 +648,8 @@ module hv_estage
     .save_done_o         (save_done[U_MVP]),
     .restore_req_i       (restore_req[U_MVP]),
     .restore_done_o      (restore_done[U_MVP]),
-    .resume_tag_valid_i  (1'b0),
-    .resume_tag_i        ('0),
+    .resume_tag_valid_i  (resume_tag_valid),
+    .resume_tag_i        (resume_tag),
     .sv_req_valid_o      (u_req_valid[U_MVP]),
     .sv_req_ready_i      (esv_req_ready_i && unit_q == U_MVP),
     .sv_req_o            (u_req[U_MVP]),
@@ -735,14 +803,16 @@ module hv_estage
   logic    mark_valid;
   mb_rec_t mark;
 
+  // After a switch in mid-slice the end marker frees the saved entry
   always_comb begin
     mark            = '0;
-    mark.hdr.kind   = REC_SWITCH;
+    mark.hdr.kind   = (state_q == E_FREE) ? REC_END : REC_SWITCH;
     mark.hdr.ctx    = ctx_q;
-    mark.hdr.sp_tag = cur_hdr.sp_tag;
+    mark.hdr.sp_tag = (state_q == E_FREE) ? free_tag_q : cur_hdr.sp_tag;
   end
 
-  assign mark_valid   = (state_q == E_MARK) && !mvp_mb_valid && !mvp_busy && !mbsyn_busy;
+  assign mark_valid   = (state_q == E_MARK || state_q == E_FREE)
+                     && !mvp_mb_valid && !mvp_busy && !mbsyn_busy;
   assign mb_valid_o   = mvp_mb_valid || mark_valid;
   assign mb_o         = mvp_mb_valid ? mvp_mb : mark;
   assign mvp_mb_ready = mb_ready_i;
@@ -828,6 +898,8 @@ module hv_estage
       mbs_q          <= '0;
       concealed_q    <= '0;
       errors_q       <= '0;
+      mid_slice_q    <= 1'b0;
+      free_tag_q     <= '0;
     end else begin
       if (restore_done[U_CNT]) begin
         mbs_q       <= cnt_back.mbs;
@@ -883,6 +955,8 @@ module hv_estage
             state_q        <= mbsyn_sp_valid ? E_SAVE : E_MARK;
             unit_q         <= U_BSFE;
             unit_go_q      <= mbsyn_sp_valid;
+            mid_slice_q    <= mbsyn_sp_valid;
+            free_tag_q     <= cur_hdr.sp_tag;
           end else if (job_end_valid) begin
             state_q <= E_DONE;
           end
@@ -901,10 +975,16 @@ module hv_estage
           if (unit_done) begin
             if (unit_q == U_CNT) begin
               unit_go_q <= 1'b0;
-              state_q   <= E_SWITCHED;
+              state_q   <= mid_slice_q ? E_FREE : E_SWITCHED;
             end else begin
               unit_q <= unit_e'(unit_q + 3'd1);
             end
+          end
+        end
+
+        E_FREE: begin
+          if (mark_valid && mb_ready_i) begin
+            state_q <= E_SWITCHED;
           end
         end
 
@@ -944,6 +1024,8 @@ module hv_estage
   `HV_ASSERT(a_one_take, $onehot0({mbsyn_take, cavlc_take, cabad_take}))
   `HV_ASSERT(a_one_writer, $onehot0({cavlc_wr_valid, cabad_wr_valid, pcm_wr_valid}))
   `HV_ASSERT(a_one_sp, !(bsfe_sp_valid && mbsyn_sp_valid))
+  `HV_ASSERT(a_one_table_writer, !(bsfe_wr_valid && img_wr_valid))
+  `HV_ASSERT(a_one_table_alloc, !(bsfe_alloc_req && img_alloc_req))
   `HV_ASSERT(a_esv_owner, (u_req_valid | u_wreq_valid) == '0
                           || ((u_req_valid | u_wreq_valid) & ~(UNITS'(1) << unit_q)) == '0)
 
