@@ -362,7 +362,8 @@ module hv_top
   localparam int unsigned SP_RD_R  = 0;
   localparam int unsigned SP_RD_D  = 1;
   localparam int unsigned SP_RD_MC = 2;
-  localparam int unsigned SP_RD_N  = 3;
+  localparam int unsigned SP_RD_E  = 3;
+  localparam int unsigned SP_RD_N  = 4;
   localparam int unsigned SP_FREE_E = 0;
   localparam int unsigned SP_FREE_D = 1;
 
@@ -487,6 +488,11 @@ module hv_top
     .spt_wr_o          (sp_wr),
     .spt_free_valid_o  (sp_free_valid[SP_FREE_E]),
     .spt_free_tag_o    (sp_free_tag[SP_FREE_E]),
+    .spt_rd_valid_o    (sp_rd_valid[SP_RD_E]),
+    .spt_rd_ready_i    (sp_rd_ready[SP_RD_E]),
+    .spt_rd_o          (sp_rd[SP_RD_E]),
+    .spt_rdata_valid_i (sp_rdata_valid[SP_RD_E]),
+    .spt_rdata_i       (sp_rdata),
     .coef_wr_valid_o   (coef_wr_valid),
     .coef_wr_ready_i   (coef_wr_ready),
     .coef_wr_o         (coef_wr),
