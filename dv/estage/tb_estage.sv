@@ -53,6 +53,11 @@ module tb_estage;
   sp_wr_t                  spt_wr;
   logic                    spt_free_valid;
   logic [SP_TAG_W-1:0]     spt_free_tag;
+  logic                    spt_rd_valid;
+  logic                    spt_rd_ready;
+  sp_rd_t                  spt_rd;
+  logic                    spt_rdata_valid;
+  logic [31:0]             spt_rdata;
   logic                    coef_wr_valid;
   logic                    coef_wr_ready;
   coef_wr_t                coef_wr;
@@ -113,6 +118,11 @@ module tb_estage;
     .spt_wr_o          (spt_wr),
     .spt_free_valid_o  (spt_free_valid),
     .spt_free_tag_o    (spt_free_tag),
+    .spt_rd_valid_o    (spt_rd_valid),
+    .spt_rd_ready_i    (spt_rd_ready),
+    .spt_rd_o          (spt_rd),
+    .spt_rdata_valid_i (spt_rdata_valid),
+    .spt_rdata_i       (spt_rdata),
     .coef_wr_valid_o   (coef_wr_valid),
     .coef_wr_ready_i   (coef_wr_ready),
     .coef_wr_o         (coef_wr),
@@ -454,6 +464,29 @@ module tb_estage;
   assign spt_alloc_gnt = spt_alloc_req && (spt_pick >= 0);
   assign spt_alloc_tag = SP_TAG_W'(spt_pick);
 
+  // Entry words, read one cycle after a grant that other readers may delay
+  logic [31:0] spt_mem [SP_ENTRIES][SP_WORDS];
+  int          spt_high;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      spt_rd_ready    <= 1'b0;
+      spt_rdata_valid <= 1'b0;
+      spt_high        = 0;
+    end else begin
+      spt_rdata_valid <= spt_rd_valid && spt_rd_ready;
+      if (spt_rd_valid && spt_rd_ready) begin
+        spt_rdata <= spt_mem[spt_rd.entry][spt_rd.word];
+      end
+      spt_rd_ready <= ($urandom_range(99) < 60);
+      if (spt_wr_valid) begin
+        for (int b = 0; b < 4; b++) begin
+          if (spt_wr.be[b]) spt_mem[spt_wr.entry][spt_wr.word][8*b +: 8] = spt_wr.data[8*b +: 8];
+        end
+      end
+    end
+  end
+
   int open_slot [$];
   int cur_coefs [$];
   int slot_coefs [$][$];
@@ -469,6 +502,16 @@ module tb_estage;
   int rec_count;
   int switch_markers;
 
+  // Per context: picture, record count, and the entry image to compare
+  // after a resume in mid-slice
+  int          pic_of [NUM_CTX];
+  int          recs_of [NUM_CTX];
+  int          tag_of [NUM_CTX];
+  bit          marker_of [NUM_CTX];
+  bit          resumed_of [NUM_CTX];
+  logic [31:0] image_of [NUM_CTX][SP_WORDS];
+  int          images_checked;
+
   task automatic check_rec(mb_rec_t rec);
     int     addr;
     int     key;
@@ -477,8 +520,8 @@ module tb_estage;
     int     want[$];
     int     have[$];
     addr  = int'(rec.hdr.mb_y) * int'(u_dut.u_mvp.hdr_q.width_mbs) + int'(rec.hdr.mb_x);
-    key   = pic_index * 65536 + addr;
-    where = $sformatf("pic %0d mb %0d", pic_index, addr);
+    key   = pic_of[rec.hdr.ctx] * 65536 + addr;
+    where = $sformatf("context %0d pic %0d mb %0d", rec.hdr.ctx, pic_of[rec.hdr.ctx], addr);
     have  = slot_coefs.pop_front();
     if (!mbrefs.exists(key)) return;
     r = mbrefs[key];
@@ -529,20 +572,54 @@ module tb_estage;
       if (mb_valid && mb_ready) begin
         case (mb.hdr.kind)
           REC_MB: begin
-            if (mb.hdr.first_in_pic && rec_count > 0) pic_index++;
+            if (mb.hdr.first_in_pic && recs_of[mb.hdr.ctx] > 0) pic_of[mb.hdr.ctx]++;
             rec_count++;
+            recs_of[mb.hdr.ctx]++;
+            check(spt_busy[mb.hdr.sp_tag], "macroblock record names a free entry");
+            if (mb.hdr.first_in_slice || int'(mb.hdr.sp_tag) != tag_of[mb.hdr.ctx]
+                || resumed_of[mb.hdr.ctx]) begin
+              if (resumed_of[mb.hdr.ctx]) begin
+                check(spt_mem[mb.hdr.sp_tag] == image_of[mb.hdr.ctx], $sformatf(
+                      "context %0d entry %0d after a resume differs from the saved entry",
+                      mb.hdr.ctx, mb.hdr.sp_tag));
+                images_checked++;
+                for (int w = 0; w < SP_WORDS; w++) begin
+                  if (spt_mem[mb.hdr.sp_tag][w] !== image_of[mb.hdr.ctx][w]) begin
+                    $display("  word %0d: %h, saved %h", w, spt_mem[mb.hdr.sp_tag][w],
+                             image_of[mb.hdr.ctx][w]);
+                    break;
+                  end
+                end
+              end
+              image_of[mb.hdr.ctx] = spt_mem[mb.hdr.sp_tag];
+              tag_of[mb.hdr.ctx]   = int'(mb.hdr.sp_tag);
+            end
+            resumed_of[mb.hdr.ctx] = 0;
+            marker_of[mb.hdr.ctx]  = 0;
             check_rec(mb);
             slots_used--;
           end
           REC_END: begin
             check(spt_busy[mb.hdr.sp_tag], "slice end marker names a free entry");
             spt_busy[mb.hdr.sp_tag] = 0;
+            // An end marker right after a switch marker frees a saved entry
+            resumed_of[mb.hdr.ctx] = marker_of[mb.hdr.ctx];
+            marker_of[mb.hdr.ctx]  = 0;
           end
-          default: switch_markers++;
+          default: begin
+            switch_markers++;
+            marker_of[mb.hdr.ctx] = 1;
+          end
         endcase
       end
       if (spt_alloc_gnt) spt_busy[spt_pick] = 1;
       if (spt_free_valid) spt_busy[spt_free_tag] = 0;
+      begin
+        int n;
+        n = 0;
+        for (int e = 0; e < SP_ENTRIES; e++) n += int'(spt_busy[e]);
+        if (n > spt_high) spt_high = n;
+      end
     end
   end
 
@@ -552,6 +629,12 @@ module tb_estage;
 
   int cur_job;
   int switches;
+  int contexts;
+  int turn;
+  int ctx_ids [NUM_CTX];
+  int next_au [NUM_CTX];
+  bit out_of [NUM_CTX];
+  int first_of [NUM_CTX];
 
   always @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -563,10 +646,10 @@ module tb_estage;
     end
   end
 
-  task automatic grant_job(int n, bit resume);
+  task automatic grant_job(int n, bit resume, int ctx = CTX);
     @(negedge clk_i);
     grant                = '0;
-    grant.ctx            = CTX_W'(CTX);
+    grant.ctx            = CTX_W'(ctx);
     grant.new_job        = !resume;
     grant.resume         = resume;
     grant.desc.addr      = AXI_ADDR_W'(BS_ADDR + au_start[n]);
@@ -597,6 +680,7 @@ module tb_estage;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("case=%s", case_name)) case_name = "cavlc_p";
     if (!$value$plusargs("switch=%d", do_switch)) do_switch = 0;
+    if (!$value$plusargs("contexts=%d", contexts)) contexts = 1;
     void'($urandom(seed));
     passed = 0; failed = 0; reported = 0;
     pic_index = 0; rec_count = 0; switch_markers = 0; switches = 0;
@@ -607,9 +691,9 @@ module tb_estage;
       ctx_cfg[c].weight                   = 4'd1;
       ctx_cfg[c].win[WIN_BITSTREAM].base  = PAGE_W'(BS_ADDR >> 12);
       ctx_cfg[c].win[WIN_BITSTREAM].size  = PAGE_W'(4096);
-      ctx_cfg[c].win[WIN_WORK].base       = PAGE_W'(WORK_ADDR >> 12);
+      ctx_cfg[c].win[WIN_WORK].base       = PAGE_W'((WORK_ADDR + c * longint'(WK_SIZE)) >> 12);
       ctx_cfg[c].win[WIN_WORK].size       = PAGE_W'(WK_SIZE >> 12);
-      ctx_cfg[c].win[WIN_FRAME].base      = PAGE_W'(FRAME_ADDR >> 12);
+      ctx_cfg[c].win[WIN_FRAME].base      = PAGE_W'((FRAME_ADDR >> 12) + c * 32 * STRIDE_PAGES);
       ctx_cfg[c].win[WIN_FRAME].size      = PAGE_W'(32 * STRIDE_PAGES);
       ctx_cfg[c].slot_stride              = PAGE_W'(STRIDE_PAGES);
       ctx_cfg[c].slot_count               = 6'd17;
@@ -617,9 +701,9 @@ module tb_estage;
     win_lo[WIN_BITSTREAM] = BS_ADDR;
     win_hi[WIN_BITSTREAM] = BS_ADDR + 4096 * 4096;
     win_lo[WIN_WORK]      = WORK_ADDR;
-    win_hi[WIN_WORK]      = WORK_ADDR + longint'(WK_SIZE);
+    win_hi[WIN_WORK]      = WORK_ADDR + NUM_CTX * longint'(WK_SIZE);
     win_lo[WIN_FRAME]     = FRAME_ADDR;
-    win_hi[WIN_FRAME]     = FRAME_ADDR + 32 * STRIDE_PAGES * 4096;
+    win_hi[WIN_FRAME]     = FRAME_ADDR + NUM_CTX * 32 * STRIDE_PAGES * longint'(4096);
     glb_cfg               = '0;
     glb_cfg.switch_n      = 8'd2;
     glb_cfg.quantum       = 20'd2048;
@@ -638,53 +722,87 @@ module tb_estage;
     rst_ni = 1'b1;
     repeat (5) @(posedge clk_i);
 
-    for (int n = 0; n < au_start.size(); n++) begin
-      int first_rec;
-      cur_job   = n;
-      first_rec = rec_count;
-      grant_job(n, 0);
+    // Contexts take turns at every yield, each decoding the whole stream
+    for (int k = 0; k < contexts; k++) begin
+      ctx_ids[k]  = (contexts == 1) ? CTX : k;
+      next_au[k]  = 0;
+      out_of[k]   = 0;
+      first_of[k] = 0;
+    end
+    for (int c = 0; c < NUM_CTX; c++) tag_of[c] = -1;
+    turn = 0;
+    while (1) begin
+      int c;
+      int k;
+      bit any;
+      any = 0;
+      for (int i = 0; i < contexts; i++) begin
+        if (next_au[(turn + i) % contexts] < au_start.size()) begin
+          k   = (turn + i) % contexts;
+          any = 1;
+          break;
+        end
+      end
+      if (!any) break;
+      turn    = k + 1;
+      c       = ctx_ids[k];
+      cur_job = next_au[k];
+      if (!out_of[k]) first_of[k] = recs_of[c];
+      grant_job(next_au[k], out_of[k], c);
       forever begin
         @(negedge clk_i);
         if (switched) begin
           switches++;
+          out_of[k] = 1;
           repeat ($urandom_range(30)) @(negedge clk_i);
-          grant_job(n, 1);
+          if (contexts == 1) begin
+            grant_job(next_au[k], 1, c);
+          end else begin
+            break;
+          end
         end else if (job_done_valid) begin
           job_done_ready = 1'b1;
           check(int'(job_done.result.mbs_decoded) + int'(job_done.result.mbs_concealed)
-                == rec_count - first_rec,
-                $sformatf("job %0d counts %0d and %0d macroblocks for %0d records", n,
-                          job_done.result.mbs_decoded, job_done.result.mbs_concealed,
-                          rec_count - first_rec));
+                == recs_of[c] - first_of[k],
+                $sformatf("context %0d job %0d counts %0d and %0d macroblocks for %0d records", c,
+                          next_au[k], job_done.result.mbs_decoded, job_done.result.mbs_concealed,
+                          recs_of[c] - first_of[k]));
           check(job_done.result.status == JOB_OK,
-                $sformatf("job %0d status %s errors %h", n, job_done.result.status.name(),
-                          job_done.result.errors));
+                $sformatf("context %0d job %0d status %s errors %h", c, next_au[k],
+                          job_done.result.status.name(), job_done.result.errors));
           @(negedge clk_i);
           job_done_ready = 1'b0;
+          out_of[k] = 0;
+          next_au[k]++;
+          // Software releases every output slot before its next descriptor
+          for (int sl = 0; sl < NUM_SLOTS; sl++) begin
+            if (slot_held[c][sl]) begin
+              slot_rel_valid = 1'b1;
+              slot_rel_ctx   = CTX_W'(c);
+              slot_rel_slot  = SLOT_W'(sl);
+              @(negedge clk_i);
+              slot_rel_valid = 1'b0;
+            end
+          end
           break;
-        end
-      end
-      // Software releases every output slot before its next descriptor
-      for (int s = 0; s < NUM_SLOTS; s++) begin
-        if (slot_held[CTX][s]) begin
-          slot_rel_valid = 1'b1;
-          slot_rel_slot  = SLOT_W'(s);
-          @(negedge clk_i);
-          slot_rel_valid = 1'b0;
         end
       end
     end
     repeat (500) @(negedge clk_i);
     check(rec_count > 0, "no macroblock records");
     check(violations == 0, $sformatf("%0d accesses outside their windows", violations));
-    $display("%0d records, %0d switches, %0d switch markers", rec_count, switches, switch_markers);
+    $display("%0d records, %0d switches, %0d switch markers, %0d entry images compared, at most %0d entries in use",
+             rec_count, switches, switch_markers, images_checked, spt_high);
+    if (contexts > SP_ENTRIES) begin
+      check(images_checked > 0, "no entry image was restored");
+    end
     $display("RESULT: %0d passed, %0d failed", passed, failed);
     $finish;
   end
 
   always_ff @(posedge clk_i) begin
     cycles <= cycles + 1;
-    if (cycles > WATCHDOG) begin
+    if (cycles > WATCHDOG * contexts) begin
       $display("ERROR: watchdog expired in job %0d, %0d records, E %s unit %s go %0d, bsfe %s",
                cur_job, rec_count, u_dut.state_q.name(), u_dut.unit_q.name(), u_dut.unit_go_q,
                u_dut.u_bsfe.state_q.name());
