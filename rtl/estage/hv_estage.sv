@@ -911,8 +911,10 @@ module hv_estage
       if (rec_conceal && !restore_done[U_CNT]) begin
         concealed_q <= concealed_q + 1'b1;
       end
+      // A stop ends the slice with TIMEOUT in the syntax decoder, also for a
+      // drain, so the bit is taken from the budget here instead
       if (mbsyn_err_valid && !restore_done[U_CNT]) begin
-        errors_q <= errors_q | mbsyn_err;
+        errors_q <= errors_q | (mbsyn_err & ~(ERR_W'(1) << ERR_TIMEOUT));
       end
       if (stop_i && state_q != E_IDLE) begin
         stopped_q <= 1'b1;
