@@ -177,6 +177,9 @@ module hv_estage
   logic [ERR_W-1:0]       errors_q;
   logic                   mid_slice_q;
   logic [SP_TAG_W-1:0]    free_tag_q;
+  logic                   job_done_taken_q;
+  logic                   job_sp_taken_q;
+  logic                   pipe_idle;
 
   logic [AXI_ADDR_W-1:0]  work_base;
   logic [AXI_ADDR_W-1:0]  frame_base;
@@ -821,10 +824,17 @@ module hv_estage
   // Switch points
   // ==========================================================================
 
-  // Switch points wait while the units are still being restored
-  assign sp_valid_o = (bsfe_sp_valid || mbsyn_sp_valid) && (state_q == E_RUN);
+  // Switch points wait while the units are still being restored. The job
+  // end is a switch point of its own, offered with the job result.
+  logic job_sp_valid;
+
+  assign job_sp_valid = (state_q == E_DONE) && job_end_valid && pipe_idle && !job_sp_taken_q;
+  assign sp_valid_o   = ((bsfe_sp_valid || mbsyn_sp_valid) && (state_q == E_RUN)) || job_sp_valid;
   always_comb begin
-    if (mbsyn_sp_valid) begin
+    if (state_q == E_DONE) begin
+      sp_o.ctx  = ctx_q;
+      sp_o.kind = SP_JOB_END;
+    end else if (mbsyn_sp_valid) begin
       sp_o.ctx  = ctx_q;
       sp_o.kind = mbsyn_sp_kind;
     end else begin
@@ -839,10 +849,15 @@ module hv_estage
   logic unit_done;
   logic rec_mb;
   logic rec_conceal;
+  logic job_done_finish;
 
   assign unit_done   = (state_q == E_SAVE) ? save_done[unit_q] : restore_done[unit_q];
   assign rec_mb      = mb_valid_o && mb_ready_i && mb_o.hdr.kind == REC_MB;
   assign rec_conceal = rec_mb && mb_o.mbc == MBC_CONCEAL;
+
+  assign job_done_finish = (state_q == E_DONE)
+                        && (job_done_taken_q || (job_done_valid_o && job_done_ready_i))
+                        && (job_sp_taken_q || (job_sp_valid && sp_ack_i));
 
   assign grant_ready_o = (state_q == E_IDLE) && job_ready;
   assign job_valid     = (state_q == E_IDLE) && grant_valid_i;
@@ -860,11 +875,9 @@ module hv_estage
   end
 
   // Job result, once the last records have left the units
-  logic pipe_idle;
-
   assign pipe_idle        = !mbsyn_busy && !mvp_busy && !mvp_mb_valid && !cavlc_busy && cabad_idle;
-  assign job_done_valid_o = (state_q == E_DONE) && job_end_valid && pipe_idle;
-  assign job_end_ready    = job_done_valid_o && job_done_ready_i;
+  assign job_done_valid_o = (state_q == E_DONE) && job_end_valid && pipe_idle && !job_done_taken_q;
+  assign job_end_ready    = job_done_finish;
 
   always_comb begin
     job_done_o                      = '0;
@@ -900,6 +913,8 @@ module hv_estage
       errors_q       <= '0;
       mid_slice_q    <= 1'b0;
       free_tag_q     <= '0;
+      job_done_taken_q <= 1'b0;
+      job_sp_taken_q   <= 1'b0;
     end else begin
       if (restore_done[U_CNT]) begin
         mbs_q       <= cnt_back.mbs;
@@ -994,9 +1009,18 @@ module hv_estage
           state_q <= E_IDLE;
         end
 
+        // The job result and its switch point are taken in either order
         E_DONE: begin
           if (job_done_valid_o && job_done_ready_i) begin
-            state_q <= E_IDLE;
+            job_done_taken_q <= 1'b1;
+          end
+          if (job_sp_valid && sp_ack_i) begin
+            job_sp_taken_q <= 1'b1;
+          end
+          if (job_done_finish) begin
+            job_done_taken_q <= 1'b0;
+            job_sp_taken_q   <= 1'b0;
+            state_q          <= E_IDLE;
           end
         end
 
