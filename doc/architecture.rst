@@ -137,6 +137,11 @@ record holds:
 - the E left-neighbour state and the slice parameter entry image;
 - the job's charged cycles and counters.
 
+At a switch in mid-slice E reads the outgoing context's slice parameter
+entry back from the table into the save record and then sends ``REC_END``
+for it, so the entry is freed by D like that of an ended slice and a
+context that is switched out holds no entry.
+
 Resume reads the save record and the in-progress picture record, allocates
 a new slice parameter entry from the saved image, initializes all 1,024
 CABAC contexts from the slice QP and cabac_init_idc, overwrites the saved

@@ -127,7 +127,8 @@ Offset   Name             Acc   Reset        Fields
 =======  ===============  ====  ===========  ===================================================
 
 DRAM_MAP is written only while every context is idle. A write at any other
-time is ignored.
+time is ignored, and so is a write with a bank_lo below 8, because a
+256-byte burst must not span two banks.
 
 3.3 Context registers
 ---------------------
@@ -305,7 +306,9 @@ window base + *s* * SLOT_STRIDE. When an SPS is activated, SLOTS must be
 at least the DPB size plus one (the DPB size is max_dec_frame_buffering
 when present, otherwise MaxDpbFrames of the level), max_num_ref_frames must
 not exceed the DPB size, the picture must not exceed 4096x2304 and the
-slots must fit the window. Otherwise the job fails (status 3, ERROR bit 6)
+slots must fit the window. The slots fit when SLOTS * SLOT_STRIDE does not
+exceed WIN_SIZE[3] and SLOT_STRIDE covers one slot of section 6.2 (512
+bytes a macroblock). Otherwise the job fails (status 3, ERROR bit 6)
 and the DPB is unchanged. Marking and bumping run when a picture is
 complete, so the DPB holds at most the DPB size of pictures between jobs,
 and a context with every output released always has a free slot. A context
@@ -512,6 +515,9 @@ outcome is as follows.
   context then reads as idle and its cache lines are invalid.
 - A halt (HALT = 1), an out-of-window access or an AXI error response
   drains the context the same way, with status 4 and the state halted.
+  The job record of a drained job carries the error bits of its slices
+  so far, ERROR bit 8 or 9 when the drain came from the memory, and
+  ERROR bit 7 only when the cycle budget had run out before.
   IRQ_STATUS is set when the halt completes. A halted context takes
   configuration writes, and is enabled again by ENABLE = 0 then ENABLE = 1.
 - A halt or disable while transactions are in flight waits for them: the

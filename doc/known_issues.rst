@@ -25,11 +25,6 @@ Concealment copy from a reference picture   Needs motion compensation. Concealed
                                             most recent DPB reference is not used as fallback
 Concealment of the slice tail               Macroblocks that no slice covers after an error
                                             are concealed only by a following slice's gap
-E save of the slice parameter entry image   The entry stays allocated while a context is
-                                            switched out in mid-slice, so more than seven such
-                                            contexts exhaust the table and stall E
-SP_JOB_END switch point                     Never raised. A job end reaches the scheduler
-                                            through ``job_done`` only
 coverage, formal, synth and pnr targets     Not written. The only proof run is the eqy
                                             equivalence of the two-bin CABAD datapath
                                             (``formal/cabad``)
@@ -44,9 +39,6 @@ same tests so that CI reports them without failing.
 ==================================  ===========================================================
 Test                                Reason
 ==================================  ===========================================================
-``estage/switch_slices``            After a resume at a NAL switch point the front end skips
-                                    the next slice (picture 1, first_mb 4), whose macroblocks
-                                    then come out as a concealed gap
 ``top/cavlc_p``, ``top/errors_sps``  Motion compensation is not wired into R, so the first P
                                     picture stops the R stage
 ``top/multi_cavlc``,                Two or more contexts decoding at the same time: the slice
@@ -65,10 +57,6 @@ Test                                Reason
                                     front end on an assertion
 ``top/corrupt_alone``               After a corrupted slice the rest of the slice is not
                                     concealed (2 decoded and 1 concealed of 16)
-``picmgr/manyslots``                With 16 slots and a DPB size of 10, the picture manager
-                                    reports no free slot after the release at job 7 and fails
-                                    job 8. The cause is not found yet. The picture manager's
-                                    mutant share stays out of CI until this test passes
 ==================================  ===========================================================
 
 3. Missed Budgets and Targets
@@ -103,9 +91,10 @@ design, and are not fixed.
 
 - The front end's emulation-prevention filter passes one byte a cycle, so
   the bit reader sustains about 8 bits a cycle against the CABAD's 16.
-- After a mid-slice restore the front end does not send the slice header
-  again, and relies on the slice parameter entry staying allocated.
-- A drain ends the current slice with the TIMEOUT error bit instead of none.
+- The slice parameter entry image moves one table word a cycle, so a
+  switch in mid-slice spends at least 256 cycles saving the image and 256
+  restoring it. The cost of such a switch against the 600-cycle budget of
+  the architecture is not measured.
 - ``sp_weight_a_t`` holds weights in 8 signed bits, so the default luma
   weight 128 of a log2 denominator of 7 does not fit. SPW_CROP saturates
   crop offsets at 255 pixels.
@@ -117,8 +106,7 @@ design, and are not fixed.
   pixels. The NV12 copy needs a left crop offset that is a multiple of 16.
 - ``hv_rstage`` checks a drain when a record's reconstruction starts, so a
   record already in progress still sends its pixels to D.
-- ``hv_mem`` needs every client to take its responses, needs bank_lo of at
-  least 8 (an assertion checks it, the register does not), and its response
+- ``hv_mem`` needs every client to take its responses, and its response
   buffer RAM of 4,128 bits is just over the macro threshold.
 - Mutant 26 (the P_Skip zero-predictor condition of ``hv_mvp``) survives
   every mvp test, because no test stream puts a skipped macroblock beside an

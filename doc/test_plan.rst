@@ -75,6 +75,8 @@ Macroblock records of every stream against the model               mbsyn/*
 Motion vectors, reference slots and BS against the model           mvp/*
 Records with a switch at every switch point equal the unswitched   estage/switch_cabac
 records (R1, R2)
+Ten contexts switched out in mid-slice, more than the table has    estage/switch_ten
+entries, each entry image equal to the saved one after a resume
 Gap before a slice concealed in raster order (S5)                  mbsyn/gap_cavlc
 =================================================================  =======================
 
