@@ -46,6 +46,8 @@ E save of the slice parameter entry image   The entry stays allocated while a co
                                             contexts exhaust the table and stall E
 SP_JOB_END switch point                     Never raised. A job end reaches the scheduler
                                             through ``job_done`` only
+Concealment of the slice tail               Macroblocks that no slice covers after an error
+                                            are concealed only by a following slice's gap
 coverage, formal, synth and pnr targets     Not written. The only proof run is the eqy
                                             equivalence of the two-bin CABAD datapath
                                             (``formal/cabad``)
@@ -65,6 +67,8 @@ Test                                Reason
                                     then come out as a concealed gap
 ``top/cavlc_p``,                    Motion compensation is not wired into R, so the first P
 ``top/errors_sps``                  picture stops the R stage
+``top/cavlc_p``, ``top/errors_sps``  Motion compensation is not wired into R, so the first P
+                                    picture stops the R stage
 ``top/multi_cavlc``,                Two or more contexts decoding at the same time: the slice
 ``top/multi_cabac``                 parameter table sees a free of an entry that is not
                                     allocated (``a_free_busy``), or no job record arrives
@@ -182,9 +186,10 @@ design, and are not fixed.
 
 - The front end's emulation-prevention filter passes one byte a cycle, so
   the bit reader sustains about 8 bits a cycle against the CABAD's 16.
-- After a mid-slice restore the front end does not send the slice header
-  again, and relies on the slice parameter entry staying allocated.
-- A drain ends the current slice with the TIMEOUT error bit instead of none.
+- The slice parameter entry image moves one table word a cycle, so a
+  switch in mid-slice spends at least 256 cycles saving the image and 256
+  restoring it. The cost of such a switch against the 600-cycle budget of
+  the architecture is not measured.
 - ``sp_weight_a_t`` holds weights in 8 signed bits, so the default luma
   weight 128 of a log2 denominator of 7 does not fit.
 - ``hv_picmgr`` inserts only the last 32 non-existing frames of a
@@ -206,8 +211,7 @@ design, and are not fixed.
   has no picture wider or taller than 176 pixels.
 - ``hv_rstage`` checks a drain when a record's reconstruction starts, so a
   record already in progress still sends its pixels to D.
-- ``hv_mem`` needs every client to take its responses, needs bank_lo of at
-  least 8 (an assertion checks it, the register does not), and its response
+- ``hv_mem`` needs every client to take its responses, and its response
   buffer RAM of 4,128 bits is just over the macro threshold.
 - ``hv_mvp`` switches to the reference lists staged by the picture manager
   when the first macroblock of a slice arrives. Entries of the next slice

@@ -101,6 +101,8 @@ Copy source of concealed macroblocks: RefPicList0[0], the DPB's    mvp/conceal_l
 most recent reference or a fill (also mvp/conceal_dpb)
 Records with a switch at every switch point equal the unswitched   estage/switch_cabac
 records (R1, R2)
+Ten contexts switched out in mid-slice, more than the table has    estage/switch_ten
+entries, each entry image equal to the saved one after a resume
 Gap before a slice concealed in raster order (S5)                  mbsyn/gap_cavlc
 =================================================================  =======================
 

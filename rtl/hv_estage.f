@@ -57,4 +57,5 @@ rtl/estage/hv_mvp_mem.sv
 rtl/estage/hv_mvp_temporal.sv
 rtl/estage/hv_mvp_weight.sv
 rtl/estage/hv_mvp.sv
+rtl/estage/hv_estage_spimg.sv
 rtl/estage/hv_estage.sv

@@ -136,6 +136,10 @@ task automatic test_config();
   drv.write_reg(CREG_ERROR, 32'hFFFF_FFFF);
 
   // A smaller pattern block makes the same stride legal
+  regs.write(REG_DRAM_MAP, 32'h0010_0007);
+  regs.check(REG_DRAM_MAP, "DRAM_MAP with bank_lo 7");
+  regs.write(REG_DRAM_MAP, 32'h0010_0000);
+  regs.check(REG_DRAM_MAP, "DRAM_MAP with bank_lo 0");
   regs.write(REG_DRAM_MAP, 32'h0010_000C);
   regs.check(REG_DRAM_MAP, "DRAM_MAP while idle");
   drv.enable_ctx();
@@ -640,8 +644,9 @@ task automatic test_mem_error();
   run_cycles(60000);
 
   // Window violation reported for context 1
-  feeder_mask    = 2'h1;
-  halt_intent[1] = 1;
+  feeder_mask     = 2'h1;
+  halt_intent[1]  = 1;
+  drain_errors[1] = ERR_W'(1) << ERR_WINDOW;
   @(posedge clk);
   mem_err_valid <= 1'b1;
   mem_err_ctx   <= CTX_W'(1);

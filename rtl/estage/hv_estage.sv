@@ -50,6 +50,11 @@ module hv_estage
   output sp_wr_t                          spt_wr_o,
   output logic                            spt_free_valid_o,
   output logic [SP_TAG_W-1:0]             spt_free_tag_o,
+  output logic                            spt_rd_valid_o,
+  input  logic                            spt_rd_ready_i,
+  output sp_rd_t                          spt_rd_o,
+  input  logic                            spt_rdata_valid_i,
+  input  logic [31:0]                     spt_rdata_i,
 
   // Coefficient buffer write side
   output logic                            coef_wr_valid_o,
@@ -134,15 +139,17 @@ module hv_estage
   output logic [NUM_CTX-1:0]              busy_o
 );
 
-  localparam int unsigned UNITS   = 5;
-  localparam logic [23:0] CNT_OFS = WK_SAVE_E + 24'h40;
+  localparam int unsigned UNITS     = 6;
+  localparam logic [23:0] CNT_OFS   = WK_SAVE_E + 24'h40;
+  localparam logic [23:0] SPIMG_OFS = WK_SAVE_E + 24'h1800;
 
   typedef enum logic [2:0] {
     U_BSFE  = 3'd0,
-    U_MBSYN = 3'd1,
-    U_MVP   = 3'd2,
-    U_CABAD = 3'd3,
-    U_CNT   = 3'd4
+    U_SPIMG = 3'd1,
+    U_MBSYN = 3'd2,
+    U_MVP   = 3'd3,
+    U_CABAD = 3'd4,
+    U_CNT   = 3'd5
   } unit_e;
 
   typedef enum logic [2:0] {
@@ -151,6 +158,7 @@ module hv_estage
     E_RUN,
     E_MARK,
     E_SAVE,
+    E_FREE,
     E_SWITCHED,
     E_DONE
   } state_e;
@@ -167,6 +175,11 @@ module hv_estage
   logic [MBADDR_W:0]      mbs_q;
   logic [MBADDR_W:0]      concealed_q;
   logic [ERR_W-1:0]       errors_q;
+  logic                   mid_slice_q;
+  logic [SP_TAG_W-1:0]    free_tag_q;
+  logic                   job_done_taken_q;
+  logic                   job_sp_taken_q;
+  logic                   pipe_idle;
 
   logic [AXI_ADDR_W-1:0]  work_base;
   logic [AXI_ADDR_W-1:0]  frame_base;
@@ -213,6 +226,15 @@ module hv_estage
   ref_entry_t  ref_entry;
   logic [NUM_CTX-1:0] bsfe_busy;
   logic [NUM_CTX-1:0] picmgr_busy;
+  logic               bsfe_alloc_req;
+  logic               bsfe_wr_valid;
+  sp_wr_t             bsfe_wr;
+  logic               bsfe_slice_open;
+  logic               img_alloc_req;
+  logic               img_wr_valid;
+  sp_wr_t             img_wr;
+  logic               resume_tag_valid;
+  logic [SP_TAG_W-1:0] resume_tag;
 
   // Per-unit save ports
   logic [UNITS-1:0]      save_req;
@@ -288,11 +310,11 @@ module hv_estage
     .slice_end_i     (slice_end),
     .slice_err_i     (slice_err),
     .slice_last_mb_i (slice_last_mb),
-    .spt_alloc_req_o (spt_alloc_req_o),
+    .spt_alloc_req_o (bsfe_alloc_req),
     .spt_alloc_gnt_i (spt_alloc_gnt_i),
     .spt_alloc_tag_i (spt_alloc_tag_i),
-    .spt_wr_valid_o  (spt_wr_valid_o),
-    .spt_wr_o        (spt_wr_o),
+    .spt_wr_valid_o  (bsfe_wr_valid),
+    .spt_wr_o        (bsfe_wr),
     .spt_free_valid_o(spt_free_valid_o),
     .spt_free_tag_o  (spt_free_tag_o),
     .pm_valid_o      (pm_valid),
@@ -305,8 +327,57 @@ module hv_estage
     .pm_rsp_i        (pm_result),
     .ref_valid_i     (ref_valid),
     .ref_i           (ref_entry),
+    .slice_open_o    (bsfe_slice_open),
     .busy_o          (bsfe_busy)
   );
+
+  // Slice parameter entry image of a context switched out in mid-slice
+  hv_estage_spimg u_spimg (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .ctx_i              (ctx_q),
+    .base_i             (work_base + AXI_ADDR_W'(SPIMG_OFS)),
+    .save_req_i         (save_req[U_SPIMG]),
+    .save_open_i        (mid_slice_q),
+    .save_tag_i         (free_tag_q),
+    .save_done_o        (save_done[U_SPIMG]),
+    .restore_req_i      (restore_req[U_SPIMG]),
+    .restore_open_i     (bsfe_slice_open),
+    .restore_done_o     (restore_done[U_SPIMG]),
+    .resume_tag_valid_o (resume_tag_valid),
+    .resume_tag_o       (resume_tag),
+    .alloc_req_o        (img_alloc_req),
+    .alloc_gnt_i        (spt_alloc_gnt_i),
+    .alloc_tag_i        (spt_alloc_tag_i),
+    .rd_valid_o         (spt_rd_valid_o),
+    .rd_ready_i         (spt_rd_ready_i),
+    .rd_o               (spt_rd_o),
+    .rdata_valid_i      (spt_rdata_valid_i),
+    .rdata_i            (spt_rdata_i),
+    .wr_valid_o         (img_wr_valid),
+    .wr_o               (img_wr),
+    .sv_req_valid_o     (u_req_valid[U_SPIMG]),
+    .sv_req_ready_i     (esv_req_ready_i && unit_q == U_SPIMG),
+    .sv_req_o           (u_req[U_SPIMG]),
+    .sv_rsp_valid_i     (esv_rsp_valid_i && unit_q == U_SPIMG),
+    .sv_rsp_ready_o     (u_rsp_ready[U_SPIMG]),
+    .sv_rsp_i           (esv_rsp_i),
+    .sv_wreq_valid_o    (u_wreq_valid[U_SPIMG]),
+    .sv_wreq_ready_i    (esv_wreq_ready_i && unit_q == U_SPIMG),
+    .sv_wreq_o          (u_wreq[U_SPIMG]),
+    .sv_wdat_valid_o    (u_wdat_valid[U_SPIMG]),
+    .sv_wdat_ready_i    (esv_wdat_ready_i && unit_q == U_SPIMG),
+    .sv_wdat_o          (u_wdat[U_SPIMG]),
+    .sv_wrsp_valid_i    (esv_wrsp_valid_i && unit_q == U_SPIMG),
+    .sv_wrsp_ready_o    (u_wrsp_ready[U_SPIMG]),
+    .sv_wrsp_i          (esv_wrsp_i)
+  );
+
+  // The front end allocates and writes at slice start, the image unit only
+  // while the context is restored, so the two never meet
+  assign spt_alloc_req_o = bsfe_alloc_req || img_alloc_req;
+  assign spt_wr_valid_o  = bsfe_wr_valid || img_wr_valid;
+  assign spt_wr_o        = img_wr_valid ? img_wr : bsfe_wr;
 
   hv_picmgr u_picmgr (
     .clk_i            (clk_i),
@@ -419,8 +490,8 @@ module hv_estage
     .save_done_o         (save_done[U_MBSYN]),
     .restore_req_i       (restore_req[U_MBSYN]),
     .restore_done_o      (restore_done[U_MBSYN]),
-    .resume_tag_valid_i  (1'b0),
-    .resume_tag_i        ('0),
+    .resume_tag_valid_i  (resume_tag_valid),
+    .resume_tag_i        (resume_tag),
     .cur_hdr_o           (cur_hdr),
     .sv_req_valid_o      (u_req_valid[U_MBSYN]),
     .sv_req_ready_i      (esv_req_ready_i && unit_q == U_MBSYN),
@@ -581,8 +652,8 @@ module hv_estage
     .save_done_o         (save_done[U_MVP]),
     .restore_req_i       (restore_req[U_MVP]),
     .restore_done_o      (restore_done[U_MVP]),
-    .resume_tag_valid_i  (1'b0),
-    .resume_tag_i        ('0),
+    .resume_tag_valid_i  (resume_tag_valid),
+    .resume_tag_i        (resume_tag),
     .sv_req_valid_o      (u_req_valid[U_MVP]),
     .sv_req_ready_i      (esv_req_ready_i && unit_q == U_MVP),
     .sv_req_o            (u_req[U_MVP]),
@@ -736,14 +807,16 @@ module hv_estage
   logic    mark_valid;
   mb_rec_t mark;
 
+  // After a switch in mid-slice the end marker frees the saved entry
   always_comb begin
     mark            = '0;
-    mark.hdr.kind   = REC_SWITCH;
+    mark.hdr.kind   = (state_q == E_FREE) ? REC_END : REC_SWITCH;
     mark.hdr.ctx    = ctx_q;
-    mark.hdr.sp_tag = cur_hdr.sp_tag;
+    mark.hdr.sp_tag = (state_q == E_FREE) ? free_tag_q : cur_hdr.sp_tag;
   end
 
-  assign mark_valid   = (state_q == E_MARK) && !mvp_mb_valid && !mvp_busy && !mbsyn_busy;
+  assign mark_valid   = (state_q == E_MARK || state_q == E_FREE)
+                     && !mvp_mb_valid && !mvp_busy && !mbsyn_busy;
   assign mb_valid_o   = mvp_mb_valid || mark_valid;
   assign mb_o         = mvp_mb_valid ? mvp_mb : mark;
   assign mvp_mb_ready = mb_ready_i;
@@ -752,10 +825,17 @@ module hv_estage
   // Switch points
   // ==========================================================================
 
-  // Switch points wait while the units are still being restored
-  assign sp_valid_o = (bsfe_sp_valid || mbsyn_sp_valid) && (state_q == E_RUN);
+  // Switch points wait while the units are still being restored. The job
+  // end is a switch point of its own, offered with the job result.
+  logic job_sp_valid;
+
+  assign job_sp_valid = (state_q == E_DONE) && job_end_valid && pipe_idle && !job_sp_taken_q;
+  assign sp_valid_o   = ((bsfe_sp_valid || mbsyn_sp_valid) && (state_q == E_RUN)) || job_sp_valid;
   always_comb begin
-    if (mbsyn_sp_valid) begin
+    if (state_q == E_DONE) begin
+      sp_o.ctx  = ctx_q;
+      sp_o.kind = SP_JOB_END;
+    end else if (mbsyn_sp_valid) begin
       sp_o.ctx  = ctx_q;
       sp_o.kind = mbsyn_sp_kind;
     end else begin
@@ -770,10 +850,15 @@ module hv_estage
   logic unit_done;
   logic rec_mb;
   logic rec_conceal;
+  logic job_done_finish;
 
   assign unit_done   = (state_q == E_SAVE) ? save_done[unit_q] : restore_done[unit_q];
   assign rec_mb      = mb_valid_o && mb_ready_i && mb_o.hdr.kind == REC_MB;
   assign rec_conceal = rec_mb && mb_o.mbc == MBC_CONCEAL;
+
+  assign job_done_finish = (state_q == E_DONE)
+                        && (job_done_taken_q || (job_done_valid_o && job_done_ready_i))
+                        && (job_sp_taken_q || (job_sp_valid && sp_ack_i));
 
   assign grant_ready_o = (state_q == E_IDLE) && job_ready;
   assign job_valid     = (state_q == E_IDLE) && grant_valid_i;
@@ -791,11 +876,9 @@ module hv_estage
   end
 
   // Job result, once the last records have left the units
-  logic pipe_idle;
-
   assign pipe_idle        = !mbsyn_busy && !mvp_busy && !mvp_mb_valid && !cavlc_busy && cabad_idle;
-  assign job_done_valid_o = (state_q == E_DONE) && job_end_valid && pipe_idle;
-  assign job_end_ready    = job_done_valid_o && job_done_ready_i;
+  assign job_done_valid_o = (state_q == E_DONE) && job_end_valid && pipe_idle && !job_done_taken_q;
+  assign job_end_ready    = job_done_finish;
 
   always_comb begin
     job_done_o                      = '0;
@@ -829,6 +912,10 @@ module hv_estage
       mbs_q          <= '0;
       concealed_q    <= '0;
       errors_q       <= '0;
+      mid_slice_q    <= 1'b0;
+      free_tag_q     <= '0;
+      job_done_taken_q <= 1'b0;
+      job_sp_taken_q   <= 1'b0;
     end else begin
       if (restore_done[U_CNT]) begin
         mbs_q       <= cnt_back.mbs;
@@ -840,8 +927,10 @@ module hv_estage
       if (rec_conceal && !restore_done[U_CNT]) begin
         concealed_q <= concealed_q + 1'b1;
       end
+      // A stop ends the slice with TIMEOUT in the syntax decoder, also for a
+      // drain, so the bit is taken from the budget here instead
       if (mbsyn_err_valid && !restore_done[U_CNT]) begin
-        errors_q <= errors_q | mbsyn_err;
+        errors_q <= errors_q | (mbsyn_err & ~(ERR_W'(1) << ERR_TIMEOUT));
       end
       if (stop_i && state_q != E_IDLE) begin
         stopped_q <= 1'b1;
@@ -884,6 +973,8 @@ module hv_estage
             state_q        <= mbsyn_sp_valid ? E_SAVE : E_MARK;
             unit_q         <= U_BSFE;
             unit_go_q      <= mbsyn_sp_valid;
+            mid_slice_q    <= mbsyn_sp_valid;
+            free_tag_q     <= cur_hdr.sp_tag;
           end else if (job_end_valid) begin
             state_q <= E_DONE;
           end
@@ -902,10 +993,16 @@ module hv_estage
           if (unit_done) begin
             if (unit_q == U_CNT) begin
               unit_go_q <= 1'b0;
-              state_q   <= E_SWITCHED;
+              state_q   <= mid_slice_q ? E_FREE : E_SWITCHED;
             end else begin
               unit_q <= unit_e'(unit_q + 3'd1);
             end
+          end
+        end
+
+        E_FREE: begin
+          if (mark_valid && mb_ready_i) begin
+            state_q <= E_SWITCHED;
           end
         end
 
@@ -913,9 +1010,18 @@ module hv_estage
           state_q <= E_IDLE;
         end
 
+        // The job result and its switch point are taken in either order
         E_DONE: begin
           if (job_done_valid_o && job_done_ready_i) begin
-            state_q <= E_IDLE;
+            job_done_taken_q <= 1'b1;
+          end
+          if (job_sp_valid && sp_ack_i) begin
+            job_sp_taken_q <= 1'b1;
+          end
+          if (job_done_finish) begin
+            job_done_taken_q <= 1'b0;
+            job_sp_taken_q   <= 1'b0;
+            state_q          <= E_IDLE;
           end
         end
 
@@ -945,6 +1051,8 @@ module hv_estage
   `HV_ASSERT(a_one_take, $onehot0({mbsyn_take, cavlc_take, cabad_take}))
   `HV_ASSERT(a_one_writer, $onehot0({cavlc_wr_valid, cabad_wr_valid, pcm_wr_valid}))
   `HV_ASSERT(a_one_sp, !(bsfe_sp_valid && mbsyn_sp_valid))
+  `HV_ASSERT(a_one_table_writer, !(bsfe_wr_valid && img_wr_valid))
+  `HV_ASSERT(a_one_table_alloc, !(bsfe_alloc_req && img_alloc_req))
   `HV_ASSERT(a_esv_owner, (u_req_valid | u_wreq_valid) == '0
                           || ((u_req_valid | u_wreq_valid) & ~(UNITS'(1) << unit_q)) == '0)
 
