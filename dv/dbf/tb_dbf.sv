@@ -156,6 +156,7 @@ module tb_dbf;
   int  height_mbs;
   int  crop[4];
   int  crop_ovr[4];
+  int  cut_after;
   string crop_arg;
   int  nv12_on;
   localparam logic [AXI_ADDR_W-1:0] NV12_BASE   = 40'h03_0000_0000;
@@ -512,6 +513,28 @@ module tb_dbf;
     check(bad == 0, $sformatf("picture %0d NV12 copy matches the cropped picture (%0d bad)", pic, bad));
   endtask
 
+  // A job cut in mid-row: once D reads as idle, every write has its response
+  // and the held macroblock is in the frame slot, apart from the columns its
+  // right neighbour would still filter and the bottom lines
+  task automatic check_cut(mb_t m);
+    longint unsigned slot_addr;
+    int              index;
+    int              bad;
+    slot_addr = longint'(FRAME_BASE) + longint'(SLOT_BYTES) * pic_slot[m.pic];
+    index     = m.mb_y * width_mbs + m.mb_x;
+    bad       = 0;
+    check(wr_q.size() == 0 && !wr_active, "every write answered when D is idle");
+    for (int y = 0; y < 12; y++) begin
+      for (int x = 0; x < 13; x++) begin
+        longint unsigned addr;
+        addr = slot_addr + 256 * index + 16 * (8 * (x / 8) + y / 2) + 8 * (y % 2) + (x % 8);
+        if (!dram.exists(addr) || dram[addr] != m.fin[16 * y + x]) bad++;
+      end
+    end
+    check(bad == 0, $sformatf("held macroblock (%0d,%0d) written before D is idle (%0d bad)",
+                              m.mb_x, m.mb_y, bad));
+  endtask
+
   // Expected picture against the tiled frame slot
   task automatic check_picture(int pic);
     longint unsigned slot_addr;
@@ -574,6 +597,7 @@ module tb_dbf;
     if (!$value$plusargs("latency=%d", latency_max)) latency_max = 160;
     if (!$value$plusargs("ready=%d", ready_pct)) ready_pct = 70;
     if (!$value$plusargs("nv12=%d", nv12_on)) nv12_on = 0;
+    if (!$value$plusargs("cut=%d", cut_after)) cut_after = 0;
     trace = $test$plusargs("trace");
 
     cycle     = 0;
@@ -617,6 +641,7 @@ module tb_dbf;
     mb_count   = 0;
     start      = longint'(cycle);
     foreach (mbs[k]) begin
+      if (cut_after != 0 && mb_count == cut_after) break;
       if (mbs[k].slice != last_slice || mbs[k].pic != last_pic) begin
         if (last_slice >= 0) begin
           send_marker(REC_END, tag);
@@ -636,10 +661,11 @@ module tb_dbf;
 
     // Drain and compare
     while (busy != '0 || hdr_valid) @(posedge clk);
+    if (cut_after != 0) check_cut(mbs[cut_after - 1]);
     repeat (50) @(posedge clk);
     $display("NOTE: %0d cycles for %0d macroblocks, %0d cycles a macroblock", cycle - start, mb_count,
              (cycle - start) / mb_count);
-    for (int p = 0; p < pictures; p++) begin
+    for (int p = 0; p < pictures && cut_after == 0; p++) begin
       if (pic_slot.exists(p)) check_picture(p);
       if (pic_slot.exists(p) && nv12_on != 0) check_nv12(p);
     end

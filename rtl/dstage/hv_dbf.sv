@@ -78,7 +78,8 @@ module hv_dbf
     ST_NV_WAIT     = 5'd21,
     ST_NV_POST     = 5'd22,
     ST_NV_FLUSH    = 5'd23,
-    ST_ABOVE_COPY  = 5'd24
+    ST_ABOVE_COPY  = 5'd24,
+    ST_END_FLUSH   = 5'd25
   } state_e;
 
   // ==========================================================================
@@ -435,7 +436,7 @@ module hv_dbf
       wb_meta[32 +: QP_W]  = pend_qp_cr_q;
     end
     unique case (state_q)
-      ST_FLUSH_OTHER, ST_WB_LEFT, ST_WB_ROW_END: begin
+      ST_FLUSH_OTHER, ST_WB_LEFT, ST_WB_ROW_END, ST_END_FLUSH: begin
         wb_start_main = wb_idle && pend_valid_q && !bg_busy && !bg_mode_left;
         wb_mode       = (pend_y_q == pend_geo_q.height - 1'b1) ? WM_FLUSH_FULL : WM_FLUSH_EARLY;
       end
@@ -647,7 +648,11 @@ module hv_dbf
           if (hq_valid) begin
             unique case (head.hdr.kind)
               REC_END: begin
-                state_q <= ST_POP;
+                if (pend_valid_q && (pend_ctx_q == ctx) && !draining) begin
+                  state_q <= ST_END_FLUSH;
+                end else begin
+                  state_q <= ST_POP;
+                end
               end
               REC_SWITCH: begin
                 if (!draining && (nv_early_open || nv_late_open)) begin
@@ -707,6 +712,16 @@ module hv_dbf
             nv_phase_q   <= '0;
             nv_ret_q     <= ST_IDLE;
             state_q      <= ST_WAIT_WB;
+          end
+        end
+
+        // The held macroblock is written at a slice end, since its job may
+        // end there, and again when its right neighbour has filtered it.
+        // Its NV12 lines are captured only then.
+        ST_END_FLUSH: begin
+          if (wb_start_main) begin
+            after_wb_q <= ST_POP;
+            state_q    <= ST_WAIT_WB;
           end
         end
 
