@@ -135,11 +135,12 @@ design, and are not fixed.
 - ``hv_picmgr`` inserts only the last 32 non-existing frames of a
   frame_num gap, gives them POC 0, and keeps the in-progress picture record
   with the DPB state at WK_DPB.
-- ``hv_dbf`` does not count its held left macroblock as busy, so a job that
-  ends in mid-row can have its record written before that macroblock's
-  pixels. Counting it as busy alone would hold the job record for ever,
-  because nothing tells D that the job has ended, so the fix needs a job-end
-  input or marker from the scheduler or the E stage.
+- ``hv_dbf`` writes its held left macroblock at every slice end, because
+  nothing tells D that a job has ended, and writes it again once its right
+  neighbour has filtered it. A slice that ends in mid-row costs one
+  macroblock of extra writes, and a job that ends in mid-row has no NV12
+  lines for that macroblock (``dbf/end_mid_row`` checks the frame slot
+  only).
 - ``hv_dbf.sv`` has about 820 lines of logic, past the 600-line split
   guideline, after the filter sequencer, input queues, prefetch, slice
   geometry and background writer were moved to modules of their own.

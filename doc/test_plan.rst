@@ -95,6 +95,8 @@ latency and backpressure
 Deblocked picture with a switch after every macroblock             dbf/switch
 NV12 copy of a cropped picture                                     dbf/nv12
 NV12 copy with a left crop of 22 pixels                            dbf/nv12_crop
+Job cut in mid-row with 400-cycle write responses: every write     dbf/end_mid_row
+answered and the held macroblock written once D reads as idle
 Motion compensation against the model, motion vectors far          mc/mv_far
 outside all four corners
 Reference-cache aliasing across a context switch                   mc/two_ctx_alias
