@@ -99,7 +99,7 @@ loaded and filtered. Most of the rest is the wait for the lines above: the
 prefetch looks one record ahead, and in a picture four macroblocks wide the
 above-row entry it reads is written three macroblocks earlier, so its write
 response must return before the read can start. With the NV12 copy enabled
-the writes are not overlapped (``dbf/nv12`` prints 243).
+the writes are not overlapped (``dbf/nv12`` prints 244).
 
 ``hv_iqit`` meets its budget: the ``iqit/*`` tests print 48 cycles between
 the first coefficient reads of back-to-back macroblocks for every class.
