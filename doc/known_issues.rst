@@ -102,6 +102,10 @@ Test                                Reason
                                     for 1 million cycles and none is charged a cycle in the
                                     measuring window, so no share can be measured (expected
                                     within 5 percent of 0.5, 0.25, 0.125, 0.125)
+``perf/fair_sw0``                   The same run with SWITCH_N 0: contexts 1 and 6 each give
+                                    one row of 120 records and context 17 one row of 4, then
+                                    no context gives a record for 1 million cycles and context
+                                    30 never gives one
 ==================================  ===========================================================
 
 3. Missed Budgets and Targets
@@ -124,8 +128,8 @@ from doorbell to last record, with 520 to 780 charged E cycles, on 64x64
 pictures. Over the conforming set (``make perf``: the four 64x64 intra
 streams, the first picture of qp0 and the 1920x1080 intra stream
 ``hd_cavlc_i``) the average is 688 cycles per macroblock, and 684 on
-``hd_cavlc_i``, where E is busy 684 cycles of every macroblock and D is
-blocked on its writes for 439. The 4096x2160 stream ``uhd_cavlc`` was not
+``hd_cavlc_i``, where E is busy 683 cycles of every macroblock (all of
+them in ``hv_mbsyn``) and D is blocked on its writes for 439. The 4096x2160 stream ``uhd_cavlc`` was not
 run to its end (about 667 cycles per macroblock over its first 3,000
 macroblocks), and ``hd_cabac`` was not run. No P or B stream is in the set
 yet. The MC traffic target is met only in the ``hv_mc`` unit bench on

@@ -264,7 +264,7 @@ def print_profile(results):
         print(f"  {unit:<12}{busy:>10.1f}{starved:>12.1f}{blocked:>12.1f}")
 
 
-def print_fixed(results):
+def print_fixed(results, slices_only=False):
     total = {k: 0 for k in ("picture_start", "picture_end", "slice_gap", "mb_gap")}
     count = dict(total)
     for r in results:
@@ -279,6 +279,11 @@ def print_fixed(results):
 
     start, end, slice_gap, mb_gap = (mean(k) for k in ("picture_start", "picture_end",
                                                        "slice_gap", "mb_gap"))
+    if slices_only:
+        if slice_gap is not None and mb_gap is not None:
+            print(f"  slice, from streams outside the set: {slice_gap - mb_gap:.0f} cycles over "
+                  f"{count['slice_gap']} slices (gap {slice_gap:.0f}, macroblock gap {mb_gap:.0f})")
+        return
     print(f"  picture start, grant to first macroblock out of E: "
           f"{start:.0f} cycles over {count['picture_start']} pictures" if start is not None
           else "  picture start: no picture")
@@ -353,6 +358,7 @@ def report_streams(results, xfail):
     print_profile(good)
     print("\nFixed cycles over the conforming set:")
     print_fixed(good)
+    print_fixed([r for r in results if "error" not in r and r not in good], slices_only=True)
     for r in good:
         if len(good) > 1:
             print(f"\nStage profile of {r['name']}, cycles per macroblock:")

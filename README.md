@@ -88,9 +88,11 @@ ready on every channel, compares each output picture with ffmpeg's decode
 by MD5, and prints the figures above with a busy, starved and blocked
 profile of E, R and D and of each unit inside them. The conforming set is
 the streams that decode bit-exact: `cavlc_i`, `cabac_i`, `cavlc_i8x8`,
-`cabac_i8x8`, the first picture of `qp0` and `hd_cavlc_i`. At 1920x1080, E
-is busy for 684 cycles of every macroblock while R is blocked for 618 and D
-for 439, D waiting on its frame and NV12 writes. The P and B streams, the
+`cabac_i8x8`, the first picture of `qp0` and `hd_cavlc_i`. On `hd_cavlc_i`
+E is busy for 683 cycles of every macroblock, `hv_mbsyn` for all of them
+and `hv_cavlc` for 28, and E is never blocked by R. D is busy for 244
+cycles and blocked on its frame and NV12 writes for 439, and R waits on D
+for 621. The P and B streams, the
 1920x1080 and 4096x2160 streams with P and B pictures, the fairness run and
 the latency run at SWITCH_N 16 fail and are listed in
 [doc/known_issues.rst](doc/known_issues.rst). `make perf` takes hours,
