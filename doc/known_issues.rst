@@ -89,8 +89,14 @@ Test                                Reason
 ``perf/b_pyramid_qcif``             and the rest of the picture is not written (b_spatial,
                                     output picture 1, job 2, macroblock 0: Y (0,0) expected
                                     83, decoded 0)
-``perf/hd_cabac``,                  Each holds a P and a B picture, so the two cases above
-``perf/uhd_cavlc``                  apply. Neither was run to its end yet (section 3)
+``perf/hd_cabac``                   Output picture 0 (I) matches. Picture 1 (B, job 2) is the
+                                    B-slice case above (macroblock 0: Y (0,0) expected 73,
+                                    decoded 0) and picture 2 (P, job 1) the Cb case above
+                                    (518,397 of 518,400 Cb samples differ)
+``perf/uhd_cavlc``                  Holds the same picture types as hd_cabac. Its I picture
+                                    ends with status 0 and 34,560 decoded macroblocks, but
+                                    the run was stopped during the P picture, so no picture
+                                    was compared (section 3)
 ``perf/latency``                    With SWITCH_N 16, the latency-class job's first record
                                     leaves E 8,862 cycles after its doorbell (bound 83,385),
                                     but then neither context gives a macroblock record or a
@@ -129,13 +135,17 @@ pictures. Over the conforming set (``make perf``: the four 64x64 intra
 streams, the first picture of qp0 and the 1920x1080 intra stream
 ``hd_cavlc_i``) the average is 688 cycles per macroblock, and 684 on
 ``hd_cavlc_i``, where E is busy 683 cycles of every macroblock (all of
-them in ``hv_mbsyn``) and D is blocked on its writes for 439. The 4096x2160 stream ``uhd_cavlc`` was not
-run to its end (about 667 cycles per macroblock over its first 3,000
-macroblocks), and ``hd_cabac`` was not run. No P or B stream is in the set
-yet. The MC traffic target is met only in the ``hv_mc`` unit bench on
-64x64 streams. The fairness measurement of ``sched/fairness`` uses a model
+them in ``hv_mbsyn``) and D is blocked on its writes for 439. The
+4096x2160 stream ``uhd_cavlc`` was not run to its end. Its I picture was
+charged 687 cycles per macroblock, and the I picture of ``hd_cabac`` 683.
+No P or B stream is in the set yet. Through ``hv_top`` the fairness
+target cannot be measured and the latency-class run at SWITCH_N 16 stops
+(section 2). With SWITCH_N 0 the latency-class start is 47,295 cycles
+against a bound of 83,385. The MC traffic target is met only in the
+``hv_mc`` unit bench on 64x64 streams. The fairness measurement of ``sched/fairness`` uses a model
 of the E stage (worst share error 3.4 percent). The CABAD bin rate is met
-(section 4 of the README). No unit has been synthesized, so no timing
+(section 4 of the README), also through ``hv_top`` with 1.86 bins a cycle
+on qp0 (``make perf``). No unit has been synthesized, so no timing
 figure exists.
 
 4. Weaknesses

@@ -358,7 +358,9 @@ def report_streams(results, xfail):
     print_profile(good)
     print("\nFixed cycles over the conforming set:")
     print_fixed(good)
-    print_fixed([r for r in results if "error" not in r and r not in good], slices_only=True)
+    sliced = [r for r in results if "error" not in r and r not in good and
+              int(r["lines"]["fixed"][0][r["lines"]["fixed"][0].index("slice_gap") + 2])]
+    print_fixed(sliced, slices_only=True)
     for r in good:
         if len(good) > 1:
             print(f"\nStage profile of {r['name']}, cycles per macroblock:")

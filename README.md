@@ -72,10 +72,14 @@ The following figures were printed by the named tests.
 | MC fill bytes against an uncached fetch of every window, 64x64 P and B streams | 0.08 to 0.55 | at most 0.60 (on the B-pyramid stream) | `mc/*` (`mc/b_pyramid`: 0.29) |
 | Cycles per macroblock through `hv_top`, conforming set (6 streams, 16,464 macroblocks) | 688 | at most 300 | `make perf` |
 | Cycles per macroblock, 1920x1080 intra CAVLC (`hd_cavlc_i`) | 684 | | `make perf` |
-| Cycles per macroblock, 64x64 intra streams of the set | 860 to 2,195 | | `make perf`, `perf/cabac_i` (1,036) |
+| Cycles per macroblock, 64x64 intra streams of the set | 861 to 2,195 | | `make perf`, `perf/cabac_i` (1,036) |
 | Fixed cycles per picture, grant to first macroblock out of E, and last macroblock to job end | 3,292 and 278 | | `make perf` |
+| Fixed cycles per slice, gap before a slice's first macroblock less the mean macroblock gap (`slices`, `slices_cabac`, outside the set) | 181 | | `make perf` |
+| Charged cycles per macroblock, I pictures of `hd_cabac` and `uhd_cavlc` (streams outside the set) | 683 and 687 | | `make perf` |
 | CABAD bins per cycle with an element open, qp0 first picture through `hv_top` | 1.86 | at least 1.5 | `make perf` |
 | Latency-class start through `hv_top`, 1920x1080 intra stream preempted, SWITCH_N 0 | 47,295 cycles | longest row plus 3,000 (83,385) | `make perf` (`perf/latency_sw0`) |
+| Latency-class start through `hv_top`, SWITCH_N 16 | 8,862 cycles, then both contexts stop | longest row plus 3,000 (83,385) | `make perf` (`perf/latency`) |
+| Fairness through `hv_top`, 4:2:1:1 over 1 million cycles | not measured, no context is charged a cycle in the window | within 5% | `make perf` (`perf/fair`, `perf/fair_sw0`) |
 
 The top-level intra decodes print about 860 to 1,250 cycles per
 macroblock from doorbell to last record (520 to 780 charged E cycles) on
@@ -92,9 +96,8 @@ the streams that decode bit-exact: `cavlc_i`, `cabac_i`, `cavlc_i8x8`,
 E is busy for 683 cycles of every macroblock, `hv_mbsyn` for all of them
 and `hv_cavlc` for 28, and E is never blocked by R. D is busy for 244
 cycles and blocked on its frame and NV12 writes for 439, and R waits on D
-for 621. The P and B streams, the
-1920x1080 and 4096x2160 streams with P and B pictures, the fairness run and
-the latency run at SWITCH_N 16 fail and are listed in
+for 621. The P and B streams (among them `hd_cabac` and `uhd_cavlc`), the
+fairness runs and the latency run at SWITCH_N 16 fail and are listed in
 [doc/known_issues.rst](doc/known_issues.rst). `make perf` takes hours,
 mostly for the 4096x2160 stream, and is not part of CI, which runs
 `perf/cabac_i` instead.
