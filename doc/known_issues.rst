@@ -44,9 +44,9 @@ same tests so that CI reports them without failing.
 ==================================  ===========================================================
 Test                                Reason
 ==================================  ===========================================================
-``estage/switch_slices``            After a resume at a NAL switch point the front end skips
-                                    the next slice (picture 1, first_mb 4), whose macroblocks
-                                    then come out as a concealed gap
+``bsfe/basic``,                     The default Cb weight of an explicit weight table is
+``bsfe/basic_switch``,              written as 0 instead of 8: words 0x61, 0x63 and 0x65 of
+``bsfe/stop_basic``                 slice 0 read 0x00001000, expected 0x00001008
 ``top/cavlc_p``, ``top/errors_sps``  Motion compensation is not wired into R, so the first P
                                     picture stops the R stage
 ``top/multi_cavlc``,                Two or more contexts decoding at the same time: the slice
@@ -101,8 +101,9 @@ figure exists.
 The following weaknesses were found by the unit tests or by reading the
 design, and are not fixed.
 
-- The front end's emulation-prevention filter passes one byte a cycle, so
-  the bit reader sustains about 8 bits a cycle against the CABAD's 16.
+- Only CABAC slice data passes the front end's emulation-prevention filter
+  several bytes a cycle. Headers and CAVLC slice data pass one byte a cycle
+  (8 bits), which has not been measured against the CAVLC decoder's need.
 - After a mid-slice restore the front end does not send the slice header
   again, and relies on the slice parameter entry staying allocated.
 - A drain ends the current slice with the TIMEOUT error bit instead of none.
