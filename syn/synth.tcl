@@ -83,6 +83,9 @@ puts $fh "set_load 3.0"
 close $fh
 
 # The x4 flip-flops are left for sizing after placement
+# Flip-flops take the names of the registers they hold, for the path report
+yosys rename -wire -suffix _reg t:\$_*DFF*
+
 yosys dfflibmap -liberty $seq_lib {*}$dont_use_args -dont_use DFFHQx4* -dont_use DFFLQx4*
 yosys opt -undriven
 yosys abc -D $period -constr $out/abc.constr {*}$lib_args {*}$dont_use_args
@@ -92,9 +95,6 @@ yosys hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t
 yosys insbuf -buf BUFx2_ASAP7_75t_R A Y
 yosys opt_clean -purge
 yosys check -assert
-
-# Flip-flops take the names of the registers they hold, for the path report
-yosys rename -wire -suffix _reg t:DFF*
 
 # ============================================================================
 # Reports and netlist
