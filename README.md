@@ -64,6 +64,8 @@ The following figures were printed by the named tests.
 
 | Figure | Measured | Target | Test |
 |---|---|---|---|
+| Front-end CABAC slice data bits per cycle, random data, memory latency 150 cycles | 31.0 | at least 16 | `bsfe/rate_dense` |
+| The same with emulation-prevention bytes at every beat offset | 26.9 | at least 16 | `bsfe/ep_align_rate` |
 | CABAD bins per cycle, residual-heavy intra (qp0) | 1.83 | at least 1.5 | `cabad/rate_qp0` |
 | CABAD bins per cycle, ffmpeg intra streams | 1.53 to 1.54 | at least 1.5 | `cabad/rate_cabac_i`, `cabad/rate_cabac_i8x8` |
 | Fairness, worst share error of 4:2:1:1 over 1 million cycles (E-stage model) | 3.4% | within 5% | `sched/fairness` |
@@ -99,7 +101,10 @@ make lint test elab mutants
 undriven or multiply driven nets, `make test` builds and runs every testbench
 listed in `dv/*/tests.txt` with Verilator, and `make mutants` runs the mutants
 of the units whose share is enabled in `dv/mutants/units.txt`. `make model`
-runs the Murphi models (Debian package rumur), outside CI. Verilator 5, slang
+runs the Murphi models (Debian package rumur), outside CI. `make synth`,
+also outside CI, synthesizes each unit with Yosys to the ASAP7 cells of the
+slow corner and the platform's register-file macros and times it with
+OpenSTA at 333 MHz. It needs the OpenROAD flow scripts in `FLOW_HOME`. Verilator 5, slang
 and Yosys with read_slang must be on the path. The test streams in
 `dv/tests/cases` were made by `dv/gen/make_streams.py` with Debian's ffmpeg,
 which is needed only to make them again.
