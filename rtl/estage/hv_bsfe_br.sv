@@ -80,19 +80,23 @@ module hv_bsfe_br
   // View
   // ==========================================================================
 
+  // Slots at and above count_q are kept empty, so the window and the end
+  // flag need no select by the count
   always_comb begin
-    window = '0;
     for (int i = 0; i < 5; i++) begin
-      if (CNT_W'(i) < count_q) begin
-        window[39-8*i -: 8] = items_q[i].data;
-      end
+      window[39-8*i -: 8] = items_q[i].data;
     end
   end
 
   assign shifted    = window << bit_ofs_q;
   assign unused_low = ^shifted[7:0];
 
-  assign end_in_buf = (count_q != '0) && items_q[count_q - 1'b1].last;
+  always_comb begin
+    end_in_buf = 1'b0;
+    for (int i = 0; i < DEPTH; i++) begin
+      end_in_buf = end_in_buf || items_q[i].last;
+    end
+  end
 
   // Distance from the next bit to the last one bit buffered, so the stop
   // bit is known whatever item closes the unit
@@ -117,7 +121,9 @@ module hv_bsfe_br
 
   assign rem_bits = $signed({1'b0, count_q, 3'b000}) - $signed({5'b0, bit_ofs_q});
 
-  assign view_valid_o = past_end_q || end_in_buf || (rem_bits >= 8'sd32);
+  // At least 32 bits after the bit offset
+  assign view_valid_o = past_end_q || end_in_buf || (count_q > CNT_W'(4))
+                     || (count_q == CNT_W'(4) && bit_ofs_q == '0);
   always_comb begin
     view_o           = '0;
     view_o.bit_ofs   = bit_ofs_q;
@@ -187,6 +193,9 @@ module hv_bsfe_br
         items_q[i] <= '0;
       end
     end else if (start_i) begin
+      for (int i = 0; i < DEPTH; i++) begin
+        items_q[i] <= '0;
+      end
       count_q    <= '0;
       bit_ofs_q  <= start_bits_i;
       past_end_q <= start_past_end_i;
@@ -196,6 +205,8 @@ module hv_bsfe_br
       for (int i = 0; i < DEPTH; i++) begin
         if (i + int'(pop) < DEPTH) begin
           items_q[i] <= items_q[i + int'(pop)];
+        end else begin
+          items_q[i] <= '0;
         end
       end
       if (push) begin
@@ -228,6 +239,7 @@ module hv_bsfe_br
   `HV_ASSERT(a_take_valid, !take_i || view_valid_o)
   `HV_ASSERT(a_pop_range, pop <= count_q)
   `HV_ASSERT(a_count_range, count_q <= CNT_W'(DEPTH))
+  `HV_ASSERT(a_empty_slots, count_q == CNT_W'(DEPTH) || items_q[count_q] == '0)
   `HV_ASSERT(a_in_count, !in_valid_i || (in_count_i != '0 && in_count_i <= LANE_W'(LANES)))
   `HV_ASSERT_KNOWN(a_view_valid_known, view_valid_o)
 
