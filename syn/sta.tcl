@@ -36,7 +36,8 @@ set sta_recovery_removal_checks_enabled 0
 # Reports
 # ============================================================================
 
-report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 \
+# Worst path to each of up to 5,000 endpoints, grouped by register later
+report_checks -path_delay max -group_path_count 5000 -endpoint_path_count 1 \
   -format summary > $out/paths.txt
 report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 \
   -fields {fanout cap slew} -digits 1 > $out/paths_full.txt

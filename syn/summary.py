@@ -21,6 +21,13 @@ def read(folder, name):
         return f.read()
 
 
+def group(pin):
+    # Register or port name without bit index, flip-flop suffix or pin
+    name = pin.rsplit("/", 1)[0] if "/" in pin else pin
+    name = re.sub(r"_reg$", "", name)
+    return re.sub(r"\[\d+\]", "", name)
+
+
 def unit_figures(folder):
     stat = read(folder, "stat.txt")
     cells = re.search(r"^\s*(\d+)\s+\S+\s+cells\s*$", stat, re.M)
@@ -47,8 +54,10 @@ def unit_figures(folder):
     if not paths:
         sys.exit(f"synth: no path in {folder}/paths.txt")
 
+    # The worst path gives the slack also when it is positive, where the
+    # reported WNS reads zero
     return dict(cells=int(cells.group(1)), area=float(area.group(1)), macros=macros,
-                arrays=arrays, wns=float(wns.group(1)), tns=float(tns.group(1)),
+                arrays=arrays, wns=min(p[0] for p in paths), tns=float(tns.group(1)),
                 failing=int(vio.group(1)), paths=paths)
 
 
@@ -78,20 +87,43 @@ def main():
     for name in sorted(macros):
         print(f"  {name:<22} {macros[name]:>4}")
 
-    print("arrays over 4,096 bits in flip-flops:")
+    # A table without write ports is a ROM and becomes logic, an array with
+    # several ports is a register file and stays in flip-flops
+    print("arrays over 4,096 bits outside the macros:")
     for u in units:
         for line in figures[u]["arrays"]:
-            print(f"  {u}: {line}")
             ports = re.search(r"(\d+) read, (\d+) write ports", line)
             if not ports:
                 sys.exit(f"synth: unparsed array line: {line}")
-            if ports.group(1) == "1" and ports.group(2) == "1":
+            if ports.group(2) == "0":
+                kind = "ROM in logic"
+            elif ports.group(1) == "1" and ports.group(2) == "1":
+                kind = "NOT BEHIND A RAM WRAPPER"
                 failed.append(f"array not behind a RAM wrapper in {u}: {line.split()[0]}")
+            else:
+                kind = "register file in flip-flops"
+            print(f"  {u}: {line}  ({kind})")
 
-    paths = sorted((p + (u,) for u in units for p in figures[u]["paths"]))
-    print("ten worst paths at 3,000 ps (slack ps, unit, startpoint, endpoint):")
-    for slack, start, end, unit in paths[:10]:
-        print(f"  {slack:>8.1f}  {unit:<10} {start}  ->  {end}")
+    # Paths between the same two registers or ports count once, at their
+    # worst slack, whatever the bit
+    worst_pair = {}
+    failing_pairs = 0
+    for unit in units:
+        for slack, start, end in figures[unit]["paths"]:
+            key = (unit, group(start), group(end))
+            if key not in worst_pair or slack < worst_pair[key][0]:
+                worst_pair[key] = (slack, start, end)
+    ranked = sorted((v[0], k[0], k[1], k[2]) for k, v in worst_pair.items())
+    failing_pairs = sum(1 for r in ranked if r[0] < 0.0)
+    print(f"ten worst paths at 3,000 ps by start and end register "
+          f"({failing_pairs} failing pairs):")
+    print(f"  {'slack ps':>8}  {'unit':<10} startpoint -> endpoint")
+    for slack, unit, start, end in ranked[:10]:
+        print(f"  {slack:>8.1f}  {unit:<10} {start} -> {end}")
+    with open(os.path.join(root, "failing_paths.txt"), "w") as f:
+        for slack, unit, start, end in ranked:
+            if slack < 0.0:
+                f.write(f"{slack:.1f} {unit} {start} {end}\n")
 
     if worst < 0.0:
         failed.append(f"setup timing fails, worst slack {worst:.1f} ps")
