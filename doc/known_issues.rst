@@ -67,6 +67,9 @@ Test                                Reason
                                     then come out as a concealed gap
 ``top/cavlc_p``,                    Motion compensation is not wired into R, so the first P
 ``top/errors_sps``                  picture stops the R stage
+``bsfe/basic``,                     The default Cb weight of an explicit weight table is
+``bsfe/basic_switch``,              written as 0 instead of 8: words 0x61, 0x63 and 0x65 of
+``bsfe/stop_basic``                 slice 0 read 0x00001000, expected 0x00001008
 ``top/cavlc_p``, ``top/errors_sps``  Motion compensation is not wired into R, so the first P
                                     picture stops the R stage
 ``top/multi_cavlc``,                Two or more contexts decoding at the same time: the slice
@@ -204,6 +207,12 @@ design, and are not fixed.
   switch in mid-slice spends at least 256 cycles saving the image and 256
   restoring it. The cost of such a switch against the 600-cycle budget of
   the architecture is not measured.
+- Only CABAC slice data passes the front end's emulation-prevention filter
+  several bytes a cycle. Headers and CAVLC slice data pass one byte a cycle
+  (8 bits), which has not been measured against the CAVLC decoder's need.
+- After a mid-slice restore the front end does not send the slice header
+  again, and relies on the slice parameter entry staying allocated.
+- A drain ends the current slice with the TIMEOUT error bit instead of none.
 - ``sp_weight_a_t`` holds weights in 8 signed bits, so the default luma
   weight 128 of a log2 denominator of 7 does not fit.
 - ``hv_picmgr`` inserts only the last 32 non-existing frames of a
