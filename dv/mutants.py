@@ -119,10 +119,10 @@ def shuf(items, count, seed):
     return picked
 
 
-def draw(unit, seed, control_count=None):
+def draw(unit, seed, control_count=None, count=None):
     units = read_units()
     spec = units[unit]
-    count = spec["count"]
+    count = spec["count"] if count is None else count
     paths = sorted(subprocess.run(
         ["bash", "-c", f"ls {spec['files']}"], cwd=ROOT, capture_output=True,
         text=True).stdout.split())
@@ -229,12 +229,14 @@ def main():
     p_draw.add_argument("--seed", type=int, default=2026)
     p_draw.add_argument("--control", type=int, default=None,
                         help="control lines of the share, so the table stays half control")
+    p_draw.add_argument("--count", type=int, default=None,
+                        help="rows to add, in place of the unit's share, after a row's line is gone")
     p_run = sub.add_parser("run")
     p_run.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     p_run.add_argument("--only", default="", help="comma-separated row ids")
     opts = parser.parse_args()
     if opts.cmd == "draw":
-        draw(opts.unit, opts.seed, opts.control)
+        draw(opts.unit, opts.seed, opts.control, opts.count)
         return 0
     return run(opts.jobs, opts.only)
 
