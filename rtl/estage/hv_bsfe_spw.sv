@@ -362,9 +362,9 @@ module hv_bsfe_spw
     weight_a        = '0;
     weight_a.luma_w = wt_rdata_i.luma_w;
     weight_a.luma_o = wt_rdata_i.luma_o;
-    weight_b.cb_w   = wt_rdata_i.cb_w;
     weight_a.cb_o   = wt_rdata_i.cb_o;
     weight_b        = '0;
+    weight_b.cb_w   = wt_rdata_i.cb_w;
     weight_b.cr_w   = wt_rdata_i.cr_w;
     weight_b.cr_o   = wt_rdata_i.cr_o;
 
