@@ -641,7 +641,10 @@ module hv_mvp
             sub_idx_q  <= '0;
             mb_addr_q  <= MBADDR_W'(syn_i.hdr.mb_y) * MBADDR_W'(syn_hdr_i.width_mbs)
                         + MBADDR_W'(syn_i.hdr.mb_x);
-            if (!active_set_q || syn_i.hdr.sp_tag != active_tag_q) begin
+            // A slice can get the entry of the slice before it, so its first
+            // macroblock loads the lists even when the tag is the same
+            if (!active_set_q || syn_i.hdr.sp_tag != active_tag_q ||
+                (syn_i.hdr.kind == REC_MB && syn_i.hdr.first_in_slice)) begin
               active_q     <= stage_q;
               active_tag_q <= syn_i.hdr.sp_tag;
               active_set_q <= 1'b1;
