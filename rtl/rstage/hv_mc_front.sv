@@ -387,12 +387,14 @@ module hv_mc_front
         win_o.wp.mode = WP_DEFAULT;
       end
     end else begin
-      win_o.wp.wgt[0].w = 9'(weight_a.luma_w);
-      win_o.wp.wgt[0].o = 9'(weight_a.luma_o);
-      win_o.wp.wgt[1].w = 9'(weight_b.cb_w);
-      win_o.wp.wgt[1].o = 9'(weight_a.cb_o);
-      win_o.wp.wgt[2].w = 9'(weight_b.cr_w);
-      win_o.wp.wgt[2].o = 9'(weight_b.cr_o);
+      // Offsets are sign-extended by hand, because a member select of a
+      // packed struct is not signed in every tool
+      win_o.wp.wgt[0].w = weight_a.luma_w;
+      win_o.wp.wgt[0].o = {weight_a.luma_o[7], weight_a.luma_o};
+      win_o.wp.wgt[1].w = weight_b.cb_w;
+      win_o.wp.wgt[1].o = {weight_a.cb_o[7], weight_a.cb_o};
+      win_o.wp.wgt[2].w = weight_b.cr_w;
+      win_o.wp.wgt[2].o = {weight_b.cr_o[7], weight_b.cr_o};
     end
 
     // Kind
