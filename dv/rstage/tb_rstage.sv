@@ -70,6 +70,10 @@ module tb_rstage;
   sp_rd_t                                       sp_rd;
   logic                                         sp_rdata_valid;
   logic [31:0]                                  sp_rdata;
+  logic                                         mc_sp_rd_valid;
+  logic                                         mc_sp_rd_ready;
+  sp_rd_t                                       mc_sp_rd;
+  logic                                         mc_sp_rdata_valid;
 
   logic                                         rd_req_valid;
   logic                                         rd_req_ready = 1'b0;
@@ -110,7 +114,7 @@ module tb_rstage;
   );
 
   hv_sptab #(
-    .NUM_RD   (1),
+    .NUM_RD   (2),
     .NUM_FREE (1)
   ) u_sptab (
     .clk_i         (clk),
@@ -122,10 +126,10 @@ module tb_rstage;
     .free_tag_i    (sp_free_tag),
     .wr_valid_i    (sp_wr_valid),
     .wr_i          (sp_wr),
-    .rd_valid_i    (sp_rd_valid),
-    .rd_ready_o    (sp_rd_ready),
-    .rd_i          (sp_rd),
-    .rdata_valid_o (sp_rdata_valid),
+    .rd_valid_i    ({mc_sp_rd_valid, sp_rd_valid}),
+    .rd_ready_o    ({mc_sp_rd_ready, sp_rd_ready}),
+    .rd_i          ({mc_sp_rd, sp_rd}),
+    .rdata_valid_o ({mc_sp_rdata_valid, sp_rdata_valid}),
     .rdata_o       (sp_rdata),
     .busy_o        ()
   );
@@ -149,11 +153,11 @@ module tb_rstage;
     .sp_rd_o            (sp_rd),
     .sp_rdata_valid_i   (sp_rdata_valid),
     .sp_rdata_i         (sp_rdata),
-    .mc_sp_rd_valid_o   (),
-    .mc_sp_rd_ready_i   (1'b0),
-    .mc_sp_rd_o         (),
-    .mc_sp_rdata_valid_i(1'b0),
-    .mc_sp_rdata_i      ('0),
+    .mc_sp_rd_valid_o   (mc_sp_rd_valid),
+    .mc_sp_rd_ready_i   (mc_sp_rd_ready),
+    .mc_sp_rd_o         (mc_sp_rd),
+    .mc_sp_rdata_valid_i(mc_sp_rdata_valid),
+    .mc_sp_rdata_i      (sp_rdata),
     .mc_req_valid_o     (),
     .mc_req_ready_i     (1'b0),
     .mc_req_o           (),

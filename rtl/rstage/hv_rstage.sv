@@ -216,9 +216,12 @@ module hv_rstage
   endfunction
 
   // Inter and copy-concealed macroblocks go to hv_mc with the record, and
-  // its 24 prediction beats come back in the pixel beat order.
+  // its 24 prediction beats come back in the pixel beat order. The first
+  // macroblock of a picture goes too, intra or not, because hv_mc drops the
+  // cached lines of the slot that the picture overwrites.
   assign needs_mc = (mb_i.hdr.kind == REC_MB) && !drain_i[mb_i.hdr.ctx] &&
-                    (is_inter(mb_i.mbc) || (mb_i.mbc == MBC_CONCEAL && !mb_i.conceal_fill));
+                    (is_inter(mb_i.mbc) || (mb_i.mbc == MBC_CONCEAL && !mb_i.conceal_fill) ||
+                     mb_i.hdr.first_in_pic);
 
   assign rq_full    = rq_valid_q[tail_q];
   // Ready outputs stay low in reset and for its first cycle, so no port takes
