@@ -110,16 +110,18 @@ module hv_mvp_mem
 
   logic [MBADDR_W-1:0]      issued_q;
   logic [PEND-1:0]          pend_valid_q;
-  logic [PEND-1:0][MBADDR_W-1:0] pend_addr_q;
+  logic [PEND-1:0][MBX_W-1:0]    pend_x_q;
 
   // Oldest record the current macroblock needs (its above-left)
   assign horizon = cur_addr_q - saddr_t'(width_q) - saddr_t'(1);
   assign rd_slot = rd_next_q[1:0];
 
+  // A pending write blocks every read of its column, because the record of
+  // the row below, or of the picture before, lands at the same address
   always_comb begin
     rd_write_ok = (rd_next_q >= 0) && (rd_next_q < saddr_t'(issued_q));
     for (int p = 0; p < PEND; p++) begin
-      if (pend_valid_q[p] && saddr_t'(pend_addr_q[p]) == rd_next_q) begin
+      if (pend_valid_q[p] && pend_x_q[p] == rd_x_q) begin
         rd_write_ok = 1'b0;
       end
     end
@@ -366,7 +368,7 @@ module hv_mvp_mem
       cb_slot_q    <= '0;
       col_out_q    <= '0;
       pend_valid_q <= '0;
-      pend_addr_q  <= '0;
+      pend_x_q     <= '0;
       issued_q     <= '0;
     end else begin
       // Above record accepted: it is pending until its response
@@ -375,7 +377,7 @@ module hv_mvp_mem
         ab_x_q                  <= aw_x_i;
         ab_pend_q               <= pend_free;
         pend_valid_q[pend_free] <= 1'b1;
-        pend_addr_q[pend_free]  <= aw_addr_i;
+        pend_x_q[pend_free]     <= aw_x_i;
       end
 
       // Writer position advances only in raster order from the picture start
