@@ -518,6 +518,51 @@ module tb_mc;
   end
 
   // ==========================================================================
+  // Busy while a record owes beats
+  // ==========================================================================
+
+  // A context with a record inside must read busy, from the cycle after the
+  // record is taken to the cycle of its last beat. Sampled on the falling
+  // edge, after both the counts and the design have moved.
+  int owed [MAX_CTX];
+  int owed_ctx [$];
+  int owed_beats = 0;
+  int busy_errors = 0;
+
+  initial begin
+    for (int c = 0; c < MAX_CTX; c++) owed[c] = 0;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && req_valid && req_ready && inter_class(int'(req.mbc))) begin
+      owed[req.hdr.ctx]++;
+      owed_ctx.push_back(int'(req.hdr.ctx));
+    end
+    if (rst_n && pred_valid && pred_ready) begin
+      owed_beats++;
+      if (owed_beats == PIX_BEATS) begin
+        owed_beats = 0;
+        if (owed_ctx.size() > 0) begin
+          owed[owed_ctx.pop_front()]--;
+        end
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      for (int c = 0; c < num_ctx; c++) begin
+        if (owed[c] > 0 && !busy[c]) begin
+          if (busy_errors < 4) begin
+            $display("ERROR: cycle %0d context %0d not busy with %0d records inside", cycle, c, owed[c]);
+          end
+          busy_errors++;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
   // Cases of the cache model reached
   // ==========================================================================
 
@@ -612,6 +657,10 @@ module tb_mc;
              inv_waits, inv_locked);
     if ((want_inv_wait != 0 && inv_waits == 0) || (want_inv_locked != 0 && inv_locked == 0)) begin
       $display("ERROR: the directed cache case was not reached");
+      errors++;
+    end
+    if (busy_errors != 0) begin
+      $display("ERROR: %0d cycles not busy with records inside", busy_errors);
       errors++;
     end
     $display("cycles per checked macroblock %0.1f", real'(cycle) / real'((checked == 0) ? 1 : checked));
