@@ -61,7 +61,10 @@ def partitions(part, subs):
 
 
 def uncached_bytes(width, height, mb_x, mb_y, part, subs, pf, mv):
-    """Bytes of 8x2 luma lines with their chroma that every window touches."""
+    """Bytes that an uncached fetch of every window reads. The luma window
+    is w+5 wide only at a fractional horizontal position and h+5 high only
+    at a fractional vertical one, and each chroma window is one sample wider
+    or higher in the same cases."""
     total = 0
     for lst in range(2):
         for (x, y, w, h) in partitions(part, subs):
@@ -69,12 +72,9 @@ def uncached_bytes(width, height, mb_x, mb_y, part, subs, pf, mv):
             if not pf[4 * lst + k]:
                 continue
             b = blk_at(x, y)
-            mvx, mvy = mv[32 * lst + 2 * b], mv[32 * lst + 2 * b + 1]
-            x0 = 16 * mb_x + x + (mvx >> 2) - 2
-            y0 = 16 * mb_y + y + (mvy >> 2) - 2
-            cols = {min(max(v, 0), 16 * width - 1) >> 3 for v in range(x0, x0 + w + 5)}
-            rows = {min(max(v, 0), 16 * height - 1) >> 1 for v in range(y0, y0 + h + 5)}
-            total += 24 * len(cols) * len(rows)
+            fx = 1 if mv[32 * lst + 2 * b] & 3 else 0
+            fy = 1 if mv[32 * lst + 2 * b + 1] & 3 else 0
+            total += (w + 5 * fx) * (h + 5 * fy) + 2 * (w // 2 + fx) * (h // 2 + fy)
     return total
 
 
