@@ -178,6 +178,13 @@ fills overlap the DRAM latency, and the oldest window always fits in the
 two ways. Picture-edge clamping is applied to line coordinates before
 lookup.
 
+Each bank holds 4 sets of 2 ways, so the cache holds 512 lines (98,304 data
+bits). The data of every bank is placed in two ``hv_ram_1r1w`` macros, 8 x
+128 bits for luma and 8 x 64 bits for chroma, which gives 128 macros in all.
+A tag holds 22 bits (context 5, slot 5, line column 5 and line row 7 above
+the bank and set bits), and with the valid, two pending and six lock bits it
+is kept in flip-flops.
+
 7. Errors and Drains
 ====================
 
@@ -222,6 +229,7 @@ Memory                     Size
 CABAC context store        1,024 x 7 bits
 Coefficient buffer         4 x 384 x 16 bits, 8 lanes
 Slice parameter table      8 x 256 x 32 bits, 4 byte lanes
-Reference cache            64 banks x 2 ways x sets x 192 bits, tags
+Reference cache data       64 x 4 sets x 2 ways x 192 bits (98,304 bits)
+Reference cache tags       512 x 31 bits and 256 LRU bits, flip-flops
 Bitstream buffer           1 KB
 =========================  ==========================================

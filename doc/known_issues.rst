@@ -10,19 +10,14 @@ The following features of the requirements are not in the design yet.
 ==========================================  ==================================================
 Feature                                     State
 ==========================================  ==================================================
-Motion compensation in the pipeline         ``hv_mc`` is built and passes its own bench, but
-                                            is not instantiated in ``hv_rstage``, which needs
-                                            an RD_MC client and a second slice-table read
-                                            port for it. R holds an inter record until then,
-                                            so P and B pictures do not decode through the
-                                            top level
 B slices in the E stage                     ``hv_mbsyn`` treats a B slice as a syntax error.
                                             Spatial and temporal direct, implicit weights and
                                             B-slice motion-vector prediction are not built.
                                             ``hv_cabad`` and ``hv_picmgr`` already handle B
-Concealment copy from a reference picture   Needs motion compensation. Concealed macroblocks
-                                            are filled with 128 when list 0 is empty, and the
-                                            most recent DPB reference is not used as fallback
+Concealment fallback reference              A concealed macroblock is copied through ``hv_mc``
+                                            from list 0 index 0 at zero motion, but it is
+                                            filled with 128 when list 0 is empty, and the most
+                                            recent DPB reference is not used as fallback
 Concealment of the slice tail               Macroblocks that no slice covers after an error
                                             are concealed only by a following slice's gap
 E save of the slice parameter entry image   The entry stays allocated while a context is
@@ -47,13 +42,14 @@ Test                                Reason
 ``estage/switch_slices``            After a resume at a NAL switch point the front end skips
                                     the next slice (picture 1, first_mb 4), whose macroblocks
                                     then come out as a concealed gap
-``top/cavlc_p``, ``top/errors_sps``  Motion compensation is not wired into R, so the first P
-                                    picture stops the R stage
 ``top/multi_cavlc``,                Two or more contexts decoding at the same time: the slice
-``top/multi_cabac``                 parameter table sees a free of an entry that is not
-                                    allocated (``a_free_busy``), or no job record arrives
+``top/multi_cabac``,                parameter table sees a free of an entry that is not
+``top/mc_alias_sw1``                allocated (``a_free_busy``), or no job record arrives
 ``top/multi_cavlc_sw16``,           within 1.2 million cycles. The same streams pass when the
-``top/errors_cavlc``                contexts run one after another (``top/multi_serial``)
+``top/errors_cavlc``                contexts run one after another (``top/multi_serial``).
+                                    In ``top/mc_alias_sw1`` the six pictures of context 31
+                                    match before the fault, and its first job record has a
+                                    stray error bit (0004)
 ``top/corrupt``                     A context decodes one row and then holds E until its
                                     budget expires, followed by the slice entry fault above
 ``top/window_halt``                 A job halted by an out-of-window write has status 4 but no
@@ -63,8 +59,14 @@ Test                                Reason
                                     refused when the SPS is activated (section 4.6 of the
                                     interface specification), and the next job then stops the
                                     front end on an assertion
-``top/corrupt_alone``               After a corrupted slice the rest of the slice is not
-                                    concealed (2 decoded and 1 concealed of 16)
+``top/corrupt_alone``,              After a corrupted slice the rest of the slice is not
+``top/errors_cavlc_alone``,         concealed (for example 6 decoded and 1 concealed of 16,
+``top/errors_cabac_alone``          where the model conceals 10), so the records lack the
+                                    MISSING_MB error bit and later pictures differ
+``top/long_term_cavlc``,            The output record of the picture with
+``top/long_term_cabac``             memory_management_control_operation 5 carries POC 0, as
+                                    the model's output event does, but the testbench expects
+                                    the POC before the operation (12). Every picture matches
 ``picmgr/manyslots``                With 16 slots and a DPB size of 10, the picture manager
                                     reports no free slot after the release at job 7 and fails
                                     job 8. The cause is not found yet. The picture manager's
@@ -82,6 +84,8 @@ Unit          Budget per macroblock      Measured                      Test
 ============  =========================  ============================  =======================
 ``hv_iqit``   48 cycles                  55 (I_PCM) to 79 (I16x16)     ``iqit/random_lists``
 ``hv_dbf``    96 cycles                  141 to 169 without switches   ``dbf/streams_*``
+``hv_mc``     64 cycles (bi-predicted    81 to 342                     ``mc/*``
+              16x16)
 ============  =========================  ============================  =======================
 
 The throughput target of at most 300 cycles per macroblock is missed: the
@@ -89,11 +93,17 @@ top-level intra decodes (``top/cavlc_i`` and the other ``top/*`` intra
 tests print MEASURE lines) take about 860 to 1,250 cycles per macroblock
 from doorbell to last record, with 520 to 780 charged E cycles, on 64x64
 pictures. It is not yet measured over the conforming set with P and B
-pictures. The MC traffic target is met only in the ``hv_mc`` unit bench on
-64x64 streams. The fairness measurement of ``sched/fairness`` uses a model
-of the E stage (worst share error 3.4 percent). The CABAD bin rate is met
-(section 4 of the README). No unit has been synthesized, so no timing
-figure exists.
+pictures. The MC traffic target of at most 60 percent of an uncached fetch
+of every window is missed: the fill bytes are 1.03 times the uncached bytes
+on the B-pyramid stream in ``mc/b_pyramid``, 0.88 to 1.25 times on the
+other unit-bench streams, and 0.87 to 1.33 times on the P streams through
+``hv_top`` (MEASURE mc lines of the ``top/*`` tests). No stream at least
+1280 pixels wide is in the test set. The busy cycles of ``hv_mc`` per
+predicted macroblock printed by the ``top/*`` tests (about 480 to 740)
+follow the pace of R and E, not of ``hv_mc`` itself. The fairness
+measurement of ``sched/fairness`` uses a model of the E stage (worst share
+error 3.4 percent). The CABAD bin rate is met (section 4 of the README). No
+unit has been synthesized, so no timing figure exists.
 
 4. Weaknesses
 =============
@@ -106,9 +116,7 @@ design, and are not fixed.
 - After a mid-slice restore the front end does not send the slice header
   again, and relies on the slice parameter entry staying allocated.
 - A drain ends the current slice with the TIMEOUT error bit instead of none.
-- ``sp_weight_a_t`` holds weights in 8 signed bits, so the default luma
-  weight 128 of a log2 denominator of 7 does not fit. SPW_CROP saturates
-  crop offsets at 255 pixels.
+- SPW_CROP saturates crop offsets at 255 pixels.
 - ``hv_picmgr`` inserts only the last 32 non-existing frames of a
   frame_num gap, gives them POC 0, and keeps the in-progress picture record
   with the DPB state at WK_DPB.
@@ -124,15 +132,14 @@ design, and are not fixed.
   every mvp test, because no test stream puts a skipped macroblock beside an
   intra or non-zero-reference neighbour with zero motion. The mvp share of
   the mutants stays out of CI until such a test exists.
-- Mutant 30 (the interpolation stage's busy flag of ``hv_mc``) survives
-  ``mc/drain_mid``, because no test checks that a context stays busy while
-  its samples are in the interpolation pipeline. The mc share of the
-  mutants stays out of CI until such a check exists.
 - ``hv_mc`` locks and looks up one 4x4 block per list rather than a whole
-  partition window, met the 60 percent traffic target only on 64x64
-  streams, takes 200 to 340 cycles a macroblock in its bench against the
-  64-cycle budget, and has single-cycle tag compare and sample gather paths
-  that have not been timed.
+  partition window, reads one window a cycle at most, and has single-cycle
+  tag compare and sample gather paths across all banks that have not been
+  timed.
+- ``hv_mc`` takes the slot to invalidate from the slice parameter entry of
+  the first macroblock of a picture. When that macroblock is intra, R can
+  finish it, and D can free the entry, before ``hv_mc`` has read the entry.
+  No test reaches this case.
 - No test offers a macroblock to ``hv_iqit`` within 16 cycles of a reset,
   so a wrong reset value of its 8x8 bank flags goes unseen (mutant 7,
   waived in ``dv/mutants/waivers.txt``).

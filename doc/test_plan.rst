@@ -96,6 +96,7 @@ NV12 copy of a cropped picture                                     dbf/nv12
 Motion compensation against the model, motion vectors far          mc/mv_far
 outside all four corners
 Reference-cache aliasing across a context switch                   mc/two_ctx_alias
+A context reads busy while a record of it is inside hv_mc          mc/busy_hold
 =================================================================  =======================
 
 2.4 Top level
@@ -111,6 +112,12 @@ reset, then a clean decode
 Reset, identification, configuration read-back, misaligned         top/reg_smoke
 enable refused
 I and P streams decoded bit-exact in display order                 top/cavlc_i and others
+Every P stream of the test set through motion compensation,        top/cavlc_p and others
+bit-exact in display order
+Copy concealment through motion compensation (the top-level case   mc/conceal_copy,
+fails on the slice-tail concealment of E)                          top/errors_cavlc_alone
+Three P contexts with equal slots and line coordinates, a switch   top/mc_alias_sw1
+at every switch point
 Several contexts at once with a switch at every switch point       top/multi_cavlc
 A context whose window is too small halts, the others stay         top/window_halt
 bit-exact

@@ -46,16 +46,16 @@ specification.
 | `hv_estage` | The six E units wired together with save and restore; CAVLC, CABAC and I_PCM streams give the model's records, also with a switch at every switch point |
 | `hv_iqit`, `hv_intra`, `hv_rstage` | Dequantization and transforms, every intra mode, reconstruction of intra, I_PCM and fill-concealed macroblocks |
 | `hv_dbf` | Deblocking of every edge with BS 1 to 4, tiled frame write-back with delayed bottom lines, NV12 copy over 4-macroblock strips |
-| `hv_mc` | Reference cache with context and slot tags, 6-tap and bilinear interpolation, default, explicit and implicit weights; passes its own bench but is not wired into `hv_rstage` yet; Murphi model of the cache pipeline (`make model`) |
+| `hv_mc` | Reference cache with context and slot tags, 6-tap and bilinear interpolation, default, explicit and implicit weights, copy concealment; inside `hv_rstage`; Murphi model of the cache pipeline (`make model`) |
 
-`hv_top` instantiates every unit above except `hv_mc`. Intra streams
-decode through `hv_top` bit-exact against ffmpeg's decode in display order,
-in CAVLC and CABAC, with the 8x8 transform, custom scaling lists, QP 0 and
-51, constrained intra, several slices, I_PCM and a cropped size, both in
-the tiled frame slots and in the NV12 copies (`top/*` tests), also for
-several contexts run one after another and after a reset in mid-decode.
-Contexts decoding at the same time, P and B pictures and several error
-cases still fail. What is missing is listed in
+`hv_top` instantiates every unit above. I and P streams decode through
+`hv_top` bit-exact against ffmpeg's decode in display order, in CAVLC and
+CABAC, with the 8x8 transform, custom scaling lists, QP 0 and 51,
+constrained intra, several slices, I_PCM, a cropped size, QCIF, explicit
+weights, a frame_num gap and vectors far outside the picture, both in the tiled frame slots and in the NV12 copies (`top/*`
+tests), also for several contexts run one after another and after a reset
+in mid-decode. Contexts decoding at the same time, B pictures and several
+error cases still fail. What is missing is listed in
 [doc/known_issues.rst](doc/known_issues.rst).
 
 ## Measured results
@@ -69,7 +69,9 @@ The following figures were printed by the named tests.
 | Fairness, worst share error of 4:2:1:1 over 1 million cycles (E-stage model) | 3.4% | within 5% | `sched/fairness` |
 | Latency-class start, worst (E-stage model) | 18,403 cycles | one row plus 3,000 (39,000) | `sched/latency_bound` |
 | Deblocking cycles per macroblock | 141 to 169 | 96 (unit budget) | `dbf/streams_*` |
-| MC fill bytes against an uncached fetch of every window, 64x64 P and B streams | 0.08 to 0.55 | at most 0.60 (on the B-pyramid stream) | `mc/*` (`mc/b_pyramid`: 0.29) |
+| MC fill bytes against an uncached fetch of every window, 64x64 P and B streams in the unit bench | 0.88 to 1.25 (0.004 with `mv_far`) | at most 0.60 (on the B-pyramid stream) | `mc/*` (`mc/b_pyramid`: 1.03) |
+| MC fill bytes against an uncached fetch, P streams through `hv_top` | 0.87 to 1.33 (0.004 with `mv_far_*`) | at most 0.60 | `top/*` (MEASURE mc) |
+| MC cycles per macroblock in the unit bench | 81 to 342 | 64 for a bi-predicted 16x16 (unit budget) | `mc/*` |
 
 The top-level intra decodes print about 860 to 1,250 cycles per
 macroblock from doorbell to last record (520 to 780 charged E cycles) on
