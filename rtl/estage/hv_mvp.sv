@@ -655,7 +655,10 @@ module hv_mvp
                     && !restore_go;
   assign accept_addr = MBADDR_W'(syn_i.hdr.mb_y) * MBADDR_W'(syn_hdr_i.width_mbs)
                      + MBADDR_W'(syn_i.hdr.mb_x);
-  assign take        = accept && (!active_set_q || syn_i.hdr.sp_tag != active_tag_q);
+  // A slice can get the entry of the slice before it, so its first
+  // macroblock takes the lists even when the tag is the same
+  assign take        = accept && (!active_set_q || syn_i.hdr.sp_tag != active_tag_q ||
+                                  (syn_i.hdr.kind == REC_MB && syn_i.hdr.first_in_slice));
 
   hv_mvp_lists u_lists (
     .clk_i              (clk_i),
