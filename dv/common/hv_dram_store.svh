@@ -11,6 +11,12 @@ typedef struct {
   int                    owner;
 } dram_access_t;
 
+// Contexts and windows of the client requests that claim one beat, oldest first
+class hv_beat_claims;
+  int ctx[$];
+  int win[$];
+endclass
+
 class hv_dram_store;
 
   // ==========================================================================
@@ -41,6 +47,20 @@ class hv_dram_store;
   longint unsigned                  write_beats;
   longint unsigned                  violations;
 
+  // Issuer check, for a bench that reports every client request of the
+  // memory unit through note_request. Each burst beat must then match a
+  // request of one context that lies inside the window the request names.
+  bit                               check_issuer                                             = 0;
+  bit                               report_only                                              = 0;
+  hv_beat_claims                    rd_claims[bit               [AXI_ADDR_W-5:0]];
+  hv_beat_claims                    wr_claims[bit               [AXI_ADDR_W-5:0]];
+  hv_beat_claims                    rd_strays[bit               [AXI_ADDR_W-5:0]];
+  hv_beat_claims                    wr_strays[bit               [AXI_ADDR_W-5:0]];
+  longint unsigned                  requests                 [NUM_CTX];
+  longint unsigned                  requests_outside         [NUM_CTX];
+  longint unsigned                  violations_ctx           [NUM_CTX];
+  longint unsigned                  unclaimed;
+
   // Optional access log, for ordering checks
   bit                               log_enable                                               = 0;
   dram_access_t                     log              [      $];
@@ -59,6 +79,12 @@ class hv_dram_store;
     read_beats   = 0;
     write_beats  = 0;
     violations   = 0;
+    unclaimed    = 0;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      requests[c]         = 0;
+      requests_outside[c] = 0;
+      violations_ctx[c]   = 0;
+    end
   endfunction
 
   // Unwritten beats read as a function of their address, so a misrouted
@@ -156,6 +182,136 @@ class hv_dram_store;
   endfunction
 
   // ==========================================================================
+  // Issuer check
+  // ==========================================================================
+
+  function bit inside_window(int ctx, int win, longint unsigned first, longint unsigned bytes);
+    if (ctx < 0 || ctx >= NUM_CTX || win < 0 || win >= NUM_WIN) return 0;
+    if (!win_valid[ctx][win]) return 0;
+    return first >= win_base[ctx][win] && first + bytes <= win_base[ctx][win] + win_size[ctx][win];
+  endfunction
+
+  function void clear_claims();
+    rd_claims.delete();
+    wr_claims.delete();
+    rd_strays.delete();
+    wr_strays.delete();
+  endfunction
+
+  function void push_claim(bit write, bit stray, bit [AXI_ADDR_W-5:0] index, int ctx, int win);
+    hv_beat_claims entry;
+    case ({write, stray})
+      2'b00: begin
+        if (!rd_claims.exists(index)) rd_claims[index] = new();
+        entry = rd_claims[index];
+      end
+      2'b10: begin
+        if (!wr_claims.exists(index)) wr_claims[index] = new();
+        entry = wr_claims[index];
+      end
+      2'b01: begin
+        if (!rd_strays.exists(index)) rd_strays[index] = new();
+        entry = rd_strays[index];
+      end
+      default: begin
+        if (!wr_strays.exists(index)) wr_strays[index] = new();
+        entry = wr_strays[index];
+      end
+    endcase
+    entry.ctx.push_back(ctx);
+    entry.win.push_back(win);
+  endfunction
+
+  // A client request as the memory unit accepts it. Every beat gets its
+  // final address, after the bank pattern of its slot, and is claimed for
+  // the context when it lies inside the named window and that window allows
+  // the access. Other beats are kept apart to name the context if they are
+  // ever issued.
+  function void note_request(int ctx, int win, bit write, logic [AXI_ADDR_W-1:0] addr,
+                             int unsigned beat_count, bit swz, int slot, dram_map_t req_map);
+    bit outside;
+    bit kind_ok;
+    outside = 0;
+    kind_ok = write ? win_writable(win) : win_readable(win);
+    requests[ctx]++;
+    for (int unsigned i = 0; i < beat_count; i++) begin
+      logic [AXI_ADDR_W-1:0] beat_addr;
+      beat_addr = addr + AXI_ADDR_W'(16 * i);
+      if (swz) beat_addr = swizzle(beat_addr, SLOT_W'(slot), req_map);
+      if (kind_ok && inside_window(ctx, win, longint'(beat_addr), 16)) begin
+        push_claim(write, 1'b0, beat_addr[AXI_ADDR_W-1:4], ctx, win);
+      end else begin
+        outside = 1;
+        push_claim(write, 1'b1, beat_addr[AXI_ADDR_W-1:4], ctx, win);
+      end
+    end
+    if (outside) begin
+      requests_outside[ctx]++;
+      if (requests_outside[ctx] <= 8) begin
+        tb_note($sformatf("context %0d %s request at 0x%010h, %0d beats, window %0d, slot %0d swz %0d: outside its window",
+                          ctx, write ? "write" : "read", addr, beat_count, win, slot, swz));
+      end
+    end
+  endfunction
+
+  function void report_issuer(string what);
+    if (report_only) tb_note(what);
+    else tb_fail(what);
+  endfunction
+
+  // Issuing context of a burst, or -1 after a failure
+  function int claim_burst(logic [AXI_ADDR_W-1:0] addr, int unsigned beat_count, bit write);
+    int owner;
+    owner = -2;
+    for (int unsigned i = 0; i < beat_count; i++) begin
+      logic [AXI_ADDR_W-1:0] beat_addr;
+      bit [AXI_ADDR_W-5:0]   index;
+      int                    ctx;
+      int                    win;
+      beat_addr = addr + AXI_ADDR_W'(16 * i);
+      index     = beat_addr[AXI_ADDR_W-1:4];
+      ctx       = -1;
+      if (write && wr_claims.exists(index) && wr_claims[index].ctx.size() != 0) begin
+        ctx = wr_claims[index].ctx.pop_front();
+        win = wr_claims[index].win.pop_front();
+        if (wr_claims[index].ctx.size() == 0) wr_claims.delete(index);
+      end else if (!write && rd_claims.exists(index) && rd_claims[index].ctx.size() != 0) begin
+        ctx = rd_claims[index].ctx.pop_front();
+        win = rd_claims[index].win.pop_front();
+        if (rd_claims[index].ctx.size() == 0) rd_claims.delete(index);
+      end
+      if (ctx < 0) begin
+        hv_beat_claims stray;
+        stray = null;
+        if (write && wr_strays.exists(index)) stray = wr_strays[index];
+        if (!write && rd_strays.exists(index)) stray = rd_strays[index];
+        violations++;
+        if (stray != null) begin
+          violations_ctx[stray.ctx[0]]++;
+          report_issuer($sformatf(
+                  "DRAM: %s beat at 0x%010h issued for a request of context %0d outside its window %0d",
+                  write ? "write" : "read", beat_addr, stray.ctx[0], stray.win[0]));
+        end else begin
+          unclaimed++;
+          report_issuer($sformatf("DRAM: %s beat at 0x%010h (burst 0x%010h, %0d beats) matches no client request",
+                            write ? "write" : "read", beat_addr, addr, beat_count));
+        end
+        return -1;
+      end
+      if (owner == -2) begin
+        owner = ctx;
+      end else if (owner != ctx) begin
+        violations++;
+        violations_ctx[ctx]++;
+        report_issuer($sformatf("DRAM: %s burst at 0x%010h holds beats of contexts %0d and %0d",
+                          write ? "write" : "read", addr, owner, ctx));
+        return -1;
+      end
+    end
+    return owner;
+  endfunction
+
+  // ==========================================================================
   // Burst accounting: windows, banks, counters
   // ==========================================================================
 
@@ -185,8 +341,12 @@ class hv_dram_store;
       open_row[bank] = row;
     end
 
-    owner = find_owner(addr, beat_count * 16, write, win);
-    if (check_windows && owner < 0) begin
+    if (check_issuer) begin
+      owner = claim_burst(addr, beat_count, write);
+    end else begin
+      owner = find_owner(addr, beat_count * 16, write, win);
+    end
+    if (!check_issuer && check_windows && owner < 0) begin
       violations++;
       tb_fail($sformatf(
               "DRAM: %s burst at 0x%010h, %0d beats, outside every registered window",

@@ -1,5 +1,6 @@
 -f rtl/hv_top.f
 +incdir+dv/common
++incdir+dv/top
 dv/common/hv_axil_if.sv
 dv/common/hv_tb_pkg.sv
 dv/common/hv_axi_dram.sv
