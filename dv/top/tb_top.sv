@@ -21,10 +21,23 @@ module tb_top;
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
-  // Reset falls at time 1, so every asynchronous reset acts before the first clock edge
+  // The clock runs for three edges with rst_n high before the first reset,
+  // so a synchronized reset net that starts low from the random initial
+  // state still sees a falling edge. Assertions, the DRAM model and the port
+  // checks wait for that reset.
+  logic powered;
+  logic dram_rst_n;
+
+  assign dram_rst_n = rst_n & powered;
+
   initial begin
-    rst_n = 1'b1;
+    powered = 1'b0;
+    rst_n   = 1'b1;
+    $assertoff;
+    repeat (3) @(posedge clk);
     #1 rst_n = 1'b0;
+    powered = 1'b1;
+    $asserton;
   end
 
   always @(posedge clk) top_cycle++;
@@ -141,7 +154,7 @@ module tb_top;
 
   hv_axi_dram u_dram (
       .clk_i    (clk),
-      .rst_ni   (rst_n),
+      .rst_ni   (dram_rst_n),
       .awid_i   (awid),
       .awaddr_i (awaddr),
       .awlen_i  (awlen),
@@ -184,11 +197,12 @@ module tb_top;
     if (!rst_n && !reset_reported) begin
       if (awvalid !== 1'b0 || wvalid !== 1'b0 || arvalid !== 1'b0 || irq !== 1'b0 ||
           axil.bvalid !== 1'b0 || axil.rvalid !== 1'b0) begin
-        tb_fail("a valid or irq_o is not low in reset");
+        tb_fail($sformatf("a valid or irq_o is not low in reset: awvalid %b wvalid %b arvalid %b irq %b, AXI4-Lite bvalid %b rvalid %b",
+                          awvalid, wvalid, arvalid, irq, axil.bvalid, axil.rvalid));
         reset_reported = 1;
       end
     end
-    if (rst_n && !sideband_reported) begin
+    if (rst_n && powered && !sideband_reported) begin
       if (arvalid === 1'b1 && (arlock !== 1'b0 || arcache !== 4'b0011 || arprot !== 3'b000 ||
                                arqos !== 4'd0)) begin
         tb_fail("AR side-band fields differ from 0, 4'b0011, 0, 0");
@@ -209,7 +223,7 @@ module tb_top;
     if (!rst_n) begin
       since_reset <= 0;
     end else begin
-      if (since_reset < 2 && (axil.awready === 1'b1 || axil.wready === 1'b1 ||
+      if (powered && since_reset < 2 && (axil.awready === 1'b1 || axil.wready === 1'b1 ||
                               axil.arready === 1'b1)) begin
         tb_fail($sformatf("AXI4-Lite ready %0d cycles after reset release", since_reset + 1));
       end
@@ -225,6 +239,8 @@ module tb_top;
   hv_reg_model   model;
   hv_reg_agent   regs;
   hv_ctx_driver  ctx_drv[NUM_CTX];
+
+  `include "tb_top_mem_monitor.svh"
 
   // Reset values and read-back of the global page
   task automatic test_reg_smoke();
@@ -602,24 +618,30 @@ module tb_top;
     second.report();
   endtask
 
+  `include "tb_top_containment.svh"
+
   // ==========================================================================
   // Main
   // ==========================================================================
 
   initial begin
     string test_name;
+    bit    found;
     bus   = new(axil);
     model = new();
     regs  = new(bus, model);
     for (int c = 0; c < NUM_CTX; c++) ctx_drv[c] = new(c, regs, u_dram.store);
     bus.init();
     u_dram.store.check_windows = 1;
+    u_dram.store.check_issuer  = 1;
     if (!$value$plusargs("test=%s", test_name)) test_name = "reg_smoke";
 
     repeat (10) @(posedge clk);
     #1 rst_n = 1'b1;
     model.reset();
 
+    run_containment_test(test_name, found);
+    if (!found)
     case (test_name)
       "reg_smoke":   test_reg_smoke();
       "stream":      test_stream();

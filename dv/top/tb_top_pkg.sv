@@ -249,6 +249,11 @@ package tb_top_pkg;
     bit                     check_pixels    = 1;
     int unsigned            poll_gap        = 300;
     longint unsigned        max_cycles      = 64'd1_200_000;
+    longint unsigned        bitstream_size  = 64'h0010_0000;
+    bit                     hold_slots      = 0;
+    bit                     any_status      = 0;
+    bit                     check_stat_jobs = 1;
+    longint unsigned        timeout_slack   = 100;
 
     // Progress
     bit                     abort;
@@ -264,6 +269,13 @@ package tb_top_pkg;
     longint unsigned        end_cycle;
     longint unsigned        mbs_total;
     longint unsigned        charged_total;
+    longint unsigned        decoded_total;
+    longint unsigned        concealed_total;
+    int                     error_jobs;
+    int                     held_slots      [$];
+    int                     posted_first;
+    logic            [15:0] desc_first;
+    longint unsigned        doorbell_cycle;
 
     function new(int ctx, hv_stream stream, hv_ctx_driver drv, hv_reg_agent regs,
                  hv_dram_store dram, virtual hv_axil_if vif, longint unsigned region);
@@ -305,7 +317,9 @@ package tb_top_pkg;
 
     task automatic setup(dram_map_t map);
       plan(map);
-      drv.set_window(WIN_BITSTREAM, region + 64'h0000_0000, 64'h0010_0000);
+      // A bitstream window above 1 MB moves clear of the other windows
+      drv.set_window(WIN_BITSTREAM, region + ((bitstream_size > 64'h0010_0000) ?
+                                              64'h4000_0000 : 64'h0000_0000), bitstream_size);
       drv.set_window(WIN_DESC, region + 64'h0010_0000, 64'h0000_1000);
       drv.set_window(WIN_COMP, region + 64'h0011_0000, 64'h0000_1000);
       drv.set_window(WIN_WORK, region + 64'h0020_0000, 64'h0004_0000);
@@ -339,6 +353,63 @@ package tb_top_pkg;
       end
     endfunction
 
+    // Damage of one access unit drawn from its own seed, so a case repeats
+    // on every simulator and plusarg seed. Offsets of the later units move
+    // with inserted and deleted bytes.
+    function automatic int unsigned draw(ref int unsigned state, input int unsigned range);
+      state ^= state << 13;
+      state ^= state >> 17;
+      state ^= state << 5;
+      return (range == 0) ? 0 : state % range;
+    endfunction
+
+    function void damage(string kind, int job, int unsigned seed);
+      int unsigned state;
+      int unsigned first;
+      int unsigned span;
+      int unsigned at;
+      int unsigned count;
+      state = 32'h9E37_79B9 ^ (seed * 32'h0101_0101) ^ 32'(job);
+      void'(draw(state, 1));
+      first = stream.au_offset[job] + stream.au_length[job] / 3;
+      span  = stream.au_length[job] / 2;
+      case (kind)
+        "flip": begin
+          for (int i = 0; i < 6; i++) begin
+            at = first + draw(state, span);
+            stream.data[at] ^= 8'(1 + draw(state, 255));
+          end
+        end
+        "truncate": begin
+          stream.au_length[job] = stream.au_length[job] / 3 + draw(state, span);
+        end
+        "insert": begin
+          at    = first + draw(state, span);
+          count = 1 + draw(state, 8);
+          for (int i = 0; i < count; i++) stream.data.insert(at, 8'(draw(state, 256)));
+          stream.au_length[job] += count;
+          for (int u = job + 1; u < stream.au_offset.size(); u++) stream.au_offset[u] += count;
+        end
+        "delete": begin
+          at    = first + draw(state, span);
+          count = 1 + draw(state, 8);
+          for (int i = 0; i < count; i++) stream.data.delete(at);
+          stream.au_length[job] -= count;
+          for (int u = job + 1; u < stream.au_offset.size(); u++) stream.au_offset[u] -= count;
+        end
+        default: tb_fail($sformatf("unknown damage %s", kind));
+      endcase
+      tb_note($sformatf("context %0d %s: %s damage in job %0d, seed %0d", ctx, stream.name, kind,
+                        job, seed));
+    endfunction
+
+    // Slots kept by software, given back oldest first
+    task automatic release_held(int count);
+      for (int i = 0; i < count && held_slots.size() != 0; i++) begin
+        drv.write_reg(CREG_SLOT_REL, 32'(held_slots.pop_front()));
+      end
+    endtask
+
     // ------------------------------------------------------------------------
     // Posting and collecting
     // ------------------------------------------------------------------------
@@ -364,7 +435,10 @@ package tb_top_pkg;
         jobs_posted++;
         posted_now++;
       end
-      if (posted_now != 0) drv.write_reg(CREG_DESC_PI, 32'(drv.desc_pi));
+      if (posted_now != 0) begin
+        if (doorbell_cycle == 0) doorbell_cycle = top_cycle;
+        drv.write_reg(CREG_DESC_PI, 32'(drv.desc_pi));
+      end
     endtask
 
     task automatic run();
@@ -375,6 +449,9 @@ package tb_top_pkg;
       jobs_ended  = 0;
       halt_seen   = 0;
       mismatches  = 0;
+      posted_first   = drv.posted.size();
+      desc_first     = drv.desc_pi;
+      doorbell_cycle = 0;
       job_result.delete();
       expected_pics.delete();
       foreach (stream.pic_job[pic]) begin
@@ -407,6 +484,7 @@ package tb_top_pkg;
         repeat (poll_gap) @(vif.cb);
       end
       end_cycle = top_cycle;
+      if (hold_slots) release_held(held_slots.size());
       if (!abort) finish();
       done = 1;
     endtask
@@ -432,9 +510,12 @@ package tb_top_pkg;
       status  = job_status_e'(words[0][11:8]);
       charged = {words[5][15:0], words[4]};
       mbs_total += words[2] + words[3];
+      decoded_total += words[2];
+      concealed_total += words[3];
+      if (words[0][31:16] != 0) error_jobs++;
       job_result.push_back(words[0]);
       charged_total += charged;
-      drv.check_job(words, drv.posted[job], 16'(job), status,
+      drv.check_job(words, drv.posted[posted_first+job], desc_first + 16'(job), status,
                     $sformatf("%s job %0d", stream.name, job));
 
       tb_note($sformatf("context %0d %s job %0d: %s, %0d decoded, %0d concealed, errors %04h, %0d charged cycles",
@@ -443,7 +524,7 @@ package tb_top_pkg;
 
       case (mode)
         EXPECT_MODEL: begin
-          tb_check(status.name() == stream.job_status[job], $sformatf(
+          tb_check(any_status || status.name() == stream.job_status[job], $sformatf(
                    "context %0d %s job %0d: status %s, model %s", ctx, stream.name, job,
                    status.name(), stream.job_status[job]));
           tb_check(words[2] == stream.job_decoded[job] && words[3] == stream.job_concealed[job],
@@ -462,7 +543,10 @@ package tb_top_pkg;
                      words[0][31:16]));
           end
         end
-        default: ;
+        default: begin
+          // A drain or halt ends the run; the test checks why
+          if (status inside {JOB_HALTED, JOB_ABORTED}) halt_seen = 1;
+        end
       endcase
 
       // A decoded picture is covered, by decoded or concealed macroblocks
@@ -476,6 +560,9 @@ package tb_top_pkg;
       if (words[0][11:8] == JOB_TIMEOUT) begin
         tb_check(words[0][16+ERR_TIMEOUT], $sformatf(
                  "context %0d job %0d: timeout without ERROR bit 7", ctx, job));
+        tb_check(charged >= budget && charged <= budget + timeout_slack, $sformatf(
+                 "context %0d job %0d: timed out after %0d charged cycles, budget %0d", ctx, job,
+                 charged, budget));
       end else begin
         tb_check(charged <= budget, $sformatf(
                  "context %0d job %0d: %0d charged cycles over a budget of %0d", ctx, job, charged,
@@ -603,8 +690,10 @@ package tb_top_pkg;
           tb_check(words[2] == {16'(stream.crop_y), 16'(stream.crop_x)} &&
                    words[3] == {16'(stream.crop_h), 16'(stream.crop_w)}, $sformatf(
                    "context %0d %s: crop %08h %08h", ctx, label, words[2], words[3]));
-          tb_check(words[0][16] == (stream.job_status[stream.pic_job[pic]] != "JOB_OK"),
-                   $sformatf("context %0d %s: damaged flag %0d", ctx, label, words[0][16]));
+          if (!any_status) begin
+            tb_check(words[0][16] == (stream.job_status[stream.pic_job[pic]] != "JOB_OK"),
+                     $sformatf("context %0d %s: damaged flag %0d", ctx, label, words[0][16]));
+          end
           if (words[4] == job_tag(stream.pic_job[pic]) && slot < slot_count) begin
             int errors;
             errors = compare_picture(stream.pic_frame[pic], slot, stream.pic_job[pic], label);
@@ -620,7 +709,8 @@ package tb_top_pkg;
       drv.read_reg(CREG_SLOT_HELD, held);
       tb_check(held[slot], $sformatf("context %0d: slot %0d of an output record is not held", ctx,
                                      slot));
-      drv.write_reg(CREG_SLOT_REL, 32'(slot));
+      if (hold_slots) held_slots.push_back(slot);
+      else drv.write_reg(CREG_SLOT_REL, 32'(slot));
     endtask
 
     // ------------------------------------------------------------------------
@@ -636,11 +726,14 @@ package tb_top_pkg;
       end
       if (halt_seen == 0 && jobs_ended == job_count) begin
         drv.read_reg(CREG_DESC_CI, value);
-        tb_check(value[15:0] == 16'(job_count), $sformatf(
-                 "context %0d: DESC_CI %0d after %0d jobs", ctx, value[15:0], job_count));
-        drv.read_reg(CREG_STAT_JOBS, value);
-        tb_check(value == job_count, $sformatf(
-                 "context %0d: STAT_JOBS %0d after %0d jobs", ctx, value, job_count));
+        tb_check(value[15:0] == desc_first + 16'(job_count), $sformatf(
+                 "context %0d: DESC_CI %0d after %0d jobs from %0d", ctx, value[15:0], job_count,
+                 desc_first));
+        if (check_stat_jobs) begin
+          drv.read_reg(CREG_STAT_JOBS, value);
+          tb_check(value == job_count, $sformatf(
+                   "context %0d: STAT_JOBS %0d after %0d jobs", ctx, value, job_count));
+        end
         drv.read_reg(CREG_SLOT_HELD, value);
         tb_check(value == 0, $sformatf("context %0d: SLOT_HELD %08h after every release", ctx,
                                        value));
