@@ -16,12 +16,12 @@ ID     Failing case                                      Severity  Fix          
 R1     CABAC P slice, row ends on a macroblock with      High      Save record holds the previous macroblock   cabad/save, cabad/case_qp0, mbsyn/switch_cabac, estage/switch_cabac, rstage/switch, dbf/switch
        mb_qp_delta -2, switch and resume: the next                 in decoding order and each stage's left
        mb_qp_delta used the wrong context                          state
-R2     Resume re-parsed the first slice as a new         High      In-progress picture record written at       Not covered yet: the top-level test that releases a slot while a picture waits is planned
+R2     Resume re-parsed the first slice as a new         High      In-progress picture record written at       top/slot_wait
        picture and allocated another slot                          picture start, restored on resume
-R3     Eight timed-out slices leaked every slice         High      Allocate after header acceptance, every     bsfe/stop_basic, bsfe/drain_basic, dbf/streams_cavlc (every entry freed); the formal property is not written
+R3     Eight timed-out slices leaked every slice         High      Allocate after header acceptance, every     bsfe/stop_basic, bsfe/drain_basic, dbf/streams_cavlc (every entry freed), top/contain_* (damaged streams next to clean ones); the formal property is not written
        parameter entry, so all contexts stalled                    slice exit sends REC_END, E frees an
                                                                    entry that tagged no record
-R4     Halt with fills outstanding discarded them and    High      Halt and disable are drains with an         mem/drain, sched/halt_disable, rstage/drain; the top-level test is planned
+R4     Halt with fills outstanding discarded them and    High      Halt and disable are drains with an         mem/drain, sched/halt_disable, rstage/drain, top/halt_reenable, top/disable_reenable
        R waited forever, re-enable with old records                in-flight count per context
        in D checked them against new windows
 R5     Four references in four slots: no slot for the    High      SPS accepted only with slots at least the   picmgr/limits
@@ -34,10 +34,10 @@ R7     Latency job after a job that ended in debt        Medium    Idle-to-backl
                                                                    round robin
 R8     Switching only at row ends put a weight-1         Medium    Switch points every SWITCH_N macroblocks    sched/fairness (E-stage model)
        context 14% off its share at 1080p                          inside a row
-R9     Single-beat fills needed 93 read bursts per       Medium    Column-by-column units, merged misses,      dbf/nv12 (strip bursts); burst counts per macroblock not measured yet
+R9     Single-beat fills needed 93 read bursts per       Medium    Column-by-column units, merged misses,      dbf/nv12 (strip bursts), top/bursts_* (bursts per macroblock, intra and P)
        bi-predicted macroblock, NV12 row writes 32                 NV12 gathered over 4-macroblock strips
        write bursts
-S1     Hostile stream marks every picture as a           High      After marking, oldest short-term            picmgr/overflow, picmgr/limits
+S1     Hostile stream marks every picture as a           High      After marking, oldest short-term            picmgr/overflow, picmgr/limits, top/dpb_no_window, top/sps_refs
        reference with no sliding window, fills every               references removed beyond
        slot, and the job hangs outside the watchdog                max_num_ref_frames and the DPB size, SPS
                                                                    with max_num_ref_frames above the DPB size
@@ -48,7 +48,7 @@ S2     Bumping ran only at picture start in E, but a     High      Marking and b
 S3     Latency contexts posting short jobs reset their   High      Debt carried through idle, one debt-free    sched/latency_stream
        deficit at every idle period and starved the                interval per idle period, a waiting normal
        normal class                                                context gets an interval between them
-S4     A 4 MB filler NAL gave no switch point, so a      High      Switch points at NAL boundaries and every   bsfe/filler, bsfe/stop_filler
+S4     A 4 MB filler NAL gave no switch point, so a      High      Switch points at NAL boundaries and every   bsfe/filler, bsfe/stop_filler, top/filler_latency
        latency job waited far past its bound                       4096 bytes of skipped data
 S5     Concealing a lost middle slice at job end let     High      A gap before a slice is concealed in        mbsyn/gap_cavlc, mbsyn/gap_cabac
        D pair above-row state with the wrong rows                  raster order before that slice

@@ -65,6 +65,32 @@ Test                                Reason
                                     front end on an assertion
 ``top/corrupt_alone``               After a corrupted slice the rest of the slice is not
                                     concealed (2 decoded and 1 concealed of 16)
+``top/contain_*``,                  Several contexts decoding at the same time fail as in
+``top/multi4_*``,                   ``top/multi_cavlc``, also with no damaged stream
+``top/*_neighbour``,                (``top/contain_none_cavlc``: pixels of a clean context
+``top/*_neighbours``                differ, two of four contexts end no job within 1.5
+                                    million cycles). No burst left its issuer's windows in
+                                    any of these runs. A damaged CAVLC job also leaves the
+                                    rest of its slice unconcealed (2 decoded and 1 concealed
+                                    of 16), as in ``top/corrupt_alone``
+``top/regs_all``                    An unmapped global offset (0x200) reads the ID register
+                                    instead of 0, so the global page decodes too few address
+                                    bits
+``top/filler_latency``              A latency job posted 30,000 cycles into a 4 MB filler NAL
+                                    of another context makes its first R or D request 27,795
+                                    cycles after its doorbell against a bound of 4,200 (one
+                                    row of 4 macroblocks at 300 cycles plus 3,000), and its
+                                    job does not end within 400,000 cycles
+``top/halt_reenable``,              After a halt or disable in mid-job, reconfiguration with
+``top/disable_reenable``            every window moved and ENABLE 1, the first job of the
+                                    context writes slot 0 at the old frame-store base (4
+                                    requests), halts after one macroblock with status 4 and
+                                    errors 0080 (no ERR_WINDOW), and the next job never ends
+``top/stats``                       The statistics match the job records, but the job with a
+                                    cut I_PCM slice reports 7 decoded and 1 concealed of 16
+                                    macroblocks, as in ``top/corrupt_alone``
+``top/bursts_cavlc_p``,             P pictures decode with wrong samples (1,024 to 3,139 per
+``top/multi4_p``                    picture of ``cavlc_p`` from its second picture on)
 ``picmgr/manyslots``                With 16 slots and a DPB size of 10, the picture manager
                                     reports no free slot after the release at job 7 and fails
                                     job 8. The cause is not found yet. The picture manager's
@@ -138,6 +164,10 @@ design, and are not fixed.
   waived in ``dv/mutants/waivers.txt``).
 - ``.ci/run`` took about 25 minutes on an 8-core machine, above the
   ten-minute aim, mostly because every mutant rebuilds its testbench.
+- With QUANTUM 1, SWITCH_N 1 and four intra contexts weighted 1, 3, 7 and
+  15, no job ended within 4 million cycles (``top/multi4_intra`` run with
+  ``+quantum=1``). The fault of contexts decoding at the same time may be
+  the cause, so the case is not a test line of its own yet.
 - Verible formatting has not been applied. ``hv_mbsyn.sv``,
   ``hv_picmgr.sv``, ``hv_bsfe.sv`` and ``hv_bsfe_parse_ps.sv`` are past the
   600-line split guideline.

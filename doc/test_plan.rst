@@ -12,9 +12,29 @@ transaction-level model of contexts, scheduling, windows and records in
 ``dv/common``. Unit testbenches cover the hardest units. Top-level tests
 decode streams through ``hv_top`` against the AXI4 DRAM model, which has
 random latency, backpressure on every channel, out-of-order responses
-across IDs and a window checker. Every testbench runs from a random
-initial state with assertions on and fixed seeds, and fails on its own
-cycle watchdog.
+across IDs and a window checker. In the top-level bench the checker learns
+the issuing context of every burst from a monitor on the client request
+ports of ``hv_mem``, whose requests carry the context and the window, and
+each beat must match a request that lies inside the window it names and
+allows its direction. A burst of one context inside another context's
+window therefore fails. Every testbench runs from a random initial state
+with assertions on and fixed seeds, and fails on its own cycle watchdog.
+
+The hostile streams of the top-level tests (``dv/tests/cases/top``) are
+written by ``dv/gen/make_top_streams.py`` with the model's bitstream writer.
+Their expected values come from the model with two rules of the
+Harpswell-VDEC Interface Specification added, the SPS limit on
+max_num_ref_frames (section 4.6) and the removal of the oldest short-term
+references beyond it after marking (section 9.1), and ffmpeg's decode
+matches the model's pictures wherever the rules change no picture.
+
+The top-level checks have three limits. The issuer check tells contexts
+apart by address, so the tests give every context its own windows. The
+start of a latency-class job is taken at its first request from the R or
+D stage, which comes after its first macroblock has left the entropy stage,
+so the measured start is an upper bound. The filler test stops once the
+latency job has ended, because parsing the whole 4 MB filler NAL takes
+several million cycles.
 
 The column *Bench* names the test as ``bench/test`` in ``dv/*/tests.txt``.
 A case whose bench does not exist yet is marked *planned*.
@@ -116,7 +136,33 @@ A context whose window is too small halts, the others stay         top/window_ha
 bit-exact
 Repeated watchdog expiries, halts and dropped slices, then a       top/corrupt
 clean stream in another context (R3)
-Slot released while a switched-out picture waits (R2)              planned
+Issuer of every burst inside its own windows, in every top test    top/*
+One context decodes a stream with bit flips, a cut, inserted or    top/contain_*
+deleted bytes on fixed seeds next to three clean contexts, in
+CAVLC and CABAC. Its jobs end within their budget without a halt
+or a request outside its windows, the others stay bit-exact
+Every picture a reference with MMCO end only (S1)                  top/dpb_no_window
+SPS with max_num_ref_frames above the DPB size fails its job, the  top/sps_refs
+next job decodes on the unchanged DPB (S1)
+Latency job posted during a 4 MB filler NAL starts within one row  top/filler_latency
+plus 3,000 cycles (S4)
+Four contexts weighted 1, 3, 7 and 15 with SWITCH_N 1 and a        top/multi4_intra,
+quantum of 32 cycles, so the holder changes at every switch       top/multi4_p,
+point, and with a quantum of 2048                                  top/multi4_intra_q2048
+Slot released while a picture waits for it, with a switch at       top/slot_wait
+every macroblock (R2)
+Halt or disable with traffic in flight, then reconfiguration and   top/halt_reenable,
+re-enable at once, the neighbours bit-exact (R4)                   top/disable_reenable
+Reset value and access type of every register of every page,       top/regs_all
+configuration refused while enabled (ERR_CONFIG) and taken while
+halted, DRAM_MAP ignored while a context is enabled, the halt
+interrupt
+Reset in mid-traffic on both ports, a read and a write presented   top/reset_traffic
+in the first cycle after reset
+Statistics against the sums of the job records, cleared by a       top/stats
+write and counting on
+Read and write bursts per macroblock with the NV12 copy, printed   top/bursts_*
+against 48 and 24 (R9)
 Preemption on a row that starts mid-slice right after an I_PCM     planned
 macroblock
 Temporal direct with an intra co-located block                     planned

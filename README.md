@@ -69,6 +69,8 @@ The following figures were printed by the named tests.
 | Fairness, worst share error of 4:2:1:1 over 1 million cycles (E-stage model) | 3.4% | within 5% | `sched/fairness` |
 | Latency-class start, worst (E-stage model) | 18,403 cycles | one row plus 3,000 (39,000) | `sched/latency_bound` |
 | Deblocking cycles per macroblock | 141 to 169 | 96 (unit budget) | `dbf/streams_*` |
+| Read and write bursts per macroblock with the NV12 copy, 64x64 intra | 3.4 to 3.5 read, 17.2 write | at most 48 and 24 | `top/bursts_cavlc_i`, `top/bursts_cabac_i8x8` |
+| Read and write bursts per macroblock with the NV12 copy, `cavlc_p` (samples still wrong) | 8.2 read, 17.1 write | at most 48 and 24 | `top/bursts_cavlc_p` |
 | MC fill bytes against an uncached fetch of every window, 64x64 P and B streams | 0.08 to 0.55 | at most 0.60 (on the B-pyramid stream) | `mc/*` (`mc/b_pyramid`: 0.29) |
 
 The top-level intra decodes print about 860 to 1,250 cycles per
@@ -102,4 +104,6 @@ of the units whose share is enabled in `dv/mutants/units.txt`. `make model`
 runs the Murphi models (Debian package rumur), outside CI. Verilator 5, slang
 and Yosys with read_slang must be on the path. The test streams in
 `dv/tests/cases` were made by `dv/gen/make_streams.py` with Debian's ffmpeg,
-which is needed only to make them again.
+which is needed only to make them again. The hostile streams of the top-level
+tests in `dv/tests/cases/top` are written by `dv/gen/make_top_streams.py`
+with the model's bitstream writer.
