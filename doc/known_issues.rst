@@ -70,9 +70,12 @@ Test                                Reason
 ``top/*_neighbour``,                (``top/contain_none_cavlc``: pixels of a clean context
 ``top/*_neighbours``                differ, two of four contexts end no job within 1.5
                                     million cycles). No burst left its issuer's windows in
-                                    any of these runs. A damaged CAVLC job also leaves the
-                                    rest of its slice unconcealed (2 decoded and 1 concealed
-                                    of 16), as in ``top/corrupt_alone``
+                                    any of these runs. With SWITCH_N 1 and QUANTUM 32 four
+                                    contexts end no job within 2 million cycles, and with
+                                    QUANTUM 1 none within 4 million (``top/multi4_intra``).
+                                    A damaged CAVLC job also leaves
+                                    the rest of its slice unconcealed (2 to 5 decoded and 1
+                                    concealed of 16), as in ``top/corrupt_alone``
 ``top/regs_all``                    An unmapped global offset (0x200) reads the ID register
                                     instead of 0, so the global page decodes too few address
                                     bits
@@ -164,10 +167,6 @@ design, and are not fixed.
   waived in ``dv/mutants/waivers.txt``).
 - ``.ci/run`` took about 25 minutes on an 8-core machine, above the
   ten-minute aim, mostly because every mutant rebuilds its testbench.
-- With QUANTUM 1, SWITCH_N 1 and four intra contexts weighted 1, 3, 7 and
-  15, no job ended within 4 million cycles (``top/multi4_intra`` run with
-  ``+quantum=1``). The fault of contexts decoding at the same time may be
-  the cause, so the case is not a test line of its own yet.
 - Verible formatting has not been applied. ``hv_mbsyn.sv``,
   ``hv_picmgr.sv``, ``hv_bsfe.sv`` and ``hv_bsfe_parse_ps.sv`` are past the
   600-line split guideline.

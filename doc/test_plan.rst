@@ -147,7 +147,7 @@ next job decodes on the unchanged DPB (S1)
 Latency job posted during a 4 MB filler NAL starts within one row  top/filler_latency
 plus 3,000 cycles (S4)
 Four contexts weighted 1, 3, 7 and 15 with SWITCH_N 1 and a        top/multi4_intra,
-quantum of 32 cycles, so the holder changes at every switch       top/multi4_p,
+quantum of 32 cycles, so the holder changes at every switch        top/multi4_p,
 point, and with a quantum of 2048                                  top/multi4_intra_q2048
 Slot released while a picture waits for it, with a switch at       top/slot_wait
 every macroblock (R2)
