@@ -75,7 +75,10 @@ Test                                Reason
                                     QUANTUM 1 none within 4 million (``top/multi4_intra``).
                                     A damaged CAVLC job also leaves
                                     the rest of its slice unconcealed (2 to 5 decoded and 1
-                                    concealed of 16), as in ``top/corrupt_alone``
+                                    concealed of 16), as in ``top/corrupt_alone``, or
+                                    holds E after a syntax error until its budget runs out
+                                    (200,007 charged cycles of 200,000, errors 0082), as in
+                                    ``top/corrupt``
 ``top/regs_all``                    An unmapped global offset (0x200) reads the ID register
                                     instead of 0, so the global page decodes too few address
                                     bits
