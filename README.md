@@ -74,6 +74,9 @@ The following figures were printed by the named tests.
 | Latency-class start, worst (E-stage model) | 18,403 cycles | one row plus 3,000 (39,000) | `sched/latency_bound` |
 | IQ/IT cycles per macroblock, back to back, every class | 48 | 48 (unit budget) | `iqit/*` |
 | Deblocking cycles per macroblock | 111 to 134 | 96 (unit budget) | `dbf/streams_*` |
+| Deblocking cycles per macroblock | 141 to 169 | 96 (unit budget) | `dbf/streams_*` |
+| Read and write bursts per macroblock with the NV12 copy, 64x64 intra | 3.4 to 3.5 read, 17.2 write | at most 48 and 24 | `top/bursts_cavlc_i`, `top/bursts_cabac_i8x8` |
+| Read and write bursts per macroblock with the NV12 copy, `cavlc_p` (samples still wrong) | 8.2 read, 17.1 write | at most 48 and 24 | `top/bursts_cavlc_p` |
 | MC fill bytes against an uncached fetch of every window, 64x64 P and B streams | 0.08 to 0.55 | at most 0.60 (on the B-pyramid stream) | `mc/*` (`mc/b_pyramid`: 0.29) |
 | Cycles per macroblock through `hv_top`, conforming set (6 streams, 16,464 macroblocks) | 688 | at most 300 | `make perf` |
 | Cycles per macroblock, 1920x1080 intra CAVLC (`hd_cavlc_i`) | 684 | | `make perf` |
@@ -140,4 +143,6 @@ slow corner and the platform's register-file macros and times it with
 OpenSTA at 333 MHz. It needs the OpenROAD flow scripts in `FLOW_HOME`. Verilator 5, slang
 and Yosys with read_slang must be on the path. The test streams in
 `dv/tests/cases` were made by `dv/gen/make_streams.py` with Debian's ffmpeg,
-which is needed only to make them again.
+which is needed only to make them again. The hostile streams of the top-level
+tests in `dv/tests/cases/top` are written by `dv/gen/make_top_streams.py`
+with the model's bitstream writer.
