@@ -142,6 +142,11 @@ module hv_bsfe
 
   localparam int unsigned SAVE_BEATS = 4;
 
+  // Errors of the job that mark its picture as damaged in the output record
+  localparam logic [ERR_W-1:0] DAMAGE_ERRORS = ERR_W'((1 << ERR_TRUNCATED) | (1 << ERR_SYNTAX)
+                                                    | (1 << ERR_SKIP_RUN) | (1 << ERR_REF_IDX)
+                                                    | (1 << ERR_HEADER) | (1 << ERR_SLICE_ORDER));
+
   top_state_e          state_q;
   logic [CTX_W-1:0]    ctx_q;
   job_desc_t           desc_q;
@@ -150,6 +155,7 @@ module hv_bsfe
   logic                halted_q;
   logic                stop_q;
   logic                pic_open_q;
+  logic                pic_damaged_q;
   logic [SLOT_W-1:0]   cur_slot_q;
   logic [POC_W-1:0]    cur_poc_q;
   logic [7:0]          slice_count_q;
@@ -587,7 +593,8 @@ module hv_bsfe
     pm_o                        = '0;
     pm_o.first                  = !pic_open_q;
     pm_o.eos                    = desc_q.eos;
-    pm_o.damaged                = stop_q;
+    pm_o.damaged                = stop_q || pic_damaged_q
+                               || ((errors_q & DAMAGE_ERRORS) != '0);
     pm_o.slice.ctx              = ctx_q;
     pm_o.slice.tag              = desc_q.tag;
     pm_o.slice.idr              = (nal_type_q == NAL_IDR);
@@ -637,6 +644,7 @@ module hv_bsfe
     save_rec.errors      = errors_q;
     save_rec.failed      = failed_q;
     save_rec.pic_open    = pic_open_q;
+    save_rec.pic_damaged = pic_damaged_q;
     save_rec.slice_count = slice_count_q;
     save_rec.last_mb     = last_mb_q;
     save_rec.cur_poc     = cur_poc_q;
@@ -743,7 +751,7 @@ module hv_bsfe
   assign job_end_o.halted = halted_q;
 
   logic unused_bsfe;
-  assign unused_bsfe = ^{slice_err_i, sv_wrsp_i, sv_rsp_i.tag, job_i.job_seq, job_i.new_job,
+  assign unused_bsfe = ^{sv_wrsp_i, sv_rsp_i.tag, job_i.job_seq, job_i.new_job,
                         pm_rsp_i, ref_i, restore_bits, restore_rec, cfg, popped, head};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -756,6 +764,7 @@ module hv_bsfe
       halted_q       <= 1'b0;
       stop_q         <= 1'b0;
       pic_open_q     <= 1'b0;
+      pic_damaged_q  <= 1'b0;
       cur_slot_q     <= '0;
       cur_poc_q      <= '0;
       slice_count_q  <= '0;
@@ -793,6 +802,7 @@ module hv_bsfe
               errors_q      <= '0;
               failed_q      <= 1'b0;
               pic_open_q    <= 1'b0;
+              pic_damaged_q <= 1'b0;
               slice_count_q <= '0;
               skipped_q     <= '0;
               state_q       <= T_START;
@@ -824,6 +834,7 @@ module hv_bsfe
             errors_q      <= restore_rec.errors | (sv_rsp_i.err ? ERR_W'(1 << ERR_AXI) : '0);
             failed_q      <= restore_rec.failed;
             pic_open_q    <= restore_rec.pic_open;
+            pic_damaged_q <= restore_rec.pic_damaged;
             slice_count_q <= restore_rec.slice_count;
             last_mb_q     <= restore_rec.last_mb;
             cur_poc_q     <= restore_rec.cur_poc;
@@ -948,8 +959,9 @@ module hv_bsfe
             save_mode_q <= SAVE_SLICE;
             state_q     <= T_SAVE_WAIT;
           end else if (slice_end_i) begin
-            last_mb_q <= slice_last_mb_i;
-            state_q   <= T_SKIP;
+            last_mb_q     <= slice_last_mb_i;
+            pic_damaged_q <= pic_damaged_q || slice_err_i;
+            state_q       <= T_SKIP;
           end
         end
 
@@ -1017,9 +1029,10 @@ module hv_bsfe
         end
         T_END_WAIT: begin
           if (pm_rsp_valid_i) begin
-            errors_q   <= errors_q | pm_rsp_i.errors;
-            pic_open_q <= 1'b0;
-            state_q    <= T_JOB_END;
+            errors_q      <= errors_q | pm_rsp_i.errors;
+            pic_open_q    <= 1'b0;
+            pic_damaged_q <= 1'b0;
+            state_q       <= T_JOB_END;
           end
         end
         T_JOB_END: begin
