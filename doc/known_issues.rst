@@ -39,24 +39,22 @@ same tests so that CI reports them without failing.
 ==================================  ===========================================================
 Test                                Reason
 ==================================  ===========================================================
-``top/cavlc_p``, ``top/errors_sps``  Motion compensation is not wired into R, so the first P
-                                    picture stops the R stage
-``top/multi_cavlc``,                Two or more contexts decoding at the same time: the slice
-``top/multi_cabac``                 parameter table sees a free of an entry that is not
-                                    allocated (``a_free_busy``), or no job record arrives
-``top/multi_cavlc_sw16``,           within 1.2 million cycles. The same streams pass when the
-``top/errors_cavlc``                contexts run one after another (``top/multi_serial``)
-``top/corrupt``                     A context decodes one row and then holds E until its
-                                    budget expires, followed by the slice entry fault above
-``top/window_halt``                 A job halted by an out-of-window write has status 4 but no
-                                    ERR_WINDOW bit in its record, and a neighbour context's
-                                    record gets a stray SKIP_RUN bit
-``top/frame_small``                 Slots that do not fit the frame-store window are not
-                                    refused when the SPS is activated (section 4.6 of the
-                                    interface specification), and the next job then stops the
-                                    front end on an assertion
-``top/corrupt_alone``               After a corrupted slice the rest of the slice is not
-                                    concealed (2 decoded and 1 concealed of 16)
+``top/cavlc_p``                     P pictures 2 to 5 differ from ffmpeg's decode in 310 to
+                                    2,539 samples, on a single context, so the cause is in the
+                                    inter reconstruction path. Not diagnosed
+``top/multi_cavlc_sw16``            With SWITCH_N 16 every job record arrives, but picture 0
+                                    of the several-slice stream (context 31) differs in 3,448
+                                    samples. The same contexts pass with SWITCH_N 1 and one
+                                    after another. Not diagnosed
+``top/corrupt``,                    After a corrupted slice the rest of the slice is not
+``top/corrupt_alone``               concealed (2 decoded and 1 concealed of 16). The clean
+                                    neighbour of ``top/corrupt`` decodes exactly
+``top/errors_cavlc``                The clean neighbour decodes exactly, but the error stream
+                                    misses the concealment of each slice tail, so its counts,
+                                    its MISSING_MB bit and its pixels differ from the model.
+                                    The damaged flag of its output records was last run at the
+                                    top level before the front end marked pictures with slice
+                                    errors
 ==================================  ===========================================================
 
 3. Missed Budgets and Targets
