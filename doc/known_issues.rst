@@ -51,10 +51,7 @@ Test                                Reason
                                     neighbour of ``top/corrupt`` decodes exactly
 ``top/errors_cavlc``                The clean neighbour decodes exactly, but the error stream
                                     misses the concealment of each slice tail, so its counts,
-                                    its MISSING_MB bit and its pixels differ from the model.
-                                    The damaged flag of its output records was last run at the
-                                    top level before the front end marked pictures with slice
-                                    errors
+                                    its MISSING_MB bit and its pixels differ from the model
 ==================================  ===========================================================
 
 3. Missed Budgets and Targets
