@@ -188,6 +188,19 @@ Test                                Reason
                                     one row of 120 records and context 17 one row of 4, then
                                     no context gives a record for 1 million cycles and context
                                     30 never gives one
+``top/cavlc_p``                     P pictures 2 to 5 differ from ffmpeg's decode in 310 to
+                                    2,539 samples, on a single context, so the cause is in the
+                                    inter reconstruction path. Not diagnosed
+``top/multi_cavlc_sw16``            With SWITCH_N 16 every job record arrives, but picture 0
+                                    of the several-slice stream (context 31) differs in 3,448
+                                    samples. The same contexts pass with SWITCH_N 1 and one
+                                    after another. Not diagnosed
+``top/corrupt``,                    After a corrupted slice the rest of the slice is not
+``top/corrupt_alone``               concealed (2 decoded and 1 concealed of 16). The clean
+                                    neighbour of ``top/corrupt`` decodes exactly
+``top/errors_cavlc``                The clean neighbour decodes exactly, but the error stream
+                                    misses the concealment of each slice tail, so its counts,
+                                    its MISSING_MB bit and its pixels differ from the model
 ==================================  ===========================================================
 
 3. Missed Budgets and Targets
