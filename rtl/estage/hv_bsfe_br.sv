@@ -235,7 +235,7 @@ module hv_bsfe_br
   // Checks
   // ==========================================================================
 
-  `HV_ASSERT(a_take_count, !take_i || (count_i != '0 && count_i <= 6'd32))
+  `HV_ASSERT(a_take_count, !take_i || (count_i <= 6'd32))
   `HV_ASSERT(a_take_valid, !take_i || view_valid_o)
   `HV_ASSERT(a_pop_range, pop <= count_q)
   `HV_ASSERT(a_count_range, count_q <= CNT_W'(DEPTH))

@@ -494,7 +494,9 @@ module hv_cabad
   assign seq_load_elem  = accept ? req_elem : elem;
   assign seq_load_state = (accept && !abort_i) ? req_state : '0;
 
-  assign br_take_o  = (fire || engine_start) && (used != 5'd0);
+  // A take of zero bits is allowed, so the take does not wait for the
+  // decoded bit count, which ends the longest path of the engine
+  assign br_take_o  = fire || engine_start;
   assign br_count_o = {1'b0, used};
 
   // Slice start and restore both rebuild the store from the tables
