@@ -30,9 +30,16 @@ E save of the slice parameter entry image   The entry stays allocated while a co
                                             contexts exhaust the table and stall E
 SP_JOB_END switch point                     Never raised. A job end reaches the scheduler
                                             through ``job_done`` only
-coverage, formal, synth and pnr targets     Not written. The only proof run is the eqy
+coverage, formal and pnr targets            Not written. The only proof run is the eqy
                                             equivalence of the two-bin CABAD datapath
                                             (``formal/cabad``)
+Synthesis of ``hv_top`` as a whole          ``make synth`` synthesizes and times each unit
+                                            on its own, because a flattened ``hv_top`` did
+                                            not finish Yosys' coarse synthesis in the time
+                                            available. Paths between units, such as the
+                                            bit reader's view through the two-bin CABAD
+                                            back to its take, are timed only against the
+                                            input and output delays of 600 ps
 ==========================================  ==================================================
 
 2. Failing Tests
@@ -92,8 +99,37 @@ pictures. It is not yet measured over the conforming set with P and B
 pictures. The MC traffic target is met only in the ``hv_mc`` unit bench on
 64x64 streams. The fairness measurement of ``sched/fairness`` uses a model
 of the E stage (worst share error 3.4 percent). The CABAD bin rate is met
-(section 4 of the README). No unit has been synthesized, so no timing
-figure exists.
+(section 4 of the README).
+
+3.1 Timing at 333 MHz
+---------------------
+
+``make synth`` was run to the end on ``hv_bsfe``, ``hv_cabad``,
+``hv_cavlc``, ``hv_mvp``, ``hv_picmgr`` and ``hv_regs``. ``hv_cabad``,
+``hv_cavlc`` and ``hv_mvp`` meet 3.0 ns at the slow corner. The failing
+paths of the others are listed in the following table, one row for each
+pair of start and end registers at the slack of its worst bit.
+
+=============  ==============================  ==============================  ========
+Unit           Startpoint                      Endpoint                        Slack ps
+=============  ==============================  ==============================  ========
+``hv_picmgr``  cmd_i                           u_list.list_q                     -649.8
+``hv_picmgr``  cmd_i                           u_list.valid_q                    -642.8
+``hv_bsfe``    u_parse.u_ps.state_q            u_parse.u_ps.cycle_sum_q           -94.5
+``hv_bsfe``    u_parse.u_ps.state_q            parsed_sps                         -94.3
+``hv_bsfe``    u_parse.u_ps.state_q            u_parse.u_sh.wt_q                  -29.3
+``hv_regs``    stat_ctx_i                      stat_cyc_q                         -28.2
+``hv_bsfe``    u_parse.u_ps.state_q            u_parse.u_cmd_fifo.mem_q           -21.9
+``hv_bsfe``    u_parse.u_ps.state_q            slice_o                             -7.5
+=============  ==============================  ==============================  ========
+
+The ``hv_bsfe`` paths run from the parameter-set parser's state through the
+Exp-Golomb decode into 32-bit running sums. The ``hv_picmgr`` and
+``hv_regs`` paths start at a unit input, so 600 ps of their delay is the
+input delay given to every port. The synthesis of ``hv_iqit``,
+``hv_intra``, ``hv_mc``, ``hv_dbf``, ``hv_mem`` and ``hv_sched`` was
+started but not finished in the time available, so these units have no
+timing figure.
 
 4. Weaknesses
 =============
@@ -139,6 +175,16 @@ design, and are not fixed.
   waived in ``dv/mutants/waivers.txt``).
 - ``.ci/run`` took about 25 minutes on an 8-core machine, above the
   ten-minute aim, mostly because every mutant rebuilds its testbench.
+- Three FIFOs of ``hv_fifo`` hold more than 4,096 bits in flip-flops
+  rather than behind a RAM wrapper: the E-to-R buffer (1,420 x 4 bits),
+  the window queue of ``hv_mc`` (371 x 32) and the pixel queue of
+  ``hv_dbf`` (129 x 48). They were found in a Yosys memory listing of
+  ``hv_top``. ``make synth`` fails on such an array in a unit it
+  synthesizes.
+- The RAM wrappers assume that a register-file macro returns the old word
+  when one address is read and written in the same cycle, as the
+  behavioural model does. The ASAP7 macros are abstract and do not define
+  this case.
 - Verible formatting has not been applied. ``hv_mbsyn.sv``,
   ``hv_picmgr.sv``, ``hv_bsfe.sv`` and ``hv_bsfe_parse_ps.sv`` are past the
   600-line split guideline.
