@@ -212,9 +212,9 @@ Deblocking             96 cycles with every edge filtered
 The front end takes up to four raw bytes a cycle from one 16-byte beat of
 its bitstream buffer. In CABAC slice data the emulation-prevention filter
 passes them on together, dropping prevention bytes and stopping before a
-byte that ends the NAL unit. Headers and CAVLC slice data pass one byte a
-cycle, because the filter holds back the last byte and any zero run until
-the next byte shows whether they end the unit. The 1 KB buffer holds eight
+byte that ends the NAL unit. Headers and CAVLC slice data pass at most
+one byte a cycle, because the filter holds back the last byte and any zero
+run until the next byte shows whether they end the unit. The 1 KB buffer holds eight
 128-byte bursts, so at 16 bits a cycle about 450 cycles of data are
 requested ahead of the reader, well beyond 150 cycles of DRAM latency.
 

@@ -138,8 +138,9 @@ The following weaknesses were found by the unit tests or by reading the
 design, and are not fixed.
 
 - Only CABAC slice data passes the front end's emulation-prevention filter
-  several bytes a cycle. Headers and CAVLC slice data pass one byte a cycle
-  (8 bits), which has not been measured against the CAVLC decoder's need.
+  several bytes a cycle. Headers and CAVLC slice data pass at most one byte a
+  cycle (8 bits), which has not been measured against the CAVLC
+  decoder's need.
 - After a mid-slice restore the front end does not send the slice header
   again, and relies on the slice parameter entry staying allocated.
 - A drain ends the current slice with the TIMEOUT error bit instead of none.
