@@ -97,6 +97,7 @@ module hv_bsfe_nal
   // end of its NAL unit cannot change or withdraw the offer
   assign byte_in    = bytes_i[7:0];
   assign offer_wait = slow_valid && !out_ready_i;
+
   // In eager mode the input also waits for the held byte and zero run to
   // leave, so the filter empties and the bulk path can take over
   assign byte_ready = !next_valid_q && !held_release_q && !marker_q && !offer_wait && !bulk
