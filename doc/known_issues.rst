@@ -105,9 +105,9 @@ of the E stage (worst share error 3.4 percent). The CABAD bin rate is met
 ---------------------
 
 ``make synth`` was run to the end on ``hv_bsfe``, ``hv_cabad``,
-``hv_cavlc``, ``hv_mvp``, ``hv_picmgr``, ``hv_regs`` and ``hv_sched``.
-``hv_cabad``, ``hv_cavlc``, ``hv_mvp`` and ``hv_sched`` meet 3.0 ns at the
-slow corner. The failing paths of the others are listed in the following
+``hv_cavlc``, ``hv_iqit``, ``hv_mem``, ``hv_mvp``, ``hv_picmgr``,
+``hv_regs`` and ``hv_sched``. ``hv_cabad``, ``hv_cavlc``, ``hv_iqit``,
+``hv_mem``, ``hv_mvp`` and ``hv_sched`` meet 3.0 ns at the slow corner. The failing paths of the others are listed in the following
 table, one row for each pair of start and end registers at the slack of
 its worst bit.
 
@@ -127,9 +127,9 @@ Unit           Startpoint                      Endpoint                        S
 The ``hv_bsfe`` paths run from the parameter-set parser's state through the
 Exp-Golomb decode into 32-bit running sums. The ``hv_picmgr`` and
 ``hv_regs`` paths start at a unit input, so 600 ps of their delay is the
-input delay given to every port. The synthesis of ``hv_iqit``,
-``hv_intra``, ``hv_mc``, ``hv_dbf`` and ``hv_mem`` was started but not
-finished in the time available, so these units have no timing figure.
+input delay given to every port. The synthesis of ``hv_intra``,
+``hv_mc`` and ``hv_dbf`` was started but not finished in the time
+available, so these units have no timing figure.
 
 4. Weaknesses
 =============

@@ -72,13 +72,13 @@ The following figures were printed by the named tests.
 | Latency-class start, worst (E-stage model) | 18,403 cycles | one row plus 3,000 (39,000) | `sched/latency_bound` |
 | Deblocking cycles per macroblock | 141 to 169 | 96 (unit budget) | `dbf/streams_*` |
 | MC fill bytes against an uncached fetch of every window, 64x64 P and B streams | 0.08 to 0.55 | at most 0.60 (on the B-pyramid stream) | `mc/*` (`mc/b_pyramid`: 0.29) |
-| Worst setup slack at 333 MHz, ASAP7 slow corner, per unit | `hv_sched` +506 ps, `hv_mvp` +365 ps, `hv_cavlc` +244 ps, `hv_cabad` +109 ps, `hv_regs` -28 ps, `hv_bsfe` -95 ps, `hv_picmgr` -650 ps | at least 0 | `make synth` |
-| Cells and area of the same seven units | 583,946 cells, 77,092 um2, with ten 128x64 and two 64x64 register-file macros | none | `make synth` |
+| Worst setup slack at 333 MHz, ASAP7 slow corner, per unit | `hv_sched` +506 ps, `hv_mem` +469 ps, `hv_mvp` +365 ps, `hv_iqit` +341 ps, `hv_cavlc` +244 ps, `hv_cabad` +109 ps, `hv_regs` -28 ps, `hv_bsfe` -95 ps, `hv_picmgr` -650 ps | at least 0 | `make synth` |
+| Cells and area of the same nine units | 858,124 cells, 113,184 um2, with ten 128x64, two 64x64 and 24 32x46 register-file macros | none | `make synth` |
 
 The top-level intra decodes print about 860 to 1,250 cycles per
 macroblock from doorbell to last record (520 to 780 charged E cycles) on
 64x64 pictures, far from the 300-cycle throughput target; this is listed
-as a missed target. `make synth` times each unit on its own. Seven units
+as a missed target. `make synth` times each unit on its own. Nine units
 were run to the end, and the failing paths are listed in the known issues.
 
 ## Documents
