@@ -52,8 +52,16 @@ SP_JOB_END switch point                     Never raised. A job end reaches the 
 Concealment of the slice tail               Macroblocks that no slice covers after an error
                                             are concealed only by a following slice's gap
 coverage, formal, synth and pnr targets     Not written. The only proof run is the eqy
+coverage, formal and pnr targets            Not written. The only proof run is the eqy
                                             equivalence of the two-bin CABAD datapath
                                             (``formal/cabad``)
+Synthesis of ``hv_top`` as a whole          ``make synth`` synthesizes and times each unit
+                                            on its own, because a flattened ``hv_top`` did
+                                            not finish Yosys' coarse synthesis in the time
+                                            available. Paths between units, such as the
+                                            bit reader's view through the two-bin CABAD
+                                            back to its take, are timed only against the
+                                            input and output delays of 600 ps
 ==========================================  ==================================================
 
 2. Failing Tests
@@ -269,6 +277,37 @@ follow the pace of R and E, not of ``hv_mc`` itself. The fairness
 measurement of ``sched/fairness`` uses a model of the E stage (worst share
 error 3.4 percent). The CABAD bin rate is met (section 4 of the README). No
 unit has been synthesized, so no timing figure exists.
+(section 4 of the README).
+
+3.1 Timing at 333 MHz
+---------------------
+
+``make synth`` was run to the end on ``hv_bsfe``, ``hv_cabad``,
+``hv_cavlc``, ``hv_iqit``, ``hv_mem``, ``hv_mvp``, ``hv_picmgr``,
+``hv_regs`` and ``hv_sched``. ``hv_cabad``, ``hv_cavlc``, ``hv_iqit``,
+``hv_mem``, ``hv_mvp`` and ``hv_sched`` meet 3.0 ns at the slow corner. The failing paths of the others are listed in the following
+table, one row for each pair of start and end registers at the slack of
+its worst bit.
+
+=============  ==============================  ==============================  ========
+Unit           Startpoint                      Endpoint                        Slack ps
+=============  ==============================  ==============================  ========
+``hv_picmgr``  cmd_i                           u_list.list_q                     -649.8
+``hv_picmgr``  cmd_i                           u_list.valid_q                    -642.8
+``hv_bsfe``    u_parse.u_ps.state_q            u_parse.u_ps.cycle_sum_q           -94.5
+``hv_bsfe``    u_parse.u_ps.state_q            parsed_sps                         -94.3
+``hv_bsfe``    u_parse.u_ps.state_q            u_parse.u_sh.wt_q                  -29.3
+``hv_regs``    stat_ctx_i                      stat_cyc_q                         -28.2
+``hv_bsfe``    u_parse.u_ps.state_q            u_parse.u_cmd_fifo.mem_q           -21.9
+``hv_bsfe``    u_parse.u_ps.state_q            slice_o                             -7.5
+=============  ==============================  ==============================  ========
+
+The ``hv_bsfe`` paths run from the parameter-set parser's state through the
+Exp-Golomb decode into 32-bit running sums. The ``hv_picmgr`` and
+``hv_regs`` paths start at a unit input, so 600 ps of their delay is the
+input delay given to every port. The synthesis of ``hv_intra``,
+``hv_mc`` and ``hv_dbf`` was started but not finished in the time
+available, so these units have no timing figure.
 
 4. Weaknesses
 =============
@@ -283,8 +322,9 @@ design, and are not fixed.
   restoring it. The cost of such a switch against the 600-cycle budget of
   the architecture is not measured.
 - Only CABAC slice data passes the front end's emulation-prevention filter
-  several bytes a cycle. Headers and CAVLC slice data pass one byte a cycle
-  (8 bits), which has not been measured against the CAVLC decoder's need.
+  several bytes a cycle. Headers and CAVLC slice data pass at most one byte a
+  cycle (8 bits), which has not been measured against the CAVLC
+  decoder's need.
 - After a mid-slice restore the front end does not send the slice header
   again, and relies on the slice parameter entry staying allocated.
 - A drain ends the current slice with the TIMEOUT error bit instead of none.
@@ -362,6 +402,16 @@ design, and are not fixed.
   handshake, so they are never counted as blocked.
 - ``perf/cabac_i`` builds ``hv_top`` a second time in CI, for the perf
   bench, which adds several minutes to ``make test``.
+- Three FIFOs of ``hv_fifo`` hold more than 4,096 bits in flip-flops
+  rather than behind a RAM wrapper: the E-to-R buffer (1,420 x 4 bits),
+  the window queue of ``hv_mc`` (371 x 32) and the pixel queue of
+  ``hv_dbf`` (129 x 48). They were found in a Yosys memory listing of
+  ``hv_top``. ``make synth`` fails on such an array in a unit it
+  synthesizes.
+- The RAM wrappers assume that a register-file macro returns the old word
+  when one address is read and written in the same cycle, as the
+  behavioural model does. The ASAP7 macros are abstract and do not define
+  this case.
 - Verible formatting has not been applied. ``hv_mbsyn.sv``,
   ``hv_picmgr.sv``, ``hv_bsfe.sv``, ``hv_bsfe_parse_ps.sv`` and ``hv_mvp.sv``
   (780 lines that are neither blank nor comments) are past the 600-line split

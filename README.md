@@ -92,11 +92,14 @@ The following figures were printed by the named tests.
 | MC fill bytes against an uncached fetch of every window, 64x64 P and B streams in the unit bench | 0.88 to 1.25 (0.004 with `mv_far`) | at most 0.60 (on the B-pyramid stream) | `mc/*` (`mc/b_pyramid`: 1.03) |
 | MC fill bytes against an uncached fetch, P streams through `hv_top` | 0.87 to 1.33 (0.004 with `mv_far_*`) | at most 0.60 | `top/*` (MEASURE mc) |
 | MC cycles per macroblock in the unit bench | 81 to 342 | 64 for a bi-predicted 16x16 (unit budget) | `mc/*` |
+| Worst setup slack at 333 MHz, ASAP7 slow corner, per unit | `hv_sched` +506 ps, `hv_mem` +469 ps, `hv_mvp` +365 ps, `hv_iqit` +341 ps, `hv_cavlc` +244 ps, `hv_cabad` +109 ps, `hv_regs` -28 ps, `hv_bsfe` -95 ps, `hv_picmgr` -650 ps | at least 0 | `make synth` |
+| Cells and area of the same nine units | 858,124 cells, 113,184 um2, with ten 128x64, two 64x64 and 24 32x46 register-file macros | none | `make synth` |
 
 The top-level intra decodes print about 860 to 1,250 cycles per
 macroblock from doorbell to last record (520 to 780 charged E cycles) on
 64x64 pictures, far from the 300-cycle throughput target; this is listed
-as a missed target. The timing at 333 MHz is not measured.
+as a missed target. `make synth` times each unit on its own. Nine units
+were run to the end, and the failing paths are listed in the known issues.
 
 `make perf` decodes every ffmpeg-made stream of `dv/tests/cases` through
 `hv_top` with the DRAM model at a mean latency of 150 cycles and 70 percent
