@@ -117,9 +117,12 @@ package tb_top_pkg;
             pic_poc[field[0]] = field[3];
           end
 
+          // Output POC replaces the decoded one, 0 after
+          // memory_management_control_operation 5
           "OUT": begin
-            void'($sscanf(line, "OUT %d %d", field[0], field[1]));
+            void'($sscanf(line, "OUT %d %d %d %d", field[0], field[1], field[2], field[3]));
             pic_frame[field[1]] = frame_count;
+            pic_poc[field[1]]   = field[3];
             frame_count++;
           end
 
