@@ -430,7 +430,9 @@ module hv_mbsyn_pred
   // ==========================================================================
 
   `HV_ASSERT(a_start_idle, !start_i || state_q == PS_IDLE)
-  `HV_ASSERT(a_no_direct_p, !(direct16_q || direct8_q != '0) || slice_b_i)
+  // The flags of a slice's last macroblock stay until the next clear, after
+  // the next slice's header has arrived, so they are checked when produced
+  `HV_ASSERT(a_no_direct_p, !done_o || !(direct16_q || direct8_q != '0) || slice_b_i)
   `HV_ASSERT_KNOWN(a_pred_state_known, state_q)
 
 endmodule
