@@ -333,6 +333,9 @@ package hv_bsfe_pkg;
     logic signed [31:0] cur_top;
     logic signed [31:0] cur_bottom;
     logic [4:0]         mmco_count;
+    logic [1:0]         cur_poc_type;
+    logic [4:0]         cur_log2_max_frame_num;
+    logic [4:0]         cur_max_refs;
   } pm_state_t;
 
 endpackage

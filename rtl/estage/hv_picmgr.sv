@@ -192,6 +192,8 @@ module hv_picmgr
   pm_slice_t          sl;
   logic [AXI_ADDR_W-1:0] work_base;
   logic [16:0]        max_frame_num;
+  logic               pic_end;
+  logic [15:0]        cur_frame_num;
   logic [DPB_MAX-1:0] is_short;
   logic [DPB_MAX-1:0] is_long;
   logic [DPB_MAX-1:0] is_used;
@@ -221,7 +223,13 @@ module hv_picmgr
   // Every slot inside the frame-store window, each of 512 bytes a macroblock
   assign slots_fit = (slot_pages_q <= (PAGE_W+6)'(cfg.win[WIN_FRAME].size))
                   && ({cfg.slot_stride, 3'b000} >= (PAGE_W+3)'(pic_mbs_q));
-  assign max_frame_num = 17'd1 << sps.log2_max_frame_num;
+
+  // The picture end takes the picture's own frame_num and SPS values from the
+  // state, because the request after a resume of the front end carries the
+  // header registers of whatever context was parsed last
+  assign pic_end       = (req_q.kind == PM_PIC_END);
+  assign cur_frame_num = pic_end ? ent_q[CUR_ENT].frame_num : sl.frame_num;
+  assign max_frame_num = 17'd1 << (pic_end ? st_q.cur_log2_max_frame_num : sps.log2_max_frame_num);
 
   // ==========================================================================
   // Table views
@@ -234,7 +242,7 @@ module hv_picmgr
       is_used[e]    = ent_q[e].valid;
       is_waiting[e] = ent_q[e].valid && ent_q[e].output_needed;
       // PicNum and FrameNumWrap of a frame are equal for frame decoding
-      if ({1'b0, ent_q[e].frame_num} > {1'b0, sl.frame_num}) begin
+      if ({1'b0, ent_q[e].frame_num} > {1'b0, cur_frame_num}) begin
         pic_num[e] = $signed({1'b0, ent_q[e].frame_num}) - $signed(max_frame_num);
       end else begin
         pic_num[e] = $signed({1'b0, ent_q[e].frame_num});
@@ -248,7 +256,11 @@ module hv_picmgr
       num_long  = num_long + 5'(is_long[e]);
       fullness  = fullness + 5'(is_used[e]);
     end
-    max_refs = (sps.max_num_ref_frames == '0) ? 5'd1 : sps.max_num_ref_frames;
+    if (pic_end) begin
+      max_refs = st_q.cur_max_refs;
+    end else begin
+      max_refs = (sps.max_num_ref_frames == '0) ? 5'd1 : sps.max_num_ref_frames;
+    end
     first_long = '0;
     for (int e = DPB_MAX - 1; e >= 0; e--) begin
       if (is_long[e]) begin
@@ -721,6 +733,9 @@ module hv_picmgr
               fail_q                  <= 1'b1;
               state_q                 <= M_RSP;
             end else begin
+              st_q.cur_poc_type           <= sps.poc_type;
+              st_q.cur_log2_max_frame_num <= sps.log2_max_frame_num;
+              st_q.cur_max_refs           <= max_refs;
               st_q.crop_x <= 13'({sps.crop_left, 1'b0});
               st_q.crop_y <= sps.frame_mbs_only ? 13'({sps.crop_top, 1'b0}) : 13'({sps.crop_top, 2'b0});
               st_q.crop_w <= 13'({sps.width_mbs_m1 + 8'd1, 4'b0}) - 13'({sps.crop_left + sps.crop_right, 1'b0});
@@ -943,7 +958,7 @@ module hv_picmgr
             if (ent_q[CUR_ENT].marking != MARK_LONG) begin
               ent_q[CUR_ENT].marking <= MARK_SHORT;
             end
-            st_q.prev_ref_frame_num <= mmco5_q ? 16'd0 : sl.frame_num;
+            st_q.prev_ref_frame_num <= mmco5_q ? 16'd0 : cur_frame_num;
             state_q                 <= M_OVERFLOW;
           end
         end
@@ -1045,17 +1060,17 @@ module hv_picmgr
           end
           ent_q[CUR_ENT].output_needed <= 1'b1;
           ent_q[CUR_ENT].damaged       <= req_q.damaged;
-          if (sps.poc_type == 2'd0) begin
+          if (st_q.cur_poc_type == 2'd0) begin
             if (st_q.cur_ref_idc != 2'd0) begin
               st_q.prev_msb <= mmco5_q ? 32'sd0 : st_q.cur_msb;
               st_q.prev_lsb <= mmco5_q ? 16'(st_q.cur_top - low) : st_q.cur_poc_lsb;
             end
           end else begin
             st_q.prev_offset    <= mmco5_q ? 32'd0 : st_q.cur_offset;
-            st_q.prev_frame_num <= mmco5_q ? 16'd0 : sl.frame_num;
+            st_q.prev_frame_num <= mmco5_q ? 16'd0 : cur_frame_num;
           end
           if (st_q.cur_ref_idc != 2'd0 && !st_q.cur_idr && !mmco5_q) begin
-            st_q.prev_ref_frame_num <= sl.frame_num;
+            st_q.prev_ref_frame_num <= cur_frame_num;
           end
           st_q.pic_open <= 1'b0;
           state_q       <= M_FLUSH;
