@@ -10,13 +10,6 @@ The following features of the requirements are not in the design yet.
 ==========================================  ==================================================
 Feature                                     State
 ==========================================  ==================================================
-B slices in the E stage                     ``hv_mbsyn`` treats a B slice as a syntax error.
-                                            ``hv_mvp`` predicts B macroblocks (both lists,
-                                            spatial and temporal direct, implicit weights, B
-                                            boundary strengths) and passes its own bench on
-                                            the model's records, so only the syntax is
-                                            missing. ``hv_cabad`` and ``hv_picmgr`` already
-                                            handle B
 Concealment copy from a reference picture   Needs motion compensation. ``hv_mvp`` names
                                             RefPicList0[0] as the copy source, or else the
                                             DPB's most recent reference picture from a
@@ -27,17 +20,9 @@ Concealment copy from a reference picture   Needs motion compensation. ``hv_mvp`
                                             such an entry when it writes reference POCs
 Concealment of the slice tail               Macroblocks that no slice covers after an error
                                             are concealed only by a following slice's gap
-B-slice motion in the E stage               ``hv_mbsyn`` decodes every B macroblock and
-                                            marks its direct blocks, but spatial and temporal
-                                            direct, implicit weights and B-slice
-                                            motion-vector prediction in ``hv_mvp`` are not
-                                            built
 Concealment copy from a reference picture   Needs motion compensation. Concealed macroblocks
                                             are filled with 128 when list 0 is empty, and the
                                             most recent DPB reference is not used as fallback
-                                            Spatial and temporal direct, implicit weights and
-                                            B-slice motion-vector prediction are not built.
-                                            ``hv_cabad`` and ``hv_picmgr`` already handle B
 Concealment fallback reference              A concealed macroblock is copied through ``hv_mc``
                                             from list 0 index 0 at zero motion, but it is
                                             filled with 128 when list 0 is empty, and the most
@@ -68,32 +53,9 @@ Test                                Reason
 ``estage/switch_slices``            After a resume at a NAL switch point the front end skips
                                     the next slice (picture 1, first_mb 4), whose macroblocks
                                     then come out as a concealed gap
-``top/cavlc_p``,                    Motion compensation is not wired into R, so the first P
-``top/errors_sps``                  picture stops the R stage
 ``bsfe/basic``,                     The default Cb weight of an explicit weight table is
 ``bsfe/basic_switch``,              written as 0 instead of 8: words 0x61, 0x63 and 0x65 of
 ``bsfe/stop_basic``                 slice 0 read 0x00001000, expected 0x00001008
-``top/cavlc_p``, ``top/errors_sps``  Motion compensation is not wired into R, so the first P
-                                    picture stops the R stage
-``top/multi_cavlc``,                Two or more contexts decoding at the same time: the slice
-``top/multi_cabac``,                parameter table sees a free of an entry that is not
-``top/mc_alias_sw1``                allocated (``a_free_busy``), or no job record arrives
-``top/multi_cavlc_sw16``,           within 1.2 million cycles. The same streams pass when the
-``top/errors_cavlc``                contexts run one after another (``top/multi_serial``).
-                                    In ``top/mc_alias_sw1`` the six pictures of context 31
-                                    match before the fault, and its first job record has a
-                                    stray error bit (0004)
-``top/corrupt``                     A context decodes one row and then holds E until its
-                                    budget expires, followed by the slice entry fault above
-``top/window_halt``                 A job halted by an out-of-window write has status 4 but no
-                                    ERR_WINDOW bit in its record, and a neighbour context's
-                                    record gets a stray SKIP_RUN bit
-``top/frame_small``                 Slots that do not fit the frame-store window are not
-                                    refused when the SPS is activated (section 4.6 of the
-                                    interface specification), and the next job then stops the
-                                    front end on an assertion
-``top/corrupt_alone``               After a corrupted slice the rest of the slice is not
-                                    concealed (2 decoded and 1 concealed of 16)
 ``bsfe/basic``,                     Weight words 61, 63 and 65 of slice 0 read 00001000 and
 ``bsfe/basic_switch``,              000bf200 against 00001008 and 000bf209. The three tests
 ``bsfe/stop_basic``                 fail the same way on the tree before the 16-bit crop
@@ -101,14 +63,17 @@ Test                                Reason
                                     job 1 and ``stop_basic`` stops on ``a_pm_stable`` (the
                                     picture request's damaged flag follows a stop while the
                                     request waits)
-``top/corrupt_alone``,              After a corrupted slice the rest of the slice is not
-``top/errors_cavlc_alone``,         concealed (for example 6 decoded and 1 concealed of 16,
-``top/errors_cabac_alone``          where the model conceals 10), so the records lack the
-                                    MISSING_MB error bit and later pictures differ
-``top/long_term_cavlc``,            The output record of the picture with
-``top/long_term_cabac``             memory_management_control_operation 5 carries POC 0, as
-                                    the model's output event does, but the testbench expects
-                                    the POC before the operation (12). Every picture matches
+``top/errors_cavlc``,               The output records of pictures with errors or concealed
+``top/errors_cavlc_alone``,         macroblocks carry damaged flag 0 (errors_cavlc, output
+``top/errors_cabac_alone``          pictures 1 to 4). ``hv_bsfe`` gives the picture manager
+                                    only its stop flag as the damaged flag, so the syntax
+                                    decoder's slice errors and the concealment at job end
+                                    never reach the picture's entry. Job records and pixels
+                                    match the model
+``top/errors_cabac_alone``          Job 3, whose only error is a dropped slice (SLICE_ORDER,
+                                    16 decoded, none concealed), ends with status 0 where the
+                                    model gives 1. The interface specification does not say
+                                    which status such a job has
 ``picmgr/manyslots``                With 16 slots and a DPB size of 10, the picture manager
                                     reports no free slot after the release at job 7 and fails
                                     job 8. The cause is not found yet. The picture manager's
@@ -217,7 +182,10 @@ pictures. The MC traffic target of at most 60 percent of an uncached fetch
 of every window is missed: the fill bytes are 1.03 times the uncached bytes
 on the B-pyramid stream in ``mc/b_pyramid``, 0.88 to 1.25 times on the
 other unit-bench streams, and 0.87 to 1.33 times on the P streams through
-``hv_top`` (MEASURE mc lines of the ``top/*`` tests). No stream at least
+``hv_top`` (MEASURE mc lines of the ``top/*`` tests), and 0.54 to 1.41
+times on the streams with B pictures (``top/b_*``). Those streams take 818
+to 1,115 cycles per macroblock through ``hv_top``, with 504 to 781 charged
+E cycles. No stream at least
 1280 pixels wide is in the test set. The busy cycles of ``hv_mc`` per
 predicted macroblock printed by the ``top/*`` tests (about 480 to 740)
 follow the pace of R and E, not of ``hv_mc`` itself. The fairness
@@ -243,6 +211,11 @@ design, and are not fixed.
 - After a mid-slice restore the front end does not send the slice header
   again, and relies on the slice parameter entry staying allocated.
 - A drain ends the current slice with the TIMEOUT error bit instead of none.
+- After a resume at a switch point, the picture-end request of ``hv_bsfe``
+  carries the slice header and SPS registers of the context parsed last.
+  ``hv_picmgr`` takes the picture's frame_num, POC type, frame_num range and
+  reference limit from its own state at the picture end. No other header
+  field of that request is used there.
 - ``sp_weight_a_t`` holds weights in 8 signed bits, so the default luma
   weight 128 of a log2 denominator of 7 does not fit.
 - SPW_CROP saturates crop offsets at 255 pixels.

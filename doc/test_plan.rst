@@ -146,8 +146,10 @@ enable refused
 I and P streams decoded bit-exact in display order                 top/cavlc_i and others
 Every P stream of the test set through motion compensation,        top/cavlc_p and others
 bit-exact in display order
+Every stream of the test set with B pictures, bit-exact in         top/b_spatial and
+display order                                                      others
 Copy concealment through motion compensation (the top-level case   mc/conceal_copy,
-fails on the slice-tail concealment of E)                          top/errors_cavlc_alone
+fails on the damaged flag of the output records)                   top/errors_cavlc_alone
 Three P contexts with equal slots and line coordinates, a switch   top/mc_alias_sw1
 at every switch point
 Several contexts at once with a switch at every switch point       top/multi_cavlc

@@ -56,8 +56,11 @@ CABAC, with the 8x8 transform, custom scaling lists, QP 0 and 51,
 constrained intra, several slices, I_PCM, a cropped size, QCIF, explicit
 weights, a frame_num gap and vectors far outside the picture, both in the tiled frame slots and in the NV12 copies (`top/*`
 tests), also for several contexts run one after another and after a reset
-in mid-decode. Contexts decoding at the same time, B pictures and several
-error cases still fail. What is missing is listed in
+in mid-decode. Streams with B pictures (spatial and temporal direct,
+explicit and implicit weights, a pyramid, long-term references) decode the
+same way (`top/b_*` tests), and so do several contexts decoding at the same
+time with a switch at every switch point. The damaged flag of output
+records is still wrong after stream errors. What is missing is listed in
 [doc/known_issues.rst](doc/known_issues.rst).
 
 ## Measured results
@@ -78,6 +81,7 @@ The following figures were printed by the named tests.
 | Cycles per macroblock through `hv_top`, conforming set (6 streams, 16,464 macroblocks) | 688 | at most 300 | `make perf` |
 | Cycles per macroblock, 1920x1080 intra CAVLC (`hd_cavlc_i`) | 684 | | `make perf` |
 | Cycles per macroblock, 64x64 intra streams of the set | 861 to 2,195 | | `make perf`, `perf/cabac_i` (1,036) |
+| Cycles per macroblock through `hv_top`, streams with B pictures (64x64 and QCIF, every picture type, one context) | 818 to 1,115 | at most 300 | `top/b_*` (`top/b_pyramid_qcif`: 818) |
 | Fixed cycles per picture, grant to first macroblock out of E, and last macroblock to job end | 3,292 and 278 | | `make perf` |
 | Fixed cycles per slice, gap before a slice's first macroblock less the mean macroblock gap (`slices`, `slices_cabac`, outside the set) | 181 | | `make perf` |
 | Charged cycles per macroblock, I pictures of `hd_cabac` and `uhd_cavlc` (streams outside the set) | 683 and 687 | | `make perf` |
