@@ -1160,6 +1160,7 @@ module tb_bsfe;
       ctx_cfg[c].win[WIN_WORK].base      = PAGE_W'(WORK_ADDR >> 12);
       ctx_cfg[c].win[WIN_WORK].size      = PAGE_W'(WK_SIZE >> 12);
       ctx_cfg[c].win[WIN_FRAME].base     = PAGE_W'(FRAME_ADDR >> 12);
+      ctx_cfg[c].win[WIN_FRAME].size     = PAGE_W'(NUM_SLOTS * STRIDE_PAGES);
       ctx_cfg[c].slot_stride             = PAGE_W'(STRIDE_PAGES);
       ctx_cfg[c].slot_count              = 6'd8;
     end
