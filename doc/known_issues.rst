@@ -50,19 +50,6 @@ same tests so that CI reports them without failing.
 ==================================  ===========================================================
 Test                                Reason
 ==================================  ===========================================================
-``estage/switch_slices``            After a resume at a NAL switch point the front end skips
-                                    the next slice (picture 1, first_mb 4), whose macroblocks
-                                    then come out as a concealed gap
-``bsfe/basic``,                     The default Cb weight of an explicit weight table is
-``bsfe/basic_switch``,              written as 0 instead of 8: words 0x61, 0x63 and 0x65 of
-``bsfe/stop_basic``                 slice 0 read 0x00001000, expected 0x00001008
-``bsfe/basic``,                     Weight words 61, 63 and 65 of slice 0 read 00001000 and
-``bsfe/basic_switch``,              000bf200 against 00001008 and 000bf209. The three tests
-``bsfe/stop_basic``                 fail the same way on the tree before the 16-bit crop
-                                    words. With them, ``basic_switch`` also loses a slice of
-                                    job 1 and ``stop_basic`` stops on ``a_pm_stable`` (the
-                                    picture request's damaged flag follows a stop while the
-                                    request waits)
 ``top/errors_cavlc``,               The output records of pictures with errors or concealed
 ``top/errors_cavlc_alone``,         macroblocks carry damaged flag 0 (errors_cavlc, output
 ``top/errors_cabac_alone``          pictures 1 to 4). ``hv_bsfe`` gives the picture manager
@@ -74,10 +61,6 @@ Test                                Reason
                                     16 decoded, none concealed), ends with status 0 where the
                                     model gives 1. The interface specification does not say
                                     which status such a job has
-``picmgr/manyslots``                With 16 slots and a DPB size of 10, the picture manager
-                                    reports no free slot after the release at job 7 and fails
-                                    job 8. The cause is not found yet. The picture manager's
-                                    mutant share stays out of CI until this test passes
 ``perf/cavlc_p``,                   Every P picture decoded through ``hv_top`` has its whole
 ``perf/cabac_p``,                   Cb plane written as 0, while luma and Cr match (cavlc_p,
 ``perf/cavlc_p_qcif``,              context 0, output picture 1, macroblock 0: Cb (0,0)
