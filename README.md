@@ -42,11 +42,10 @@ specification.
 | `hv_mem` | Separate read and write queues and ID pools, window checks, bank-pattern XOR, 256-byte bursts, reference-fetch ordering and merging, drains; Murphi model of its messages (`make model`) |
 | `hv_bsfe`, `hv_picmgr` | NAL parsing, emulation prevention, SPS, PPS and slice headers, parameter-set tables in the work window, switch points in long NAL data; POC, marking, lists, bumping and frame slots |
 | `hv_cabad` | Two bins a cycle by branch selection with a context-model cache, every CABAC element of I, P and B macroblocks, dirty-group save and restore |
-| `hv_cavlc`, `hv_mbsyn`, `hv_mvp` | I and P macroblock layer in both entropy modes with I_PCM, skip runs, errors and gap concealment; motion-vector prediction, boundary strengths, co-located motion |
+| `hv_cavlc`, `hv_mbsyn`, `hv_mvp` | I, P and B macroblock layer in both entropy modes with I_PCM, skip runs, errors and gap concealment; motion-vector prediction with spatial and temporal direct and implicit weights, boundary strengths, co-located motion |
 | `hv_estage` | The six E units wired together with save and restore; CAVLC, CABAC and I_PCM streams give the model's records, also with a switch at every switch point |
 | `hv_iqit`, `hv_intra`, `hv_rstage` | Dequantization and transforms, every intra mode, reconstruction of intra, I_PCM and fill-concealed macroblocks |
 | `hv_dbf` | Deblocking of every edge with BS 1 to 4, tiled frame write-back with delayed bottom lines overlapped with the next macroblock, NV12 copy over 4-macroblock strips with any even crop |
-| `hv_mc` | Reference cache with context and slot tags, 6-tap and bilinear interpolation, default, explicit and implicit weights; passes its own bench but is not wired into `hv_rstage` yet; Murphi model of the cache pipeline (`make model`) |
 | `hv_dbf` | Deblocking of every edge with BS 1 to 4, tiled frame write-back with delayed bottom lines, NV12 copy over 4-macroblock strips |
 | `hv_mc` | Reference cache with context and slot tags, 6-tap and bilinear interpolation, default, explicit and implicit weights, copy concealment; inside `hv_rstage`; Murphi model of the cache pipeline (`make model`) |
 
