@@ -795,10 +795,12 @@ module hv_bsfe
       if (stop_i && state_q != T_IDLE) begin
         stop_q <= 1'b1;
       end
-      if (drain_i[ctx_q] && state_q != T_IDLE) begin
+      // The job-end record stays as offered, so a drain or fetch error that
+      // arrives while it waits for the scheduler is left to the scheduler
+      if (drain_i[ctx_q] && state_q != T_IDLE && state_q != T_JOB_END) begin
         halted_q <= 1'b1;
       end
-      if (fetch_err) begin
+      if (fetch_err && state_q != T_JOB_END) begin
         errors_q[ERR_TRUNCATED] <= 1'b1;
       end
 
