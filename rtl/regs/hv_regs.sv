@@ -172,7 +172,9 @@ module hv_regs
     decode_t    dec;
     logic [7:0] page;
     page         = addr[15:8] - FIRST_PAGE;
-    dec.glb      = (addr[15:8] < FIRST_PAGE);
+    // Registers sit in the first 256 bytes of the global page, and the
+    // rest of it is unmapped rather than an alias of them
+    dec.glb      = (addr[15:8] == 8'h00);
     dec.ctx_page = (addr[15:8] >= FIRST_PAGE) && (page < 8'(CTX_PAGES));
     dec.ctx      = page[CTX_W-1:0];
     dec.ofs      = addr[7:0];
