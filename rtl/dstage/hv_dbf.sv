@@ -584,6 +584,7 @@ module hv_dbf
     .wait_i           (state_q == ST_GEO_WAIT),
     .done_i           (state_q == ST_GEO_DONE),
     .clear_i          ((state_q == ST_IDLE) && hq_valid && (head.hdr.kind == REC_END)),
+    .drain_i          (drain_i),
     .ctx_i            (ctx),
     .tag_i            (head.hdr.sp_tag),
     .sp_rdata_valid_i (sp_rdata_valid_i),

@@ -15,6 +15,7 @@ module hv_dbf_geo
   input  logic                      wait_i,
   input  logic                      done_i,
   input  logic                      clear_i,
+  input  logic [NUM_CTX-1:0]        drain_i,
   input  logic [CTX_W-1:0]          ctx_i,
   input  logic [SP_TAG_W-1:0]       tag_i,
 
@@ -68,7 +69,9 @@ module hv_dbf_geo
       tag_q      <= '0;
       ctx_q      <= '0;
     end else begin
-      if (clear_i && (tag_q == tag_i)) begin
+      // A drained context can come back with new windows and the same tag,
+      // so its loaded slice is forgotten as soon as the drain starts
+      if ((clear_i && (tag_q == tag_i)) || drain_i[ctx_q]) begin
         valid_q <= 1'b0;
       end
       if (wait_i && sp_rdata_valid_i) begin
