@@ -57,6 +57,10 @@ def main():
         name = os.path.splitext(os.path.basename(stream))[0]
         if opts.names and name not in opts.names:
             continue
+        # Product-size streams keep ffmpeg's frame MD5s as their reference
+        # and are too large for per-macroblock dumps
+        if os.path.isfile(os.path.join(CASES, name + '.framemd5')):
+            continue
         dump(stream)
     return 0
 

@@ -23,7 +23,8 @@ def main():
         shutil.copytree(os.path.join(ROOT, 'dv', 'gen'), os.path.join(tree, 'gen'))
         copy = os.path.join(tree, 'tests', 'cases')
         os.makedirs(copy)
-        for stream in glob.glob(os.path.join(CASES, '*.h264')):
+        for stream in glob.glob(os.path.join(CASES, '*.h264')) + \
+                glob.glob(os.path.join(CASES, '*.framemd5')):
             shutil.copy(stream, copy)
         subprocess.run([sys.executable, os.path.join(tree, 'gen', 'make_dumps.py')],
                        check=True, stdout=subprocess.DEVNULL)

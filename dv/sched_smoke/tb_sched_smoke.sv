@@ -568,6 +568,7 @@ module tb_sched_smoke;
     int unsigned mbs;
     job_status_e status;
     logic [15:0] index;
+    logic [15:0] errors;
   } job_t;
 
   job_t        posted[NUM_CTX][$];
@@ -583,7 +584,9 @@ module tb_sched_smoke;
     addr = DESC_AREA + 40'(c) * CTX_SPAN + 40'(32 * (sw_pi[c] % (1 << DESC_LOG2)));
     mem[addr[39:4]]        = {budget, 32'(mbs), 32'd0, stream + 32'(c)};
     mem[addr[39:4] + 36'd1] = {32'd0, 32'd0, 32'd0, tag};
-    posted[c].push_back('{tag: tag, mbs: mbs, status: status, index: sw_pi[c]});
+    posted[c].push_back('{tag: tag, mbs: mbs, status: status, index: sw_pi[c],
+                          errors: (status == JOB_TIMEOUT) ? 16'(1 << ERR_TIMEOUT) :
+                                  (status == JOB_FAILED) ? 16'(1 << ERR_DESC) : 16'd0});
     sw_pi[c]++;
     reg_write(creg(c, CREG_DESC_PI), 32'(sw_pi[c]));
   endtask
@@ -617,9 +620,8 @@ module tb_sched_smoke;
         check((rec[159:128] != 0) == (job.status != JOB_FAILED),
               $sformatf("context %0d charged cycles", c));
         check(rec[207:192] == job.index, $sformatf("context %0d descriptor index", c));
-        check(rec[31:16] == ((job.status == JOB_TIMEOUT) ? 16'(1 << ERR_TIMEOUT) :
-                             (job.status == JOB_FAILED) ? 16'(1 << ERR_DESC) : 16'd0),
-              $sformatf("context %0d job error bits %0h", c, rec[31:16]));
+        check(rec[31:16] == job.errors,
+              $sformatf("context %0d job error bits %0h, expected %0h", c, rec[31:16], job.errors));
         void'(posted[c].pop_front());
         jobs_checked++;
       end
@@ -743,6 +745,8 @@ module tb_sched_smoke;
     reg_write(REG_CTRL, 32'd1);
     post_job(0, 3000, 32'hFFFF_FFFF, JOB_HALTED);
     post_job(2, 3000, 32'hFFFF_FFFF, JOB_HALTED);
+    // A drain from the memory unit leaves its error bit in the job record
+    posted[2][$].errors = 16'(1 << ERR_WINDOW);
     for (int j = 0; j < 4; j++) post_job(1, 30, 32'hFFFF_FFFF, JOB_OK);
     repeat (5000) @(posedge clk);
     reg_write(creg(0, CREG_CTRL), 32'd3);
