@@ -96,7 +96,9 @@ conforming set therefore holds only intra streams (the four 64x64 intra
 streams, the first picture of qp0 and the 1920x1080 stream
 ``hd_cavlc_i``). In that run the E stage was busy for 683 cycles of every
 macroblock of ``hd_cavlc_i``, all of them in ``hv_mbsyn``, and D was
-blocked on its writes for 439. Its fairness runs and its latency run at
+blocked on its writes for 439. The 1920x1080 and 4096x2160 streams
+with P and B pictures (``hd_cabac``, ``uhd_cavlc``) took 687 cycles per
+macroblock, and their I pictures matched. Its fairness runs and its latency run at
 SWITCH_N 16 stopped on the multi-context fault that this landing fixes,
 and are listed in ``dv/xfail.txt`` under ``perf/`` until ``make perf`` is
 run again. Its latency run at SWITCH_N 0 met its bound (47,295 cycles
