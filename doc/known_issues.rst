@@ -192,6 +192,6 @@ design, and are not fixed.
   the DRAM model and the stream runner) instead of sharing it, and the
   rstage bench does not yet use the shared bench package
   ``dv/common/hv_rbench_pkg.sv`` that the iqit and intra benches use.
-- ``.ci/run`` runs longer than the ten-minute aim, mostly because every
-  mutant rebuilds its testbench and the top and perf benches each build
-  ``hv_top``.
+- ``.ci/run`` took 40 minutes on a fresh clone on an 8-core machine,
+  far above the ten-minute aim, mostly because every mutant rebuilds its
+  testbench and the top and perf benches each build ``hv_top``.
