@@ -189,9 +189,9 @@ design, and are not fixed.
   ``hv_bsfe_parse_ps.sv`` are past the 600-line split guideline.
 - ``dv/perf/tb_perf.sv`` and ``tb_perf_pkg.sv`` repeat the harness of
   ``dv/top/tb_top.sv`` and ``tb_top_pkg.sv`` (the instance of ``hv_top``,
-  the DRAM model and the stream runner) instead of sharing it, and the
-  rstage bench does not yet use the shared bench package
-  ``dv/common/hv_rbench_pkg.sv`` that the iqit and intra benches use.
+  the DRAM model and the stream runner) instead of sharing it, and
+  ``dv/mvp/tb_mvp_direct.sv`` repeats dump-reading code of the mbsyn and
+  estage benches.
 - ``.ci/run`` took 40 minutes on a fresh clone on an 8-core machine,
   far above the ten-minute aim, mostly because every mutant rebuilds its
   testbench and the top and perf benches each build ``hv_top``.

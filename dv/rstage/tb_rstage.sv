@@ -9,6 +9,7 @@ module tb_rstage;
   import hv_pkg::*;
   import hv_rstage_pkg::*;
   import tb_recon_ref_pkg::*;
+  import hv_rbench_pkg::*;
 
   // ==========================================================================
   // Clock, reset and settings
@@ -465,35 +466,6 @@ module tb_rstage;
 
   stream_t streams [NUM_TB_CTX];
 
-  function automatic int pick_block_mode(bit top, bit left, bit corner);
-    int options [$];
-    options.push_back(2);
-    if (top) begin
-      options.push_back(0);
-      options.push_back(3);
-      options.push_back(7);
-    end
-    if (left) begin
-      options.push_back(1);
-      options.push_back(8);
-    end
-    if (top && left && corner) begin
-      options.push_back(4);
-      options.push_back(5);
-      options.push_back(6);
-    end
-    return options[$urandom_range(options.size() - 1)];
-  endfunction
-
-  function automatic int pick_whole_mode(bit top, bit left, bit corner, bit chroma);
-    int options [$];
-    options.push_back(chroma ? 0 : 2);
-    if (top) options.push_back(chroma ? 2 : 0);
-    if (left) options.push_back(1);
-    if (top && left && corner) options.push_back(3);
-    return options[$urandom_range(options.size() - 1)];
-  endfunction
-
   task automatic start_picture(int s);
     int slice = 0;
     int count = ctx_width[s] * ctx_height[s];
@@ -731,21 +703,6 @@ module tb_rstage;
   // Streams: both contexts decode the same intra stream from the model's
   // dumps, in turns of switch_every macroblocks
   // ==========================================================================
-
-  function automatic void split(input string line, ref string tokens [$]);
-    string token;
-    tokens.delete();
-    token = "";
-    for (int i = 0; i < line.len(); i++) begin
-      if (line[i] == " " || line[i] == "\n" || line[i] == "\t") begin
-        if (token.len() != 0) tokens.push_back(token);
-        token = "";
-      end else begin
-        token = {token, string'(line[i])};
-      end
-    end
-    if (token.len() != 0) tokens.push_back(token);
-  endfunction
 
   typedef int values_t [384];
   typedef int modes_t [16];
