@@ -168,8 +168,11 @@ Offset   Name             Acc   Reset   Fields
 0x94     STAT_ERRORS      RC    0       Jobs whose record has a nonzero error field
 =======  ===============  ====  ======  ===========================================================
 
-RC counters are cleared by a write of any value to the counter, and count
-on from there. The windows *w* are numbered as in the following table.
+An RC counter is cleared by a read, which returns the value before the
+clear. A read of STAT_CYC_LO also copies bits 63:32 into a holding register,
+which a read of STAT_CYC_HI returns, so the two words of one read pair
+belong together. A job that completes in the cycle of the clearing read is
+counted after the clear and is not lost. Writes to the counters are ignored. The windows *w* are numbered as in the following table.
 
 ===  ===============  ===============================================  ======
 w    Window           Contents                                         Access
@@ -262,6 +265,11 @@ Word  Bits      Field
 6     15:0      Descriptor index of the job
 7     31:0      0
 ====  ========  ============================================================
+
+A job that completes without status 2 to 5 has status 1 when its error
+field is nonzero or any of its macroblocks was concealed, and status 0
+otherwise. A job whose only error is a dropped slice (bit 5) or a removed
+reference (bit 11) therefore has status 1.
 
 4.4 Output record
 -----------------
@@ -357,7 +365,8 @@ the preempted stream plus 3,000 cycles.
 The cycle budget of a job counts its charged cycles. When it runs out the
 job stops at once, its macroblocks already inside the pipeline drain, the
 picture is kept in the DPB as a damaged reference, and the job record has
-status 2 and ERROR bit 7.
+status 2 and ERROR bit 7. The charged cycles of such a job pass its budget by
+at most 100 cycles, the time the entropy stage takes to stop and save.
 
 6. Memory Layout
 ================

@@ -892,7 +892,7 @@ module hv_estage
       job_done_o.result.status = JOB_TIMEOUT;
     end else if (job_end.failed) begin
       job_done_o.result.status = JOB_FAILED;
-    end else if (concealed_q != '0) begin
+    end else if ((concealed_q != '0) || ((errors_q | job_end.errors) != '0)) begin
       job_done_o.result.status = JOB_CONCEALED;
     end else begin
       job_done_o.result.status = JOB_OK;
