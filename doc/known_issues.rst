@@ -58,10 +58,6 @@ Test                                    Reason
                                         MB filler NAL issues its first R or D request 27,433 cycles
                                         after its doorbell, against the bench's bound of 4,200, and
                                         does not end within 400,000 cycles
-``top/errors_cabac_alone``              Job 3's only error is a dropped slice (SLICE_ORDER, 16
-                                        decoded, none concealed). The design reports status 0 and
-                                        the model status 1. The interface specification does not
-                                        say which status such a job takes
 ======================================  ===========================================================
 
 3. Missed Budgets and Targets
@@ -173,12 +169,9 @@ design, and are not fixed.
   buffer RAM of 4,128 bits is just over the macro threshold.
 - ``hv_picmgr`` inserts only the last 32 non-existing frames of a
   frame_num gap and gives them POC 0.
-- The interface specification lists the statistics counters as
-  clear-on-read in its table but says in the text that a write clears
-  them, so ``top/stats`` checks neither. It gives no figure for how far
-  the charged cycles of a timed-out job may pass its budget (the bench
-  allows 100), and no status for a job whose only error is
-  DPB_OVERFLOW.
+- The interface specification now says that the statistics counters
+  clear on read, while ``hv_regs`` still clears them on a write, so
+  ``top/stats`` checks neither.
 - The stage profile of ``make perf`` takes a unit as busy from its own
   busy port. ``hv_estage`` and ``hv_bsfe`` hold that port while a context
   holds E, and ``hv_iqit`` and ``hv_intra`` have no output handshake, so
