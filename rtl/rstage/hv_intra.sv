@@ -82,8 +82,10 @@ module hv_intra
   logic [1:0][7:0][7:0][PIX_W-1:0]     pix_c_q;
   left_t                               left_q;
 
-  logic [4:0]                          x0;
-  logic [4:0]                          y0;
+  logic [1:0]                          blk_row;
+  logic [1:0]                          blk_col;
+  logic [27:0][PIX_W-1:0]              above_line;
+  logic [15:0][PIX_W-1:0]              left_line;
   logic [15:0][PIX_W-1:0]              gather_top;
   logic [7:0][PIX_W-1:0]               gather_left;
   logic [PIX_W-1:0]                    gather_corner;
@@ -108,6 +110,16 @@ module hv_intra
   logic [3:0][3:0][PIX_W-1:0]          pred4;
   logic [7:0][7:0][PIX_W-1:0]          pred8;
   logic [7:0][7:0][PIX_W-1:0]          pred_q;
+  res_t [7:0][15:0]                    res_band;
+  res_t [7:0][7:0]                     res_blk;
+  res_t [7:0][7:0]                     res_blk_q;
+  logic [7:0][7:0][PIX_W-1:0]          recon_blk;
+  logic [15:0][PIX_W-1:0]              luma_pred_row;
+  logic [15:0][PIX_W-1:0]              luma_recon_row;
+  res_t [15:0]                         luma_res_row;
+  res_t [1:0][7:0]                     chroma_res_row;
+  logic [1:0][7:0][PIX_W-1:0]          chroma_pred_row;
+  logic [1:0][7:0][PIX_W-1:0]          chroma_recon_row;
 
   hsum_t                               luma_h_q;
   hsum_t                               luma_v_q;
@@ -132,18 +144,37 @@ module hv_intra
   // Residual store
   // ==========================================================================
 
+  // Write positions are decoded against every block and column, because
+  // computed indices into the store synthesize to a shifter per write.
   always_ff @(posedge clk_i) begin
     for (int p = 0; p < 2; p++) begin
-      if (res_valid_i[p]) begin
-        logic [3:0] pos;
-        logic [2:0] chroma;
-        pos    = blk_pos(res_i[p].blk[3:0]);
-        chroma = 3'(res_i[p].blk - BLK_W'(16));
-        for (int r = 0; r < 4; r++) begin
-          if (!res_i[p].blk[4]) begin
-            res_y_q[4*pos[3:2]+r][4*pos[1:0]+res_i[p].col] <= res_i[p].data[r];
-          end else begin
-            res_c_q[chroma[2]][4*chroma[1]+r][4*chroma[0]+res_i[p].col] <= res_i[p].data[r];
+      logic [3:0] pos;
+      logic [2:0] chroma;
+      pos    = blk_pos(res_i[p].blk[3:0]);
+      chroma = 3'(res_i[p].blk - BLK_W'(16));
+      for (int by = 0; by < 4; by++) begin
+        for (int bx = 0; bx < 4; bx++) begin
+          for (int c = 0; c < 4; c++) begin
+            if (res_valid_i[p] && !res_i[p].blk[4] && pos == 4'(4 * by + bx) &&
+                res_i[p].col == 2'(c)) begin
+              for (int r = 0; r < 4; r++) begin
+                res_y_q[4*by+r][4*bx+c] <= res_i[p].data[r];
+              end
+            end
+          end
+        end
+      end
+      for (int q = 0; q < 2; q++) begin
+        for (int by = 0; by < 2; by++) begin
+          for (int bx = 0; bx < 2; bx++) begin
+            for (int c = 0; c < 4; c++) begin
+              if (res_valid_i[p] && res_i[p].blk[4] && chroma == 3'(4 * q + 2 * by + bx) &&
+                  res_i[p].col == 2'(c)) begin
+                for (int r = 0; r < 4; r++) begin
+                  res_c_q[q][4*by+r][4*bx+c] <= res_i[p].data[r];
+                end
+              end
+            end
           end
         end
       end
@@ -239,49 +270,70 @@ module hv_intra
     logic [3:0] pos;
     pos = blk_pos(blk_q);
     if (n8_q) begin
-      x0 = {1'b0, blk_q[0], 3'b000};
-      y0 = {1'b0, blk_q[1], 3'b000};
+      blk_row = {blk_q[1], 1'b0};
+      blk_col = {blk_q[0], 1'b0};
     end else begin
-      x0 = {1'b0, pos[1:0], 2'b00};
-      y0 = {1'b0, pos[3:2], 2'b00};
+      blk_row = pos[3:2];
+      blk_col = pos[1:0];
+    end
+  end
+
+  // Line above and column left of the block, in 4-sample steps
+  always_comb begin
+    above_line = '0;
+    case (blk_row)
+      2'd0:    above_line[23:0] = {job_q.above.luma_right, job_q.above.luma};
+      2'd1:    above_line[15:0] = pix_y_q[3];
+      2'd2:    above_line[15:0] = pix_y_q[7];
+      default: above_line[15:0] = pix_y_q[11];
+    endcase
+    for (int y = 0; y < 16; y++) begin
+      case (blk_col)
+        2'd0:    left_line[y] = left_q.luma[y];
+        2'd1:    left_line[y] = pix_y_q[y][3];
+        2'd2:    left_line[y] = pix_y_q[y][7];
+        default: left_line[y] = pix_y_q[y][11];
+      endcase
     end
   end
 
   always_comb begin
-    for (int i = 0; i < 16; i++) begin
-      logic [4:0] x;
-      x = x0 + 5'(i);
-      if (y0 == '0) begin
-        gather_top[i] = x[4] ? job_q.above.luma_right[x[2:0]] : job_q.above.luma[x[3:0]];
-      end else begin
-        gather_top[i] = x[4] ? '0 : pix_y_q[y0[3:0]-4'd1][x[3:0]];
-      end
-    end
-    for (int i = 0; i < 8; i++) begin
-      logic [3:0] y;
-      y = y0[3:0] + 4'(i);
-      if (x0 == '0) begin
-        gather_left[i] = left_q.luma[y[3:0]];
-      end else begin
-        gather_left[i] = pix_y_q[y[3:0]][x0[3:0]-4'd1];
-      end
-    end
-    if (x0 == '0 && y0 == '0) begin
-      gather_corner = left_q.corner_luma;
-    end else if (x0 == '0) begin
-      gather_corner = left_q.luma[y0[3:0]-4'd1];
-    end else if (y0 == '0) begin
-      gather_corner = job_q.above.luma[x0[3:0]-4'd1];
+    case (blk_col)
+      2'd0:    gather_top = above_line[15:0];
+      2'd1:    gather_top = above_line[19:4];
+      2'd2:    gather_top = above_line[23:8];
+      default: gather_top = above_line[27:12];
+    endcase
+
+    // Rows past the bottom wrap, as only the 4x4 blocks reach there
+    case (blk_row)
+      2'd0:    gather_left = left_line[7:0];
+      2'd1:    gather_left = left_line[11:4];
+      2'd2:    gather_left = left_line[15:8];
+      default: gather_left = {left_line[3:0], left_line[15:12]};
+    endcase
+
+    if (blk_col != 2'd0) begin
+      case (blk_col)
+        2'd1:    gather_corner = above_line[3];
+        2'd2:    gather_corner = above_line[7];
+        default: gather_corner = above_line[11];
+      endcase
     end else begin
-      gather_corner = pix_y_q[y0[3:0]-4'd1][x0[3:0]-4'd1];
+      case (blk_row)
+        2'd0:    gather_corner = left_q.corner_luma;
+        2'd1:    gather_corner = left_line[3];
+        2'd2:    gather_corner = left_line[7];
+        default: gather_corner = left_line[11];
+      endcase
     end
   end
 
-  assign gather_avail_top    = (y0 == '0) ? job_q.nb_avail.b : 1'b1;
-  assign gather_avail_left   = (x0 == '0) ? job_q.nb_avail.a : 1'b1;
-  assign gather_avail_corner = (x0 == '0 && y0 == '0) ? job_q.nb_avail.d :
-                               (x0 == '0) ? job_q.nb_avail.a :
-                               (y0 == '0) ? job_q.nb_avail.b : 1'b1;
+  assign gather_avail_top    = (blk_row == '0) ? job_q.nb_avail.b : 1'b1;
+  assign gather_avail_left   = (blk_col == '0) ? job_q.nb_avail.a : 1'b1;
+  assign gather_avail_corner = (blk_col == '0 && blk_row == '0) ? job_q.nb_avail.d :
+                               (blk_col == '0) ? job_q.nb_avail.a :
+                               (blk_row == '0) ? job_q.nb_avail.b : 1'b1;
 
   // Above-right: from the macroblock above for the top blocks, from blocks
   // already built inside the macroblock, and never for the right column
@@ -320,6 +372,32 @@ module hv_intra
       ref_avail_top_q    <= gather_avail_top;
       ref_avail_left_q   <= gather_avail_left;
       ref_avail_corner_q <= gather_avail_corner;
+    end
+  end
+
+  // Residual block, taken while the prediction is built
+  always_comb begin
+    for (int y = 0; y < 8; y++) begin
+      case (blk_row)
+        2'd0:    res_band[y] = res_y_q[y];
+        2'd1:    res_band[y] = res_y_q[(y + 4) % 16];
+        2'd2:    res_band[y] = res_y_q[(y + 8) % 16];
+        default: res_band[y] = res_y_q[(y + 12) % 16];
+      endcase
+      for (int x = 0; x < 8; x++) begin
+        case (blk_col)
+          2'd0:    res_blk[y][x] = res_band[y][x];
+          2'd1:    res_blk[y][x] = res_band[y][(x + 4) % 16];
+          2'd2:    res_blk[y][x] = res_band[y][(x + 8) % 16];
+          default: res_blk[y][x] = res_band[y][(x + 12) % 16];
+        endcase
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == ST_BLK_GATHER) begin
+      res_blk_q <= res_blk;
     end
   end
 
@@ -541,69 +619,87 @@ module hv_intra
     return clip_pixel(18'($signed({10'b0, pred})) + 18'(res));
   endfunction
 
-  always_ff @(posedge clk_i) begin
-    // Intra 4x4 and 8x8 blocks
-    if (state_q == ST_BLK_WRITE) begin
-      for (int y = 0; y < 8; y++) begin
-        for (int x = 0; x < 8; x++) begin
-          if (n8_q || (x < 4 && y < 4)) begin
-            pix_y_q[y0[3:0]+4'(y)][x0[3:0]+4'(x)] <=
-                add_clip(pred_q[y][x], res_y_q[y0[3:0]+4'(y)][x0[3:0]+4'(x)]);
-          end
+  // Prediction of the current luma and chroma rows
+  always_comb begin
+    for (int x = 0; x < 16; x++) begin
+      case (source)
+        SRC_ZERO:  luma_pred_row[x] = '0;
+        SRC_FILL:  luma_pred_row[x] = 8'd128;
+        SRC_INTER: luma_pred_row[x] = inter_pix_i[8*x +: 8];
+        default: begin
+          case (job_q.i16_mode)
+            2'd0:    luma_pred_row[x] = job_q.above.luma[x];
+            2'd1:    luma_pred_row[x] = left_q.luma[row_q];
+            2'd2:    luma_pred_row[x] = luma_dc_q;
+            default: luma_pred_row[x] = plane_pixel(luma_base_q, luma_bx_q[x]);
+          endcase
         end
-      end
+      endcase
     end
-
-    // Luma rows
-    if (state_q == ST_LUMA_ROWS && row_advance) begin
-      for (int x = 0; x < 16; x++) begin
-        logic [PIX_W-1:0] pred;
-        res_t             res;
-        res = res_y_q[row_q][x];
+    for (int p = 0; p < 2; p++) begin
+      for (int x = 0; x < 8; x++) begin
         case (source)
-          SRC_ZERO:  pred = '0;
-          SRC_FILL:  pred = 8'd128;
-          SRC_INTER: pred = inter_pix_i[8*x +: 8];
+          SRC_ZERO:  chroma_pred_row[p][x] = '0;
+          SRC_FILL:  chroma_pred_row[p][x] = 8'd128;
+          SRC_INTER: chroma_pred_row[p][x] = inter_pix_i[64*p+8*x +: 8];
           default: begin
-            case (job_q.i16_mode)
-              2'd0:    pred = job_q.above.luma[x];
-              2'd1:    pred = left_q.luma[row_q];
-              2'd2:    pred = luma_dc_q;
-              default: pred = plane_pixel(luma_base_q, luma_bx_q[x]);
+            case (job_q.chroma_mode)
+              2'd0:    chroma_pred_row[p][x] = chroma_dc_q[p][{row_q[2], x[2]}];
+              2'd1:    chroma_pred_row[p][x] = (p == 1) ? left_q.cr[row_q[2:0]] : left_q.cb[row_q[2:0]];
+              2'd2:    chroma_pred_row[p][x] = (p == 1) ? job_q.above.cr[x] : job_q.above.cb[x];
+              default: chroma_pred_row[p][x] = plane_pixel(chroma_base_q[p], chroma_bx_q[p][x]);
             endcase
           end
         endcase
-        if (job_q.mbc == MBC_CONCEAL) begin
-          res = '0;
+      end
+    end
+  end
+
+  assign luma_res_row      = res_y_q[row_q];
+  assign chroma_res_row[0] = res_c_q[0][row_q[2:0]];
+  assign chroma_res_row[1] = res_c_q[1][row_q[2:0]];
+
+  // Sums with the residual, which a concealed macroblock drops
+  always_comb begin
+    for (int y = 0; y < 8; y++) begin
+      for (int x = 0; x < 8; x++) begin
+        recon_blk[y][x] = add_clip(pred_q[y][x], res_blk_q[y][x]);
+      end
+    end
+    for (int x = 0; x < 16; x++) begin
+      luma_recon_row[x] = add_clip(luma_pred_row[x],
+                                   (job_q.mbc == MBC_CONCEAL) ? '0 : luma_res_row[x]);
+    end
+    for (int p = 0; p < 2; p++) begin
+      for (int x = 0; x < 8; x++) begin
+        chroma_recon_row[p][x] = add_clip(chroma_pred_row[p][x],
+                                          (job_q.mbc == MBC_CONCEAL) ? '0 : chroma_res_row[p][x]);
+      end
+    end
+  end
+
+  // Pixel store writes, each sample decoded against the block and the row
+  always_ff @(posedge clk_i) begin
+    for (int y = 0; y < 16; y++) begin
+      for (int x = 0; x < 16; x++) begin
+        logic in_blk4;
+        logic in_blk8;
+        in_blk4 = (blk_row == 2'(y / 4)) && (blk_col == 2'(x / 4));
+        in_blk8 = (blk_row[1] == 1'(y / 8)) && (blk_col[1] == 1'(x / 8));
+        if (state_q == ST_BLK_WRITE && n8_q && in_blk8) begin
+          pix_y_q[y][x] <= recon_blk[y%8][x%8];
+        end else if (state_q == ST_BLK_WRITE && !n8_q && in_blk4) begin
+          pix_y_q[y][x] <= recon_blk[y%4][x%4];
+        end else if (state_q == ST_LUMA_ROWS && row_advance && row_q == 4'(y)) begin
+          pix_y_q[y][x] <= luma_recon_row[x];
         end
-        pix_y_q[row_q][x] <= add_clip(pred, res);
       end
     end
 
-    // Chroma rows, both planes together
-    if (state_q == ST_CHROMA_ROWS && row_advance) begin
-      for (int p = 0; p < 2; p++) begin
-        for (int x = 0; x < 8; x++) begin
-          logic [PIX_W-1:0] pred;
-          res_t             res;
-          res = res_c_q[p][row_q[2:0]][x];
-          case (source)
-            SRC_ZERO:  pred = '0;
-            SRC_FILL:  pred = 8'd128;
-            SRC_INTER: pred = inter_pix_i[64*p+8*x +: 8];
-            default: begin
-              case (job_q.chroma_mode)
-                2'd0:    pred = chroma_dc_q[p][{row_q[2], x[2]}];
-                2'd1:    pred = (p == 1) ? left_q.cr[row_q[2:0]] : left_q.cb[row_q[2:0]];
-                2'd2:    pred = (p == 1) ? job_q.above.cr[x] : job_q.above.cb[x];
-                default: pred = plane_pixel(chroma_base_q[p], chroma_bx_q[p][x]);
-              endcase
-            end
-          endcase
-          if (job_q.mbc == MBC_CONCEAL) begin
-            res = '0;
-          end
-          pix_c_q[p][row_q[2:0]][x] <= add_clip(pred, res);
+    for (int p = 0; p < 2; p++) begin
+      for (int y = 0; y < 8; y++) begin
+        if (state_q == ST_CHROMA_ROWS && row_advance && row_q[2:0] == 3'(y)) begin
+          pix_c_q[p][y] <= chroma_recon_row[p];
         end
       end
     end
