@@ -9,7 +9,7 @@ VLT        := rtl/lint/verilator.vlt
 JOBS       ?= $(shell nproc)
 export TMPDIR ?= /tmp
 
-.PHONY: all lint test elab model mutants perf synth synth-ram clean
+.PHONY: all lint test elab model mutants perf synth synth-ram synth-top sta-top clean
 
 all: lint test elab
 
@@ -45,20 +45,24 @@ perf:
 	python3 dv/perf/run_perf.py --jobs $(PERF_JOBS)
 
 # Synthesis to ASAP7 at the slow corner and setup timing at 333 MHz, outside
-# CI. Each unit is synthesized and timed on its own by the same scripts.
-SYN_UNITS  ?= hv_bsfe hv_picmgr hv_cabad hv_cavlc hv_mvp hv_iqit hv_intra hv_mc \
-              hv_dbf hv_mem hv_sched hv_regs
-SYN_JOBS   ?= 3
-SYN_LIB    := build/syn/lib
-ASAP7_LIB  := $(FLOW_HOME)/platforms/asap7/lib/NLDM
-CELL_KINDS := AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_nldm_211120 \
-              SIMPLE_RVT_SS_nldm_211120
-CELL_LIBS  := $(patsubst %,$(SYN_LIB)/asap7sc7p5t_%.lib,$(CELL_KINDS)) \
-              $(ASAP7_LIB)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
-RAM_LIBS   := $(patsubst %,$(ASAP7_LIB)/%.lib,fakeregfile_32x46 fakeregfile_64x64 \
-              fakeregfile_128x64 fakeram_256x64)
-SYN_ENV     = HV_TOP=$* HV_OUT=build/syn/$* HV_PERIOD_PS=3000 \
-              HV_CELL_LIBS="$(CELL_LIBS)" HV_RAM_LIBS="$(RAM_LIBS)"
+# CI. The design is synthesized hierarchically: each unit on its own, then
+# hv_top with the units as black boxes, and the whole netlist is timed
+# together by OpenSTA.
+SYN_UNITS   ?= hv_regs hv_sched hv_mem hv_bsfe hv_picmgr hv_mbsyn hv_cavlc hv_cabad hv_mvp \
+               hv_iqit hv_intra hv_mc hv_dbf
+SYN_JOBS    ?= 2
+SYN_TIMEOUT ?= 3600
+SYN_LIB     := build/syn/lib
+ASAP7_LIB   := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+CELL_KINDS  := AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_nldm_211120 \
+               SIMPLE_RVT_SS_nldm_211120
+CELL_LIBS   := $(patsubst %,$(SYN_LIB)/asap7sc7p5t_%.lib,$(CELL_KINDS)) \
+               $(ASAP7_LIB)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
+RAM_LIBS    := $(patsubst %,$(ASAP7_LIB)/%.lib,fakeregfile_32x46 fakeregfile_64x64 \
+               fakeregfile_128x64 fakeram_256x64)
+SYN_ENV      = HV_OUT=build/syn/$(1) HV_TOP=$(1) HV_PERIOD_PS=3000 \
+               HV_CELL_LIBS="$(CELL_LIBS)" HV_RAM_LIBS="$(RAM_LIBS)" \
+               HV_SEQ_LIB=$(lastword $(CELL_LIBS))
 
 $(SYN_LIB)/%.lib: $(ASAP7_LIB)/%.lib.gz
 	@mkdir -p $(SYN_LIB)
@@ -74,19 +78,55 @@ synth-ram:
 	build/syn/ram/tb_ram_macros +verilator+rand+reset+2 > build/syn/ram/run.log
 	grep "^RESULT: [1-9][0-9]* passed, 0 failed" build/syn/ram/run.log
 
+# A unit that fails or runs out of time leaves its status, and the summary
+# fails on it, so the other units are run to the end first
 synth: $(CELL_LIBS) synth-ram
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
-	$(MAKE) -j$(SYN_JOBS) $(addprefix synth-,$(SYN_UNITS))
-	python3 syn/summary.py build/syn $(SYN_UNITS)
+	-$(MAKE) -k -j$(SYN_JOBS) $(addprefix synth-,$(SYN_UNITS))
+	$(MAKE) synth-top
+	$(MAKE) sta-top
+	python3 syn/summary.py build/syn --top hv_top $(SYN_UNITS)
 
+# One unit: synthesis, then timing of the unit alone
 synth-%: $(CELL_LIBS)
-	@mkdir -p build/syn/$*
-	$(SYN_ENV) HV_FLIST=rtl/$*.f HV_SEQ_LIB=$(lastword $(CELL_LIBS)) \
-	  yosys -q -c syn/synth.tcl -l build/syn/$*/synth.log > /dev/null \
-	  || { tail -20 build/syn/$*/synth.log; exit 1; }
-	$(SYN_ENV) sta -no_splash -exit syn/sta.tcl > build/syn/$*/sta.log 2>&1 \
-	  || { tail -20 build/syn/$*/sta.log; exit 1; }
+	@rm -rf build/syn/$* && mkdir -p build/syn/$*
+	@echo "running" > build/syn/$*/status.txt
+	@start=$$(date +%s); \
+	$(call SYN_ENV,$*) HV_FLIST=rtl/$*.f \
+	  timeout $(SYN_TIMEOUT) yosys -q -c syn/synth.tcl -l build/syn/$*/synth.log > /dev/null; \
+	code=$$?; echo $$(( $$(date +%s) - start )) > build/syn/$*/runtime.txt; \
+	if [ $$code -eq 124 ]; then echo "timeout after $(SYN_TIMEOUT) s" > build/syn/$*/status.txt; \
+	elif [ $$code -ne 0 ]; then echo "yosys exit $$code" > build/syn/$*/status.txt; fi; \
+	if [ $$code -ne 0 ]; then tail -20 build/syn/$*/synth.log; exit 1; fi
+	@$(call SYN_ENV,$*) sta -no_splash -exit syn/sta.tcl > build/syn/$*/sta.log 2>&1 \
+	  || { echo "sta failed" > build/syn/$*/status.txt; tail -20 build/syn/$*/sta.log; exit 1; }
 	@test -s build/syn/$*/paths.txt || { echo "synth: no timing report for $*"; exit 1; }
+	@echo "done" > build/syn/$*/status.txt
+
+# The top level with every unit as a black box. A unit without a netlist of
+# its own is timed as a port-only stub.
+synth-top: $(CELL_LIBS)
+	@rm -rf build/syn/hv_top && mkdir -p build/syn/hv_top
+	@start=$$(date +%s); \
+	$(call SYN_ENV,hv_top) HV_FLIST=rtl/hv_top.f HV_BLACKBOX="$(SYN_UNITS)" \
+	  timeout $(SYN_TIMEOUT) yosys -q -c syn/synth.tcl -l build/syn/hv_top/synth.log > /dev/null \
+	  || { tail -20 build/syn/hv_top/synth.log; exit 1; }; \
+	echo $$(( $$(date +%s) - start )) > build/syn/hv_top/runtime.txt
+
+# The whole design: the top-level netlist linked with the unit netlists
+sta-top:
+	@test -s build/syn/hv_top/hv_top.v || { echo "synth: no top-level netlist, run synth-top"; exit 1; }
+	@rm -f build/syn/hv_top/units.txt build/syn/hv_top/paths.txt
+	@netlists=""; for u in $(SYN_UNITS); do \
+	  if grep -qx done build/syn/$$u/status.txt 2>/dev/null; then \
+	    netlists="$$netlists build/syn/$$u/$$u.v"; echo "$$u netlist" >> build/syn/hv_top/units.txt; \
+	  else \
+	    netlists="$$netlists build/syn/hv_top/stub_$$u.v"; echo "$$u stub" >> build/syn/hv_top/units.txt; \
+	  fi; \
+	done; \
+	$(call SYN_ENV,hv_top) HV_NETLISTS="$$netlists" sta -no_splash -exit syn/sta.tcl \
+	  > build/syn/hv_top/sta.log 2>&1 || { tail -20 build/syn/hv_top/sta.log; exit 1; }
+	@test -s build/syn/hv_top/paths.txt || { echo "synth: no timing report for hv_top"; exit 1; }
 
 clean:
 	rm -rf build

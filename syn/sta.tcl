@@ -11,6 +11,12 @@ set io_delay [expr {$period * 0.2}]
 foreach lib [concat $::env(HV_CELL_LIBS) $::env(HV_RAM_LIBS)] {
   read_liberty $lib
 }
+# Netlists of separately synthesized units come before the top level
+if {[info exists ::env(HV_NETLISTS)]} {
+  foreach netlist $::env(HV_NETLISTS) {
+    read_verilog $netlist
+  }
+}
 read_verilog $out/$top.v
 link_design $top
 

@@ -9,6 +9,10 @@ set cell_lib $::env(HV_CELL_LIBS)
 set seq_lib  $::env(HV_SEQ_LIB)
 set ram_lib  $::env(HV_RAM_LIBS)
 set period   $::env(HV_PERIOD_PS)
+set units    {}
+if {[info exists ::env(HV_BLACKBOX)]} {
+  set units $::env(HV_BLACKBOX)
+}
 
 set dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 set max_bits 4096
@@ -21,7 +25,12 @@ set max_bits 4096
 foreach lib [concat $cell_lib $ram_lib] {
   yosys read_liberty -lib $lib
 }
-yosys read_slang -DSYNTHESIS -DHV_ASAP7 -I rtl/include -f $flist --top $top
+# Units synthesized on their own are left as black boxes of the top level
+set bb_args {}
+foreach unit $units {
+  lappend bb_args --blackboxed-module $unit
+}
+yosys read_slang -DSYNTHESIS -DHV_ASAP7 -I rtl/include -f $flist --top $top {*}$bb_args
 yosys hierarchy -check -top $top
 
 # ============================================================================
@@ -106,4 +115,11 @@ foreach lib [concat $cell_lib $ram_lib] {
 }
 yosys tee -q -o $out/stat.txt stat {*}$stat_args
 yosys write_verilog -noattr -noexpr -nohex -nodec $out/$top.v
+
+# Port-only modules stand in for units whose own run left no netlist
+foreach unit $units {
+  yosys select =$unit
+  yosys write_verilog -noattr -blackboxes -selected $out/stub_$unit.v
+  yosys select -clear
+}
 yosys log "synth: $top written"
