@@ -1,3 +1,4 @@
 -f rtl/hv_estage.f
 dv/bsfe/tb_bsfe_mem.sv
 dv/estage/tb_estage.sv
++incdir+dv/estage
