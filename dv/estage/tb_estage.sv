@@ -559,7 +559,7 @@ module tb_estage;
     if (!rst_ni) begin
       slots_used = 0;
     end else begin
-      mb_ready <= ($urandom_range(99) < 70);
+      mb_ready <= ($urandom_range(99) < out_pct);
       if (coef_wr_valid && coef_wr_ready) begin
         cur_coefs.push_back(int'(coef_wr.idx) * 65536 + (int'(coef_wr.level) & 32'hFFFF));
       end
@@ -675,9 +675,11 @@ module tb_estage;
   // ==========================================================================
 
   int cycles;
+  int out_pct;
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("out_pct=%d", out_pct)) out_pct = 70;
     if (!$value$plusargs("case=%s", case_name)) case_name = "cavlc_p";
     if (!$value$plusargs("switch=%d", do_switch)) do_switch = 0;
     if (!$value$plusargs("contexts=%d", contexts)) contexts = 1;
@@ -793,6 +795,7 @@ module tb_estage;
     check(violations == 0, $sformatf("%0d accesses outside their windows", violations));
     $display("%0d records, %0d switches, %0d switch markers, %0d entry images compared, at most %0d entries in use",
              rec_count, switches, switch_markers, images_checked, spt_high);
+    prof_report();
     if (contexts > SP_ENTRIES) begin
       check(images_checked > 0, "no entry image was restored");
     end
@@ -804,7 +807,7 @@ module tb_estage;
     cycles <= cycles + 1;
     if (cycles > WATCHDOG * contexts) begin
       $display("ERROR: watchdog expired in job %0d, %0d records, E %s unit %s go %0d, bsfe %s",
-               cur_job, rec_count, u_dut.state_q.name(), u_dut.unit_q.name(), u_dut.unit_go_q,
+               cur_job, rec_count, u_dut.u_seq.state_q.name(), u_dut.u_seq.unit_q.name(), u_dut.u_seq.unit_go_q,
                u_dut.u_bsfe.state_q.name());
       $display("RESULT: %0d passed, %0d failed", passed, failed + 1);
       $finish;
@@ -812,6 +815,18 @@ module tb_estage;
   end
 
   initial cycles = 0;
+
+  // ==========================================================================
+  // Syntax decoder profile
+  // ==========================================================================
+
+`define PROF_MBSYN u_dut.u_mbsyn
+`define PROF_BENCH "estage"
+`define PROF_COEF_STALL (u_dut.cavlc_wr_valid && !u_dut.cavlc_wr_ready)
+`define PROF_CABAD u_dut.u_cabad
+`define PROF_ESTAGE u_dut.u_seq
+`define PROF_COEF_WRITE (coef_wr_valid && coef_wr_ready)
+`include "tb_mbsyn_prof.svh"
 
   int trace;
   initial if (!$value$plusargs("trace=%d", trace)) trace = 0;
@@ -831,10 +846,10 @@ module tb_estage;
                $time, prev_m, u_dut.u_mbsyn.mb_addr_q, u_dut.se_rsp_valid, u_dut.se_rsp.value,
                u_dut.se_rsp.err, u_dut.br_view.bits, u_dut.br_view.at_end);
     end
-    prev_e <= int'(u_dut.state_q);
-    if (trace != 0 && rst_ni && (int'(u_dut.state_q) != prev_e || sp_ack || switched)) begin
+    prev_e <= int'(u_dut.u_seq.state_q);
+    if (trace != 0 && rst_ni && (int'(u_dut.u_seq.state_q) != prev_e || sp_ack || switched)) begin
       $display("%0t E %s unit %s go %0d sp %0d ack %0d yield %0d bsfe %s mbsyn %s", $time,
-               u_dut.state_q.name(), u_dut.unit_q.name(), u_dut.unit_go_q, sp_valid, sp_ack,
+               u_dut.u_seq.state_q.name(), u_dut.u_seq.unit_q.name(), u_dut.u_seq.unit_go_q, sp_valid, sp_ack,
                sp_yield, u_dut.u_bsfe.state_q.name(), u_dut.u_mbsyn.state_q.name());
     end
   end
