@@ -57,5 +57,7 @@ rtl/estage/hv_mvp_mem.sv
 rtl/estage/hv_mvp_temporal.sv
 rtl/estage/hv_mvp_weight.sv
 rtl/estage/hv_mvp.sv
+rtl/estage/hv_estage_pkg.sv
 rtl/estage/hv_estage_spimg.sv
+rtl/estage/hv_estage_seq.sv
 rtl/estage/hv_estage.sv

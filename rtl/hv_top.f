@@ -70,7 +70,9 @@ rtl/estage/hv_mvp_mem.sv
 rtl/estage/hv_mvp_temporal.sv
 rtl/estage/hv_mvp_weight.sv
 rtl/estage/hv_mvp.sv
+rtl/estage/hv_estage_pkg.sv
 rtl/estage/hv_estage_spimg.sv
+rtl/estage/hv_estage_seq.sv
 rtl/estage/hv_estage.sv
 rtl/rstage/hv_rstage_pkg.sv
 rtl/rstage/hv_iqit_tx4.sv

@@ -231,6 +231,9 @@ module tb_cavlc;
       @(negedge clk_i);
       res_req_valid = 1'b0;
       while (!res_rsp_valid) @(negedge clk_i);
+      // The writer may still hold the block's coefficients after the response
+      @(negedge clk_i);
+      while (busy) @(negedge clk_i);
       check_block(blocks[b], b);
     end
 

@@ -42,7 +42,7 @@ module hv_cavlc
     ST_LEVEL,
     ST_ZEROS,
     ST_RUN,
-    ST_DRAIN
+    ST_DONE
   } state_e;
 
   state_e                               state_q;
@@ -53,8 +53,20 @@ module hv_cavlc
   logic [2:0]                           suffix_len_q;
   logic [MAX_LEVELS-1:0][LEVEL_W-1:0]   levels_q;
   logic [3:0]                           zeros_left_q;
-  logic [6:0]                           scan_pos_q;
+  logic [MAX_LEVELS-1:0][3:0]           runs_q;
+  logic [6:0]                           first_pos_q;
   logic                                 err_q;
+
+  // Block handed to the writer
+  logic                                 wr_active_q;
+  logic [MAX_LEVELS-1:0][LEVEL_W-1:0]   wr_levels_q;
+  logic [MAX_LEVELS-1:0][3:0]           wr_runs_q;
+  logic [4:0]                           wr_last_q;
+  logic [4:0]                           wr_index_q;
+  logic [6:0]                           scan_pos_q;
+  blk_cat_e                             wr_cat_q;
+  logic [COEF_IDX_W-1:0]                wr_base_q;
+  logic [1:0]                           wr_interleave_q;
 
   logic                                 out_valid_q;
   coef_wr_t                             out_q;
@@ -172,12 +184,19 @@ module hv_cavlc
   // total_zeros and run_before
   // ==========================================================================
 
-  small_t     zeros_code;
-  logic       zeros_err;
-  small_t     run_code;
-  logic [2:0] run_sel;
-  logic       run_err;
-  logic       run_coded;
+  small_t      zeros_code;
+  logic        zeros_err;
+  small_t      run_code;
+  logic [2:0]  run_sel;
+  logic        run_err;
+  logic [3:0]  zeros_after;
+  logic        runs_end;
+  logic [10:0] bits_next;
+  small_t      run_code_next;
+  logic [2:0]  run_sel_next;
+  logic [3:0]  zeros_after_next;
+  logic        run_pair;
+  logic        runs_end_pair;
 
   always_comb begin
     if (req_q.nc_chroma_dc) begin
@@ -191,7 +210,19 @@ module hv_cavlc
     run_sel   = (zeros_left_q > 4'd6) ? 3'd7 : zeros_left_q[2:0];
     run_code  = run_before(run_sel, bits[31:21]);
     run_err   = !run_code.valid || (run_code.value > zeros_left_q);
-    run_coded = (zeros_left_q != '0) && (level_index_q != total_q - 5'd1);
+
+    // Once no zeros are left, every later run is zero and is not coded
+    zeros_after = zeros_left_q - run_code.value;
+    runs_end    = (zeros_after == '0) || (level_index_q + 5'd2 == total_q);
+
+    // A second run_before in the same cycle. A bad second code is left for
+    // the next cycle, which reports it as the first.
+    bits_next        = 11'((bits << run_code.len) >> 21);
+    run_sel_next     = (zeros_after > 4'd6) ? 3'd7 : zeros_after[2:0];
+    run_code_next    = run_before(run_sel_next, bits_next);
+    zeros_after_next = zeros_after - run_code_next.value;
+    run_pair         = !runs_end && run_code_next.valid && (run_code_next.value <= zeros_after);
+    runs_end_pair    = (zeros_after_next == '0) || (level_index_q + 5'd3 == total_q);
   end
 
   // ==========================================================================
@@ -205,14 +236,14 @@ module hv_cavlc
 
   always_comb begin
     raster4  = zigzag4(scan_pos_q[3:0]);
-    raster8  = zigzag8({scan_pos_q[3:0], req_q.interleave});
+    raster8  = zigzag8({scan_pos_q[3:0], wr_interleave_q});
     dc_block = {raster4[3], raster4[1], raster4[2], raster4[0]};
 
-    case (req_q.cat)
+    case (wr_cat_q)
       CAT_LUMA_DC:   coef_idx = COEF_IDX_W'({dc_block, 4'd0});
-      CAT_CHROMA_DC: coef_idx = req_q.coef_base + COEF_IDX_W'({scan_pos_q[1:0], 4'd0});
-      CAT_LUMA_8X8:  coef_idx = {req_q.coef_base[8:6], raster8};
-      default:       coef_idx = req_q.coef_base + COEF_IDX_W'(raster4);
+      CAT_CHROMA_DC: coef_idx = wr_base_q + COEF_IDX_W'({scan_pos_q[1:0], 4'd0});
+      CAT_LUMA_8X8:  coef_idx = {wr_base_q[8:6], raster8};
+      default:       coef_idx = wr_base_q + COEF_IDX_W'(raster4);
     endcase
   end
 
@@ -223,13 +254,14 @@ module hv_cavlc
   logic       take;
   logic [5:0] take_count;
   logic       emit;
+  logic       hand_off;
+  logic       wr_free;
 
   assign res_req_ready_o = (state_q == ST_IDLE) && !abort_i;
 
   always_comb begin
     take       = 1'b0;
     take_count = 6'd1;
-    emit       = 1'b0;
     case (state_q)
       ST_TOKEN: begin
         if (br_valid_i && !token_err) begin
@@ -250,14 +282,9 @@ module hv_cavlc
         end
       end
       ST_RUN: begin
-        if (out_free) begin
-          if (!run_coded) begin
-            emit = 1'b1;
-          end else if (br_valid_i && !run_err) begin
-            emit       = 1'b1;
-            take       = 1'b1;
-            take_count = 6'(run_code.len);
-          end
+        if (br_valid_i && !run_err) begin
+          take       = 1'b1;
+          take_count = run_pair ? 6'(run_code.len) + 6'(run_code_next.len) : 6'(run_code.len);
         end
       end
       default: ;
@@ -266,6 +293,11 @@ module hv_cavlc
 
   assign br_take_o  = take && !abort_i;
   assign br_count_o = take_count;
+
+  // The parser answers once the writer can take the block, so that it moves
+  // on to the next block while the writer still drains this one
+  assign wr_free  = !wr_active_q;
+  assign hand_off = (state_q == ST_DONE) && wr_free && !err_q && (total_q != '0) && !abort_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -277,7 +309,8 @@ module hv_cavlc
       suffix_len_q  <= '0;
       levels_q      <= '0;
       zeros_left_q  <= '0;
-      scan_pos_q    <= '0;
+      runs_q        <= '0;
+      first_pos_q   <= '0;
       err_q         <= 1'b0;
     end else if (abort_i) begin
       state_q <= ST_IDLE;
@@ -288,6 +321,7 @@ module hv_cavlc
           if (res_req_valid_i) begin
             req_q   <= res_req_i;
             err_q   <= 1'b0;
+            runs_q  <= '0;
             state_q <= ST_TOKEN;
           end
         end
@@ -303,9 +337,9 @@ module hv_cavlc
             end
             if (token_err) begin
               err_q   <= 1'b1;
-              state_q <= ST_DRAIN;
+              state_q <= ST_DONE;
             end else if (token.total == '0) begin
-              state_q <= ST_DRAIN;
+              state_q <= ST_DONE;
             end else if (token.total > 5'(token.ones)) begin
               state_q <= ST_LEVEL;
             end else begin
@@ -318,7 +352,7 @@ module hv_cavlc
           if (br_valid_i) begin
             if (level_err) begin
               err_q   <= 1'b1;
-              state_q <= ST_DRAIN;
+              state_q <= ST_DONE;
             end else begin
               levels_q[level_index_q[3:0]] <= level_val;
               suffix_len_q                 <= suffix_len_next;
@@ -334,46 +368,90 @@ module hv_cavlc
           level_index_q <= '0;
           if (7'(total_q) == req_q.max_coeff) begin
             zeros_left_q <= '0;
-            scan_pos_q   <= req_q.start_idx + 7'(total_q) - 7'd1;
-            state_q      <= ST_RUN;
+            first_pos_q  <= req_q.start_idx + 7'(total_q) - 7'd1;
+            state_q      <= ST_DONE;
           end else if (br_valid_i) begin
             if (zeros_err) begin
               err_q   <= 1'b1;
-              state_q <= ST_DRAIN;
+              state_q <= ST_DONE;
             end else begin
               zeros_left_q <= zeros_code.value;
-              scan_pos_q   <= req_q.start_idx + 7'(total_q) + 7'(zeros_code.value) - 7'd1;
-              state_q      <= ST_RUN;
+              first_pos_q  <= req_q.start_idx + 7'(total_q) + 7'(zeros_code.value) - 7'd1;
+              state_q      <= (zeros_code.value == '0 || total_q == 5'd1) ? ST_DONE : ST_RUN;
             end
           end
         end
 
         ST_RUN: begin
-          if (out_free && run_coded && br_valid_i && run_err) begin
-            err_q   <= 1'b1;
-            state_q <= ST_DRAIN;
-          end else if (emit) begin
-            level_index_q <= level_index_q + 5'd1;
-            if (run_coded) begin
-              zeros_left_q <= zeros_left_q - run_code.value;
-              scan_pos_q   <= scan_pos_q - 7'(run_code.value) - 7'd1;
+          if (br_valid_i) begin
+            if (run_err) begin
+              err_q   <= 1'b1;
+              state_q <= ST_DONE;
+            end else if (run_pair) begin
+              runs_q[level_index_q[3:0]]        <= run_code.value;
+              runs_q[level_index_q[3:0] + 4'd1] <= run_code_next.value;
+              zeros_left_q                      <= zeros_after_next;
+              level_index_q                     <= level_index_q + 5'd2;
+              if (runs_end_pair) begin
+                state_q <= ST_DONE;
+              end
             end else begin
-              scan_pos_q   <= scan_pos_q - 7'd1;
-            end
-            if (level_index_q == total_q - 5'd1) begin
-              state_q <= ST_DRAIN;
+              runs_q[level_index_q[3:0]] <= run_code.value;
+              zeros_left_q               <= zeros_after;
+              level_index_q              <= level_index_q + 5'd1;
+              if (runs_end) begin
+                state_q <= ST_DONE;
+              end
             end
           end
         end
 
-        ST_DRAIN: begin
-          if (!out_valid_q) begin
+        ST_DONE: begin
+          if (wr_free || err_q || total_q == '0) begin
             state_q <= ST_IDLE;
           end
         end
 
         default: state_q <= ST_IDLE;
       endcase
+    end
+  end
+
+  // ==========================================================================
+  // Coefficient writer
+  // ==========================================================================
+
+  assign emit = wr_active_q && out_free;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_active_q     <= 1'b0;
+      wr_levels_q     <= '0;
+      wr_runs_q       <= '0;
+      wr_last_q       <= '0;
+      wr_index_q      <= '0;
+      scan_pos_q      <= '0;
+      wr_cat_q        <= CAT_LUMA_4X4;
+      wr_base_q       <= '0;
+      wr_interleave_q <= '0;
+    end else if (abort_i) begin
+      wr_active_q <= 1'b0;
+    end else if (hand_off) begin
+      wr_active_q     <= 1'b1;
+      wr_levels_q     <= levels_q;
+      wr_runs_q       <= runs_q;
+      wr_last_q       <= total_q - 5'd1;
+      wr_index_q      <= '0;
+      scan_pos_q      <= first_pos_q;
+      wr_cat_q        <= req_q.cat;
+      wr_base_q       <= req_q.coef_base;
+      wr_interleave_q <= req_q.interleave;
+    end else if (emit) begin
+      wr_index_q <= wr_index_q + 5'd1;
+      scan_pos_q <= scan_pos_q - 7'(wr_runs_q[wr_index_q[3:0]]) - 7'd1;
+      if (wr_index_q == wr_last_q) begin
+        wr_active_q <= 1'b0;
+      end
     end
   end
 
@@ -390,7 +468,7 @@ module hv_cavlc
     end else if (emit) begin
       out_valid_q <= 1'b1;
       out_q.idx   <= coef_idx;
-      out_q.level <= levels_q[level_index_q[3:0]];
+      out_q.level <= wr_levels_q[wr_index_q[3:0]];
     end else if (coef_wr_ready_i) begin
       out_valid_q <= 1'b0;
     end
@@ -399,11 +477,12 @@ module hv_cavlc
   assign coef_wr_valid_o = out_valid_q;
   assign coef_wr_o       = out_q;
 
-  assign res_rsp_valid_o       = (state_q == ST_DRAIN) && !out_valid_q && !abort_i;
+  assign res_rsp_valid_o       = (state_q == ST_DONE) && (wr_free || err_q || total_q == '0)
+                              && !abort_i;
   assign res_rsp_o.total_coeff = total_q;
   assign res_rsp_o.err         = err_q;
 
-  assign busy_o = (state_q != ST_IDLE) || out_valid_q;
+  assign busy_o = (state_q != ST_IDLE) || wr_active_q || out_valid_q;
 
   // ==========================================================================
   // Assertions
@@ -413,7 +492,8 @@ module hv_cavlc
   `HV_ASSERT(a_take_valid, !br_take_o || br_valid_i)
   `HV_ASSERT(a_take_count, !br_take_o || (br_count_o != '0 && br_count_o <= 6'd32))
   `HV_ASSERT(a_req_idle, !(res_req_valid_i && res_req_ready_o) || state_q == ST_IDLE)
-  `HV_ASSERT(a_pos_range, !(state_q == ST_RUN && emit) || scan_pos_q < 7'd16)
+  `HV_ASSERT(a_pos_range, !emit || scan_pos_q < 7'd16)
+  `HV_ASSERT(a_hand_off_free, !hand_off || !wr_active_q)
   `HV_ASSERT_KNOWN(a_state_known, state_q)
 
 endmodule

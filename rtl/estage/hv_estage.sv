@@ -8,6 +8,7 @@ module hv_estage
   import hv_pkg::*;
   import hv_bsfe_pkg::*;
   import hv_mbsyn_pkg::*;
+  import hv_estage_pkg::*;
 (
   input  logic                            clk_i,
   input  logic                            rst_ni,
@@ -139,55 +140,29 @@ module hv_estage
   output logic [NUM_CTX-1:0]              busy_o
 );
 
-  localparam int unsigned UNITS     = 6;
   localparam logic [23:0] CNT_OFS   = WK_SAVE_E + 24'h40;
   localparam logic [23:0] SPIMG_OFS = WK_SAVE_E + 24'h1800;
-
-  typedef enum logic [2:0] {
-    U_BSFE  = 3'd0,
-    U_SPIMG = 3'd1,
-    U_MBSYN = 3'd2,
-    U_MVP   = 3'd3,
-    U_CABAD = 3'd4,
-    U_CNT   = 3'd5
-  } unit_e;
-
-  typedef enum logic [2:0] {
-    E_IDLE,
-    E_RESTORE,
-    E_RUN,
-    E_MARK,
-    E_SAVE,
-    E_FREE,
-    E_SWITCHED,
-    E_DONE
-  } state_e;
 
   // ==========================================================================
   // Context of the grant
   // ==========================================================================
 
-  state_e                 state_q;
-  unit_e                  unit_q;
-  logic                   unit_go_q;
-  logic [CTX_W-1:0]       ctx_q;
-  logic                   stopped_q;
-  logic [MBADDR_W:0]      mbs_q;
-  logic [MBADDR_W:0]      concealed_q;
-  logic [ERR_W-1:0]       errors_q;
-  logic                   mid_slice_q;
-  logic [SP_TAG_W-1:0]    free_tag_q;
-  logic                   job_done_taken_q;
-  logic                   job_sp_taken_q;
-  logic                   pipe_idle;
+  logic [CTX_W-1:0]       cur_ctx;
+  unit_e                  cur_unit;
+  logic                   e_run;
+  logic                   e_restoring;
+  logic                   e_ending;
+  logic                   e_held;
+  logic                   mid_slice;
+  logic [SP_TAG_W-1:0]    free_tag;
 
   logic [AXI_ADDR_W-1:0]  work_base;
   logic [AXI_ADDR_W-1:0]  frame_base;
   logic [PAGE_W-1:0]      slot_stride;
 
-  assign work_base   = AXI_ADDR_W'(ctx_cfg_i[ctx_q].win[WIN_WORK].base) << PAGE_SHIFT;
-  assign frame_base  = AXI_ADDR_W'(ctx_cfg_i[ctx_q].win[WIN_FRAME].base) << PAGE_SHIFT;
-  assign slot_stride = ctx_cfg_i[ctx_q].slot_stride;
+  assign work_base   = AXI_ADDR_W'(ctx_cfg_i[cur_ctx].win[WIN_WORK].base) << PAGE_SHIFT;
+  assign frame_base  = AXI_ADDR_W'(ctx_cfg_i[cur_ctx].win[WIN_FRAME].base) << PAGE_SHIFT;
+  assign slot_stride = ctx_cfg_i[cur_ctx].slot_stride;
 
   // ==========================================================================
   // Units
@@ -198,10 +173,7 @@ module hv_estage
   logic        job_ready;
   logic        job_end_valid;
   logic        job_end_ready;
-  // The job end names the context held here already
-  /* verilator lint_off UNUSEDSIGNAL */
   bsfe_end_t   job_end;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic        bsfe_sp_valid;
   sp_req_t     bsfe_sp;
   logic        br_valid;
@@ -264,25 +236,25 @@ module hv_estage
     .stop_i          (stop_i),
     .sp_valid_o      (bsfe_sp_valid),
     .sp_o            (bsfe_sp),
-    .sp_ack_i        (sp_ack_i && bsfe_sp_valid && state_q == E_RUN),
+    .sp_ack_i        (sp_ack_i && bsfe_sp_valid && e_run),
     .sp_yield_i      (sp_yield_i),
     .save_req_i      (save_req[U_BSFE]),
     .save_done_o     (save_done[U_BSFE]),
     .restore_req_i   (restore_req[U_BSFE]),
     .restore_done_o  (restore_done[U_BSFE]),
     .sv_req_valid_o  (u_req_valid[U_BSFE]),
-    .sv_req_ready_i  (esv_req_ready_i && unit_q == U_BSFE),
+    .sv_req_ready_i  (esv_req_ready_i && cur_unit == U_BSFE),
     .sv_req_o        (u_req[U_BSFE]),
-    .sv_rsp_valid_i  (esv_rsp_valid_i && unit_q == U_BSFE),
+    .sv_rsp_valid_i  (esv_rsp_valid_i && cur_unit == U_BSFE),
     .sv_rsp_ready_o  (u_rsp_ready[U_BSFE]),
     .sv_rsp_i        (esv_rsp_i),
     .sv_wreq_valid_o (u_wreq_valid[U_BSFE]),
-    .sv_wreq_ready_i (esv_wreq_ready_i && unit_q == U_BSFE),
+    .sv_wreq_ready_i (esv_wreq_ready_i && cur_unit == U_BSFE),
     .sv_wreq_o       (u_wreq[U_BSFE]),
     .sv_wdat_valid_o (u_wdat_valid[U_BSFE]),
-    .sv_wdat_ready_i (esv_wdat_ready_i && unit_q == U_BSFE),
+    .sv_wdat_ready_i (esv_wdat_ready_i && cur_unit == U_BSFE),
     .sv_wdat_o       (u_wdat[U_BSFE]),
-    .sv_wrsp_valid_i (esv_wrsp_valid_i && unit_q == U_BSFE),
+    .sv_wrsp_valid_i (esv_wrsp_valid_i && cur_unit == U_BSFE),
     .sv_wrsp_ready_o (u_wrsp_ready[U_BSFE]),
     .sv_wrsp_i       (esv_wrsp_i),
     .bs_req_valid_o  (bsfe_req_valid_o),
@@ -335,11 +307,11 @@ module hv_estage
   hv_estage_spimg u_spimg (
     .clk_i              (clk_i),
     .rst_ni             (rst_ni),
-    .ctx_i              (ctx_q),
+    .ctx_i              (cur_ctx),
     .base_i             (work_base + AXI_ADDR_W'(SPIMG_OFS)),
     .save_req_i         (save_req[U_SPIMG]),
-    .save_open_i        (mid_slice_q),
-    .save_tag_i         (free_tag_q),
+    .save_open_i        (mid_slice),
+    .save_tag_i         (free_tag),
     .save_done_o        (save_done[U_SPIMG]),
     .restore_req_i      (restore_req[U_SPIMG]),
     .restore_open_i     (bsfe_slice_open),
@@ -357,18 +329,18 @@ module hv_estage
     .wr_valid_o         (img_wr_valid),
     .wr_o               (img_wr),
     .sv_req_valid_o     (u_req_valid[U_SPIMG]),
-    .sv_req_ready_i     (esv_req_ready_i && unit_q == U_SPIMG),
+    .sv_req_ready_i     (esv_req_ready_i && cur_unit == U_SPIMG),
     .sv_req_o           (u_req[U_SPIMG]),
-    .sv_rsp_valid_i     (esv_rsp_valid_i && unit_q == U_SPIMG),
+    .sv_rsp_valid_i     (esv_rsp_valid_i && cur_unit == U_SPIMG),
     .sv_rsp_ready_o     (u_rsp_ready[U_SPIMG]),
     .sv_rsp_i           (esv_rsp_i),
     .sv_wreq_valid_o    (u_wreq_valid[U_SPIMG]),
-    .sv_wreq_ready_i    (esv_wreq_ready_i && unit_q == U_SPIMG),
+    .sv_wreq_ready_i    (esv_wreq_ready_i && cur_unit == U_SPIMG),
     .sv_wreq_o          (u_wreq[U_SPIMG]),
     .sv_wdat_valid_o    (u_wdat_valid[U_SPIMG]),
-    .sv_wdat_ready_i    (esv_wdat_ready_i && unit_q == U_SPIMG),
+    .sv_wdat_ready_i    (esv_wdat_ready_i && cur_unit == U_SPIMG),
     .sv_wdat_o          (u_wdat[U_SPIMG]),
-    .sv_wrsp_valid_i    (esv_wrsp_valid_i && unit_q == U_SPIMG),
+    .sv_wrsp_valid_i    (esv_wrsp_valid_i && cur_unit == U_SPIMG),
     .sv_wrsp_ready_o    (u_wrsp_ready[U_SPIMG]),
     .sv_wrsp_i          (esv_wrsp_i)
   );
@@ -460,8 +432,14 @@ module hv_estage
   slice_hdr_t   cur_hdr;
   /* verilator lint_on UNUSEDSIGNAL */
   logic         mbsyn_busy;
+  logic         cavlc_busy;
+  logic         coef_room;
 
-  assign mbsyn_stop = stop_i || drain_i[ctx_q];
+  assign mbsyn_stop = stop_i || drain_i[cur_ctx];
+
+  // A macroblock is committed only once the CAVLC writer has drained, because
+  // its last block is still written after the parser has answered
+  assign coef_room = coef_wr_ready_i && !cavlc_busy;
 
   hv_mbsyn u_mbsyn (
     .clk_i               (clk_i),
@@ -469,8 +447,8 @@ module hv_estage
     .switch_n_i          (glb_cfg_i.switch_n),
     .work_base_i         (work_base),
     .stop_i              (mbsyn_stop),
-    .hold_i              (state_q == E_RESTORE),
-    .ctx_i               (ctx_q),
+    .hold_i              (e_restoring),
+    .ctx_i               (cur_ctx),
     .slice_valid_i       (slice_valid),
     .slice_ready_o       (slice_ready),
     .slice_i             (slice_hdr),
@@ -480,10 +458,10 @@ module hv_estage
     .slice_last_mb_o     (slice_last_mb),
     .err_valid_o         (mbsyn_err_valid),
     .err_o               (mbsyn_err),
-    .job_end_i           (state_q == E_DONE && job_end_valid),
+    .job_end_i           (e_ending && job_end_valid),
     .sp_valid_o          (mbsyn_sp_valid),
     .sp_kind_o           (mbsyn_sp_kind),
-    .sp_ack_i            (sp_ack_i && mbsyn_sp_valid && state_q == E_RUN),
+    .sp_ack_i            (sp_ack_i && mbsyn_sp_valid && e_run),
     .sp_yield_i          (sp_yield_i),
     .parked_o            (parked),
     .save_req_i          (save_req[U_MBSYN]),
@@ -494,18 +472,18 @@ module hv_estage
     .resume_tag_i        (resume_tag),
     .cur_hdr_o           (cur_hdr),
     .sv_req_valid_o      (u_req_valid[U_MBSYN]),
-    .sv_req_ready_i      (esv_req_ready_i && unit_q == U_MBSYN),
+    .sv_req_ready_i      (esv_req_ready_i && cur_unit == U_MBSYN),
     .sv_req_o            (u_req[U_MBSYN]),
-    .sv_rsp_valid_i      (esv_rsp_valid_i && unit_q == U_MBSYN),
+    .sv_rsp_valid_i      (esv_rsp_valid_i && cur_unit == U_MBSYN),
     .sv_rsp_ready_o      (u_rsp_ready[U_MBSYN]),
     .sv_rsp_i            (esv_rsp_i),
     .sv_wreq_valid_o     (u_wreq_valid[U_MBSYN]),
-    .sv_wreq_ready_i     (esv_wreq_ready_i && unit_q == U_MBSYN),
+    .sv_wreq_ready_i     (esv_wreq_ready_i && cur_unit == U_MBSYN),
     .sv_wreq_o           (u_wreq[U_MBSYN]),
     .sv_wdat_valid_o     (u_wdat_valid[U_MBSYN]),
-    .sv_wdat_ready_i     (esv_wdat_ready_i && unit_q == U_MBSYN),
+    .sv_wdat_ready_i     (esv_wdat_ready_i && cur_unit == U_MBSYN),
     .sv_wdat_o           (u_wdat[U_MBSYN]),
-    .sv_wrsp_valid_i     (esv_wrsp_valid_i && unit_q == U_MBSYN),
+    .sv_wrsp_valid_i     (esv_wrsp_valid_i && cur_unit == U_MBSYN),
     .sv_wrsp_ready_o     (u_wrsp_ready[U_MBSYN]),
     .sv_wrsp_i           (esv_wrsp_i),
     .br_valid_i          (br_valid),
@@ -525,7 +503,7 @@ module hv_estage
     .pcm_wr_valid_o      (pcm_wr_valid),
     .pcm_wr_ready_i      (pcm_wr_ready),
     .pcm_wr_o            (pcm_wr),
-    .coef_room_i         (coef_wr_ready_i),
+    .coef_room_i         (coef_room),
     .coef_commit_o       (coef_commit_o),
     .coef_discard_o      (coef_discard_o),
     .above_start_valid_o (above_start_valid),
@@ -548,7 +526,6 @@ module hv_estage
   logic        cavlc_wr_valid;
   logic        cavlc_wr_ready;
   coef_wr_t    cavlc_wr;
-  logic        cavlc_busy;
 
   hv_cavlc u_cavlc (
     .clk_i           (clk_i),
@@ -598,21 +575,21 @@ module hv_estage
     .restore_req_i   (restore_req[U_CABAD]),
     .restore_done_o  (restore_done[U_CABAD]),
     .save_base_i     (work_base + AXI_ADDR_W'(WK_SAVE_E)),
-    .save_ctx_i      (ctx_q),
+    .save_ctx_i      (cur_ctx),
     .restore_init_i  ({cur_hdr.slice_type, cur_hdr.cabac_init_idc, cur_hdr.slice_qp}),
     .sv_req_valid_o  (u_req_valid[U_CABAD]),
-    .sv_req_ready_i  (esv_req_ready_i && unit_q == U_CABAD),
+    .sv_req_ready_i  (esv_req_ready_i && cur_unit == U_CABAD),
     .sv_req_o        (u_req[U_CABAD]),
-    .sv_rsp_valid_i  (esv_rsp_valid_i && unit_q == U_CABAD),
+    .sv_rsp_valid_i  (esv_rsp_valid_i && cur_unit == U_CABAD),
     .sv_rsp_ready_o  (u_rsp_ready[U_CABAD]),
     .sv_rsp_i        (esv_rsp_i),
     .sv_wreq_valid_o (u_wreq_valid[U_CABAD]),
-    .sv_wreq_ready_i (esv_wreq_ready_i && unit_q == U_CABAD),
+    .sv_wreq_ready_i (esv_wreq_ready_i && cur_unit == U_CABAD),
     .sv_wreq_o       (u_wreq[U_CABAD]),
     .sv_wdat_valid_o (u_wdat_valid[U_CABAD]),
-    .sv_wdat_ready_i (esv_wdat_ready_i && unit_q == U_CABAD),
+    .sv_wdat_ready_i (esv_wdat_ready_i && cur_unit == U_CABAD),
     .sv_wdat_o       (u_wdat[U_CABAD]),
-    .sv_wrsp_valid_i (esv_wrsp_valid_i && unit_q == U_CABAD),
+    .sv_wrsp_valid_i (esv_wrsp_valid_i && cur_unit == U_CABAD),
     .sv_wrsp_ready_o (u_wrsp_ready[U_CABAD]),
     .sv_wrsp_i       (esv_wrsp_i),
     .idle_o          (cabad_idle)
@@ -627,7 +604,7 @@ module hv_estage
   hv_mvp u_mvp (
     .clk_i               (clk_i),
     .rst_ni              (rst_ni),
-    .ctx_i               (ctx_q),
+    .ctx_i               (cur_ctx),
     .work_base_i         (work_base),
     .frame_base_i        (frame_base),
     .slot_stride_i       (slot_stride),
@@ -655,18 +632,18 @@ module hv_estage
     .resume_tag_valid_i  (resume_tag_valid),
     .resume_tag_i        (resume_tag),
     .sv_req_valid_o      (u_req_valid[U_MVP]),
-    .sv_req_ready_i      (esv_req_ready_i && unit_q == U_MVP),
+    .sv_req_ready_i      (esv_req_ready_i && cur_unit == U_MVP),
     .sv_req_o            (u_req[U_MVP]),
-    .sv_rsp_valid_i      (esv_rsp_valid_i && unit_q == U_MVP),
+    .sv_rsp_valid_i      (esv_rsp_valid_i && cur_unit == U_MVP),
     .sv_rsp_ready_o      (u_rsp_ready[U_MVP]),
     .sv_rsp_i            (esv_rsp_i),
     .sv_wreq_valid_o     (u_wreq_valid[U_MVP]),
-    .sv_wreq_ready_i     (esv_wreq_ready_i && unit_q == U_MVP),
+    .sv_wreq_ready_i     (esv_wreq_ready_i && cur_unit == U_MVP),
     .sv_wreq_o           (u_wreq[U_MVP]),
     .sv_wdat_valid_o     (u_wdat_valid[U_MVP]),
-    .sv_wdat_ready_i     (esv_wdat_ready_i && unit_q == U_MVP),
+    .sv_wdat_ready_i     (esv_wdat_ready_i && cur_unit == U_MVP),
     .sv_wdat_o           (u_wdat[U_MVP]),
-    .sv_wrsp_valid_i     (esv_wrsp_valid_i && unit_q == U_MVP),
+    .sv_wrsp_valid_i     (esv_wrsp_valid_i && cur_unit == U_MVP),
     .sv_wrsp_ready_o     (u_wrsp_ready[U_MVP]),
     .sv_wrsp_i           (esv_wrsp_i),
     .mv_req_valid_o      (mvp_req_valid_o),
@@ -700,22 +677,15 @@ module hv_estage
     C_RDAT
   } cnt_state_e;
 
-  typedef struct packed {
-    logic [ERR_W-1:0]  errors;
-    logic [MBADDR_W:0] mbs;
-    logic [MBADDR_W:0] concealed;
-  } cnt_rec_t;
-
   cnt_state_e cnt_state_q;
   cnt_rec_t   cnt_now;
   cnt_rec_t   cnt_back;
 
-  assign cnt_now  = '{errors: errors_q, mbs: mbs_q, concealed: concealed_q};
   assign cnt_back = cnt_rec_t'(esv_rsp_i.data[$bits(cnt_rec_t)-1:0]);
 
   always_comb begin
     u_req[U_CNT]            = '0;
-    u_req[U_CNT].ctx        = ctx_q;
+    u_req[U_CNT].ctx        = cur_ctx;
     u_req[U_CNT].win        = WIN_WORK;
     u_req[U_CNT].addr       = work_base + AXI_ADDR_W'(CNT_OFS);
     u_wreq[U_CNT]           = u_req[U_CNT];
@@ -727,8 +697,8 @@ module hv_estage
     u_wdat[U_CNT].strb      = '1;
     u_wdat[U_CNT].last      = 1'b1;
     u_wrsp_ready[U_CNT]     = (cnt_state_q == C_WRSP);
-    save_done[U_CNT]        = (cnt_state_q == C_WRSP) && esv_wrsp_valid_i && unit_q == U_CNT;
-    restore_done[U_CNT]     = (cnt_state_q == C_RDAT) && esv_rsp_valid_i && unit_q == U_CNT;
+    save_done[U_CNT]        = (cnt_state_q == C_WRSP) && esv_wrsp_valid_i && cur_unit == U_CNT;
+    restore_done[U_CNT]     = (cnt_state_q == C_RDAT) && esv_rsp_valid_i && cur_unit == U_CNT;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -790,14 +760,14 @@ module hv_estage
   // ==========================================================================
 
   always_comb begin
-    esv_req_valid_o  = u_req_valid[unit_q];
-    esv_req_o        = u_req[unit_q];
-    esv_rsp_ready_o  = u_rsp_ready[unit_q];
-    esv_wreq_valid_o = u_wreq_valid[unit_q];
-    esv_wreq_o       = u_wreq[unit_q];
-    esv_wdat_valid_o = u_wdat_valid[unit_q];
-    esv_wdat_o       = u_wdat[unit_q];
-    esv_wrsp_ready_o = u_wrsp_ready[unit_q];
+    esv_req_valid_o  = u_req_valid[cur_unit];
+    esv_req_o        = u_req[cur_unit];
+    esv_rsp_ready_o  = u_rsp_ready[cur_unit];
+    esv_wreq_valid_o = u_wreq_valid[cur_unit];
+    esv_wreq_o       = u_wreq[cur_unit];
+    esv_wdat_valid_o = u_wdat_valid[cur_unit];
+    esv_wdat_o       = u_wdat[cur_unit];
+    esv_wrsp_ready_o = u_wrsp_ready[cur_unit];
   end
 
   // ==========================================================================
@@ -806,231 +776,73 @@ module hv_estage
 
   logic    mark_valid;
   mb_rec_t mark;
+  logic    rec_mb;
+  logic    rec_conceal;
 
-  // After a switch in mid-slice the end marker frees the saved entry
-  always_comb begin
-    mark            = '0;
-    mark.hdr.kind   = (state_q == E_FREE) ? REC_END : REC_SWITCH;
-    mark.hdr.ctx    = ctx_q;
-    mark.hdr.sp_tag = (state_q == E_FREE) ? free_tag_q : cur_hdr.sp_tag;
-  end
-
-  assign mark_valid   = (state_q == E_MARK || state_q == E_FREE)
-                     && !mvp_mb_valid && !mvp_busy && !mbsyn_busy;
   assign mb_valid_o   = mvp_mb_valid || mark_valid;
   assign mb_o         = mvp_mb_valid ? mvp_mb : mark;
   assign mvp_mb_ready = mb_ready_i;
-
-  // ==========================================================================
-  // Switch points
-  // ==========================================================================
-
-  // Switch points wait while the units are still being restored. The job
-  // end is a switch point of its own, offered with the job result.
-  logic job_sp_valid;
-
-  assign job_sp_valid = (state_q == E_DONE) && job_end_valid && pipe_idle && !job_sp_taken_q;
-  assign sp_valid_o   = ((bsfe_sp_valid || mbsyn_sp_valid) && (state_q == E_RUN)) || job_sp_valid;
-  always_comb begin
-    if (state_q == E_DONE) begin
-      sp_o.ctx  = ctx_q;
-      sp_o.kind = SP_JOB_END;
-    end else if (mbsyn_sp_valid) begin
-      sp_o.ctx  = ctx_q;
-      sp_o.kind = mbsyn_sp_kind;
-    end else begin
-      sp_o = bsfe_sp;
-    end
-  end
+  assign rec_mb       = mvp_mb_valid && mb_ready_i && mvp_mb.hdr.kind == REC_MB;
+  assign rec_conceal  = rec_mb && mvp_mb.mbc == MBC_CONCEAL;
 
   // ==========================================================================
   // Sequencer
   // ==========================================================================
 
-  logic unit_done;
-  logic rec_mb;
-  logic rec_conceal;
-  logic job_done_finish;
-
-  assign unit_done   = (state_q == E_SAVE) ? save_done[unit_q] : restore_done[unit_q];
-  assign rec_mb      = mb_valid_o && mb_ready_i && mb_o.hdr.kind == REC_MB;
-  assign rec_conceal = rec_mb && mb_o.mbc == MBC_CONCEAL;
-
-  assign job_done_finish = (state_q == E_DONE)
-                        && (job_done_taken_q || (job_done_valid_o && job_done_ready_i))
-                        && (job_sp_taken_q || (job_sp_valid && sp_ack_i));
-
-  assign grant_ready_o = (state_q == E_IDLE) && job_ready;
-  assign job_valid     = (state_q == E_IDLE) && grant_valid_i;
-
-  always_comb begin
-    save_req    = '0;
-    restore_req = '0;
-    // The syntax decoder saves once parked, or when it holds no slice
-    if (unit_go_q && state_q == E_SAVE) begin
-      save_req[unit_q] = (unit_q != U_MBSYN) || parked || !mbsyn_busy;
-    end
-    if (unit_go_q && state_q == E_RESTORE) begin
-      restore_req[unit_q] = 1'b1;
-    end
-  end
-
-  // Job result, once the last records have left the units
-  assign pipe_idle        = !mbsyn_busy && !mvp_busy && !mvp_mb_valid && !cavlc_busy && cabad_idle;
-  assign job_done_valid_o = (state_q == E_DONE) && job_end_valid && pipe_idle && !job_done_taken_q;
-  assign job_end_ready    = job_done_finish;
-
-  always_comb begin
-    job_done_o                      = '0;
-    job_done_o.ctx                  = ctx_q;
-    job_done_o.result.errors        = errors_q | job_end.errors;
-    job_done_o.result.mbs_decoded   = mbs_q - concealed_q;
-    job_done_o.result.mbs_concealed = concealed_q;
-    if (job_end.halted) begin
-      job_done_o.result.status = JOB_HALTED;
-    end else if (stopped_q) begin
-      job_done_o.result.status = JOB_TIMEOUT;
-    end else if (job_end.failed) begin
-      job_done_o.result.status = JOB_FAILED;
-    end else if ((concealed_q != '0) || ((errors_q | job_end.errors) != '0)) begin
-      job_done_o.result.status = JOB_CONCEALED;
-    end else begin
-      job_done_o.result.status = JOB_OK;
-    end
-    if (stopped_q) begin
-      job_done_o.result.errors[ERR_TIMEOUT] = 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      state_q        <= E_IDLE;
-      unit_q         <= U_BSFE;
-      unit_go_q      <= 1'b0;
-      ctx_q          <= '0;
-      stopped_q      <= 1'b0;
-      mbs_q          <= '0;
-      concealed_q    <= '0;
-      errors_q       <= '0;
-      mid_slice_q    <= 1'b0;
-      free_tag_q     <= '0;
-      job_done_taken_q <= 1'b0;
-      job_sp_taken_q   <= 1'b0;
-    end else begin
-      if (restore_done[U_CNT]) begin
-        mbs_q       <= cnt_back.mbs;
-        concealed_q <= cnt_back.concealed;
-        errors_q    <= cnt_back.errors;
-      end else if (rec_mb) begin
-        mbs_q <= mbs_q + 1'b1;
-      end
-      if (rec_conceal && !restore_done[U_CNT]) begin
-        concealed_q <= concealed_q + 1'b1;
-      end
-      // A stop ends the slice with TIMEOUT in the syntax decoder, also for a
-      // drain, so the bit is taken from the budget here instead
-      if (mbsyn_err_valid && !restore_done[U_CNT]) begin
-        errors_q <= errors_q | (mbsyn_err & ~(ERR_W'(1) << ERR_TIMEOUT));
-      end
-      if (stop_i && state_q != E_IDLE) begin
-        stopped_q <= 1'b1;
-      end
-
-      case (state_q)
-        E_IDLE: begin
-          unit_go_q <= 1'b0;
-          if (grant_valid_i && job_ready) begin
-            ctx_q     <= grant_i.ctx;
-            stopped_q <= 1'b0;
-            if (grant_i.resume) begin
-              unit_q    <= U_BSFE;
-              unit_go_q <= 1'b1;
-              state_q   <= E_RESTORE;
-            end else begin
-              mbs_q       <= '0;
-              concealed_q <= '0;
-              errors_q    <= '0;
-              state_q     <= E_RUN;
-            end
-          end
-        end
-
-        // Each unit reads its region back in turn
-        E_RESTORE: begin
-          if (unit_done) begin
-            unit_go_q <= 1'b1;
-            if (unit_q == U_CNT) begin
-              unit_go_q <= 1'b0;
-              state_q   <= E_RUN;
-            end else begin
-              unit_q <= unit_e'(unit_q + 3'd1);
-            end
-          end
-        end
-
-        E_RUN: begin
-          if (sp_valid_o && sp_ack_i && sp_yield_i) begin
-            state_q        <= mbsyn_sp_valid ? E_SAVE : E_MARK;
-            unit_q         <= U_BSFE;
-            unit_go_q      <= mbsyn_sp_valid;
-            mid_slice_q    <= mbsyn_sp_valid;
-            free_tag_q     <= cur_hdr.sp_tag;
-          end else if (job_end_valid) begin
-            state_q <= E_DONE;
-          end
-        end
-
-        // Between slices the marker comes from here, once the pipe is empty
-        E_MARK: begin
-          if (mark_valid && mb_ready_i) begin
-            unit_go_q <= 1'b1;
-            state_q   <= E_SAVE;
-          end
-        end
-
-        // Each unit writes its region in turn; the syntax decoder first parks
-        E_SAVE: begin
-          if (unit_done) begin
-            if (unit_q == U_CNT) begin
-              unit_go_q <= 1'b0;
-              state_q   <= mid_slice_q ? E_FREE : E_SWITCHED;
-            end else begin
-              unit_q <= unit_e'(unit_q + 3'd1);
-            end
-          end
-        end
-
-        E_FREE: begin
-          if (mark_valid && mb_ready_i) begin
-            state_q <= E_SWITCHED;
-          end
-        end
-
-        E_SWITCHED: begin
-          state_q <= E_IDLE;
-        end
-
-        // The job result and its switch point are taken in either order
-        E_DONE: begin
-          if (job_done_valid_o && job_done_ready_i) begin
-            job_done_taken_q <= 1'b1;
-          end
-          if (job_sp_valid && sp_ack_i) begin
-            job_sp_taken_q <= 1'b1;
-          end
-          if (job_done_finish) begin
-            job_done_taken_q <= 1'b0;
-            job_sp_taken_q   <= 1'b0;
-            state_q          <= E_IDLE;
-          end
-        end
-
-        default: state_q <= E_IDLE;
-      endcase
-    end
-  end
-
-  assign switched_o = (state_q == E_SWITCHED);
+  hv_estage_seq u_seq (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .grant_valid_i     (grant_valid_i),
+    .grant_ready_o     (grant_ready_o),
+    .grant_ctx_i       (grant_i.ctx),
+    .grant_resume_i    (grant_i.resume),
+    .job_ready_i       (job_ready),
+    .job_valid_o       (job_valid),
+    .job_end_valid_i   (job_end_valid),
+    .job_end_ready_o   (job_end_ready),
+    .job_end_i         (job_end),
+    .job_done_valid_o  (job_done_valid_o),
+    .job_done_ready_i  (job_done_ready_i),
+    .job_done_o        (job_done_o),
+    .stop_i            (stop_i),
+    .bsfe_sp_valid_i   (bsfe_sp_valid),
+    .bsfe_sp_i         (bsfe_sp),
+    .mbsyn_sp_valid_i  (mbsyn_sp_valid),
+    .mbsyn_sp_kind_i   (mbsyn_sp_kind),
+    .sp_valid_o        (sp_valid_o),
+    .sp_o              (sp_o),
+    .sp_ack_i          (sp_ack_i),
+    .sp_yield_i        (sp_yield_i),
+    .switched_o        (switched_o),
+    .ctx_o             (cur_ctx),
+    .unit_o            (cur_unit),
+    .run_o             (e_run),
+    .restoring_o       (e_restoring),
+    .ending_o          (e_ending),
+    .held_o            (e_held),
+    .mid_slice_o       (mid_slice),
+    .free_tag_o        (free_tag),
+    .cur_tag_i         (cur_hdr.sp_tag),
+    .save_req_o        (save_req),
+    .save_done_i       (save_done),
+    .restore_req_o     (restore_req),
+    .restore_done_i    (restore_done),
+    .cnt_now_o         (cnt_now),
+    .cnt_back_i        (cnt_back),
+    .parked_i          (parked),
+    .mbsyn_busy_i      (mbsyn_busy),
+    .mvp_busy_i        (mvp_busy),
+    .cavlc_busy_i      (cavlc_busy),
+    .cabad_idle_i      (cabad_idle),
+    .mbsyn_err_valid_i (mbsyn_err_valid),
+    .mbsyn_err_i       (mbsyn_err),
+    .mvp_mb_valid_i    (mvp_mb_valid),
+    .mb_ready_i        (mb_ready_i),
+    .rec_mb_i          (rec_mb),
+    .rec_conceal_i     (rec_conceal),
+    .mark_valid_o      (mark_valid),
+    .mark_o            (mark)
+  );
 
   // ==========================================================================
   // Busy per context
@@ -1039,21 +851,19 @@ module hv_estage
   logic stage_busy;
 
   assign stage_busy = mbsyn_busy || cavlc_busy || !cabad_idle || mvp_busy || mvp_mb_valid
-                   || (state_q != E_IDLE);
-  assign busy_o     = bsfe_busy | picmgr_busy | (stage_busy ? (NUM_CTX'(1) << ctx_q) : '0);
+                   || e_held;
+  assign busy_o     = bsfe_busy | picmgr_busy | (stage_busy ? (NUM_CTX'(1) << cur_ctx) : '0);
 
   // ==========================================================================
   // Assertions
   // ==========================================================================
 
   `HV_ASSERT_HANDSHAKE(a_mb_out, mb_valid_o, mb_ready_i, mb_o)
-  `HV_ASSERT_HANDSHAKE(a_job_done, job_done_valid_o, job_done_ready_i, job_done_o)
   `HV_ASSERT(a_one_take, $onehot0({mbsyn_take, cavlc_take, cabad_take}))
   `HV_ASSERT(a_one_writer, $onehot0({cavlc_wr_valid, cabad_wr_valid, pcm_wr_valid}))
-  `HV_ASSERT(a_one_sp, !(bsfe_sp_valid && mbsyn_sp_valid))
   `HV_ASSERT(a_one_table_writer, !(bsfe_wr_valid && img_wr_valid))
   `HV_ASSERT(a_one_table_alloc, !(bsfe_alloc_req && img_alloc_req))
   `HV_ASSERT(a_esv_owner, (u_req_valid | u_wreq_valid) == '0
-                          || ((u_req_valid | u_wreq_valid) & ~(UNITS'(1) << unit_q)) == '0)
+                          || ((u_req_valid | u_wreq_valid) & ~(UNITS'(1) << cur_unit)) == '0)
 
 endmodule

@@ -1,0 +1,355 @@
+// ============================================================================
+// hv_estage_seq.sv : entropy stage grant, switch and save sequencer
+// ============================================================================
+
+`include "hv_assert.svh"
+
+module hv_estage_seq
+  import hv_pkg::*;
+  import hv_bsfe_pkg::*;
+  import hv_estage_pkg::*;
+(
+  input  logic                  clk_i,
+  input  logic                  rst_ni,
+
+  // Grant, job and job result
+  input  logic                  grant_valid_i,
+  output logic                  grant_ready_o,
+  input  logic [CTX_W-1:0]      grant_ctx_i,
+  input  logic                  grant_resume_i,
+  input  logic                  job_ready_i,
+  output logic                  job_valid_o,
+  input  logic                  job_end_valid_i,
+  output logic                  job_end_ready_o,
+  // The job end names the context held here already
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  bsfe_end_t             job_end_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+  output logic                  job_done_valid_o,
+  input  logic                  job_done_ready_i,
+  output job_done_t             job_done_o,
+  input  logic                  stop_i,
+
+  // Switch points
+  input  logic                  bsfe_sp_valid_i,
+  input  sp_req_t               bsfe_sp_i,
+  input  logic                  mbsyn_sp_valid_i,
+  input  sp_kind_e              mbsyn_sp_kind_i,
+  output logic                  sp_valid_o,
+  output sp_req_t               sp_o,
+  input  logic                  sp_ack_i,
+  input  logic                  sp_yield_i,
+  output logic                  switched_o,
+
+  // Context held and unit in save or restore
+  output logic [CTX_W-1:0]      ctx_o,
+  output unit_e                 unit_o,
+  output logic                  run_o,
+  output logic                  restoring_o,
+  output logic                  ending_o,
+  output logic                  held_o,
+  output logic                  mid_slice_o,
+  output logic [SP_TAG_W-1:0]   free_tag_o,
+  input  logic [SP_TAG_W-1:0]   cur_tag_i,
+
+  // Save and restore of each unit
+  output logic [UNITS-1:0]      save_req_o,
+  input  logic [UNITS-1:0]      save_done_i,
+  output logic [UNITS-1:0]      restore_req_o,
+  input  logic [UNITS-1:0]      restore_done_i,
+  output cnt_rec_t              cnt_now_o,
+  input  cnt_rec_t              cnt_back_i,
+
+  // Unit state
+  input  logic                  parked_i,
+  input  logic                  mbsyn_busy_i,
+  input  logic                  mvp_busy_i,
+  input  logic                  cavlc_busy_i,
+  input  logic                  cabad_idle_i,
+  input  logic                  mbsyn_err_valid_i,
+  input  logic [ERR_W-1:0]      mbsyn_err_i,
+
+  // Records to R
+  input  logic                  mvp_mb_valid_i,
+  input  logic                  mb_ready_i,
+  input  logic                  rec_mb_i,
+  input  logic                  rec_conceal_i,
+  output logic                  mark_valid_o,
+  output mb_rec_t               mark_o
+);
+
+  typedef enum logic [2:0] {
+    E_IDLE,
+    E_RESTORE,
+    E_RUN,
+    E_MARK,
+    E_SAVE,
+    E_FREE,
+    E_SWITCHED,
+    E_DONE
+  } state_e;
+
+  // ==========================================================================
+  // Context of the grant
+  // ==========================================================================
+
+  state_e                 state_q;
+  unit_e                  unit_q;
+  logic                   unit_go_q;
+  logic [CTX_W-1:0]       ctx_q;
+  logic                   stopped_q;
+  logic [MBADDR_W:0]      mbs_q;
+  logic [MBADDR_W:0]      concealed_q;
+  logic [ERR_W-1:0]       errors_q;
+  logic                   mid_slice_q;
+  logic [SP_TAG_W-1:0]    free_tag_q;
+  logic                   job_done_taken_q;
+  logic                   job_sp_taken_q;
+  logic                   pipe_idle;
+
+  assign ctx_o       = ctx_q;
+  assign unit_o      = unit_q;
+  assign run_o       = (state_q == E_RUN);
+  assign restoring_o = (state_q == E_RESTORE);
+  assign ending_o    = (state_q == E_DONE);
+  assign held_o      = (state_q != E_IDLE);
+  assign mid_slice_o = mid_slice_q;
+  assign free_tag_o  = free_tag_q;
+  assign cnt_now_o   = '{errors: errors_q, mbs: mbs_q, concealed: concealed_q};
+
+  // ==========================================================================
+  // Switch marker between slices
+  // ==========================================================================
+
+  // After a switch in mid-slice the end marker frees the saved entry
+  always_comb begin
+    mark_o            = '0;
+    mark_o.hdr.kind   = (state_q == E_FREE) ? REC_END : REC_SWITCH;
+    mark_o.hdr.ctx    = ctx_q;
+    mark_o.hdr.sp_tag = (state_q == E_FREE) ? free_tag_q : cur_tag_i;
+  end
+
+  assign mark_valid_o = (state_q == E_MARK || state_q == E_FREE)
+                     && !mvp_mb_valid_i && !mvp_busy_i && !mbsyn_busy_i;
+
+  // ==========================================================================
+  // Switch points
+  // ==========================================================================
+
+  // Switch points wait while the units are still being restored. The job
+  // end is a switch point of its own, offered with the job result.
+  logic job_sp_valid;
+
+  assign job_sp_valid = (state_q == E_DONE) && job_end_valid_i && pipe_idle && !job_sp_taken_q;
+  assign sp_valid_o   = ((bsfe_sp_valid_i || mbsyn_sp_valid_i) && (state_q == E_RUN))
+                     || job_sp_valid;
+
+  always_comb begin
+    if (state_q == E_DONE) begin
+      sp_o.ctx  = ctx_q;
+      sp_o.kind = SP_JOB_END;
+    end else if (mbsyn_sp_valid_i) begin
+      sp_o.ctx  = ctx_q;
+      sp_o.kind = mbsyn_sp_kind_i;
+    end else begin
+      sp_o = bsfe_sp_i;
+    end
+  end
+
+  // ==========================================================================
+  // Sequencer
+  // ==========================================================================
+
+  logic unit_done;
+  logic job_done_finish;
+
+  assign unit_done = (state_q == E_SAVE) ? save_done_i[unit_q] : restore_done_i[unit_q];
+
+  assign job_done_finish = (state_q == E_DONE)
+                        && (job_done_taken_q || (job_done_valid_o && job_done_ready_i))
+                        && (job_sp_taken_q || (job_sp_valid && sp_ack_i));
+
+  assign grant_ready_o = (state_q == E_IDLE) && job_ready_i;
+  assign job_valid_o   = (state_q == E_IDLE) && grant_valid_i;
+
+  always_comb begin
+    save_req_o    = '0;
+    restore_req_o = '0;
+    // The syntax decoder saves once parked, or when it holds no slice
+    if (unit_go_q && state_q == E_SAVE) begin
+      save_req_o[unit_q] = (unit_q != U_MBSYN) || parked_i || !mbsyn_busy_i;
+    end
+    if (unit_go_q && state_q == E_RESTORE) begin
+      restore_req_o[unit_q] = 1'b1;
+    end
+  end
+
+  // Job result, once the last records have left the units
+  assign pipe_idle        = !mbsyn_busy_i && !mvp_busy_i && !mvp_mb_valid_i && !cavlc_busy_i
+                         && cabad_idle_i;
+  assign job_done_valid_o = (state_q == E_DONE) && job_end_valid_i && pipe_idle
+                         && !job_done_taken_q;
+  assign job_end_ready_o  = job_done_finish;
+
+  always_comb begin
+    job_done_o                      = '0;
+    job_done_o.ctx                  = ctx_q;
+    job_done_o.result.errors        = errors_q | job_end_i.errors;
+    job_done_o.result.mbs_decoded   = mbs_q - concealed_q;
+    job_done_o.result.mbs_concealed = concealed_q;
+    if (job_end_i.halted) begin
+      job_done_o.result.status = JOB_HALTED;
+    end else if (stopped_q) begin
+      job_done_o.result.status = JOB_TIMEOUT;
+    end else if (job_end_i.failed) begin
+      job_done_o.result.status = JOB_FAILED;
+    end else if ((concealed_q != '0) || ((errors_q | job_end_i.errors) != '0)) begin
+      job_done_o.result.status = JOB_CONCEALED;
+    end else begin
+      job_done_o.result.status = JOB_OK;
+    end
+    if (stopped_q) begin
+      job_done_o.result.errors[ERR_TIMEOUT] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q          <= E_IDLE;
+      unit_q           <= U_BSFE;
+      unit_go_q        <= 1'b0;
+      ctx_q            <= '0;
+      stopped_q        <= 1'b0;
+      mbs_q            <= '0;
+      concealed_q      <= '0;
+      errors_q         <= '0;
+      mid_slice_q      <= 1'b0;
+      free_tag_q       <= '0;
+      job_done_taken_q <= 1'b0;
+      job_sp_taken_q   <= 1'b0;
+    end else begin
+      if (restore_done_i[U_CNT]) begin
+        mbs_q       <= cnt_back_i.mbs;
+        concealed_q <= cnt_back_i.concealed;
+        errors_q    <= cnt_back_i.errors;
+      end else if (rec_mb_i) begin
+        mbs_q <= mbs_q + 1'b1;
+      end
+      if (rec_conceal_i && !restore_done_i[U_CNT]) begin
+        concealed_q <= concealed_q + 1'b1;
+      end
+      // A stop ends the slice with TIMEOUT in the syntax decoder, also for a
+      // drain, so the bit is taken from the budget here instead
+      if (mbsyn_err_valid_i && !restore_done_i[U_CNT]) begin
+        errors_q <= errors_q | (mbsyn_err_i & ~(ERR_W'(1) << ERR_TIMEOUT));
+      end
+      if (stop_i && state_q != E_IDLE) begin
+        stopped_q <= 1'b1;
+      end
+
+      case (state_q)
+        E_IDLE: begin
+          unit_go_q <= 1'b0;
+          if (grant_valid_i && job_ready_i) begin
+            ctx_q     <= grant_ctx_i;
+            stopped_q <= 1'b0;
+            if (grant_resume_i) begin
+              unit_q    <= U_BSFE;
+              unit_go_q <= 1'b1;
+              state_q   <= E_RESTORE;
+            end else begin
+              mbs_q       <= '0;
+              concealed_q <= '0;
+              errors_q    <= '0;
+              state_q     <= E_RUN;
+            end
+          end
+        end
+
+        // Each unit reads its region back in turn
+        E_RESTORE: begin
+          if (unit_done) begin
+            unit_go_q <= 1'b1;
+            if (unit_q == U_CNT) begin
+              unit_go_q <= 1'b0;
+              state_q   <= E_RUN;
+            end else begin
+              unit_q <= unit_e'(unit_q + 3'd1);
+            end
+          end
+        end
+
+        E_RUN: begin
+          if (sp_valid_o && sp_ack_i && sp_yield_i) begin
+            state_q     <= mbsyn_sp_valid_i ? E_SAVE : E_MARK;
+            unit_q      <= U_BSFE;
+            unit_go_q   <= mbsyn_sp_valid_i;
+            mid_slice_q <= mbsyn_sp_valid_i;
+            free_tag_q  <= cur_tag_i;
+          end else if (job_end_valid_i) begin
+            state_q <= E_DONE;
+          end
+        end
+
+        // Between slices the marker comes from here, once the pipe is empty
+        E_MARK: begin
+          if (mark_valid_o && mb_ready_i) begin
+            unit_go_q <= 1'b1;
+            state_q   <= E_SAVE;
+          end
+        end
+
+        // Each unit writes its region in turn; the syntax decoder first parks
+        E_SAVE: begin
+          if (unit_done) begin
+            if (unit_q == U_CNT) begin
+              unit_go_q <= 1'b0;
+              state_q   <= mid_slice_q ? E_FREE : E_SWITCHED;
+            end else begin
+              unit_q <= unit_e'(unit_q + 3'd1);
+            end
+          end
+        end
+
+        E_FREE: begin
+          if (mark_valid_o && mb_ready_i) begin
+            state_q <= E_SWITCHED;
+          end
+        end
+
+        E_SWITCHED: begin
+          state_q <= E_IDLE;
+        end
+
+        // The job result and its switch point are taken in either order
+        E_DONE: begin
+          if (job_done_valid_o && job_done_ready_i) begin
+            job_done_taken_q <= 1'b1;
+          end
+          if (job_sp_valid && sp_ack_i) begin
+            job_sp_taken_q <= 1'b1;
+          end
+          if (job_done_finish) begin
+            job_done_taken_q <= 1'b0;
+            job_sp_taken_q   <= 1'b0;
+            state_q          <= E_IDLE;
+          end
+        end
+
+        default: state_q <= E_IDLE;
+      endcase
+    end
+  end
+
+  assign switched_o = (state_q == E_SWITCHED);
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  `HV_ASSERT_HANDSHAKE(a_job_done, job_done_valid_o, job_done_ready_i, job_done_o)
+  `HV_ASSERT(a_one_sp, !(bsfe_sp_valid_i && mbsyn_sp_valid_i))
+  `HV_ASSERT(a_one_request, $onehot0(save_req_o | restore_req_o))
+  `HV_ASSERT_KNOWN(a_state_known, state_q)
+
+endmodule
