@@ -53,7 +53,6 @@ module hv_mbsyn_intra
     IS_T8X8,
     IS_PREV,
     IS_REM,
-    IS_SET,
     IS_CHROMA,
     IS_DONE
   } intra_state_e;
@@ -64,7 +63,6 @@ module hv_mbsyn_intra
   logic [15:0][3:0] mode_q;
   logic [1:0]       chroma_mode_q;
   logic [3:0]       blk_q;
-  logic [3:0]       prev_mode_q;
 
   // ==========================================================================
   // Element requests
@@ -109,15 +107,31 @@ module hv_mbsyn_intra
   // Mode checks against the neighbours that a prediction reads
   // ==========================================================================
 
+  logic [3:0] coded_mode;
   logic [3:0] new_mode;
+  logic       mode_set;
   logic       mode_bad;
   logic       i16_bad;
   logic       chroma_bad;
   logic [1:0] chroma;
 
-  assign chroma   = rsp_i.value[1:0];
-  assign new_mode = (prev_mode_q == 4'd8) ? pred_mode_i
-                  : ((prev_mode_q < pred_mode_i) ? prev_mode_q : prev_mode_q + 4'd1);
+  assign chroma = rsp_i.value[1:0];
+
+  // The mode is set in the cycle its last element completes
+  always_comb begin
+    if (state_q == IS_REM) begin
+      coded_mode = {1'b0, rsp_i.value[2:0]};
+    end else if (cabac_i) begin
+      coded_mode = 4'd8;
+    end else begin
+      coded_mode = rsp_i.value[3:0];
+    end
+  end
+
+  assign mode_set = rsp_i.done && ((state_q == IS_REM)
+                                || ((state_q == IS_PREV) && (!cabac_i || rsp_i.value[0])));
+  assign new_mode = (coded_mode == 4'd8) ? pred_mode_i
+                  : ((coded_mode < pred_mode_i) ? coded_mode : coded_mode + 4'd1);
 
   assign mode_bad   = (mode_needs_left(new_mode) && !blk_left_ok_i)
                    || (mode_needs_top(new_mode) && !blk_top_ok_i)
@@ -130,7 +144,7 @@ module hv_mbsyn_intra
                    || (chroma == 2'd3 && !intra_avail_i.d);
 
   assign done_o = (state_q == IS_DONE);
-  assign fail_o = ((state_q == IS_SET) && mode_bad)
+  assign fail_o = (mode_set && !rsp_i.err && mode_bad)
                || (rsp_i.done && rsp_i.err)
                || (rsp_i.done && (state_q == IS_CHROMA)
                    && (rsp_i.value > 3 || rsp_i.value < 0 || chroma_bad || (i16_q && i16_bad)));
@@ -147,7 +161,6 @@ module hv_mbsyn_intra
       mode_q        <= '0;
       chroma_mode_q <= '0;
       blk_q         <= '0;
-      prev_mode_q   <= '0;
     end else if (clear_i) begin
       state_q       <= IS_IDLE;
       i16_q         <= 1'b0;
@@ -155,7 +168,6 @@ module hv_mbsyn_intra
       mode_q        <= {16{4'd2}};
       chroma_mode_q <= '0;
       blk_q         <= '0;
-      prev_mode_q   <= '0;
     end else if (!fail_o) begin
       unique case (state_q)
         IS_IDLE: begin
@@ -172,38 +184,24 @@ module hv_mbsyn_intra
           end
         end
 
-        IS_PREV: begin
-          if (rsp_i.done) begin
-            if (cabac_i && !rsp_i.value[0]) begin
-              state_q <= IS_REM;
+        IS_PREV, IS_REM: begin
+          if (rsp_i.done && !mode_set) begin
+            state_q <= IS_REM;
+          end else if (mode_set) begin
+            if (t8x8_q) begin
+              for (int b = 0; b < 4; b++) begin
+                mode_q[{blk_q[1:0], 2'(b)}] <= new_mode;
+              end
             end else begin
-              prev_mode_q <= cabac_i ? 4'd8 : rsp_i.value[3:0];
-              state_q     <= IS_SET;
+              mode_q[blk_q] <= new_mode;
             end
-          end
-        end
-
-        IS_REM: begin
-          if (rsp_i.done) begin
-            prev_mode_q <= {1'b0, rsp_i.value[2:0]};
-            state_q     <= IS_SET;
-          end
-        end
-
-        IS_SET: begin
-          if (t8x8_q) begin
-            for (int b = 0; b < 4; b++) begin
-              mode_q[{blk_q[1:0], 2'(b)}] <= new_mode;
+            blk_q <= blk_q + 1'b1;
+            if ((t8x8_q && blk_q == 4'd3) || blk_q == 4'd15) begin
+              blk_q   <= '0;
+              state_q <= IS_CHROMA;
+            end else begin
+              state_q <= IS_PREV;
             end
-          end else begin
-            mode_q[blk_q] <= new_mode;
-          end
-          blk_q <= blk_q + 1'b1;
-          if ((t8x8_q && blk_q == 4'd3) || blk_q == 4'd15) begin
-            blk_q   <= '0;
-            state_q <= IS_CHROMA;
-          end else begin
-            state_q <= IS_PREV;
           end
         end
 
