@@ -118,6 +118,9 @@ module hv_mvp_mem
   logic           rd_write_ok;
   logic           rd_allowed;
   logic           rd_fire;
+  logic           ring_ok;
+  logic           fwd_hit;
+  logic           fwd_fill;
   logic           req_valid_q;
   mem_req_t       req_q;
   logic           rsp_fire;
@@ -167,12 +170,13 @@ module hv_mvp_mem
     end
   end
 
-  assign rd_allowed = running_q && !restart_wait_q && !start_valid_i && !req_valid_q && !ce_issue
-                   && (rd_next_q >= 0)
-                   && (rd_next_q - horizon < saddr_t'(RING)) && rd_write_ok
+  assign ring_ok    = running_q && !restart_wait_q && !start_valid_i && (rd_next_q >= 0)
+                   && (rd_next_q - horizon < saddr_t'(RING))
                    && !slot_busy_q[rd_slot]
                    && (!slot_valid_q[rd_slot] || slot_tag_q[rd_slot] < horizon);
-  assign rd_fire  = rd_allowed;
+  assign rd_allowed = ring_ok && !fwd_hit && !req_valid_q && !ce_issue && rd_write_ok;
+  assign rd_fire    = rd_allowed;
+  assign fwd_fill   = ring_ok && fwd_hit;
   assign rsp_fire = mv_rsp_valid_i && !mv_rsp_i.tag[6];
   assign rsp_slot = mv_rsp_i.tag[1:0];
 
@@ -208,6 +212,40 @@ module hv_mvp_mem
   assign mv_req_o       = req_q;
 
   assign mv_rsp_ready_o = 1'b1;
+
+  // ==========================================================================
+  // Recent above records
+  // ==========================================================================
+
+  // The last records written are kept by address modulo 4 and fill the ring
+  // without a read. In a narrow picture the record above-right is written
+  // just before it is needed, and its write and read would both wait on DRAM.
+  logic [RING-1:0]                           fwd_valid_q;
+  saddr_t [RING-1:0]                         fwd_tag_q;
+  logic [RING-1:0][REC_BEATS*AXI_DATA_W-1:0] fwd_data_q;
+
+  // A hit also needs the write of this picture, so an entry left from the
+  // picture before is never taken
+  assign fwd_hit = fwd_valid_q[rd_slot] && (fwd_tag_q[rd_slot] == rd_next_q)
+                && (rd_next_q < saddr_t'(issued_q));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fwd_valid_q <= '0;
+      fwd_tag_q   <= '0;
+    end else if (pic_start_i || start_valid_i) begin
+      fwd_valid_q <= '0;
+    end else if (aw_valid_i && aw_ready_o) begin
+      fwd_valid_q[aw_addr_i[1:0]] <= 1'b1;
+      fwd_tag_q[aw_addr_i[1:0]]   <= saddr_t'(aw_addr_i);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (aw_valid_i && aw_ready_o) begin
+      fwd_data_q[aw_addr_i[1:0]] <= (REC_BEATS*AXI_DATA_W)'({aw_l1_i, aw_data_i});
+    end
+  end
 
   // ==========================================================================
   // Window to the syntax decoder
@@ -416,9 +454,9 @@ module hv_mvp_mem
           end
         end
 
-        if (rd_fire) begin
+        if (rd_fire || fwd_fill) begin
           slot_valid_q[rd_slot] <= 1'b1;
-          slot_busy_q[rd_slot]  <= 1'b1;
+          slot_busy_q[rd_slot]  <= rd_fire;
           slot_tag_q[rd_slot]   <= rd_next_q;
           slot_beat_q[rd_slot]  <= '0;
           rd_next_q             <= rd_next_q + 1'b1;
@@ -444,6 +482,9 @@ module hv_mvp_mem
   always_ff @(posedge clk_i) begin
     if (rsp_fire) begin
       slot_data_q[rsp_slot][slot_beat_q[rsp_slot]*AXI_DATA_W +: AXI_DATA_W] <= mv_rsp_i.data;
+    end
+    if (fwd_fill) begin
+      slot_data_q[rd_slot] <= fwd_data_q[rd_slot];
     end
   end
 
@@ -633,6 +674,7 @@ module hv_mvp_mem
   `HV_ASSERT_HANDSHAKE(a_wr_req, mv_wreq_valid_o, mv_wreq_ready_i, mv_wreq_o)
   `HV_ASSERT_HANDSHAKE(a_wr_dat, mv_wdat_valid_o, mv_wdat_ready_i, mv_wdat_o)
   `HV_ASSERT(a_rsp_busy, !rsp_fire || slot_busy_q[rsp_slot])
+  `HV_ASSERT(a_fill_slot, !(fwd_fill && rsp_fire) || rsp_slot != rd_slot)
   `HV_ASSERT(a_rec_fits, $bits(edge_t) + $bits(list_edge_t) <= REC_BEATS * AXI_DATA_W)
   `HV_ASSERT(a_col_rsp, !ce_rsp || ce_state_q[ce_rsp_index] == CE_FLIGHT)
   `HV_ASSERT(a_inflight_max, rd_inflight_q <= 3'(RING))
