@@ -45,6 +45,8 @@ longint prof_elems;
 longint prof_coefs;
 longint prof_e_cycles;
 longint prof_e_waiting;
+longint prof_e_front;
+longint prof_e_end;
 
 initial begin
   foreach (prof_cycles[b]) prof_cycles[b] = 0;
@@ -60,6 +62,8 @@ initial begin
   prof_coefs       = 0;
   prof_e_cycles    = 0;
   prof_e_waiting   = 0;
+  prof_e_front     = 0;
+  prof_e_end       = 0;
 end
 
 // Cycles in which E holds a context, and those of them with the syntax
@@ -70,8 +74,11 @@ always @(posedge clk_i) begin
     prof_e_cycles++;
     if (`PROF_MBSYN.state_q == `PROF_MBSYN.ST_IDLE || `PROF_MBSYN.state_q == `PROF_MBSYN.ST_PARK
         || `PROF_MBSYN.state_q == `PROF_MBSYN.ST_SAVE
-        || `PROF_MBSYN.state_q == `PROF_MBSYN.ST_RESTORE)
+        || `PROF_MBSYN.state_q == `PROF_MBSYN.ST_RESTORE) begin
       prof_e_waiting++;
+      if (`PROF_ESTAGE.state_q == `PROF_ESTAGE.E_RUN) prof_e_front++;
+      if (`PROF_ESTAGE.state_q == `PROF_ESTAGE.E_DONE) prof_e_end++;
+    end
   end
 end
 `endif
@@ -177,9 +184,10 @@ task automatic prof_report();
            `PROF_BENCH, prof_mbs, prof_last - prof_first,
            real'(prof_last - prof_first) / real'(prof_mbs), real'(busy) / real'(prof_mbs));
   if (prof_e_cycles != 0) begin
-    $display("MEASURE %s E held %.1f cycles per macroblock, syntax decoder idle for %.1f of them",
+    $display("MEASURE %s E held %.1f cycles per macroblock, syntax decoder idle for %.1f of them (%.1f waiting on a slice, %.1f in the job end)",
              `PROF_BENCH, real'(prof_e_cycles) / real'(prof_mbs),
-             real'(prof_e_waiting) / real'(prof_mbs));
+             real'(prof_e_waiting) / real'(prof_mbs), real'(prof_e_front) / real'(prof_mbs),
+             real'(prof_e_end) / real'(prof_mbs));
   end
   foreach (prof_cycles[b]) begin
     if (prof_cycles[b] != 0) begin

@@ -1,2 +1,3 @@
 -f rtl/hv_mbsyn.f
 dv/mbsyn/tb_mbsyn.sv
++incdir+dv/estage

@@ -1182,9 +1182,18 @@ module tb_mbsyn;
           $sformatf("%0d MISSING_MB reports, %0s expected", missing_count,
                     expect_missing != 0 ? "some" : "none"));
     $display("%0d macroblocks, %0d switches", mb_count, switch_count);
+    prof_report();
     $display("RESULT: %0d passed, %0d failed", passed, failed);
     $finish;
   end
+
+  // Cycle split of the decoder. The element, residual, output and room
+  // stand-ins stall at random, so the split includes their stalls.
+`define PROF_MBSYN u_mbsyn
+`define PROF_BENCH "mbsyn"
+`define PROF_COEF_STALL 1'b0
+`define PROF_COEF_WRITE (pcm_wr_valid && pcm_wr_ready)
+`include "tb_mbsyn_prof.svh"
 
   always_ff @(posedge clk_i) begin
     cycles <= cycles + 1;
