@@ -43,8 +43,8 @@ Module            Stage    Function
                            errors and concealment records
 ``hv_mvp``        E        Motion-vector prediction, boundary strengths,
                            co-located motion store
-``hv_estage``     E        E-stage wrapper: grants, switch points, save and
-                           restore sequencing, muxes
+``hv_estage``     E        E-stage wrapper and muxes, with the grant, switch
+                           point and save sequencer in ``hv_estage_seq``
 ``hv_iqit``       R        Dequantization and inverse transforms
 ``hv_intra``      R        Intra prediction
 ``hv_mc``         R        Reference cache and interpolation
@@ -235,6 +235,17 @@ read and 32 write bursts per 300-cycle macroblock. The design keeps within
 48 read and 24 write bursts per macroblock on average. A switch between two
 contexts that are both mid-slice costs at most 600 cycles of E time, and a
 latency-class switch fits in 3,000 cycles.
+
+Inside E the residual decoders overlap with the syntax decoder. The CAVLC
+decoder parses a block into its levels and runs, answers the syntax
+decoder, and hands the block to a coefficient writer that writes one
+coefficient a cycle while the next block is parsed. It decodes two
+run_before codes a cycle and stops reading runs once no zeros are left. A
+macroblock is committed only when the writer is idle. An intra prediction
+mode is set in the cycle its last element completes. Entropy above-row
+records pass through DRAM, and the last four records written also fill the
+read ring of ``hv_mvp`` directly, because in a narrow picture the record
+above-right is written just before it is needed.
 
 The on-chip memories are listed in the following table.
 

@@ -124,6 +124,8 @@ records (R1, R2)
 Ten contexts switched out in mid-slice, more than the table has    estage/switch_ten
 entries, each entry image equal to the saved one after a resume
 Gap before a slice concealed in raster order (S5)                  mbsyn/gap_cavlc
+Cycle split of the syntax decoder per macroblock, CABAD bins per   estage/* (MEASURE lines)
+cycle and E hold time, printed with every E-stage test
 =================================================================  =======================
 
 2.3 Reconstruction and deblocking
