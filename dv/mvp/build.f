@@ -16,3 +16,4 @@ rtl/estage/hv_mvp_temporal.sv
 rtl/estage/hv_mvp_weight.sv
 rtl/estage/hv_mvp.sv
 dv/mbsyn/tb_mbsyn.sv
++incdir+dv/estage
