@@ -1,6 +1,9 @@
 -f rtl/common.f
 rtl/estage/hv_bsfe_pkg.sv
 rtl/estage/hv_picmgr_slot.sv
+rtl/estage/hv_picmgr_view.sv
+rtl/estage/hv_picmgr_mmco.sv
+rtl/estage/hv_picmgr_limits.sv
 rtl/estage/hv_picmgr_list.sv
 rtl/estage/hv_picmgr_poc.sv
 rtl/estage/hv_picmgr.sv

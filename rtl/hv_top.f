@@ -17,13 +17,19 @@ rtl/estage/hv_bsfe_expg.sv
 rtl/estage/hv_bsfe_fetch.sv
 rtl/estage/hv_bsfe_nal.sv
 rtl/estage/hv_bsfe_br.sv
+rtl/estage/hv_bsfe_parse_vui.sv
 rtl/estage/hv_bsfe_parse_ps.sv
 rtl/estage/hv_bsfe_parse_sh.sv
 rtl/estage/hv_bsfe_parse.sv
 rtl/estage/hv_bsfe_psmem.sv
 rtl/estage/hv_bsfe_spw.sv
+rtl/estage/hv_bsfe_req.sv
+rtl/estage/hv_bsfe_save.sv
 rtl/estage/hv_bsfe.sv
 rtl/estage/hv_picmgr_slot.sv
+rtl/estage/hv_picmgr_view.sv
+rtl/estage/hv_picmgr_mmco.sv
+rtl/estage/hv_picmgr_limits.sv
 rtl/estage/hv_picmgr_list.sv
 rtl/estage/hv_picmgr_poc.sv
 rtl/estage/hv_picmgr.sv

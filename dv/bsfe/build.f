@@ -1,5 +1,8 @@
 -f rtl/hv_bsfe.f
 rtl/estage/hv_picmgr_slot.sv
+rtl/estage/hv_picmgr_view.sv
+rtl/estage/hv_picmgr_mmco.sv
+rtl/estage/hv_picmgr_limits.sv
 rtl/estage/hv_picmgr_list.sv
 rtl/estage/hv_picmgr_poc.sv
 rtl/estage/hv_picmgr.sv

@@ -296,7 +296,8 @@ module tb_bsfe;
 
   always @(posedge clk_i) begin
     out_ready <= ($urandom % 3) != 0;
-    if (rst_ni && real_mode && ref_valid_real) begin
+    // The concealment source entry is no list entry
+    if (rst_ni && real_mode && ref_valid_real && !ref_real.recent) begin
       real_refs.push_back(ref_real);
     end
     if (rst_ni && out_valid && out_ready) begin

@@ -172,6 +172,12 @@ class Case:
                     else:
                         self.lines.append("REF %d %d 1 %d %d %d" % (lst, idx, f.slot, f.poc,
                                                                    int(f.ref == 2)))
+            # Concealment source: the newest reference frame of the DPB
+            marked = [f for f in dec.dpb.frames if f.ref != UNUSED and not f.nonexisting]
+            if marked:
+                self.lines.append("RECENT 1 %d" % max(marked, key=lambda f: f.index).slot)
+            else:
+                self.lines.append("RECENT 0 0")
             self.lines.append("RSP %d %d 0" % (pic.slot, pic.poc))
         if not fail:
             self.finish(slices[0])

@@ -165,7 +165,16 @@ module tb_picmgr;
 
   function automatic int find_ref(int l, int idx);
     foreach (refs_seen[k]) begin
-      if (int'(refs_seen[k].list) == l && int'(refs_seen[k].idx) == idx) begin
+      if (!refs_seen[k].recent && int'(refs_seen[k].list) == l && int'(refs_seen[k].idx) == idx) begin
+        return k;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic int find_recent();
+    foreach (refs_seen[k]) begin
+      if (refs_seen[k].recent) begin
         return k;
       end
     end
@@ -288,7 +297,7 @@ module tb_picmgr;
         c.arg1 = 17'(a1);
         c.arg2 = 17'(a2);
         j.cmds[j.cmds.size() - 1].push_back(c);
-      end else if (key == "REF" || key == "RSP" || key == "OUT") begin
+      end else if (key == "REF" || key == "RECENT" || key == "RSP" || key == "OUT") begin
         j.exp_lines.push_back(line);
       end else if (key == "ANYERR") begin
         void'($sscanf(line, "%s %h", key, j.any_errs));
@@ -449,6 +458,18 @@ module tb_picmgr;
                                job, l, idx, r.valid, r.slot, $signed(r.poc), r.long_term, v, slot, poc, lt));
           end else begin
             tb_fail($sformatf("job %0d list%0d[%0d] missing", job, l, idx));
+          end
+        end else if (!hostile && key == "RECENT") begin
+          int v, slot;
+          void'($sscanf(exp_lines[line_idx], "%s %d %d", key, v, slot));
+          if (find_recent() >= 0) begin
+            ref_entry_t r;
+            r = refs_seen[find_recent()];
+            tb_check(r.valid == v[0] && (!v[0] || int'(r.slot) == slot),
+                     $sformatf("job %0d recent reference: valid %0d slot %0d, expected %0d %0d",
+                               job, r.valid, r.slot, v, slot));
+          end else begin
+            tb_fail($sformatf("job %0d recent reference missing", job));
           end
         end else if (key == "RSP") begin
           int slot, poc, f;

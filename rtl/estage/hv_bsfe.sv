@@ -117,8 +117,7 @@ module hv_bsfe
     T_IDLE,
     T_START,
     T_RESTORE_WAIT,
-    T_RESTORE_REQ,
-    T_RESTORE_DATA,
+    T_RESTORE,
     T_NAL,
     T_PARSE,
     T_STORE,
@@ -132,15 +131,11 @@ module hv_bsfe
     T_SP_NAL,
     T_SP_BYTES,
     T_SAVE_WAIT,
-    T_SAVE_REQ,
-    T_SAVE_DATA,
-    T_SAVE_RSP,
+    T_SAVE,
     T_END,
     T_END_WAIT,
     T_JOB_END
   } top_state_e;
-
-  localparam int unsigned SAVE_BEATS = 4;
 
   // Raw bytes a cycle through the emulation-prevention filter
   localparam int unsigned RAW_LANES  = 4;
@@ -169,13 +164,12 @@ module hv_bsfe
   logic [1:0]          nal_ref_idc_q;
   logic [15:0]         skipped_q;
   logic                load_started_q;
-  logic [1:0]          beat_q;
   save_mode_e          save_mode_q;
   slice_hdr_t          slice_q;
-  logic [SAVE_BEATS*AXI_DATA_W-1:0] save_bits_q;
-  logic [SAVE_BEATS*AXI_DATA_W-1:0] restore_bits;
   bsfe_save_t          save_rec;
   bsfe_save_t          restore_rec;
+  logic                restore_err;
+  logic                save_start;
 
   ctx_cfg_t            cfg;
   logic [AXI_ADDR_W-1:0] work_base;
@@ -340,9 +334,7 @@ module hv_bsfe
   // Skipped data is counted and saved at the raw byte position, so the
   // filter input stops while a switch point in skipped data is open
   assign freeze      = (state_q == T_SP_BYTES)
-                    || (save_mode_q == SAVE_SKIP && (state_q == T_SAVE_WAIT
-                        || state_q == T_SAVE_REQ || state_q == T_SAVE_DATA
-                        || state_q == T_SAVE_RSP));
+                    || (save_mode_q == SAVE_SKIP && (state_q == T_SAVE_WAIT || state_q == T_SAVE));
   hv_bsfe_br #(
     .LANES (RAW_LANES)
   ) u_br (
@@ -536,7 +528,7 @@ module hv_bsfe
   always_comb begin
     spt_wr_valid_o = spw_wr_valid;
     spt_wr_o       = spw_wr;
-    if (state_q == T_PM_WAIT && ref_valid_i && ref_i.valid) begin
+    if (state_q == T_PM_WAIT && ref_valid_i && ref_i.valid && !ref_i.recent) begin
       spt_wr_valid_o = 1'b1;
       spt_wr_o       = '0;
       spt_wr_o.entry = entry_q;
@@ -555,85 +547,30 @@ module hv_bsfe
   assign spt_free_tag_o   = entry_q;
 
   // ==========================================================================
-  // Slice header to the syntax decoder
+  // Slice header and picture manager request
   // ==========================================================================
 
-  always_comb begin
-    slice_o                      = '0;
-    slice_o.ctx                  = ctx_q;
-    slice_o.sp_tag               = entry_q;
-    slice_o.first_mb             = sh.first_mb;
-    slice_o.slice_type           = sh.slice_type;
-    slice_o.idr                  = (nal_type_q == NAL_IDR);
-    slice_o.nal_ref_idc          = nal_ref_idc_q;
-    slice_o.frame_num            = sh.frame_num;
-    slice_o.width_mbs            = {1'b0, act_sps.width_mbs_m1} + 1'b1;
-    slice_o.height_mbs           = MBY_W'(act_sps.height_mbs_m1) + 1'b1;
-    slice_o.cabac                = act_pps.cabac;
-    slice_o.cabac_init_idc       = sh.cabac_init_idc;
-    slice_o.slice_qp             = sh.slice_qp;
-    slice_o.chroma_qp_ofs        = act_pps.chroma_qp_ofs;
-    slice_o.chroma_qp_ofs2       = act_pps.chroma_qp_ofs2;
-    slice_o.t8x8_mode            = act_pps.t8x8_mode;
-    slice_o.constrained_intra    = act_pps.constrained_intra;
-    slice_o.direct_spatial       = sh.direct_spatial;
-    slice_o.direct_8x8_inference = act_sps.direct_8x8_inference;
-    slice_o.wp_mode              = WP_DEFAULT;
-    if (sh.slice_type == SLICE_P && act_pps.weighted_pred) begin
-      slice_o.wp_mode = WP_EXPLICIT;
-    end else if (sh.slice_type == SLICE_B && act_pps.weighted_bipred == 2'd1) begin
-      slice_o.wp_mode = WP_EXPLICIT;
-    end else if (sh.slice_type == SLICE_B && act_pps.weighted_bipred == 2'd2) begin
-      slice_o.wp_mode = WP_IMPLICIT;
-    end
-    slice_o.num_ref_l0           = sh.num_ref_l0;
-    slice_o.num_ref_l1           = sh.num_ref_l1;
-    slice_o.dbf_idc              = sh.dbf_idc;
-    slice_o.alpha_off            = sh.alpha_off;
-    slice_o.beta_off             = sh.beta_off;
-    slice_o.slice_id             = slice_count_q;
-    slice_o.cur_slot             = cur_slot_q;
-    slice_o.cur_poc              = cur_poc_q;
-  end
+  hv_bsfe_req u_req (
+    .sh_i          (sh),
+    .sps_i         (act_sps),
+    .pps_i         (act_pps),
+    .idr_i         (nal_type_q == NAL_IDR),
+    .nal_ref_idc_i (nal_ref_idc_q),
+    .ctx_i         (ctx_q),
+    .desc_i        (desc_q),
+    .slot_count_i  (cfg.slot_count),
+    .entry_i       (entry_q),
+    .slice_count_i (slice_count_q),
+    .cur_slot_i    (cur_slot_q),
+    .cur_poc_i     (cur_poc_q),
+    .pic_open_i    (pic_open_q),
+    .damaged_i     (stop_q || pic_damaged_q || ((errors_q & DAMAGE_ERRORS) != '0)),
+    .slice_start_i (state_q == T_PM),
+    .slice_o       (slice_o),
+    .pm_o          (pm_o)
+  );
 
   assign slice_valid_o = (state_q == T_HAND) && !abort;
-
-  // ==========================================================================
-  // Picture manager requests
-  // ==========================================================================
-
-  always_comb begin
-    pm_o                        = '0;
-    pm_o.first                  = !pic_open_q;
-    pm_o.eos                    = desc_q.eos;
-    pm_o.damaged                = stop_q || pic_damaged_q
-                               || ((errors_q & DAMAGE_ERRORS) != '0);
-    pm_o.slice.ctx              = ctx_q;
-    pm_o.slice.tag              = desc_q.tag;
-    pm_o.slice.idr              = (nal_type_q == NAL_IDR);
-    pm_o.slice.nal_ref_idc      = nal_ref_idc_q;
-    pm_o.slice.slice_type       = sh.slice_type;
-    pm_o.slice.frame_num        = sh.frame_num;
-    pm_o.slice.poc_lsb          = sh.poc_lsb;
-    pm_o.slice.delta_poc_bottom = sh.delta_poc_bottom;
-    pm_o.slice.delta_poc0       = sh.delta_poc0;
-    pm_o.slice.delta_poc1       = sh.delta_poc1;
-    pm_o.slice.num_ref_l0       = sh.num_ref_l0;
-    pm_o.slice.num_ref_l1       = sh.num_ref_l1;
-    pm_o.slice.no_output_prior  = sh.no_output_prior;
-    pm_o.slice.long_term_ref    = sh.long_term_ref;
-    pm_o.slice.adaptive_marking = sh.adaptive_marking;
-    pm_o.slice.slot_count       = cfg.slot_count;
-    pm_o.slice.sps              = act_sps;
-    pm_o.slice.sps_id           = act_pps.sps_id;
-    if (state_q == T_PM) begin
-      pm_o.kind = PM_SLICE;
-    end else if (pic_open_q) begin
-      pm_o.kind = PM_PIC_END;
-    end else begin
-      pm_o.kind = PM_FLUSH;
-    end
-  end
 
   assign pm_valid_o = (state_q == T_PM)
                    || (state_q == T_END && !halted_q && (pic_open_q || desc_q.eos));
@@ -678,39 +615,39 @@ module hv_bsfe
     end
   end
 
-  // The last beat is merged in as it arrives
-  always_comb begin
-    restore_bits = save_bits_q;
-    if (sv_rsp_valid_i) begin
-      restore_bits[AXI_DATA_W*beat_q +: AXI_DATA_W] = sv_rsp_i.data;
-    end
-  end
+  // A save starts once the position is known: a byte is buffered or the
+  // unit has ended
+  assign save_start = (state_q == T_SAVE_WAIT) && !abort && save_req_i
+                   && (save_mode_q != SAVE_SLICE || head_valid || past_end);
 
-  assign restore_rec = bsfe_save_t'(restore_bits[$bits(bsfe_save_t)-1:0]);
-
-  assign sv_req_valid_o = (state_q == T_RESTORE_REQ);
-  always_comb begin
-    sv_req_o      = '0;
-    sv_req_o.ctx  = ctx_q;
-    sv_req_o.win  = WIN_WORK;
-    sv_req_o.addr = work_base + AXI_ADDR_W'(WK_SAVE_E);
-    sv_req_o.len  = AXI_LEN_W'(SAVE_BEATS - 1);
-  end
-  assign sv_rsp_ready_o = (state_q == T_RESTORE_DATA);
-
-  assign sv_wreq_valid_o = (state_q == T_SAVE_REQ);
-  assign sv_wreq_o       = sv_req_o;
-  assign sv_wdat_valid_o = (state_q == T_SAVE_DATA);
-  always_comb begin
-    sv_wdat_o      = '0;
-    sv_wdat_o.data = save_bits_q[AXI_DATA_W*beat_q +: AXI_DATA_W];
-    sv_wdat_o.strb = '1;
-    sv_wdat_o.last = (beat_q == 2'(SAVE_BEATS - 1));
-  end
-  assign sv_wrsp_ready_o = (state_q == T_SAVE_RSP);
-
-  assign save_done_o    = (state_q == T_SAVE_RSP) && sv_wrsp_valid_i;
-  assign restore_done_o = (state_q == T_RESTORE_DATA) && sv_rsp_valid_i && sv_rsp_i.last;
+  hv_bsfe_save u_save (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .ctx_i           (ctx_q),
+    .work_base_i     (work_base),
+    .save_start_i    (save_start),
+    .save_rec_i      (save_rec),
+    .save_done_o     (save_done_o),
+    .restore_start_i ((state_q == T_RESTORE_WAIT) && restore_req_i),
+    .restore_done_o  (restore_done_o),
+    .restore_rec_o   (restore_rec),
+    .restore_err_o   (restore_err),
+    .req_valid_o     (sv_req_valid_o),
+    .req_ready_i     (sv_req_ready_i),
+    .req_o           (sv_req_o),
+    .rsp_valid_i     (sv_rsp_valid_i),
+    .rsp_ready_o     (sv_rsp_ready_o),
+    .rsp_i           (sv_rsp_i),
+    .wreq_valid_o    (sv_wreq_valid_o),
+    .wreq_ready_i    (sv_wreq_ready_i),
+    .wreq_o          (sv_wreq_o),
+    .wdat_valid_o    (sv_wdat_valid_o),
+    .wdat_ready_i    (sv_wdat_ready_i),
+    .wdat_o          (sv_wdat_o),
+    .wrsp_valid_i    (sv_wrsp_valid_i),
+    .wrsp_ready_o    (sv_wrsp_ready_o),
+    .wrsp_i          (sv_wrsp_i)
+  );
 
   // ==========================================================================
   // Restart of the byte path
@@ -764,8 +701,8 @@ module hv_bsfe
   assign job_end_o.halted = halted_q;
 
   logic unused_bsfe;
-  assign unused_bsfe = ^{sv_wrsp_i, sv_rsp_i.tag, job_i.job_seq, job_i.new_job,
-                        pm_rsp_i, ref_i, restore_bits, restore_rec, cfg, popped, head};
+  assign unused_bsfe = ^{job_i.job_seq, job_i.new_job, pm_rsp_i, ref_i, restore_rec, cfg,
+                        popped, head};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -787,10 +724,8 @@ module hv_bsfe
       nal_ref_idc_q  <= '0;
       skipped_q      <= '0;
       load_started_q <= 1'b0;
-      beat_q         <= '0;
       save_mode_q    <= SAVE_NAL;
       slice_q        <= '0;
-      save_bits_q    <= '0;
     end else begin
       if (stop_i && state_q != T_IDLE) begin
         stop_q <= 1'b1;
@@ -831,22 +766,12 @@ module hv_bsfe
         // Restore
         T_RESTORE_WAIT: begin
           if (restore_req_i) begin
-            beat_q  <= '0;
-            state_q <= T_RESTORE_REQ;
+            state_q <= T_RESTORE;
           end
         end
-        T_RESTORE_REQ: begin
-          if (sv_req_ready_i) begin
-            state_q <= T_RESTORE_DATA;
-          end
-        end
-        T_RESTORE_DATA: begin
-          if (sv_rsp_valid_i) begin
-            save_bits_q[AXI_DATA_W*beat_q +: AXI_DATA_W] <= sv_rsp_i.data;
-            beat_q <= beat_q + 2'd1;
-          end
+        T_RESTORE: begin
           if (restore_done_o) begin
-            errors_q      <= restore_rec.errors | (sv_rsp_i.err ? ERR_W'(1 << ERR_AXI) : '0);
+            errors_q      <= restore_rec.errors | (restore_err ? ERR_W'(1 << ERR_AXI) : '0);
             failed_q      <= restore_rec.failed;
             pic_open_q    <= restore_rec.pic_open;
             pic_damaged_q <= restore_rec.pic_damaged;
@@ -1006,30 +931,14 @@ module hv_bsfe
 
         // Save
         T_SAVE_WAIT: begin
-          // The position is known once a byte is buffered or the unit ended
           if (abort) begin
             state_q <= T_END;
-          end else if (save_req_i && (save_mode_q != SAVE_SLICE || head_valid || past_end)) begin
-            save_bits_q <= (SAVE_BEATS*AXI_DATA_W)'(save_rec);
-            beat_q      <= '0;
-            state_q     <= T_SAVE_REQ;
+          end else if (save_start) begin
+            state_q <= T_SAVE;
           end
         end
-        T_SAVE_REQ: begin
-          if (sv_wreq_ready_i) begin
-            state_q <= T_SAVE_DATA;
-          end
-        end
-        T_SAVE_DATA: begin
-          if (sv_wdat_ready_i) begin
-            beat_q <= beat_q + 2'd1;
-            if (beat_q == 2'(SAVE_BEATS - 1)) begin
-              state_q <= T_SAVE_RSP;
-            end
-          end
-        end
-        T_SAVE_RSP: begin
-          if (sv_wrsp_valid_i) begin
+        T_SAVE: begin
+          if (save_done_o) begin
             state_q <= T_IDLE;
           end
         end
@@ -1073,15 +982,11 @@ module hv_bsfe
   // ==========================================================================
 
   `HV_ASSERT_HANDSHAKE(a_bs_req, bs_req_valid_o, bs_req_ready_i, bs_req_o)
-  `HV_ASSERT_HANDSHAKE(a_sv_req, sv_req_valid_o, sv_req_ready_i, sv_req_o)
-  `HV_ASSERT_HANDSHAKE(a_sv_wreq, sv_wreq_valid_o, sv_wreq_ready_i, sv_wreq_o)
-  `HV_ASSERT_HANDSHAKE(a_sv_wdat, sv_wdat_valid_o, sv_wdat_ready_i, sv_wdat_o)
   `HV_ASSERT_HANDSHAKE(a_slice, slice_valid_o, slice_ready_i, slice_o)
   `HV_ASSERT_HANDSHAKE(a_pm, pm_valid_o, pm_ready_i, pm_o)
   `HV_ASSERT_HANDSHAKE(a_sp, sp_valid_o, sp_ack_i, sp_o)
   `HV_ASSERT_HANDSHAKE(a_job_end, job_end_valid_o, job_end_ready_i, job_end_o)
   `HV_ASSERT(a_take_in_data, !br_take_i || state_q == T_DATA)
-  `HV_ASSERT(a_save_fits, $bits(bsfe_save_t) <= SAVE_BEATS * AXI_DATA_W)
   `HV_ASSERT(a_sps_fits, $bits(sps_rec_t) <= 256)
   `HV_ASSERT(a_free_no_write, !(spt_free_valid_o && spw_wr_valid))
   `HV_ASSERT_KNOWN(a_state_known, state_q)

@@ -53,18 +53,7 @@ module hv_bsfe_parse_ps
     S_SPS_NON_REF, S_SPS_TOP_BOTTOM, S_SPS_CYCLE, S_SPS_CYCLE_OFS, S_SPS_CYCLE_WR,
     S_SPS_NUM_REF, S_SPS_GAPS, S_SPS_WIDTH, S_SPS_HEIGHT, S_SPS_FRAME_ONLY,
     S_SPS_MBAFF, S_SPS_D8X8, S_SPS_CROP, S_SPS_CROP_L, S_SPS_CROP_R,
-    S_SPS_CROP_T, S_SPS_CROP_B, S_SPS_VUI,
-    // Video usability information
-    S_VUI_AR, S_VUI_AR_IDC, S_VUI_SAR_W, S_VUI_SAR_H, S_VUI_OVERSCAN,
-    S_VUI_OVERSCAN_OK, S_VUI_SIGNAL, S_VUI_FORMAT, S_VUI_RANGE,
-    S_VUI_COLOUR, S_VUI_PRIMARIES, S_VUI_TRANSFER, S_VUI_MATRIX,
-    S_VUI_CHROMA_LOC, S_VUI_LOC_TOP, S_VUI_LOC_BOT, S_VUI_TIMING,
-    S_VUI_UNITS, S_VUI_SCALE, S_VUI_FIXED, S_VUI_NAL_HRD, S_VUI_VCL_HRD,
-    S_VUI_LOW_DELAY, S_VUI_PIC_STRUCT, S_VUI_RESTRICT, S_VUI_MV_BOUND,
-    S_VUI_BYTES, S_VUI_BITS, S_VUI_MV_H, S_VUI_MV_V, S_VUI_REORDER,
-    S_VUI_DPB,
-    // Hypothetical reference decoder parameters
-    S_HRD_CNT, S_HRD_SCALES, S_HRD_RATE, S_HRD_SIZE, S_HRD_CBR, S_HRD_TAIL,
+    S_SPS_CROP_T, S_SPS_CROP_B, S_SPS_VUI, S_SPS_VUI_WAIT,
     // Picture parameter set
     S_PPS_ID, S_PPS_SPS, S_PPS_CABAC, S_PPS_BOTTOM, S_PPS_GROUPS,
     S_PPS_REF_L0, S_PPS_REF_L1, S_PPS_WP, S_PPS_WBP, S_PPS_QP, S_PPS_QS,
@@ -87,9 +76,18 @@ module hv_bsfe_parse_ps
   logic [7:0]         profile_q;
 
   // Loop counters
-  logic [4:0]         hrd_count_q;
-  logic [4:0]         hrd_idx_q;
-  logic [1:0]         hrd_tail_q;
+  logic               vui_start_q;
+
+  // Video usability information
+  logic               vui_active;
+  logic               vui_done;
+  logic               vui_err;
+  el_kind_e           vui_kind;
+  logic [5:0]         vui_bits;
+  logic               vui_restriction;
+  logic [4:0]         vui_max_num_reorder;
+  logic [4:0]         vui_max_dec_buffering;
+  logic               vui_oversize;
   logic [7:0]         cycle_left_q;
   logic [7:0]         cycle_idx_q;
   logic [1:0]         cycle_byte_q;
@@ -100,8 +98,9 @@ module hv_bsfe_parse_ps
   logic [7:0]         sl_last_q;
   logic [7:0]         sl_next_q;
 
-  el_kind_e           el_kind;
-  logic [5:0]         el_bits;
+  el_kind_e           el_kind_q;
+  logic [5:0]         el_bits_q;
+  logic               active_q;
   logic               el_done;
   logic [31:0]        el_u;
   logic signed [31:0] el_s;
@@ -115,37 +114,22 @@ module hv_bsfe_parse_ps
   assign el_u     = el_u_i;
   assign el_s     = el_s_i;
   assign el_flag  = el_u_i[0];
-  assign el_trunc = el_trunc_i && (state_q != S_IDLE);
-  assign el_bad   = el_bad_i && (state_q != S_IDLE);
+  assign el_trunc = el_trunc_i && active_q;
+  assign el_bad   = el_bad_i && active_q;
 
   // ==========================================================================
   // Element of each state
   // ==========================================================================
 
-  always_comb begin
-    el_kind = EL_NONE;
-    el_bits = '0;
-    unique case (state_q)
-      S_SPS_PROFILE, S_SPS_CONSTR, S_SPS_LEVEL, S_VUI_AR_IDC, S_VUI_PRIMARIES,
-      S_VUI_TRANSFER, S_VUI_MATRIX, S_HRD_SCALES: begin
+  // The element request is registered from the next state, so the state
+  // decode stays off the path through the bit reader into the parsers
+  function automatic logic [7:0] element_of(input state_e state);
+    el_kind_e   el_kind;
+    logic [5:0] el_bits;
+    unique case (state)
+      S_SPS_PROFILE, S_SPS_CONSTR, S_SPS_LEVEL: begin
         el_kind = EL_U;
         el_bits = 6'd8;
-      end
-      S_VUI_SAR_W, S_VUI_SAR_H: begin
-        el_kind = EL_U;
-        el_bits = 6'd16;
-      end
-      S_VUI_UNITS, S_VUI_SCALE: begin
-        el_kind = EL_U;
-        el_bits = 6'd32;
-      end
-      S_VUI_FORMAT: begin
-        el_kind = EL_U;
-        el_bits = 6'd3;
-      end
-      S_HRD_TAIL: begin
-        el_kind = EL_U;
-        el_bits = 6'd5;
       end
       S_PPS_WBP: begin
         el_kind = EL_U;
@@ -153,10 +137,7 @@ module hv_bsfe_parse_ps
       end
       S_SPS_BYPASS, S_SPS_SCALING, S_SPS_POC_ZERO, S_SPS_GAPS,
       S_SPS_FRAME_ONLY, S_SPS_MBAFF, S_SPS_D8X8, S_SPS_CROP, S_SPS_VUI,
-      S_VUI_AR, S_VUI_OVERSCAN, S_VUI_OVERSCAN_OK, S_VUI_SIGNAL, S_VUI_RANGE,
-      S_VUI_COLOUR, S_VUI_CHROMA_LOC, S_VUI_TIMING, S_VUI_FIXED,
-      S_VUI_NAL_HRD, S_VUI_VCL_HRD, S_VUI_PIC_STRUCT,
-      S_VUI_RESTRICT, S_VUI_MV_BOUND, S_HRD_CBR, S_PPS_CABAC, S_PPS_BOTTOM,
+      S_PPS_CABAC, S_PPS_BOTTOM,
       S_PPS_WP, S_PPS_DBF, S_PPS_CIP, S_PPS_RPC, S_PPS_T8X8, S_PPS_SCALING,
       S_SL_FLAG: begin
         el_kind = EL_U;
@@ -166,21 +147,41 @@ module hv_bsfe_parse_ps
       S_PPS_CQO, S_PPS_CQO2, S_SL_DELTA: begin
         el_kind = EL_SE;
       end
-      S_IDLE, S_PPS_MORE, S_SL_FILL, S_SPS_CYCLE_WR, S_DONE: begin
+      S_IDLE, S_PPS_MORE, S_SL_FILL, S_SPS_CYCLE_WR, S_SPS_VUI_WAIT, S_DONE: begin
         el_kind = EL_NONE;
-      end
-      S_VUI_LOW_DELAY: begin
-        el_kind = (hrd_tail_q != 2'b00) ? EL_U : EL_NONE;
-        el_bits = 6'd1;
       end
       default: begin
         el_kind = EL_UE;
       end
     endcase
-  end
+    return {el_kind, el_bits};
+  endfunction
 
-  assign el_kind_o = el_kind;
-  assign el_bits_o = el_bits;
+
+  assign el_kind_o = vui_active ? vui_kind : el_kind_q;
+  assign el_bits_o = vui_active ? vui_bits : el_bits_q;
+
+  // ==========================================================================
+  // Video usability information
+  // ==========================================================================
+
+  hv_bsfe_parse_vui u_vui (
+    .clk_i               (clk_i),
+    .rst_ni              (rst_ni),
+    .go_i                (vui_start_q),
+    .abort_i             (abort_i || el_trunc || el_bad),
+    .active_o            (vui_active),
+    .done_o              (vui_done),
+    .err_o               (vui_err),
+    .el_kind_o           (vui_kind),
+    .el_bits_o           (vui_bits),
+    .el_done_i           (el_done),
+    .el_u_i              (el_u),
+    .restriction_o       (vui_restriction),
+    .max_num_reorder_o   (vui_max_num_reorder),
+    .max_dec_buffering_o (vui_max_dec_buffering),
+    .oversize_o          (vui_oversize)
+  );
 
   // ==========================================================================
   // Syntax
@@ -210,9 +211,7 @@ module hv_bsfe_parse_ps
       pps_q         <= '0;
       pps_id_q      <= '0;
       profile_q     <= '0;
-      hrd_count_q   <= '0;
-      hrd_idx_q     <= '0;
-      hrd_tail_q    <= '0;
+      vui_start_q   <= 1'b0;
       cycle_left_q  <= '0;
       cycle_idx_q   <= '0;
       cycle_byte_q  <= '0;
@@ -222,37 +221,44 @@ module hv_bsfe_parse_ps
       sl_pos_q      <= '0;
       sl_last_q     <= '0;
       sl_next_q     <= '0;
+      el_kind_q     <= EL_NONE;
+      el_bits_q     <= '0;
+      active_q      <= 1'b0;
     end else begin
-      done_q <= 1'b0;
+      state_e     state_d;
+      logic [7:0] element;
+      state_d = state_q;
+
+      done_q      <= 1'b0;
+      vui_start_q <= 1'b0;
 
       if (abort_i) begin
-        state_q <= S_IDLE;
+        state_d = S_IDLE;
       end else if (go_i) begin
         err_q      <= '0;
         nal_type_q <= nal_type_i;
-        hrd_tail_q <= '0;
         if (nal_type_i == NAL_SPS) begin
           sps_q       <= '0;
           sps_q.valid <= 1'b1;
-          state_q     <= S_SPS_PROFILE;
+          state_d      = S_SPS_PROFILE;
         end else begin
           pps_q       <= '0;
           pps_q.valid <= 1'b1;
-          state_q     <= S_PPS_ID;
+          state_d      = S_PPS_ID;
         end
       end else if (el_trunc || el_bad) begin
         err_q[el_trunc ? ERR_TRUNCATED : ERR_SYNTAX] <= 1'b1;
         err_q[ERR_HEADER] <= 1'b1;
-        state_q <= S_DONE;
-      end else if (el_done || el_kind == EL_NONE) begin
+        state_d = S_DONE;
+      end else if (el_done || el_kind_q == EL_NONE) begin
         unique case (state_q)
           S_IDLE: begin
-            state_q <= S_IDLE;
+            state_d = S_IDLE;
           end
           S_DONE: begin
             if (!done_q) begin
               done_q  <= 1'b1;
-              state_q <= S_IDLE;
+              state_d = S_IDLE;
             end
           end
 
@@ -263,36 +269,36 @@ module hv_bsfe_parse_ps
           S_SPS_PROFILE: begin
             profile_q         <= el_u[7:0];
             sps_q.profile_idc <= el_u[7:0];
-            state_q           <= S_SPS_CONSTR;
+            state_d            = S_SPS_CONSTR;
           end
           S_SPS_CONSTR: begin
             sps_q.constraint3 <= el_u[4];
-            state_q           <= S_SPS_LEVEL;
+            state_d            = S_SPS_LEVEL;
           end
           S_SPS_LEVEL: begin
             sps_q.level_idc <= el_u[7:0];
-            state_q         <= S_SPS_ID;
+            state_d          = S_SPS_ID;
           end
           S_SPS_ID: begin
             sps_id_q <= el_u[4:0];
             if (el_u > 32'd31) begin
               err_q[ERR_HEADER] <= 1'b1;
-              state_q           <= S_DONE;
+              state_d            = S_DONE;
             end else begin
-              state_q <= high_profile(profile_q) ? S_SPS_CHROMA : S_SPS_FRAME_NUM;
+              state_d = high_profile(profile_q) ? S_SPS_CHROMA : S_SPS_FRAME_NUM;
             end
           end
           S_SPS_CHROMA, S_SPS_DEPTH_Y, S_SPS_DEPTH_C, S_SPS_BYPASS: begin
             // Only 8-bit 4:2:0 without transform bypass is decoded
             if ((state_q == S_SPS_CHROMA) ? (el_u != 32'd1) : (el_u != 32'd0)) begin
               err_q[ERR_HEADER] <= 1'b1;
-              state_q           <= S_DONE;
+              state_d            = S_DONE;
             end else begin
               unique case (state_q)
-                S_SPS_CHROMA:  state_q <= S_SPS_DEPTH_Y;
-                S_SPS_DEPTH_Y: state_q <= S_SPS_DEPTH_C;
-                S_SPS_DEPTH_C: state_q <= S_SPS_BYPASS;
-                default:       state_q <= S_SPS_SCALING;
+                S_SPS_CHROMA:  state_d = S_SPS_DEPTH_Y;
+                S_SPS_DEPTH_Y: state_d = S_SPS_DEPTH_C;
+                S_SPS_DEPTH_C: state_d = S_SPS_BYPASS;
+                default:       state_d = S_SPS_SCALING;
               endcase
             end
           end
@@ -301,50 +307,50 @@ module hv_bsfe_parse_ps
             sl_list_q             <= '0;
             sl_lists_q            <= 3'd7;
             sl_return_q           <= S_SPS_FRAME_NUM;
-            state_q               <= el_flag ? S_SL_FLAG : S_SPS_FRAME_NUM;
+            state_d                = el_flag ? S_SL_FLAG : S_SPS_FRAME_NUM;
           end
           S_SPS_FRAME_NUM: begin
             sps_q.log2_max_frame_num <= 5'(el_u + 32'd4);
             if (el_u > 32'd12) begin
               err_q[ERR_HEADER] <= 1'b1;
-              state_q           <= S_DONE;
+              state_d            = S_DONE;
             end else begin
-              state_q <= S_SPS_POC_TYPE;
+              state_d = S_SPS_POC_TYPE;
             end
           end
           S_SPS_POC_TYPE: begin
             sps_q.poc_type <= el_u[1:0];
             if (el_u > 32'd2) begin
               err_q[ERR_HEADER] <= 1'b1;
-              state_q           <= S_DONE;
+              state_d            = S_DONE;
             end else if (el_u == 32'd0) begin
-              state_q <= S_SPS_POC_LSB;
+              state_d = S_SPS_POC_LSB;
             end else if (el_u == 32'd1) begin
-              state_q <= S_SPS_POC_ZERO;
+              state_d = S_SPS_POC_ZERO;
             end else begin
-              state_q <= S_SPS_NUM_REF;
+              state_d = S_SPS_NUM_REF;
             end
           end
           S_SPS_POC_LSB: begin
             sps_q.log2_max_poc_lsb <= 5'(el_u + 32'd4);
             if (el_u > 32'd12) begin
               err_q[ERR_HEADER] <= 1'b1;
-              state_q           <= S_DONE;
+              state_d            = S_DONE;
             end else begin
-              state_q <= S_SPS_NUM_REF;
+              state_d = S_SPS_NUM_REF;
             end
           end
           S_SPS_POC_ZERO: begin
             sps_q.delta_poc_zero <= el_flag;
-            state_q              <= S_SPS_NON_REF;
+            state_d               = S_SPS_NON_REF;
           end
           S_SPS_NON_REF: begin
             sps_q.offset_non_ref <= el_s;
-            state_q              <= S_SPS_TOP_BOTTOM;
+            state_d               = S_SPS_TOP_BOTTOM;
           end
           S_SPS_TOP_BOTTOM: begin
             sps_q.offset_top_bottom <= el_s;
-            state_q                 <= S_SPS_CYCLE;
+            state_d                  = S_SPS_CYCLE;
           end
           S_SPS_CYCLE: begin
             // A cycle table longer than one entry shares the scaling-list beats
@@ -355,12 +361,12 @@ module hv_bsfe_parse_ps
             sps_q.poc_cycle_len <= el_u[7:0];
             if (el_u > 32'd255) begin
               err_q[ERR_HEADER] <= 1'b1;
-              state_q           <= S_DONE;
+              state_d            = S_DONE;
             end else begin
               if (el_u > 32'(CYCLE_MAX) || (el_u > 32'd1 && sps_q.scaling_present)) begin
                 sps_q.oversize <= 1'b1;
               end
-              state_q <= (el_u == 32'd0) ? S_SPS_NUM_REF : S_SPS_CYCLE_OFS;
+              state_d = (el_u == 32'd0) ? S_SPS_NUM_REF : S_SPS_CYCLE_OFS;
             end
           end
           S_SPS_CYCLE_OFS: begin
@@ -368,9 +374,9 @@ module hv_bsfe_parse_ps
             sps_q.cycle_sum <= cycle_sum_q + el_s;
             cycle_left_q    <= cycle_left_q - 8'd1;
             if (sps_q.poc_cycle_len > 8'd1 && !sps_q.oversize) begin
-              state_q <= S_SPS_CYCLE_WR;
+              state_d = S_SPS_CYCLE_WR;
             end else begin
-              state_q <= (cycle_left_q == 8'd1) ? S_SPS_NUM_REF : S_SPS_CYCLE_OFS;
+              state_d = (cycle_left_q == 8'd1) ? S_SPS_NUM_REF : S_SPS_CYCLE_OFS;
             end
           end
           S_SPS_CYCLE_WR: begin
@@ -378,7 +384,7 @@ module hv_bsfe_parse_ps
             cycle_byte_q <= cycle_byte_q + 2'd1;
             if (cycle_byte_q == 2'd3) begin
               cycle_idx_q <= cycle_idx_q + 8'd1;
-              state_q     <= (cycle_left_q == 8'd0) ? S_SPS_NUM_REF : S_SPS_CYCLE_OFS;
+              state_d      = (cycle_left_q == 8'd0) ? S_SPS_NUM_REF : S_SPS_CYCLE_OFS;
             end
           end
           S_SPS_NUM_REF: begin
@@ -387,11 +393,11 @@ module hv_bsfe_parse_ps
               sps_q.oversize           <= 1'b1;
               sps_q.max_num_ref_frames <= 5'd16;
             end
-            state_q <= S_SPS_GAPS;
+            state_d = S_SPS_GAPS;
           end
           S_SPS_GAPS: begin
             sps_q.gaps_allowed <= el_flag;
-            state_q            <= S_SPS_WIDTH;
+            state_d             = S_SPS_WIDTH;
           end
           S_SPS_WIDTH, S_SPS_HEIGHT: begin
             if (el_u > 32'd255) begin
@@ -399,149 +405,72 @@ module hv_bsfe_parse_ps
             end
             if (state_q == S_SPS_WIDTH) begin
               sps_q.width_mbs_m1 <= el_u[7:0];
-              state_q            <= S_SPS_HEIGHT;
+              state_d             = S_SPS_HEIGHT;
             end else begin
               sps_q.height_mbs_m1 <= el_u[7:0];
-              state_q             <= S_SPS_FRAME_ONLY;
+              state_d              = S_SPS_FRAME_ONLY;
             end
           end
           S_SPS_FRAME_ONLY: begin
             sps_q.frame_mbs_only <= el_flag;
-            state_q <= el_flag ? S_SPS_D8X8 : S_SPS_MBAFF;
+            state_d = el_flag ? S_SPS_D8X8 : S_SPS_MBAFF;
           end
           S_SPS_MBAFF: begin
             // Field coding is not decoded; frame pictures of such a stream are
             if (el_flag) begin
               err_q[ERR_HEADER] <= 1'b1;
-              state_q           <= S_DONE;
+              state_d            = S_DONE;
             end else begin
-              state_q <= S_SPS_D8X8;
+              state_d = S_SPS_D8X8;
             end
           end
           S_SPS_D8X8: begin
             sps_q.direct_8x8_inference <= el_flag;
-            state_q                    <= S_SPS_CROP;
+            state_d                     = S_SPS_CROP;
           end
           S_SPS_CROP: begin
             sps_q.crop <= el_flag;
-            state_q    <= el_flag ? S_SPS_CROP_L : S_SPS_VUI;
+            state_d     = el_flag ? S_SPS_CROP_L : S_SPS_VUI;
           end
           S_SPS_CROP_L, S_SPS_CROP_R, S_SPS_CROP_T, S_SPS_CROP_B: begin
             if (el_u > 32'd2047) begin
               err_q[ERR_HEADER] <= 1'b1;
-              state_q           <= S_DONE;
+              state_d            = S_DONE;
             end else begin
               unique case (state_q)
                 S_SPS_CROP_L: begin
                   sps_q.crop_left <= el_u[10:0];
-                  state_q         <= S_SPS_CROP_R;
+                  state_d          = S_SPS_CROP_R;
                 end
                 S_SPS_CROP_R: begin
                   sps_q.crop_right <= el_u[10:0];
-                  state_q          <= S_SPS_CROP_T;
+                  state_d           = S_SPS_CROP_T;
                 end
                 S_SPS_CROP_T: begin
                   sps_q.crop_top <= el_u[10:0];
-                  state_q        <= S_SPS_CROP_B;
+                  state_d         = S_SPS_CROP_B;
                 end
                 default: begin
                   sps_q.crop_bottom <= el_u[10:0];
-                  state_q           <= S_SPS_VUI;
+                  state_d            = S_SPS_VUI;
                 end
               endcase
             end
           end
           S_SPS_VUI: begin
-            state_q <= el_flag ? S_VUI_AR : S_DONE;
+            vui_start_q <= el_flag;
+            state_d      = el_flag ? S_SPS_VUI_WAIT : S_DONE;
           end
-
-          // ==================================================================
-          // Video usability information
-          // ==================================================================
-
-          S_VUI_AR:          state_q <= el_flag ? S_VUI_AR_IDC : S_VUI_OVERSCAN;
-          S_VUI_AR_IDC:      state_q <= (el_u[7:0] == 8'd255) ? S_VUI_SAR_W : S_VUI_OVERSCAN;
-          S_VUI_SAR_W:       state_q <= S_VUI_SAR_H;
-          S_VUI_SAR_H:       state_q <= S_VUI_OVERSCAN;
-          S_VUI_OVERSCAN:    state_q <= el_flag ? S_VUI_OVERSCAN_OK : S_VUI_SIGNAL;
-          S_VUI_OVERSCAN_OK: state_q <= S_VUI_SIGNAL;
-          S_VUI_SIGNAL:      state_q <= el_flag ? S_VUI_FORMAT : S_VUI_CHROMA_LOC;
-          S_VUI_FORMAT:      state_q <= S_VUI_RANGE;
-          S_VUI_RANGE:       state_q <= S_VUI_COLOUR;
-          S_VUI_COLOUR:      state_q <= el_flag ? S_VUI_PRIMARIES : S_VUI_CHROMA_LOC;
-          S_VUI_PRIMARIES:   state_q <= S_VUI_TRANSFER;
-          S_VUI_TRANSFER:    state_q <= S_VUI_MATRIX;
-          S_VUI_MATRIX:      state_q <= S_VUI_CHROMA_LOC;
-          S_VUI_CHROMA_LOC:  state_q <= el_flag ? S_VUI_LOC_TOP : S_VUI_TIMING;
-          S_VUI_LOC_TOP:     state_q <= S_VUI_LOC_BOT;
-          S_VUI_LOC_BOT:     state_q <= S_VUI_TIMING;
-          S_VUI_TIMING:      state_q <= el_flag ? S_VUI_UNITS : S_VUI_NAL_HRD;
-          S_VUI_UNITS:       state_q <= S_VUI_SCALE;
-          S_VUI_SCALE:       state_q <= S_VUI_FIXED;
-          S_VUI_FIXED:       state_q <= S_VUI_NAL_HRD;
-          S_VUI_NAL_HRD, S_VUI_VCL_HRD: begin
-            hrd_tail_q <= {hrd_tail_q[0], el_flag};
-            if (el_flag) begin
-              sl_return_q <= (state_q == S_VUI_NAL_HRD) ? S_VUI_VCL_HRD : S_VUI_LOW_DELAY;
-              state_q     <= S_HRD_CNT;
-            end else begin
-              state_q <= (state_q == S_VUI_NAL_HRD) ? S_VUI_VCL_HRD : S_VUI_LOW_DELAY;
-            end
-          end
-          S_VUI_LOW_DELAY:   state_q <= S_VUI_PIC_STRUCT;
-          S_VUI_PIC_STRUCT:  state_q <= S_VUI_RESTRICT;
-          S_VUI_RESTRICT: begin
-            sps_q.restriction <= el_flag;
-            state_q           <= el_flag ? S_VUI_MV_BOUND : S_DONE;
-          end
-          S_VUI_MV_BOUND:    state_q <= S_VUI_BYTES;
-          S_VUI_BYTES:       state_q <= S_VUI_BITS;
-          S_VUI_BITS:        state_q <= S_VUI_MV_H;
-          S_VUI_MV_H:        state_q <= S_VUI_MV_V;
-          S_VUI_MV_V:        state_q <= S_VUI_REORDER;
-          S_VUI_REORDER: begin
-            sps_q.max_num_reorder <= (el_u > 32'd16) ? 5'd16 : el_u[4:0];
-            state_q               <= S_VUI_DPB;
-          end
-          S_VUI_DPB: begin
-            sps_q.max_dec_buffering <= (el_u > 32'd16) ? 5'd16 : el_u[4:0];
-            if (el_u > 32'd16) begin
-              sps_q.oversize <= 1'b1;
-            end
-            state_q <= S_DONE;
-          end
-
-          // ==================================================================
-          // Hypothetical reference decoder parameters
-          // ==================================================================
-
-          S_HRD_CNT: begin
-            hrd_count_q <= el_u[4:0];
-            hrd_idx_q   <= '0;
-            if (el_u > 32'd31) begin
-              err_q[ERR_HEADER] <= 1'b1;
-              state_q           <= S_DONE;
-            end else begin
-              state_q <= S_HRD_SCALES;
-            end
-          end
-          S_HRD_SCALES: state_q <= S_HRD_RATE;
-          S_HRD_RATE:   state_q <= S_HRD_SIZE;
-          S_HRD_SIZE:   state_q <= S_HRD_CBR;
-          S_HRD_CBR: begin
-            hrd_idx_q <= hrd_idx_q + 5'd1;
-            if (hrd_idx_q == hrd_count_q) begin
-              hrd_count_q <= 5'd3;
-              hrd_idx_q   <= '0;
-              state_q     <= S_HRD_TAIL;
-            end else begin
-              state_q <= S_HRD_RATE;
-            end
-          end
-          S_HRD_TAIL: begin
-            hrd_idx_q <= hrd_idx_q + 5'd1;
-            if (hrd_idx_q == hrd_count_q) begin
-              state_q <= sl_return_q;
+          S_SPS_VUI_WAIT: begin
+            if (vui_done) begin
+              sps_q.restriction       <= vui_restriction;
+              sps_q.max_num_reorder   <= vui_max_num_reorder;
+              sps_q.max_dec_buffering <= vui_max_dec_buffering;
+              sps_q.oversize          <= sps_q.oversize || vui_oversize;
+              if (vui_err) begin
+                err_q[ERR_HEADER] <= 1'b1;
+              end
+              state_d = S_DONE;
             end
           end
 
@@ -553,114 +482,114 @@ module hv_bsfe_parse_ps
             pps_id_q <= el_u[7:0];
             if (el_u > 32'd255) begin
               err_q[ERR_HEADER] <= 1'b1;
-              state_q           <= S_DONE;
+              state_d            = S_DONE;
             end else begin
-              state_q <= S_PPS_SPS;
+              state_d = S_PPS_SPS;
             end
           end
           S_PPS_SPS: begin
             pps_q.sps_id <= el_u[4:0];
             if (el_u > 32'd31) begin
               err_q[ERR_HEADER] <= 1'b1;
-              state_q           <= S_DONE;
+              state_d            = S_DONE;
             end else begin
-              state_q <= S_PPS_CABAC;
+              state_d = S_PPS_CABAC;
             end
           end
           S_PPS_CABAC: begin
             pps_q.cabac <= el_flag;
-            state_q     <= S_PPS_BOTTOM;
+            state_d      = S_PPS_BOTTOM;
           end
           S_PPS_BOTTOM: begin
             pps_q.bottom_poc_present <= el_flag;
-            state_q                  <= S_PPS_GROUPS;
+            state_d                   = S_PPS_GROUPS;
           end
           S_PPS_GROUPS: begin
             // Slice groups are outside High Profile
             if (el_u != 32'd0) begin
               err_q[ERR_HEADER] <= 1'b1;
-              state_q           <= S_DONE;
+              state_d            = S_DONE;
             end else begin
-              state_q <= S_PPS_REF_L0;
+              state_d = S_PPS_REF_L0;
             end
           end
           S_PPS_REF_L0, S_PPS_REF_L1: begin
             if (el_u > 32'd31) begin
               err_q[ERR_HEADER] <= 1'b1;
-              state_q           <= S_DONE;
+              state_d            = S_DONE;
             end else if (state_q == S_PPS_REF_L0) begin
               pps_q.num_ref_l0_m1 <= el_u[4:0];
-              state_q             <= S_PPS_REF_L1;
+              state_d              = S_PPS_REF_L1;
             end else begin
               pps_q.num_ref_l1_m1 <= el_u[4:0];
-              state_q             <= S_PPS_WP;
+              state_d              = S_PPS_WP;
             end
           end
           S_PPS_WP: begin
             pps_q.weighted_pred <= el_flag;
-            state_q             <= S_PPS_WBP;
+            state_d              = S_PPS_WBP;
           end
           S_PPS_WBP: begin
             pps_q.weighted_bipred <= el_u[1:0];
             if (el_u[1:0] == 2'd3) begin
               err_q[ERR_HEADER] <= 1'b1;
-              state_q           <= S_DONE;
+              state_d            = S_DONE;
             end else begin
-              state_q <= S_PPS_QP;
+              state_d = S_PPS_QP;
             end
           end
           S_PPS_QP: begin
             pps_q.init_qp_m26 <= el_s[5:0];
             if (el_s < -32'sd26 || el_s > 32'sd25) begin
               err_q[ERR_HEADER] <= 1'b1;
-              state_q           <= S_DONE;
+              state_d            = S_DONE;
             end else begin
-              state_q <= S_PPS_QS;
+              state_d = S_PPS_QS;
             end
           end
           S_PPS_QS: begin
-            state_q <= S_PPS_CQO;
+            state_d = S_PPS_CQO;
           end
           S_PPS_CQO, S_PPS_CQO2: begin
             if (el_s < -32'sd12 || el_s > 32'sd12) begin
               err_q[ERR_HEADER] <= 1'b1;
-              state_q           <= S_DONE;
+              state_d            = S_DONE;
             end else if (state_q == S_PPS_CQO) begin
               pps_q.chroma_qp_ofs  <= el_s[4:0];
               pps_q.chroma_qp_ofs2 <= el_s[4:0];
-              state_q              <= S_PPS_DBF;
+              state_d               = S_PPS_DBF;
             end else begin
               pps_q.chroma_qp_ofs2 <= el_s[4:0];
-              state_q              <= S_DONE;
+              state_d               = S_DONE;
             end
           end
           S_PPS_DBF: begin
             pps_q.dbf_control <= el_flag;
-            state_q           <= S_PPS_CIP;
+            state_d            = S_PPS_CIP;
           end
           S_PPS_CIP: begin
             pps_q.constrained_intra <= el_flag;
-            state_q                 <= S_PPS_RPC;
+            state_d                  = S_PPS_RPC;
           end
           S_PPS_RPC: begin
             pps_q.redundant_pic_cnt <= el_flag;
-            state_q                 <= S_PPS_MORE;
+            state_d                  = S_PPS_MORE;
           end
           S_PPS_MORE: begin
             if (view_valid_i) begin
-              state_q <= more_data_i ? S_PPS_T8X8 : S_DONE;
+              state_d = more_data_i ? S_PPS_T8X8 : S_DONE;
             end
           end
           S_PPS_T8X8: begin
             pps_q.t8x8_mode <= el_flag;
-            state_q         <= S_PPS_SCALING;
+            state_d          = S_PPS_SCALING;
           end
           S_PPS_SCALING: begin
             pps_q.scaling_present <= el_flag;
             sl_list_q             <= '0;
             sl_lists_q            <= pps_q.t8x8_mode ? 3'd7 : 3'd5;
             sl_return_q           <= S_PPS_CQO2;
-            state_q               <= el_flag ? S_SL_FLAG : S_PPS_CQO2;
+            state_d                = el_flag ? S_SL_FLAG : S_PPS_CQO2;
           end
 
           // ==================================================================
@@ -672,7 +601,7 @@ module hv_bsfe_parse_ps
             sl_last_q <= 8'd8;
             sl_next_q <= 8'd8;
             if (el_flag) begin
-              state_q <= S_SL_DELTA;
+              state_d = S_SL_DELTA;
             end else begin
               if (nal_type_q == NAL_SPS) begin
                 sps_q.scaling[sl_list_q] <= SL_FALLBACK;
@@ -680,16 +609,16 @@ module hv_bsfe_parse_ps
                 pps_q.scaling[sl_list_q] <= SL_FALLBACK;
               end
               sl_list_q <= sl_list_q + 3'd1;
-              state_q   <= (sl_list_q == sl_lists_q) ? sl_return_q : S_SL_FLAG;
+              state_d    = (sl_list_q == sl_lists_q) ? sl_return_q : S_SL_FLAG;
             end
           end
           S_SL_DELTA: begin
             if (el_s < -32'sd128 || el_s > 32'sd127) begin
               err_q[ERR_HEADER] <= 1'b1;
-              state_q           <= S_DONE;
+              state_d            = S_DONE;
             end else begin
               sl_next_q <= sl_last_q + el_s[7:0];
-              state_q   <= S_SL_FILL;
+              state_d    = S_SL_FILL;
             end
           end
           S_SL_FILL: begin
@@ -705,17 +634,24 @@ module hv_bsfe_parse_ps
             if (sl_pos_q == ((sl_list_q < 3'd6) ? 7'd15 : 7'd63)
                 || (sl_pos_q == '0 && sl_next_q == 8'd0)) begin
               sl_list_q <= sl_list_q + 3'd1;
-              state_q   <= (sl_list_q == sl_lists_q) ? sl_return_q : S_SL_FLAG;
+              state_d    = (sl_list_q == sl_lists_q) ? sl_return_q : S_SL_FLAG;
             end else begin
-              state_q <= (sl_next_q == 8'd0) ? S_SL_FILL : S_SL_DELTA;
+              state_d = (sl_next_q == 8'd0) ? S_SL_FILL : S_SL_DELTA;
             end
           end
 
           default: begin
-            state_q <= S_DONE;
+            state_d = S_DONE;
           end
         endcase
       end
+
+      element = element_of(state_d);
+
+      state_q   <= state_d;
+      el_kind_q <= el_kind_e'(element[7:6]);
+      el_bits_q <= element[5:0];
+      active_q  <= (state_d != S_IDLE);
     end
   end
 
@@ -723,7 +659,7 @@ module hv_bsfe_parse_ps
   // Outputs
   // ==========================================================================
 
-  assign active_o   = (state_q != S_IDLE);
+  assign active_o   = active_q;
   assign done_o     = done_q;
   assign err_o      = err_q;
   assign sps_o      = sps_q;

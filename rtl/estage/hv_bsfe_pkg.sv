@@ -285,6 +285,17 @@ package hv_bsfe_pkg;
   localparam int unsigned PIC_BEATS    = 8;
   localparam int unsigned GAP_MAX      = 32;
 
+  // Scan of the DPB table, one entry a cycle
+  typedef enum logic [2:0] {
+    SCAN_BUMP,
+    SCAN_SLIDE,
+    SCAN_SHORT,
+    SCAN_LONG,
+    SCAN_BEFORE,
+    SCAN_AFTER,
+    SCAN_RECENT
+  } scan_mode_e;
+
   typedef enum logic [1:0] {
     MARK_UNUSED = 2'd0,
     MARK_SHORT  = 2'd1,
@@ -303,6 +314,9 @@ package hv_bsfe_pkg;
     logic               nonexisting;
     logic               damaged;
     logic [31:0]        tag;
+    // Stores since this one, saturating, so the newest reference has the
+    // smallest age
+    logic [15:0]        age;
   } dpb_ent_t;
 
   // Decoding state of a context and its picture in progress
@@ -317,6 +331,8 @@ package hv_bsfe_pkg;
     logic [3:0]         max_long_idx;
     logic               last_ref_valid;
     logic [SLOT_W-1:0]  last_ref_slot;
+    logic               recent_valid;
+    logic [SLOT_W-1:0]  recent_slot;
     logic [4:0]         dpb_size;
     logic [12:0]        crop_x;
     logic [12:0]        crop_y;

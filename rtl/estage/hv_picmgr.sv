@@ -77,11 +77,14 @@ module hv_picmgr
     M_GAP_SLIDE,
     M_GAP_STORE,
     M_POC,
+    M_FIND_RECENT,
     M_ALLOC,
     M_LIST_START,
     M_LIST,
     M_CMD,
+    M_CMD_WAIT,
     M_EMIT,
+    M_RECENT,
     M_MARK,
     M_MMCO,
     M_SLIDE,
@@ -98,16 +101,6 @@ module hv_picmgr
     M_STORE_RSP,
     M_RSP
   } pm_state_e;
-
-  // Scan of the table, one entry a cycle
-  typedef enum logic [2:0] {
-    SCAN_BUMP,
-    SCAN_SLIDE,
-    SCAN_SHORT,
-    SCAN_LONG,
-    SCAN_BEFORE,
-    SCAN_AFTER
-  } scan_mode_e;
 
   localparam int unsigned IMG_BEATS  = DPB_ENTRIES + PIC_BEATS;
   localparam logic [15:0] STATE_MARK = 16'h4450;
@@ -135,10 +128,8 @@ module hv_picmgr
   logic               best_valid_q;
   logic [ENT_W-1:0]   best_q;
   logic signed [32:0] best_key_q;
-  logic               scan_pred;
   logic signed [32:0] scan_key;
   logic               scan_better;
-  dpb_ent_t           scan_ent;
   dpb_ent_t           emit_ent;
 
   // Lists
@@ -146,7 +137,8 @@ module hv_picmgr
   logic               list_append;
   logic               list_finish;
   logic               list_mod;
-  logic               list_mod_ok;
+  logic               list_mod_err;
+  logic               list_busy;
   logic [5:0]         list_len;
   logic               list_rd_valid;
   logic [ENT_W-1:0]   list_rd_ent;
@@ -162,11 +154,13 @@ module hv_picmgr
   logic [5:0]         emit_idx_q;
 
   // Picture start
-  logic [15:0]        pic_mbs_q;
-  logic [PAGE_W+5:0]  slot_pages_q;
-  logic               slots_fit;
-  logic [20:0]        dpb_acc_q;
-  logic [4:0]         dpb_n_q;
+  logic               limits_done;
+  logic               limits_fail;
+  logic [4:0]         limits_dpb_size;
+  logic [12:0]        crop_x;
+  logic [12:0]        crop_y;
+  logic [12:0]        crop_w;
+  logic [12:0]        crop_h;
   logic [15:0]        gap_fn_q;
   logic [5:0]         gap_left_q;
   logic               poc_enter;
@@ -196,7 +190,6 @@ module hv_picmgr
   logic [15:0]        cur_frame_num;
   logic [DPB_MAX-1:0] is_short;
   logic [DPB_MAX-1:0] is_long;
-  logic [DPB_MAX-1:0] is_used;
   logic [DPB_MAX-1:0] is_waiting;
   logic [4:0]         num_short;
   logic [4:0]         num_long;
@@ -220,10 +213,6 @@ module hv_picmgr
   assign sps       = req_q.slice.sps;
   assign work_base = {cfg.win[WIN_WORK].base, 12'h000};
 
-  // Every slot inside the frame-store window, each of 512 bytes a macroblock
-  assign slots_fit = (slot_pages_q <= (PAGE_W+6)'(cfg.win[WIN_FRAME].size))
-                  && ({cfg.slot_stride, 3'b000} >= (PAGE_W+3)'(pic_mbs_q));
-
   // The picture end takes the picture's own frame_num and SPS values from the
   // state, because the request after a resume of the front end carries the
   // header registers of whatever context was parsed last
@@ -235,97 +224,78 @@ module hv_picmgr
   // Table views
   // ==========================================================================
 
+  logic [DPB_MAX-1:0] mm_short_hit;
+  ref_cmd_t           mm;
+
+  assign mm = mmco_q[mmco_idx_q[3:0]];
+
+  logic [DPB_MAX-1:0] mm_unmark;
+  logic [DPB_MAX-1:0] mm_make_long;
+  logic [3:0]         mm_new_long_idx;
+  logic               mm_cur_long;
+  logic               mm_limit_valid;
+  logic [3:0]         mm_max_long_idx;
+  logic               mm_no_long_valid;
+  logic               mm_no_long;
+  logic               mm_clear_all;
+  logic               mm_err;
+
+  hv_picmgr_mmco u_mmco (
+    .mm_i            (mm),
+    .short_hit_i     (mm_short_hit),
+    .is_long_i       (is_long),
+    .long_idx_i      (long_idx),
+    .unmark_o        (mm_unmark),
+    .make_long_o     (mm_make_long),
+    .new_long_idx_o  (mm_new_long_idx),
+    .cur_long_o      (mm_cur_long),
+    .limit_valid_o   (mm_limit_valid),
+    .max_long_idx_o  (mm_max_long_idx),
+    .no_long_valid_o (mm_no_long_valid),
+    .no_long_o       (mm_no_long),
+    .clear_all_o     (mm_clear_all),
+    .err_o           (mm_err)
+  );
+
+  hv_picmgr_view u_view (
+    .ent_i            (ent_q),
+    .cur_frame_num_i  (cur_frame_num),
+    .max_frame_num_i  (max_frame_num),
+    .is_short_o       (is_short),
+    .is_long_o        (is_long),
+    .is_waiting_o     (is_waiting),
+    .pic_num_o        (pic_num),
+    .long_idx_o       (long_idx),
+    .num_short_o      (num_short),
+    .num_long_o       (num_long),
+    .fullness_o       (fullness),
+    .first_long_o     (first_long),
+    .free_ent_valid_o (free_ent_valid),
+    .free_ent_o       (free_ent),
+    .table_used_o     (table_used),
+    .scan_mode_i      (scan_mode_q),
+    .scan_idx_i       (scan_idx_q),
+    .picked_i         (picked_q),
+    .best_valid_i     (best_valid_q),
+    .best_key_i       (best_key_q),
+    .scan_key_o       (scan_key),
+    .scan_better_o    (scan_better),
+    .mm_frame_num_i   (sl.frame_num),
+    .mm_arg_i         (mm.arg1),
+    .mm_short_hit_o   (mm_short_hit)
+  );
+
   always_comb begin
-    for (int e = 0; e < DPB_MAX; e++) begin
-      is_short[e]   = ent_q[e].valid && ent_q[e].marking == MARK_SHORT;
-      is_long[e]    = ent_q[e].valid && ent_q[e].marking == MARK_LONG;
-      is_used[e]    = ent_q[e].valid;
-      is_waiting[e] = ent_q[e].valid && ent_q[e].output_needed;
-      // PicNum and FrameNumWrap of a frame are equal for frame decoding
-      if ({1'b0, ent_q[e].frame_num} > {1'b0, cur_frame_num}) begin
-        pic_num[e] = $signed({1'b0, ent_q[e].frame_num}) - $signed(max_frame_num);
-      end else begin
-        pic_num[e] = $signed({1'b0, ent_q[e].frame_num});
-      end
-    end
-    num_short = '0;
-    num_long  = '0;
-    fullness  = '0;
-    for (int e = 0; e < DPB_MAX; e++) begin
-      num_short = num_short + 5'(is_short[e]);
-      num_long  = num_long + 5'(is_long[e]);
-      fullness  = fullness + 5'(is_used[e]);
-    end
     if (pic_end) begin
       max_refs = st_q.cur_max_refs;
     end else begin
       max_refs = (sps.max_num_ref_frames == '0) ? 5'd1 : sps.max_num_ref_frames;
     end
-    first_long = '0;
-    for (int e = DPB_MAX - 1; e >= 0; e--) begin
-      if (is_long[e]) begin
-        first_long = ENT_W'(e);
-      end
-    end
-    free_ent_valid = 1'b0;
-    free_ent       = '0;
-    for (int e = DPB_MAX - 1; e >= 0; e--) begin
-      if (!ent_q[e].valid) begin
-        free_ent_valid = 1'b1;
-        free_ent       = ENT_W'(e);
-      end
-    end
-  end
-
-  // ==========================================================================
-  // Scan engine
-  // ==========================================================================
-
-  assign scan_ent = ent_q[scan_idx_q];
-
-  always_comb begin
-    scan_pred = 1'b0;
-    scan_key  = '0;
-    unique case (scan_mode_q)
-      SCAN_BUMP: begin
-        scan_pred = scan_ent.valid && scan_ent.output_needed;
-        scan_key  = 33'(scan_ent.poc);
-      end
-      SCAN_SLIDE: begin
-        scan_pred = scan_ent.valid && scan_ent.marking == MARK_SHORT;
-        scan_key  = 33'(pic_num[scan_idx_q[3:0]]);
-      end
-      SCAN_SHORT: begin
-        scan_pred = scan_ent.valid && scan_ent.marking == MARK_SHORT && !picked_q[scan_idx_q[3:0]];
-        scan_key  = -33'(pic_num[scan_idx_q[3:0]]);
-      end
-      SCAN_BEFORE: begin
-        scan_pred = scan_ent.valid && scan_ent.marking == MARK_SHORT && !picked_q[scan_idx_q[3:0]]
-                 && scan_ent.poc < ent_q[CUR_ENT].poc;
-        scan_key  = -33'(scan_ent.poc);
-      end
-      SCAN_AFTER: begin
-        scan_pred = scan_ent.valid && scan_ent.marking == MARK_SHORT && !picked_q[scan_idx_q[3:0]]
-                 && scan_ent.poc > ent_q[CUR_ENT].poc;
-        scan_key  = 33'(scan_ent.poc);
-      end
-      default: begin
-        scan_pred = scan_ent.valid && scan_ent.marking == MARK_LONG && !picked_q[scan_idx_q[3:0]];
-        scan_key  = 33'({1'b0, scan_ent.long_idx});
-      end
-    endcase
-    scan_better = scan_pred && (!best_valid_q || scan_key < best_key_q);
   end
 
   // ==========================================================================
   // Reference list modification
   // ==========================================================================
-
-  always_comb begin
-    for (int e = 0; e < DPB_MAX; e++) begin
-      long_idx[e] = ent_q[e].long_idx;
-    end
-  end
 
   assign list_clear  = (state_q == M_LIST_START);
   assign list_append = (state_q == M_LIST) && !scan_active_q && best_valid_q;
@@ -349,7 +319,8 @@ module hv_picmgr
     .mod_i           (list_mod),
     .mod_op_i        (cmd_i.op),
     .mod_arg_i       (cmd_i.arg1),
-    .mod_ok_o        (list_mod_ok),
+    .mod_err_o       (list_mod_err),
+    .mod_busy_o      (list_busy),
     .is_short_i      (is_short),
     .is_long_i       (is_long),
     .pic_num_i       (pic_num),
@@ -360,41 +331,24 @@ module hv_picmgr
   );
 
   // ==========================================================================
-  // Memory management control operations
+  // Picture limits
   // ==========================================================================
 
-  ref_cmd_t           mm;
-  logic signed [16:0] mm_pic_num;
-  logic [DPB_MAX-1:0] mm_short_hit;
-
-  assign mm = mmco_q[mmco_idx_q[3:0]];
-
-  always_comb begin
-    mm_pic_num = $signed({1'b0, sl.frame_num}) - $signed(mm.arg1) - 17'sd1;
-    for (int e = 0; e < DPB_MAX; e++) begin
-      mm_short_hit[e] = is_short[e] && pic_num[e] == mm_pic_num;
-    end
-  end
-
-  // ==========================================================================
-  // Level limits (Table A-1, MaxDpbMbs)
-  // ==========================================================================
-
-  function automatic logic [17:0] max_dpb_mbs(input logic [7:0] level, input logic c3);
-    unique case (level)
-      8'd9, 8'd10: return 18'd396;
-      8'd11:       return c3 ? 18'd396 : 18'd900;
-      8'd12, 8'd13, 8'd20: return 18'd2376;
-      8'd21:       return 18'd4752;
-      8'd22, 8'd30: return 18'd8100;
-      8'd31:       return 18'd18000;
-      8'd32:       return 18'd20480;
-      8'd40, 8'd41: return 18'd32768;
-      8'd42:       return 18'd34816;
-      8'd50:       return 18'd110400;
-      default:     return 18'd184320;
-    endcase
-  endfunction
+  hv_picmgr_limits u_limits (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .start_i      (state_q == M_ACT),
+    .sps_i        (sps),
+    .slot_count_i (sl.slot_count),
+    .cfg_i        (cfg),
+    .done_o       (limits_done),
+    .fail_o       (limits_fail),
+    .dpb_size_o   (limits_dpb_size),
+    .crop_x_o     (crop_x),
+    .crop_y_o     (crop_y),
+    .crop_w_o     (crop_w),
+    .crop_h_o     (crop_h)
+  );
 
   // ==========================================================================
   // Output record of an entry
@@ -421,16 +375,6 @@ module hv_picmgr
   logic [IMG_BEATS*AXI_DATA_W-1:0] image;
   logic                            slot_found;
   logic [SLOT_W-1:0]               slot_pick;
-
-  // Slots of the loaded table, the picture in progress included
-  always_comb begin
-    table_used = '0;
-    for (int e = 0; e < DPB_ENTRIES; e++) begin
-      if (ent_q[e].valid && ent_q[e].has_slot) begin
-        table_used[ent_q[e].slot] = 1'b1;
-      end
-    end
-  end
 
   hv_picmgr_slot u_slot (
     .clk_i            (clk_i),
@@ -586,10 +530,6 @@ module hv_picmgr
       group0_q      <= '0;
       group1_q      <= '0;
       emit_idx_q    <= '0;
-      pic_mbs_q     <= '0;
-      slot_pages_q  <= '0;
-      dpb_acc_q     <= '0;
-      dpb_n_q       <= '0;
       gap_fn_q      <= '0;
       gap_left_q    <= '0;
 
@@ -611,6 +551,10 @@ module hv_picmgr
 
       if (drain_i[loaded_ctx_q]) begin
         loaded_q <= 1'b0;
+      end
+
+      if (list_mod_err) begin
+        errors_q[ERR_REF_IDX] <= 1'b1;
       end
 
       // Write responses of the last store
@@ -705,30 +649,12 @@ module hv_picmgr
         // ====================================================================
 
         M_ACT: begin
-          pic_mbs_q    <= 16'({8'b0, sps.width_mbs_m1} + 16'd1) * 16'({8'b0, sps.height_mbs_m1} + 16'd1);
-          slot_pages_q <= (PAGE_W+6)'(cfg.slot_count) * (PAGE_W+6)'(cfg.slot_stride);
-          dpb_n_q   <= 5'd16;
-          if (sps.oversize || sps.height_mbs_m1 > 8'(MAX_HEIGHT_MBS - 1)) begin
-            errors_q[ERR_SPS_LIMIT] <= 1'b1;
-            fail_q                  <= 1'b1;
-            state_q                 <= M_RSP;
-          end else begin
-            state_q <= M_DPB_SIZE;
-          end
+          state_q <= M_DPB_SIZE;
         end
         M_DPB_SIZE: begin
-          // Largest n up to 16 with n frames inside the level's MaxDpbMbs
-          if (dpb_n_q == 5'd16 && dpb_acc_q == '0) begin
-            dpb_acc_q <= {1'b0, pic_mbs_q, 4'b0};
-          end else if (dpb_n_q != '0 && dpb_acc_q > 21'(max_dpb_mbs(sps.level_idc, sps.constraint3))) begin
-            dpb_acc_q <= dpb_acc_q - 21'(pic_mbs_q);
-            dpb_n_q   <= dpb_n_q - 5'd1;
-          end else begin
-            dpb_acc_q <= '0;
-            st_q.dpb_size <= sps.restriction ? sps.max_dec_buffering : dpb_n_q;
-            if (sps.max_num_ref_frames > (sps.restriction ? sps.max_dec_buffering : dpb_n_q)
-                || 6'(sps.restriction ? sps.max_dec_buffering : dpb_n_q) + 6'd1 > sl.slot_count
-                || !slots_fit) begin
+          if (limits_done) begin
+            st_q.dpb_size <= limits_dpb_size;
+            if (limits_fail) begin
               errors_q[ERR_SPS_LIMIT] <= 1'b1;
               fail_q                  <= 1'b1;
               state_q                 <= M_RSP;
@@ -736,14 +662,12 @@ module hv_picmgr
               st_q.cur_poc_type           <= sps.poc_type;
               st_q.cur_log2_max_frame_num <= sps.log2_max_frame_num;
               st_q.cur_max_refs           <= max_refs;
-              st_q.crop_x <= 13'({sps.crop_left, 1'b0});
-              st_q.crop_y <= sps.frame_mbs_only ? 13'({sps.crop_top, 1'b0}) : 13'({sps.crop_top, 2'b0});
-              st_q.crop_w <= 13'({sps.width_mbs_m1 + 8'd1, 4'b0}) - 13'({sps.crop_left + sps.crop_right, 1'b0});
-              st_q.crop_h <= 13'({sps.height_mbs_m1 + 8'd1, 4'b0})
-                           - (sps.frame_mbs_only ? 13'({sps.crop_top + sps.crop_bottom, 1'b0})
-                                                 : 13'({sps.crop_top + sps.crop_bottom, 2'b0}));
-              gap_fn_q    <= st_q.prev_ref_frame_num;
-              gap_left_q  <= '0;
+              st_q.crop_x                 <= crop_x;
+              st_q.crop_y                 <= crop_y;
+              st_q.crop_w                 <= crop_w;
+              st_q.crop_h                 <= crop_h;
+              gap_fn_q                    <= st_q.prev_ref_frame_num;
+              gap_left_q                  <= '0;
               if (!sl.idr && sl.frame_num != st_q.prev_ref_frame_num
                   && 17'(sl.frame_num) != ((17'(st_q.prev_ref_frame_num) + 17'd1) & (max_frame_num - 17'd1))) begin
                 state_q <= M_GAP;
@@ -804,7 +728,22 @@ module hv_picmgr
             if (sps.poc_type == 2'd0) begin
               st_q.cur_msb <= poc_msb;
             end
-            state_q <= M_ALLOC;
+            scan_mode_q   <= SCAN_RECENT;
+            scan_idx_q    <= '0;
+            best_valid_q  <= 1'b0;
+            scan_active_q <= 1'b1;
+            after_scan_q  <= M_FIND_RECENT;
+            state_q       <= M_FIND_RECENT;
+          end
+        end
+
+        // Concealment source of the picture's slices
+        M_FIND_RECENT: begin
+          if (!scan_active_q) begin
+            st_q.recent_valid <= best_valid_q;
+            st_q.recent_slot  <= ent_q[best_q].slot;
+            best_valid_q      <= 1'b0;
+            state_q           <= M_ALLOC;
           end
         end
 
@@ -883,8 +822,7 @@ module hv_picmgr
 
         M_CMD: begin
           if (!cmd_valid_i || (!emit_list_q && cmd_i.kind == RCMD_RPLM_L1)) begin
-            emit_idx_q  <= '0;
-            state_q     <= M_EMIT;
+            state_q <= M_CMD_WAIT;
           end else if (cmd_i.kind == RCMD_MMCO) begin
             if (req_q.first) begin
               if (st_q.mmco_count == 5'(MAX_MMCO)) begin
@@ -894,8 +832,14 @@ module hv_picmgr
                 st_q.mmco_count              <= st_q.mmco_count + 5'd1;
               end
             end
-          end else if (list_mod && !list_mod_ok) begin
-            errors_q[ERR_REF_IDX] <= 1'b1;
+          end
+        end
+
+        // The list unit finishes its modifications before emission
+        M_CMD_WAIT: begin
+          if (!list_busy) begin
+            emit_idx_q <= '0;
+            state_q    <= M_EMIT;
           end
         end
 
@@ -907,10 +851,14 @@ module hv_picmgr
               emit_list_q <= 1'b1;
               state_q     <= M_LIST_START;
             end else begin
-              state_q <= req_q.first ? M_STORE_REQ : M_RSP;
-              beat_q  <= '0;
+              state_q <= M_RECENT;
             end
           end
+        end
+
+        M_RECENT: begin
+          state_q <= req_q.first ? M_STORE_REQ : M_RSP;
+          beat_q  <= '0;
         end
 
         // ====================================================================
@@ -968,66 +916,30 @@ module hv_picmgr
             state_q      <= M_SLIDE;
           end else begin
             mmco_idx_q <= mmco_idx_q + 5'd1;
-            unique case (mm.op)
-              3'd1: begin
-                if (mm_short_hit == '0) begin
-                  errors_q[ERR_HEADER] <= 1'b1;
-                end
-                for (int e = 0; e < DPB_MAX; e++) begin
-                  if (mm_short_hit[e]) begin
-                    ent_q[e].marking <= MARK_UNUSED;
-                  end
-                end
+            for (int e = 0; e < DPB_MAX; e++) begin
+              if (mm_make_long[e]) begin
+                ent_q[e].marking  <= MARK_LONG;
+                ent_q[e].long_idx <= mm_new_long_idx;
+              end else if (mm_unmark[e]) begin
+                ent_q[e].marking <= MARK_UNUSED;
               end
-              3'd2: begin
-                for (int e = 0; e < DPB_MAX; e++) begin
-                  if (is_long[e] && {13'b0, ent_q[e].long_idx} == mm.arg1) begin
-                    ent_q[e].marking <= MARK_UNUSED;
-                  end
-                end
-              end
-              3'd3: begin
-                if (mm_short_hit == '0) begin
-                  errors_q[ERR_HEADER] <= 1'b1;
-                end
-                for (int e = 0; e < DPB_MAX; e++) begin
-                  if (mm_short_hit[e]) begin
-                    ent_q[e].marking  <= MARK_LONG;
-                    ent_q[e].long_idx <= mm.arg2[3:0];
-                  end else if (is_long[e] && ent_q[e].long_idx == mm.arg2[3:0]) begin
-                    ent_q[e].marking <= MARK_UNUSED;
-                  end
-                end
-              end
-              3'd4: begin
-                st_q.no_long      <= (mm.arg1 == '0);
-                st_q.max_long_idx <= 4'(mm.arg1 - 17'd1);
-                for (int e = 0; e < DPB_MAX; e++) begin
-                  if (is_long[e] && (mm.arg1 == '0 || 17'(ent_q[e].long_idx) > mm.arg1 - 17'd1)) begin
-                    ent_q[e].marking <= MARK_UNUSED;
-                  end
-                end
-              end
-              3'd5: begin
-                for (int e = 0; e < DPB_MAX; e++) begin
-                  ent_q[e].marking <= MARK_UNUSED;
-                end
-                st_q.no_long <= 1'b1;
-                mmco5_q      <= 1'b1;
-              end
-              3'd6: begin
-                for (int e = 0; e < DPB_MAX; e++) begin
-                  if (is_long[e] && ent_q[e].long_idx == mm.arg1[3:0]) begin
-                    ent_q[e].marking <= MARK_UNUSED;
-                  end
-                end
-                ent_q[CUR_ENT].marking  <= MARK_LONG;
-                ent_q[CUR_ENT].long_idx <= mm.arg1[3:0];
-              end
-              default: begin
-                errors_q[ERR_HEADER] <= 1'b1;
-              end
-            endcase
+            end
+            if (mm_cur_long) begin
+              ent_q[CUR_ENT].marking  <= MARK_LONG;
+              ent_q[CUR_ENT].long_idx <= mm.arg1[3:0];
+            end
+            if (mm_limit_valid) begin
+              st_q.max_long_idx <= mm_max_long_idx;
+            end
+            if (mm_no_long_valid) begin
+              st_q.no_long <= mm_no_long;
+            end
+            if (mm_clear_all) begin
+              mmco5_q <= 1'b1;
+            end
+            if (mm_err) begin
+              errors_q[ERR_HEADER] <= 1'b1;
+            end
           end
         end
 
@@ -1176,7 +1088,13 @@ module hv_picmgr
               state_q             <= M_BUMP;
             end else begin
               if (ent_q[CUR_ENT].valid && free_ent_valid) begin
-                ent_q[free_ent]      <= ent_q[CUR_ENT];
+                for (int e = 0; e < DPB_MAX; e++) begin
+                  if (ent_q[e].valid && ent_q[e].age != '1) begin
+                    ent_q[e].age <= ent_q[e].age + 1'b1;
+                  end
+                end
+                ent_q[free_ent]     <= ent_q[CUR_ENT];
+                ent_q[free_ent].age <= '0;
               end
               ent_q[CUR_ENT] <= '0;
               state_q        <= (gap_left_q != '0) ? M_GAP_STORE : M_EOS;
@@ -1270,11 +1188,17 @@ module hv_picmgr
   assign emit_ent = ent_q[list_rd_ent];
 
   always_comb begin
-    ref_valid_o = (state_q == M_EMIT) && cur_count != '0;
+    ref_valid_o = ((state_q == M_EMIT) && cur_count != '0) || (state_q == M_RECENT);
     ref_o       = '0;
     ref_o.list  = emit_list_q;
     ref_o.idx   = REFIDX_W'(emit_idx_q);
-    if (list_rd_valid && !emit_ent.nonexisting) begin
+    if (state_q == M_RECENT) begin
+      ref_o.recent = 1'b1;
+      ref_o.list   = 1'b0;
+      ref_o.idx    = '0;
+      ref_o.valid  = st_q.recent_valid;
+      ref_o.slot   = st_q.recent_slot;
+    end else if (list_rd_valid && !emit_ent.nonexisting) begin
       ref_o.valid     = 1'b1;
       ref_o.long_term = (emit_ent.marking == MARK_LONG);
       ref_o.slot      = emit_ent.slot;
@@ -1289,7 +1213,7 @@ module hv_picmgr
 
   logic unused_picmgr;
   assign unused_picmgr = ^{glb_cfg_i, wk_rsp_i, wk_wrsp_i, tail_state, cfg, sps, sl, mm,
-                          scan_ent, emit_ent, list_len};
+                          emit_ent, list_len};
   assign busy_o      = (state_q != M_IDLE || wbusy_q) ? (NUM_CTX'(1) << sl.ctx) : '0;
 
   // ==========================================================================

@@ -28,7 +28,8 @@ module hv_picmgr_list
   input  logic                      mod_i,
   input  logic [2:0]                mod_op_i,
   input  logic [16:0]               mod_arg_i,
-  output logic                      mod_ok_o,
+  output logic                      mod_err_o,
+  output logic                      mod_busy_o,
 
   // Table view
   input  logic [DPB_MAX-1:0]        is_short_i,
@@ -50,10 +51,19 @@ module hv_picmgr_list
   logic [5:0]          mod_idx_q;
   logic [16:0]         pred_q;
 
+  // Command register, then target register
+  logic                cmd_valid_q;
+  logic [2:0]          cmd_op_q;
+  logic [16:0]         cmd_arg_q;
+  logic                put_valid_q;
+  logic [4:0]          put_idx_q;
+  logic [ENT_W-1:0]    put_ent_q;
+
   logic [16:0]         no_wrap;
   logic signed [16:0]  target_num;
   logic                found;
   logic [ENT_W-1:0]    target;
+  logic                mod_ok;
   logic                dup_found;
   logic [5:0]          dup;
 
@@ -63,11 +73,11 @@ module hv_picmgr_list
 
   always_comb begin
     logic [16:0] delta;
-    delta   = mod_arg_i + 17'd1;
+    delta   = cmd_arg_q + 17'd1;
     no_wrap = pred_q;
-    if (mod_op_i == 3'd0) begin
+    if (cmd_op_q == 3'd0) begin
       no_wrap = (pred_q < delta) ? pred_q - delta + max_frame_num_i : pred_q - delta;
-    end else if (mod_op_i == 3'd1) begin
+    end else if (cmd_op_q == 3'd1) begin
       no_wrap = (pred_q + delta >= max_frame_num_i) ? pred_q + delta - max_frame_num_i
                                                     : pred_q + delta;
     end
@@ -76,8 +86,8 @@ module hv_picmgr_list
     found  = 1'b0;
     target = '0;
     for (int e = DPB_MAX - 1; e >= 0; e--) begin
-      if (mod_op_i == 3'd2) begin
-        if (is_long_i[e] && {13'b0, long_idx_i[e]} == mod_arg_i) begin
+      if (cmd_op_q == 3'd2) begin
+        if (is_long_i[e] && {13'b0, long_idx_i[e]} == cmd_arg_q) begin
           found  = 1'b1;
           target = ENT_W'(e);
         end
@@ -86,17 +96,52 @@ module hv_picmgr_list
         target = ENT_W'(e);
       end
     end
+  end
+
+  assign mod_ok = found && (mod_idx_q < count_i);
+
+  // Earlier copy of the target at or after the insertion point
+  always_comb begin
     dup_found = 1'b0;
     dup       = '0;
     for (int i = LIST_MAX - 1; i >= 0; i--) begin
-      if (6'(i) >= mod_idx_q && valid_q[i] && list_q[i] == target) begin
+      if (5'(i) >= put_idx_q && valid_q[i] && list_q[i] == put_ent_q) begin
         dup_found = 1'b1;
         dup       = 6'(i);
       end
     end
   end
 
-  assign mod_ok_o = found && (mod_idx_q < count_i);
+  // ==========================================================================
+  // Command pipeline
+  // ==========================================================================
+
+  // The command is registered on entry, so that the FIFO output reaches no
+  // list register. The prediction and the insertion index move in the
+  // target stage, so back-to-back commands see each other's effect.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmd_valid_q <= 1'b0;
+      cmd_op_q    <= '0;
+      cmd_arg_q   <= '0;
+      put_valid_q <= 1'b0;
+      put_idx_q   <= '0;
+      put_ent_q   <= '0;
+      mod_err_o   <= 1'b0;
+    end else begin
+      cmd_valid_q <= mod_i;
+      if (mod_i) begin
+        cmd_op_q  <= mod_op_i;
+        cmd_arg_q <= mod_arg_i;
+      end
+      put_valid_q <= cmd_valid_q && mod_ok;
+      put_idx_q   <= mod_idx_q[4:0];
+      put_ent_q   <= target;
+      mod_err_o   <= cmd_valid_q && !mod_ok;
+    end
+  end
+
+  assign mod_busy_o = cmd_valid_q || put_valid_q;
 
   // ==========================================================================
   // List
@@ -133,19 +178,23 @@ module hv_picmgr_list
       end
       mod_idx_q <= '0;
       pred_q    <= {1'b0, frame_num_i};
-    end else if (mod_i && mod_ok_o) begin
-      if (mod_op_i != 3'd2) begin
-        pred_q <= no_wrap;
+    end else begin
+      if (cmd_valid_q && mod_ok) begin
+        if (cmd_op_q != 3'd2) begin
+          pred_q <= no_wrap;
+        end
+        mod_idx_q <= mod_idx_q + 6'd1;
       end
-      list_q[mod_idx_q[4:0]]  <= target;
-      valid_q[mod_idx_q[4:0]] <= 1'b1;
-      for (int i = 1; i < LIST_MAX; i++) begin
-        if (6'(i) > mod_idx_q && (!dup_found || 6'(i) <= dup)) begin
-          list_q[i]  <= list_q[i-1];
-          valid_q[i] <= valid_q[i-1] && (6'(i) < count_i);
+      if (put_valid_q) begin
+        list_q[put_idx_q]  <= put_ent_q;
+        valid_q[put_idx_q] <= 1'b1;
+        for (int i = 1; i < LIST_MAX; i++) begin
+          if (5'(i) > put_idx_q && (!dup_found || 6'(i) <= dup)) begin
+            list_q[i]  <= list_q[i-1];
+            valid_q[i] <= valid_q[i-1] && (6'(i) < count_i);
+          end
         end
       end
-      mod_idx_q <= mod_idx_q + 6'd1;
     end
   end
 
@@ -158,6 +207,7 @@ module hv_picmgr_list
   // ==========================================================================
 
   `HV_ASSERT(a_one_op, $onehot0({clear_i, append_i, finish_i, mod_i}))
+  `HV_ASSERT(a_idle_ops, !mod_busy_o || !(clear_i || append_i || finish_i))
   `HV_ASSERT(a_len_range, len_q <= 6'(LIST_MAX))
 
 endmodule
