@@ -68,6 +68,8 @@
 #define HV_CREG_SLOT_HELD       0x30u
 #define HV_CREG_WIN_BASE(win)   (0x40u + 8u * (uint32_t)(win))
 #define HV_CREG_WIN_SIZE(win)   (0x44u + 8u * (uint32_t)(win))
+// Statistics clear on read and ignore writes. A read of STAT_CYC_LO latches
+// bits 63:32 for the next read of STAT_CYC_HI.
 #define HV_CREG_STAT_JOBS       0x80u
 #define HV_CREG_STAT_MBS        0x84u
 #define HV_CREG_STAT_CONCEAL    0x88u

@@ -709,12 +709,15 @@ task automatic test_irq_stats();
   ctx_drv[2].collect(count);
   ctx_drv[2].check_job(ctx_drv[2].records[1], ctx_drv[2].posted[0], 16'd0, JOB_OK, "first job");
 
-  // Statistics count the jobs, and a write clears a counter
+  // Statistics count the jobs, a read clears its counter and a write is ignored
   post_job(2, 15);
   wait_jobs(2, 2, 200000, ok);
   run_cycles(2000);
+  ctx_drv[2].write_reg(CREG_STAT_JOBS, 32'hDEAD);
   ctx_drv[2].read_reg(CREG_STAT_JOBS, value);
   tb_check(value == 2, $sformatf("STAT_JOBS %0d, expected 2", value));
+  ctx_drv[2].read_reg(CREG_STAT_JOBS, value);
+  tb_check(value == 0, $sformatf("STAT_JOBS %0d after a clearing read", value));
   ctx_drv[2].read_reg(CREG_STAT_MBS, value);
   tb_check(value == 40, $sformatf("STAT_MBS %0d, expected 40", value));
   ctx_drv[2].read_reg(CREG_STAT_CONCEAL, value);
@@ -724,9 +727,40 @@ task automatic test_irq_stats();
   ctx_drv[2].read_reg(CREG_STAT_CYC_LO, value);
   tb_check(value >= 40 * MB_CYCLES, $sformatf(
            "STAT_CYC_LO %0d below the %0d cycles of 40 macroblocks", value, 40 * MB_CYCLES));
-  ctx_drv[2].write_reg(CREG_STAT_JOBS, 32'hDEAD);
-  ctx_drv[2].read_reg(CREG_STAT_JOBS, value);
-  tb_check(value == 0, $sformatf("STAT_JOBS %0d after a clearing write", value));
+  ctx_drv[2].read_reg(CREG_STAT_CYC_HI, value);
+  tb_check(value == 0, $sformatf("STAT_CYC_HI %0d, expected 0", value));
+  ctx_drv[2].read_reg(CREG_STAT_CYC_LO, value);
+  tb_check(value == 0, $sformatf("STAT_CYC_LO %0d after a clearing read", value));
   ctx_drv[2].read_reg(CREG_STAT_MBS, value);
-  tb_check(value == 40, $sformatf("STAT_MBS %0d changed by a write to STAT_JOBS", value));
+  tb_check(value == 0, $sformatf("STAT_MBS %0d after a clearing read", value));
+
+  // Reads while jobs complete lose no count
+  begin
+    longint unsigned jobs_read;
+    longint unsigned mbs_read;
+    int unsigned     mbs_posted;
+    jobs_read  = 0;
+    mbs_read   = 0;
+    mbs_posted = 0;
+    for (int j = 0; j < 6; j++) begin
+      post_job(2, 1 + j);
+      mbs_posted += 1 + j;
+    end
+    start = now;
+    while (jobs_ended[2] < 8 && now - start < 400000) begin
+      ctx_drv[2].read_reg(CREG_STAT_JOBS, value);
+      jobs_read += value;
+      ctx_drv[2].read_reg(CREG_STAT_MBS, value);
+      mbs_read += value;
+    end
+    run_cycles(2000);
+    ctx_drv[2].read_reg(CREG_STAT_JOBS, value);
+    jobs_read += value;
+    ctx_drv[2].read_reg(CREG_STAT_MBS, value);
+    mbs_read += value;
+    tb_check(jobs_ended[2] == 8, $sformatf("%0d jobs ended, expected 8", jobs_ended[2]));
+    tb_check(jobs_read == 6, $sformatf("STAT_JOBS reads add up to %0d, expected 6", jobs_read));
+    tb_check(mbs_read == mbs_posted, $sformatf("STAT_MBS reads add up to %0d, expected %0d",
+                                               mbs_read, mbs_posted));
+  end
 endtask

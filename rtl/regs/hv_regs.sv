@@ -103,6 +103,7 @@ module hv_regs
   logic [NUM_CTX-1:0][31:0]      stat_mbs_q;
   logic [NUM_CTX-1:0][31:0]      stat_conceal_q;
   logic [NUM_CTX-1:0][63:0]      stat_cyc_q;
+  logic [NUM_CTX-1:0][31:0]      stat_cyc_hold_q;
   logic [NUM_CTX-1:0][31:0]      stat_errors_q;
 
   // ==========================================================================
@@ -387,37 +388,114 @@ module hv_regs
   // Statistics
   // ==========================================================================
 
-  logic stat_clear;
-
-  assign stat_clear = ctx_wr && (wdec.ofs >= CREG_STAT_JOBS) && (wdec.ofs <= CREG_STAT_ERRORS);
+  // Job records are registered on entry, so a job reported in the cycle of
+  // a clearing read lands after the clear
+  logic                   stat_in_valid_q;
+  logic [CTX_W-1:0]       stat_in_ctx_q;
+  logic [MBADDR_W:0]      stat_in_mbs_q;
+  logic [MBADDR_W:0]      stat_in_conceal_q;
+  logic [47:0]            stat_in_cycles_q;
+  logic                   stat_in_error_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      stat_jobs_q    <= '0;
-      stat_mbs_q     <= '0;
-      stat_conceal_q <= '0;
-      stat_cyc_q     <= '0;
-      stat_errors_q  <= '0;
+      stat_in_valid_q   <= 1'b0;
+      stat_in_ctx_q     <= '0;
+      stat_in_mbs_q     <= '0;
+      stat_in_conceal_q <= '0;
+      stat_in_cycles_q  <= '0;
+      stat_in_error_q   <= 1'b0;
     end else begin
+      stat_in_valid_q <= stat_valid_i;
       if (stat_valid_i) begin
-        stat_jobs_q[stat_ctx_i]    <= stat_jobs_q[stat_ctx_i] + 1'b1;
-        stat_mbs_q[stat_ctx_i]     <= stat_mbs_q[stat_ctx_i] + 32'(stat_mbs_i);
-        stat_conceal_q[stat_ctx_i] <= stat_conceal_q[stat_ctx_i] + 32'(stat_conceal_i);
-        stat_cyc_q[stat_ctx_i]     <= stat_cyc_q[stat_ctx_i] + 64'(stat_cycles_i);
-        stat_errors_q[stat_ctx_i]  <= stat_errors_q[stat_ctx_i] + 32'(stat_error_i);
+        stat_in_ctx_q     <= stat_ctx_i;
+        stat_in_mbs_q     <= stat_mbs_i;
+        stat_in_conceal_q <= stat_conceal_i;
+        stat_in_cycles_q  <= stat_cycles_i;
+        stat_in_error_q   <= stat_error_i;
       end
+    end
+  end
 
-      // A clear wins over a count in the same cycle
-      if (stat_clear) begin
-        unique case (wdec.ofs)
-          CREG_STAT_JOBS:    stat_jobs_q[wdec.ctx] <= '0;
-          CREG_STAT_MBS:     stat_mbs_q[wdec.ctx] <= '0;
-          CREG_STAT_CONCEAL: stat_conceal_q[wdec.ctx] <= '0;
-          CREG_STAT_CYC_LO,
-          CREG_STAT_CYC_HI:  stat_cyc_q[wdec.ctx] <= '0;
-          CREG_STAT_ERRORS:  stat_errors_q[wdec.ctx] <= '0;
-          default: ;
-        endcase
+  // Clearing reads
+  logic stat_read;
+  logic clear_jobs;
+  logic clear_mbs;
+  logic clear_conceal;
+  logic clear_cyc;
+  logic clear_errors;
+
+  assign stat_read     = rd_pend_q && rdec.ctx_page;
+  assign clear_jobs    = stat_read && (rdec.ofs == CREG_STAT_JOBS);
+  assign clear_mbs     = stat_read && (rdec.ofs == CREG_STAT_MBS);
+  assign clear_conceal = stat_read && (rdec.ofs == CREG_STAT_CONCEAL);
+  assign clear_cyc     = stat_read && (rdec.ofs == CREG_STAT_CYC_LO);
+  assign clear_errors  = stat_read && (rdec.ofs == CREG_STAT_ERRORS);
+
+  // Sums of the counted context
+  logic [31:0] sum_jobs;
+  logic [31:0] sum_mbs;
+  logic [31:0] sum_conceal;
+  logic [63:0] sum_cyc;
+  logic [31:0] sum_errors;
+
+  always_comb begin
+    sum_jobs    = stat_jobs_q[stat_in_ctx_q] + 32'd1;
+    sum_mbs     = stat_mbs_q[stat_in_ctx_q] + 32'(stat_in_mbs_q);
+    sum_conceal = stat_conceal_q[stat_in_ctx_q] + 32'(stat_in_conceal_q);
+    sum_cyc     = stat_cyc_q[stat_in_ctx_q] + 64'(stat_in_cycles_q);
+    sum_errors  = stat_errors_q[stat_in_ctx_q] + 32'(stat_in_error_q);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stat_jobs_q     <= '0;
+      stat_mbs_q      <= '0;
+      stat_conceal_q  <= '0;
+      stat_cyc_q      <= '0;
+      stat_cyc_hold_q <= '0;
+      stat_errors_q   <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CTX; c++) begin
+        logic read_here;
+        logic count_here;
+        read_here  = (rdec.ctx == CTX_W'(c));
+        count_here = stat_in_valid_q && (stat_in_ctx_q == CTX_W'(c));
+
+        if (count_here) begin
+          stat_jobs_q[c] <= (clear_jobs && read_here) ? 32'd1 : sum_jobs;
+        end else if (clear_jobs && read_here) begin
+          stat_jobs_q[c] <= '0;
+        end
+
+        if (count_here) begin
+          stat_mbs_q[c] <= (clear_mbs && read_here) ? 32'(stat_in_mbs_q) : sum_mbs;
+        end else if (clear_mbs && read_here) begin
+          stat_mbs_q[c] <= '0;
+        end
+
+        if (count_here) begin
+          stat_conceal_q[c] <= (clear_conceal && read_here) ? 32'(stat_in_conceal_q) : sum_conceal;
+        end else if (clear_conceal && read_here) begin
+          stat_conceal_q[c] <= '0;
+        end
+
+        if (count_here) begin
+          stat_cyc_q[c] <= (clear_cyc && read_here) ? 64'(stat_in_cycles_q) : sum_cyc;
+        end else if (clear_cyc && read_here) begin
+          stat_cyc_q[c] <= '0;
+        end
+
+        if (count_here) begin
+          stat_errors_q[c] <= (clear_errors && read_here) ? 32'(stat_in_error_q) : sum_errors;
+        end else if (clear_errors && read_here) begin
+          stat_errors_q[c] <= '0;
+        end
+
+        // The upper half of a cleared cycle count waits for STAT_CYC_HI
+        if (clear_cyc && read_here) begin
+          stat_cyc_hold_q[c] <= stat_cyc_q[c][63:32];
+        end
       end
     end
   end
@@ -484,7 +562,7 @@ module hv_regs
       CREG_STAT_MBS:     ctx_rdata = stat_mbs_q[rdec.ctx];
       CREG_STAT_CONCEAL: ctx_rdata = stat_conceal_q[rdec.ctx];
       CREG_STAT_CYC_LO:  ctx_rdata = stat_cyc_q[rdec.ctx][31:0];
-      CREG_STAT_CYC_HI:  ctx_rdata = stat_cyc_q[rdec.ctx][63:32];
+      CREG_STAT_CYC_HI:  ctx_rdata = stat_cyc_hold_q[rdec.ctx];
       CREG_STAT_ERRORS:  ctx_rdata = stat_errors_q[rdec.ctx];
       default: begin
         if ((rdec.ofs >= CREG_WIN_BASE0) && (rdec.ofs < CREG_WIN_BASE0 + 8'(8 * NUM_WIN)) &&
@@ -536,5 +614,6 @@ module hv_regs
   `HV_ASSERT(a_one_read, !(rd_pend_q && rvalid_q))
   `HV_ASSERT_KNOWN(a_irq_known, irq_o)
   `HV_ASSERT_KNOWN(a_ready_known, s_axil_arready_o)
+  `HV_ASSERT(a_one_clear, $onehot0({clear_jobs, clear_mbs, clear_conceal, clear_cyc, clear_errors}))
 
 endmodule
