@@ -98,6 +98,9 @@ module hv_bsfe_parse
   logic               cmd_push;
   ref_cmd_t           cmd_in;
   logic               cmd_in_ready;
+  logic               cmd_hold_valid_q;
+  ref_cmd_t           cmd_hold_q;
+  logic               cmd_fifo_ready;
   logic               sl_we;
   logic [7:0]         sl_wdata;
   logic [7:0]         sl_waddr;
@@ -261,6 +264,24 @@ module hv_bsfe_parse
   // Reference commands
   // ==========================================================================
 
+  // A command is registered before the FIFO, because it is known only late
+  // in the cycle of its element and the FIFO write fans out to every entry
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmd_hold_valid_q <= 1'b0;
+      cmd_hold_q       <= '0;
+    end else if (cmd_flush_i || go_i) begin
+      cmd_hold_valid_q <= 1'b0;
+    end else if (cmd_push) begin
+      cmd_hold_valid_q <= 1'b1;
+      cmd_hold_q       <= cmd_in;
+    end else if (cmd_fifo_ready) begin
+      cmd_hold_valid_q <= 1'b0;
+    end
+  end
+
+  assign cmd_in_ready = !cmd_hold_valid_q || cmd_fifo_ready;
+
   hv_fifo #(
     .T     (ref_cmd_t),
     .DEPTH (MAX_REF_CMDS)
@@ -268,9 +289,9 @@ module hv_bsfe_parse
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
     .flush_i     (cmd_flush_i || go_i),
-    .in_valid_i  (cmd_push),
-    .in_ready_o  (cmd_in_ready),
-    .in_data_i   (cmd_in),
+    .in_valid_i  (cmd_hold_valid_q),
+    .in_ready_o  (cmd_fifo_ready),
+    .in_data_i   (cmd_hold_q),
     .out_valid_o (cmd_valid_o),
     .out_ready_i (cmd_ready_i),
     .out_data_o  (cmd_o),
@@ -318,6 +339,7 @@ module hv_bsfe_parse
   // ==========================================================================
 
   `HV_ASSERT(a_one_parser, !(ps_active && sh_active))
+  `HV_ASSERT(a_cmd_hold, !(cmd_push && !cmd_in_ready))
   `HV_ASSERT(a_take_valid, !take_o || view_valid_i)
 
 endmodule

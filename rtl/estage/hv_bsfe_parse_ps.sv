@@ -44,24 +44,70 @@ module hv_bsfe_parse_ps
   // States
   // ==========================================================================
 
-  typedef enum logic [6:0] {
-    S_IDLE,
+  // State codes carry the element they read: bits 8:7 its kind and bits 6:5
+  // the width of a u(n), coded 0, 1, 2 and 8 bits. The request is then a
+  // slice of the state register and needs no decode.
+  typedef enum logic [8:0] {
+    S_IDLE           = 9'b00_00_00000,
     // Sequence parameter set
-    S_SPS_PROFILE, S_SPS_CONSTR, S_SPS_LEVEL, S_SPS_ID, S_SPS_CHROMA,
-    S_SPS_DEPTH_Y, S_SPS_DEPTH_C, S_SPS_BYPASS, S_SPS_SCALING,
-    S_SPS_FRAME_NUM, S_SPS_POC_TYPE, S_SPS_POC_LSB, S_SPS_POC_ZERO,
-    S_SPS_NON_REF, S_SPS_TOP_BOTTOM, S_SPS_CYCLE, S_SPS_CYCLE_OFS, S_SPS_CYCLE_WR,
-    S_SPS_NUM_REF, S_SPS_GAPS, S_SPS_WIDTH, S_SPS_HEIGHT, S_SPS_FRAME_ONLY,
-    S_SPS_MBAFF, S_SPS_D8X8, S_SPS_CROP, S_SPS_CROP_L, S_SPS_CROP_R,
-    S_SPS_CROP_T, S_SPS_CROP_B, S_SPS_VUI, S_SPS_VUI_WAIT,
+    S_SPS_PROFILE    = 9'b01_11_00000,
+    S_SPS_CONSTR     = 9'b01_11_00001,
+    S_SPS_LEVEL      = 9'b01_11_00010,
+    S_SPS_ID         = 9'b10_00_00000,
+    S_SPS_CHROMA     = 9'b10_00_00001,
+    S_SPS_DEPTH_Y    = 9'b10_00_00010,
+    S_SPS_DEPTH_C    = 9'b10_00_00011,
+    S_SPS_BYPASS     = 9'b01_01_00000,
+    S_SPS_SCALING    = 9'b01_01_00001,
+    S_SPS_FRAME_NUM  = 9'b10_00_00100,
+    S_SPS_POC_TYPE   = 9'b10_00_00101,
+    S_SPS_POC_LSB    = 9'b10_00_00110,
+    S_SPS_POC_ZERO   = 9'b01_01_00010,
+    S_SPS_NON_REF    = 9'b11_00_00000,
+    S_SPS_TOP_BOTTOM = 9'b11_00_00001,
+    S_SPS_CYCLE      = 9'b10_00_00111,
+    S_SPS_CYCLE_OFS  = 9'b11_00_00010,
+    S_SPS_CYCLE_ADD  = 9'b00_00_00001,
+    S_SPS_CYCLE_WR   = 9'b00_00_00010,
+    S_SPS_NUM_REF    = 9'b10_00_01000,
+    S_SPS_GAPS       = 9'b01_01_00011,
+    S_SPS_WIDTH      = 9'b10_00_01001,
+    S_SPS_HEIGHT     = 9'b10_00_01010,
+    S_SPS_FRAME_ONLY = 9'b01_01_00100,
+    S_SPS_MBAFF      = 9'b01_01_00101,
+    S_SPS_D8X8       = 9'b01_01_00110,
+    S_SPS_CROP       = 9'b01_01_00111,
+    S_SPS_CROP_L     = 9'b10_00_01011,
+    S_SPS_CROP_R     = 9'b10_00_01100,
+    S_SPS_CROP_T     = 9'b10_00_01101,
+    S_SPS_CROP_B     = 9'b10_00_01110,
+    S_SPS_VUI        = 9'b01_01_01000,
+    S_SPS_VUI_WAIT   = 9'b00_00_00011,
     // Picture parameter set
-    S_PPS_ID, S_PPS_SPS, S_PPS_CABAC, S_PPS_BOTTOM, S_PPS_GROUPS,
-    S_PPS_REF_L0, S_PPS_REF_L1, S_PPS_WP, S_PPS_WBP, S_PPS_QP, S_PPS_QS,
-    S_PPS_CQO, S_PPS_DBF, S_PPS_CIP, S_PPS_RPC, S_PPS_MORE, S_PPS_T8X8,
-    S_PPS_SCALING, S_PPS_CQO2,
+    S_PPS_ID         = 9'b10_00_01111,
+    S_PPS_SPS        = 9'b10_00_10000,
+    S_PPS_CABAC      = 9'b01_01_01001,
+    S_PPS_BOTTOM     = 9'b01_01_01010,
+    S_PPS_GROUPS     = 9'b10_00_10001,
+    S_PPS_REF_L0     = 9'b10_00_10010,
+    S_PPS_REF_L1     = 9'b10_00_10011,
+    S_PPS_WP         = 9'b01_01_01011,
+    S_PPS_WBP        = 9'b01_10_00000,
+    S_PPS_QP         = 9'b11_00_00011,
+    S_PPS_QS         = 9'b11_00_00100,
+    S_PPS_CQO        = 9'b11_00_00101,
+    S_PPS_DBF        = 9'b01_01_01100,
+    S_PPS_CIP        = 9'b01_01_01101,
+    S_PPS_RPC        = 9'b01_01_01110,
+    S_PPS_MORE       = 9'b00_00_00100,
+    S_PPS_T8X8       = 9'b01_01_01111,
+    S_PPS_SCALING    = 9'b01_01_10000,
+    S_PPS_CQO2       = 9'b11_00_00110,
     // Scaling lists
-    S_SL_FLAG, S_SL_DELTA, S_SL_FILL,
-    S_DONE
+    S_SL_FLAG        = 9'b01_01_10001,
+    S_SL_DELTA       = 9'b11_00_00111,
+    S_SL_FILL        = 9'b00_00_00101,
+    S_DONE           = 9'b00_00_00110
   } state_e;
 
   state_e             state_q;
@@ -92,14 +138,15 @@ module hv_bsfe_parse_ps
   logic [7:0]         cycle_idx_q;
   logic [1:0]         cycle_byte_q;
   logic signed [31:0] cycle_sum_q;
+  logic signed [31:0] cycle_ofs_q;
   logic [2:0]         sl_list_q;
   logic [2:0]         sl_lists_q;
   logic [6:0]         sl_pos_q;
   logic [7:0]         sl_last_q;
   logic [7:0]         sl_next_q;
 
-  el_kind_e           el_kind_q;
-  logic [5:0]         el_bits_q;
+  el_kind_e           state_kind;
+  logic [5:0]         state_bits;
   logic               active_q;
   logic               el_done;
   logic [31:0]        el_u;
@@ -121,45 +168,19 @@ module hv_bsfe_parse_ps
   // Element of each state
   // ==========================================================================
 
-  // The element request is registered from the next state, so the state
-  // decode stays off the path through the bit reader into the parsers
-  function automatic logic [7:0] element_of(input state_e state);
-    el_kind_e   el_kind;
-    logic [5:0] el_bits;
-    unique case (state)
-      S_SPS_PROFILE, S_SPS_CONSTR, S_SPS_LEVEL: begin
-        el_kind = EL_U;
-        el_bits = 6'd8;
-      end
-      S_PPS_WBP: begin
-        el_kind = EL_U;
-        el_bits = 6'd2;
-      end
-      S_SPS_BYPASS, S_SPS_SCALING, S_SPS_POC_ZERO, S_SPS_GAPS,
-      S_SPS_FRAME_ONLY, S_SPS_MBAFF, S_SPS_D8X8, S_SPS_CROP, S_SPS_VUI,
-      S_PPS_CABAC, S_PPS_BOTTOM,
-      S_PPS_WP, S_PPS_DBF, S_PPS_CIP, S_PPS_RPC, S_PPS_T8X8, S_PPS_SCALING,
-      S_SL_FLAG: begin
-        el_kind = EL_U;
-        el_bits = 6'd1;
-      end
-      S_SPS_NON_REF, S_SPS_TOP_BOTTOM, S_SPS_CYCLE_OFS, S_PPS_QP, S_PPS_QS,
-      S_PPS_CQO, S_PPS_CQO2, S_SL_DELTA: begin
-        el_kind = EL_SE;
-      end
-      S_IDLE, S_PPS_MORE, S_SL_FILL, S_SPS_CYCLE_WR, S_SPS_VUI_WAIT, S_DONE: begin
-        el_kind = EL_NONE;
-      end
-      default: begin
-        el_kind = EL_UE;
-      end
+  assign state_kind = el_kind_e'(state_q[8:7]);
+
+  always_comb begin
+    unique case (state_q[6:5])
+      2'b01:   state_bits = 6'd1;
+      2'b10:   state_bits = 6'd2;
+      2'b11:   state_bits = 6'd8;
+      default: state_bits = 6'd0;
     endcase
-    return {el_kind, el_bits};
-  endfunction
+  end
 
-
-  assign el_kind_o = vui_active ? vui_kind : el_kind_q;
-  assign el_bits_o = vui_active ? vui_bits : el_bits_q;
+  assign el_kind_o = vui_active ? vui_kind : state_kind;
+  assign el_bits_o = vui_active ? vui_bits : state_bits;
 
   // ==========================================================================
   // Video usability information
@@ -216,17 +237,15 @@ module hv_bsfe_parse_ps
       cycle_idx_q   <= '0;
       cycle_byte_q  <= '0;
       cycle_sum_q   <= '0;
+      cycle_ofs_q   <= '0;
       sl_list_q     <= '0;
       sl_lists_q    <= '0;
       sl_pos_q      <= '0;
       sl_last_q     <= '0;
       sl_next_q     <= '0;
-      el_kind_q     <= EL_NONE;
-      el_bits_q     <= '0;
       active_q      <= 1'b0;
     end else begin
-      state_e     state_d;
-      logic [7:0] element;
+      state_e state_d;
       state_d = state_q;
 
       done_q      <= 1'b0;
@@ -250,7 +269,7 @@ module hv_bsfe_parse_ps
         err_q[el_trunc ? ERR_TRUNCATED : ERR_SYNTAX] <= 1'b1;
         err_q[ERR_HEADER] <= 1'b1;
         state_d = S_DONE;
-      end else if (el_done || el_kind_q == EL_NONE) begin
+      end else if (el_done || state_kind == EL_NONE) begin
         unique case (state_q)
           S_IDLE: begin
             state_d = S_IDLE;
@@ -369,9 +388,14 @@ module hv_bsfe_parse_ps
               state_d = (el_u == 32'd0) ? S_SPS_NUM_REF : S_SPS_CYCLE_OFS;
             end
           end
+          // The offset is added a cycle later, off the element decoder's path
           S_SPS_CYCLE_OFS: begin
-            cycle_sum_q     <= cycle_sum_q + el_s;
-            sps_q.cycle_sum <= cycle_sum_q + el_s;
+            cycle_ofs_q <= el_s;
+            state_d      = S_SPS_CYCLE_ADD;
+          end
+          S_SPS_CYCLE_ADD: begin
+            cycle_sum_q     <= cycle_sum_q + cycle_ofs_q;
+            sps_q.cycle_sum <= cycle_sum_q + cycle_ofs_q;
             cycle_left_q    <= cycle_left_q - 8'd1;
             if (sps_q.poc_cycle_len > 8'd1 && !sps_q.oversize) begin
               state_d = S_SPS_CYCLE_WR;
@@ -646,12 +670,8 @@ module hv_bsfe_parse_ps
         endcase
       end
 
-      element = element_of(state_d);
-
-      state_q   <= state_d;
-      el_kind_q <= el_kind_e'(element[7:6]);
-      el_bits_q <= element[5:0];
-      active_q  <= (state_d != S_IDLE);
+      state_q  <= state_d;
+      active_q <= (state_d != S_IDLE);
     end
   end
 
