@@ -698,6 +698,18 @@ def case_dense():
     return c
 
 
+def case_dense_cavlc():
+    # The same for CAVLC slices, whose data passes the filter a byte a cycle
+    c = Case("dense_cavlc", 8)
+    sps = base_sps(id=0, poc_type=2)
+    c.sps_nal(sps)
+    c.pps_nal(dict(id=0, sps_id=0, cabac=0))
+    c.slice_nal(dict(pps=0, type=7, idr=1), 160000)
+    c.slice_nal(dict(pps=0, type=7, idr=1, first_mb=150), 96000)
+    c.job()
+    return c
+
+
 def ep_payload(rng, count, step):
     # Three zero bytes and a byte of 0 to 3 every step bytes, so that the
     # prevention bytes fall at every offset of a beat and of a burst
@@ -732,7 +744,7 @@ def case_ep_align():
 
 def main():
     for case in (case_basic(), case_expg(), case_filler(), case_errors(), case_ep(),
-                 case_dense(), case_ep_align(), case_crop()):
+                 case_dense(), case_dense_cavlc(), case_ep_align(), case_crop()):
         case.write()
     return 0
 

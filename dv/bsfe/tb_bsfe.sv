@@ -43,6 +43,7 @@ module tb_bsfe;
 
   // CABAC slice data rate with a reader that takes 32 bits whenever it can
   int        rate_min;
+  bit        rate_cavlc;
   longint    rate_bits;
   longint    rate_cycles;
 
@@ -685,7 +686,7 @@ module tb_bsfe;
         while (pos < s.data_bits && !stopped) begin
           int n;
           int want;
-          if (rate_min != 0 && pos != 0 && h.cabac) begin
+          if (rate_min != 0 && pos != 0 && h.cabac != rate_cavlc) begin
             rate_cycles++;
           end
           if (($urandom % 1000) < switch_pct) begin
@@ -718,7 +719,7 @@ module tb_bsfe;
           br_count = 6'(n);
           @(negedge clk_i);
           br_take  = 1'b0;
-          if (rate_min != 0 && h.cabac) begin
+          if (rate_min != 0 && h.cabac != rate_cavlc) begin
             rate_bits += (pos == 0) ? 0 : n;
           end
           pos += n;
@@ -1140,6 +1141,7 @@ module tb_bsfe;
     if (!$value$plusargs("drain=%d", drain_mode)) begin
       drain_mode = 0;
     end
+    rate_cavlc = $test$plusargs("rate_cavlc");
     if (!$value$plusargs("rate_min=%d", rate_min)) begin
       rate_min = 0;
     end
@@ -1291,8 +1293,8 @@ module tb_bsfe;
     if (rate_min != 0) begin
       real rate;
       rate = (rate_cycles == 0) ? 0.0 : real'(rate_bits) / real'(rate_cycles);
-      $display("MEASURE bsfe CABAC slice data bits per cycle %0.2f (%0d bits in %0d cycles)",
-               rate, rate_bits, rate_cycles);
+      $display("MEASURE bsfe %s slice data bits per cycle %0.2f (%0d bits in %0d cycles)",
+               rate_cavlc ? "CAVLC" : "CABAC", rate, rate_bits, rate_cycles);
       tb_check(rate_bits > 0 && rate >= real'(rate_min),
                $sformatf("slice data rate %0.2f bits a cycle, at least %0d", rate, rate_min));
     end
