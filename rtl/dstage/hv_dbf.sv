@@ -179,6 +179,10 @@ module hv_dbf
   logic [QP_W-1:0]            pend_qp_cb_q;
   logic [QP_W-1:0]            pend_qp_cr_q;
   dbf_geo_t                   pend_geo_q;
+  logic                       pend_written_q;
+  logic                       pend_stale;
+  logic                       pend_drop;
+  logic                       dispatch;
   logic [NUM_CTX-1:0]         left_saved_q;
 
   // Above macroblock
@@ -253,6 +257,10 @@ module hv_dbf
   assign left_is_pending = pend_valid_q && (pend_ctx_q == ctx) && (pend_y_q == mb_y)
                         && (mb_x != '0) && (pend_x_q == mb_x - 1'b1);
   assign last_col  = ({1'b0, mb_x} == geo.width - 1'b1);
+
+  // A held macroblock already written at its slice end, which no right
+  // neighbour of its own picture will follow
+  assign pend_stale = pend_written_q && ((pend_ctx_q != ctx) || head.hdr.first_in_pic);
 
   // ==========================================================================
   // Edge filter
@@ -407,7 +415,7 @@ module hv_dbf
         nv_emit_late  = !nv_early_open;
       end
       ST_IDLE: begin
-        nv_drop = hq_valid && draining && (nv_cfg.ctx == ctx) && nv_idle;
+        nv_drop = drain_i[nv_cfg.ctx] && nv_idle;
       end
       default: begin
       end
@@ -437,11 +445,11 @@ module hv_dbf
     end
     unique case (state_q)
       ST_FLUSH_OTHER, ST_WB_LEFT, ST_WB_ROW_END, ST_END_FLUSH: begin
-        wb_start_main = wb_idle && pend_valid_q && !bg_busy && !bg_mode_left;
+        wb_start_main = wb_idle && pend_valid_q && !bg_busy && !bg_mode_left && !drain_i[pend_ctx_q];
         wb_mode       = (pend_y_q == pend_geo_q.height - 1'b1) ? WM_FLUSH_FULL : WM_FLUSH_EARLY;
       end
       ST_WB_LATE: begin
-        wb_start_main = wb_idle && !bg_busy;
+        wb_start_main = wb_idle && !bg_busy && !draining;
         wb_mode       = WM_LATE;
         wb_ctx        = ctx;
         wb_geo        = geo;
@@ -449,7 +457,7 @@ module hv_dbf
         wb_y          = mb_y - 1'b1;
       end
       ST_SAVE: begin
-        wb_start_main = wb_idle && pend_valid_q && !bg_busy;
+        wb_start_main = wb_idle && pend_valid_q && !bg_busy && !drain_i[pend_ctx_q];
         wb_mode       = WM_SAVE;
       end
       default: begin
@@ -583,7 +591,7 @@ module hv_dbf
     .rst_ni           (rst_ni),
     .wait_i           (state_q == ST_GEO_WAIT),
     .done_i           (state_q == ST_GEO_DONE),
-    .clear_i          ((state_q == ST_IDLE) && hq_valid && (head.hdr.kind == REC_END)),
+    .clear_i          (dispatch && (head.hdr.kind == REC_END)),
     .drain_i          (drain_i),
     .ctx_i            (ctx),
     .tag_i            (head.hdr.sp_tag),
@@ -611,7 +619,12 @@ module hv_dbf
   assign pq_pop          = ((state_q == ST_LOAD) || (state_q == ST_DROP)) && pq_valid;
   assign shift           = (state_q == ST_SHIFT);
   assign hq_pop          = (state_q == ST_POP);
-  assign sp_free_valid_o = (state_q == ST_IDLE) && hq_valid && (head.hdr.kind == REC_END);
+
+  // A held macroblock of a draining context is dropped before the head is
+  // looked at, so the head waits a cycle
+  assign pend_drop = pend_valid_q && drain_i[pend_ctx_q];
+  assign dispatch  = (state_q == ST_IDLE) && hq_valid && !pend_drop;
+  assign sp_free_valid_o = dispatch && (head.hdr.kind == REC_END);
   assign sp_free_tag_o   = head.hdr.sp_tag;
 
   // ==========================================================================
@@ -637,6 +650,7 @@ module hv_dbf
       pend_qp_cb_q  <= '0;
       pend_qp_cr_q  <= '0;
       pend_geo_q    <= '0;
+      pend_written_q <= 1'b0;
       left_saved_q  <= '0;
       above_qp_y_q  <= '0;
       above_qp_cb_q <= '0;
@@ -646,10 +660,12 @@ module hv_dbf
 
         // Dispatch on the record at the head
         ST_IDLE: begin
-          if (hq_valid) begin
+          if (pend_drop) begin
+            pend_valid_q <= 1'b0;
+          end else if (hq_valid) begin
             unique case (head.hdr.kind)
               REC_END: begin
-                if (pend_valid_q && (pend_ctx_q == ctx) && !draining) begin
+                if (pend_valid_q && (pend_ctx_q == ctx) && !draining && !pend_written_q) begin
                   state_q <= ST_END_FLUSH;
                 end else begin
                   state_q <= ST_POP;
@@ -679,6 +695,8 @@ module hv_dbf
                     pend_valid_q <= 1'b0;
                   end
                   state_q <= ST_DROP;
+                end else if (pend_valid_q && pend_stale) begin
+                  pend_valid_q <= 1'b0;
                 end else if (pend_valid_q && !left_is_pending) begin
                   state_q    <= ST_FLUSH_OTHER;
                   after_wb_q <= ST_IDLE;
@@ -703,7 +721,10 @@ module hv_dbf
 
         // Flush a left macroblock that no right neighbour will follow
         ST_FLUSH_OTHER: begin
-          if (wb_start_main) begin
+          if (drain_i[pend_ctx_q]) begin
+            pend_valid_q <= 1'b0;
+            state_q      <= ST_IDLE;
+          end else if (wb_start_main) begin
             pend_valid_q <= 1'b0;
             after_wb_q   <= ST_NV_CAP;
             nv_late_q    <= 1'b0;
@@ -720,9 +741,13 @@ module hv_dbf
         // end there, and again when its right neighbour has filtered it.
         // Its NV12 lines are captured only then.
         ST_END_FLUSH: begin
-          if (wb_start_main) begin
-            after_wb_q <= ST_POP;
-            state_q    <= ST_WAIT_WB;
+          if (draining) begin
+            pend_valid_q <= 1'b0;
+            state_q      <= ST_POP;
+          end else if (wb_start_main) begin
+            pend_written_q <= 1'b1;
+            after_wb_q     <= ST_POP;
+            state_q        <= ST_WAIT_WB;
           end
         end
 
@@ -750,7 +775,10 @@ module hv_dbf
 
         // Left macroblock from the save record
         ST_RESTORE_REQ: begin
-          if (!pf_req && dbf_req_valid_o && dbf_req_ready_i) begin
+          if (draining && !dbf_req_valid_o) begin
+            beat_q  <= '0;
+            state_q <= ST_DROP;
+          end else if (!pf_req && dbf_req_valid_o && dbf_req_ready_i) begin
             beat_q  <= '0;
             state_q <= ST_RESTORE;
           end
@@ -767,6 +795,7 @@ module hv_dbf
               pend_qp_cb_q      <= dbf_rsp_i.data[24 +: QP_W];
               pend_qp_cr_q      <= dbf_rsp_i.data[32 +: QP_W];
               pend_geo_q        <= geo;
+              pend_written_q    <= 1'b0;
               left_saved_q[ctx] <= 1'b0;
               state_q           <= ST_IDLE;
             end
@@ -775,7 +804,10 @@ module hv_dbf
 
         // Lines above
         ST_ABOVE_REQ: begin
-          if (pf_match) begin
+          if (draining && !dbf_req_valid_o) begin
+            beat_q  <= '0;
+            state_q <= ST_DROP;
+          end else if (pf_match) begin
             beat_q  <= '0;
             state_q <= ST_ABOVE_COPY;
           end else if (!pf_req && dbf_req_valid_o && dbf_req_ready_i) begin
@@ -811,9 +843,11 @@ module hv_dbf
         ST_LOAD: begin
           if (pq_valid) begin
             beat_q <= beat_q + 1'b1;
-            if (beat_q == 5'(PIX_BEATS - 1)) begin
-              state_q <= ST_FILTER_PREP;
-            end
+          end
+          if (pq_valid && (beat_q == 5'(PIX_BEATS - 1))) begin
+            state_q <= draining ? ST_POP : ST_FILTER_PREP;
+          end else if (draining) begin
+            state_q <= ST_DROP;
           end
         end
 
@@ -829,7 +863,12 @@ module hv_dbf
 
         // Left macroblock is final apart from its bottom lines
         ST_WB_LEFT: begin
-          if (bg_mode) begin
+          if (draining) begin
+            if (pend_ctx_q == ctx) begin
+              pend_valid_q <= 1'b0;
+            end
+            state_q <= ST_POP;
+          end else if (bg_mode) begin
             if (!bg_busy) begin
               state_q <= ST_SHIFT;
             end
@@ -850,7 +889,9 @@ module hv_dbf
 
         // Bottom lines of the macroblock above are final
         ST_WB_LATE: begin
-          if (wb_start_main) begin
+          if (draining) begin
+            state_q <= ST_POP;
+          end else if (wb_start_main) begin
             after_wb_q <= ST_NV_CAP;
             nv_late_q  <= 1'b1;
             nv_full_q  <= 1'b0;
@@ -863,15 +904,16 @@ module hv_dbf
         end
 
         ST_SHIFT: begin
-          pend_valid_q <= 1'b1;
-          pend_ctx_q   <= ctx;
-          pend_x_q     <= mb_x;
-          pend_y_q     <= mb_y;
-          pend_qp_y_q  <= head.qp_y;
-          pend_qp_cb_q <= head.qp_cb;
-          pend_qp_cr_q <= head.qp_cr;
-          pend_geo_q   <= geo;
-          state_q      <= last_col ? ST_WB_ROW_END : ST_POP;
+          pend_valid_q   <= 1'b1;
+          pend_ctx_q     <= ctx;
+          pend_x_q       <= mb_x;
+          pend_y_q       <= mb_y;
+          pend_qp_y_q    <= head.qp_y;
+          pend_qp_cb_q   <= head.qp_cb;
+          pend_qp_cr_q   <= head.qp_cr;
+          pend_geo_q     <= geo;
+          pend_written_q <= 1'b0;
+          state_q        <= last_col ? ST_WB_ROW_END : ST_POP;
           // The background write-out takes the row-end flush as well
           if (bg_mode && last_col) begin
             pend_valid_q <= 1'b0;
@@ -881,7 +923,10 @@ module hv_dbf
 
         // Nothing follows on the right at a row end
         ST_WB_ROW_END: begin
-          if (wb_start_main) begin
+          if (drain_i[pend_ctx_q]) begin
+            pend_valid_q <= 1'b0;
+            state_q      <= ST_POP;
+          end else if (wb_start_main) begin
             pend_valid_q <= 1'b0;
             after_wb_q   <= ST_NV_CAP;
             nv_late_q    <= 1'b0;
@@ -896,7 +941,7 @@ module hv_dbf
 
         // NV12 capture of final lines, emission of a complete strip
         ST_NV_CAP: begin
-          if (!nv_cfg.enable) begin
+          if (!nv_cfg.enable || drain_i[nv_cfg.ctx]) begin
             state_q <= nv_ret_q;
           end else if (nv_emit_start) begin
             state_q <= ST_NV_WAIT;
@@ -928,7 +973,10 @@ module hv_dbf
         end
 
         ST_SAVE: begin
-          if (wb_start_main) begin
+          if (drain_i[pend_ctx_q]) begin
+            pend_valid_q <= 1'b0;
+            state_q      <= ST_POP;
+          end else if (wb_start_main) begin
             pend_valid_q      <= 1'b0;
             left_saved_q[ctx] <= 1'b1;
             after_wb_q        <= ST_POP;
@@ -951,6 +999,12 @@ module hv_dbf
 
         default: state_q <= ST_IDLE;
       endcase
+
+      for (int c = 0; c < int'(NUM_CTX); c++) begin
+        if (drain_i[c]) begin
+          left_saved_q[c] <= 1'b0;
+        end
+      end
     end
   end
 
@@ -960,7 +1014,9 @@ module hv_dbf
 
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_busy
     assign busy_o[c] = queued[c] || wr_busy[c] || save_pend[c] || pf_busy[c]
-                    || (bg_busy && (bg_busy_ctx == CTX_W'(c)));
+                    || (bg_busy && (bg_busy_ctx == CTX_W'(c)))
+                    || (pend_valid_q && (pend_ctx_q == CTX_W'(c)) && (!pend_written_q || drain_i[c]))
+                    || (drain_i[c] && (nv_cfg.ctx == CTX_W'(c)) && (!nv_idle || nv_early_open || nv_late_open));
   end
 
   // ==========================================================================
