@@ -96,6 +96,7 @@ module hv_rstage
     dbf_ctl_t          dbf;
     logic              conceal_fill;
     logic              noop;
+    logic              mc_beats;
   } entry_t;
 
   typedef enum logic [3:0] {
@@ -170,6 +171,10 @@ module hv_rstage
   logic [1:0]                          restore_beat_q;
   logic                                restore_load;
   logic [PIX_BEAT_W-1:0]               beat_q;
+  logic [PIX_BEAT_W-1:0]               skip_beat_q;
+  logic                                head_draining;
+  logic                                skip_pred;
+  logic                                intra_pred_ready;
 
   logic                                intra_job_valid;
   logic                                intra_job_ready;
@@ -284,6 +289,8 @@ module hv_rstage
     push_entry.dbf          = mb_i.dbf;
     push_entry.conceal_fill = mb_i.conceal_fill;
     push_entry.noop         = drain_i[mb_i.hdr.ctx];
+    push_entry.mc_beats     = needs_mc && (is_inter(mb_i.mbc) ||
+                                          (mb_i.mbc == MBC_CONCEAL && !mb_i.conceal_fill));
   end
 
   assign head = rq_q[head_q];
@@ -529,8 +536,9 @@ module hv_rstage
   end
 
   assign intra_job_valid = (hd_state_q == HD_WAIT) && iq_done_q[head_q] && rd_done_q[head_q];
+  assign head_draining   = drain_i[head.hdr.ctx];
   assign restore_load    = (hd_state_q == HD_RESTORE_WAIT) && intra_rsp_valid_i &&
-                           intra_rsp_i.tag == RESTORE_TAG && intra_rsp_i.last;
+                           intra_rsp_i.tag == RESTORE_TAG && intra_rsp_i.last && !head_draining;
 
   // A switch marker saves the left state only when it belongs to the marker's
   // context, so a second switch without a macroblock keeps the first save.
@@ -569,13 +577,15 @@ module hv_rstage
           restore_beat_q <= '0;
           if (restore_issue) begin
             hd_state_q <= HD_RESTORE_WAIT;
+          end else if (head_draining) begin
+            hd_state_q <= HD_DROP;
           end
         end
         HD_RESTORE_WAIT: begin
           if (intra_rsp_valid_i && intra_rsp_i.tag == RESTORE_TAG) begin
             restore_beat_q <= restore_beat_q + 1'b1;
             if (intra_rsp_i.last) begin
-              hd_state_q <= HD_WAIT;
+              hd_state_q <= head_draining ? HD_DROP : HD_WAIT;
             end
           end
         end
@@ -584,15 +594,19 @@ module hv_rstage
             holder_q              <= head.hdr.ctx;
             saved_q[head.hdr.ctx] <= 1'b0;
             hd_state_q            <= HD_RECON;
+          end else if (head_draining && !intra_job_valid) begin
+            hd_state_q <= HD_DROP;
           end
         end
         HD_RECON: begin
           if (intra_done) begin
-            hd_state_q <= HD_WSTART;
+            hd_state_q <= head_draining ? HD_POP : HD_WSTART;
           end
         end
         HD_WSTART: begin
-          if (wr_start) begin
+          if (head_draining) begin
+            hd_state_q <= (head.hdr.kind == REC_MB) ? HD_POP : HD_MARKER;
+          end else if (wr_start) begin
             if (head.hdr.kind == REC_MB) begin
               hd_state_q <= HD_HDR;
             end else begin
@@ -629,8 +643,32 @@ module hv_rstage
           hd_state_q <= HD_IDLE;
         end
       endcase
+
+      for (int c = 0; c < int'(NUM_CTX); c++) begin
+        if (drain_i[c]) begin
+          saved_q[c] <= 1'b0;
+        end
+      end
     end
   end
+
+  // A dropped record that went to hv_mc still has its 24 prediction beats
+  // coming, so they are taken and thrown away here to keep the next
+  // record's beats in step.
+  assign skip_pred = (hd_state_q == HD_DROP) && head.mc_beats && mc_pred_valid;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      skip_beat_q <= '0;
+    end else if (rq_pop) begin
+      skip_beat_q <= '0;
+    end else if (skip_pred && (skip_beat_q != PIX_BEAT_W'(PIX_BEATS))) begin
+      skip_beat_q <= skip_beat_q + 1'b1;
+    end
+  end
+
+  assign mc_pred_ready = intra_pred_ready ||
+                         (skip_pred && (skip_beat_q != PIX_BEAT_W'(PIX_BEATS)));
 
   always_ff @(posedge clk_i) begin
     if (hd_state_q == HD_RESTORE_WAIT && intra_rsp_valid_i && intra_rsp_i.tag == RESTORE_TAG) begin
@@ -644,7 +682,8 @@ module hv_rstage
   end
 
   assign rq_pop = (hd_state_q == HD_POP) ||
-                  (hd_state_q == HD_DROP && iq_done_q[head_q] && rd_done_q[head_q]);
+                  (hd_state_q == HD_DROP && iq_done_q[head_q] && rd_done_q[head_q] &&
+                   (!head.mc_beats || (skip_beat_q == PIX_BEAT_W'(PIX_BEATS))));
   assign sp_flush = (hd_state_q == HD_MARKER) && hdr_ready_i;
 
   hv_intra u_intra (
@@ -657,7 +696,7 @@ module hv_rstage
     .job_i         (intra_job),
     .done_o        (intra_done),
     .inter_valid_i (mc_pred_valid),
-    .inter_ready_o (mc_pred_ready),
+    .inter_ready_o (intra_pred_ready),
     .inter_pix_i   (mc_pred_pix),
     .bottom_o      (intra_bottom),
     .left_o        (intra_left),
@@ -714,7 +753,7 @@ module hv_rstage
     end
   end
 
-  assign wr_start = (hd_state_q == HD_WSTART) && pend_free && !pend_same && !wr_active_q;
+  assign wr_start = (hd_state_q == HD_WSTART) && pend_free && !pend_same && !wr_active_q && !head_draining;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
