@@ -566,8 +566,12 @@ module hv_mbsyn
         above_have_q <= 1'b1;
       end
 
+      // A switch once taken ends through the save, and E sends the end marker
+      // of its entry then. Ending the slice here as well would free the entry
+      // a second time.
       if (stop_i && state_q != ST_IDLE && state_q != ST_PARK && state_q != ST_SAVE
-          && state_q != ST_RESTORE && state_q != ST_END && state_q != ST_FLUSH_END) begin
+          && state_q != ST_RESTORE && state_q != ST_END && state_q != ST_FLUSH_END
+          && state_q != ST_SWITCH && !(state_q == ST_SP && sp_ack_i && sp_yield_i)) begin
         err_bits_q[ERR_TIMEOUT] <= 1'b1;
         state_q                 <= (state_q == ST_FLUSH) ? ST_FLUSH_END : ST_END;
       end else begin
@@ -839,9 +843,14 @@ module hv_mbsyn
           // ------------------------------------------------------------------
           // Save and restore
           // ------------------------------------------------------------------
+          // The held slice end and the open picture now live in the save
+          // record. They are cleared so that a new job of the next context
+          // does not flush them as its own under a tag that may be reused.
           ST_SAVE: begin
             if (sv_write_done) begin
-              state_q <= ST_IDLE;
+              end_held_q <= 1'b0;
+              pic_open_q <= 1'b0;
+              state_q    <= ST_IDLE;
             end
           end
 
