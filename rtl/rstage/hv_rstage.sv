@@ -145,6 +145,7 @@ module hv_rstage
   entry_t                              push_entry;
   entry_t                              head;
   logic                                needs_mc;
+  logic                                mc_offered_q;
 
   logic                                mc_req_valid;
   logic                                mc_req_ready;
@@ -224,7 +225,9 @@ module hv_rstage
   // its 24 prediction beats come back in the pixel beat order. The first
   // macroblock of a picture goes too, intra or not, because hv_mc drops the
   // cached lines of the slot that the picture overwrites.
-  assign needs_mc = (mb_i.hdr.kind == REC_MB) && !drain_i[mb_i.hdr.ctx] &&
+  // A request already offered stays offered when its context starts to
+  // drain, as the handshake requires, and hv_mc turns it into a no-op.
+  assign needs_mc = (mb_i.hdr.kind == REC_MB) && (mc_offered_q || !drain_i[mb_i.hdr.ctx]) &&
                     (is_inter(mb_i.mbc) || (mb_i.mbc == MBC_CONCEAL && !mb_i.conceal_fill) ||
                      mb_i.hdr.first_in_pic);
 
@@ -233,9 +236,11 @@ module hv_rstage
   // a transfer while the logic behind it is in reset
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      run_q <= 1'b0;
+      run_q        <= 1'b0;
+      mc_offered_q <= 1'b0;
     end else begin
-      run_q <= 1'b1;
+      run_q        <= 1'b1;
+      mc_offered_q <= mc_req_valid && !mc_req_ready;
     end
   end
 
