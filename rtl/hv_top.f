@@ -98,5 +98,6 @@ rtl/dstage/hv_dbf_filter.sv
 rtl/dstage/hv_dbf_store.sv
 rtl/dstage/hv_dbf_wb.sv
 rtl/dstage/hv_dbf_nv12.sv
+rtl/dstage/hv_dbf_seq.sv
 rtl/dstage/hv_dbf.sv
 rtl/top/hv_top.sv

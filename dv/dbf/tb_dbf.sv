@@ -40,7 +40,7 @@ module tb_dbf;
   always @(posedge clk) begin
     if (trace && (cycle % 2000) == 0) begin
       $display("TRACE %0d: state %0d beat %0d pq %0d cnt %0d head %0d pending %0d writer idle %0d busy %h hdr %0d/%0d pix %0d/%0d",
-               cycle, u_dut.state_q, u_dut.beat_q, u_dut.pq_valid, u_dut.u_inq.u_pix_q.count_q, u_dut.hq_valid, u_dut.pend_valid_q, u_dut.wb_idle, busy,
+               cycle, u_dut.state, u_dut.beat, u_dut.pq_valid, u_dut.u_inq.u_pix_q.count_q, u_dut.hq_valid, u_dut.held.valid, u_dut.wb_idle, busy,
                hdr_valid, hdr_ready, pix_valid, pix_ready);
     end
   end

@@ -53,35 +53,6 @@ module hv_dbf
   output logic [NUM_CTX-1:0]            busy_o
 );
 
-  typedef enum logic [4:0] {
-    ST_IDLE        = 5'd0,
-    ST_FLUSH_OTHER = 5'd1,
-    ST_GEO_REQ     = 5'd2,
-    ST_GEO_WAIT    = 5'd3,
-    ST_RESTORE_REQ = 5'd4,
-    ST_RESTORE     = 5'd5,
-    ST_ABOVE_REQ   = 5'd6,
-    ST_ABOVE       = 5'd7,
-    ST_LOAD        = 5'd8,
-    ST_FILTER_PREP = 5'd9,
-    ST_FILTER      = 5'd10,
-    ST_WB_LEFT     = 5'd11,
-    ST_WB_LATE     = 5'd12,
-    ST_SHIFT       = 5'd13,
-    ST_WB_ROW_END  = 5'd14,
-    ST_POP         = 5'd15,
-    ST_SAVE        = 5'd16,
-    ST_DROP        = 5'd17,
-    ST_WAIT_WB     = 5'd18,
-    ST_GEO_DONE    = 5'd19,
-    ST_NV_CAP      = 5'd20,
-    ST_NV_WAIT     = 5'd21,
-    ST_NV_POST     = 5'd22,
-    ST_NV_FLUSH    = 5'd23,
-    ST_ABOVE_COPY  = 5'd24,
-    ST_END_FLUSH   = 5'd25
-  } state_e;
-
   // ==========================================================================
   // Input queues
   // ==========================================================================
@@ -134,17 +105,14 @@ module hv_dbf
   // State
   // ==========================================================================
 
-  state_e                     state_q;
-  state_e                     after_wb_q;
-  logic [4:0]                 beat_q;
+  dbf_state_e                 state;
+  logic [4:0]                 beat;
   logic [2:0]                 geo_word;
   nv12_cfg_t                  nv_cfg;
-  logic                       nv_late_q;
-  logic                       nv_full_q;
-  logic [MBX_W-1:0]           nv_x_q;
-  logic [MBY_W-1:0]           nv_y_q;
-  logic [1:0]                 nv_phase_q;
-  state_e                     nv_ret_q;
+  logic                       nv_late;
+  logic                       nv_full;
+  logic [MBX_W-1:0]           nv_x;
+  logic [MBY_W-1:0]           nv_y;
   logic                       nv_cap_start;
   logic                       nv_emit_start;
   logic                       nv_emit_late;
@@ -170,25 +138,10 @@ module hv_dbf
   logic [SP_TAG_W-1:0]        geo_tag;
   logic [CTX_W-1:0]           geo_ctx;
 
-  // Left (pending) macroblock
-  logic                       pend_valid_q;
-  logic [CTX_W-1:0]           pend_ctx_q;
-  logic [MBX_W-1:0]           pend_x_q;
-  logic [MBY_W-1:0]           pend_y_q;
-  logic [QP_W-1:0]            pend_qp_y_q;
-  logic [QP_W-1:0]            pend_qp_cb_q;
-  logic [QP_W-1:0]            pend_qp_cr_q;
-  dbf_geo_t                   pend_geo_q;
-  logic                       pend_written_q;
-  logic                       pend_stale;
-  logic                       pend_drop;
+  // Held left macroblock and the macroblock above
+  dbf_held_t                  held;
+  logic [2:0][QP_W-1:0]       above_qp;
   logic                       dispatch;
-  logic [NUM_CTX-1:0]         left_saved_q;
-
-  // Above macroblock
-  logic [QP_W-1:0]            above_qp_y_q;
-  logic [QP_W-1:0]            above_qp_cb_q;
-  logic [QP_W-1:0]            above_qp_cr_q;
 
   // Filter
   logic                       filter_start;
@@ -254,13 +207,7 @@ module hv_dbf
   assign mb_y      = head.hdr.mb_y;
   assign draining  = drain_i[ctx];
   assign work_base = {ctx_cfg_i[ctx].win[WIN_WORK].base, 12'd0};
-  assign left_is_pending = pend_valid_q && (pend_ctx_q == ctx) && (pend_y_q == mb_y)
-                        && (mb_x != '0) && (pend_x_q == mb_x - 1'b1);
   assign last_col  = ({1'b0, mb_x} == geo.width - 1'b1);
-
-  // A held macroblock already written at its slice end, which no right
-  // neighbour of its own picture will follow
-  assign pend_stale = pend_written_q && ((pend_ctx_q != ctx) || head.hdr.first_in_pic);
 
   // ==========================================================================
   // Edge filter
@@ -271,18 +218,18 @@ module hv_dbf
 
   assign left_ok      = head.dbf.filter_left && left_is_pending;
   assign top_ok       = head.dbf.filter_top && (mb_y != '0);
-  assign filter_start = (state_q == ST_FILTER_PREP);
+  assign filter_start = (state == ST_FILTER_PREP);
 
   hv_dbf_filter u_filter (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
     .start_i    (filter_start),
-    .run_i      (state_q == ST_FILTER),
+    .run_i      (state == ST_FILTER),
     .head_i     (head),
     .left_ok_i  (left_ok),
     .top_ok_i   (top_ok),
-    .left_qp_i  ({pend_qp_cr_q, pend_qp_cb_q, pend_qp_y_q}),
-    .above_qp_i ({above_qp_cr_q, above_qp_cb_q, above_qp_y_q}),
+    .left_qp_i  ({held.qp_cr, held.qp_cb, held.qp_y}),
+    .above_qp_i (above_qp),
     .done_o     (filter_done),
     .rd_step_o  (issue_step),
     .rd_p_i     (rd_p),
@@ -305,9 +252,9 @@ module hv_dbf
     .rst_ni       (rst_ni),
     .load_valid_i (load_valid),
     .load_sel_i   (load_sel),
-    .load_beat_i  (beat_q),
-    .load_data_i  ((state_q == ST_LOAD) ? pq_data.data : dbf_rsp_i.data),
-    .above_all_i  (state_q == ST_ABOVE_COPY),
+    .load_beat_i  (beat),
+    .load_data_i  ((state == ST_LOAD) ? pq_data.data : dbf_rsp_i.data),
+    .above_all_i  (state == ST_ABOVE_COPY),
     .above_buf_i  (pf_buf),
     .shift_i      (shift),
     .park_i       (bg_launch),
@@ -367,10 +314,10 @@ module hv_dbf
     .rst_ni         (rst_ni),
     .cfg_i          (nv_cfg),
     .cap_start_i    (nv_cap_start),
-    .cap_late_i     (nv_late_q),
-    .cap_full_i     (nv_full_q),
-    .cap_x_i        (nv_x_q),
-    .cap_y_i        (nv_y_q),
+    .cap_late_i     (nv_late),
+    .cap_full_i     (nv_full),
+    .cap_x_i        (nv_x),
+    .cap_y_i        (nv_y),
     .line_sel_o     (nv_line_sel),
     .line_data_i    (nv_line_data),
     .cap_conflict_o (nv_conflict),
@@ -400,15 +347,15 @@ module hv_dbf
   always_comb begin
     nv_cap_start  = 1'b0;
     nv_emit_start = 1'b0;
-    nv_emit_late  = nv_late_q;
+    nv_emit_late  = nv_late;
     nv_drop       = 1'b0;
-    unique case (state_q)
+    unique case (state)
       ST_NV_CAP: begin
         nv_emit_start = nv_cfg.enable && nv_idle && nv_conflict;
         nv_cap_start  = nv_cfg.enable && nv_idle && !nv_conflict;
       end
       ST_NV_POST: begin
-        nv_emit_start = nv_idle && (nv_late_q ? nv_late_due : nv_early_due);
+        nv_emit_start = nv_idle && (nv_late ? nv_late_due : nv_early_due);
       end
       ST_NV_FLUSH: begin
         nv_emit_start = nv_idle && (nv_early_open || nv_late_open);
@@ -427,26 +374,26 @@ module hv_dbf
   always_comb begin
     wb_start_main = 1'b0;
     wb_mode  = WM_FLUSH_EARLY;
-    wb_ctx   = pend_ctx_q;
-    wb_geo   = pend_geo_q;
-    wb_x     = pend_x_q;
-    wb_y     = pend_y_q;
+    wb_ctx   = held.ctx;
+    wb_geo   = held.geo;
+    wb_x     = held.x;
+    wb_y     = held.y;
     wb_meta  = '0;
-    wb_meta[QP_W-1:0]      = pend_qp_y_q;
-    wb_meta[8 +: QP_W]     = pend_qp_cb_q;
-    wb_meta[16 +: QP_W]    = pend_qp_cr_q;
-    if (state_q == ST_SAVE) begin
+    wb_meta[QP_W-1:0]      = held.qp_y;
+    wb_meta[8 +: QP_W]     = held.qp_cb;
+    wb_meta[16 +: QP_W]    = held.qp_cr;
+    if (state == ST_SAVE) begin
       wb_meta = '0;
-      wb_meta[MBX_W-1:0]   = pend_x_q;
-      wb_meta[8 +: MBY_W]  = pend_y_q;
-      wb_meta[16 +: QP_W]  = pend_qp_y_q;
-      wb_meta[24 +: QP_W]  = pend_qp_cb_q;
-      wb_meta[32 +: QP_W]  = pend_qp_cr_q;
+      wb_meta[MBX_W-1:0]   = held.x;
+      wb_meta[8 +: MBY_W]  = held.y;
+      wb_meta[16 +: QP_W]  = held.qp_y;
+      wb_meta[24 +: QP_W]  = held.qp_cb;
+      wb_meta[32 +: QP_W]  = held.qp_cr;
     end
-    unique case (state_q)
+    unique case (state)
       ST_FLUSH_OTHER, ST_WB_LEFT, ST_WB_ROW_END, ST_END_FLUSH: begin
-        wb_start_main = wb_idle && pend_valid_q && !bg_busy && !bg_mode_left && !drain_i[pend_ctx_q];
-        wb_mode       = (pend_y_q == pend_geo_q.height - 1'b1) ? WM_FLUSH_FULL : WM_FLUSH_EARLY;
+        wb_start_main = wb_idle && held.valid && !bg_busy && !bg_mode_left && !drain_i[held.ctx];
+        wb_mode       = (held.y == held.geo.height - 1'b1) ? WM_FLUSH_FULL : WM_FLUSH_EARLY;
       end
       ST_WB_LATE: begin
         wb_start_main = wb_idle && !bg_busy && !draining;
@@ -457,7 +404,7 @@ module hv_dbf
         wb_y          = mb_y - 1'b1;
       end
       ST_SAVE: begin
-        wb_start_main = wb_idle && pend_valid_q && !bg_busy && !drain_i[pend_ctx_q];
+        wb_start_main = wb_idle && held.valid && !bg_busy && !drain_i[held.ctx];
         wb_mode       = WM_SAVE;
       end
       default: begin
@@ -484,21 +431,21 @@ module hv_dbf
   // filtered. The NV12 capture reads the held macroblock, so with the copy
   // enabled the writes stay in line with the sequencer.
   assign bg_mode      = !nv_cfg.enable;
-  assign bg_mode_left = bg_mode && (state_q == ST_WB_LEFT);
-  assign bg_launch    = (state_q == ST_SHIFT) && bg_mode;
+  assign bg_mode_left = bg_mode && (state == ST_WB_LEFT);
+  assign bg_launch    = (state == ST_SHIFT) && bg_mode;
 
   hv_dbf_bg u_bg (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
     .launch_i      (bg_launch),
-    .flush_i       (pend_valid_q),
+    .flush_i       (held.valid),
     .late_i        (mb_y != '0),
     .row_end_i     (last_col),
     .ctx_i         (ctx),
-    .left_x_i      (pend_x_q),
-    .left_y_i      (pend_y_q),
-    .left_qp_i     ({pend_qp_cr_q, pend_qp_cb_q, pend_qp_y_q}),
-    .left_geo_i    (pend_geo_q),
+    .left_x_i      (held.x),
+    .left_y_i      (held.y),
+    .left_qp_i     ({held.qp_cr, held.qp_cb, held.qp_y}),
+    .left_geo_i    (held.geo),
     .cur_x_i       (mb_x),
     .cur_y_i       (mb_y),
     .cur_qp_i      ({head.qp_cr, head.qp_cb, head.qp_y}),
@@ -538,7 +485,7 @@ module hv_dbf
       dbf_req_o.addr = {ctx_cfg_i[pf_ctx].win[WIN_WORK].base, 12'd0} + AXI_ADDR_W'(WK_ABOVE_D)
                      + AXI_ADDR_W'({pf_x, 7'd0});
       dbf_req_o.len  = AXI_LEN_W'(7);
-    end else if (state_q == ST_RESTORE_REQ) begin
+    end else if (state == ST_RESTORE_REQ) begin
       dbf_req_o.addr = work_base + AXI_ADDR_W'(WK_SAVE_D);
       dbf_req_o.len  = AXI_LEN_W'(24);
     end else begin
@@ -548,8 +495,8 @@ module hv_dbf
   end
 
   // The next record's lines above are read while the current one is filtered
-  assign main_reading = (state_q == ST_RESTORE_REQ) || (state_q == ST_RESTORE)
-                     || (state_q == ST_ABOVE_REQ) || (state_q == ST_ABOVE);
+  assign main_reading = (state == ST_RESTORE_REQ) || (state == ST_RESTORE)
+                     || (state == ST_ABOVE_REQ) || (state == ST_ABOVE);
 
   hv_dbf_prefetch u_prefetch (
     .clk_i          (clk_i),
@@ -558,14 +505,14 @@ module hv_dbf
     .next_hdr_i     (next_hdr.hdr),
     .head_i         (head.hdr),
     .head_valid_i   (hq_valid),
-    .idle_i         (state_q == ST_IDLE),
+    .idle_i         (state == ST_IDLE),
     .drain_i        (drain_i),
     .main_reading_i (main_reading),
     .ahead_hit_i    (ahead_busy),
-    .pend_valid_i   (pend_valid_q),
-    .pend_ctx_i     (pend_ctx_q),
-    .pend_x_i       (pend_x_q),
-    .copy_done_i    (state_q == ST_ABOVE_COPY),
+    .pend_valid_i   (held.valid),
+    .pend_ctx_i     (held.ctx),
+    .pend_x_i       (held.x),
+    .copy_done_i    (state == ST_ABOVE_COPY),
     .req_ready_i    (dbf_req_ready_i),
     .rsp_valid_i    (dbf_rsp_valid_i),
     .rsp_data_i     (dbf_rsp_i.data),
@@ -579,18 +526,18 @@ module hv_dbf
   );
 
   assign dbf_req_valid_o = pf_req
-                        || (state_q == ST_RESTORE_REQ && !save_pend[ctx] && !pf_inflight)
-                        || (state_q == ST_ABOVE_REQ && !above_busy && !pf_inflight && !pf_match);
-  assign dbf_rsp_ready_o = pf_inflight || (state_q == ST_RESTORE) || (state_q == ST_ABOVE);
+                        || (state == ST_RESTORE_REQ && !save_pend[ctx] && !pf_inflight)
+                        || (state == ST_ABOVE_REQ && !above_busy && !pf_inflight && !pf_match);
+  assign dbf_rsp_ready_o = pf_inflight || (state == ST_RESTORE) || (state == ST_ABOVE);
 
-  assign sp_rd_valid_o  = (state_q == ST_GEO_REQ);
+  assign sp_rd_valid_o  = (state == ST_GEO_REQ);
   assign sp_rd_o.entry  = head.hdr.sp_tag;
 
   hv_dbf_geo u_geo (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
-    .wait_i           (state_q == ST_GEO_WAIT),
-    .done_i           (state_q == ST_GEO_DONE),
+    .wait_i           (state == ST_GEO_WAIT),
+    .done_i           (state == ST_GEO_DONE),
     .clear_i          (dispatch && (head.hdr.kind == REC_END)),
     .drain_i          (drain_i),
     .ctx_i            (ctx),
@@ -606,24 +553,20 @@ module hv_dbf
     .ctx_o            (geo_ctx)
   );
 
-  assign load_valid = ((state_q == ST_LOAD) && pq_valid)
-                   || ((state_q == ST_RESTORE || state_q == ST_ABOVE) && dbf_rsp_valid_i && !pf_inflight);
+  assign load_valid = ((state == ST_LOAD) && pq_valid)
+                   || ((state == ST_RESTORE || state == ST_ABOVE) && dbf_rsp_valid_i && !pf_inflight);
   always_comb begin
-    unique case (state_q)
+    unique case (state)
       ST_RESTORE: load_sel = LD_RESTORE;
       ST_ABOVE:   load_sel = LD_ABOVE;
       default:    load_sel = LD_PIX;
     endcase
   end
 
-  assign pq_pop          = ((state_q == ST_LOAD) || (state_q == ST_DROP)) && pq_valid;
-  assign shift           = (state_q == ST_SHIFT);
-  assign hq_pop          = (state_q == ST_POP);
+  assign pq_pop          = ((state == ST_LOAD) || (state == ST_DROP)) && pq_valid;
+  assign shift           = (state == ST_SHIFT);
+  assign hq_pop          = (state == ST_POP);
 
-  // A held macroblock of a draining context is dropped before the head is
-  // looked at, so the head waits a cycle
-  assign pend_drop = pend_valid_q && drain_i[pend_ctx_q];
-  assign dispatch  = (state_q == ST_IDLE) && hq_valid && !pend_drop;
   assign sp_free_valid_o = dispatch && (head.hdr.kind == REC_END);
   assign sp_free_tag_o   = head.hdr.sp_tag;
 
@@ -631,383 +574,52 @@ module hv_dbf
   // Sequencer
   // ==========================================================================
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      state_q       <= ST_IDLE;
-      after_wb_q    <= ST_IDLE;
-      beat_q        <= '0;
-      nv_late_q     <= 1'b0;
-      nv_full_q     <= 1'b0;
-      nv_x_q        <= '0;
-      nv_y_q        <= '0;
-      nv_phase_q    <= '0;
-      nv_ret_q      <= ST_IDLE;
-      pend_valid_q  <= 1'b0;
-      pend_ctx_q    <= '0;
-      pend_x_q      <= '0;
-      pend_y_q      <= '0;
-      pend_qp_y_q   <= '0;
-      pend_qp_cb_q  <= '0;
-      pend_qp_cr_q  <= '0;
-      pend_geo_q    <= '0;
-      pend_written_q <= 1'b0;
-      left_saved_q  <= '0;
-      above_qp_y_q  <= '0;
-      above_qp_cb_q <= '0;
-      above_qp_cr_q <= '0;
-    end else begin
-      unique case (state_q)
-
-        // Dispatch on the record at the head
-        ST_IDLE: begin
-          if (pend_drop) begin
-            pend_valid_q <= 1'b0;
-          end else if (hq_valid) begin
-            unique case (head.hdr.kind)
-              REC_END: begin
-                if (pend_valid_q && (pend_ctx_q == ctx) && !draining && !pend_written_q) begin
-                  state_q <= ST_END_FLUSH;
-                end else begin
-                  state_q <= ST_POP;
-                end
-              end
-              REC_SWITCH: begin
-                if (!draining && (nv_early_open || nv_late_open)) begin
-                  nv_ret_q <= ST_IDLE;
-                  state_q  <= ST_NV_FLUSH;
-                end else if (pend_valid_q && (pend_ctx_q == ctx) && !draining) begin
-                  state_q <= ST_SAVE;
-                end else begin
-                  if (draining) begin
-                    left_saved_q[ctx] <= 1'b0;
-                    if (pend_ctx_q == ctx) begin
-                      pend_valid_q <= 1'b0;
-                    end
-                  end
-                  state_q <= ST_POP;
-                end
-              end
-              default: begin
-                beat_q <= '0;
-                if (draining) begin
-                  left_saved_q[ctx] <= 1'b0;
-                  if (pend_ctx_q == ctx) begin
-                    pend_valid_q <= 1'b0;
-                  end
-                  state_q <= ST_DROP;
-                end else if (pend_valid_q && pend_stale) begin
-                  pend_valid_q <= 1'b0;
-                end else if (pend_valid_q && !left_is_pending) begin
-                  state_q    <= ST_FLUSH_OTHER;
-                  after_wb_q <= ST_IDLE;
-                end else if (!geo_valid || (geo_tag != head.hdr.sp_tag) || (geo_ctx != ctx)) begin
-                  if (nv_early_open || nv_late_open) begin
-                    nv_ret_q <= ST_IDLE;
-                    state_q  <= ST_NV_FLUSH;
-                  end else begin
-                    state_q <= ST_GEO_REQ;
-                  end
-                end else if ((mb_x != '0) && !pend_valid_q && left_saved_q[ctx]) begin
-                  state_q <= ST_RESTORE_REQ;
-                end else if (mb_y != '0) begin
-                  state_q <= ST_ABOVE_REQ;
-                end else begin
-                  state_q <= ST_LOAD;
-                end
-              end
-            endcase
-          end
-        end
-
-        // Flush a left macroblock that no right neighbour will follow
-        ST_FLUSH_OTHER: begin
-          if (drain_i[pend_ctx_q]) begin
-            pend_valid_q <= 1'b0;
-            state_q      <= ST_IDLE;
-          end else if (wb_start_main) begin
-            pend_valid_q <= 1'b0;
-            after_wb_q   <= ST_NV_CAP;
-            nv_late_q    <= 1'b0;
-            nv_full_q    <= (pend_y_q == pend_geo_q.height - 1'b1);
-            nv_x_q       <= pend_x_q;
-            nv_y_q       <= pend_y_q;
-            nv_phase_q   <= '0;
-            nv_ret_q     <= ST_IDLE;
-            state_q      <= ST_WAIT_WB;
-          end
-        end
-
-        // The held macroblock is written at a slice end, since its job may
-        // end there, and again when its right neighbour has filtered it.
-        // Its NV12 lines are captured only then.
-        ST_END_FLUSH: begin
-          if (draining) begin
-            pend_valid_q <= 1'b0;
-            state_q      <= ST_POP;
-          end else if (wb_start_main) begin
-            pend_written_q <= 1'b1;
-            after_wb_q     <= ST_POP;
-            state_q        <= ST_WAIT_WB;
-          end
-        end
-
-        ST_WAIT_WB: begin
-          if (wb_idle) begin
-            state_q <= after_wb_q;
-          end
-        end
-
-        // Slice geometry
-        ST_GEO_REQ: begin
-          if (sp_rd_ready_i) begin
-            state_q <= ST_GEO_WAIT;
-          end
-        end
-        ST_GEO_WAIT: begin
-          if (sp_rdata_valid_i) begin
-            state_q <= (geo_word == 3'd7) ? ST_GEO_DONE : ST_GEO_REQ;
-          end
-        end
-
-        ST_GEO_DONE: begin
-          state_q <= ST_IDLE;
-        end
-
-        // Left macroblock from the save record
-        ST_RESTORE_REQ: begin
-          if (draining && !dbf_req_valid_o) begin
-            beat_q  <= '0;
-            state_q <= ST_DROP;
-          end else if (!pf_req && dbf_req_valid_o && dbf_req_ready_i) begin
-            beat_q  <= '0;
-            state_q <= ST_RESTORE;
-          end
-        end
-        ST_RESTORE: begin
-          if (dbf_rsp_valid_i && !pf_inflight) begin
-            beat_q <= beat_q + 1'b1;
-            if (beat_q == 5'd24) begin
-              pend_valid_q      <= 1'b1;
-              pend_ctx_q        <= ctx;
-              pend_x_q          <= dbf_rsp_i.data[MBX_W-1:0];
-              pend_y_q          <= dbf_rsp_i.data[8 +: MBY_W];
-              pend_qp_y_q       <= dbf_rsp_i.data[16 +: QP_W];
-              pend_qp_cb_q      <= dbf_rsp_i.data[24 +: QP_W];
-              pend_qp_cr_q      <= dbf_rsp_i.data[32 +: QP_W];
-              pend_geo_q        <= geo;
-              pend_written_q    <= 1'b0;
-              left_saved_q[ctx] <= 1'b0;
-              state_q           <= ST_IDLE;
-            end
-          end
-        end
-
-        // Lines above
-        ST_ABOVE_REQ: begin
-          if (draining && !dbf_req_valid_o) begin
-            beat_q  <= '0;
-            state_q <= ST_DROP;
-          end else if (pf_match) begin
-            beat_q  <= '0;
-            state_q <= ST_ABOVE_COPY;
-          end else if (!pf_req && dbf_req_valid_o && dbf_req_ready_i) begin
-            beat_q  <= '0;
-            state_q <= ST_ABOVE;
-          end
-        end
-
-        // Every prefetched beat in one cycle
-        ST_ABOVE_COPY: begin
-          above_qp_y_q  <= pf_buf[6][QP_W-1:0];
-          above_qp_cb_q <= pf_buf[6][8 +: QP_W];
-          above_qp_cr_q <= pf_buf[6][16 +: QP_W];
-          beat_q        <= '0;
-          state_q       <= ST_LOAD;
-        end
-        ST_ABOVE: begin
-          if (dbf_rsp_valid_i && !pf_inflight) begin
-            beat_q <= beat_q + 1'b1;
-            if (beat_q == 5'd6) begin
-              above_qp_y_q  <= dbf_rsp_i.data[QP_W-1:0];
-              above_qp_cb_q <= dbf_rsp_i.data[8 +: QP_W];
-              above_qp_cr_q <= dbf_rsp_i.data[16 +: QP_W];
-            end
-            if (beat_q == 5'd7) begin
-              beat_q  <= '0;
-              state_q <= ST_LOAD;
-            end
-          end
-        end
-
-        // Pixels of the current macroblock
-        ST_LOAD: begin
-          if (pq_valid) begin
-            beat_q <= beat_q + 1'b1;
-          end
-          if (pq_valid && (beat_q == 5'(PIX_BEATS - 1))) begin
-            state_q <= draining ? ST_POP : ST_FILTER_PREP;
-          end else if (draining) begin
-            state_q <= ST_DROP;
-          end
-        end
-
-        ST_FILTER_PREP: begin
-          state_q <= ST_FILTER;
-        end
-
-        ST_FILTER: begin
-          if (filter_done) begin
-            state_q <= ST_WB_LEFT;
-          end
-        end
-
-        // Left macroblock is final apart from its bottom lines
-        ST_WB_LEFT: begin
-          if (draining) begin
-            if (pend_ctx_q == ctx) begin
-              pend_valid_q <= 1'b0;
-            end
-            state_q <= ST_POP;
-          end else if (bg_mode) begin
-            if (!bg_busy) begin
-              state_q <= ST_SHIFT;
-            end
-          end else if (!pend_valid_q) begin
-            state_q <= (mb_y != '0) ? ST_WB_LATE : ST_SHIFT;
-          end else if (wb_start_main) begin
-            pend_valid_q <= 1'b0;
-            after_wb_q   <= ST_NV_CAP;
-            nv_late_q    <= 1'b0;
-            nv_full_q    <= (pend_y_q == pend_geo_q.height - 1'b1);
-            nv_x_q       <= pend_x_q;
-            nv_y_q       <= pend_y_q;
-            nv_phase_q   <= '0;
-            nv_ret_q     <= (mb_y != '0) ? ST_WB_LATE : ST_SHIFT;
-            state_q      <= ST_WAIT_WB;
-          end
-        end
-
-        // Bottom lines of the macroblock above are final
-        ST_WB_LATE: begin
-          if (draining) begin
-            state_q <= ST_POP;
-          end else if (wb_start_main) begin
-            after_wb_q <= ST_NV_CAP;
-            nv_late_q  <= 1'b1;
-            nv_full_q  <= 1'b0;
-            nv_x_q     <= mb_x;
-            nv_y_q     <= mb_y - 1'b1;
-            nv_phase_q <= '0;
-            nv_ret_q   <= ST_SHIFT;
-            state_q    <= ST_WAIT_WB;
-          end
-        end
-
-        ST_SHIFT: begin
-          pend_valid_q   <= 1'b1;
-          pend_ctx_q     <= ctx;
-          pend_x_q       <= mb_x;
-          pend_y_q       <= mb_y;
-          pend_qp_y_q    <= head.qp_y;
-          pend_qp_cb_q   <= head.qp_cb;
-          pend_qp_cr_q   <= head.qp_cr;
-          pend_geo_q     <= geo;
-          pend_written_q <= 1'b0;
-          state_q        <= last_col ? ST_WB_ROW_END : ST_POP;
-          // The background write-out takes the row-end flush as well
-          if (bg_mode && last_col) begin
-            pend_valid_q <= 1'b0;
-            state_q      <= ST_POP;
-          end
-        end
-
-        // Nothing follows on the right at a row end
-        ST_WB_ROW_END: begin
-          if (drain_i[pend_ctx_q]) begin
-            pend_valid_q <= 1'b0;
-            state_q      <= ST_POP;
-          end else if (wb_start_main) begin
-            pend_valid_q <= 1'b0;
-            after_wb_q   <= ST_NV_CAP;
-            nv_late_q    <= 1'b0;
-            nv_full_q    <= (pend_y_q == pend_geo_q.height - 1'b1);
-            nv_x_q       <= pend_x_q;
-            nv_y_q       <= pend_y_q;
-            nv_phase_q   <= '0;
-            nv_ret_q     <= ST_POP;
-            state_q      <= ST_WAIT_WB;
-          end
-        end
-
-        // NV12 capture of final lines, emission of a complete strip
-        ST_NV_CAP: begin
-          if (!nv_cfg.enable || drain_i[nv_cfg.ctx]) begin
-            state_q <= nv_ret_q;
-          end else if (nv_emit_start) begin
-            state_q <= ST_NV_WAIT;
-          end else if (nv_cap_start) begin
-            nv_phase_q <= 2'd1;
-            state_q    <= ST_NV_WAIT;
-          end
-        end
-
-        ST_NV_WAIT: begin
-          if (nv_idle) begin
-            state_q <= (nv_phase_q == 2'd0) ? ST_NV_CAP : ST_NV_POST;
-          end
-        end
-
-        ST_NV_POST: begin
-          if (nv_emit_start) begin
-            state_q <= ST_NV_WAIT;
-          end else if (nv_idle) begin
-            state_q <= nv_ret_q;
-          end
-        end
-
-        // Every open strip out, before its settings or context change
-        ST_NV_FLUSH: begin
-          if (nv_idle && !nv_early_open && !nv_late_open) begin
-            state_q <= nv_ret_q;
-          end
-        end
-
-        ST_SAVE: begin
-          if (drain_i[pend_ctx_q]) begin
-            pend_valid_q <= 1'b0;
-            state_q      <= ST_POP;
-          end else if (wb_start_main) begin
-            pend_valid_q      <= 1'b0;
-            left_saved_q[ctx] <= 1'b1;
-            after_wb_q        <= ST_POP;
-            state_q           <= ST_WAIT_WB;
-          end
-        end
-
-        ST_DROP: begin
-          if (pq_valid) begin
-            beat_q <= beat_q + 1'b1;
-            if (beat_q == 5'(PIX_BEATS - 1)) begin
-              state_q <= ST_POP;
-            end
-          end
-        end
-
-        ST_POP: begin
-          state_q <= ST_IDLE;
-        end
-
-        default: state_q <= ST_IDLE;
-      endcase
-
-      for (int c = 0; c < int'(NUM_CTX); c++) begin
-        if (drain_i[c]) begin
-          left_saved_q[c] <= 1'b0;
-        end
-      end
-    end
-  end
-
+  hv_dbf_seq u_seq (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .drain_i           (drain_i),
+    .hq_valid_i        (hq_valid),
+    .head_i            (head),
+    .pq_valid_i        (pq_valid),
+    .last_col_i        (last_col),
+    .geo_i             (geo),
+    .geo_valid_i       (geo_valid),
+    .geo_tag_i         (geo_tag),
+    .geo_ctx_i         (geo_ctx),
+    .geo_word_i        (geo_word),
+    .sp_rd_ready_i     (sp_rd_ready_i),
+    .sp_rdata_valid_i  (sp_rdata_valid_i),
+    .req_valid_i       (dbf_req_valid_o),
+    .req_ready_i       (dbf_req_ready_i),
+    .rsp_valid_i       (dbf_rsp_valid_i),
+    .rsp_data_i        (dbf_rsp_i.data),
+    .pf_req_i          (pf_req),
+    .pf_inflight_i     (pf_inflight),
+    .pf_match_i        (pf_match),
+    .above_meta_i      (pf_buf[6]),
+    .filter_done_i     (filter_done),
+    .wb_start_i        (wb_start_main),
+    .wb_idle_i         (wb_idle),
+    .bg_mode_i         (bg_mode),
+    .bg_busy_i         (bg_busy),
+    .nv_enable_i       (nv_cfg.enable),
+    .nv_ctx_i          (nv_cfg.ctx),
+    .nv_idle_i         (nv_idle),
+    .nv_early_open_i   (nv_early_open),
+    .nv_late_open_i    (nv_late_open),
+    .nv_emit_start_i   (nv_emit_start),
+    .nv_cap_start_i    (nv_cap_start),
+    .state_o           (state),
+    .beat_o            (beat),
+    .held_o            (held),
+    .above_qp_o        (above_qp),
+    .left_is_pending_o (left_is_pending),
+    .dispatch_o        (dispatch),
+    .nv_late_o         (nv_late),
+    .nv_full_o         (nv_full),
+    .nv_x_o            (nv_x),
+    .nv_y_o            (nv_y)
+  );
   // ==========================================================================
   // Busy per context
   // ==========================================================================
@@ -1015,7 +627,7 @@ module hv_dbf
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_busy
     assign busy_o[c] = queued[c] || wr_busy[c] || save_pend[c] || pf_busy[c]
                     || (bg_busy && (bg_busy_ctx == CTX_W'(c)))
-                    || (pend_valid_q && (pend_ctx_q == CTX_W'(c)) && (!pend_written_q || drain_i[c]))
+                    || (held.valid && (held.ctx == CTX_W'(c)) && (!held.written || drain_i[c]))
                     || (drain_i[c] && (nv_cfg.ctx == CTX_W'(c)) && (!nv_idle || nv_early_open || nv_late_open));
   end
 
@@ -1024,10 +636,9 @@ module hv_dbf
   // ==========================================================================
 
   `HV_ASSERT(a_one_writer, !(wb_wreq_valid && nv_wreq_valid) && !(wb_wdat_valid && nv_wdat_valid))
-  `HV_ASSERT(a_pix_order, !((state_q == ST_LOAD) && hq_valid && (head.hdr.kind != REC_MB)))
+  `HV_ASSERT(a_pix_order, !((state == ST_LOAD) && hq_valid && (head.hdr.kind != REC_MB)))
   `HV_ASSERT(a_rsp_only_waiting, !dbf_rsp_valid_i || dbf_rsp_ready_o)
   `HV_ASSERT_HANDSHAKE(a_req, dbf_req_valid_o, dbf_req_ready_i, dbf_req_o)
   `HV_ASSERT_HANDSHAKE(a_sp_rd, sp_rd_valid_o, sp_rd_ready_i, sp_rd_o)
-  `HV_COVER(c_restore, state_q == ST_RESTORE)
 
 endmodule

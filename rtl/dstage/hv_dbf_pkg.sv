@@ -161,4 +161,50 @@ package hv_dbf_pkg;
     WB_SAVE    = 4'd9
   } wb_kind_e;
 
+  // ==========================================================================
+  // Sequencer
+  // ==========================================================================
+
+  typedef enum logic [4:0] {
+    ST_IDLE        = 5'd0,
+    ST_FLUSH_OTHER = 5'd1,
+    ST_GEO_REQ     = 5'd2,
+    ST_GEO_WAIT    = 5'd3,
+    ST_RESTORE_REQ = 5'd4,
+    ST_RESTORE     = 5'd5,
+    ST_ABOVE_REQ   = 5'd6,
+    ST_ABOVE       = 5'd7,
+    ST_LOAD        = 5'd8,
+    ST_FILTER_PREP = 5'd9,
+    ST_FILTER      = 5'd10,
+    ST_WB_LEFT     = 5'd11,
+    ST_WB_LATE     = 5'd12,
+    ST_SHIFT       = 5'd13,
+    ST_WB_ROW_END  = 5'd14,
+    ST_POP         = 5'd15,
+    ST_SAVE        = 5'd16,
+    ST_DROP        = 5'd17,
+    ST_WAIT_WB     = 5'd18,
+    ST_GEO_DONE    = 5'd19,
+    ST_NV_CAP      = 5'd20,
+    ST_NV_WAIT     = 5'd21,
+    ST_NV_POST     = 5'd22,
+    ST_NV_FLUSH    = 5'd23,
+    ST_ABOVE_COPY  = 5'd24,
+    ST_END_FLUSH   = 5'd25
+  } dbf_state_e;
+
+  // Left macroblock held until its right neighbour has filtered it
+  typedef struct packed {
+    logic                          valid;
+    logic [hv_pkg::CTX_W-1:0]      ctx;
+    logic [hv_pkg::MBX_W-1:0]      x;
+    logic [hv_pkg::MBY_W-1:0]      y;
+    logic [hv_pkg::QP_W-1:0]       qp_y;
+    logic [hv_pkg::QP_W-1:0]       qp_cb;
+    logic [hv_pkg::QP_W-1:0]       qp_cr;
+    dbf_geo_t                      geo;
+    logic                          written;
+  } dbf_held_t;
+
 endpackage
