@@ -1,5 +1,5 @@
 -- ============================================================================
--- mc_cache.m : cycle model of the hv_mc reference cache pipeline
+-- mc_cache.m : cycle model of the hv_mc window lookup and lock
 -- ============================================================================
 
 -- ============================================================================
@@ -8,11 +8,10 @@
 
 const
   NUM_CTX     : 2;
-  NUM_SLOT    : 2;
+  NUM_SLOT    : 1;
   NUM_WAY     : 2;
   NUM_LINE    : 2;
   WQ_DEPTH    : 2;
-  FILL_DEPTH  : 2;
   NUM_VER     : 2;
 
   -- Design rules, each true in the design cut. The fault cuts of mc_run.sh
@@ -21,16 +20,17 @@ const
   WAIT_FILLS   : true;
   INV_PENDING  : true;
   LOCK_INVALID : true;
+  FILL_LOCK    : true;
+  FWD_SELECT   : true;
 
 type
   ctx_t   : scalarset(NUM_CTX);
   slot_t  : scalarset(NUM_SLOT);
-  way_t   : 0..NUM_WAY-1;
-  line_t  : 0..NUM_LINE-1;
+  way_t   : scalarset(NUM_WAY);
+  line_t  : scalarset(NUM_LINE);
   ver_t   : 0..NUM_VER-1;
-  lock_t  : 0..WQ_DEPTH;
+  lock_t  : 0..2*WQ_DEPTH+2;
   wq_n_t  : 0..WQ_DEPTH;
-  fill_t  : 0..FILL_DEPTH-1;
   nlin_t  : 1..2;
   pos_t   : 0..1;
 
@@ -50,13 +50,17 @@ type
     valid : boolean;
     pend  : boolean;
     lock  : lock_t;
+    fver  : ver_t;
     ctx   : ctx_t;
     slot  : slot_t;
     line  : line_t;
     data  : data_t;
   end;
 
-  -- One interpolation window of one or two lines, or a slot invalidation
+  -- A window has one line in each half. Both lines fall in one bank, so
+  -- the halves are looked up in consecutive beats, as the two lines of one
+  -- bank are in the design. K_INV is the slot invalidation of the first
+  -- record of a picture.
   win_t : record
     kind  : kind_t;
     ctx   : ctx_t;
@@ -65,17 +69,11 @@ type
     n     : nlin_t;
     line  : array [pos_t] of line_t;
     way   : array [pos_t] of way_t;
+    held  : array [pos_t] of boolean;
     noop  : boolean;
   end;
 
-  fill_rec_t : record
-    busy : boolean;
-    way  : way_t;
-    ctx  : ctx_t;
-    slot : slot_t;
-    line : line_t;
-    ver  : ver_t;
-  end;
+  hits_t : array [way_t] of boolean;
 
 -- ============================================================================
 -- State
@@ -86,16 +84,23 @@ var
   dram_ver  : array [ctx_t] of array [slot_t] of ver_t;
   inv_wait  : array [ctx_t] of array [slot_t] of boolean;
 
-  -- Single bank and set: every line of the model collides here
+  -- One set of one bank: every line of the model collides here
   way       : array [way_t] of way_rec_t;
 
-  -- Record stream: lookup input, then looked-up windows
-  in_valid  : boolean;
-  in_win    : win_t;
+  -- Tag read: one half of t_win
+  t_on      : boolean;
+  t_half    : pos_t;
+  t_win     : win_t;
+
+  -- Way select: one half of s_win with its registered compare
+  s_on      : boolean;
+  s_half    : pos_t;
+  s_hit     : hits_t;
+  s_win     : win_t;
+
+  -- Locked windows waiting for interpolation, oldest first
   wq        : array [0..WQ_DEPTH-1] of win_t;
   wq_n      : wq_n_t;
-
-  fill      : array [fill_t] of fill_rec_t;
 
 -- ============================================================================
 -- Helpers
@@ -113,41 +118,53 @@ begin
          (!CTX_IN_TAG | way[w].ctx = c);
 end;
 
+function compare(x : win_t; h : pos_t) : hits_t;
+var r : hits_t;
+begin
+  for w : way_t do
+    r[w] := x.kind = K_WIN & tag_match(w, x.ctx, x.slot, x.line[h]);
+  endfor;
+  return r;
+end;
+
 function fills_busy() : boolean;
 begin
-  for f : fill_t do
-    if fill[f].busy then return true; endif;
+  for w : way_t do
+    if way[w].pend then return true; endif;
   endfor;
   return false;
 end;
 
-function free_fills() : 0..FILL_DEPTH;
-var n : 0..FILL_DEPTH;
+function held_by(x : win_t; w : way_t) : 0..2;
+var n : 0..2;
 begin
   n := 0;
-  for f : fill_t do
-    if !fill[f].busy then n := n + 1; endif;
-  endfor;
+  if x.kind = K_WIN then
+    for p : pos_t do
+      if p < x.n then
+        if x.held[p] & x.way[p] = w then n := n + 1; endif;
+      endif;
+    endfor;
+  endif;
   return n;
 end;
 
-function locks_held(w : way_t) : 0..2*WQ_DEPTH;
-var n : 0..2*WQ_DEPTH;
+function locks_held(w : way_t) : 0..2*WQ_DEPTH+2;
+var n : 0..2*WQ_DEPTH+2;
 begin
   n := 0;
   for i : 0..WQ_DEPTH-1 do
-    if i < wq_n & !wq[i].noop then
-      if wq[i].way[0] = w then n := n + 1; endif;
-      if wq[i].n = 2 then
-        if wq[i].way[1] = w then n := n + 1; endif;
-      endif;
-    endif;
+    if i < wq_n then n := n + held_by(wq[i], w); endif;
   endfor;
+  if s_on then n := n + held_by(s_win, w); endif;
   return n;
 end;
 
 function victim_ok(w : way_t) : boolean;
 begin
+  if !FILL_LOCK then
+    return !way[w].pend;
+  endif;
   if LOCK_INVALID then
     return way[w].lock = 0 & !way[w].pend;
   endif;
@@ -156,12 +173,13 @@ end;
 
 function ctx_busy(c : ctx_t) : boolean;
 begin
-  if in_valid & in_win.ctx = c then return true; endif;
+  if t_on & t_win.ctx = c then return true; endif;
+  if s_on & s_win.ctx = c then return true; endif;
   for i : 0..WQ_DEPTH-1 do
     if i < wq_n & wq[i].ctx = c then return true; endif;
   endfor;
-  for f : fill_t do
-    if fill[f].busy & fill[f].ctx = c then return true; endif;
+  for w : way_t do
+    if way[w].pend & way[w].ctx = c then return true; endif;
   endfor;
   return false;
 end;
@@ -174,25 +192,8 @@ begin
     undefine way[w].slot;
     undefine way[w].line;
     undefine way[w].data;
+    undefine way[w].fver;
   endif;
-end;
-
-procedure start_fill(w : way_t; c : ctx_t; s : slot_t; l : line_t);
-var placed : boolean;
-begin
-  placed := false;
-  for f : fill_t do
-    if !placed & !fill[f].busy then
-      fill[f].busy := true;
-      fill[f].way  := w;
-      fill[f].ctx  := c;
-      fill[f].slot := s;
-      fill[f].line := l;
-      fill[f].ver  := dram_ver[c][s];
-      placed := true;
-    endif;
-  endfor;
-  assert placed "fill table overflow";
 end;
 
 procedure wq_push(x : win_t);
@@ -204,7 +205,7 @@ end;
 
 procedure wq_pop();
 begin
-  for i : 0..WQ_DEPTH-2 do
+  for i : 0..WQ_DEPTH-1 do
     if i + 1 < wq_n then wq[i] := wq[i + 1]; endif;
   endfor;
   undefine wq[wq_n - 1];
@@ -221,162 +222,204 @@ begin
 end;
 
 -- ============================================================================
--- Record stream into lookup
+-- Record stream
 -- ============================================================================
 
-ruleset c : ctx_t; s : slot_t; n : nlin_t; l : line_t do
-  rule "window"
-    !in_valid & ctx_state[c] = C_ACTIVE & !inv_wait[c][s] &
-    (n = 1 | l = 0)
+procedure new_window(c : ctx_t; s : slot_t; n : nlin_t; l0 : line_t; l1 : line_t);
+begin
+  t_on           := true;
+  t_half         := 0;
+  t_win.kind     := K_WIN;
+  t_win.ctx      := c;
+  t_win.slot     := s;
+  t_win.ver      := dram_ver[c][s];
+  t_win.n        := n;
+  t_win.line[0]  := l0;
+  if n = 2 then
+    t_win.line[1] := l1;
+  else
+    undefine t_win.line[1];
+  endif;
+  undefine t_win.way;
+  t_win.held[0]  := false;
+  t_win.held[1]  := false;
+  t_win.noop     := false;
+end;
+
+ruleset c : ctx_t; s : slot_t; l0 : line_t; l1 : line_t do
+  rule "window of one line"
+    !t_on & ctx_state[c] = C_ACTIVE & !inv_wait[c][s] & l0 = l1
   ==>
   begin
-    in_valid       := true;
-    in_win.kind    := K_WIN;
-    in_win.ctx     := c;
-    in_win.slot    := s;
-    in_win.ver     := dram_ver[c][s];
-    in_win.n       := n;
-    in_win.line[0] := l;
-    if n = 2 then
-      in_win.line[1] := 1 - l;
-    else
-      undefine in_win.line[1];
-    endif;
-    undefine in_win.way;
-    in_win.noop    := false;
+    new_window(c, s, 1, l0, l1);
+  end;
+
+  rule "window of two lines"
+    !t_on & ctx_state[c] = C_ACTIVE & !inv_wait[c][s] & l0 != l1
+  ==>
+  begin
+    new_window(c, s, 2, l0, l1);
   end;
 end;
 
 -- First macroblock record of a picture that is decoded into slot s
 ruleset c : ctx_t; s : slot_t do
   rule "picture start"
-    !in_valid & ctx_state[c] = C_ACTIVE & !inv_wait[c][s]
+    !t_on & ctx_state[c] = C_ACTIVE & !inv_wait[c][s]
   ==>
   begin
-    in_valid    := true;
-    in_win.kind := K_INV;
-    in_win.ctx  := c;
-    in_win.slot := s;
-    undefine in_win.ver;
-    in_win.n    := 1;
-    undefine in_win.line;
-    undefine in_win.way;
-    in_win.noop := false;
+    t_on        := true;
+    t_half      := 0;
+    t_win.kind := K_INV;
+    t_win.ctx  := c;
+    t_win.slot := s;
+    undefine t_win.ver;
+    t_win.n    := 1;
+    undefine t_win.line;
+    undefine t_win.way;
+    t_win.held[0] := false;
+    t_win.held[1] := false;
+    t_win.noop := false;
     inv_wait[c][s] := true;
   end;
 end;
 
 -- ============================================================================
--- Lookup and lock
+-- Lookup pipeline, one rule per clock
 -- ============================================================================
 
--- Cleared, INV_PENDING leaves lines that wait for their fill untouched
-rule "invalidate slot"
-  in_valid & in_win.kind = K_INV & (!WAIT_FILLS | !fills_busy())
-==>
-begin
-  for w : way_t do
-    if way[w].valid & way[w].slot = in_win.slot &
-       (!CTX_IN_TAG | way[w].ctx = in_win.ctx) &
-       (INV_PENDING | !way[w].pend) then
-      clear_way(w);
-    endif;
-  endfor;
-
-  -- From here on the frame writer may overwrite the slot
-  dram_ver[in_win.ctx][in_win.slot] := next_ver(dram_ver[in_win.ctx][in_win.slot]);
-  inv_wait[in_win.ctx][in_win.slot] := false;
-  in_valid := false;
-  undefine in_win;
-end;
-
-rule "lookup of a draining context"
-  in_valid & in_win.kind = K_WIN & ctx_state[in_win.ctx] != C_ACTIVE &
-  wq_n < WQ_DEPTH
-==>
-var x : win_t;
-begin
-  x := in_win;
-  x.noop := true;
-  undefine x.way;
-  wq_push(x);
-  in_valid := false;
-  undefine in_win;
-end;
-
--- Each free choice of victims is a rule, so every replacement policy is
--- covered. A window either locks all of its lines in one step or stalls.
-ruleset v0 : way_t; v1 : way_t do
-  rule "lookup"
-    in_valid & in_win.kind = K_WIN & ctx_state[in_win.ctx] = C_ACTIVE &
-    wq_n < WQ_DEPTH
+-- Each victim choice is its own rule, so every replacement policy is
+-- covered. The beat in way select acts on the compare registered in the
+-- cycle before, while the beat behind it reads the tags that the select
+-- writes in this same cycle.
+ruleset v : way_t do
+  rule "lookup cycle"
+    (t_on | s_on)
   ==>
-  var x    : win_t;
-      hit  : array [pos_t] of boolean;
-      hw   : array [pos_t] of way_t;
-      vic  : array [pos_t] of way_t;
-      ok   : boolean;
-      need : 0..2;
+  var go      : boolean;
+      last    : boolean;
+      hit     : boolean;
+      hw      : way_t;
+      nhit    : 0..NUM_WAY;
+      tcmp    : hits_t;
+      x       : win_t;
+      h       : pos_t;
   begin
-    x  := in_win;
-    ok := true;
-    need := 0;
-    vic[0] := v0;
-    vic[1] := v1;
+    go   := true;
+    last := false;
 
-    -- Tag compare
-    for p : pos_t do
-      hit[p] := false;
-      if p < x.n then
+    -- Tag read of the beat behind, before this cycle's writes
+    if t_on then
+      tcmp := compare(t_win, t_half);
+    else
+      undefine tcmp;
+    endif;
+
+    -- Way select
+    if s_on then
+      x    := s_win;
+      h    := s_half;
+      last := h + 1 = x.n;
+
+      if x.kind = K_INV then
+        if WAIT_FILLS & fills_busy() then
+          go := false;
+        else
+          for w : way_t do
+            if way[w].valid & way[w].slot = x.slot &
+               (!CTX_IN_TAG | way[w].ctx = x.ctx) &
+               (INV_PENDING | !way[w].pend) then
+              clear_way(w);
+            endif;
+          endfor;
+          -- From here on the frame writer may overwrite the slot
+          dram_ver[x.ctx][x.slot] := next_ver(dram_ver[x.ctx][x.slot]);
+          inv_wait[x.ctx][x.slot] := false;
+        endif;
+
+      elsif ctx_state[x.ctx] != C_ACTIVE then
+        -- A draining context locks nothing more
+        x.noop := true;
+        if last & wq_n = WQ_DEPTH then go := false; endif;
+
+      else
+        if last & wq_n = WQ_DEPTH then go := false; endif;
+        nhit := 0;
+        hit  := false;
         for w : way_t do
-          if tag_match(w, x.ctx, x.slot, x.line[p]) then
-            hit[p] := true;
-            hw[p]  := w;
+          if s_hit[w] then
+            nhit := nhit + 1;
+            hit  := true;
+            hw   := w;
           endif;
         endfor;
-        if !hit[p] then need := need + 1; endif;
-      endif;
-    endfor;
+        assert nhit <= 1 "tag match in two ways";
 
-    -- Victims must be free, distinct and not hit by the other line
-    for p : pos_t do
-      if p < x.n & !hit[p] then
-        if !victim_ok(vic[p]) then ok := false; endif;
-        for q : pos_t do
-          if q < x.n & q != p then
-            if hit[q] & hw[q] = vic[p] then ok := false; endif;
-            if !hit[q] & q < p & vic[q] = vic[p] then ok := false; endif;
-          endif;
-        endfor;
-      endif;
-    endfor;
-    if need > free_fills() then ok := false; endif;
-
-    if ok then
-      for p : pos_t do
-        if p < x.n then
-          if hit[p] then
-            assert way[hw[p]].ctx = x.ctx "hit crosses contexts";
-            way[hw[p]].lock := way[hw[p]].lock + 1;
-            x.way[p] := hw[p];
+        if go & hit then
+          assert way[hw].ctx = x.ctx "hit crosses contexts";
+          way[hw].lock := way[hw].lock + 1;
+          x.way[h]  := hw;
+          x.held[h] := true;
+        elsif go then
+          if !victim_ok(v) then
+            go := false;
           else
-            way[vic[p]].valid := true;
-            way[vic[p]].pend  := true;
-            way[vic[p]].lock  := 1;
-            way[vic[p]].ctx   := x.ctx;
-            way[vic[p]].slot  := x.slot;
-            way[vic[p]].line  := x.line[p];
-            undefine way[vic[p]].data;
-            start_fill(vic[p], x.ctx, x.slot, x.line[p]);
-            x.way[p] := vic[p];
+            way[v].valid := true;
+            way[v].pend  := true;
+            way[v].lock  := way[v].lock + 1;
+            way[v].ctx   := x.ctx;
+            way[v].slot  := x.slot;
+            way[v].line  := x.line[h];
+            way[v].fver  := dram_ver[x.ctx][x.slot];
+            undefine way[v].data;
+            x.way[h]  := v;
+            x.held[h] := true;
+          endif;
+        endif;
+      endif;
+    endif;
+
+    -- A stall holds every stage, and nothing above was written
+    if go then
+      if s_on then
+        if last then
+          if x.kind = K_WIN then wq_push(x); endif;
+          s_on := false;
+          undefine s_win;
+          undefine s_half;
+          undefine s_hit;
+        else
+          s_win := x;
+        endif;
+      endif;
+
+      -- Cleared, the registered compare misses the select's own write
+      if t_on & FWD_SELECT then
+        tcmp := compare(t_win, t_half);
+      endif;
+
+      if t_on then
+        if t_half = 0 then
+          s_win  := t_win;
+          s_half := 0;
+          s_hit  := tcmp;
+          s_on   := true;
+          if t_win.kind = K_WIN & t_win.n = 2 then
+            t_half := 1;
+          else
+            t_on := false;
+            undefine t_win;
+            undefine t_half;
           endif;
         else
-          undefine x.way[p];
+          s_half := 1;
+          s_hit  := tcmp;
+          s_on   := true;
+          t_on   := false;
+          undefine t_win;
+          undefine t_half;
         endif;
-      endfor;
-      wq_push(x);
-      in_valid := false;
-      undefine in_win;
+      endif;
     endif;
   end;
 end;
@@ -385,25 +428,23 @@ end;
 -- Fill return, any order
 -- ============================================================================
 
-ruleset f : fill_t do
+-- A pending way keeps its tag fields until its fill returns, so they name
+-- the pixels in flight
+ruleset w : way_t do
   rule "fill return"
-    fill[f].busy
+    way[w].pend
   ==>
-  var w : way_t;
   begin
-    w := fill[f].way;
-    assert way[w].pend "fill into a line that is not pending";
-    way[w].data.ctx  := fill[f].ctx;
-    way[w].data.slot := fill[f].slot;
-    way[w].data.line := fill[f].line;
-    way[w].data.ver  := fill[f].ver;
-    way[w].data.err  := ctx_state[fill[f].ctx] != C_ACTIVE;
+    way[w].data.ctx  := way[w].ctx;
+    way[w].data.slot := way[w].slot;
+    way[w].data.line := way[w].line;
+    way[w].data.ver  := way[w].fver;
+    way[w].data.err  := ctx_state[way[w].ctx] != C_ACTIVE;
     way[w].pend := false;
+    undefine way[w].fver;
     if !way[w].valid & way[w].lock = 0 then
       clear_way(w);
     endif;
-    undefine fill[f];
-    fill[f].busy := false;
   end;
 end;
 
@@ -411,30 +452,39 @@ end;
 -- Interpolation read and unlock
 -- ============================================================================
 
+function window_ready(x : win_t) : boolean;
+begin
+  if x.noop | ctx_state[x.ctx] != C_ACTIVE then return true; endif;
+  for p : pos_t do
+    if p < x.n then
+      if way[x.way[p]].pend then return false; endif;
+    endif;
+  endfor;
+  return true;
+end;
+
 rule "interpolate"
-  wq_n > 0 &
-  (wq[0].noop | ctx_state[wq[0].ctx] != C_ACTIVE |
-   ((!way[wq[0].way[0]].pend) & (wq[0].n = 1 | !way[wq[0].way[1]].pend)))
+  wq_n > 0 & window_ready(wq[0])
 ==>
 var x : win_t;
 begin
   x := wq[0];
-  if !x.noop then
+  if !x.noop & ctx_state[x.ctx] = C_ACTIVE then
     for p : pos_t do
       if p < x.n then
-        if ctx_state[x.ctx] = C_ACTIVE then
-          assert !way[x.way[p]].data.err "window reads zeros of a drained read";
-          assert way[x.way[p]].data.ctx = x.ctx "window reads another context";
-          assert way[x.way[p]].data.slot = x.slot &
-                 way[x.way[p]].data.line = x.line[p] "window reads another line";
-          assert way[x.way[p]].data.ver = x.ver "window reads another picture";
-        endif;
+        assert !way[x.way[p]].data.err "window reads zeros of a drained read";
+        assert way[x.way[p]].data.ctx = x.ctx "window reads another context";
+        assert way[x.way[p]].data.slot = x.slot &
+               way[x.way[p]].data.line = x.line[p] "window reads another line";
+        assert way[x.way[p]].data.ver = x.ver "window reads another picture";
       endif;
     endfor;
-    for p : pos_t do
-      if p < x.n then unlock(x.way[p]); endif;
-    endfor;
   endif;
+  for p : pos_t do
+    if p < x.n then
+      if x.held[p] then unlock(x.way[p]); endif;
+    endif;
+  endfor;
   wq_pop();
 end;
 
@@ -495,15 +545,17 @@ begin
     undefine way[w].slot;
     undefine way[w].line;
     undefine way[w].data;
+    undefine way[w].fver;
   endfor;
-  in_valid := false;
-  undefine in_win;
+  t_on := false;
+  undefine t_half;
+  undefine t_win;
+  s_on := false;
+  undefine s_half;
+  undefine s_hit;
+  undefine s_win;
   undefine wq;
   wq_n := 0;
-  for f : fill_t do
-    undefine fill[f];
-    fill[f].busy := false;
-  endfor;
 end;
 
 -- ============================================================================
@@ -518,11 +570,18 @@ invariant "no stale line after invalidation"
     -> way[w].data.ver = dram_ver[way[w].ctx][way[w].slot]
   end;
 
--- Deadlock: with nothing ahead of it the waiting window always fits
-invariant "oldest window fits"
-  (in_valid & in_win.kind = K_WIN & ctx_state[in_win.ctx] = C_ACTIVE &
-   wq_n = 0 & !fills_busy())
-  -> forall w : way_t do victim_ok(w) end;
+invariant "one way per tag"
+  forall w0 : way_t do forall w1 : way_t do
+    (w0 != w1 & way[w0].valid & way[w1].valid)
+    -> !(way[w0].slot = way[w1].slot & way[w0].line = way[w1].line &
+         (!CTX_IN_TAG | way[w0].ctx = way[w1].ctx))
+  end end;
 
-invariant "lock count matches queued windows"
+invariant "lock count matches held lines"
   forall w : way_t do way[w].lock = locks_held(w) end;
+
+-- Deadlock: the window in way select with nothing ahead of it always fits
+invariant "oldest window fits"
+  (s_on & s_win.kind = K_WIN & ctx_state[s_win.ctx] = C_ACTIVE &
+   wq_n = 0 & !fills_busy() & !exists w : way_t do s_hit[w] end)
+  -> exists w : way_t do victim_ok(w) end;
