@@ -190,6 +190,49 @@ A tag holds 22 bits (context 5, slot 5, line column 5 and line row 7 above
 the bank and set bits), and with the valid, two pending and six lock bits it
 is kept in flip-flops.
 
+6.1 Lookup and lock rules
+-------------------------
+
+A window is looked up in beats. Each beat reads the tags of one line in
+every bank, so a window that holds two lines of one bank takes two beats.
+The compare result is registered, and the way select of the next cycle
+acts on it: it locks the hit way, or allocates a victim, writes its tag
+and starts the fill. A window enters the queue for interpolation after its
+last beat and is unlocked when it has been read. The Murphi model
+(``make model``) checks this lookup against the rules below, and each rule
+that is cleared in a fault cut of the model gives the counterexample named
+in the following table.
+
+===========================================  ================================================
+Rule                                         Counterexample without it
+===========================================  ================================================
+The tag write of the way select is           Two back-to-back windows that share a missing
+forwarded to the registered compare of       line both miss, and the line is allocated in
+every beat behind it, up to the select       both ways. Across contexts with equal slot and
+                                             line, a window hits a way that the other
+                                             context has just taken and reads its pixels
+A victim is a way with no lock and no fill   A slot invalidation clears a line that a queued
+pending, valid or not                        window still holds, the next miss takes the way
+                                             and the queued window reads another context
+A line stays locked from its allocation      The second beat of a window evicts the line that
+until its window is read, also after its     its first beat filled
+fill has returned
+The tag holds the context ID                 Two contexts with equal slot and line hit each
+                                             other's lines at once
+A slot invalidation waits for the fills in   A fill that returns after the invalidation
+flight, or clears pending lines too          leaves the old picture valid
+===========================================  ================================================
+
+The way select stalls in three cases only: no victim is free, the window
+queue is full at the last beat of a window, or a slot invalidation meets
+a fill in flight. The lock of a first beat is kept while a second beat
+stalls. This cannot deadlock, because a window never needs more than two
+lines of one set, so with no window queued and no fill in flight the
+window in the select always finds a way. A hit on a line that waits for
+its fill locks it and waits, so the line is fetched once. A window of a
+draining context locks nothing more, and the locks it holds are released
+when it reaches interpolation.
+
 7. Errors and Drains
 ====================
 
