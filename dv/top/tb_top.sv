@@ -349,6 +349,7 @@ module tb_top;
     hv_stream_run run;
     run = new(ctx, stream, ctx_drv[ctx], regs, u_dram.store, axil,
               region_base + 64'h1_0000_0000 * ctx);
+    mc_track(run);
     return run;
   endfunction
 
@@ -619,6 +620,7 @@ module tb_top;
   endtask
 
   `include "tb_top_containment.svh"
+  `include "tb_top_mc.svh"
 
   // ==========================================================================
   // Main
@@ -641,6 +643,7 @@ module tb_top;
     model.reset();
 
     run_containment_test(test_name, found);
+    if (!found) run_mc_test(test_name, found);
     if (!found)
     case (test_name)
       "reg_smoke":   test_reg_smoke();
