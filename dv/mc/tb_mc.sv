@@ -4,7 +4,9 @@
 
 `timescale 1ns / 1ps
 
-module tb_mc;
+module tb_mc #(
+  parameter int unsigned SETS = hv_mc_pkg::MC_SETS
+);
 
   import hv_pkg::*;
 
@@ -33,6 +35,7 @@ module tb_mc;
   int    drain_at   = 0;
   int    skipped    = 0;
   int    conceal    = 0;
+  int    serial     = 0;
 
   // ==========================================================================
   // Clock, reset and DUT
@@ -62,7 +65,9 @@ module tb_mc;
   logic                  pred_ready;
   logic [AXI_DATA_W-1:0] pred_pix;
 
-  hv_mc dut (
+  hv_mc #(
+    .SETS (SETS)
+  ) dut (
     .clk_i            (clk),
     .rst_ni           (rst_n),
     .drain_i          (drain),
@@ -430,6 +435,13 @@ module tb_mc;
             pic_pending[ctx][p]++;
             uncached_bytes += m.uncached;
           end
+          // Serial mode sends a record only when the pipeline is empty, so each
+          // stage alone must hold the busy flag of its context
+          if (serial != 0) begin
+            while (rec_fifo.size() != 0 || expect_q.size() != 0) begin
+              @(posedge clk);
+            end
+          end
           wait (rec_fifo.size() < 2);
           s.ctx   = ctx;
           s.index = index;
@@ -572,21 +584,11 @@ module tb_mc;
   int want_inv_locked = 0;
 
   always @(posedge clk) begin
-    if (rst_n && dut.u_cache.lk_valid_q && dut.u_cache.lk_inv) begin
-      if (!dut.u_cache.lk_done) begin
+    if (rst_n && dut.u_cache.sel_valid_q && dut.u_cache.sel_inv) begin
+      if (!dut.u_cache.sel_done) begin
         inv_waits++;
       end else begin
-        for (int b = 0; b < hv_mc_pkg::MC_BANKS; b++) begin
-          for (int t = 0; t < hv_mc_pkg::MC_SETS; t++) begin
-            for (int w = 0; w < hv_mc_pkg::MC_WAYS; w++) begin
-              if (dut.u_cache.valid_q[b][t][w] && dut.u_cache.lock_q[b][t][w] != 0 &&
-                  dut.u_cache.tag_q[b][t][w].ctx == dut.u_cache.lk_q.ctx &&
-                  dut.u_cache.tag_q[b][t][w].slot == dut.u_cache.lk_q.slot) begin
-                inv_locked++;
-              end
-            end
-          end
-        end
+        inv_locked += $countones(dut.u_cache.inv_locked);
       end
     end
   end
@@ -601,11 +603,13 @@ module tb_mc;
     void'($value$plusargs("lat_min=%d", lat_min));
     void'($value$plusargs("lat_max=%d", lat_max));
     void'($value$plusargs("req_bp=%d", req_bp));
+    void'($value$plusargs("rsp_gap=%d", rsp_gap));
     void'($value$plusargs("pred_bp=%d", pred_bp));
     void'($value$plusargs("drain_ctx=%d", drain_ctx));
     void'($value$plusargs("drain_at=%d", drain_at));
     void'($value$plusargs("mix=%d", mix));
     void'($value$plusargs("conceal=%d", conceal));
+    void'($value$plusargs("serial=%d", serial));
     void'($value$plusargs("want_inv_wait=%d", want_inv_wait));
     void'($value$plusargs("want_inv_locked=%d", want_inv_locked));
     void'($urandom(seed + 7919 * mix));

@@ -7,7 +7,9 @@
 module hv_mc
   import hv_pkg::*;
   import hv_mc_pkg::*;
-(
+#(
+  parameter int unsigned SETS = MC_SETS
+) (
   input  logic                   clk_i,
   input  logic                   rst_ni,
 
@@ -102,7 +104,8 @@ module hv_mc
   );
 
   hv_mc_cache #(
-    .CREDITS (CREDITS)
+    .CREDITS (CREDITS),
+    .SETS    (SETS)
   ) u_cache (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),

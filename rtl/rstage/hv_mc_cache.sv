@@ -8,7 +8,8 @@ module hv_mc_cache
   import hv_pkg::*;
   import hv_mc_pkg::*;
 #(
-  parameter int unsigned CREDITS = 8
+  parameter int unsigned CREDITS = 8,
+  parameter int unsigned SETS    = MC_SETS
 ) (
   input  logic                                   clk_i,
   input  logic                                   rst_ni,
@@ -54,32 +55,52 @@ module hv_mc_cache
     logic [WIN_COLS-1:0][WIN_ROWS-1:0]     primary;
   } wq_entry_t;
 
+  // Line of a window that falls in one bank
+  typedef struct packed {
+    logic       touch;
+    logic       col;
+    logic [2:0] row;
+  } bank_line_t;
+
+  localparam int unsigned SET_W    = $clog2(SETS);
+  localparam int unsigned DEPTH    = SETS * MC_WAYS;
+  localparam int unsigned ADDR_W   = SET_W + 1;
   localparam int unsigned CREDIT_W = $clog2(CREDITS + 1);
   localparam int unsigned CNT_W    = 5;
 
-  // Tag store
-  mc_tag_t [MC_BANKS-1:0][MC_SETS-1:0][MC_WAYS-1:0]            tag_q;
-  logic    [MC_BANKS-1:0][MC_SETS-1:0][MC_WAYS-1:0]            valid_q;
-  logic    [MC_BANKS-1:0][MC_SETS-1:0][MC_WAYS-1:0]            pend_luma_q;
-  logic    [MC_BANKS-1:0][MC_SETS-1:0][MC_WAYS-1:0]            pend_chroma_q;
-  logic    [MC_BANKS-1:0][MC_SETS-1:0][MC_WAYS-1:0][MC_LOCK_W-1:0] lock_q;
-  logic    [MC_BANKS-1:0][MC_SETS-1:0][MC_WAYS-1:0][MC_LOCK_W-1:0] lock_next;
-  logic    [MC_BANKS-1:0][MC_SETS-1:0]                         lru_q;
+  // Tag store, each bank reading only its own slice
+  mc_tag_t [MC_BANKS-1:0][SETS-1:0][MC_WAYS-1:0]            tag_q;
+  logic    [MC_BANKS-1:0][SETS-1:0][MC_WAYS-1:0]            valid_q;
+  logic    [MC_BANKS-1:0][SETS-1:0][MC_WAYS-1:0]            pend_luma_q;
+  logic    [MC_BANKS-1:0][SETS-1:0][MC_WAYS-1:0]            pend_chroma_q;
+  logic    [MC_BANKS-1:0][SETS-1:0][MC_WAYS-1:0][MC_LOCK_W-1:0] lock_q;
+  logic    [MC_BANKS-1:0][SETS-1:0]                         lru_q;
 
-  // Lookup register
+  // Compare stage
   logic                                  lk_valid_q;
   mc_win_t                               lk_q;
-  logic                                  lk_done;
-  logic                                  lk_noop;
-  logic                                  lk_inv;
-  logic                                  lk_fits;
-  logic                                  lk_any_miss;
-  logic [WIN_COLS-1:0][WIN_ROWS-1:0]     lk_primary;
-  logic [WIN_COLS-1:0][WIN_ROWS-1:0]     lk_way;
-  logic [WIN_COLS-1:0][WIN_ROWS-1:0]     lk_miss;
-  logic [WIN_COLS-1:0][WIN_ROWS-1:0][MC_BANK_W-1:0] lk_bank;
-  logic [WIN_COLS-1:0][WIN_ROWS-1:0][MC_SET_W-1:0]  lk_set;
-  mc_tag_t [WIN_COLS-1:0][WIN_ROWS-1:0]  lk_tag;
+  logic                                  lk_advance;
+  logic                                  tag_write;
+  logic [MC_BANKS-1:0]                   lk_hit;
+  logic [MC_BANKS-1:0]                   lk_hit_way;
+
+  // Select stage
+  logic                                  sel_valid_q;
+  mc_win_t                               sel_q;
+  logic [MC_BANKS-1:0]                   cmp_hit_q;
+  logic [MC_BANKS-1:0]                   cmp_way_q;
+  logic [MC_BANKS-1:0]                   victim_way;
+  logic [MC_BANKS-1:0]                   victim_ok;
+  logic [MC_BANKS-1:0]                   inv_locked;
+  logic                                  sel_done;
+  logic                                  sel_noop;
+  logic                                  sel_inv;
+  logic                                  sel_fits;
+  logic                                  sel_any_miss;
+  logic                                  inv_done;
+  logic [WIN_COLS-1:0][WIN_ROWS-1:0]     sel_primary;
+  logic [WIN_COLS-1:0][WIN_ROWS-1:0]     sel_way;
+  logic [WIN_COLS-1:0][WIN_ROWS-1:0]     sel_miss;
 
   // Window queue
   logic                                  wq_push;
@@ -89,6 +110,7 @@ module hv_mc_cache
   logic                                  wq_pop;
   wq_entry_t                             wq_out;
   logic                                  head_ready;
+  logic [MC_BANKS-1:0]                   head_pending;
 
   // Misses and fills
   logic                                  miss_push;
@@ -113,28 +135,91 @@ module hv_mc_cache
   // Per-context counts of windows and misses inside
   logic [NUM_CTX-1:0][CNT_W-1:0]         ctx_cnt_q;
 
-  // Interpolation read
+  // Interpolation read and gather
   logic [CREDIT_W-1:0]                   credit_q;
   logic                                  rd_issue;
   logic                                  rd_valid_q;
   wq_entry_t                             rd_q;
+  logic                                  ga_valid_q;
+  wq_entry_t                             ga_q;
+  logic [WIN_COLS-1:0][WIN_ROWS-1:0][127:0] ga_luma_q;
+  logic [WIN_COLS-1:0][WIN_ROWS-1:0][63:0]  ga_chroma_q;
   logic [MC_BANKS-1:0]                   ram_re;
-  logic [MC_BANKS-1:0][MC_RAM_ADDR_W-1:0] ram_raddr;
+  logic [MC_BANKS-1:0][ADDR_W-1:0]       ram_raddr;
   logic [MC_BANKS-1:0][127:0]            luma_rdata;
   logic [MC_BANKS-1:0][63:0]             chroma_rdata;
 
   // Fill writes
   logic [MC_BANKS-1:0]                   luma_we;
   logic [MC_BANKS-1:0]                   chroma_we;
-  logic [MC_BANKS-1:0][MC_RAM_ADDR_W-1:0] luma_waddr;
-  logic [MC_BANKS-1:0][MC_RAM_ADDR_W-1:0] chroma_waddr;
+  logic [MC_BANKS-1:0][ADDR_W-1:0]       luma_waddr;
+  logic [MC_BANKS-1:0][ADDR_W-1:0]       chroma_waddr;
   logic [MC_BANKS-1:0][63:0]             chroma_wdata;
 
   // ==========================================================================
-  // Lookup and lock
+  // Helpers
   // ==========================================================================
 
-  assign win_ready_o = !lk_valid_q || lk_done;
+  // Set bits alternate between line column and line row above the bank bits
+  function automatic logic [SET_W-1:0] set_of(input logic [LCOL_W-1:0] col,
+                                             input logic [LROW_W-1:0] row);
+    logic [SET_W-1:0] set;
+    for (int i = 0; i < SET_W; i++) begin
+      set[i] = (i % 2 == 0) ? col[3 + i/2] : row[3 + i/2];
+    end
+    return set;
+  endfunction
+
+  function automatic mc_tag_t tag_of(input logic [CTX_W-1:0]  ctx,
+                                     input logic [SLOT_W-1:0] slot,
+                                     input logic [LCOL_W-1:0] col,
+                                     input logic [LROW_W-1:0] row);
+    mc_tag_t tag;
+    tag.ctx  = ctx;
+    tag.slot = slot;
+    tag.col  = TCOL_W'(col >> 3);
+    tag.row  = TROW_W'(row >> 3);
+    return tag;
+  endfunction
+
+  // A window has at most one primary line in any bank
+  function automatic bank_line_t line_in_bank(input logic [WIN_COLS-1:0][LCOL_W-1:0] lcol,
+                                              input logic [WIN_ROWS-1:0][LROW_W-1:0] lrow,
+                                              input logic [WIN_COLS-1:0]             col_new,
+                                              input logic [WIN_ROWS-1:0]             row_new,
+                                              input logic [MC_BANK_W-1:0]            bank);
+    bank_line_t line;
+    logic       col_found;
+    logic       row_found;
+    col_found = 1'b0;
+    row_found = 1'b0;
+    line      = '0;
+    for (int c = 0; c < WIN_COLS; c++) begin
+      if (col_new[c] && lcol[c][2:0] == bank[2:0]) begin
+        col_found = 1'b1;
+        line.col  = c[0];
+      end
+    end
+    for (int r = 0; r < WIN_ROWS; r++) begin
+      if (row_new[r] && lrow[r][2:0] == bank[5:3]) begin
+        row_found = 1'b1;
+        line.row  = r[2:0];
+      end
+    end
+    line.touch = col_found && row_found;
+    return line;
+  endfunction
+
+  // ==========================================================================
+  // Compare stage
+  // ==========================================================================
+
+  // The compare result is registered before the way select. A window moves
+  // on only in a cycle without a tag write, because a tag written by the
+  // window ahead would leave its registered result stale.
+  assign tag_write   = (wq_push && !sel_noop && sel_any_miss) || inv_done;
+  assign lk_advance  = lk_valid_q && (!sel_valid_q || sel_done) && !tag_write;
+  assign win_ready_o = !lk_valid_q || lk_advance;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -150,75 +235,101 @@ module hv_mc_cache
     end
   end
 
-  assign lk_inv  = (lk_q.kind == WK_INVALIDATE);
-  assign lk_noop = (lk_q.kind == WK_NOOP) || drain_i[lk_q.ctx];
+  for (genvar b = 0; b < MC_BANKS; b++) begin : g_compare
+    bank_line_t           line;
+    logic [SET_W-1:0]     set;
+    mc_tag_t              tag;
+    logic [MC_WAYS-1:0]   match;
 
-  always_comb begin
-    for (int c = 0; c < WIN_COLS; c++) begin
-      for (int r = 0; r < WIN_ROWS; r++) begin
-        lk_bank[c][r]     = bank_of(lk_q.lcol[c], lk_q.lrow[r]);
-        lk_set[c][r]      = set_of(lk_q.lcol[c], lk_q.lrow[r]);
-        lk_tag[c][r].ctx  = lk_q.ctx;
-        lk_tag[c][r].slot = lk_q.slot;
-        lk_tag[c][r].col  = lk_q.lcol[c][LCOL_W-1:4];
-        lk_tag[c][r].row  = lk_q.lrow[r][LROW_W-1:4];
+    assign line = line_in_bank(lk_q.lcol, lk_q.lrow, lk_q.col_new, lk_q.row_new,
+                                    MC_BANK_W'(b));
+    assign set  = set_of(lk_q.lcol[line.col], lk_q.lrow[line.row]);
+    assign tag  = tag_of(lk_q.ctx, lk_q.slot, lk_q.lcol[line.col], lk_q.lrow[line.row]);
+
+    for (genvar w = 0; w < MC_WAYS; w++) begin : g_way
+      assign match[w] = valid_q[b][set][w] && (tag_q[b][set][w] == tag);
+    end
+
+    assign lk_hit[b]     = line.touch && (match != '0);
+    assign lk_hit_way[b] = match[1];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sel_valid_q <= 1'b0;
+    end else if (!sel_valid_q || sel_done) begin
+      sel_valid_q <= lk_advance;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (lk_advance) begin
+      sel_q     <= lk_q;
+      cmp_hit_q <= lk_hit;
+      cmp_way_q <= lk_hit_way;
+    end
+  end
+
+  // ==========================================================================
+  // Select stage: way, victim and lock
+  // ==========================================================================
+
+  assign sel_inv  = (sel_q.kind == WK_INVALIDATE);
+  assign sel_noop = (sel_q.kind == WK_NOOP) || drain_i[sel_q.ctx];
+
+  // Victims are chosen inside each bank from its live state
+  for (genvar b = 0; b < MC_BANKS; b++) begin : g_victim
+    bank_line_t           line;
+    logic [SET_W-1:0]     set;
+    logic [MC_WAYS-1:0]   free;
+    logic                 lru;
+
+    assign line = line_in_bank(sel_q.lcol, sel_q.lrow, sel_q.col_new, sel_q.row_new,
+                                    MC_BANK_W'(b));
+    assign set  = set_of(sel_q.lcol[line.col], sel_q.lrow[line.row]);
+    assign lru  = lru_q[b][set];
+
+    // A victim is never locked or waiting for a fill, valid or not
+    for (genvar w = 0; w < MC_WAYS; w++) begin : g_way
+      assign free[w] = (lock_q[b][set][w] == '0) &&
+                       !pend_luma_q[b][set][w] && !pend_chroma_q[b][set][w];
+    end
+
+    // A bank outside the window needs no victim
+    always_comb begin
+      victim_ok[b] = 1'b1;
+      if (!line.touch) begin
+        victim_way[b] = 1'b0;
+      end else if (free[0] && !valid_q[b][set][0]) begin
+        victim_way[b] = 1'b0;
+      end else if (free[1] && !valid_q[b][set][1]) begin
+        victim_way[b] = 1'b1;
+      end else if (free[!lru]) begin
+        victim_way[b] = !lru;
+      end else if (free[lru]) begin
+        victim_way[b] = lru;
+      end else begin
+        victim_way[b] = 1'b0;
+        victim_ok[b]  = 1'b0;
       end
     end
   end
 
   always_comb begin
     logic [MC_BANK_W-1:0] bank;
-    logic [MC_SET_W-1:0]  set;
-    mc_tag_t              tag;
-    logic                 found;
-    logic                 victim_found;
-    logic                 victim;
-    logic [MC_WAYS-1:0]   free;
 
-    lk_fits     = 1'b1;
-    lk_any_miss = 1'b0;
+    sel_fits     = 1'b1;
+    sel_any_miss = 1'b0;
     for (int c = 0; c < WIN_COLS; c++) begin
       for (int r = 0; r < WIN_ROWS; r++) begin
-        lk_primary[c][r] = lk_q.col_new[c] && lk_q.row_new[r];
-        bank = lk_bank[c][r];
-        set  = lk_set[c][r];
-        tag  = lk_tag[c][r];
-
-        // Tag compare
-        found = 1'b0;
-        lk_way[c][r] = 1'b0;
-        for (int w = 0; w < MC_WAYS; w++) begin
-          if (valid_q[bank][set][w] && tag_q[bank][set][w] == tag) begin
-            found = 1'b1;
-            lk_way[c][r] = w[0];
-          end
-        end
-
-        // A victim is never locked or waiting for a fill, valid or not
-        for (int w = 0; w < MC_WAYS; w++) begin
-          free[w] = (lock_q[bank][set][w] == '0) &&
-                    !pend_luma_q[bank][set][w] && !pend_chroma_q[bank][set][w];
-        end
-        victim_found = 1'b1;
-        if (free[0] && !valid_q[bank][set][0]) begin
-          victim = 1'b0;
-        end else if (free[1] && !valid_q[bank][set][1]) begin
-          victim = 1'b1;
-        end else if (free[!lru_q[bank][set]]) begin
-          victim = !lru_q[bank][set];
-        end else if (free[lru_q[bank][set]]) begin
-          victim = lru_q[bank][set];
-        end else begin
-          victim = 1'b0;
-          victim_found = 1'b0;
-        end
-
-        lk_miss[c][r] = lk_primary[c][r] && !found;
-        if (lk_primary[c][r] && !found) begin
-          lk_way[c][r] = victim;
-          lk_any_miss  = 1'b1;
-          if (!victim_found) begin
-            lk_fits = 1'b0;
+        bank              = bank_of(sel_q.lcol[c], sel_q.lrow[r]);
+        sel_primary[c][r] = sel_q.col_new[c] && sel_q.row_new[r];
+        sel_way[c][r]     = cmp_hit_q[bank] ? cmp_way_q[bank] : victim_way[bank];
+        sel_miss[c][r]    = sel_primary[c][r] && !cmp_hit_q[bank];
+        if (sel_miss[c][r]) begin
+          sel_any_miss = 1'b1;
+          if (!victim_ok[bank]) begin
+            sel_fits = 1'b0;
           end
         end
       end
@@ -227,34 +338,35 @@ module hv_mc_cache
 
   // The invalidation waits for every earlier fill, issued or not
   always_comb begin
-    lk_done = 1'b0;
-    if (lk_valid_q) begin
-      if (lk_inv) begin
-        lk_done = !miss_valid && !req_valid_q && (fill_busy_q == '0);
-      end else if (lk_noop) begin
-        lk_done = wq_in_ready;
+    sel_done = 1'b0;
+    if (sel_valid_q) begin
+      if (sel_inv) begin
+        sel_done = !miss_valid && !req_valid_q && (fill_busy_q == '0);
+      end else if (sel_noop) begin
+        sel_done = wq_in_ready;
       end else begin
-        lk_done = wq_in_ready && lk_fits && (!lk_any_miss || miss_in_ready);
+        sel_done = wq_in_ready && sel_fits && (!sel_any_miss || miss_in_ready);
       end
     end
   end
 
-  assign wq_push         = lk_valid_q && !lk_inv && lk_done;
-  assign wq_in.win       = lk_q;
-  assign wq_in.noop      = lk_noop;
-  assign wq_in.way       = lk_way;
-  assign wq_in.primary   = lk_primary;
+  assign inv_done        = sel_valid_q && sel_inv && sel_done;
+  assign wq_push         = sel_valid_q && !sel_inv && sel_done;
+  assign wq_in.win       = sel_q;
+  assign wq_in.noop      = sel_noop;
+  assign wq_in.way       = sel_way;
+  assign wq_in.primary   = sel_primary;
 
-  assign miss_push            = lk_valid_q && !lk_inv && !lk_noop && lk_done && lk_any_miss;
-  assign miss_in.ctx          = lk_q.ctx;
-  assign miss_in.slot         = lk_q.slot;
-  assign miss_in.luma_base    = lk_q.luma_base;
-  assign miss_in.chroma_base  = lk_q.chroma_base;
-  assign miss_in.width_mbs    = lk_q.width_mbs;
-  assign miss_in.lcol         = lk_q.lcol;
-  assign miss_in.lrow         = lk_q.lrow;
-  assign miss_in.miss         = lk_miss;
-  assign miss_in.way          = lk_way;
+  assign miss_push            = sel_valid_q && !sel_inv && !sel_noop && sel_done && sel_any_miss;
+  assign miss_in.ctx          = sel_q.ctx;
+  assign miss_in.slot         = sel_q.slot;
+  assign miss_in.luma_base    = sel_q.luma_base;
+  assign miss_in.chroma_base  = sel_q.chroma_base;
+  assign miss_in.width_mbs    = sel_q.width_mbs;
+  assign miss_in.lcol         = sel_q.lcol;
+  assign miss_in.lrow         = sel_q.lrow;
+  assign miss_in.miss         = sel_miss;
+  assign miss_in.way          = sel_way;
 
   hv_fifo #(
     .T     (wq_entry_t),
@@ -467,136 +579,131 @@ module hv_mc_cache
   end
 
   // ==========================================================================
-  // Tag store updates
+  // Tag store updates, bank by bank
   // ==========================================================================
 
-  // Lock at lookup, unlock at interpolation read
-  always_comb begin
-    logic [MC_BANKS-1:0][MC_SETS-1:0][MC_WAYS-1:0] inc;
-    logic [MC_BANKS-1:0][MC_SETS-1:0][MC_WAYS-1:0] dec;
-    inc = '0;
-    dec = '0;
-    for (int c = 0; c < WIN_COLS; c++) begin
-      for (int r = 0; r < WIN_ROWS; r++) begin
-        if (wq_push && !lk_noop && lk_primary[c][r]) begin
-          inc[bank_of(lk_q.lcol[c], lk_q.lrow[r])]
-             [set_of(lk_q.lcol[c], lk_q.lrow[r])][lk_way[c][r]] = 1'b1;
-        end
-        if (rd_issue && !wq_out.noop && wq_out.primary[c][r]) begin
-          dec[bank_of(wq_out.win.lcol[c], wq_out.win.lrow[r])]
-             [set_of(wq_out.win.lcol[c], wq_out.win.lrow[r])][wq_out.way[c][r]] = 1'b1;
-        end
+  for (genvar b = 0; b < MC_BANKS; b++) begin : g_store
+    bank_line_t           sel_line;
+    bank_line_t           head_line;
+    logic [SET_W-1:0]     sel_set;
+    logic [SET_W-1:0]     head_set;
+    logic                 sel_way_b;
+    logic                 head_way_b;
+    logic                 lock_inc;
+    logic                 lock_dec;
+    logic                 allocate;
+    logic [SETS-1:0][MC_WAYS-1:0] inv_match;
+
+    assign sel_line   = line_in_bank(sel_q.lcol, sel_q.lrow, sel_q.col_new, sel_q.row_new,
+                                     MC_BANK_W'(b));
+    assign sel_set    = set_of(sel_q.lcol[sel_line.col], sel_q.lrow[sel_line.row]);
+    assign sel_way_b  = cmp_hit_q[b] ? cmp_way_q[b] : victim_way[b];
+    assign lock_inc   = wq_push && !sel_noop && sel_line.touch;
+    assign allocate   = lock_inc && !cmp_hit_q[b];
+
+    assign head_line  = line_in_bank(wq_out.win.lcol, wq_out.win.lrow, wq_out.win.col_new,
+                                     wq_out.win.row_new, MC_BANK_W'(b));
+    assign head_set   = set_of(wq_out.win.lcol[head_line.col], wq_out.win.lrow[head_line.row]);
+    assign head_way_b = wq_out.way[head_line.col][head_line.row];
+    assign lock_dec   = rd_issue && !wq_out.noop && head_line.touch;
+
+    assign head_pending[b] = !wq_out.noop && head_line.touch &&
+                             (pend_luma_q[b][head_set][head_way_b] ||
+                              pend_chroma_q[b][head_set][head_way_b]);
+    assign ram_re[b]       = lock_dec;
+    assign ram_raddr[b]    = {head_set, head_way_b};
+
+    for (genvar t = 0; t < SETS; t++) begin : g_set
+      for (genvar w = 0; w < MC_WAYS; w++) begin : g_way
+        assign inv_match[t][w] = valid_q[b][t][w] && (tag_q[b][t][w].ctx == sel_q.ctx) &&
+                                 (tag_q[b][t][w].slot == sel_q.slot);
       end
     end
-    for (int b = 0; b < MC_BANKS; b++) begin
-      for (int s = 0; s < MC_SETS; s++) begin
+
+    always_comb begin
+      inv_locked[b] = 1'b0;
+      for (int t = 0; t < SETS; t++) begin
         for (int w = 0; w < MC_WAYS; w++) begin
-          lock_next[b][s][w] = lock_q[b][s][w] + MC_LOCK_W'(inc[b][s][w]) -
-                               MC_LOCK_W'(dec[b][s][w]);
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int b = 0; b < MC_BANKS; b++) begin
-        tag_q[b] <= '0;
-      end
-      valid_q       <= '0;
-      pend_luma_q   <= '0;
-      pend_chroma_q <= '0;
-      lock_q        <= '0;
-      lru_q         <= '0;
-    end else begin
-      lock_q <= lock_next;
-
-      // Allocate at lookup
-      for (int c = 0; c < WIN_COLS; c++) begin
-        for (int r = 0; r < WIN_ROWS; r++) begin
-          if (wq_push && !lk_noop && lk_primary[c][r]) begin
-            lru_q[lk_bank[c][r]][lk_set[c][r]] <= lk_way[c][r];
-            if (lk_miss[c][r]) begin
-              valid_q[lk_bank[c][r]][lk_set[c][r]][lk_way[c][r]]       <= 1'b1;
-              pend_luma_q[lk_bank[c][r]][lk_set[c][r]][lk_way[c][r]]   <= 1'b1;
-              pend_chroma_q[lk_bank[c][r]][lk_set[c][r]][lk_way[c][r]] <= 1'b1;
-              tag_q[lk_bank[c][r]][lk_set[c][r]][lk_way[c][r]]         <= lk_tag[c][r];
-            end
+          if (inv_match[t][w] && lock_q[b][t][w] != '0) begin
+            inv_locked[b] = 1'b1;
           end
         end
       end
+    end
 
-      // Fill writes clear the pending flags
-      for (int b = 0; b < MC_BANKS; b++) begin
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        tag_q[b]         <= '0;
+        valid_q[b]       <= '0;
+        pend_luma_q[b]   <= '0;
+        pend_chroma_q[b] <= '0;
+        lock_q[b]        <= '0;
+        lru_q[b]         <= '0;
+      end else begin
+        // Lock at lookup, unlock at interpolation read
+        for (int t = 0; t < SETS; t++) begin
+          for (int w = 0; w < MC_WAYS; w++) begin
+            lock_q[b][t][w] <= lock_q[b][t][w] +
+              MC_LOCK_W'(lock_inc && sel_set == SET_W'(t) && sel_way_b == w[0]) -
+              MC_LOCK_W'(lock_dec && head_set == SET_W'(t) && head_way_b == w[0]);
+          end
+        end
+
+        // Allocate at lookup
+        if (lock_inc) begin
+          lru_q[b][sel_set] <= sel_way_b;
+        end
+        if (allocate) begin
+          valid_q[b][sel_set][sel_way_b]       <= 1'b1;
+          pend_luma_q[b][sel_set][sel_way_b]   <= 1'b1;
+          pend_chroma_q[b][sel_set][sel_way_b] <= 1'b1;
+          tag_q[b][sel_set][sel_way_b]         <= tag_of(sel_q.ctx, sel_q.slot, sel_q.lcol[sel_line.col],
+                                                        sel_q.lrow[sel_line.row]);
+        end
+
+        // Fill writes clear the pending flags
         if (luma_we[b]) begin
-          pend_luma_q[b][luma_waddr[b][MC_RAM_ADDR_W-1:1]][luma_waddr[b][0]] <= 1'b0;
+          pend_luma_q[b][luma_waddr[b][ADDR_W-1:1]][luma_waddr[b][0]] <= 1'b0;
         end
         if (chroma_we[b]) begin
-          pend_chroma_q[b][chroma_waddr[b][MC_RAM_ADDR_W-1:1]][chroma_waddr[b][0]] <= 1'b0;
+          pend_chroma_q[b][chroma_waddr[b][ADDR_W-1:1]][chroma_waddr[b][0]] <= 1'b0;
         end
-      end
 
-      // Slot invalidation and drained contexts; locks and pending fills stay
-      for (int b = 0; b < MC_BANKS; b++) begin
-        for (int s = 0; s < MC_SETS; s++) begin
+        // Slot invalidation and drained contexts; locks and pending fills stay
+        for (int t = 0; t < SETS; t++) begin
           for (int w = 0; w < MC_WAYS; w++) begin
-            if (lk_valid_q && lk_inv && lk_done &&
-                tag_q[b][s][w].ctx == lk_q.ctx && tag_q[b][s][w].slot == lk_q.slot) begin
-              valid_q[b][s][w] <= 1'b0;
+            if (inv_done && inv_match[t][w]) begin
+              valid_q[b][t][w] <= 1'b0;
             end
-            if (clear_i[tag_q[b][s][w].ctx]) begin
-              valid_q[b][s][w] <= 1'b0;
+            if (clear_i[tag_q[b][t][w].ctx]) begin
+              valid_q[b][t][w] <= 1'b0;
             end
           end
         end
       end
     end
+
+    // A registered hit still names its line when the window is selected
+    `HV_ASSERT(a_hit_current, !(sel_valid_q && !sel_inv && !sel_noop && cmp_hit_q[b]) ||
+                              (valid_q[b][sel_set][cmp_way_q[b]] &&
+                               tag_q[b][sel_set][cmp_way_q[b]] ==
+                               tag_of(sel_q.ctx, sel_q.slot, sel_q.lcol[sel_line.col],
+                                                        sel_q.lrow[sel_line.row])))
   end
 
   // ==========================================================================
   // Interpolation read
   // ==========================================================================
 
-  always_comb begin
-    head_ready = 1'b1;
-    for (int c = 0; c < WIN_COLS; c++) begin
-      for (int r = 0; r < WIN_ROWS; r++) begin
-        logic [MC_BANK_W-1:0] bank;
-        logic [MC_SET_W-1:0]  set;
-        bank = bank_of(wq_out.win.lcol[c], wq_out.win.lrow[r]);
-        set  = set_of(wq_out.win.lcol[c], wq_out.win.lrow[r]);
-        if (!wq_out.noop && wq_out.primary[c][r] &&
-            (pend_luma_q[bank][set][wq_out.way[c][r]] ||
-             pend_chroma_q[bank][set][wq_out.way[c][r]])) begin
-          head_ready = 1'b0;
-        end
-      end
-    end
-  end
-
-  assign rd_issue = wq_out_valid && (credit_q != '0) &&
-                    (head_ready || drain_i[wq_out.win.ctx]);
-  assign wq_pop   = rd_issue;
-
-  always_comb begin
-    ram_re    = '0;
-    ram_raddr = '0;
-    for (int c = 0; c < WIN_COLS; c++) begin
-      for (int r = 0; r < WIN_ROWS; r++) begin
-        logic [MC_BANK_W-1:0] bank;
-        bank = bank_of(wq_out.win.lcol[c], wq_out.win.lrow[r]);
-        if (rd_issue && !wq_out.noop && wq_out.primary[c][r]) begin
-          ram_re[bank]    = 1'b1;
-          ram_raddr[bank] = {set_of(wq_out.win.lcol[c], wq_out.win.lrow[r]), wq_out.way[c][r]};
-        end
-      end
-    end
-  end
+  assign head_ready = (head_pending == '0);
+  assign rd_issue   = wq_out_valid && (credit_q != '0) &&
+                      (head_ready || drain_i[wq_out.win.ctx]);
+  assign wq_pop     = rd_issue;
 
   for (genvar b = 0; b < MC_BANKS; b++) begin : g_bank
     hv_ram_1r1w #(
       .WIDTH (128),
-      .DEPTH (MC_RAM_DEPTH)
+      .DEPTH (DEPTH)
     ) u_luma (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
@@ -610,7 +717,7 @@ module hv_mc_cache
 
     hv_ram_1r1w #(
       .WIDTH (64),
-      .DEPTH (MC_RAM_DEPTH)
+      .DEPTH (DEPTH)
     ) u_chroma (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
@@ -626,9 +733,11 @@ module hv_mc_cache
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_valid_q <= 1'b0;
+      ga_valid_q <= 1'b0;
       credit_q   <= CREDIT_W'(CREDITS);
     end else begin
       rd_valid_q <= rd_issue;
+      ga_valid_q <= rd_valid_q;
       credit_q   <= credit_q - CREDIT_W'(rd_issue) + CREDIT_W'(credit_i);
     end
   end
@@ -644,48 +753,54 @@ module hv_mc_cache
   // Sample gather
   // ==========================================================================
 
-  always_comb begin
-    logic [WIN_COLS-1:0][WIN_ROWS-1:0][127:0] luma_line;
-    logic [WIN_COLS-1:0][WIN_ROWS-1:0][63:0]  chroma_line;
-    logic [127:0]                              line;
-    logic [63:0]                               cline;
-
-    for (int c = 0; c < WIN_COLS; c++) begin
-      for (int r = 0; r < WIN_ROWS; r++) begin
-        luma_line[c][r]   = luma_rdata[bank_of(rd_q.win.lcol[c], rd_q.win.lrow[r])];
-        chroma_line[c][r] = chroma_rdata[bank_of(rd_q.win.lcol[c], rd_q.win.lrow[r])];
+  // Lines are taken from their banks into a register, and samples are picked
+  // from the lines a cycle later, so no path crosses the banks and the
+  // sample multiplexers together
+  always_ff @(posedge clk_i) begin
+    if (rd_valid_q) begin
+      ga_q <= rd_q;
+      for (int c = 0; c < WIN_COLS; c++) begin
+        for (int r = 0; r < WIN_ROWS; r++) begin
+          ga_luma_q[c][r]   <= luma_rdata[bank_of(rd_q.win.lcol[c], rd_q.win.lrow[r])];
+          ga_chroma_q[c][r] <= chroma_rdata[bank_of(rd_q.win.lcol[c], rd_q.win.lrow[r])];
+        end
       end
     end
+  end
+
+  always_comb begin
+    logic [127:0] line;
+    logic [63:0]  cline;
 
     for (int j = 0; j < WIN_LUMA; j++) begin
       for (int k = 0; k < WIN_LUMA; k++) begin
-        line = luma_line[rd_q.win.luma_ci[k]][rd_q.win.luma_ri[j]];
-        smp_luma_o[j][k] = rd_q.noop ? 8'd0 :
-                           line[8*{rd_q.win.luma_sub[j], rd_q.win.luma_off[k]} +: 8];
+        line = ga_luma_q[ga_q.win.luma_ci[k]][ga_q.win.luma_ri[j]];
+        smp_luma_o[j][k] = ga_q.noop ? 8'd0 :
+                           line[8*{ga_q.win.luma_sub[j], ga_q.win.luma_off[k]} +: 8];
       end
     end
 
     for (int j = 0; j < WIN_CHROMA; j++) begin
       for (int k = 0; k < WIN_CHROMA; k++) begin
-        cline = chroma_line[rd_q.win.chroma_ci[k]][rd_q.win.chroma_ri[j]];
-        smp_cb_o[j][k] = rd_q.noop ? 8'd0 : cline[16*rd_q.win.chroma_off[k] +: 8];
-        smp_cr_o[j][k] = rd_q.noop ? 8'd0 : cline[16*rd_q.win.chroma_off[k] + 8 +: 8];
+        cline = ga_chroma_q[ga_q.win.chroma_ci[k]][ga_q.win.chroma_ri[j]];
+        smp_cb_o[j][k] = ga_q.noop ? 8'd0 : cline[16*ga_q.win.chroma_off[k] +: 8];
+        smp_cr_o[j][k] = ga_q.noop ? 8'd0 : cline[16*ga_q.win.chroma_off[k] + 8 +: 8];
       end
     end
   end
 
-  assign smp_valid_o          = rd_valid_q;
-  assign smp_frac_x_o         = rd_q.win.frac_x;
-  assign smp_frac_y_o         = rd_q.win.frac_y;
-  assign smp_cfrac_x_o        = rd_q.win.cfrac_x;
-  assign smp_cfrac_y_o        = rd_q.win.cfrac_y;
-  assign smp_side_o.noop      = rd_q.noop;
-  assign smp_side_o.blk       = rd_q.win.blk;
-  assign smp_side_o.bi_first  = rd_q.win.bi_first;
-  assign smp_side_o.bi_second = rd_q.win.bi_second;
-  assign smp_side_o.last      = rd_q.win.last;
-  assign smp_side_o.wp        = rd_q.win.wp;
-  assign smp_side_o.ctx       = rd_q.win.ctx;
+  assign smp_valid_o          = ga_valid_q;
+  assign smp_frac_x_o         = ga_q.win.frac_x;
+  assign smp_frac_y_o         = ga_q.win.frac_y;
+  assign smp_cfrac_x_o        = ga_q.win.cfrac_x;
+  assign smp_cfrac_y_o        = ga_q.win.cfrac_y;
+  assign smp_side_o.noop      = ga_q.noop;
+  assign smp_side_o.blk       = ga_q.win.blk;
+  assign smp_side_o.bi_first  = ga_q.win.bi_first;
+  assign smp_side_o.bi_second = ga_q.win.bi_second;
+  assign smp_side_o.last      = ga_q.win.last;
+  assign smp_side_o.wp        = ga_q.win.wp;
+  assign smp_side_o.ctx       = ga_q.win.ctx;
 
   // ==========================================================================
   // Busy
@@ -697,8 +812,8 @@ module hv_mc_cache
     end else begin
       for (int c = 0; c < NUM_CTX; c++) begin
         ctx_cnt_q[c] <= ctx_cnt_q[c] +
-                        CNT_W'(wq_push && lk_q.ctx == CTX_W'(c)) +
-                        CNT_W'(miss_push && lk_q.ctx == CTX_W'(c)) -
+                        CNT_W'(wq_push && sel_q.ctx == CTX_W'(c)) +
+                        CNT_W'(miss_push && sel_q.ctx == CTX_W'(c)) -
                         CNT_W'(wq_pop && wq_out.win.ctx == CTX_W'(c)) -
                         CNT_W'(miss_pop && miss_out.ctx == CTX_W'(c));
       end
@@ -713,8 +828,14 @@ module hv_mc_cache
     if (lk_valid_q) begin
       busy_o[lk_q.ctx] = 1'b1;
     end
+    if (sel_valid_q) begin
+      busy_o[sel_q.ctx] = 1'b1;
+    end
     if (rd_valid_q) begin
       busy_o[rd_q.win.ctx] = 1'b1;
+    end
+    if (ga_valid_q) begin
+      busy_o[ga_q.win.ctx] = 1'b1;
     end
     for (int e = 0; e < FILL_ENTRIES; e++) begin
       if (fill_busy_q[e]) begin
@@ -731,10 +852,13 @@ module hv_mc_cache
   `HV_ASSERT(a_rsp_to_busy_fill,
              !mem_rsp_valid_i || fill_busy_q[mem_rsp_i.tag[FILL_IDX_W-1:0]])
   `HV_ASSERT(a_credit_range, credit_q <= CREDIT_W'(CREDITS))
-  `HV_ASSERT(a_oldest_fits, !(lk_valid_q && !lk_inv && !lk_noop && !wq_out_valid &&
-                              fill_busy_q == '0 && !miss_valid && !lk_fits))
+  `HV_ASSERT(a_oldest_fits, !(sel_valid_q && !sel_inv && !sel_noop && !wq_out_valid &&
+                              fill_busy_q == '0 && !miss_valid && !sel_fits))
   `HV_ASSERT_KNOWN(a_lk_valid_known, lk_valid_q)
-  `HV_COVER(c_lookup_stall, lk_valid_q && !lk_inv && !lk_noop && !lk_fits)
-  `HV_COVER(c_invalidate_wait, lk_valid_q && lk_inv && !lk_done)
+  `HV_ASSERT_KNOWN(a_sel_valid_known, sel_valid_q)
+  `HV_COVER(c_lookup_stall, sel_valid_q && !sel_inv && !sel_noop && !sel_fits)
+  `HV_COVER(c_invalidate_wait, sel_valid_q && sel_inv && !sel_done)
+  `HV_COVER(c_invalidate_locked, inv_done && inv_locked != '0)
+  `HV_COVER(c_compare_held, lk_valid_q && (!sel_valid_q || sel_done) && tag_write)
 
 endmodule

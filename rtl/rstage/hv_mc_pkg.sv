@@ -14,16 +14,13 @@ package hv_mc_pkg;
   localparam int unsigned MC_BANK_W     = 6;
   localparam int unsigned MC_WAYS       = 2;
   localparam int unsigned MC_SETS       = 4;
-  localparam int unsigned MC_SET_W      = 2;
-  localparam int unsigned MC_RAM_DEPTH  = MC_SETS * MC_WAYS;
-  localparam int unsigned MC_RAM_ADDR_W = MC_SET_W + 1;
   localparam int unsigned MC_LOCK_W     = 6;
 
   // Line coordinates: a line is 8 luma pixels wide and 2 luma rows high
   localparam int unsigned LCOL_W        = MBX_W + 1;
   localparam int unsigned LROW_W        = MBY_W + 3;
-  localparam int unsigned TCOL_W        = LCOL_W - 4;
-  localparam int unsigned TROW_W        = LROW_W - 4;
+  localparam int unsigned TCOL_W        = LCOL_W - 3;
+  localparam int unsigned TROW_W        = LROW_W - 3;
 
   // Interpolation window: 4x4 luma block, 9x9 luma and 3x3 chroma samples,
   // two line columns by five line rows
@@ -150,11 +147,6 @@ package hv_mc_pkg;
   function automatic logic [MC_BANK_W-1:0] bank_of(input logic [LCOL_W-1:0] col,
                                                    input logic [LROW_W-1:0] row);
     return {row[2:0], col[2:0]};
-  endfunction
-
-  function automatic logic [MC_SET_W-1:0] set_of(input logic [LCOL_W-1:0] col,
-                                                 input logic [LROW_W-1:0] row);
-    return {row[3], col[3]};
   endfunction
 
   function automatic logic [7:0] clip8(input logic signed [23:0] value);
