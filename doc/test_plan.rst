@@ -149,6 +149,8 @@ Motion compensation against the model, motion vectors far          mc/mv_far
 outside all four corners
 Reference-cache aliasing across a context switch                   mc/two_ctx_alias
 A context reads busy while a record of it is inside hv_mc          mc/busy_hold
+The same with one record inside at a time, so every pipeline       mc/busy_serial
+stage alone must hold its context busy
 =================================================================  =======================
 
 2.4 Top level

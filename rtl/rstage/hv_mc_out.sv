@@ -35,14 +35,18 @@ module hv_mc_out
   mc_blk_t                       fifo_out;
   logic                          take;
 
-  logic                          stream_q;
+  // Two macroblock buffers: one fills while the other streams
+  logic                          fill_q;
+  logic                          send_q;
+  logic [1:0]                    full_q;
+  logic [1:0]                    zero_q;
+  logic [1:0][CTX_W-1:0]         buf_ctx_q;
   logic [PIX_BEAT_W-1:0]         beat_q;
-  logic                          zero_q;
-  logic [CTX_W-1:0]              stream_ctx_q;
-  logic [15:0][15:0][7:0]        luma_q;
-  logic [7:0][7:0][7:0]          cb_q;
-  logic [7:0][7:0][7:0]          cr_q;
+  logic [1:0][15:0][15:0][7:0]   luma_q;
+  logic [1:0][7:0][7:0][7:0]     cb_q;
+  logic [1:0][7:0][7:0][7:0]     cr_q;
   logic [NUM_CTX-1:0][CNT_W-1:0] ctx_cnt_q;
+  logic                          sent;
 
   // ==========================================================================
   // Block queue
@@ -64,7 +68,7 @@ module hv_mc_out
     .count_o     ()
   );
 
-  assign take     = fifo_valid && !stream_q;
+  assign take     = fifo_valid && !full_q[fill_q];
   assign credit_o = take;
 
   // ==========================================================================
@@ -79,13 +83,13 @@ module hv_mc_out
       y = {fifo_out.blk[3], fifo_out.blk[1], 2'd0};
       for (int r = 0; r < 4; r++) begin
         for (int c = 0; c < 4; c++) begin
-          luma_q[y + 4'(r)][x + 4'(c)] <= fifo_out.luma[4*r+c];
+          luma_q[fill_q][y + 4'(r)][x + 4'(c)] <= fifo_out.luma[4*r+c];
         end
       end
       for (int r = 0; r < 2; r++) begin
         for (int c = 0; c < 2; c++) begin
-          cb_q[y[3:1] + 3'(r)][x[3:1] + 3'(c)] <= fifo_out.cb[2*r+c];
-          cr_q[y[3:1] + 3'(r)][x[3:1] + 3'(c)] <= fifo_out.cr[2*r+c];
+          cb_q[fill_q][y[3:1] + 3'(r)][x[3:1] + 3'(c)] <= fifo_out.cb[2*r+c];
+          cr_q[fill_q][y[3:1] + 3'(r)][x[3:1] + 3'(c)] <= fifo_out.cr[2*r+c];
         end
       end
     end
@@ -95,45 +99,51 @@ module hv_mc_out
   // Beat output
   // ==========================================================================
 
+  assign sent = pred_valid_o && pred_ready_i && (beat_q == PIX_BEAT_W'(PIX_BEATS - 1));
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      stream_q     <= 1'b0;
-      beat_q       <= '0;
-      zero_q       <= 1'b0;
-      stream_ctx_q <= '0;
+      fill_q    <= 1'b0;
+      send_q    <= 1'b0;
+      full_q    <= '0;
+      zero_q    <= '0;
+      buf_ctx_q <= '0;
+      beat_q    <= '0;
     end else begin
       if (take) begin
         if (fifo_out.noop) begin
-          zero_q <= 1'b1;
+          zero_q[fill_q] <= 1'b1;
         end
         if (fifo_out.last) begin
-          stream_q     <= 1'b1;
-          beat_q       <= '0;
-          stream_ctx_q <= fifo_out.ctx;
+          full_q[fill_q]    <= 1'b1;
+          buf_ctx_q[fill_q] <= fifo_out.ctx;
+          fill_q            <= !fill_q;
         end
       end
       if (pred_valid_o && pred_ready_i) begin
         beat_q <= beat_q + 1'b1;
-        if (beat_q == PIX_BEAT_W'(PIX_BEATS - 1)) begin
-          stream_q <= 1'b0;
-          zero_q   <= 1'b0;
-        end
+      end
+      if (sent) begin
+        beat_q         <= '0;
+        full_q[send_q] <= 1'b0;
+        zero_q[send_q] <= 1'b0;
+        send_q         <= !send_q;
       end
     end
   end
 
   always_comb begin
     pred_pix_o = '0;
-    if (!zero_q) begin
+    if (!zero_q[send_q]) begin
       if (beat_q < PIX_BEAT_W'(16)) begin
-        pred_pix_o = luma_q[beat_q[3:0]];
+        pred_pix_o = luma_q[send_q][beat_q[3:0]];
       end else begin
-        pred_pix_o = {cr_q[beat_q[2:0]], cb_q[beat_q[2:0]]};
+        pred_pix_o = {cr_q[send_q][beat_q[2:0]], cb_q[send_q][beat_q[2:0]]};
       end
     end
   end
 
-  assign pred_valid_o = stream_q;
+  assign pred_valid_o = full_q[send_q];
 
   // ==========================================================================
   // Busy
@@ -154,8 +164,10 @@ module hv_mc_out
     for (int c = 0; c < NUM_CTX; c++) begin
       busy_o[c] = (ctx_cnt_q[c] != '0);
     end
-    if (stream_q) begin
-      busy_o[stream_ctx_q] = 1'b1;
+    for (int i = 0; i < 2; i++) begin
+      if (full_q[i]) begin
+        busy_o[buf_ctx_q[i]] = 1'b1;
+      end
     end
   end
 
@@ -165,6 +177,6 @@ module hv_mc_out
 
   `HV_ASSERT(a_no_overflow, !blk_valid_i || fifo_ready)
   `HV_ASSERT_HANDSHAKE(a_pred, pred_valid_o, pred_ready_i, pred_pix_o)
-  `HV_ASSERT_KNOWN(a_stream_known, stream_q)
+  `HV_ASSERT_KNOWN(a_full_known, full_q)
 
 endmodule

@@ -13,8 +13,8 @@ package hv_mc_pkg;
   localparam int unsigned MC_BANKS      = 64;
   localparam int unsigned MC_BANK_W     = 6;
   localparam int unsigned MC_WAYS       = 2;
-  localparam int unsigned MC_SETS       = 4;
-  localparam int unsigned MC_LOCK_W     = 6;
+  localparam int unsigned MC_SETS       = 16;
+  localparam int unsigned MC_LOCK_W     = 7;
 
   // Line coordinates: a line is 8 luma pixels wide and 2 luma rows high
   localparam int unsigned LCOL_W        = MBX_W + 1;
@@ -29,7 +29,7 @@ package hv_mc_pkg;
   localparam int unsigned WIN_LUMA      = 9;
   localparam int unsigned WIN_CHROMA    = 3;
 
-  localparam int unsigned WQ_DEPTH      = 32;
+  localparam int unsigned WQ_DEPTH      = 64;
   localparam int unsigned FILL_ENTRIES  = 16;
   localparam int unsigned FILL_IDX_W    = 4;
 
