@@ -172,23 +172,66 @@ a B picture tend to fall in different DRAM banks.
 6. Reference Cache
 ==================
 
-The MC cache has 64 banks of 2 ways. A line holds an 8x2 luma unit and its
-4x1 Cb and Cr pixels under one tag, and the bank index is the low three
-bits of the line column and line row. A tag holds the context ID, frame slot
-and line coordinates, so a hit never crosses contexts. The invalidation of
-a reused frame slot travels with the first macroblock record of the new
-picture and takes effect after every earlier fill has returned. MC looks up
-and locks one interpolation window at a time, ahead of interpolation, so
-fills overlap the DRAM latency, and the oldest window always fits in the
-two ways. Picture-edge clamping is applied to line coordinates before
-lookup.
+6.1 Organization
+----------------
 
-Each bank holds 4 sets of 2 ways, so the cache holds 512 lines (98,304 data
-bits). The data of every bank is placed in two ``hv_ram_1r1w`` macros, 8 x
-128 bits for luma and 8 x 64 bits for chroma, which gives 128 macros in all.
-A tag holds 22 bits (context 5, slot 5, line column 5 and line row 7 above
-the bank and set bits), and with the valid, two pending and six lock bits it
-is kept in flip-flops.
+The MC cache has 64 banks of 2 ways, and the number of sets per bank is
+the parameter ``SETS`` of ``hv_mc`` (16 by default). A line holds an 8x2
+luma unit and its 4x1 Cb and Cr pixels under one tag. The bank index is
+the low three bits of the line column and line row, so a bank covers 64x16
+luma pixels, and the set index takes the next bits of the line column and
+line row in turn. A tag holds the context ID, the frame slot and the line
+coordinates above the bank bits, so a hit never crosses contexts. The
+invalidation of a reused frame slot travels with the first macroblock
+record of the new picture and takes effect after every earlier fill has
+returned. Picture-edge clamping is applied to line coordinates before
+lookup, so a vector far outside the picture reads only edge lines.
+
+6.2 Lookup and Interpolation
+----------------------------
+
+A window is looked up in two stages. In the compare stage each bank
+compares the two tags of its own set with the window's line in that bank,
+and the result is registered. In the select stage the registered hits are
+collected per line, each bank picks its own victim from its live lock and
+pending flags, and the window's lines are locked and the window is queued.
+A window enters the select stage only in a cycle in which no tag is
+written, because a line allocated or invalidated by the window ahead would
+leave its registered result stale (assertion ``a_hit_current``). A window
+places at most one line in any bank, so the oldest window always fits in
+the two ways and the lookahead cannot deadlock.
+
+Up to 64 looked-up windows wait for their fills in the window queue, so
+fills overlap the DRAM latency. Interpolation reads the lines of one
+window from the banks, registers them, and selects the samples in the next
+cycle, so no path crosses the bank multiplexers and the sample
+multiplexers together. The prediction of a macroblock is collected in one
+of two buffers while the other sends its beats to R.
+
+6.3 Size
+--------
+
+The default cache holds 2,048 lines. The sizes of the default and of two
+other settings of ``SETS`` are given in the following table, with the read
+traffic printed by ``mc/b_pyramid`` as a share of an uncached fetch of
+every window.
+
+======  ======  =========  ========================================  =======
+SETS    Lines   Data bits  Data RAM of one bank (luma, chroma)       Traffic
+======  ======  =========  ========================================  =======
+4       512     98,304     8x128, 8x64 (flip-flops)                  1.03
+16      2,048   393,216    32x128, 32x64 (flip-flops)                0.71
+64      8,192   1,572,864  128x128 as two ``fakeregfile_128x64``,    not run
+                           128x64 as one
+======  ======  =========  ========================================  =======
+
+The data of a bank sits behind two ``hv_ram_1r1w`` wrappers, one for luma
+and one for chroma. At 16 sets each is at or below 4,096 bits, so the
+wrappers build them of flip-flops and no ASAP7 macro is used. At 64 sets
+the 64 banks map to 192 ``fakeregfile_128x64`` macros. A tag holds 24 bits
+(context 5, slot 5, line column 6 and line row 8), and with the valid
+bit, two pending bits and a 7-bit lock count a line has 34 bits of state in
+flip-flops, 69,632 bits at 16 sets.
 
 7. Errors and Drains
 ====================

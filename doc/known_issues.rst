@@ -12,11 +12,14 @@ are built only in part.
 Feature                                     State
 ==========================================  ==================================================
 Motion compensation at its budget           ``hv_mc`` looks up and locks one 4x4 block per
-                                            list instead of one window per partition, reads
-                                            one window a cycle at most, and its tag compare
-                                            and sample gather cross every bank in one cycle.
-                                            The Murphi model of the cache pipeline describes
-                                            this design, not the window lookup
+                                            list with a 9x9 window instead of one window per
+                                            partition, and interpolates one such window a
+                                            cycle, so a bi-predicted 16x16 macroblock takes
+                                            32 windows. The tag compare is registered inside
+                                            each bank and the sample gather is split from
+                                            the bank read, but tags stay in flip-flops. The
+                                            Murphi model of the cache pipeline describes the
+                                            earlier one-stage lookup
 Concealment from the most recent reference  ``hv_mvp`` names RefPicList0[0] as the copy
                                             source, or else the DPB's most recent reference
                                             from a list entry with ``recent`` set, but
@@ -77,9 +80,10 @@ Target                                   Required            Measured           
 Throughput, conforming set               at most 300         688 cycles per macroblock        ``make perf``
 Throughput, streams with B pictures      at most 300         818 to 1,115 cycles per          ``top/b_*``
                                                              macroblock
-MC read traffic, B-pyramid stream        at most 0.60        1.03 of an uncached fetch        ``mc/b_pyramid``
+MC read traffic, B-pyramid stream        at most 0.60        0.71 of an uncached fetch        ``mc/b_pyramid``
+MC read traffic, stream 1280 wide        at most 0.60        not measured, no unit vectors    none
 MC read traffic, P and B through hv_top  at most 0.60        0.54 to 1.41                     ``top/*`` MEASURE mc
-``hv_mc`` cycles per macroblock          64 (bi-predicted    81 to 342                        ``mc/*``
+``hv_mc`` cycles per macroblock          64 (bi-predicted    67 to 329, drain tests excluded  ``mc/*``
                                          16x16)
 ``hv_dbf`` cycles per macroblock         96                  111 to 134 (226 at 400-cycle     ``dbf/streams_*``,
                                                              latency, 244 with NV12)          ``dbf/nv12``
@@ -166,6 +170,21 @@ design, and are not fixed.
   multiplexers, and three ``hv_fifo`` arrays over 4,096 bits sit in
   flip-flops rather than behind a RAM wrapper (the E-to-R buffer, the
   window queue of ``hv_mc`` and the pixel queue of ``hv_dbf``).
+- At its default of 16 sets the ``hv_mc`` cache keeps 393,216 data bits in
+  flip-flops, because each bank's luma and chroma RAMs are at or below
+  the 4,096-bit macro threshold, and its 69,632 bits of tag, lock and
+  pending state are flip-flops too. At 64 sets the data maps to
+  ``fakeregfile_128x64`` macros, but tags would then need RAMs of their
+  own, and a slot invalidation could no longer clear every matching line
+  in one cycle. The two prediction buffers of ``hv_mc_out`` are
+  flip-flops (6,144 bits).
+- A window of ``hv_mc`` waits one cycle in the compare stage behind every
+  window that allocates a line, because the registered compare result
+  would otherwise be stale.
+- The unit bench measures ``hv_mc`` cycles per macroblock over whole
+  64x64 runs, including the fill latency of every new picture and the
+  bench's own wait for a picture to finish before its slot is rewritten,
+  so the figure is not the steady-state rate.
 - The RAM wrappers assume that a macro returns the old word when one
   address is read and written in the same cycle, which the ASAP7 macros
   do not define.

@@ -45,7 +45,7 @@ for bit) or against a reference written from the specification.
 | `hv_mvp` | P and B motion-vector prediction, spatial and temporal direct, implicit weights, boundary strengths with both lists, co-located motion, concealment source |
 | `hv_estage` | The six E units wired together, with save and restore of every unit and of the slice parameter entry at a switch |
 | `hv_iqit`, `hv_intra`, `hv_rstage` | Dequantization and transforms at 48 cycles a macroblock back to back, every intra mode, reconstruction of intra, inter, I_PCM and concealed macroblocks |
-| `hv_mc` | Reference cache with context and slot tags, 6-tap and bilinear interpolation, default, explicit and implicit weights, copy concealment; Murphi model of the cache pipeline (`make model`) |
+| `hv_mc` | Reference cache with context and slot tags and a tag compare registered in each bank, 6-tap and bilinear interpolation, default, explicit and implicit weights, copy concealment; Murphi model of the cache pipeline (`make model`) |
 | `hv_dbf` | Deblocking of every edge with BS 1 to 4, tiled frame write-back overlapped with the next macroblock, NV12 copy over 4-macroblock strips with any even crop |
 
 `hv_top` instantiates every unit above. I, P and B streams decode through
@@ -80,8 +80,8 @@ The following figures were printed by the named tests and make targets.
 | Cycles per macroblock through `hv_top`, streams with B pictures, one context | 818 to 1,115 | at most 300 | `top/b_*` |
 | IQ/IT cycles per macroblock, back to back, every class | 48 | 48 (unit budget) | `iqit/*` |
 | Deblocking cycles per macroblock | 111 to 134 | 96 (unit budget) | `dbf/streams_*` |
-| MC cycles per macroblock in the unit bench | 81 to 342 | 64 for a bi-predicted 16x16 (unit budget) | `mc/*` |
-| MC fill bytes against an uncached fetch of every window, B-pyramid stream | 1.03 | at most 0.60 | `mc/b_pyramid` |
+| MC cycles per macroblock in the unit bench | 67 to 329 (drain tests excluded) | 64 for a bi-predicted 16x16 (unit budget) | `mc/*` |
+| MC fill bytes against an uncached fetch of every window, B-pyramid stream | 0.71 | at most 0.60 | `mc/b_pyramid` |
 | MC fill bytes against an uncached fetch, P and B streams through `hv_top` | 0.54 to 1.41 (0.004 with `mv_far_*`) | at most 0.60 | `top/*` (MEASURE mc) |
 | Read and write bursts per macroblock with the NV12 copy, 64x64 intra | 3.4 to 3.5 read, 17.2 write | at most 48 and 24 | `top/bursts_cavlc_i`, `top/bursts_cabac_i8x8` |
 | Read and write bursts per macroblock with the NV12 copy, `cavlc_p` | 8.2 read, 17.1 write | at most 48 and 24 | `top/bursts_cavlc_p` |
