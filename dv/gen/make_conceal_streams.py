@@ -141,15 +141,15 @@ def assemble(payloads):
 # Each case: source stream, picture in decoding order, slice type, element
 # kind, first macroblock to consider, damage, error bit the model must report
 CASES_TABLE = (
-    ('p_truncated',  'cavlc_p',    3, 0, 'SE_MB_TYPE',  6, 'cut',       ERR_TRUNCATED),
-    ('p_mb_type',    'cavlc_p',    2, 0, 'SE_MB_TYPE',  5, 'mb_type',   ERR_SYNTAX),
-    ('p_ref_idx',    'cavlc_p',    4, 0, 'SE_REF_IDX',  4, 'ref_idx',   ERR_REF_IDX),
-    ('p_skip_run',   'cavlc_p',    5, 0, 'SE_MB_SKIP',  3, 'skip_run',  ERR_SKIP_RUN),
-    ('b_cbp',        'b_temporal', 2, 1, 'SE_CBP',      4, 'cbp',       ERR_SYNTAX),
-    ('b_qp_delta',   'b_temporal', 8, 1, 'SE_QP_DELTA', 4, 'qp_delta',  ERR_SYNTAX),
-    ('b_mb_type',    'b_temporal', 3, 1, 'SE_MB_TYPE',  5, 'mb_type',   ERR_SYNTAX),
-    ('i_after_refs', 'b_temporal', 6, 2, 'SE_MB_TYPE',  6, 'mb_type',   ERR_SYNTAX),
-    ('b_truncated_cabac', 'b_spatial', 2, 1, 'SE_MB_TYPE', 6, 'cut',    ERR_TRUNCATED),
+    ('p_truncated',        'cavlc_p',     3,  0,  'SE_MB_TYPE',   6,  'cut',       ERR_TRUNCATED),
+    ('p_mb_type',          'cavlc_p',     2,  0,  'SE_MB_TYPE',   5,  'mb_type',   ERR_SYNTAX),
+    ('p_ref_idx',          'cavlc_p',     4,  0,  'SE_REF_IDX',   4,  'ref_idx',   ERR_REF_IDX),
+    ('p_skip_run',         'cavlc_p',     5,  0,  'SE_MB_SKIP',   3,  'skip_run',  ERR_SKIP_RUN),
+    ('b_cbp',              'b_temporal',  2,  1,  'SE_CBP',       4,  'cbp',       ERR_SYNTAX),
+    ('b_qp_delta',         'b_temporal',  8,  1,  'SE_QP_DELTA',  4,  'qp_delta',  ERR_SYNTAX),
+    ('b_mb_type',          'b_temporal',  3,  1,  'SE_MB_TYPE',   5,  'mb_type',   ERR_SYNTAX),
+    ('b_truncated_cabac',  'b_spatial',   2,  1,  'SE_MB_TYPE',   6,  'cut',       ERR_TRUNCATED),
+    ('i_after_refs',       'b_temporal',  6,  2,  'SE_MB_TYPE',   6,  'mb_type',   ERR_SYNTAX),
 )
 
 
