@@ -619,6 +619,7 @@ module tb_top;
   endtask
 
   `include "tb_top_containment.svh"
+  `include "tb_top_errors.svh"
 
   // ==========================================================================
   // Main
@@ -640,7 +641,8 @@ module tb_top;
     #1 rst_n = 1'b1;
     model.reset();
 
-    run_containment_test(test_name, found);
+    run_error_test(test_name, found);
+    if (!found) run_containment_test(test_name, found);
     if (!found)
     case (test_name)
       "reg_smoke":   test_reg_smoke();

@@ -1,5 +1,5 @@
 // ============================================================================
-// tb_top_containment.svh : containment, drains, registers and statistics
+// tb_top_containment.svh : containment, drains and registers
 // ============================================================================
 
   // ==========================================================================
@@ -730,104 +730,6 @@
   endtask
 
   // ==========================================================================
-  // Statistics against the job records
-  // ==========================================================================
-
-  task automatic check_stats(int ctx, hv_stream_run runs[$], string label);
-    longint unsigned jobs;
-    longint unsigned decoded;
-    longint unsigned concealed;
-    longint unsigned charged;
-    longint unsigned errors;
-    logic     [31:0] value;
-    logic     [31:0] high;
-    jobs = 0;
-    decoded = 0;
-    concealed = 0;
-    charged = 0;
-    errors = 0;
-    foreach (runs[i]) begin
-      jobs      += runs[i].jobs_ended;
-      decoded   += runs[i].decoded_total;
-      concealed += runs[i].concealed_total;
-      charged   += runs[i].charged_total;
-      errors    += runs[i].error_jobs;
-    end
-    ctx_drv[ctx].read_reg(CREG_STAT_JOBS, value);
-    tb_check(value == 32'(jobs), $sformatf("%s STAT_JOBS %0d, records %0d", label, value, jobs));
-    ctx_drv[ctx].read_reg(CREG_STAT_MBS, value);
-    tb_check(value == 32'(decoded), $sformatf("%s STAT_MBS %0d, records %0d", label, value,
-                                             decoded));
-    ctx_drv[ctx].read_reg(CREG_STAT_CONCEAL, value);
-    tb_check(value == 32'(concealed), $sformatf("%s STAT_CONCEAL %0d, records %0d", label, value,
-                                               concealed));
-    ctx_drv[ctx].read_reg(CREG_STAT_CYC_LO, value);
-    ctx_drv[ctx].read_reg(CREG_STAT_CYC_HI, high);
-    tb_check({high, value} == charged, $sformatf("%s STAT_CYC %0d, records %0d", label,
-                                                 {high, value}, charged));
-    ctx_drv[ctx].read_reg(CREG_STAT_ERRORS, value);
-    tb_check(value == 32'(errors), $sformatf("%s STAT_ERRORS %0d, records %0d", label, value,
-                                            errors));
-  endtask
-
-  task automatic test_stats();
-    hv_stream_run    first;
-    hv_stream_run    second;
-    hv_stream_run    runs [$];
-    logic     [31:0] value;
-    logic     [31:0] again;
-    first = make_named(7, "top/dpb_no_window");
-    if (first == null) return;
-    first.any_status = 1;
-    first.setup(model.map());
-    regs.write(REG_CTRL, 32'h1);
-    first.run();
-    runs = '{first};
-    check_stats(7, runs, "after dpb_no_window:");
-
-    // The specification names the counters RC but clears them on a write
-    ctx_drv[7].read_reg(CREG_STAT_JOBS, value);
-    ctx_drv[7].read_reg(CREG_STAT_JOBS, again);
-    tb_note($sformatf("STAT_JOBS read twice: %0d then %0d", value, again));
-    for (int i = 0; i < 6; i++) begin
-      logic [7:0] offset;
-      offset = CREG_STAT_JOBS + 8'(4 * i);
-      ctx_drv[7].write_reg(offset, 32'hDEAD_BEEF);
-      ctx_drv[7].read_reg(offset, value);
-      tb_check(value == 0, $sformatf("statistics offset %02h reads %0d after a write", offset,
-                                     value));
-    end
-
-    // A cut stream with the same SPS after the clear: the counters count on
-    // from zero, concealed macroblocks and error jobs included
-    second = make_named(7, "top/pcm_refs");
-    if (second == null) return;
-    second.mode            = EXPECT_ANY;
-    second.budget          = 64'd200_000;
-    second.check_stat_jobs = 0;
-    second.damage("truncate", 2, 3);
-    second.plan(model.map());
-    for (int unsigned offset = 0; offset < second.stream.data.size(); offset += 16) begin
-      logic [AXI_DATA_W-1:0] beat;
-      beat = '0;
-      for (int b = 0; b < 16; b++) begin
-        if (offset + b < second.stream.data.size()) beat[8*b+:8] = second.stream.data[offset+b];
-      end
-      u_dram.store.write_beat(AXI_ADDR_W'(ctx_drv[7].win_base[WIN_BITSTREAM] + offset), beat);
-    end
-    second.output_size = first.output_size;
-    second.run();
-    runs = '{second};
-    check_stats(7, runs, "after the clear:");
-    for (int c = 0; c < NUM_CTX; c++) begin
-      if (c == 7) continue;
-      ctx_drv[c].read_reg(CREG_STAT_JOBS, value);
-      tb_check(value == 0, $sformatf("context %0d STAT_JOBS %0d without a job", c, value));
-    end
-    check_contained("stats");
-  endtask
-
-  // ==========================================================================
   // Bursts per macroblock against the budget
   // ==========================================================================
 
@@ -909,7 +811,6 @@
       "drain_reenable": test_drain_reenable();
       "regs":           test_regs();
       "reset_traffic":  test_reset_traffic();
-      "stats":          test_stats();
       "bursts":         test_bursts();
       "issuer_selftest": test_issuer_selftest();
       default:          found = 0;
