@@ -34,7 +34,7 @@ R7     Latency job after a job that ended in debt        Medium    Idle-to-backl
                                                                    round robin
 R8     Switching only at row ends put a weight-1         Medium    Switch points every SWITCH_N macroblocks    sched/fairness (E-stage model)
        context 14% off its share at 1080p                          inside a row
-R9     Single-beat fills needed 93 read bursts per       Medium    Column-by-column units, merged misses,      dbf/nv12 (strip bursts), top/bursts_* (bursts per macroblock, intra and P)
+R9     Single-beat fills needed 93 read bursts per       Medium    Column-by-column units, merged misses,      dbf/nv12 (strip bursts), top/bursts_* (bursts per macroblock, intra, P and B)
        bi-predicted macroblock, NV12 row writes 32                 NV12 gathered over 4-macroblock strips
        write bursts
 S1     Hostile stream marks every picture as a           High      After marking, oldest short-term            picmgr/overflow, picmgr/limits, top/dpb_no_window, top/sps_refs

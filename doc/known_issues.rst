@@ -23,6 +23,7 @@ Concealment from the most recent reference  ``hv_mvp`` names RefPicList0[0] as t
                                             ``hv_picmgr`` does not send that entry yet. A
                                             concealed macroblock of a slice with an empty
                                             list 0 is therefore filled with 128
+                                            (``top/conceal_i_after_refs``)
 coverage, formal and pnr targets            Not written. The only proof run is the eqy
                                             equivalence of the two-bin CABAD datapath
                                             (``formal/cabad``)
@@ -58,10 +59,37 @@ Test                                    Reason
                                         MB filler NAL issues its first R or D request 27,433 cycles
                                         after its doorbell, against the bench's bound of 4,200, and
                                         does not end within 400,000 cycles
-``top/errors_cabac_alone``              Job 3's only error is a dropped slice (SLICE_ORDER, 16
-                                        decoded, none concealed). The design reports status 0 and
-                                        the model status 1. The interface specification does not
-                                        say which status such a job takes
+``top/conceal_p_truncated``             Job 3 of ``conceal/p_truncated`` (context 20) ends its P
+                                        slice inside macroblock 7, where the NAL unit is cut. The
+                                        decoded and concealed counts (7 and 9) and every pixel
+                                        match the model, but the job's error bits read 1002
+                                        (SYNTAX) against 1001 (TRUNCATED). The CAVLC path seems
+                                        to decode the bits past the end of the NAL unit before it
+                                        checks for the end
+``top/conceal_b_truncated_cabac``       Job 2 of ``conceal/b_truncated_cabac`` (context 20) has its
+                                        CABAC B slice cut after macroblock 8. The model decodes 9
+                                        macroblocks and conceals 7 with error bits 1001. The
+                                        design decodes all 16 with error bits 0004 (SKIP_RUN), so
+                                        1,347 samples of the picture differ from macroblock 9 on.
+                                        The arithmetic decoder appears to be fed past the end of
+                                        the NAL unit without a truncation check
+``top/conceal_i_after_refs``            The tail of the non-IDR I picture 6 (job 6, macroblocks 6
+                                        to 15) is filled with 128 instead of copied from picture
+                                        5, the DPB's most recent reference (section 1). Pictures 7
+                                        and 8, which predict from it, differ too
+``top/stats``                           A write to a statistics counter clears it and a read does
+                                        not, while the interface specification clears the counters
+                                        on a read and ignores writes. After the six jobs of
+                                        ``conceal/p_ref_idx`` in context 7 and a write to each
+                                        counter, STAT_JOBS reads 0 instead of 6. The counting
+                                        itself matches the job records
+``top/stats_slice_order``               The slice parameter table sees a second free of an entry
+                                        from the D side (``a_free_busy``) at cycle 168,576, in job
+                                        2 of ``errors_cabac`` (a cut CABAC slice) in context 9
+                                        beside ``cavlc_p`` in context 8, with the counters read
+                                        continuously. The same stream beside the same neighbour in
+                                        ``top/conceal_errors_cabac`` passes. The test also meets
+                                        the failure of ``top/stats``
 ======================================  ===========================================================
 
 3. Missed Budgets and Targets
@@ -173,12 +201,14 @@ design, and are not fixed.
   buffer RAM of 4,128 bits is just over the macro threshold.
 - ``hv_picmgr`` inserts only the last 32 non-existing frames of a
   frame_num gap and gives them POC 0.
-- The interface specification lists the statistics counters as
-  clear-on-read in its table but says in the text that a write clears
-  them, so ``top/stats`` checks neither. It gives no figure for how far
-  the charged cycles of a timed-out job may pass its budget (the bench
-  allows 100), and no status for a job whose only error is
-  DPB_OVERFLOW.
+- ``top/stats`` finds a read in the cycle of a job completion by aiming
+  reads at a fixed distance after the last write response to the
+  completion ring, which it measures on the first job (4 to 7 cycles in
+  the last run). Its check needs one read presented in the cycle of a
+  completion, and it also passes when the design holds that read off.
+- ``top/regs_busy`` places a configuration write inside a drain only when
+  the drain lasts long enough for a STATUS read and a write, and fails
+  otherwise.
 - The stage profile of ``make perf`` takes a unit as busy from its own
   busy port. ``hv_estage`` and ``hv_bsfe`` hold that port while a context
   holds E, and ``hv_iqit`` and ``hv_intra`` have no output handshake, so

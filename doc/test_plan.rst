@@ -28,6 +28,13 @@ max_num_ref_frames (section 4.6) and the removal of the oldest short-term
 references beyond it after marking (section 9.1), and ffmpeg's decode
 matches the model's pictures wherever the rules change no picture.
 
+The concealment streams (``dv/tests/cases/conceal``) are ffmpeg streams
+damaged at one slice data element by ``dv/gen/make_conceal_streams.py``.
+Their expected values come from the model, and the generator checks each
+concealed macroblock of the model's decode against the co-located
+macroblock of ffmpeg's decode of the clean stream, in the reference
+picture that the concealment rule of the interface specification names.
+
 The top-level checks have three limits. The issuer check tells contexts
 apart by address, so the tests give every context its own windows. The
 start of a latency-class job is taken at its first request from the R or
@@ -200,10 +207,24 @@ halted, DRAM_MAP ignored while a context is enabled, the halt
 interrupt
 Reset in mid-traffic on both ports, a read and a write presented   top/reset_traffic
 in the first cycle after reset
-Statistics against the sums of the job records, cleared by a       top/stats
-write and counting on
+Statistics against the sums of the job records, ignoring writes,   top/stats
+cleared by a read, and read over and over while jobs complete,
+with a read presented in the cycle of a completion
+Status 1 for every job whose error field is nonzero, with a job     top/stats_slice_order
+whose only error is a dropped slice
+Configuration write refused with ERR_CONFIG while a job runs and    top/regs_busy
+while the context drains, taken once it is halted, DRAM_MAP
+ignored while a job runs
+Rest of a P or B slice concealed from RefPicList0[0] of the slice   top/conceal_p_*,
+after a cut NAL unit, an out-of-range mb_type, coded_block_pattern  top/conceal_b_*
+or mb_qp_delta, an mb_skip_run past the picture or a ref_idx
+beyond the list, next to a clean context, also with a switch at
+every switch point (``_sw1``). Every pixel, the job records, ERROR
+and the statistics against the model
+Rest of a non-IDR I slice concealed from the DPB's most recent      top/conceal_i_after_refs
+reference
 Read and write bursts per macroblock with the NV12 copy, printed   top/bursts_*
-against 48 and 24 (R9)
+against 48 and 24, intra, P and B streams (R9)
 Preemption on a row that starts mid-slice right after an I_PCM     planned
 macroblock
 Temporal direct with an intra co-located block                     planned

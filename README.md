@@ -59,8 +59,13 @@ contexts decode at the same time with a switch at every switch point,
 each bit-exact, also beside a context that decodes a damaged stream (the
 damage seeds that still fail are listed), and
 the DRAM model checks every burst against the windows of the context that
-issued it. Throughput is far from its target, and the failing cases are
-listed in [doc/known_issues.rst](doc/known_issues.rst).
+issued it. The rest of a damaged P or B slice is concealed from its
+RefPicList0[0] as the model conceals it, pixel for pixel, after an
+out-of-range mb_type, coded_block_pattern or mb_qp_delta, an mb_skip_run
+past the picture and a ref_idx beyond the list (`top/conceal_*`). Cut NAL
+units and the concealment of an I slice from the DPB still fail.
+Throughput is far from its target, and the failing cases are listed in
+[doc/known_issues.rst](doc/known_issues.rst).
 
 ## Measured results
 
@@ -85,6 +90,7 @@ The following figures were printed by the named tests and make targets.
 | MC fill bytes against an uncached fetch, P and B streams through `hv_top` | 0.54 to 1.41 (0.004 with `mv_far_*`) | at most 0.60 | `top/*` (MEASURE mc) |
 | Read and write bursts per macroblock with the NV12 copy, 64x64 intra | 3.4 to 3.5 read, 17.2 write | at most 48 and 24 | `top/bursts_cavlc_i`, `top/bursts_cabac_i8x8` |
 | Read and write bursts per macroblock with the NV12 copy, `cavlc_p` | 8.2 read, 17.1 write | at most 48 and 24 | `top/bursts_cavlc_p` |
+| Read and write bursts per macroblock with the NV12 copy, `b_pyramid` | 22.2 read, 17.1 write | at most 48 and 24 | `top/bursts_b_pyramid` |
 | Worst setup slack at 333 MHz, ASAP7 slow corner, per unit | `hv_sched` +506 ps, `hv_mem` +469 ps, `hv_mvp` +365 ps, `hv_iqit` +341 ps, `hv_cavlc` +244 ps, `hv_cabad` +109 ps, `hv_regs` -28 ps, `hv_bsfe` -95 ps, `hv_picmgr` -650 ps | at least 0 | `make synth` |
 | Cells and area of the same nine units | 858,124 cells, 113,184 um2, with ten 128x64, two 64x64 and 24 32x46 register-file macros | none | `make synth` |
 
@@ -134,4 +140,6 @@ and Yosys with read_slang must be on the path. The test streams in
 `dv/tests/cases` were made by `dv/gen/make_streams.py` with Debian's ffmpeg,
 which is needed only to make them again. The hostile streams of the top-level
 tests in `dv/tests/cases/top` are written by `dv/gen/make_top_streams.py`
-with the model's bitstream writer.
+with the model's bitstream writer, and the concealment streams in
+`dv/tests/cases/conceal` are ffmpeg streams damaged at one slice data
+element by `dv/gen/make_conceal_streams.py`.
