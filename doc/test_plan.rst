@@ -216,11 +216,11 @@ Configuration write refused with ERR_CONFIG while a job runs and    top/regs_bus
 while the context drains, taken once it is halted, DRAM_MAP
 ignored while a job runs
 Rest of a P or B slice concealed from RefPicList0[0] of the slice   top/conceal_p_*,
-after a cut NAL unit, an out-of-range mb_type, coded_block_pattern  top/conceal_b_*
-or mb_qp_delta, an mb_skip_run past the picture or a ref_idx
-beyond the list, next to a clean context, also with a switch at
-every switch point (``_sw1``). Every pixel, the job records, ERROR
-and the statistics against the model
+after a cut NAL unit, an out-of-range mb_type, coded block          top/conceal_b_*
+pattern or mb_qp_delta, an mb_skip_run past the picture or a
+ref_idx beyond the list, next to a clean context, also with a
+switch at every switch point (``_sw1``). Every pixel, the job
+records, ERROR and the statistics against the model
 Rest of a non-IDR I slice concealed from the DPB's most recent      top/conceal_i_after_refs
 reference
 Read and write bursts per macroblock with the NV12 copy, printed   top/bursts_*

@@ -3,8 +3,11 @@
 # make_conceal_streams.py : ffmpeg streams damaged at chosen syntax elements
 # ===========================================================================
 
+import argparse
+import filecmp
 import os
 import sys
+import tempfile
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 SOURCES = os.path.join(ROOT, 'dv', 'tests', 'cases')
@@ -186,9 +189,9 @@ def pick(elements, picture, slice_type, kind, first_mb, damage):
     return None
 
 
-def write_case(name, data):
-    os.makedirs(CASES, exist_ok=True)
-    prefix = os.path.join(CASES, name)
+def write_case(folder, name, data):
+    os.makedirs(folder, exist_ok=True)
+    prefix = os.path.join(folder, name)
     with open(prefix + '.h264', 'wb') as handle:
         handle.write(data)
     writer = DumpWriter(prefix, name + '.h264', 0, 0)
@@ -236,11 +239,11 @@ def macroblock_samples(planes, addr, width):
     return b''.join(out)
 
 
-def check_concealed(name, source, picture, slice_type):
+def check_concealed(folder, name, source, picture, slice_type):
     """Concealed macroblocks equal the co-located ones of the reference that
     the concealment rule names, as ffmpeg decodes the clean stream. Returns
     the number of macroblocks that differ, or -1 when none was concealed."""
-    prefix = os.path.join(CASES, name)
+    prefix = os.path.join(folder, name)
     pics = {pic[0]: pic for pic in records(prefix + '.slice.txt', 'PIC')}
     sps = records(prefix + '.slice.txt', 'SPS')[0]
     width, height = 16 * sps[3], 16 * sps[4]
@@ -268,10 +271,17 @@ def check_concealed(name, source, picture, slice_type):
 
 
 def main():
-    names = sys.argv[1:]
-    failures = 0
+    parser = argparse.ArgumentParser()
+    parser.add_argument('names', nargs='*')
+    parser.add_argument('--check', action='store_true',
+                        help='make the streams in a scratch folder and compare them with '
+                             'the committed ones instead of writing them')
+    opts = parser.parse_args()
+    scratch = tempfile.TemporaryDirectory() if opts.check else None
+    folder = scratch.name if scratch else CASES
+    passed = failed = 0
     for name, source, picture, slice_type, kind, first_mb, damage, bit in CASES_TABLE:
-        if names and name not in names:
+        if opts.names and name not in opts.names:
             continue
         with open(os.path.join(SOURCES, source + '.h264'), 'rb') as handle:
             original = handle.read()
@@ -279,26 +289,36 @@ def main():
         element = pick(trace(original), picture, slice_type, kind, first_mb, damage)
         if element is None:
             print(f'{name}: no {kind} in picture {picture} of {source}')
-            failures += 1
+            failed += 1
             continue
         payloads[element.nal] = damaged_payload(payloads[element.nal], element, damage)
-        jobs = write_case(name, assemble(payloads))
+        jobs = write_case(folder, name, assemble(payloads))
 
         # The damaged job must report the intended error, and its concealed
         # macroblocks must be copies from ffmpeg's decode of the clean stream
         hit = [job for job in jobs if int(job[5], 16) >> bit & 1]
-        differ = check_concealed(name, source, picture, slice_type)
+        differ = check_concealed(folder, name, source, picture, slice_type)
         verdict = 'ok'
         if not hit:
             verdict = 'INTENDED ERROR NOT REPORTED'
         elif differ != 0:
             verdict = f'CONCEALMENT CHECK FAILED ({differ})'
-        failures += 0 if verdict == 'ok' else 1
+        elif opts.check:
+            for suffix in ('.h264', '.yuv', '.slice.txt'):
+                made = os.path.join(folder, name + suffix)
+                if not filecmp.cmp(made, os.path.join(CASES, name + suffix), shallow=False):
+                    verdict = f'{name}{suffix} DIFFERS FROM THE COMMITTED FILE'
+        if verdict == 'ok':
+            passed += 1
+        else:
+            failed += 1
+        errors = ' '.join(f'{j[1]}:{j[2]}:{j[3]}:{j[4]}:{j[5]}' for j in jobs if j[2] != 'JOB_OK')
         print(f'{name}: {source} picture {picture} {kind} at macroblock {element.addr} '
-              f'(value {element.value}, bits {element.start} to {element.end}), jobs '
-              f'{" ".join(f"{j[1]}:{j[2]}:{j[3]}:{j[4]}:{j[5]}" for j in jobs if j[2] != "JOB_OK")}, '
-              f'{verdict}')
-    return 1 if failures else 0
+              f'(value {element.value}), jobs {errors}, {verdict}')
+    if scratch:
+        scratch.cleanup()
+    print(f'RESULT: {passed} passed, {failed} failed')
+    return 1 if failed else 0
 
 
 if __name__ == '__main__':
