@@ -355,9 +355,15 @@ waiting latency-class contexts share the engine by round robin at switch
 points. Every backlogged context therefore waits a bounded number of
 grants.
 
+A latency-class job also keeps the engine at the NAL and skipped-data
+switch points in front of its first macroblock, until it has been charged
+3,000 cycles, so that its parameter sets and SEI do not end a preemption
+before any macroblock is decoded.
+
 The start latency of a latency-class job is measured from its DESC_PI write
 to its first macroblock leaving the entropy stage. It is at most one row of
-the preempted stream plus 3,000 cycles.
+the preempted stream plus 3,000 cycles. When the preempted context is
+skipping NAL data, its row is the time it takes to skip 4096 bytes.
 
 5.3 Budget
 ----------

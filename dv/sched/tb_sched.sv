@@ -566,6 +566,7 @@ module tb_sched;
     clear_counts();
     if (!$value$plusargs("test=%s", test_name)) test_name = "config";
     if (!$value$plusargs("job_end=%d", job_end_mode)) job_end_mode = 1;
+    void'($value$plusargs("headers=%d", header_points));
 
     #2;
     reset_block(10);

@@ -60,6 +60,8 @@ module tb_sched_estage
   int unsigned                 mbs_done     [NUM_CTX];
   int unsigned                 mbs_total    [NUM_CTX];
   int unsigned                 since_switch [NUM_CTX];
+  int unsigned                 headers_left [NUM_CTX];
+  bit                          in_header;
   int unsigned                 job_count    [NUM_CTX];
   longint unsigned             pending_until[NUM_CTX];
 
@@ -140,8 +142,10 @@ module tb_sched_estage
       ctx = 0;
       count = 0;
       holder = -1;
+      in_header = 0;
       for (int c = 0; c < NUM_CTX; c++) begin
         in_job[c]        = 0;
+        headers_left[c]  = 0;
         pending_until[c] = 0;
         job_count[c]     = 0;
       end
@@ -198,12 +202,13 @@ module tb_sched_estage
               next_desc_index[ctx]++;
               mbs_done[ctx]     = 0;
               mbs_total[ctx]    = grant_i.desc.length;
+              headers_left[ctx] = header_points;
               since_switch[ctx] = 0;
               job_charged[ctx]  = 1;
               jobs_started[ctx]++;
               first_mb_time[ctx] = 0;
               first_sp_time[ctx] = 0;
-              count = start_cycles;
+              count = start_cycles / (header_points + 1);
             end else begin
               if (!in_job[ctx])
                 tb_fail($sformatf("E model: resume of context %0d without a job", ctx));
@@ -223,6 +228,13 @@ module tb_sched_estage
             begin_end(JOB_TIMEOUT, ERR_W'(1) << ERR_TIMEOUT);
           end else if (count == 0 && drain_i[ctx]) begin
             begin_end(halt_intent[ctx] ? JOB_HALTED : JOB_ABORTED, drain_errors[ctx]);
+          end else if (count == 0 && headers_left[ctx] != 0) begin
+            headers_left[ctx]--;
+            in_header  = 1;
+            sp_valid_o <= 1'b1;
+            sp_o.ctx   <= CTX_W'(ctx);
+            sp_o.kind  <= SP_NAL;
+            state = E_SWITCH;
           end else if (count == 0) begin
             state = E_RUN;
             count = cycles_per_mb[ctx];
@@ -262,10 +274,14 @@ module tb_sched_estage
             if (sp_yield_i) begin
               state = E_SAVE;
               count = save_cycles;
+            end else if (in_header) begin
+              state = E_START;
+              count = start_cycles / (header_points + 1);
             end else begin
               state = E_RUN;
               count = cycles_per_mb[ctx];
             end
+            in_header = 0;
           end
         end
 

@@ -87,6 +87,10 @@ module hv_sched
   // Completion ring room needed to start a job
   localparam int unsigned JOB_RECORDS = MAX_OUT_PER_JOB + 1;
 
+  // Charged cycles for which a latency-class job keeps E at its header
+  // switch points, the start allowance of the latency bound
+  localparam int unsigned START_CYCLES = 3000;
+
   // ==========================================================================
   // Context table
   // ==========================================================================
@@ -114,6 +118,7 @@ module hv_sched
   logic                              expired_q;
   logic                              sp_ack_q;
   logic                              sp_yield_q;
+  logic                              start_q;
 
   // ==========================================================================
   // Context sets
@@ -219,6 +224,7 @@ module hv_sched
   logic                    sp_holder;
   logic                    can_continue;
   logic                    hold_sp;
+  logic                    start_keep;
 
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
@@ -233,6 +239,11 @@ module hv_sched
   assign can_continue = sp_holder && (sp_i.kind != SP_JOB_END) && active[hold_ctx_q] &&
                         glb_enable_i && !expired_q;
   assign hold_sp      = sp_seen && can_continue;
+
+  // A latency-class job is not switched out between its NAL units before
+  // its first macroblock, because parameter sets and SEI in front of the
+  // first slice would otherwise end its preemption before any macroblock.
+  assign start_keep   = start_q && (sp_i.kind inside {SP_NAL, SP_BYTES});
 
   hv_sched_arb u_arb (
     .clk_i        (clk_i),
@@ -381,7 +392,7 @@ module hv_sched
     commit = 1'b0;
     if (estate_q == ES_FREE) begin
       commit = (dec == DEC_GRANT);
-    end else if (hold_sp && !done_holder) begin
+    end else if (hold_sp && !start_keep && !done_holder) begin
       commit = (dec == DEC_CONTINUE);
     end
   end
@@ -432,7 +443,7 @@ module hv_sched
               if (sp_holder) begin
                 estate_q <= (sp_i.kind == SP_JOB_END) ? ES_END : ES_SAVE;
               end
-            end else if (dec == DEC_CONTINUE || dec == DEC_IDLE) begin
+            end else if (start_keep || dec == DEC_CONTINUE || dec == DEC_IDLE) begin
               sp_ack_q <= 1'b1;
             end else if (dec == DEC_GRANT) begin
               sp_ack_q   <= 1'b1;
@@ -490,6 +501,18 @@ module hv_sched
   end
 
   assign stop_o = expired_q && charge && job_active_q[hold_ctx_q];
+
+  // Start of a latency-class job, up to its first macroblock switch point
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      start_q <= 1'b0;
+    end else if (grant_take) begin
+      start_q <= grant_q.new_job && latency[hold_ctx_q];
+    end else if ((estate_q != ES_RUN) || (hold_cycles >= CYC_W'(START_CYCLES)) ||
+                 (sp_seen && (sp_i.kind inside {SP_INTERVAL, SP_ROW_END, SP_JOB_END}))) begin
+      start_q <= 1'b0;
+    end
+  end
 
   // ==========================================================================
   // Context states
