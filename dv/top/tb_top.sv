@@ -241,6 +241,10 @@ module tb_top;
   hv_ctx_driver  ctx_drv[NUM_CTX];
 
   `include "tb_top_mem_monitor.svh"
+  `include "tb_top_sched_monitor.svh"
+
+  `define HV_PROFILE_NOW top_cycle
+  `include "hv_stage_profile.svh"
 
   // Reset values and read-back of the global page
   task automatic test_reg_smoke();
@@ -390,10 +394,14 @@ module tb_top;
     if ($value$plusargs("jobs=%d", jobs)) run.job_count = jobs;
     u_dram.store.clear_counters();
     run.setup(model.map());
+    profile_clear();
     regs.write(REG_CTRL, 32'h1);
+    profile_on = $test$plusargs("profile");
     run.run();
+    profile_on = 0;
     run.report();
     traffic_report(run.mbs_total);
+    if ($test$plusargs("profile")) profile_summary(name, run.mbs_total);
   endtask
 
   // Three intra streams with a switch point at every macroblock
