@@ -54,10 +54,6 @@ Test                                    Reason
                                         address does not come from the slice geometry of
                                         ``hv_dbf``, whose cache is now cleared by a drain. The
                                         source is not found yet
-``top/filler_latency``                  A latency-class job posted while another context skips a 4
-                                        MB filler NAL issues its first R or D request 27,433 cycles
-                                        after its doorbell, against the bench's bound of 4,200, and
-                                        does not end within 400,000 cycles
 ``top/errors_cabac_alone``              Job 3's only error is a dropped slice (SLICE_ORDER, 16
                                         decoded, none concealed). The design reports status 0 and
                                         the model status 1. The interface specification does not
@@ -124,8 +120,22 @@ The following weaknesses were found by the tests or by reading the
 design, and are not fixed.
 
 - Only CABAC slice data passes the front end's emulation-prevention
-  filter four bytes a cycle. Headers and CAVLC slice data pass one byte a
-  cycle, which has not been measured against the CAVLC decoder's need.
+  filter four bytes a cycle. Headers, CAVLC slice data and skipped NAL
+  data take three cycles a byte, which has not been measured against the
+  CAVLC decoder's need. A context that skips a filler NAL therefore holds
+  the entropy stage for 12,300 cycles between two switch points of 4096
+  bytes, and an SEI of a few hundred bytes in front of a latency-class
+  job's first slice takes most of the 3,000 cycles of its start allowance
+  (``top/filler_latency`` prints both). The filter could take the bulk
+  path in skipped data if ``hv_bsfe`` set its eager input there.
+- A latency-class job keeps the entropy stage at the NAL and skipped-data
+  switch points in front of its first macroblock for up to 3,000 charged
+  cycles, so such a job can hold the engine for that time plus one switch
+  interval. In ``top/filler_latency`` the latency job started 12,471
+  cycles after its doorbell against a bound of 15,300, but a doorbell just
+  after one of the filler's switch points would wait the whole 12,300
+  cycles before the job's own start of about 4,000 cycles, and would exceed
+  the bound.
 - After a resume, the front end's picture-end request carries the header
   and SPS registers of the context it parsed last. ``hv_picmgr`` reads
   only its own saved state at picture end, so the request's fields are

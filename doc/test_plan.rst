@@ -28,13 +28,13 @@ max_num_ref_frames (section 4.6) and the removal of the oldest short-term
 references beyond it after marking (section 9.1), and ffmpeg's decode
 matches the model's pictures wherever the rules change no picture.
 
-The top-level checks have three limits. The issuer check tells contexts
+The top-level checks have two limits. The issuer check tells contexts
 apart by address, so the tests give every context its own windows. The
-start of a latency-class job is taken at its first request from the R or
-D stage, which comes after its first macroblock has left the entropy stage,
-so the measured start is an upper bound. The filler test stops once the
-latency job has ended, because parsing the whole 4 MB filler NAL takes
-several million cycles.
+filler test stops once the latency job has ended, because parsing the
+whole 4 MB filler NAL takes several million cycles. Its bound takes the
+row of the preempted stream as the longest time the filler context held
+the entropy stage between two switch points before the doorbell, which is
+the time the design takes to skip 4096 bytes.
 
 The column *Bench* names the test as ``bench/test`` in ``dv/*/tests.txt``.
 A case whose bench does not exist yet is marked *planned*.
@@ -58,6 +58,8 @@ Drain of a halting context with reads and writes in flight         mem/drain
 Reset in mid-traffic, a request in the first cycle after reset     mem/reset
 Fairness of four contexts weighted 4:2:1:1 over 1 million cycles   sched/fairness
 Latency-class start within one row plus 3,000 cycles               sched/latency_bound
+The same with three NAL switch points in front of every first      sched/latency_headers
+macroblock
 Latency doorbell after a job that ended in debt                    sched/latency_debt
 Two latency contexts posting together                              sched/latency_pair
 Latency contexts posting short jobs back to back against a         sched/latency_stream
@@ -204,6 +206,9 @@ Statistics against the sums of the job records, cleared by a       top/stats
 write and counting on
 Read and write bursts per macroblock with the NV12 copy, printed   top/bursts_*
 against 48 and 24 (R9)
+Stage profile (busy, starved and blocked cycles per macroblock of  top/cabac_i
+E, R, D and their units) and fixed picture costs of a short
+stream, printed
 Preemption on a row that starts mid-slice right after an I_PCM     planned
 macroblock
 Temporal direct with an intra co-located block                     planned

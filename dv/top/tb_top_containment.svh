@@ -184,6 +184,7 @@
     longint unsigned lead;
     longint unsigned start;
     longint unsigned bound;
+    longint unsigned interval;
     bit              in_filler;
     if (!$value$plusargs("lead=%d", lead)) lead = 64'd30_000;
     filler = make_named(10, "top/filler_4m");
@@ -193,10 +194,14 @@
     filler.weight         = 15;
     filler.max_cycles     = 64'd20_000_000;
     urgent.latency        = 1;
-    urgent.max_cycles     = 64'd400_000;
     urgent.job_count      = 1;
+
+    // With weight 1 against 15 the urgent job gets about a sixteenth of E
+    // once it has started, so its end is allowed many filler intervals
+    urgent.max_cycles = 64'd2_000_000;
     filler.setup(model.map());
     urgent.setup(model.map());
+    sched_arm(10);
     regs.write(REG_CTRL, 32'h1);
     in_filler = 0;
 
@@ -208,21 +213,24 @@
         while (filler.doorbell_cycle == 0 || top_cycle < filler.doorbell_cycle + lead) begin
           @(posedge clk);
         end
-        in_filler = (mon_first_late[10] == 0 && filler.jobs_ended == 0);
+        in_filler = (sched_first_mb[10] == 0 && filler.jobs_ended == 0);
+        interval  = sched_interval_max[10];
+        sched_arm(4);
         mon_arm(4);
         urgent.run();
         filler.abort = 1;
       end
     join
 
-    // First macroblock of the urgent job, seen as its first R or D request
+    // The filler's row is its longest hold of E between two switch points
+    // in the 4096-byte skipped intervals before the doorbell
     tb_check(in_filler, "the latency job was not posted while the filler NAL was parsed");
-    bound = 64'(filler.stream.width_mbs) * 300 + 3000;
-    start = (mon_first_late[4] > urgent.doorbell_cycle) ?
-            mon_first_late[4] - urgent.doorbell_cycle : 0;
-    $display("MEASURE latency start behind a 4 MB filler NAL: %0d cycles from DESC_PI to the first R or D request (bound %0d: one row of %0d macroblocks at 300 cycles plus 3000)",
-             start, bound, filler.stream.width_mbs);
-    tb_check(mon_first_late[4] != 0 && start <= bound, $sformatf(
+    bound = interval + 3000;
+    start = (sched_first_mb[4] > urgent.doorbell_cycle) ?
+            sched_first_mb[4] - urgent.doorbell_cycle : 0;
+    $display("MEASURE latency start behind a 4 MB filler NAL: %0d cycles from DESC_PI to the first macroblock out of E, first R or D request after %0d (bound %0d: the filler's longest switch interval of %0d cycles, 4096 bytes skipped, plus 3000)",
+             start, mon_first_late[4] - urgent.doorbell_cycle, bound, interval);
+    tb_check(sched_first_mb[4] != 0 && start <= bound, $sformatf(
              "latency job started %0d cycles after its doorbell, bound %0d", start, bound));
     check_contained("filler");
     urgent.report();
