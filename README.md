@@ -98,7 +98,8 @@ weight, B-slice and picture-manager fixes of this version were merged, so
 its conforming set held only the intra streams, and its fairness run
 stopped. It takes hours and was not run again. On `hd_cavlc_i`, E was busy
 for 683 cycles of every macroblock, all of them in `hv_mbsyn`, and D was
-blocked on its writes for 439. CI runs `perf/cabac_i` instead. `make synth`
+blocked on its writes for 439. In CI, `top/cabac_i` prints the same stage
+profile for a short stream. `make synth`
 times each unit on its own, and nine units were run to the end.
 
 ## Documents
