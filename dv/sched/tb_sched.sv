@@ -340,6 +340,16 @@ module tb_sched;
       want = {expected[5][15:0], expected[4]};
       tb_check(got + 64 + want / 50 >= want && got <= want + 1200 + want / 50, $sformatf(
                "context %0d job record charged %0d cycles, E model counted %0d", c, got, want));
+
+      // A timed-out job passes its budget by at most 100 charged cycles
+      if (expected_budget[c].size() != 0) begin
+        longint unsigned budget;
+        budget = expected_budget[c].pop_front();
+        if (actual[0][11:8] == JOB_TIMEOUT) begin
+          tb_check(got >= budget && got <= budget + 100, $sformatf(
+                   "context %0d timed-out job charged %0d cycles, budget %0d", c, got, budget));
+        end
+      end
     end
   endfunction
 

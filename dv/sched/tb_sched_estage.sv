@@ -92,6 +92,7 @@ module tb_sched_estage
     mask[5] = '0;
     expected_rec[c].push_back(words);
     expected_mask[c].push_back(mask);
+    expected_budget[c].push_back(longint'(desc[c].budget));
   endfunction
 
   function automatic job_result_t make_result(int c);

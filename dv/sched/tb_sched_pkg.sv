@@ -80,6 +80,7 @@ package tb_sched_pkg;
   // Records expected in the completion ring, in ring order
   rec_words_t expected_rec[NUM_CTX][$];
   rec_words_t expected_mask[NUM_CTX][$];
+  longint unsigned expected_budget[NUM_CTX][$];
   longint unsigned job_charged[NUM_CTX] = '{default: 0};
 
   function automatic void reset_model();
@@ -87,6 +88,7 @@ package tb_sched_pkg;
       expected_desc[c].delete();
       expected_rec[c].delete();
       expected_mask[c].delete();
+      expected_budget[c].delete();
       next_desc_index[c] = 0;
       job_charged[c]     = 0;
       halt_intent[c]     = 0;

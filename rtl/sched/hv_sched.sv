@@ -575,6 +575,16 @@ module hv_sched
       end
       sum.errors[ERR_WINDOW] = sum.errors[ERR_WINDOW] || win_err_q[job_done_i.ctx];
       sum.errors[ERR_AXI]    = sum.errors[ERR_AXI] || axi_err_q[job_done_i.ctx];
+
+      // A job that E ended as its budget ran out is still a timeout, and a
+      // clean job that gets an error bit here takes status 1
+      if (sum.status inside {JOB_OK, JOB_CONCEALED}) begin
+        if (fired_q[job_done_i.ctx]) begin
+          sum.status = JOB_TIMEOUT;
+        end else if (sum.errors != '0) begin
+          sum.status = JOB_CONCEALED;
+        end
+      end
     end else if (cut_pick[CTX_W]) begin
       sum_we     = 1'b1;
       sum_ctx    = cut_pick[CTX_W-1:0];
