@@ -35,13 +35,13 @@ concealed macroblock of the model's decode against the co-located
 macroblock of ffmpeg's decode of the clean stream, in the reference
 picture that the concealment rule of the interface specification names.
 
-The top-level checks have three limits. The issuer check tells contexts
+The top-level checks have two limits. The issuer check tells contexts
 apart by address, so the tests give every context its own windows. The
-start of a latency-class job is taken at its first request from the R or
-D stage, which comes after its first macroblock has left the entropy stage,
-so the measured start is an upper bound. The filler test stops once the
-latency job has ended, because parsing the whole 4 MB filler NAL takes
-several million cycles.
+filler test stops once the latency job has ended, because parsing the
+whole 4 MB filler NAL takes several million cycles. Its bound takes the
+row of the preempted stream as the longest time the filler context held
+the entropy stage between two switch points before the doorbell, which is
+the time the design takes to skip 4096 bytes.
 
 The column *Bench* names the test as ``bench/test`` in ``dv/*/tests.txt``.
 A case whose bench does not exist yet is marked *planned*.
@@ -65,6 +65,8 @@ Drain of a halting context with reads and writes in flight         mem/drain
 Reset in mid-traffic, a request in the first cycle after reset     mem/reset
 Fairness of four contexts weighted 4:2:1:1 over 1 million cycles   sched/fairness
 Latency-class start within one row plus 3,000 cycles               sched/latency_bound
+The same with three NAL switch points in front of every first      sched/latency_headers
+macroblock
 Latency doorbell after a job that ended in debt                    sched/latency_debt
 Two latency contexts posting together                              sched/latency_pair
 Latency contexts posting short jobs back to back against a         sched/latency_stream
@@ -229,6 +231,9 @@ Rest of a non-IDR I slice concealed from the DPB's most recent      top/conceal_
 reference
 Read and write bursts per macroblock with the NV12 copy, printed   top/bursts_*
 against 48 and 24, intra, P and B streams (R9)
+Stage profile (busy, starved and blocked cycles per macroblock of  top/cabac_i
+E, R, D and their units) and fixed picture costs of a short
+stream, printed
 Preemption on a row that starts mid-slice right after an I_PCM     planned
 macroblock
 Temporal direct with an intra co-located block                     planned
