@@ -16,7 +16,7 @@ Motion compensation at its budget           ``hv_mc`` looks up and locks one 4x4
                                             one window a cycle at most, and its tag compare
                                             and sample gather cross every bank in one cycle.
                                             The Murphi model of the cache pipeline describes
-                                            this design, not the window lookup
+                                            the planned window lookup, not this design
 Concealment from the most recent reference  ``hv_mvp`` names RefPicList0[0] as the copy
                                             source, or else the DPB's most recent reference
                                             from a list entry with ``recent`` set, but
@@ -58,6 +58,23 @@ Test                                    Reason
                                         MB filler NAL issues its first R or D request 27,433 cycles
                                         after its doorbell, against the bench's bound of 4,200, and
                                         does not end within 400,000 cycles
+``top/mc_pair_b``                       ``b_temporal`` in context 21 next to ``b_pyramid`` in
+                                        context 5, with a switch at every switch point: job 7 ends
+                                        JOB_CONCEALED with ERROR bits HEADER and DPB_OVERFLOW
+                                        (0810), the model gives JOB_OK, and every picture matches.
+                                        With contexts 0 and 16 job 5 fails on REF_IDX instead and
+                                        picture 5 differs in 1,267 samples. Both streams pass
+                                        alone. The errors are raised in E, not in ``hv_mc``
+``top/mc_pair_qcif``                    ``cabac_p_qcif`` in context 0 next to the first five
+                                        pictures of ``b_pyramid_qcif`` in context 1, with a switch
+                                        at every switch point: every job ends JOB_OK, but pictures
+                                        1 to 4 of context 1 and picture 3 of context 0 differ (194,
+                                        75, 367, 65 and 855 samples), all near luma x 158 to 171.
+                                        The first is picture 1, macroblock 65 (P 16x16, vector 0,
+                                        -40, no residual there, strength 0 on its left edge), whose
+                                        samples at x 160 to 163 of row 94 are the model's plus 1.
+                                        They do not match the other context's reference either.
+                                        Contexts 0 and 16 fail the same way. Both streams pass alone
 ``top/errors_cabac_alone``              Job 3's only error is a dropped slice (SLICE_ORDER, 16
                                         decoded, none concealed). The design reports status 0 and
                                         the model status 1. The interface specification does not
@@ -78,7 +95,10 @@ Throughput, conforming set               at most 300         688 cycles per macr
 Throughput, streams with B pictures      at most 300         818 to 1,115 cycles per          ``top/b_*``
                                                              macroblock
 MC read traffic, B-pyramid stream        at most 0.60        1.03 of an uncached fetch        ``mc/b_pyramid``
-MC read traffic, P and B through hv_top  at most 0.60        0.54 to 1.41                     ``top/*`` MEASURE mc
+MC read traffic, B pyramid 1280x128      at most 0.60        1.19 of an uncached fetch        ``top/b_pyramid_wide``
+through hv_top
+MC read traffic, P and B through hv_top  at most 0.60        0.45 to 1.22                     ``top/*`` MEASURE mc
+                                                                                              traffic
 ``hv_mc`` cycles per macroblock          64 (bi-predicted    81 to 342                        ``mc/*``
                                          16x16)
 ``hv_dbf`` cycles per macroblock         96                  111 to 134 (226 at 400-cycle     ``dbf/streams_*``,
@@ -156,6 +176,23 @@ design, and are not fixed.
   the first macroblock of a picture. When that macroblock is intra, D
   could free the entry before ``hv_mc`` has read it. No test reaches this
   case.
+- The lookup model of the reference cache (``make model``) holds one frame
+  slot, so the slot part of the tag is not checked there. A two-slot cut
+  passed once on two threads and runs past five minutes on one. The model
+  also needs the way select to forward its tag write to the registered
+  compare behind it, which the plan of record does not name. Without that
+  forward a window hits a way that another context has just taken.
+- Two MC traffic figures are printed through ``hv_top``. MEASURE mc traffic
+  counts the uncached fetch in 16-byte beats of the tiled slot, from the
+  model's partitions and vectors, against the RD_MC requests that
+  ``hv_mem`` accepts. The older MEASURE mc line of the bound MC monitor
+  counts samples from the design's own records against the fill
+  responses. Only the first is a figure of the requirements. Bursts that
+  ``hv_mem`` merges are counted once per request, not once per burst.
+- MEASURE mc traffic on the error streams (1.55 on ``errors_cabac``, 2.36
+  on ``errors_cavlc``) is above the uncached fetch, which counts a copy-
+  concealed macroblock as one 16x16 window at vector 0. What ``hv_mc``
+  reads for a concealed macroblock was not examined.
 - ``hv_rstage`` checks a drain when a record's reconstruction starts, so a
   record already in progress still sends its pixels to D.
 - ``hv_dbf`` writes its held left macroblock at every slice end and again

@@ -36,6 +36,23 @@ so the measured start is an upper bound. The filler test stops once the
 latency job has ended, because parsing the whole 4 MB filler NAL takes
 several million cycles.
 
+MC read traffic is measured in the top-level bench against a decoder
+without a cache. Every partition, or sub-macroblock partition, and list of
+every inter macroblock in the model's macroblock file is fetched as one
+window: the partition grown by 2 luma samples left and above and 3 right
+and below on each axis where the vector has a fractional part, and by one
+chroma sample right and below where the chroma vector has one, clamped to
+the picture. Direct blocks count at the size the model gives them. A
+window is counted in 16-byte beats of the tiled frame slot, which are 8x2
+luma units and, in chroma, the two 4x1 CbCr units of rows 2k and 2k+1 of
+one column. A copy-concealed macroblock counts as one 16x16 window at
+vector 0. The ratio is the bytes of every RD_MC request that ``hv_mem``
+accepts over that sum, and the MC cycles per macroblock are the cycles in
+which ``hv_mc`` reports the context busy over the model's inter
+macroblocks. The figure is printed only when the macroblock file covers
+every decoded picture, so the ``top/mc_traffic_*`` tests decode only the
+pictures that their stream's file holds.
+
 The column *Bench* names the test as ``bench/test`` in ``dv/*/tests.txt``.
 A case whose bench does not exist yet is marked *planned*.
 
@@ -172,6 +189,13 @@ Copy concealment through motion compensation (the top-level case   mc/conceal_co
 fails on the damaged flag of the output records)                   top/errors_cavlc_alone
 Three P contexts with equal slots and line coordinates, a switch   top/mc_alias_sw1
 at every switch point
+Two contexts with equal slots and line coordinates decoding        top/mc_pair_b,
+different B streams, a switch at every switch point                top/mc_pair_qcif
+B pyramid 1280 pixels wide (1280x128, CABAC), bit-exact against    top/b_pyramid_wide
+ffmpeg's decode
+MC read bytes against an uncached fetch of every partition         top/mc_traffic_*,
+window, with partitions and vectors from the model, printed as     top/b_pyramid_wide
+MEASURE mc traffic
 Several contexts at once with a switch at every switch point       top/multi_cavlc
 A context whose window is too small halts, the others stay         top/window_halt
 bit-exact

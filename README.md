@@ -52,7 +52,7 @@ for bit) or against a reference written from the specification.
 `hv_top` bit-exact against ffmpeg's decode in display order, in CAVLC and
 CABAC, with the 8x8 transform, custom scaling lists, QP 0 and 51,
 constrained intra, several slices, I_PCM, a cropped size, QCIF, explicit
-and implicit weights, spatial and temporal direct, a B pyramid, long-term
+and implicit weights, spatial and temporal direct, a B pyramid (also 1280 pixels wide), long-term
 references, a frame_num gap and vectors far outside the picture, both in
 the tiled frame slots and in the NV12 copies (`top/*` tests). Four
 contexts decode at the same time with a switch at every switch point,
@@ -82,7 +82,9 @@ The following figures were printed by the named tests and make targets.
 | Deblocking cycles per macroblock | 111 to 134 | 96 (unit budget) | `dbf/streams_*` |
 | MC cycles per macroblock in the unit bench | 81 to 342 | 64 for a bi-predicted 16x16 (unit budget) | `mc/*` |
 | MC fill bytes against an uncached fetch of every window, B-pyramid stream | 1.03 | at most 0.60 | `mc/b_pyramid` |
-| MC fill bytes against an uncached fetch, P and B streams through `hv_top` | 0.54 to 1.41 (0.004 with `mv_far_*`) | at most 0.60 | `top/*` (MEASURE mc) |
+| MC read bytes against an uncached fetch of every partition window, P and B streams through `hv_top` | 0.45 to 1.22 (0.06 with `mv_far_*`) | at most 0.60 | `top/*` (MEASURE mc traffic) |
+| The same on a B pyramid 1280x128 | 1.19 | at most 0.60 | `top/b_pyramid_wide` |
+| MC busy cycles per inter macroblock through `hv_top`, one context | 538 to 554 on P streams, 500 to 875 on B streams (790 on the 1280x128 B pyramid) | none | `top/*` (MEASURE mc traffic) |
 | Read and write bursts per macroblock with the NV12 copy, 64x64 intra | 3.4 to 3.5 read, 17.2 write | at most 48 and 24 | `top/bursts_cavlc_i`, `top/bursts_cabac_i8x8` |
 | Read and write bursts per macroblock with the NV12 copy, `cavlc_p` | 8.2 read, 17.1 write | at most 48 and 24 | `top/bursts_cavlc_p` |
 | Worst setup slack at 333 MHz, ASAP7 slow corner, per unit | `hv_sched` +506 ps, `hv_mem` +469 ps, `hv_mvp` +365 ps, `hv_iqit` +341 ps, `hv_cavlc` +244 ps, `hv_cabad` +109 ps, `hv_regs` -28 ps, `hv_bsfe` -95 ps, `hv_picmgr` -650 ps | at least 0 | `make synth` |
