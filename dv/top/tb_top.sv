@@ -658,6 +658,7 @@ module tb_top;
     endcase
 
     repeat (10) @(posedge clk);
+    mc_report();
     tb_report();
     $finish;
   end
@@ -667,6 +668,7 @@ module tb_top;
     if (!$value$plusargs("watchdog=%d", watchdog)) watchdog = WATCHDOG_DEFAULT;
     repeat (watchdog) @(posedge clk);
     tb_fail("watchdog expired");
+    mc_report();
     tb_report();
     $finish;
   end

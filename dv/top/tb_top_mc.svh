@@ -230,7 +230,7 @@
       int           pictures;
       int           decoded;
       run = mc_runs[ctx];
-      if (run.jobs_ended == 0) continue;
+      if (run.jobs_ended == 0 || run.mode != EXPECT_MODEL) continue;
 
       decoded = 0;
       foreach (run.stream.pic_job[pic]) begin
@@ -254,8 +254,6 @@
                real'(mc_busy_cycles[ctx]) / real'(inter_mbs));
     end
   endfunction
-
-  final mc_report();
 
   // ==========================================================================
   // Tests
