@@ -179,8 +179,8 @@ design, and are not fixed.
 - The lookup model of the reference cache (``make model``) holds one frame
   slot, so the slot part of the tag is not checked there. A two-slot cut
   passed once on two threads and runs past five minutes on one. The model
-  also needs the way select to forward its tag write to the registered
-  compare behind it, which the plan of record does not name. Without that
+  needs the way select to forward its tag write to the registered compare
+  behind it (Harpswell-VDEC Architecture, section 6.1). Without that
   forward a window hits a way that another context has just taken.
 - Two MC traffic figures are printed through ``hv_top``. MEASURE mc traffic
   counts the uncached fetch in 16-byte beats of the tiled slot, from the
