@@ -20,6 +20,11 @@ Motion compensation at its budget           ``hv_mc`` looks up and locks one 4x4
                                             the bank read, but tags stay in flip-flops. The
                                             Murphi model of the cache pipeline describes the
                                             earlier one-stage lookup
+                                            list instead of one window per partition, reads
+                                            one window a cycle at most, and its tag compare
+                                            and sample gather cross every bank in one cycle.
+                                            The Murphi model of the cache pipeline describes
+                                            the planned window lookup, not this design
 Concealment from the most recent reference  ``hv_mvp`` names RefPicList0[0] as the copy
                                             source, or else the DPB's most recent reference
                                             from a list entry with ``recent`` set, but
@@ -93,6 +98,23 @@ Test                                    Reason
                                         continuously. The same stream beside the same neighbour in
                                         ``top/conceal_errors_cabac`` passes. The test also meets
                                         the failure of ``top/stats``
+``top/mc_pair_b``                       ``b_temporal`` in context 21 next to ``b_pyramid`` in
+                                        context 5, with a switch at every switch point: job 7 ends
+                                        JOB_CONCEALED with ERROR bits HEADER and DPB_OVERFLOW
+                                        (0810), the model gives JOB_OK, and every picture matches.
+                                        With contexts 0 and 16 job 5 fails on REF_IDX instead and
+                                        picture 5 differs in 1,267 samples. Both streams pass
+                                        alone. The errors are raised in E, not in ``hv_mc``
+``top/mc_pair_qcif``                    ``cabac_p_qcif`` in context 0 next to the first five
+                                        pictures of ``b_pyramid_qcif`` in context 1, with a switch
+                                        at every switch point: every job ends JOB_OK, but pictures
+                                        1 to 4 of context 1 and picture 3 of context 0 differ (194,
+                                        75, 367, 65 and 855 samples), all near luma x 158 to 171.
+                                        The first is picture 1, macroblock 65 (P 16x16, vector 0,
+                                        -40, no residual there, strength 0 on its left edge), whose
+                                        samples at x 160 to 163 of row 94 are the model's plus 1.
+                                        They do not match the other context's reference either.
+                                        Contexts 0 and 16 fail the same way. Both streams pass alone
 ``top/errors_cabac_alone``              Job 3's only error is a dropped slice (SLICE_ORDER, 16
                                         decoded, none concealed). The design reports status 0 and
                                         the model status 1. The interface specification does not
@@ -116,6 +138,12 @@ MC read traffic, B-pyramid stream        at most 0.60        0.71 of an uncached
 MC read traffic, stream 1280 wide        at most 0.60        not measured, no unit vectors    none
 MC read traffic, P and B through hv_top  at most 0.60        0.54 to 1.41                     ``top/*`` MEASURE mc
 ``hv_mc`` cycles per macroblock          64 (bi-predicted    67 to 329, drain tests excluded  ``mc/*``
+MC read traffic, B-pyramid stream        at most 0.60        1.03 of an uncached fetch        ``mc/b_pyramid``
+MC read traffic, B pyramid 1280x128      at most 0.60        1.19 of an uncached fetch        ``top/b_pyramid_wide``
+through hv_top
+MC read traffic, P and B through hv_top  at most 0.60        0.45 to 1.22                     ``top/*`` MEASURE mc
+                                                                                              traffic
+``hv_mc`` cycles per macroblock          64 (bi-predicted    81 to 342                        ``mc/*``
                                          16x16)
 ``hv_dbf`` cycles per macroblock         96                  111 to 134 (226 at 400-cycle     ``dbf/streams_*``,
                                                              latency, 244 with NV12)          ``dbf/nv12``
@@ -206,6 +234,23 @@ design, and are not fixed.
   the first macroblock of a picture. When that macroblock is intra, D
   could free the entry before ``hv_mc`` has read it. No test reaches this
   case.
+- The lookup model of the reference cache (``make model``) holds one frame
+  slot, so the slot part of the tag is not checked there. A two-slot cut
+  passed once on two threads and runs past five minutes on one. The model
+  needs the way select to forward its tag write to the registered compare
+  behind it (Harpswell-VDEC Architecture, section 6.1). Without that
+  forward a window hits a way that another context has just taken.
+- Two MC traffic figures are printed through ``hv_top``. MEASURE mc traffic
+  counts the uncached fetch in 16-byte beats of the tiled slot, from the
+  model's partitions and vectors, against the RD_MC requests that
+  ``hv_mem`` accepts. The older MEASURE mc line of the bound MC monitor
+  counts samples from the design's own records against the fill
+  responses. Only the first is a figure of the requirements. Bursts that
+  ``hv_mem`` merges are counted once per request, not once per burst.
+- MEASURE mc traffic on the error streams (1.55 on ``errors_cabac``, 2.36
+  on ``errors_cavlc``) is above the uncached fetch, which counts a copy-
+  concealed macroblock as one 16x16 window at vector 0. What ``hv_mc``
+  reads for a concealed macroblock was not examined.
 - ``hv_rstage`` checks a drain when a record's reconstruction starts, so a
   record already in progress still sends its pixels to D.
 - ``hv_dbf`` writes its held left macroblock at every slice end and again
