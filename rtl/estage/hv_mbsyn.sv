@@ -902,7 +902,9 @@ module hv_mbsyn
   // ==========================================================================
 
   `HV_ASSERT_HANDSHAKE(a_syn, syn_valid_o, syn_ready_i, syn_o)
-  `HV_ASSERT_HANDSHAKE(a_se_req, se_req_valid_o && !stop_i, se_req_ready_i, se_req_o)
+  // A stop may withdraw a request that still waits for the CABAD
+  `HV_ASSERT(a_se_req_hold, (se_req_valid_o && !se_req_ready_i) |=> (se_req_valid_o || stop_i))
+  `HV_ASSERT(a_se_req_stable, (se_req_valid_o && !se_req_ready_i) |=> ($stable(se_req_o) || stop_i))
   `HV_ASSERT(a_one_requester, !(se_req_valid_o && res_req_valid_o))
   `HV_ASSERT(a_commit_room, !coef_commit_o || coef_room_i)
   `HV_ASSERT(a_mb_in_pic, !(emit_mb && !conceal_now) || mb_addr_q < pic_size_q)
