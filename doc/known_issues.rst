@@ -77,6 +77,8 @@ Target                                   Required            Measured           
 Throughput, conforming set               at most 300         688 cycles per macroblock        ``make perf``
 Throughput, streams with B pictures      at most 300         818 to 1,115 cycles per          ``top/b_*``
                                                              macroblock
+E-stage charged cycles per macroblock    at most 300         496 to 1,141 (64x64 streams)    ``top/*`` MEASURE ctx
+through hv_top
 MC read traffic, B-pyramid stream        at most 0.60        1.03 of an uncached fetch        ``mc/b_pyramid``
 MC read traffic, P and B through hv_top  at most 0.60        0.54 to 1.41                     ``top/*`` MEASURE mc
 ``hv_mc`` cycles per macroblock          64 (bi-predicted    81 to 342                        ``mc/*``
@@ -103,6 +105,42 @@ SWITCH_N 16 stopped on the multi-context fault that this landing fixes,
 and are listed in ``dv/xfail.txt`` under ``perf/`` until ``make perf`` is
 run again. Its latency run at SWITCH_N 0 met its bound (47,295 cycles
 against 83,385).
+
+The E-stage testbench prints where the syntax decoder spends each
+macroblock (MEASURE lines of ``estage/*``), and most of it goes to the
+residual decoders. On ``cabac_i`` the CABAD decodes 723 bins a macroblock
+at 1.90 bins per engine cycle, and each of the 49 elements costs about two
+cycles more for its request and response. On ``cavlc_i`` the CAVLC
+decoder spends 202 cycles a macroblock on 101 coefficients, with three
+cycles per coded block beyond its codes. Through ``hv_top`` the E stage is
+also held back by R and D. With ``dv/perf/run_perf.py --ci cavlc_i`` the
+CAVLC decoder waited 131 cycles a macroblock for room in the coefficient
+buffer while D was blocked on its writes for 389, and each 16-macroblock
+picture took 1,358 cycles from the grant to its first macroblock out of
+E. In the E-stage testbench the syntax decoder of ``cavlc_i`` waits 105
+cycles a macroblock for its next slice while E holds the context.
+
+The CAVLC writer, the run_before pairs, the intra mode timing and the above
+record forwarding of this version changed the figures as listed in the
+following table, with seed 1 on both trees.
+
+======================================  ========  =======  ======================
+Figure, cycles per macroblock           Before    After    Printed by
+======================================  ========  =======  ======================
+Syntax decoder busy, ``cavlc_i``        333       262      ``estage/cavlc_i``
+Syntax decoder busy, ``cabac_i``        567       552      ``estage/cabac_i``
+Syntax decoder busy, ``cavlc_p``        91        67       ``estage/cavlc_p``
+Syntax decoder busy, ``cabac_p``        143       136      ``estage/cabac_p``
+E charged, ``top/cavlc_i``              573       550      ``top/cavlc_i``
+E charged, ``top/cabac_i``              732       721      ``top/cabac_i``
+E charged, ``top/cabac_p``              504       496      ``top/cabac_p``
+E charged, ``top/b_pyramid``            550       542      ``top/b_pyramid``
+E charged, ``top/qp0``                  1,170     1,141    ``top/qp0``
+======================================  ========  =======  ======================
+
+The CABAD reached 1.86 bins per cycle with an element open on the first
+picture of qp0 through ``hv_top`` (``dv/perf/run_perf.py --ci qp0``) after
+these changes, the same as in the last ``make perf`` run.
 
 The failing paths of ``make synth`` are ``hv_picmgr`` from ``cmd_i`` to
 the list registers of ``u_list`` (-650 ps), ``hv_bsfe`` from the state of
@@ -187,6 +225,20 @@ design, and are not fixed.
 - ``hv_mbsyn.sv`` (about 670 lines of logic), ``hv_mvp.sv`` (780),
   ``hv_dbf.sv`` (820), ``hv_picmgr.sv``, ``hv_bsfe.sv`` and
   ``hv_bsfe_parse_ps.sv`` are past the 600-line split guideline.
+  ``hv_estage.sv`` is still about 750 lines after its sequencer moved to
+  ``hv_estage_seq.sv``. The rest is the wiring of its units, whose
+  instances the perf bench probes by path.
+- A coded CAVLC block costs three cycles beyond its codes: the request,
+  the answer one cycle after the last code, and the total_zeros cycle. A
+  CABAD element costs about two cycles beyond its bins for the request
+  and the registered response.
+- ``hv_mvp_mem`` keeps the last four above records (2,048 bits) in
+  flip-flops beside its read ring. The ring reads only one record ahead of
+  the current macroblock, which hides 150 cycles of DRAM latency only
+  while a macroblock takes longer than the read.
+- ``cavlc/*`` checks the coefficients of each block after the writer has
+  drained, so the overlap of the writer with the next block is covered
+  only by ``estage/*`` and ``top/*`` against the model.
 - ``dv/perf/tb_perf.sv`` and ``tb_perf_pkg.sv`` repeat the harness of
   ``dv/top/tb_top.sv`` and ``tb_top_pkg.sv`` (the instance of ``hv_top``,
   the DRAM model and the stream runner) instead of sharing it, and

@@ -41,8 +41,8 @@ for bit) or against a reference written from the specification.
 | `hv_mem` | Separate read and write queues and ID pools, window checks, bank-pattern XOR, 256-byte bursts, reference-fetch ordering and merging, drains; Murphi model of its messages (`make model`) |
 | `hv_bsfe`, `hv_picmgr` | NAL parsing, emulation prevention four bytes a cycle in CABAC slice data, SPS, PPS and slice headers, parameter-set tables in the work window, switch points in long NAL data; POC, marking, P and B lists, bumping, frame slots and the slot-fit check |
 | `hv_cabad` | Two bins a cycle by branch selection with a context-model cache, every CABAC element of I, P and B macroblocks, dirty-group save and restore |
-| `hv_cavlc`, `hv_mbsyn` | Every I, P and B macroblock type and sub-macroblock type in both entropy modes, I_PCM, skip runs, errors, concealment of gaps, slice tails and picture tails |
-| `hv_mvp` | P and B motion-vector prediction, spatial and temporal direct, implicit weights, boundary strengths with both lists, co-located motion, concealment source |
+| `hv_cavlc`, `hv_mbsyn` | Every I, P and B macroblock type and sub-macroblock type in both entropy modes, I_PCM, skip runs, errors, concealment of gaps, slice tails and picture tails, CAVLC coefficient writes overlapped with the next block |
+| `hv_mvp` | P and B motion-vector prediction, spatial and temporal direct, implicit weights, boundary strengths with both lists, co-located motion, concealment source, recent above records reused without a DRAM read |
 | `hv_estage` | The six E units wired together, with save and restore of every unit and of the slice parameter entry at a switch |
 | `hv_iqit`, `hv_intra`, `hv_rstage` | Dequantization and transforms at 48 cycles a macroblock back to back, every intra mode, reconstruction of intra, inter, I_PCM and concealed macroblocks |
 | `hv_mc` | Reference cache with context and slot tags, 6-tap and bilinear interpolation, default, explicit and implicit weights, copy concealment; Murphi model of the cache pipeline (`make model`) |
@@ -78,6 +78,8 @@ The following figures were printed by the named tests and make targets.
 | Latency-class start through `hv_top`, 1920x1080 intra stream preempted, SWITCH_N 0 | 47,295 cycles | longest row plus 3,000 (83,385) | `make perf` |
 | Cycles per macroblock through `hv_top`, conforming set (intra streams only, see below) | 688 | at most 300 | `make perf` |
 | Cycles per macroblock through `hv_top`, streams with B pictures, one context | 818 to 1,115 | at most 300 | `top/b_*` |
+| Syntax decoder busy cycles per macroblock, E-stage bench, 64x64 intra streams | 262 (CAVLC), 552 (CABAC) | at most 300 for the whole design | `estage/cavlc_i`, `estage/cabac_i` |
+| E charged cycles per macroblock through `hv_top`, 64x64 streams | 496 to 1,141 | at most 300 | `top/*` (MEASURE ctx) |
 | IQ/IT cycles per macroblock, back to back, every class | 48 | 48 (unit budget) | `iqit/*` |
 | Deblocking cycles per macroblock | 111 to 134 | 96 (unit budget) | `dbf/streams_*` |
 | MC cycles per macroblock in the unit bench | 81 to 342 | 64 for a bi-predicted 16x16 (unit budget) | `mc/*` |
