@@ -2,10 +2,8 @@
 // tb_mbsyn_prof.svh : cycle split of the macroblock syntax decoder
 // ============================================================================
 
-// Included inside a bench module. PROF_MBSYN names the hv_mbsyn instance and
-// PROF_BENCH the label of the MEASURE lines. Every cycle in which the
-// decoder is neither idle, parked nor saving is charged to exactly one
-// bucket, chosen in the order of the cases below.
+// The including bench defines PROF_MBSYN, PROF_BENCH, PROF_COEF_STALL and
+// PROF_COEF_WRITE. A busy cycle goes to the first bucket that matches below.
 
 typedef enum int {
   PB_SLICE,
