@@ -67,6 +67,9 @@ Misaligned frame-store base or slot stride refused (R6)            sched/config
 Configuration write while not idle ignored with ERR_CONFIG         sched/config
 Completion ring full: no job starts until COMP_CI makes room (S6)  sched/comp_full
 Records only after data writes have their responses                sched/irq_stats
+Statistics cleared by a read and not by a write, STAT_CYC_HI       sched/irq_stats
+from its holding register, no count lost to reads while jobs
+complete
 Register access in the first cycle after reset                     sched/config
 =================================================================  =======================
 
@@ -83,12 +86,15 @@ Emulation prevention across a prefetch boundary                    bsfe/streams
 Emulation-prevention bytes at every offset of a beat, in CABAC     bsfe/ep_align,
 and CAVLC slices, also with switches                               bsfe/ep_align_switch
 Slice data of at least 16 bits a cycle with a fixed memory         bsfe/rate_dense,
-latency of 150 cycles                                              bsfe/ep_align_rate
+latency of 150 cycles, CABAC and CAVLC                             bsfe/ep_align_rate,
+                                                                   bsfe/rate_dense_cavlc
 Exp-Golomb of 31 and 32 leading zeros                              bsfe/expg
 Filler NAL of many KB gives SP_BYTES switch points (S4)            bsfe/filler
 POC types 0, 1 and 2, frame_num gap, MMCO with long-term refs      picmgr/poc*, gap, longterm
 References filling every slot end within budget (S1)               picmgr/overflow
 Bumping at picture end with no free slot before the grant (S2)     picmgr/poc0, sched/slot_wait
+Concealment source with the lists of every slice: the newest       picmgr/*
+reference frame still marked, or none
 CAVLC tables, level escapes, total_zeros, run_before, chroma DC    cavlc/tables
 Syntax elements of every CABAC stream against the model            cabad/case_*
 Save and restore after every macroblock, after I_PCM, after a      cabad/save

@@ -37,9 +37,9 @@ for bit) or against a reference written from the specification.
 
 | Unit | Works now |
 |---|---|
-| `hv_regs`, `hv_sched` | Register map, descriptor fetch, WDRR with the latency class and debt rules, watchdog, drains with the memory errors in the job record, completion records and ring room |
+| `hv_regs`, `hv_sched` | Register map with clear-on-read statistics, descriptor fetch, WDRR with the latency class and debt rules, watchdog, drains with the memory errors in the job record, completion records and ring room |
 | `hv_mem` | Separate read and write queues and ID pools, window checks, bank-pattern XOR, 256-byte bursts, reference-fetch ordering and merging, drains; Murphi model of its messages (`make model`) |
-| `hv_bsfe`, `hv_picmgr` | NAL parsing, emulation prevention four bytes a cycle in CABAC slice data, SPS, PPS and slice headers, parameter-set tables in the work window, switch points in long NAL data; POC, marking, P and B lists, bumping, frame slots and the slot-fit check |
+| `hv_bsfe`, `hv_picmgr` | NAL parsing, emulation prevention four bytes a cycle in CABAC slice data, SPS, PPS and slice headers, parameter-set tables in the work window, switch points in long NAL data; POC, marking, P and B lists with the concealment source of each slice, bumping, frame slots and the slot-fit check |
 | `hv_cabad` | Two bins a cycle by branch selection with a context-model cache, every CABAC element of I, P and B macroblocks, dirty-group save and restore |
 | `hv_cavlc`, `hv_mbsyn` | Every I, P and B macroblock type and sub-macroblock type in both entropy modes, I_PCM, skip runs, errors, concealment of gaps, slice tails and picture tails |
 | `hv_mvp` | P and B motion-vector prediction, spatial and temporal direct, implicit weights, boundary strengths with both lists, co-located motion, concealment source |
@@ -85,7 +85,7 @@ The following figures were printed by the named tests and make targets.
 | MC fill bytes against an uncached fetch, P and B streams through `hv_top` | 0.54 to 1.41 (0.004 with `mv_far_*`) | at most 0.60 | `top/*` (MEASURE mc) |
 | Read and write bursts per macroblock with the NV12 copy, 64x64 intra | 3.4 to 3.5 read, 17.2 write | at most 48 and 24 | `top/bursts_cavlc_i`, `top/bursts_cabac_i8x8` |
 | Read and write bursts per macroblock with the NV12 copy, `cavlc_p` | 8.2 read, 17.1 write | at most 48 and 24 | `top/bursts_cavlc_p` |
-| Worst setup slack at 333 MHz, ASAP7 slow corner, per unit | `hv_sched` +506 ps, `hv_mem` +469 ps, `hv_mvp` +365 ps, `hv_iqit` +341 ps, `hv_cavlc` +244 ps, `hv_cabad` +109 ps, `hv_regs` -28 ps, `hv_bsfe` -95 ps, `hv_picmgr` -650 ps | at least 0 | `make synth` |
+| Worst setup slack at 333 MHz, ASAP7 slow corner, per unit | `hv_sched` +506 ps, `hv_mem` +469 ps, `hv_mvp` +365 ps, `hv_iqit` +341 ps, `hv_regs` +289 ps, `hv_picmgr` +266 ps, `hv_cavlc` +244 ps, `hv_cabad` +109 ps, `hv_bsfe` +67 ps | at least 0 | `make synth` (`make synth-hv_regs` and the like for the last three) |
 | Cells and area of the same nine units | 858,124 cells, 113,184 um2, with ten 128x64, two 64x64 and 24 32x46 register-file macros | none | `make synth` |
 
 `make perf` decodes every ffmpeg-made stream of `dv/tests/cases`, with the
