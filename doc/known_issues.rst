@@ -32,6 +32,7 @@ Concealment from the most recent reference  ``hv_mvp`` names RefPicList0[0] as t
                                             concealed macroblock of a slice with an empty
                                             list 0 is therefore filled with 128
                                             (``top/conceal_i_after_refs``)
+                                            this design, not the window lookup
 coverage, formal and pnr targets            Not written. The only proof run is the eqy
                                             equivalence of the two-bin CABAD datapath
                                             (``formal/cabad``)
@@ -50,6 +51,9 @@ same tests so that CI reports them without failing.
 ======================================  ===========================================================
 Test                                    Reason
 ======================================  ===========================================================
+``bsfe/rate_dense_cavlc``               CAVLC slice data passes the emulation-prevention filter
+                                        one byte at a time, at 2.67 bits a cycle against the 16
+                                        of the target (section 3)
 ``top/contain_cavlc_flip_2``,           The damaged context (6) makes write requests outside its
 ``top/contain_cavlc_insert_2``,         output and frame-store windows, which ``hv_mem`` refuses,
 ``top/contain_cavlc_delete_2``,         so the context halts. The slice parameter table then sees a
@@ -119,6 +123,10 @@ Test                                    Reason
                                         decoded, none concealed). The design reports status 0 and
                                         the model status 1. The interface specification does not
                                         say which status such a job takes
+``top/stats``                           The test was written for counters that a write clears. The
+                                        stream runner reads STAT_JOBS when its stream ends, which
+                                        now clears it, so the test's own check after
+                                        ``top/dpb_no_window`` reads 0 against 6 records
 ======================================  ===========================================================
 
 3. Missed Budgets and Targets
@@ -138,6 +146,8 @@ MC read traffic, B-pyramid stream        at most 0.60        0.71 of an uncached
 MC read traffic, stream 1280 wide        at most 0.60        not measured, no unit vectors    none
 E-stage charged cycles per macroblock    at most 300         496 to 1,141 (64x64 streams)    ``top/*`` MEASURE ctx
 through hv_top
+Front-end CAVLC slice data, random       at least 16 bits    2.67 bits a cycle                ``bsfe/rate_dense_cavlc``
+data, memory latency 150 cycles          a cycle
 MC read traffic, B-pyramid stream        at most 0.60        1.03 of an uncached fetch        ``mc/b_pyramid``
 MC read traffic, P and B through hv_top  at most 0.60        0.54 to 1.41                     ``top/*`` MEASURE mc
 ``hv_mc`` cycles per macroblock          64 (bi-predicted    67 to 329, drain tests excluded  ``mc/*``
@@ -150,9 +160,6 @@ MC read traffic, P and B through hv_top  at most 0.60        0.45 to 1.22       
                                          16x16)
 ``hv_dbf`` cycles per macroblock         96                  111 to 134 (226 at 400-cycle     ``dbf/streams_*``,
                                                              latency, 244 with NV12)          ``dbf/nv12``
-Setup slack at 333 MHz, slow corner      at least 0          ``hv_picmgr`` -650 ps,           ``make synth``
-                                                             ``hv_bsfe`` -95 ps,
-                                                             ``hv_regs`` -28 ps
 Fairness 4:2:1:1 through hv_top          within 5 percent    not measured                     ``make perf``
 =======================================  ==================  ===============================  ==========================
 
@@ -189,8 +196,7 @@ The CAVLC writer, the run_before pairs, the intra mode timing and the above
 record forwarding of this version changed the figures as listed in the
 following table, with seed 1 on both trees.
 
-======================================  ========  =======  ======================
-Figure, cycles per macroblock           Before    After    Printed by
+======================================  ========  =======  ===============Figure, cycles per macroblock           Before    After    Printed by
 ======================================  ========  =======  ======================
 Syntax decoder busy, ``cavlc_i``        333       262      ``estage/cavlc_i``
 Syntax decoder busy, ``cabac_i``        567       552      ``estage/cabac_i``
@@ -213,6 +219,12 @@ the parameter-set parser to its cycle count, parsed SPS, weight table,
 command FIFO and slice output (-95 to -8 ps), and ``hv_regs`` from
 ``stat_ctx_i`` to the cycle statistics (-28 ps). Paths between units are
 timed only against the 600 ps port delays of the unit runs.
+=======
+No unit that ``make synth`` finished has a failing setup path at 333 MHz.
+The closest are ``hv_bsfe`` (+67 ps, from the bit reader through the
+element decoder into the slice header) and ``hv_cabad`` (+109 ps). Paths
+between units are timed only against the 600 ps port delays of the unit
+runs.
 
 ``hv_iqit`` meets its 48-cycle budget as a repeat interval: the
 ``iqit/*`` tests print 48 cycles between the first coefficient reads of
@@ -243,6 +255,12 @@ design, and are not fixed.
   after one of the filler's switch points would wait the whole 12,300
   cycles before the job's own start of about 4,000 cycles, and would exceed
   the bound.
+  filter four bytes a cycle. Headers and CAVLC slice data pass one byte
+  at a time. CAVLC slice data needs an exact more_rbsp_data, which the
+  bit reader can give in the four-byte mode only once the unit end or a
+  later one bit is buffered. A zero run longer than its buffer, such as
+  the 40 zero words after the CAVLC slice of ``bsfe/basic``, keeps both
+  out.
 - After a resume, the front end's picture-end request carries the header
   and SPS registers of the context it parsed last. ``hv_picmgr`` reads
   only its own saved state at picture end, so the request's fields are
@@ -333,6 +351,16 @@ design, and are not fixed.
 - ``top/regs_busy`` places a configuration write inside a drain only when
   the drain lasts long enough for a STATUS read and a write, and fails
   otherwise.
+- The fairness run of ``make perf`` takes the difference of two
+  STAT_CYC reads of each context, which under clear-on-read gives the
+  second read alone. A job that completes in the cycle of a clearing read
+  is counted after the clear by design, but no test forces that cycle.
+  ``sched/irq_stats`` checks only that reads taken while jobs complete
+  lose no count.
+- ``hv_picmgr`` orders the references of the DPB by a 16-bit age that
+  saturates at 65,535 stored pictures. When the two newest references
+  are both older than that, the lower entry index is sent as the
+  concealment source.
 - The stage profile of ``make perf`` takes a unit as busy from its own
   busy port. ``hv_estage`` and ``hv_bsfe`` hold that port while a context
   holds E, and ``hv_iqit`` and ``hv_intra`` have no output handshake, so
@@ -355,6 +383,11 @@ design, and are not fixed.
 - ``cavlc/*`` checks the coefficients of each block after the writer has
   drained, so the overlap of the writer with the next block is covered
   only by ``estage/*`` and ``top/*`` against the model.
+  ``hv_dbf.sv`` (820), ``hv_picmgr.sv`` and ``hv_bsfe.sv`` are past the
+  600-line split guideline. ``hv_picmgr.sv`` keeps about 1,070 lines that
+  are neither blank nor comments after its table views, marking commands
+  and picture limits moved out, most of them in its one sequencer, which
+  writes the DPB table from every state. ``hv_bsfe.sv`` keeps about 840.
 - ``dv/perf/tb_perf.sv`` and ``tb_perf_pkg.sv`` repeat the harness of
   ``dv/top/tb_top.sv`` and ``tb_top_pkg.sv`` (the instance of ``hv_top``,
   the DRAM model and the stream runner) instead of sharing it, and
