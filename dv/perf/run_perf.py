@@ -8,8 +8,10 @@ rate, the fairness shares and the latency-class start. Decoded pictures are
 compared with ffmpeg's decode by per-frame MD5. A run that gives no figures
 fails. A missed throughput or bin-rate target is printed and does not fail.
 
-Usage: run_perf.py [--jobs N] [--only NAME ...]   every run (make perf)
-       run_perf.py --ci NAME --bench BINARY        one stream, for CI
+Usage: run_perf.py [--jobs N] [--only [NAME ...]] [--runs [RUN ...]]
+
+--only with no name decodes no stream, --runs with no name runs no
+scheduling run. make perf runs everything.
 """
 
 import argparse
@@ -440,6 +442,15 @@ def run_latency(bench, folder, xfail, switch_n):
     return "\n".join(text) + "\n", problems
 
 
+# Scheduling runs by name: the run and its SWITCH_N, None for the reset value
+SCHED_RUNS = {
+    "fair":        (run_fair, None),
+    "fair_sw0":    (run_fair, 0),
+    "latency":     (run_latency, None),
+    "latency_sw0": (run_latency, 0),
+}
+
+
 # -----------------------------------------------------------------------------
 # Main
 # -----------------------------------------------------------------------------
@@ -448,17 +459,17 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--jobs", type=int, default=3)
     parser.add_argument("--only", nargs="*", default=None, help="streams to decode")
-    parser.add_argument("--ci", help="decode one stream with a built bench and report")
     parser.add_argument("--bench", help="tb_perf binary, built when not given")
     parser.add_argument("--out", default=os.path.join(ROOT, "build", "perf"))
-    parser.add_argument("--no-sched", action="store_true", help="skip fairness and latency")
+    parser.add_argument("--runs", nargs="*", default=list(SCHED_RUNS), choices=list(SCHED_RUNS),
+                        help="scheduling runs")
     parser.add_argument("--reuse", action="store_true",
                         help="report from the logs already in the run folder")
     opts = parser.parse_args()
     global REUSE
     REUSE = opts.reuse
 
-    folder = os.path.join(opts.out, "ci" if opts.ci else "runs")
+    folder = os.path.join(opts.out, "runs")
     os.makedirs(folder, exist_ok=True)
     bench = opts.bench
     if not bench:
@@ -475,32 +486,29 @@ def main():
         return 1
     xfail = run_tests.load_xfail()
 
-    names = [opts.ci] if opts.ci else (opts.only or conforming_candidates())
+    names = conforming_candidates() if opts.only is None else opts.only
     print(f"DRAM model: mean latency 150 cycles (75 to 225), 70% ready on every channel; "
           f"seed {SEED}")
 
     # The two largest first, then the rest smallest first, then the scheduling runs
     order = sorted(names, key=lambda n: -os.path.getsize(os.path.join(CASES, n + ".h264")))
     order = order[:2] + order[:1:-1]
-    sched = not opts.ci and not opts.no_sched
-    with cf.ThreadPoolExecutor(max_workers=1 if opts.ci else opts.jobs) as pool:
+    with cf.ThreadPoolExecutor(max_workers=opts.jobs) as pool:
         futures = {n: pool.submit(decode_stream, bench, folder, n) for n in order}
-        if sched:
-            fair = [pool.submit(run_fair, bench, folder, xfail, s) for s in (None, 0)]
-            latency = [pool.submit(run_latency, bench, folder, xfail, s) for s in (None, 0)]
+        sched = [pool.submit(SCHED_RUNS[r][0], bench, folder, xfail, SCHED_RUNS[r][1])
+                 for r in opts.runs]
         results = [futures[n].result() for n in names]
 
-    problems = report_streams(results, {} if opts.ci else xfail)
+    problems = report_streams(results, xfail) if names else []
     qp0 = next((r for r in results if r["name"] == "qp0" and "error" not in r), None)
     if qp0 is not None:
         problems += report_bins(qp0)
-    elif not opts.ci and "qp0" in names:
+    elif "qp0" in names:
         problems.append("perf/bins_qp0: the qp0 run gave no figures")
-    if sched:
-        for future in fair + latency:
-            text, found = future.result()
-            print(text, end="")
-            problems += found
+    for future in sched:
+        text, found = future.result()
+        print(text, end="")
+        problems += found
 
     print()
     for line in problems:
