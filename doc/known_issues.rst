@@ -54,10 +54,6 @@ Test                                    Reason
                                         address does not come from the slice geometry of
                                         ``hv_dbf``, whose cache is now cleared by a drain. The
                                         source is not found yet
-``top/errors_cabac_alone``              Job 3's only error is a dropped slice (SLICE_ORDER, 16
-                                        decoded, none concealed). The design reports status 0 and
-                                        the model status 1. The interface specification does not
-                                        say which status such a job takes
 ======================================  ===========================================================
 
 3. Missed Budgets and Targets
@@ -82,7 +78,8 @@ MC read traffic, P and B through hv_top  at most 0.60        0.54 to 1.41       
 Setup slack at 333 MHz, slow corner      at least 0          ``hv_picmgr`` -650 ps,           ``make synth``
                                                              ``hv_bsfe`` -95 ps,
                                                              ``hv_regs`` -28 ps
-Fairness 4:2:1:1 through hv_top          within 5 percent    not measured                     ``make perf``
+Fairness 4:2:1:1 through hv_top          within 5 percent    10.5 percent at SWITCH_N 16,     ``perf/fair``,
+                                                             8.0 percent at SWITCH_N 0        ``perf/fair_sw0``
 =======================================  ==================  ===============================  ==========================
 
 The ``make perf`` figures were printed before the multi-context, weight,
@@ -94,11 +91,20 @@ streams, the first picture of qp0 and the 1920x1080 stream
 macroblock of ``hd_cavlc_i``, all of them in ``hv_mbsyn``, and D was
 blocked on its writes for 439. The 1920x1080 and 4096x2160 streams
 with P and B pictures (``hd_cabac``, ``uhd_cavlc``) took 687 cycles per
-macroblock, and their I pictures matched. Its fairness runs and its latency run at
-SWITCH_N 16 stopped on the multi-context fault that this landing fixes,
-and are listed in ``dv/xfail.txt`` under ``perf/`` until ``make perf`` is
-run again. Its latency run at SWITCH_N 0 met its bound (47,295 cycles
-against 83,385).
+macroblock, and their I pictures matched.
+
+The scheduling runs of ``make perf`` were run again on this version. The
+latency run at SWITCH_N 16 met its bound (``perf/latency``, 10,873 cycles
+against 83,416). In both fairness runs the two 1920x1080 contexts of
+weight 4 and 2 stayed within 3.6 percent of their shares, and the two
+64x64 contexts of weight 1, whose jobs are 16 macroblocks long, fell short
+by up to 10.5 percent. The suspected cause is twofold. A context whose
+previous job still waits for its job record is not a candidate, so the
+round-robin scan passes it without credit, and the credit left at the end
+of a job is lost when the context is next replenished, because the
+deficit is capped at one quantum times its weight. The shares are taken
+at the grant port of ``hv_estage``, because the statistics registers
+count only completed jobs.
 
 The failing paths of ``make synth`` are ``hv_picmgr`` from ``cmd_i`` to
 the list registers of ``u_list`` (-650 ps), ``hv_bsfe`` from the state of
@@ -183,25 +189,29 @@ design, and are not fixed.
   buffer RAM of 4,128 bits is just over the macro threshold.
 - ``hv_picmgr`` inserts only the last 32 non-existing frames of a
   frame_num gap and gives them POC 0.
-- The interface specification lists the statistics counters as
-  clear-on-read in its table but says in the text that a write clears
-  them, so ``top/stats`` checks neither. It gives no figure for how far
-  the charged cycles of a timed-out job may pass its budget (the bench
-  allows 100), and no status for a job whose only error is
-  DPB_OVERFLOW.
+- The interface specification now clears the statistics counters on a
+  read, and ``top/stats`` was written for the earlier rule, in which a
+  write cleared them. Neither ``hv_regs`` nor the test was checked
+  against the new rule here.
+- ``hv_sched`` gives a job record status 2 when the budget ran out as E
+  ended the job, and status 1 when it adds a memory error bit to a job
+  that E ended with status 0. No test reaches either case.
 - The stage profile of ``make perf`` takes a unit as busy from its own
   busy port. ``hv_estage`` and ``hv_bsfe`` hold that port while a context
   holds E, and ``hv_iqit`` and ``hv_intra`` have no output handshake, so
-  they are never counted as blocked. ``perf/cabac_i`` builds ``hv_top`` a
-  second time in CI.
+  they are never counted as blocked. ``top/cabac_i`` prints the same
+  profile in CI.
 - ``hv_mbsyn.sv`` (about 670 lines of logic), ``hv_mvp.sv`` (780),
   ``hv_dbf.sv`` (820), ``hv_picmgr.sv``, ``hv_bsfe.sv`` and
   ``hv_bsfe_parse_ps.sv`` are past the 600-line split guideline.
 - ``dv/perf/tb_perf.sv`` and ``tb_perf_pkg.sv`` repeat the harness of
   ``dv/top/tb_top.sv`` and ``tb_top_pkg.sv`` (the instance of ``hv_top``,
-  the DRAM model and the stream runner) instead of sharing it, and
+  the DRAM model and the stream runner) instead of sharing it. Only the
+  stage profile is shared (``dv/common/hv_stage_profile.svh``). Also,
   ``dv/mvp/tb_mvp_direct.sv`` repeats dump-reading code of the mbsyn and
   estage benches.
 - ``.ci/run`` took 40 minutes on a fresh clone on an 8-core machine,
   far above the ten-minute aim, mostly because every mutant rebuilds its
-  testbench and the top and perf benches each build ``hv_top``.
+  testbench and the top and perf benches each built ``hv_top``. CI now
+  builds ``hv_top`` once, for the top bench, and its time has not been
+  measured again.
