@@ -66,7 +66,8 @@ printed it.
 =======================================  ==================  ===============================  ==========================
 Target                                   Required            Measured                         Printed by
 =======================================  ==================  ===============================  ==========================
-Throughput, conforming set               at most 300         688 cycles per macroblock        ``make perf``
+Throughput, conforming set               at most 300         810 cycles per macroblock over   ``perf/*``
+                                                             16 P, B and intra streams
 Throughput, streams with B pictures      at most 300         818 to 1,115 cycles per          ``top/b_*``
                                                              macroblock
 MC read traffic, B-pyramid stream        at most 0.60        1.03 of an uncached fetch        ``mc/b_pyramid``
@@ -82,23 +83,26 @@ Fairness 4:2:1:1 through hv_top          within 5 percent    10.5 percent at SWI
                                                              8.0 percent at SWITCH_N 0        ``perf/fair_sw0``
 =======================================  ==================  ===============================  ==========================
 
-The ``make perf`` figures were printed before the multi-context, weight,
-B-slice and picture-manager fixes of the same landing were merged, and the
-target was not run again after them, because it takes hours. Its
-conforming set therefore holds only intra streams (the four 64x64 intra
-streams, the first picture of qp0 and the 1920x1080 stream
-``hd_cavlc_i``). In that run the E stage was busy for 683 cycles of every
-macroblock of ``hd_cavlc_i``, all of them in ``hv_mbsyn``, and D was
-blocked on its writes for 439. The 1920x1080 and 4096x2160 streams
-with P and B pictures (``hd_cabac``, ``uhd_cavlc``) took 687 cycles per
-macroblock, and their I pictures matched.
+On this version ``make perf`` was run for the 16 P, B and intra-feature
+streams that were listed as failing (``cavlc_p`` to ``b_pyramid_qcif``)
+and for its scheduling runs, not for the intra set, ``qp0``, ``hd_cabac``
+and ``uhd_cavlc``. All 16 streams decoded bit-exact against ffmpeg, at 729
+to 1,030 cycles per macroblock and 810 over the set. Over the set E was
+busy for 619 cycles of every macroblock, 562 of them in ``hv_mbsyn``, R
+was blocked for 375 and D for 446, so the E stage and the D writes are
+what limit throughput. The earlier run of the intra set gave 688 cycles
+per macroblock, with E busy for 683 on ``hd_cavlc_i`` and D blocked for
+439. In that earlier run ``hd_cabac`` and ``uhd_cavlc`` took 687 cycles
+per macroblock and matched on their I pictures only.
 
 The scheduling runs of ``make perf`` were run again on this version. The
-latency run at SWITCH_N 16 met its bound (``perf/latency``, 10,873 cycles
-against 83,416). In both fairness runs the two 1920x1080 contexts of
-weight 4 and 2 stayed within 3.6 percent of their shares, and the two
-64x64 contexts of weight 1, whose jobs are 16 macroblocks long, fell short
-by up to 10.5 percent. The suspected cause is twofold. A context whose
+latency runs met their bound of 83,416 cycles, with 10,873 at SWITCH_N 16
+(``perf/latency``) and 49,712 at SWITCH_N 0 (``perf/latency_sw0``). In
+both fairness runs the two 1920x1080 contexts of weight 4 and 2 stayed
+within 3.6 percent of their shares, and the two 64x64 contexts of weight
+1, whose jobs are 16 macroblocks long, were between 10.5 percent short and
+3.0 percent over. Three of their four figures were short. The suspected
+cause is twofold. A context whose
 previous job still waits for its job record is not a candidate, so the
 round-robin scan passes it without credit, and the credit left at the end
 of a job is lost when the context is next replenished, because the

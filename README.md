@@ -75,8 +75,11 @@ The following figures were printed by the named tests and make targets.
 | CABAD bins per cycle with an element open, qp0 first picture through `hv_top` | 1.86 | at least 1.5 | `make perf` |
 | Fairness, worst share error of 4:2:1:1 over 1 million cycles (E-stage model) | 3.4% | within 5% | `sched/fairness` |
 | Latency-class start, worst (E-stage model) | 18,403 cycles | one row plus 3,000 (39,000) | `sched/latency_bound` |
-| Latency-class start through `hv_top`, 1920x1080 intra stream preempted, SWITCH_N 0 | 47,295 cycles | longest row plus 3,000 (83,385) | `make perf` |
-| Cycles per macroblock through `hv_top`, conforming set (intra streams only, see below) | 688 | at most 300 | `make perf` |
+| Latency-class start through `hv_top`, 1920x1080 intra stream preempted | 10,873 cycles (SWITCH_N 16), 49,712 (SWITCH_N 0) | longest row plus 3,000 (83,416) | `perf/latency`, `perf/latency_sw0` |
+| Latency-class start through `hv_top` behind a 4 MB filler NAL | 12,471 cycles | filler switch interval plus 3,000 (15,300) | `top/filler_latency` |
+| Fairness through `hv_top`, worst share error of 4:2:1:1 over 1 million cycles | 10.5% (SWITCH_N 16), 8.0% (SWITCH_N 0) | within 5% | `perf/fair`, `perf/fair_sw0` |
+| Cycles per macroblock through `hv_top`, 16 P, B and intra-feature streams (see below) | 810 (729 to 1,030 per stream) | at most 300 | `perf/*` |
+| Cycles per macroblock through `hv_top`, intra streams, earlier run | 688 | at most 300 | `make perf` |
 | Cycles per macroblock through `hv_top`, streams with B pictures, one context | 818 to 1,115 | at most 300 | `top/b_*` |
 | IQ/IT cycles per macroblock, back to back, every class | 48 | 48 (unit budget) | `iqit/*` |
 | Deblocking cycles per macroblock | 111 to 134 | 96 (unit budget) | `dbf/streams_*` |
@@ -93,13 +96,12 @@ The following figures were printed by the named tests and make targets.
 per-frame MD5, through `hv_top` with the DRAM model at a mean latency of
 150 cycles and 70 percent ready on every channel, and prints each figure
 with a busy, starved and blocked profile of E, R and D and of each unit
-inside them. Its figures above were printed before the multi-context,
-weight, B-slice and picture-manager fixes of this version were merged, so
-its conforming set held only the intra streams, and its fairness run
-stopped. It takes hours and was not run again. On `hd_cavlc_i`, E was busy
-for 683 cycles of every macroblock, all of them in `hv_mbsyn`, and D was
-blocked on its writes for 439. In CI, `top/cabac_i` prints the same stage
-profile for a short stream. `make synth`
+inside them. On this version it was run for its scheduling runs and for
+the 16 P, B and intra-feature streams, which all decoded bit-exact. Over
+those streams E was busy for 619 cycles of every macroblock, 562 of them in
+`hv_mbsyn`, and D was blocked on its writes for 446. The intra set,
+`qp0`, `hd_cabac` and `uhd_cavlc` were not run again. In CI, `top/cabac_i`
+prints the same stage profile for a short stream. `make synth`
 times each unit on its own, and nine units were run to the end.
 
 ## Documents
