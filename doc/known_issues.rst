@@ -134,18 +134,19 @@ design, and are not fixed.
   data take three cycles a byte, which has not been measured against the
   CAVLC decoder's need. A context that skips a filler NAL therefore holds
   the entropy stage for 12,300 cycles between two switch points of 4096
-  bytes, and an SEI of a few hundred bytes in front of a latency-class
-  job's first slice takes most of the 3,000 cycles of its start allowance
-  (``top/filler_latency`` prints both). The filter could take the bulk
-  path in skipped data if ``hv_bsfe`` set its eager input there.
+  bytes, and the 605-byte SEI in front of the latency job's first slice
+  in the same test takes 1,818 of the 3,000 cycles of its start allowance
+  (``top/filler_latency``, the SEI time shown with ``+trace``). The filter
+  could take the bulk path in skipped data if ``hv_bsfe`` set its eager
+  input there.
 - A latency-class job keeps the entropy stage at the NAL and skipped-data
   switch points in front of its first macroblock for up to 3,000 charged
   cycles, so such a job can hold the engine for that time plus one switch
   interval. In ``top/filler_latency`` the latency job started 12,471
-  cycles after its doorbell against a bound of 15,300, but a doorbell just
-  after one of the filler's switch points would wait the whole 12,300
-  cycles before the job's own start of about 4,000 cycles, and would exceed
-  the bound.
+  cycles after its doorbell against a bound of 15,300. The filler's save
+  took 867 cycles and the job took 3,870 cycles from its grant to its
+  first macroblock, so a doorbell just after one of the filler's switch
+  points would wait about 17,000 cycles and exceed the bound.
 - After a resume, the front end's picture-end request carries the header
   and SPS registers of the context it parsed last. ``hv_picmgr`` reads
   only its own saved state at picture end, so the request's fields are
