@@ -139,7 +139,8 @@ printed it.
 =======================================  ==================  ===============================  ==========================
 Target                                   Required            Measured                         Printed by
 =======================================  ==================  ===============================  ==========================
-Throughput, conforming set               at most 300         688 cycles per macroblock        ``make perf``
+Throughput, conforming set               at most 300         810 cycles per macroblock over   ``perf/*``
+                                                             16 P, B and intra streams
 Throughput, streams with B pictures      at most 300         818 to 1,115 cycles per          ``top/b_*``
                                                              macroblock
 MC read traffic, B-pyramid stream        at most 0.60        0.71 of an uncached fetch        ``mc/b_pyramid``
@@ -161,22 +162,39 @@ MC read traffic, P and B through hv_top  at most 0.60        0.45 to 1.22       
 ``hv_dbf`` cycles per macroblock         96                  111 to 134 (226 at 400-cycle     ``dbf/streams_*``,
                                                              latency, 244 with NV12)          ``dbf/nv12``
 Fairness 4:2:1:1 through hv_top          within 5 percent    not measured                     ``make perf``
+Setup slack at 333 MHz, slow corner      at least 0          ``hv_picmgr`` -650 ps,           ``make synth``
+                                                             ``hv_bsfe`` -95 ps,
+                                                             ``hv_regs`` -28 ps
+Fairness 4:2:1:1 through hv_top          within 5 percent    10.5 percent at SWITCH_N 16,     ``perf/fair``,
+                                                             8.0 percent at SWITCH_N 0        ``perf/fair_sw0``
 =======================================  ==================  ===============================  ==========================
 
-The ``make perf`` figures were printed before the multi-context, weight,
-B-slice and picture-manager fixes of the same landing were merged, and the
-target was not run again after them, because it takes hours. Its
-conforming set therefore holds only intra streams (the four 64x64 intra
-streams, the first picture of qp0 and the 1920x1080 stream
-``hd_cavlc_i``). In that run the E stage was busy for 683 cycles of every
-macroblock of ``hd_cavlc_i``, all of them in ``hv_mbsyn``, and D was
-blocked on its writes for 439. The 1920x1080 and 4096x2160 streams
-with P and B pictures (``hd_cabac``, ``uhd_cavlc``) took 687 cycles per
-macroblock, and their I pictures matched. Its fairness runs and its latency run at
-SWITCH_N 16 stopped on the multi-context fault that this landing fixes,
-and are listed in ``dv/xfail.txt`` under ``perf/`` until ``make perf`` is
-run again. Its latency run at SWITCH_N 0 met its bound (47,295 cycles
-against 83,385).
+On this version ``make perf`` was run for the 16 P, B and intra-feature
+streams that were listed as failing (``cavlc_p`` to ``b_pyramid_qcif``)
+and for its scheduling runs, not for the intra set, ``qp0``, ``hd_cabac``
+and ``uhd_cavlc``. All 16 streams decoded bit-exact against ffmpeg, at 729
+to 1,030 cycles per macroblock and 810 over the set. Over the set E was
+busy for 619 cycles of every macroblock, 562 of them in ``hv_mbsyn``, R
+was blocked for 375 and D for 446, so the E stage and the D writes are
+what limit throughput. The earlier run of the intra set gave 688 cycles
+per macroblock, with E busy for 683 on ``hd_cavlc_i`` and D blocked for
+439. In that earlier run ``hd_cabac`` and ``uhd_cavlc`` took 687 cycles
+per macroblock and matched on their I pictures only.
+
+The scheduling runs of ``make perf`` were run again on this version. The
+latency runs met their bound of 83,416 cycles, with 10,873 at SWITCH_N 16
+(``perf/latency``) and 49,712 at SWITCH_N 0 (``perf/latency_sw0``). In
+both fairness runs the two 1920x1080 contexts of weight 4 and 2 stayed
+within 3.6 percent of their shares, and the two 64x64 contexts of weight
+1, whose jobs are 16 macroblocks long, were between 10.5 percent short and
+3.0 percent over. Three of their four figures were short. The suspected
+cause is twofold. A context whose
+previous job still waits for its job record is not a candidate, so the
+round-robin scan passes it without credit, and the credit left at the end
+of a job is lost when the context is next replenished, because the
+deficit is capped at one quantum times its weight. The shares are taken
+at the grant port of ``hv_estage``, because the statistics registers
+count only completed jobs.
 
 The E-stage testbench prints where the syntax decoder spends each
 macroblock (MEASURE lines of ``estage/*``), and most of it goes to the
@@ -243,10 +261,11 @@ design, and are not fixed.
   data take three cycles a byte, which has not been measured against the
   CAVLC decoder's need. A context that skips a filler NAL therefore holds
   the entropy stage for 12,300 cycles between two switch points of 4096
-  bytes, and an SEI of a few hundred bytes in front of a latency-class
-  job's first slice takes most of the 3,000 cycles of its start allowance
-  (``top/filler_latency`` prints both). The filter could take the bulk
-  path in skipped data if ``hv_bsfe`` set its eager input there.
+  bytes, and the 605-byte SEI in front of the latency job's first slice
+  in the same test takes 1,818 of the 3,000 cycles of its start allowance
+  (``top/filler_latency``, the SEI time shown with ``+trace``). The filter
+  could take the bulk path in skipped data if ``hv_bsfe`` set its eager
+  input there.
 - A latency-class job keeps the entropy stage at the NAL and skipped-data
   switch points in front of its first macroblock for up to 3,000 charged
   cycles, so such a job can hold the engine for that time plus one switch
@@ -261,6 +280,10 @@ design, and are not fixed.
   later one bit is buffered. A zero run longer than its buffer, such as
   the 40 zero words after the CAVLC slice of ``bsfe/basic``, keeps both
   out.
+  cycles after its doorbell against a bound of 15,300. The filler's save
+  took 867 cycles and the job took 3,870 cycles from its grant to its
+  first macroblock, so a doorbell just after one of the filler's switch
+  points would wait about 17,000 cycles and exceed the bound.
 - After a resume, the front end's picture-end request carries the header
   and SPS registers of the context it parsed last. ``hv_picmgr`` reads
   only its own saved state at picture end, so the request's fields are
@@ -361,11 +384,18 @@ design, and are not fixed.
   saturates at 65,535 stored pictures. When the two newest references
   are both older than that, the lower entry index is sent as the
   concealment source.
+- The interface specification now clears the statistics counters on a
+  read, and ``top/stats`` was written for the earlier rule, in which a
+  write cleared them. Neither ``hv_regs`` nor the test was checked
+  against the new rule here.
+- ``hv_sched`` gives a job record status 2 when the budget ran out as E
+  ended the job, and status 1 when it adds a memory error bit to a job
+  that E ended with status 0. No test reaches either case.
 - The stage profile of ``make perf`` takes a unit as busy from its own
   busy port. ``hv_estage`` and ``hv_bsfe`` hold that port while a context
   holds E, and ``hv_iqit`` and ``hv_intra`` have no output handshake, so
-  they are never counted as blocked. ``perf/cabac_i`` builds ``hv_top`` a
-  second time in CI.
+  they are never counted as blocked. ``top/cabac_i`` prints the same
+  profile in CI.
 - ``hv_mbsyn.sv`` (about 670 lines of logic), ``hv_mvp.sv`` (780),
   ``hv_dbf.sv`` (820), ``hv_picmgr.sv``, ``hv_bsfe.sv`` and
   ``hv_bsfe_parse_ps.sv`` are past the 600-line split guideline.
@@ -390,9 +420,12 @@ design, and are not fixed.
   writes the DPB table from every state. ``hv_bsfe.sv`` keeps about 840.
 - ``dv/perf/tb_perf.sv`` and ``tb_perf_pkg.sv`` repeat the harness of
   ``dv/top/tb_top.sv`` and ``tb_top_pkg.sv`` (the instance of ``hv_top``,
-  the DRAM model and the stream runner) instead of sharing it, and
+  the DRAM model and the stream runner) instead of sharing it. Only the
+  stage profile is shared (``dv/common/hv_stage_profile.svh``). Also,
   ``dv/mvp/tb_mvp_direct.sv`` repeats dump-reading code of the mbsyn and
   estage benches.
 - ``.ci/run`` took 40 minutes on a fresh clone on an 8-core machine,
   far above the ten-minute aim, mostly because every mutant rebuilds its
-  testbench and the top and perf benches each build ``hv_top``.
+  testbench and the top and perf benches each built ``hv_top``. CI now
+  builds ``hv_top`` once, for the top bench, and its time has not been
+  measured again.
