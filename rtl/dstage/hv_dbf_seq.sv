@@ -156,9 +156,14 @@ module hv_dbf_seq
             pend_valid_q <= 1'b0;
           end else if (hq_valid_i) begin
             unique case (head_i.hdr.kind)
+              // Open NV12 strips go out at a slice end as well, because the
+              // job may end there and its record must follow their writes
               REC_END: begin
                 if (pend_valid_q && (pend_ctx_q == ctx) && !draining && !pend_written_q) begin
                   state_q <= ST_END_FLUSH;
+                end else if (!draining && !drain_i[nv_ctx_i] && (nv_early_open_i || nv_late_open_i)) begin
+                  nv_ret_q <= ST_POP;
+                  state_q  <= ST_NV_FLUSH;
                 end else begin
                   state_q <= ST_POP;
                 end
@@ -238,7 +243,8 @@ module hv_dbf_seq
             state_q      <= ST_POP;
           end else if (wb_start_i) begin
             pend_written_q <= 1'b1;
-            after_wb_q     <= ST_POP;
+            after_wb_q     <= ST_NV_FLUSH;
+            nv_ret_q       <= ST_POP;
             state_q        <= ST_WAIT_WB;
           end
         end
