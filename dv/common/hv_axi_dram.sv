@@ -58,6 +58,7 @@ module hv_axi_dram
   int unsigned                      mean_latency = 150;
   int                               ready_percent = 70;
   int                               gap_percent = 20;
+  int unsigned                      write_delay = 0;
   bit                               check_o1 = 1;
 
   // ==========================================================================
@@ -269,7 +270,7 @@ module hv_axi_dram
                   ));
         end
         if (burst.data.size() == burst.len + 1) begin
-          burst.ready_at = pick_latency();
+          burst.ready_at = pick_latency() + write_delay;
           resp_list.push_back(burst);
           void'(write_list.pop_front());
         end

@@ -115,6 +115,158 @@
   endtask
 
   // ==========================================================================
+  // Disable at every stage of a macroblock
+  // ==========================================================================
+
+  // Each pass disables a fresh context a little later after its trigger: the
+  // first R or D request of the picture (+skip_jobs=N waits for N job records
+  // first). A neighbour decodes beside it, and a clean decode runs at the end.
+  task automatic test_drain_sweep();
+    string           victim_name;
+    string           neighbour_name;
+    int unsigned     passes;
+    int unsigned     step;
+    int unsigned     skip_jobs;
+    int unsigned     disabled;
+    hv_stream_run    victim;
+    hv_stream_run    neighbour;
+    hv_stream_run    clean;
+    if (!$value$plusargs("victim=%s", victim_name)) victim_name = "cavlc_i";
+    if (!$value$plusargs("neighbour=%s", neighbour_name)) neighbour_name = "cabac_i";
+    if (!$value$plusargs("passes=%d", passes)) passes = 15;
+    if (!$value$plusargs("step=%d", step)) step = 63;
+    if (!$value$plusargs("skip_jobs=%d", skip_jobs)) skip_jobs = 0;
+    if (passes > 15) passes = 15;
+    disabled = 0;
+    regs.write(REG_SWITCH_N, 32'd2);
+    regs.write(REG_CTRL, 32'h1);
+
+    for (int unsigned pass = 0; pass < passes; pass++) begin
+      automatic int victim_ctx    = 1 + int'(pass);
+      automatic int neighbour_ctx = 16 + int'(pass);
+      automatic int unsigned wait_cycles = pass * step;
+      victim    = make_named(victim_ctx, victim_name);
+      neighbour = make_named(neighbour_ctx, neighbour_name);
+      if (victim == null || neighbour == null) return;
+      victim.mode          = EXPECT_ANY;
+      victim.poll_gap      = 50;
+      victim.max_cycles    = 64'd600_000;
+      neighbour.max_cycles = 64'd1_500_000;
+      victim.setup(model.map());
+      neighbour.setup(model.map());
+      fork
+        neighbour.run();
+        victim.run();
+        begin
+          while (victim.jobs_ended < int'(skip_jobs) && !victim.done) @(posedge clk);
+          mon_arm(victim_ctx);
+          while (mon_first_late[victim_ctx] == 0 && !victim.done) @(posedge clk);
+          repeat (wait_cycles) @(posedge clk);
+          if (!victim.done) ctx_drv[victim_ctx].disable_ctx();
+        end
+      join
+
+      if (victim.halt_seen != 0) begin
+        disabled++;
+        tb_check(victim.job_result[$][11:8] == JOB_ABORTED, $sformatf(
+                 "pass %0d: context %0d last record %08h, expected status %0d", pass, victim_ctx,
+                 victim.job_result[$], JOB_ABORTED));
+        wait_idle(victim_ctx, 400);
+        model.drained(victim_ctx, 1'b0);
+        ctx_drv[victim_ctx].check_reg(CREG_STATUS, "STATUS idle after disable");
+      end else begin
+        tb_note($sformatf("pass %0d: context %0d ended its jobs before the disable", pass,
+                          victim_ctx));
+      end
+      check_no_request_outside(victim_ctx, $sformatf("pass %0d", pass));
+      check_error_bits(neighbour_ctx, 32'h0, "neighbour");
+      neighbour.report();
+    end
+    tb_check(disabled != 0, "no pass disabled its context in mid-job");
+    tb_note($sformatf("%0d of %0d passes disabled their context in mid-job", disabled, passes));
+
+    clean = make_named(31, victim_name);
+    if (clean == null) return;
+    clean.setup(model.map());
+    clean.run();
+    clean.report();
+    check_contained("drain sweep");
+  endtask
+
+  // ==========================================================================
+  // Jobs cut in mid-row by their budget, with slow write responses
+  // ==========================================================================
+
+  // Every frame-store and NV12 write of a context has its response before the
+  // issue of the context's last completion write
+  task automatic check_record_order(int ctx, string label);
+    longint unsigned record_issue;
+    int              late;
+    int              data_writes;
+    record_issue = 0;
+    late         = 0;
+    data_writes  = 0;
+    foreach (u_dram.store.log[i]) begin
+      if (u_dram.store.log[i].write &&
+          u_dram.store.inside_window(ctx, WIN_COMP, longint'(u_dram.store.log[i].addr), 16) &&
+          u_dram.store.log[i].issue_time > record_issue) begin
+        record_issue = u_dram.store.log[i].issue_time;
+      end
+    end
+    tb_check(record_issue != 0, $sformatf("%s: context %0d wrote no record", label, ctx));
+    foreach (u_dram.store.log[i]) begin
+      if (u_dram.store.log[i].write &&
+          (u_dram.store.inside_window(ctx, WIN_FRAME, longint'(u_dram.store.log[i].addr), 16) ||
+           u_dram.store.inside_window(ctx, WIN_OUTPUT, longint'(u_dram.store.log[i].addr), 16))) begin
+        data_writes++;
+        if (u_dram.store.log[i].done_time == 0 || u_dram.store.log[i].done_time > record_issue) begin
+          late++;
+          if (late <= 4) begin
+            tb_note($sformatf("%s: context %0d write at 0x%010h issued %0d, response %0d, record %0d",
+                              label, ctx, u_dram.store.log[i].addr,
+                              u_dram.store.log[i].issue_time, u_dram.store.log[i].done_time,
+                              record_issue));
+          end
+        end
+      end
+    end
+    tb_check(late == 0, $sformatf("%s: context %0d has %0d of %0d data writes without a response before its record",
+                                  label, ctx, late, data_writes));
+  endtask
+
+  task automatic test_midrow_end();
+    hv_stream_run    runs [$];
+    int unsigned     write_delay;
+    int unsigned     count;
+    if (!$value$plusargs("write_delay=%d", write_delay)) write_delay = 800;
+    if (!$value$plusargs("count=%d", count)) count = 6;
+    u_dram.write_delay      = write_delay;
+    u_dram.store.log_enable = 1;
+    for (int unsigned k = 0; k < count; k++) begin
+      hv_stream_run run;
+      run = make_named(8 + int'(k), (k % 2 == 0) ? "cavlc_i" : "cabac_i");
+      if (run == null) return;
+      run.mode            = EXPECT_ANY;
+      run.job_count       = 1;
+      run.budget          = 64'd10_000 + 64'd1_500 * k;
+      run.check_stat_jobs = 0;
+      run.max_cycles      = 64'd1_500_000;
+      runs.push_back(run);
+    end
+    u_dram.store.clear_counters();
+    foreach (runs[i]) runs[i].setup(model.map());
+    regs.write(REG_CTRL, 32'h1);
+    run_together(runs);
+    foreach (runs[i]) begin
+      tb_check(runs[i].jobs_ended == 1, $sformatf("context %0d: %0d job records", runs[i].ctx,
+                                                  runs[i].jobs_ended));
+      check_record_order(runs[i].ctx, "mid-row end");
+    end
+    check_contained("mid-row end");
+    report_all(runs);
+  endtask
+
+  // ==========================================================================
   // Hostile streams of the design review
   // ==========================================================================
 
@@ -907,6 +1059,8 @@
       "multi4":         test_multi4();
       "slot_wait":      test_slot_wait();
       "drain_reenable": test_drain_reenable();
+      "drain_sweep":    test_drain_sweep();
+      "midrow_end":     test_midrow_end();
       "regs":           test_regs();
       "reset_traffic":  test_reset_traffic();
       "stats":          test_stats();
