@@ -198,9 +198,17 @@ the job complete (Harpswell-VDEC Interface Specification, section 9). A
 window violation or AXI error halts the context. Halt and disable are
 drains: the context stops at its next macroblock in E, its reads in flight
 complete as zeros with an error flag, R and D turn its remaining records
-into no-ops that write nothing, and its writes complete. The context reads
-as idle only when the memory unit and every stage report none of its work
-left.
+into no-ops that write nothing, and its writes complete. R and D check the
+drain at every step of a record, so a record under way stops before its
+next write or output, and D drops the held left macroblock and the open
+NV12 strips of a draining context. The context reads as idle only when the
+memory unit and every stage report none of its work left.
+
+D holds the left macroblock until its right neighbour has filtered it. A
+slice end writes it and the open NV12 strips out, and until then it counts
+as work of its context, so the record of a job that ends in mid-row still
+follows every write of the job (Harpswell-VDEC Interface Specification,
+section 8.1, rule O3).
 
 8. Budgets
 ==========

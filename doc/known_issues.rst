@@ -41,19 +41,6 @@ same tests so that CI reports them without failing.
 ======================================  ===========================================================
 Test                                    Reason
 ======================================  ===========================================================
-``top/contain_cavlc_flip_2``,           The damaged context (6) makes write requests outside its
-``top/contain_cavlc_insert_2``,         output and frame-store windows, which ``hv_mem`` refuses,
-``top/contain_cavlc_delete_2``,         so the context halts. The slice parameter table then sees a
-``top/contain_cabac_flip_2``,           second free of an entry from the D side (``a_free_busy``).
-``top/contain_cabac_insert_2``,         No burst leaves its issuer's windows. The path by which the
-``top/contain_cabac_delete_2``          halted slice's end marker reaches D twice is not found yet
-``top/halt_reenable``,                  After a halt, reconfiguration of every window and ENABLE =
-``top/disable_reenable``,               0 then 1, the context's first new job writes four frame-
-``top/halt_reenable_neighbours``,       store bursts at the old frame-store base, which ``hv_mem``
-``top/disable_reenable_neighbours``     refuses, and the job halts with ERROR bit 8. The stale
-                                        address does not come from the slice geometry of
-                                        ``hv_dbf``, whose cache is now cleared by a drain. The
-                                        source is not found yet
 ``top/filler_latency``                  A latency-class job posted while another context skips a 4
                                         MB filler NAL issues its first R or D request 27,433 cycles
                                         after its doorbell, against the bench's bound of 4,200, and
@@ -156,12 +143,21 @@ design, and are not fixed.
   the first macroblock of a picture. When that macroblock is intra, D
   could free the entry before ``hv_mc`` has read it. No test reaches this
   case.
-- ``hv_rstage`` checks a drain when a record's reconstruction starts, so a
-  record already in progress still sends its pixels to D.
-- ``hv_dbf`` writes its held left macroblock at every slice end and again
-  once its right neighbour has filtered it, so a slice that ends in
-  mid-row costs one macroblock of extra writes, and a job that ends in
-  mid-row has no NV12 lines for that macroblock.
+- ``hv_dbf`` writes its held left macroblock and its open NV12 strips at
+  every slice end, and the macroblock again once its right neighbour has
+  filtered it, so a slice that ends in mid-row costs one macroblock of
+  extra writes and a partial strip. A job that ends in mid-row has no NV12
+  lines for that macroblock, because it is dropped unwritten when the next
+  record belongs to another context or starts a picture.
+- A context switched out between slices while ``hv_mbsyn`` holds the end
+  marker of its last slice keeps that slice parameter entry until it
+  resumes. A drain while it is switched out never resumes it, so the entry
+  is not freed, and eight such drains would stall every slice header.
+  No test reaches this case.
+- ``hv_mbsyn`` keeps the open-picture state of a context whose job ended
+  without a switch, so the next context's first slice is taken as part of
+  that picture when its slot and POC are equal and first_mb_in_slice is
+  not 0. No test reaches this case.
 - The deblocking pixel store is built of flip-flops with wide read
   multiplexers, and three ``hv_fifo`` arrays over 4,096 bits sit in
   flip-flops rather than behind a RAM wrapper (the E-to-R buffer, the
@@ -185,8 +181,8 @@ design, and are not fixed.
   they are never counted as blocked. ``perf/cabac_i`` builds ``hv_top`` a
   second time in CI.
 - ``hv_mbsyn.sv`` (about 670 lines of logic), ``hv_mvp.sv`` (780),
-  ``hv_dbf.sv`` (820), ``hv_picmgr.sv``, ``hv_bsfe.sv`` and
-  ``hv_bsfe_parse_ps.sv`` are past the 600-line split guideline.
+  ``hv_picmgr.sv``, ``hv_bsfe.sv`` and ``hv_bsfe_parse_ps.sv`` are past
+  the 600-line split guideline.
 - ``dv/perf/tb_perf.sv`` and ``tb_perf_pkg.sv`` repeat the harness of
   ``dv/top/tb_top.sv`` and ``tb_top_pkg.sv`` (the instance of ``hv_top``,
   the DRAM model and the stream runner) instead of sharing it, and

@@ -56,10 +56,10 @@ and implicit weights, spatial and temporal direct, a B pyramid, long-term
 references, a frame_num gap and vectors far outside the picture, both in
 the tiled frame slots and in the NV12 copies (`top/*` tests). Four
 contexts decode at the same time with a switch at every switch point,
-each bit-exact, also beside a context that decodes a damaged stream (the
-damage seeds that still fail are listed), and
-the DRAM model checks every burst against the windows of the context that
-issued it. Throughput is far from its target, and the failing cases are
+each bit-exact, also beside a context that decodes a damaged stream or is
+halted or disabled at any step of a macroblock and enabled again with new
+windows, and the DRAM model checks every burst against the windows of the
+context that issued it. Throughput is far from its target, and the failing cases are
 listed in [doc/known_issues.rst](doc/known_issues.rst).
 
 ## Measured results
