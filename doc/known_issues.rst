@@ -45,6 +45,12 @@ Test                                    Reason
                                         MB filler NAL issues its first R or D request 27,433 cycles
                                         after its doorbell, against the bench's bound of 4,200, and
                                         does not end within 400,000 cycles
+``top/midrow_end``                      Three contexts whose jobs are cut by budgets of 10,000,
+                                        11,500 and 13,000 charged cycles, with write responses 400
+                                        cycles late, pass their budget by 562, 432 and 8,784
+                                        cycles, against the interface's bound of 100. The record of
+                                        each job follows all of its frame-store and NV12 writes,
+                                        also for the two jobs that end after three macroblocks
 ``top/errors_cabac_alone``              Job 3's only error is a dropped slice (SLICE_ORDER, 16
                                         decoded, none concealed). The design reports status 0 and
                                         the model status 1. The interface specification does not

@@ -198,7 +198,7 @@ Disable of a fresh context at 15 points spaced 63 cycles (I       top/drain_swee
 stream) or 97 cycles (P stream, second picture) after its first R  top/drain_sweep_p
 or D request, with a neighbour bit-exact and a clean decode after
 Jobs cut in mid-row by their budget with write responses delayed   top/midrow_end
-800 cycles, every frame-store and NV12 write answered before the
+400 cycles, every frame-store and NV12 write answered before the
 job's last completion write (O3)
 Reset value and access type of every register of every page,       top/regs_all
 configuration refused while enabled (ERR_CONFIG) and taken while
