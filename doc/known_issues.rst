@@ -119,6 +119,12 @@ Test                                    Reason
                                         samples at x 160 to 163 of row 94 are the model's plus 1.
                                         They do not match the other context's reference either.
                                         Contexts 0 and 16 fail the same way. Both streams pass alone
+``top/midrow_end``                      Three contexts whose jobs are cut by budgets of 10,000,
+                                        11,500 and 13,000 charged cycles, with write responses 400
+                                        cycles late, pass their budget by 562, 432 and 8,784
+                                        cycles, against the interface's bound of 100. The record of
+                                        each job follows all of its frame-store and NV12 writes,
+                                        also for the two jobs that end after three macroblocks
 ``top/errors_cabac_alone``              Job 3's only error is a dropped slice (SLICE_ORDER, 16
                                         decoded, none concealed). The design reports status 0 and
                                         the model status 1. The interface specification does not
@@ -337,6 +343,21 @@ design, and are not fixed.
   once its right neighbour has filtered it, so a slice that ends in
   mid-row costs one macroblock of extra writes, and a job that ends in
   mid-row has no NV12 lines for that macroblock.
+- ``hv_dbf`` writes its held left macroblock and its open NV12 strips at
+  every slice end, and the macroblock again once its right neighbour has
+  filtered it, so a slice that ends in mid-row costs one macroblock of
+  extra writes and a partial strip. A job that ends in mid-row has no NV12
+  lines for that macroblock, because it is dropped unwritten when the next
+  record belongs to another context or starts a picture.
+- A context switched out between slices while ``hv_mbsyn`` holds the end
+  marker of its last slice keeps that slice parameter entry until it
+  resumes. A drain while it is switched out never resumes it, so the entry
+  is not freed, and eight such drains would stall every slice header.
+  No test reaches this case.
+- ``hv_mbsyn`` keeps the open-picture state of a context whose job ended
+  without a switch, so the next context's first slice is taken as part of
+  that picture when its slot and POC are equal and first_mb_in_slice is
+  not 0. No test reaches this case.
 - The deblocking pixel store is built of flip-flops with wide read
   multiplexers, and three ``hv_fifo`` arrays over 4,096 bits sit in
   flip-flops rather than behind a RAM wrapper (the E-to-R buffer, the
@@ -418,6 +439,8 @@ design, and are not fixed.
   are neither blank nor comments after its table views, marking commands
   and picture limits moved out, most of them in its one sequencer, which
   writes the DPB table from every state. ``hv_bsfe.sv`` keeps about 840.
+  ``hv_picmgr.sv``, ``hv_bsfe.sv`` and ``hv_bsfe_parse_ps.sv`` are past
+  the 600-line split guideline.
 - ``dv/perf/tb_perf.sv`` and ``tb_perf_pkg.sv`` repeat the harness of
   ``dv/top/tb_top.sv`` and ``tb_top_pkg.sv`` (the instance of ``hv_top``,
   the DRAM model and the stream runner) instead of sharing it. Only the

@@ -66,6 +66,11 @@ past the picture and a ref_idx beyond the list (`top/conceal_*`). Cut NAL
 units and the concealment of an I slice from the DPB still fail.
 Throughput is far from its target, and the failing cases are listed in
 [doc/known_issues.rst](doc/known_issues.rst).
+each bit-exact, also beside a context that decodes a damaged stream or is
+halted or disabled at any step of a macroblock and enabled again with new
+windows, and the DRAM model checks every burst against the windows of the
+context that issued it. Throughput is far from its target, and the failing cases are
+listed in [doc/known_issues.rst](doc/known_issues.rst).
 
 ## Measured results
 
