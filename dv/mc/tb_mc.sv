@@ -478,6 +478,13 @@ module tb_mc #(
   int beat_count = 0;
   int got [384];
 
+  // Intervals between predictions of one picture, without picture starts
+  longint last_done = -1;
+  int     last_key  = -1;
+  longint gap_sum   = 0;
+  int     gap_count = 0;
+  longint gap_least = 0;
+
   always @(posedge clk) begin
     pred_ready <= ($urandom_range(99) >= pred_bp);
     if (rst_n && pred_valid && pred_ready) begin
@@ -522,6 +529,15 @@ module tb_mc #(
               errors++;
             end
             checked++;
+            if (last_key == MAX_PICS * s.ctx + m.pic) begin
+              if (gap_count == 0 || cycle - last_done < gap_least) begin
+                gap_least = cycle - last_done;
+              end
+              gap_sum += cycle - last_done;
+              gap_count++;
+            end
+            last_key  = MAX_PICS * s.ctx + m.pic;
+            last_done = cycle;
           end
           pic_pending[s.ctx][m.pic]--;
         end
@@ -668,6 +684,8 @@ module tb_mc #(
       errors++;
     end
     $display("cycles per checked macroblock %0.1f", real'(cycle) / real'((checked == 0) ? 1 : checked));
+    $display("cycles between macroblocks of one picture %0.1f, least %0d",
+             real'(gap_sum) / real'((gap_count == 0) ? 1 : gap_count), gap_least);
     $display("fill bytes %0d, uncached window bytes %0d, ratio %0.3f", fill_bytes, uncached_bytes,
              (uncached_bytes == 0) ? 0.0 : real'(fill_bytes) / real'(uncached_bytes));
     $display("RESULT: %0d passed, %0d failed", checked - errors, errors);

@@ -126,7 +126,9 @@ module hv_mc_cache
   mc_fill_t [FILL_ENTRIES-1:0]           fill_q;
   logic [FILL_ENTRIES-1:0][2:0]          fill_beat_q;
   logic                                  issue_now;
-  logic                                  step_has_rows;
+  logic [7:0]                            step_pending;
+  logic [2:0]                            cur_step;
+  logic                                  step_more;
   mc_fill_t                              step_fill;
   mem_req_t                              step_req;
   logic                                  req_valid_q;
@@ -160,12 +162,21 @@ module hv_mc_cache
   // Helpers
   // ==========================================================================
 
-  // Set bits alternate between line column and line row above the bank bits
-  function automatic logic [SET_W-1:0] set_of(input logic [LCOL_W-1:0] col,
+  // Set bits alternate between line column and line row above the bank
+  // bits. Context and slot are folded in, column positions first, so that
+  // the references of a small picture spread over every set.
+  function automatic logic [SET_W-1:0] set_of(input logic [CTX_W-1:0]  ctx,
+                                             input logic [SLOT_W-1:0] slot,
+                                             input logic [LCOL_W-1:0] col,
                                              input logic [LROW_W-1:0] row);
-    logic [SET_W-1:0] set;
+    logic [SLOT_W-1:0] key;
+    logic [SET_W-1:0]  set;
+    int                index;
+    key = slot ^ SLOT_W'(ctx);
     for (int i = 0; i < SET_W; i++) begin
-      set[i] = (i % 2 == 0) ? col[3 + i/2] : row[3 + i/2];
+      index  = (i % 2 == 0) ? i / 2 : (SET_W + 1) / 2 + i / 2;
+      set[i] = ((i % 2 == 0) ? col[3 + i/2] : row[3 + i/2]) ^
+               ((index < SLOT_W) ? key[index] : 1'b0);
     end
     return set;
   endfunction
@@ -243,7 +254,7 @@ module hv_mc_cache
 
     assign line = line_in_bank(lk_q.lcol, lk_q.lrow, lk_q.col_new, lk_q.row_new,
                                     MC_BANK_W'(b));
-    assign set  = set_of(lk_q.lcol[line.col], lk_q.lrow[line.row]);
+    assign set  = set_of(lk_q.ctx, lk_q.slot, lk_q.lcol[line.col], lk_q.lrow[line.row]);
     assign tag  = tag_of(lk_q.ctx, lk_q.slot, lk_q.lcol[line.col], lk_q.lrow[line.row]);
 
     for (genvar w = 0; w < MC_WAYS; w++) begin : g_way
@@ -286,7 +297,7 @@ module hv_mc_cache
 
     assign line = line_in_bank(sel_q.lcol, sel_q.lrow, sel_q.col_new, sel_q.row_new,
                                     MC_BANK_W'(b));
-    assign set  = set_of(sel_q.lcol[line.col], sel_q.lrow[line.row]);
+    assign set  = set_of(sel_q.ctx, sel_q.slot, sel_q.lcol[line.col], sel_q.lrow[line.row]);
     assign lru  = lru_q[b][set];
 
     // A victim is never locked or waiting for a fill, valid or not
@@ -404,7 +415,44 @@ module hv_mc_cache
   // Fill issue: one burst per line column, macroblock row and plane
   // ==========================================================================
 
-  // Step s: plane s[0], line column s[1], macroblock row segment s[2]
+  // Step s: plane s[0], line column s[1], macroblock row segment s[2].
+  // Steps without rows are skipped, so a window costs one cycle per burst.
+  function automatic logic [WIN_ROWS-1:0] step_rows(
+      input logic [WIN_ROWS-1:0][LROW_W-1:0]   lrow,
+      input logic [WIN_COLS-1:0][WIN_ROWS-1:0] miss,
+      input logic                              col,
+      input logic                              segment);
+    logic [LROW_W-4:0]   seg_row;
+    logic [WIN_ROWS-1:0] rows;
+    seg_row = segment ? lrow[WIN_ROWS-1][LROW_W-1:3] : lrow[0][LROW_W-1:3];
+    for (int r = 0; r < WIN_ROWS; r++) begin
+      rows[r] = miss[col][r] && (lrow[r][LROW_W-1:3] == seg_row);
+    end
+    if (segment && (lrow[0][LROW_W-1:3] == seg_row)) begin
+      rows = '0;
+    end
+    return rows;
+  endfunction
+
+  always_comb begin
+    logic [7:0] later;
+    for (int step = 0; step < 8; step++) begin
+      step_pending[step] = (step_rows(miss_out.lrow, miss_out.miss, step[1], step[2]) != '0) &&
+                           (3'(step) >= issue_step_q);
+    end
+    cur_step = '0;
+    for (int step = 7; step >= 0; step--) begin
+      if (step_pending[step]) begin
+        cur_step = 3'(step);
+      end
+    end
+    later = '0;
+    for (int step = 0; step < 8; step++) begin
+      later[step] = step_pending[step] && (3'(step) > cur_step);
+    end
+    step_more = (later != '0);
+  end
+
   always_comb begin
     logic                  chroma;
     logic                  ci;
@@ -417,20 +465,13 @@ module hv_mc_cache
     logic [LCOL_W-1:0]     lcol;
     logic [AXI_ADDR_W-1:0] offset;
 
-    chroma  = issue_step_q[0];
-    ci      = issue_step_q[1];
-    segment = issue_step_q[2];
+    chroma  = cur_step[0];
+    ci      = cur_step[1];
+    segment = cur_step[2];
     seg_row = segment ? miss_out.lrow[WIN_ROWS-1][LROW_W-1:3] :
                         miss_out.lrow[0][LROW_W-1:3];
     lcol    = miss_out.lcol[ci];
-
-    for (int r = 0; r < WIN_ROWS; r++) begin
-      rows[r] = miss_out.miss[ci][r] && (miss_out.lrow[r][LROW_W-1:3] == seg_row);
-    end
-    if (segment && (miss_out.lrow[0][LROW_W-1:3] == seg_row)) begin
-      rows = '0;
-    end
-    step_has_rows = (rows != '0);
+    rows    = step_rows(miss_out.lrow, miss_out.miss, ci, segment);
 
     first = '0;
     last  = '0;
@@ -447,6 +488,7 @@ module hv_mc_cache
 
     step_fill        = '0;
     step_fill.ctx    = miss_out.ctx;
+    step_fill.slot   = miss_out.slot;
     step_fill.chroma = chroma;
     step_fill.lcol   = lcol;
     step_fill.row0   = chroma ? {first[LROW_W-1:1], 1'b0} : first;
@@ -489,9 +531,9 @@ module hv_mc_cache
   end
 
   // Requests leave from a register, so a waiting request never changes
-  assign issue_now = miss_valid && step_has_rows && fill_free_any &&
+  assign issue_now = miss_valid && (step_pending != '0) && fill_free_any &&
                      (!req_valid_q || mem_req_ready_i);
-  assign miss_pop  = miss_valid && (issue_step_q == 3'd7) && (!step_has_rows || issue_now);
+  assign miss_pop  = miss_valid && ((step_pending == '0) || (issue_now && !step_more));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -499,8 +541,10 @@ module hv_mc_cache
       req_valid_q  <= 1'b0;
       req_q        <= '0;
     end else begin
-      if (miss_valid && (!step_has_rows || issue_now)) begin
-        issue_step_q <= issue_step_q + 3'd1;
+      if (miss_pop) begin
+        issue_step_q <= '0;
+      end else if (issue_now) begin
+        issue_step_q <= cur_step + 3'd1;
       end
       if (issue_now) begin
         req_valid_q <= 1'b1;
@@ -541,7 +585,7 @@ module hv_mc_cache
         if (entry.mask[row[2:0]]) begin
           bank             = bank_of(entry.lcol, row);
           luma_we[bank]    = 1'b1;
-          luma_waddr[bank] = {set_of(entry.lcol, row), entry.way[row[2:0]]};
+          luma_waddr[bank] = {set_of(entry.ctx, entry.slot, entry.lcol, row), entry.way[row[2:0]]};
         end
       end else begin
         for (int half = 0; half < 2; half++) begin
@@ -549,7 +593,7 @@ module hv_mc_cache
           if (entry.mask[row[2:0]]) begin
             bank               = bank_of(entry.lcol, row);
             chroma_we[bank]    = 1'b1;
-            chroma_waddr[bank] = {set_of(entry.lcol, row), entry.way[row[2:0]]};
+            chroma_waddr[bank] = {set_of(entry.ctx, entry.slot, entry.lcol, row), entry.way[row[2:0]]};
             chroma_wdata[bank] = mem_rsp_i.data[64*half +: 64];
           end
         end
@@ -596,14 +640,16 @@ module hv_mc_cache
 
     assign sel_line   = line_in_bank(sel_q.lcol, sel_q.lrow, sel_q.col_new, sel_q.row_new,
                                      MC_BANK_W'(b));
-    assign sel_set    = set_of(sel_q.lcol[sel_line.col], sel_q.lrow[sel_line.row]);
+    assign sel_set    = set_of(sel_q.ctx, sel_q.slot, sel_q.lcol[sel_line.col],
+                               sel_q.lrow[sel_line.row]);
     assign sel_way_b  = cmp_hit_q[b] ? cmp_way_q[b] : victim_way[b];
     assign lock_inc   = wq_push && !sel_noop && sel_line.touch;
     assign allocate   = lock_inc && !cmp_hit_q[b];
 
     assign head_line  = line_in_bank(wq_out.win.lcol, wq_out.win.lrow, wq_out.win.col_new,
                                      wq_out.win.row_new, MC_BANK_W'(b));
-    assign head_set   = set_of(wq_out.win.lcol[head_line.col], wq_out.win.lrow[head_line.row]);
+    assign head_set   = set_of(wq_out.win.ctx, wq_out.win.slot, wq_out.win.lcol[head_line.col],
+                               wq_out.win.lrow[head_line.row]);
     assign head_way_b = wq_out.way[head_line.col][head_line.row];
     assign lock_dec   = rd_issue && !wq_out.noop && head_line.touch;
 

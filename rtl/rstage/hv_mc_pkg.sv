@@ -133,6 +133,7 @@ package hv_mc_pkg;
 
   typedef struct packed {
     logic [CTX_W-1:0]  ctx;
+    logic [SLOT_W-1:0] slot;
     logic              chroma;
     logic [LCOL_W-1:0] lcol;
     logic [LROW_W-1:0] row0;
