@@ -179,8 +179,9 @@ The MC cache has 64 banks of 2 ways, and the number of sets per bank is
 the parameter ``SETS`` of ``hv_mc`` (16 by default). A line holds an 8x2
 luma unit and its 4x1 Cb and Cr pixels under one tag. The bank index is
 the low three bits of the line column and line row, so a bank covers 64x16
-luma pixels, and the set index takes the next bits of the line column and
-line row in turn. A tag holds the context ID, the frame slot and the line
+luma pixels. The set index takes the next bits of the line column and line
+row in turn, XORed with the context ID and frame slot, so that the
+references of a small picture spread over every set. A tag holds the context ID, the frame slot and the line
 coordinates above the bank bits, so a hit never crosses contexts. The
 invalidation of a reused frame slot travels with the first macroblock
 record of the new picture and takes effect after every earlier fill has
@@ -202,11 +203,13 @@ places at most one line in any bank, so the oldest window always fits in
 the two ways and the lookahead cannot deadlock.
 
 Up to 64 looked-up windows wait for their fills in the window queue, so
-fills overlap the DRAM latency. Interpolation reads the lines of one
-window from the banks, registers them, and selects the samples in the next
-cycle, so no path crosses the bank multiplexers and the sample
-multiplexers together. The prediction of a macroblock is collected in one
-of two buffers while the other sends its beats to R.
+fills overlap part of the DRAM latency. The misses of a window leave as
+one burst per line column, macroblock row and plane, one burst a cycle.
+Interpolation reads the lines of one window from the banks, registers
+them, and selects the samples in the next cycle, so no path crosses the
+bank multiplexers and the sample multiplexers together. The prediction of
+a macroblock is collected in one of two buffers while the other sends its
+beats to R.
 
 6.3 Size
 --------
@@ -219,8 +222,8 @@ every window.
 ======  ======  =========  ========================================  =======
 SETS    Lines   Data bits  Data RAM of one bank (luma, chroma)       Traffic
 ======  ======  =========  ========================================  =======
-4       512     98,304     8x128, 8x64 (flip-flops)                  1.03
-16      2,048   393,216    32x128, 32x64 (flip-flops)                0.71
+4       512     98,304     8x128, 8x64 (flip-flops)                  not run
+16      2,048   393,216    32x128, 32x64 (flip-flops)                0.65
 64      8,192   1,572,864  128x128 as two ``fakeregfile_128x64``,    not run
                            128x64 as one
 ======  ======  =========  ========================================  =======

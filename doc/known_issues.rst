@@ -13,13 +13,15 @@ Feature                                     State
 ==========================================  ==================================================
 Motion compensation at its budget           ``hv_mc`` looks up and locks one 4x4 block per
                                             list with a 9x9 window instead of one window per
-                                            partition, and interpolates one such window a
-                                            cycle, so a bi-predicted 16x16 macroblock takes
-                                            32 windows. The tag compare is registered inside
-                                            each bank and the sample gather is split from
-                                            the bank read, but tags stay in flip-flops. The
-                                            Murphi model of the cache pipeline describes the
-                                            earlier one-stage lookup
+                                            partition of up to 21x21, and interpolates one
+                                            such window a cycle instead of 4 rows of a
+                                            partition, so a bi-predicted 16x16 macroblock
+                                            takes 32 windows. The tag compare is registered
+                                            inside each bank and the sample gather is split
+                                            from the bank read, but tags stay in
+                                            flip-flops. The lookahead does not hide a
+                                            150-cycle fill. The Murphi model of the cache
+                                            pipeline describes the earlier one-stage lookup
 Concealment from the most recent reference  ``hv_mvp`` names RefPicList0[0] as the copy
                                             source, or else the DPB's most recent reference
                                             from a list entry with ``recent`` set, but
@@ -80,11 +82,11 @@ Target                                   Required            Measured           
 Throughput, conforming set               at most 300         688 cycles per macroblock        ``make perf``
 Throughput, streams with B pictures      at most 300         818 to 1,115 cycles per          ``top/b_*``
                                                              macroblock
-MC read traffic, B-pyramid stream        at most 0.60        0.71 of an uncached fetch        ``mc/b_pyramid``
+MC read traffic, B-pyramid stream        at most 0.60        0.65 of an uncached fetch        ``mc/b_pyramid``
 MC read traffic, stream 1280 wide        at most 0.60        not measured, no unit vectors    none
-MC read traffic, P and B through hv_top  at most 0.60        0.54 to 1.41                     ``top/*`` MEASURE mc
-``hv_mc`` cycles per macroblock          64 (bi-predicted    67 to 329, drain tests excluded  ``mc/*``
-                                         16x16)
+MC read traffic, P and B through hv_top  at most 0.60        0.47 to 1.16                     ``top/*`` MEASURE mc
+``hv_mc`` cycles per macroblock          64 (bi-predicted    67 to 337, drain and serial      ``mc/*``
+                                         16x16)              tests excluded
 ``hv_dbf`` cycles per macroblock         96                  111 to 134 (226 at 400-cycle     ``dbf/streams_*``,
                                                              latency, 244 with NV12)          ``dbf/nv12``
 Setup slack at 333 MHz, slow corner      at least 0          ``hv_picmgr`` -650 ps,           ``make synth``
@@ -184,7 +186,24 @@ design, and are not fixed.
 - The unit bench measures ``hv_mc`` cycles per macroblock over whole
   64x64 runs, including the fill latency of every new picture and the
   bench's own wait for a picture to finish before its slot is rewritten,
-  so the figure is not the steady-state rate.
+  so the figure is not the steady-state rate. The mean interval between
+  predictions of one picture, which the bench also prints, is 35 to 152
+  cycles (``mc/*``, drain tests and ``mc/busy_serial`` excluded).
+- At a fixed fill latency of 150 cycles and no backpressure, the B-pyramid
+  vectors take 152 cycles between predictions of one picture
+  (``mc/b_pyramid_lat150``). The suspected cause is that the front takes
+  one record at a time and reads its slice parameters before its first
+  window, and that at most four windows with misses wait for the fill
+  issuer, so lookup does not run 150 cycles ahead.
+- Through ``hv_top`` the QCIF streams read more than an uncached fetch of
+  every window (1.16 in ``top/cavlc_p_qcif`` and ``top/cabac_p_qcif``,
+  1.13 in ``top/b_pyramid_qcif``), so some lines are read twice in one
+  picture. The evictions behind it have not been traced.
+- In the 64x64 unit vectors every reference line is first read once per
+  picture, and with whole-sample vectors an uncached fetch of every window
+  is no larger than the reference itself. ``mc/cavlc_p`` therefore reads
+  1.00 of an uncached fetch with no line read twice, and the 0.60 target
+  can only be judged on larger pictures.
 - The RAM wrappers assume that a macro returns the old word when one
   address is read and written in the same cycle, which the ASAP7 macros
   do not define.

@@ -149,8 +149,11 @@ Motion compensation against the model, motion vectors far          mc/mv_far
 outside all four corners
 Reference-cache aliasing across a context switch                   mc/two_ctx_alias
 A context reads busy while a record of it is inside hv_mc          mc/busy_hold
-The same with one record inside at a time, so every pipeline       mc/busy_serial
+The same with one record inside at a time and fills of up to 400    mc/busy_serial
+cycles, so that windows reach interpolation one by one and every
 stage alone must hold its context busy
+B-pyramid vectors at a fixed fill latency of 150 cycles, with the   mc/b_pyramid_lat150
+cycles between predictions printed
 =================================================================  =======================
 
 2.4 Top level

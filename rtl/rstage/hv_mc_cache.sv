@@ -282,7 +282,7 @@ module hv_mc_cache
   end
 
   // ==========================================================================
-  // Select stage: way, victim and lock
+  // Way select, victim and lock
   // ==========================================================================
 
   assign sel_inv  = (sel_q.kind == WK_INVALIDATE);

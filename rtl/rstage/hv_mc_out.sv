@@ -35,7 +35,7 @@ module hv_mc_out
   mc_blk_t                       fifo_out;
   logic                          take;
 
-  // Two macroblock buffers: one fills while the other streams
+  // Two macroblock buffers, one filling while the other streams
   logic                          fill_q;
   logic                          send_q;
   logic [1:0]                    full_q;

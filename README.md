@@ -80,9 +80,9 @@ The following figures were printed by the named tests and make targets.
 | Cycles per macroblock through `hv_top`, streams with B pictures, one context | 818 to 1,115 | at most 300 | `top/b_*` |
 | IQ/IT cycles per macroblock, back to back, every class | 48 | 48 (unit budget) | `iqit/*` |
 | Deblocking cycles per macroblock | 111 to 134 | 96 (unit budget) | `dbf/streams_*` |
-| MC cycles per macroblock in the unit bench | 67 to 329 (drain tests excluded) | 64 for a bi-predicted 16x16 (unit budget) | `mc/*` |
-| MC fill bytes against an uncached fetch of every window, B-pyramid stream | 0.71 | at most 0.60 | `mc/b_pyramid` |
-| MC fill bytes against an uncached fetch, P and B streams through `hv_top` | 0.54 to 1.41 (0.004 with `mv_far_*`) | at most 0.60 | `top/*` (MEASURE mc) |
+| MC cycles per macroblock in the unit bench | 67 to 337 (drain tests and `mc/busy_serial` excluded) | 64 for a bi-predicted 16x16 (unit budget) | `mc/*` |
+| MC fill bytes against an uncached fetch of every window, B-pyramid stream | 0.65 | at most 0.60 | `mc/b_pyramid` |
+| MC fill bytes against an uncached fetch, P and B streams through `hv_top` | 0.47 to 1.16 (0.004 with `mv_far_*`) | at most 0.60 | `top/*` (MEASURE mc) |
 | Read and write bursts per macroblock with the NV12 copy, 64x64 intra | 3.4 to 3.5 read, 17.2 write | at most 48 and 24 | `top/bursts_cavlc_i`, `top/bursts_cabac_i8x8` |
 | Read and write bursts per macroblock with the NV12 copy, `cavlc_p` | 8.2 read, 17.1 write | at most 48 and 24 | `top/bursts_cavlc_p` |
 | Worst setup slack at 333 MHz, ASAP7 slow corner, per unit | `hv_sched` +506 ps, `hv_mem` +469 ps, `hv_mvp` +365 ps, `hv_iqit` +341 ps, `hv_cavlc` +244 ps, `hv_cabad` +109 ps, `hv_regs` -28 ps, `hv_bsfe` -95 ps, `hv_picmgr` -650 ps | at least 0 | `make synth` |
