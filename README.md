@@ -103,6 +103,9 @@ The following figures were printed by the named tests and make targets.
 | MC read bytes against an uncached fetch of every partition window, P and B streams through `hv_top` | 0.45 to 1.22 (0.06 with `mv_far_*`) | at most 0.60 | `top/*` (MEASURE mc traffic) |
 | The same on a B pyramid 1280x128 | 1.19 | at most 0.60 | `top/b_pyramid_wide` |
 | MC busy cycles per inter macroblock through `hv_top`, one context | 538 to 554 on P streams, 500 to 875 on B streams (790 on the 1280x128 B pyramid) | none | `top/*` (MEASURE mc traffic) |
+| MC cycles per macroblock in the unit bench | 67 to 337 (drain tests and `mc/busy_serial` excluded) | 64 for a bi-predicted 16x16 (unit budget) | `mc/*` |
+| MC fill bytes against an uncached fetch of every window, B-pyramid stream | 0.65 | at most 0.60 | `mc/b_pyramid` |
+| MC fill bytes against an uncached fetch, P and B streams through `hv_top` | 0.47 to 1.16 (0.004 with `mv_far_*`) | at most 0.60 | `top/*` (MEASURE mc) |
 | Read and write bursts per macroblock with the NV12 copy, 64x64 intra | 3.4 to 3.5 read, 17.2 write | at most 48 and 24 | `top/bursts_cavlc_i`, `top/bursts_cabac_i8x8` |
 | Read and write bursts per macroblock with the NV12 copy, `cavlc_p` | 8.2 read, 17.1 write | at most 48 and 24 | `top/bursts_cavlc_p` |
 | Read and write bursts per macroblock with the NV12 copy, `b_pyramid` | 22.2 read, 17.1 write | at most 48 and 24 | `top/bursts_b_pyramid` |
