@@ -36,13 +36,15 @@ def group(pin):
 
 
 def flop_groups(netlist):
-    # Flip-flops counted by register name, every index dropped
+    # Flip-flops counted by register name. Only the indices of the register
+    # itself are dropped, so generated instances stay apart.
     groups = {}
     with open(netlist) as handle:
         for line in handle:
             match = FLOP_RE.match(line)
             if match:
-                name = group(match.group(1))
+                name = re.sub(r"_reg$", "", match.group(1))
+                name = re.sub(r"(\[\d+\])+$", "", name)
                 groups[name] = groups.get(name, 0) + 1
     return groups
 
@@ -104,7 +106,7 @@ def array_findings(folder, top):
 
 def unit_row(root, unit):
     folder = os.path.join(root, unit)
-    status = "missing"
+    status = "not run"
     if os.path.isfile(os.path.join(folder, "status.txt")):
         status = read(folder, "status.txt").strip()
     runtime = None

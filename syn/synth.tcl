@@ -114,6 +114,23 @@ foreach lib [concat $cell_lib $ram_lib] {
   lappend stat_args -liberty $lib
 }
 yosys tee -q -o $out/stat.txt stat {*}$stat_args
+# The black-box import carries parameters, some of them genvars of the
+# unit, which the unit netlists do not declare
+foreach unit $units {
+  yosys tee -q -o $out/params.il dump t:$unit
+  set fh [open $out/params.il r]
+  set names {}
+  while {[gets $fh line] >= 0} {
+    if {[regexp {^\s*parameter \\(\S+) } $line -> name]} {
+      lappend names $name
+    }
+  }
+  close $fh
+  foreach name [lsort -unique $names] {
+    yosys setparam -unset $name t:$unit
+  }
+}
+
 yosys write_verilog -noattr -noexpr -nohex -nodec $out/$top.v
 
 # Port-only modules stand in for units whose own run left no netlist
