@@ -26,9 +26,11 @@ Concealment from the most recent reference  ``hv_mvp`` names RefPicList0[0] as t
 coverage, formal and pnr targets            Not written. The only proof run is the eqy
                                             equivalence of the two-bin CABAD datapath
                                             (``formal/cabad``)
-Whole-design synthesis                      ``make synth`` synthesizes and times each unit on
-                                            its own. ``hv_intra``, ``hv_mc`` and ``hv_dbf``
-                                            did not finish in the run recorded here
+Whole-design synthesis                      ``make synth`` runs hierarchically, and
+                                            ``hv_top`` is timed with the unit netlists
+                                            linked. ``hv_dbf`` does not finish synthesis
+                                            (section 4), and ``hv_mc`` was not run to the
+                                            end here, so both are timed as port-only stubs
 Verible formatting                          Not applied, and ``make lint`` does not check it
 ==========================================  ==================================================
 
@@ -83,9 +85,10 @@ MC read traffic, P and B through hv_top  at most 0.60        0.54 to 1.41       
                                          16x16)
 ``hv_dbf`` cycles per macroblock         96                  111 to 134 (226 at 400-cycle     ``dbf/streams_*``,
                                                              latency, 244 with NV12)          ``dbf/nv12``
-Setup slack at 333 MHz, slow corner      at least 0          ``hv_picmgr`` -650 ps,           ``make synth``
-                                                             ``hv_bsfe`` -95 ps,
-                                                             ``hv_regs`` -28 ps
+Setup slack at 333 MHz, slow corner      at least 0          whole design -2,116 ps           ``make synth``
+                                                             (34,581 failing endpoints),
+                                                             ``hv_picmgr`` -661 ps and
+                                                             ``hv_bsfe`` -6 ps on their own
 Fairness 4:2:1:1 through hv_top          within 5 percent    not measured                     ``make perf``
 =======================================  ==================  ===============================  ==========================
 
@@ -104,12 +107,18 @@ and are listed in ``dv/xfail.txt`` under ``perf/`` until ``make perf`` is
 run again. Its latency run at SWITCH_N 0 met its bound (47,295 cycles
 against 83,385).
 
-The failing paths of ``make synth`` are ``hv_picmgr`` from ``cmd_i`` to
-the list registers of ``u_list`` (-650 ps), ``hv_bsfe`` from the state of
-the parameter-set parser to its cycle count, parsed SPS, weight table,
-command FIFO and slice output (-95 to -8 ps), and ``hv_regs`` from
-``stat_ctx_i`` to the cycle statistics (-28 ps). Paths between units are
-timed only against the 600 ps port delays of the unit runs.
+The failing paths of the unit runs of ``make synth`` are ``hv_picmgr``
+from ``cmd_i`` to the list registers of ``u_list`` (-661 ps) and
+``hv_bsfe`` from ``br_view_o`` to the command FIFO of ``u_parse``
+(-6 ps). The whole-design run fails on paths between units, which the
+unit runs time only against their 600 ps port delays. Its worst path
+(-2,116 ps) runs from ``ref_o`` of ``hv_picmgr`` through ``hv_bsfe`` to
+the write mask of the slice parameter table's register files, where one
+AND3 drives 128 macro pins (640 fF) unbuffered and takes 4,123 ps. Yosys
+does not see the macro pin loads, so the net will be buffered only at
+placement. The next paths run from ``hold_ctx_q`` of ``hv_sched`` into
+``hv_cabad``, ``hv_bsfe``, ``hv_mbsyn`` and the coefficient buffer
+(-902 to -732 ps), and were not analysed further.
 
 ``hv_iqit`` meets its 48-cycle budget as a repeat interval: the
 ``iqit/*`` tests print 48 cycles between the first coefficient reads of
@@ -120,8 +129,22 @@ job only after ``done``, so the R stage does not gain the overlap yet.
 4. Weaknesses
 =============
 
-The following weaknesses were found by the tests or by reading the
-design, and are not fixed.
+The following weaknesses were found by the tests, by ``make synth`` or by
+reading the design, and are not fixed.
+
+- ``hv_dbf`` does not finish synthesis. The pixel store of
+  ``hv_dbf_store`` is a set of unpacked arrays read and written at
+  computed positions. After the coarse passes Yosys holds ``luma_q`` as one
+  memory of 32 words of 256 bits with 47 read and 43 write ports, and
+  ``cb_q`` and ``cr_q`` with 24 and 23. Mapping them to flip-flops builds
+  an address decoder and word multiplexer for every port. Per-pixel
+  registers with statically decoded enables, or banks of ``hv_ram_1r1w``
+  read one word per bank in a filter step, would avoid this.
+- ``hv_regs`` holds the configuration of the 32 contexts (``ctx_cfg_o``,
+  12,288 bits) in flip-flops, above the 4,096-bit macro threshold, and
+  drives all of it to the units in parallel.
+- The E-to-R record FIFO of ``hv_top`` (1,420 bits, 4 deep) is over the
+  macro threshold and takes 31 32x46 register files.
 
 - Only CABAC slice data passes the front end's emulation-prevention
   filter four bytes a cycle. Headers and CAVLC slice data pass one byte a

@@ -134,6 +134,8 @@ The reconstruction and deblocking cases are listed in the following table.
 =================================================================  =======================
 Case                                                               Bench
 =================================================================  =======================
+FIFO over the macro threshold against a queue model, cycle for      fifo/*
+cycle, with random rates, full and empty phases and flushes
 Dequantization and inverse transforms against the model            iqit/stream_*
 IQ/IT jobs offered within two cycles of a reset of the unit         iqit/reset_early
 Intra prediction of every mode against the model                   intra/stream_*

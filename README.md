@@ -85,8 +85,9 @@ The following figures were printed by the named tests and make targets.
 | MC fill bytes against an uncached fetch, P and B streams through `hv_top` | 0.54 to 1.41 (0.004 with `mv_far_*`) | at most 0.60 | `top/*` (MEASURE mc) |
 | Read and write bursts per macroblock with the NV12 copy, 64x64 intra | 3.4 to 3.5 read, 17.2 write | at most 48 and 24 | `top/bursts_cavlc_i`, `top/bursts_cabac_i8x8` |
 | Read and write bursts per macroblock with the NV12 copy, `cavlc_p` | 8.2 read, 17.1 write | at most 48 and 24 | `top/bursts_cavlc_p` |
-| Worst setup slack at 333 MHz, ASAP7 slow corner, per unit | `hv_sched` +506 ps, `hv_mem` +469 ps, `hv_mvp` +365 ps, `hv_iqit` +341 ps, `hv_cavlc` +244 ps, `hv_cabad` +109 ps, `hv_regs` -28 ps, `hv_bsfe` -95 ps, `hv_picmgr` -650 ps | at least 0 | `make synth` |
-| Cells and area of the same nine units | 858,124 cells, 113,184 um2, with ten 128x64, two 64x64 and 24 32x46 register-file macros | none | `make synth` |
+| Worst setup slack at 333 MHz, ASAP7 slow corner, each unit on its own | `hv_intra` +1,328 ps, `hv_iqit` +979 ps, `hv_sched` +579 ps, `hv_mem` +421 ps, `hv_mbsyn` +359 ps, `hv_cavlc` +244 ps, `hv_mvp` +220 ps, `hv_cabad` +182 ps, `hv_regs` +7 ps, `hv_bsfe` -6 ps, `hv_picmgr` -661 ps | at least 0 | `make synth` |
+| Worst setup slack of the whole design, the same eleven units linked, `hv_mc` and `hv_dbf` not included | -2,116 ps, 34,581 failing endpoints | at least 0 | `make synth` |
+| Cells and area of the whole design without `hv_mc` and `hv_dbf` | 1,281,689 cells, 176,531 um2, with 29 128x64, two 64x64 and 55 32x46 register-file macros | none | `make synth` |
 
 `make perf` decodes every ffmpeg-made stream of `dv/tests/cases`, with the
 1920x1080 and 4096x2160 streams whose expected output is ffmpeg's
@@ -98,8 +99,12 @@ weight, B-slice and picture-manager fixes of this version were merged, so
 its conforming set held only the intra streams, and its fairness run
 stopped. It takes hours and was not run again. On `hd_cavlc_i`, E was busy
 for 683 cycles of every macroblock, all of them in `hv_mbsyn`, and D was
-blocked on its writes for 439. CI runs `perf/cabac_i` instead. `make synth`
-times each unit on its own, and nine units were run to the end.
+blocked on its writes for 439. CI runs `perf/cabac_i` instead. The
+synthesis figures were printed by `syn/summary.py` after the unit targets,
+`synth-top` and `sta-top` had been run one at a time, the steps that
+`make synth` runs. Eleven units were synthesized to the end. `hv_dbf` does
+not finish and `hv_mc` was not run to the end, so the whole-design timing
+holds port-only stubs for both.
 
 ## Documents
 
@@ -125,9 +130,12 @@ undriven or multiply driven nets, `make test` builds and runs every testbench
 listed in `dv/*/tests.txt` with Verilator, and `make mutants` runs the mutants
 of the units whose share is enabled in `dv/mutants/units.txt`. `make model`
 runs the Murphi models (Debian package rumur), outside CI. `make synth`,
-also outside CI, synthesizes each unit with Yosys to the ASAP7 cells of the
-slow corner and the platform's register-file macros and times it with
-OpenSTA at 333 MHz. It needs the OpenROAD flow scripts in `FLOW_HOME`.
+also outside CI, synthesizes the design hierarchically with Yosys to the
+ASAP7 cells of the slow corner and the platform's register-file macros.
+Each unit is synthesized and timed on its own, `hv_top` is synthesized with
+the units as black boxes, and OpenSTA times the linked netlists together at
+333 MHz ([syn/README.md](syn/README.md)). It needs the OpenROAD flow scripts
+in `FLOW_HOME`.
 `make perf`, outside CI, runs the conforming set and the scheduling runs
 through `hv_top`. Verilator 5, slang
 and Yosys with read_slang must be on the path. The test streams in

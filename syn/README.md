@@ -39,8 +39,9 @@ OpenROAD flow scripts in `FLOW_HOME` for the ASAP7 libraries.
 | `make sta-top` | Whole-design timing with the netlists at hand |
 | `make synth-ram` | The RAM wrappers on the macro models against a reference array |
 
-The units run `SYN_JOBS` (2) at a time. Memory use peaks below 1 GB for a
-unit run and is set by OpenSTA in the whole-design timing.
+The units run `SYN_JOBS` (2) at a time. In the recorded run a unit took
+up to 1.6 GB (`hv_mvp`) and up to 21 minutes (`hv_regs`) on a shared
+machine, and the whole-design timing took 4.1 GB and 6 minutes.
 
 ## 3. Constraints
 
