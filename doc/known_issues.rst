@@ -145,6 +145,11 @@ reading the design, and are not fixed.
   drives all of it to the units in parallel.
 - The E-to-R record FIFO of ``hv_top`` (1,420 bits, 4 deep) is over the
   macro threshold and takes 31 32x46 register files.
+- The flip-flop array check of ``make synth`` groups flip-flops by
+  register name in the netlist. Flip-flops that Yosys names after an
+  output they drive (row 15 of the pixel store of ``hv_intra`` is named
+  ``bottom_o``) are counted apart from their array, so an array just over
+  the threshold can be missed.
 
 - Only CABAC slice data passes the front end's emulation-prevention
   filter four bytes a cycle. Headers and CAVLC slice data pass one byte a
