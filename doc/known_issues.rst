@@ -29,8 +29,9 @@ coverage, formal and pnr targets            Not written. The only proof run is t
 Whole-design synthesis                      ``make synth`` runs hierarchically, and
                                             ``hv_top`` is timed with the unit netlists
                                             linked. ``hv_dbf`` does not finish synthesis
-                                            (section 4), and ``hv_mc`` was not run to the
-                                            end here, so both are timed as port-only stubs
+                                            (section 4), and ``hv_mc`` did not finish
+                                            within 1,500 s here, so both are timed as
+                                            port-only stubs
 Verible formatting                          Not applied, and ``make lint`` does not check it
 ==========================================  ==================================================
 

@@ -103,8 +103,8 @@ blocked on its writes for 439. CI runs `perf/cabac_i` instead. The
 synthesis figures were printed by `syn/summary.py` after the unit targets,
 `synth-top` and `sta-top` had been run one at a time, the steps that
 `make synth` runs. Eleven units were synthesized to the end. `hv_dbf` does
-not finish and `hv_mc` was not run to the end, so the whole-design timing
-holds port-only stubs for both.
+not finish and `hv_mc` did not finish within 1,500 s, so the whole-design
+timing holds port-only stubs for both.
 
 ## Documents
 
