@@ -56,6 +56,7 @@ module hv_bsfe_br
   logic [CNT_W-1:0]       count_q;
   logic [2:0]             bit_ofs_q;
   logic                   past_end_q;
+  logic                   overrun_q;
   logic [OFS_W-1:0]       end_ofs_q;
 
   logic [39:0]            window;
@@ -75,6 +76,7 @@ module hv_bsfe_br
   logic                   pop_last;
   logic                   push;
   logic [CNT_W-1:0]       kept;
+  logic                   overrun;
 
   // ==========================================================================
   // View
@@ -127,6 +129,7 @@ module hv_bsfe_br
   always_comb begin
     view_o           = '0;
     view_o.bit_ofs   = bit_ofs_q;
+    view_o.overrun   = overrun_q;
     if (past_end_q) begin
       view_o.at_end    = 1'b1;
     end else begin
@@ -160,6 +163,11 @@ module hv_bsfe_br
 
   assign kept         = count_q - pop;
 
+  // A take whose last bit lies beyond the last byte marks the unit as cut
+  // short, which a consumer sees as a truncation rather than a syntax error
+  assign overrun = take_i && (count_i != '0)
+                && (past_end_q || (end_in_buf && (8'(new_pos) > 8'({count_q, 3'b000}))));
+
   always_comb begin
     rem_after  = rem_bits;
     ones_after = ones_q;
@@ -187,6 +195,7 @@ module hv_bsfe_br
       count_q    <= '0;
       bit_ofs_q  <= '0;
       past_end_q <= 1'b0;
+      overrun_q  <= 1'b0;
       end_ofs_q  <= '0;
       ones_q     <= '0;
       for (int i = 0; i < DEPTH; i++) begin
@@ -199,6 +208,7 @@ module hv_bsfe_br
       count_q    <= '0;
       bit_ofs_q  <= start_bits_i;
       past_end_q <= start_past_end_i;
+      overrun_q  <= 1'b0;
       end_ofs_q  <= start_end_ofs_i;
       ones_q     <= '0;
     end else begin
@@ -225,8 +235,12 @@ module hv_bsfe_br
       end else if (take_i && !past_end_q) begin
         bit_ofs_q <= new_pos[2:0];
       end
+      if (overrun) begin
+        overrun_q <= 1'b1;
+      end
       if (next_nal_i) begin
         past_end_q <= 1'b0;
+        overrun_q  <= 1'b0;
       end
     end
   end

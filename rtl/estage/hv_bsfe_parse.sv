@@ -332,7 +332,7 @@ module hv_bsfe_parse
     .rdata_o (wt_rdata_o)
   );
 
-  assign unused_parse = ^{eg_se, eg_cbp, eg_cbp_err, cmd_count, view_i.bit_ofs};
+  assign unused_parse = ^{eg_se, eg_cbp, eg_cbp_err, cmd_count, view_i.bit_ofs, view_i.overrun};
 
   // ==========================================================================
   // Checks

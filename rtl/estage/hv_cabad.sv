@@ -601,7 +601,7 @@ module hv_cabad
   logic unused_inputs;
 
   assign unused_inputs = ^{br_view_i.bits[15:0], br_view_i.bit_ofs, br_view_i.more_data,
-                           br_view_i.at_end, se_req_i.is_cb};
+                           br_view_i.at_end, br_view_i.overrun, se_req_i.is_cb};
 
   assign idle_o = (mode_q == M_RUN) && seq_idle && !save_pend_q && !restore_pend_q
                && !cache_busy && !coef_busy;

@@ -79,7 +79,8 @@ module hv_cavlc
   // Block syntax has no alignment or end-of-data checks of its own
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_view;
-  assign unused_view = ^{br_view_i.bit_ofs, br_view_i.more_data, br_view_i.at_end};
+  assign unused_view = ^{br_view_i.bit_ofs, br_view_i.more_data, br_view_i.at_end,
+                        br_view_i.overrun};
   /* verilator lint_on UNUSEDSIGNAL */
   assign out_free = !out_valid_q || coef_wr_ready_i;
 

@@ -230,6 +230,7 @@ module hv_mbsyn
     .br_valid_i     (br_valid_i),
     .br_bits_i      (br_view_i.bits),
     .br_at_end_i    (br_view_i.at_end),
+    .br_overrun_i   (br_view_i.overrun),
     .br_take_o      (br_take_o),
     .br_count_o     (br_count_o),
     .se_req_valid_o (se_req_valid_o),
@@ -752,7 +753,7 @@ module hv_mbsyn
           ST_SKIP_FLAG: begin
             if (elem_done) begin
               if (elem_err) begin
-                fail(ERR_SYNTAX);
+                fail(elem_trunc ? ERR_TRUNCATED : ERR_SYNTAX);
               end else if (elem_value[0]) begin
                 state_q <= ST_SKIP_EMIT;
               end else begin
@@ -803,14 +804,18 @@ module hv_mbsyn
             end
           end
 
+          // A CAVLC macroblock can finish on the zero bits past a cut unit,
+          // so the slice is failed here rather than ended quietly
           ST_EOS: begin
             if (!cabac) begin
-              if (br_valid_i) begin
+              if (br_view_i.overrun) begin
+                fail(ERR_TRUNCATED);
+              end else if (br_valid_i) begin
                 state_q <= br_view_i.more_data ? ST_MB : ST_END;
               end
             end else if (elem_done) begin
               if (elem_err) begin
-                fail(ERR_SYNTAX);
+                fail(elem_trunc ? ERR_TRUNCATED : ERR_SYNTAX);
               end else if (elem_value[0]) begin
                 state_q <= ST_END;
               end else begin

@@ -29,6 +29,7 @@ module hv_mbsyn_elem
   input  logic                  br_valid_i,
   input  logic [31:0]           br_bits_i,
   input  logic                  br_at_end_i,
+  input  logic                  br_overrun_i,
   output logic                  br_take_o,
   output logic [5:0]            br_count_o,
 
@@ -126,7 +127,8 @@ module hv_mbsyn_elem
       end else begin
         rsp_o.done  = sent_q && se_rsp_valid_i;
         rsp_o.value = se_value_i;
-        rsp_o.err   = se_err_i;
+        rsp_o.err   = se_err_i || br_overrun_i;
+        rsp_o.trunc = br_overrun_i;
       end
     end
   end

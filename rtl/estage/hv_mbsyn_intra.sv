@@ -24,7 +24,7 @@ module hv_mbsyn_intra
   output logic                done_o,
   output logic                fail_o,
 
-  // Elements, a truncation counts as a syntax error here
+  // Elements
   output elem_req_t           req_o,
   /* verilator lint_off UNUSEDSIGNAL */
   input  elem_rsp_t           rsp_i,

@@ -505,12 +505,9 @@ module hv_mbsyn_mb
 
   always_comb begin
     fail_o     = 1'b0;
-    fail_bit_o = 4'(ERR_SYNTAX);
+    fail_bit_o = rsp_i.trunc ? 4'(ERR_TRUNCATED) : 4'(ERR_SYNTAX);
     unique case (state_q)
-      M_TYPE: begin
-        fail_o     = rsp_i.done && (rsp_i.err || rsp_i.value > 32'(intra_base) + 32'sd25);
-        fail_bit_o = rsp_i.trunc ? 4'(ERR_TRUNCATED) : 4'(ERR_SYNTAX);
-      end
+      M_TYPE:  fail_o = rsp_i.done && (rsp_i.err || rsp_i.value > 32'(intra_base) + 32'sd25);
       M_INTRA: fail_o = intra_fail;
       M_PRED: begin
         fail_o     = pred_fail;
@@ -519,7 +516,7 @@ module hv_mbsyn_mb
       M_CBP:   fail_o = rsp_i.done && (rsp_i.err || (!cabac && rsp_i.value > 47));
       M_T8X8:  fail_o = t8x8_present && rsp_i.done && rsp_i.err;
       M_QPD:   fail_o = rsp_i.done && (rsp_i.err || rsp_i.value < -26 || rsp_i.value > 25);
-      M_RES:   fail_o = res_fail;
+      M_RES:   fail_o = res_fail || (rsp_i.done && rsp_i.trunc);
       M_PCM: begin
         fail_o     = pcm_fail;
         fail_bit_o = 4'(ERR_TRUNCATED);

@@ -592,6 +592,7 @@ package hv_pkg;
     logic [2:0]       bit_ofs;
     logic             more_data;
     logic             at_end;
+    logic             overrun;
   } br_view_t;
 
   typedef struct packed {
