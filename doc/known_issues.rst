@@ -62,20 +62,6 @@ Test                                    Reason
                                         MB filler NAL issues its first R or D request 27,433 cycles
                                         after its doorbell, against the bench's bound of 4,200, and
                                         does not end within 400,000 cycles
-``top/conceal_p_truncated``             Job 3 of ``conceal/p_truncated`` (context 20) ends its P
-                                        slice inside macroblock 7, where the NAL unit is cut. The
-                                        decoded and concealed counts (7 and 9) and every pixel
-                                        match the model, but the job's error bits read 1002
-                                        (SYNTAX) against 1001 (TRUNCATED). The CAVLC path seems
-                                        to decode the bits past the end of the NAL unit before it
-                                        checks for the end
-``top/conceal_b_truncated_cabac``       Job 2 of ``conceal/b_truncated_cabac`` (context 20) has its
-                                        CABAC B slice cut after macroblock 8. The model decodes 9
-                                        macroblocks and conceals 7 with error bits 1001. The
-                                        design decodes all 16 with error bits 0004 (SKIP_RUN), so
-                                        1,347 samples of the picture differ from macroblock 9 on.
-                                        The arithmetic decoder appears to be fed past the end of
-                                        the NAL unit without a truncation check
 ``top/conceal_i_after_refs``            The tail of the non-IDR I picture 6 (job 6, macroblocks 6
                                         to 15) is filled with 128 instead of copied from picture
                                         5, the DPB's most recent reference (section 1). Pictures 7
@@ -193,6 +179,18 @@ design, and are not fixed.
   job error bits of such a stream differ from the model's. ``hv_mbsyn``
   accepts an mvd from -32768 to 32767, while the model refuses one
   outside -8192 to 8191.
+- A CAVLC element or residual block that starts before the end of a cut
+  NAL unit and runs past it is decoded from zero bits. If the macroblock
+  completes, it is kept and the slice then fails with TRUNCATED, where
+  the model conceals that macroblock too. A residual block that fails on
+  those bits reports SYNTAX, because ``hv_cavlc`` does not see the bit
+  reader's overrun flag.
+- A CAVLC element that starts after the last one bit of a cut NAL unit is
+  refused as truncated, while the model goes on reading the zero bits up
+  to the last byte, so the two can stop one element apart.
+- ``hv_mbsyn`` ignores the error response of the CABAC engine start, so a
+  slice whose first nine bits give codIOffset 510 or 511 is decoded,
+  while the model conceals it with SYNTAX.
 - ``hv_mvp`` takes the reference lists staged by the picture manager at
   the first macroblock of a slice. Entries of the next slice that arrive
   before that macroblock would be taken for the current slice. No test
