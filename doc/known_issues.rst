@@ -98,13 +98,6 @@ Test                                    Reason
                                         continuously. The same stream beside the same neighbour in
                                         ``top/conceal_errors_cabac`` passes. The test also meets
                                         the failure of ``top/stats``
-``top/mc_pair_b``                       ``b_temporal`` in context 21 next to ``b_pyramid`` in
-                                        context 5, with a switch at every switch point: job 7 ends
-                                        JOB_CONCEALED with ERROR bits HEADER and DPB_OVERFLOW
-                                        (0810), the model gives JOB_OK, and every picture matches.
-                                        With contexts 0 and 16 job 5 fails on REF_IDX instead and
-                                        picture 5 differs in 1,267 samples. Both streams pass
-                                        alone. The errors are raised in E, not in ``hv_mc``
 ``top/mc_pair_qcif``                    ``cabac_p_qcif`` in context 0 next to the first five
                                         pictures of ``b_pyramid_qcif`` in context 1, with a switch
                                         at every switch point: every job ends JOB_OK, but pictures

@@ -492,6 +492,13 @@ module tb_picmgr;
       r.kind  = opened ? PM_PIC_END : PM_FLUSH;
       r.first = 1'b0;
       r.eos   = eos[0];
+      // After a resume the front end sends the header fields of whichever
+      // context it parsed last, so the picture end must not use them
+      if ($test$plusargs("stale_end")) begin
+        r.slice.frame_num  = r.slice.frame_num + 16'd5;
+        r.slice.slice_type = SLICE_B;
+        r.slice.num_ref_l0 = 6'd3;
+      end
       send(r, got);
       all_errs |= int'(got.errors);
       run_errs |= int'(got.errors);

@@ -280,7 +280,7 @@ module hv_picmgr
     .best_key_i       (best_key_q),
     .scan_key_o       (scan_key),
     .scan_better_o    (scan_better),
-    .mm_frame_num_i   (sl.frame_num),
+    .mm_frame_num_i   (cur_frame_num),
     .mm_arg_i         (mm.arg1),
     .mm_short_hit_o   (mm_short_hit)
   );
