@@ -612,11 +612,13 @@ package tb_top_pkg;
 
     function int compare_picture(int frame, int slot, int job, string label);
       int              errors;
+      int              note_limit;
       longint unsigned slot_base;
       longint unsigned nv12_base;
       int              widths[3];
       int              heights[3];
       errors     = 0;
+      if (!$value$plusargs("diff_notes=%d", note_limit)) note_limit = 4;
       slot_base  = drv.win_base[WIN_FRAME] + longint'(slot) * slot_stride;
       nv12_base  = nv12_addr(job);
       widths     = '{stream.crop_w, stream.crop_w / 2, stream.crop_w / 2};
@@ -645,7 +647,7 @@ package tb_top_pkg;
             end
             if (tiled != expected || linear != expected) begin
               errors++;
-              if (errors <= 4) begin
+              if (errors <= note_limit) begin
                 tb_note($sformatf(
                         "context %0d %s: plane %0d (%0d,%0d) mb %0d expected %02h, slot %02h, NV12 %02h",
                         ctx, label, plane, x, y,
