@@ -135,6 +135,8 @@ record holds:
   mb_qp_delta, skip and I_PCM flags), the remaining mb_skip_run and the next
   macroblock address;
 - the E left-neighbour state and the slice parameter entry image;
+- the motion record above-left of the next macroblock, because by the
+  switch its DRAM column already holds the left neighbour's record;
 - the job's charged cycles and counters.
 
 At a switch in mid-slice E reads the outgoing context's slice parameter

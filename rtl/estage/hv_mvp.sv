@@ -427,6 +427,8 @@ module hv_mvp
   logic                  mem_idle;
   logic                  set_issued;
   logic [MBADDR_W-1:0]   set_issued_addr;
+  above_keep_t           keep_now;
+  above_keep_t           keep_back;
   logic [AXI_ADDR_W-1:0] col_addr;
 
   assign col_addr = col_base_q + AXI_ADDR_W'({mb_addr_q, 7'd0});
@@ -504,6 +506,9 @@ module hv_mvp
     .cl_data_o         (cl_data),
     .set_issued_i      (set_issued),
     .set_issued_addr_i (set_issued_addr),
+    .keep_o            (keep_now),
+    .keep_set_i        (restore_done_o),
+    .keep_i            (keep_back),
     .mv_req_valid_o    (mv_req_valid_o),
     .mv_req_ready_i    (mv_req_ready_i),
     .mv_req_o          (mv_req_o),
@@ -555,6 +560,8 @@ module hv_mvp
 
   assign save_back  = mvp_save_t'(sv_back_bits[$bits(mvp_save_t)-1:0]);
 
+  assign keep_back            = save_back.keep;
+  assign save_now.keep        = keep_now;
   assign save_now.left        = left_q;
   assign save_now.left_l1     = left_l1_q;
   assign save_now.recent      = active_recent_q;

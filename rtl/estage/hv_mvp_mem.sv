@@ -56,6 +56,11 @@ module hv_mvp_mem
   input  logic                  set_issued_i,
   input  logic [MBADDR_W-1:0]   set_issued_addr_i,
 
+  // Above-left record of the next macroblock, saved and restored
+  output above_keep_t           keep_o,
+  input  logic                  keep_set_i,
+  input  above_keep_t           keep_i,
+
   // Memory client
   output logic                  mv_req_valid_o,
   input  logic                  mv_req_ready_i,
@@ -120,6 +125,7 @@ module hv_mvp_mem
   logic           rd_fire;
   logic           ring_ok;
   logic           fwd_hit;
+  logic           keep_hit;
   logic           fwd_fill;
   logic           req_valid_q;
   mem_req_t       req_q;
@@ -174,9 +180,9 @@ module hv_mvp_mem
                    && (rd_next_q - horizon < saddr_t'(RING))
                    && !slot_busy_q[rd_slot]
                    && (!slot_valid_q[rd_slot] || slot_tag_q[rd_slot] < horizon);
-  assign rd_allowed = ring_ok && !fwd_hit && !req_valid_q && !ce_issue && rd_write_ok;
+  assign rd_allowed = ring_ok && !fwd_hit && !keep_hit && !req_valid_q && !ce_issue && rd_write_ok;
   assign rd_fire    = rd_allowed;
-  assign fwd_fill   = ring_ok && fwd_hit;
+  assign fwd_fill   = ring_ok && (fwd_hit || keep_hit);
   assign rsp_fire = mv_rsp_valid_i && !mv_rsp_i.tag[6];
   assign rsp_slot = mv_rsp_i.tag[1:0];
 
@@ -244,6 +250,75 @@ module hv_mvp_mem
   always_ff @(posedge clk_i) begin
     if (aw_valid_i && aw_ready_o) begin
       fwd_data_q[aw_addr_i[1:0]] <= (REC_BEATS*AXI_DATA_W)'({aw_l1_i, aw_data_i});
+    end
+  end
+
+  // ==========================================================================
+  // Above-left record over a switch
+  // ==========================================================================
+
+  // After a switch in mid-row the DRAM column of the next macroblock's
+  // above-left record already holds its left neighbour's record. The ring's
+  // copy is saved and fills the ring in place of that read after the restore.
+  // A context switched out again before its stream restarts passes on the
+  // record it was given, because the ring still belongs to the context before.
+  logic             keep_valid_q;
+  saddr_t           keep_addr_q;
+  logic [CTX_W-1:0] keep_ctx_q;
+  above_keep_t      keep_q;
+  logic             keep_mine;
+  logic             horizon_held;
+  logic             stream_own_q;
+  logic [CTX_W-1:0] stream_ctx_q;
+
+  assign keep_mine    = keep_valid_q && (keep_ctx_q == ctx_i);
+  assign keep_hit     = keep_mine && (keep_addr_q == rd_next_q);
+  assign horizon_held = slot_valid_q[horizon[1:0]] && !slot_busy_q[horizon[1:0]]
+                     && (slot_tag_q[horizon[1:0]] == horizon);
+
+  always_comb begin
+    keep_o      = '0;
+    keep_o.addr = horizon[MBADDR_W-1:0];
+    if (!stream_own_q || stream_ctx_q != ctx_i) begin
+      keep_o       = keep_q;
+      keep_o.valid = keep_mine;
+    end else if (running_q && cur_y_q != '0 && cur_x_q != '0) begin
+      if (horizon_held) begin
+        keep_o.valid = 1'b1;
+        keep_o.rec   = edge_t'(slot_data_q[horizon[1:0]][$bits(edge_t)-1:0]);
+        keep_o.l1    = list_edge_t'(slot_data_q[horizon[1:0]][$bits(edge_t) +: $bits(list_edge_t)]);
+      end else if (keep_mine && keep_addr_q == horizon) begin
+        keep_o       = keep_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      keep_valid_q <= 1'b0;
+      keep_addr_q  <= '0;
+      keep_ctx_q   <= '0;
+      stream_own_q <= 1'b0;
+      stream_ctx_q <= '0;
+    end else if (keep_set_i) begin
+      keep_valid_q <= keep_i.valid;
+      keep_addr_q  <= saddr_t'(keep_i.addr);
+      keep_ctx_q   <= ctx_i;
+      stream_own_q <= 1'b0;
+    end else begin
+      if (pic_start_i) begin
+        keep_valid_q <= 1'b0;
+      end
+      if (start_valid_i) begin
+        stream_own_q <= 1'b1;
+        stream_ctx_q <= ctx_i;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (keep_set_i) begin
+      keep_q <= keep_i;
     end
   end
 
@@ -484,7 +559,8 @@ module hv_mvp_mem
       slot_data_q[rsp_slot][slot_beat_q[rsp_slot]*AXI_DATA_W +: AXI_DATA_W] <= mv_rsp_i.data;
     end
     if (fwd_fill) begin
-      slot_data_q[rd_slot] <= fwd_data_q[rd_slot];
+      slot_data_q[rd_slot] <= keep_hit ? (REC_BEATS*AXI_DATA_W)'({keep_q.l1, keep_q.rec})
+                                       : fwd_data_q[rd_slot];
     end
   end
 

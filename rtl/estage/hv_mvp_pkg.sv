@@ -54,8 +54,18 @@ package hv_mvp_pkg;
     mv_t [15:0]                 mv;
   } col_mb_t;
 
+  // Above record of the macroblock above-left of the next one, kept over a
+  // switch because the left macroblock's record overwrites it in DRAM
+  typedef struct packed {
+    logic                       valid;
+    logic [MBADDR_W-1:0]        addr;
+    list_edge_t                 l1;
+    edge_t                      rec;
+  } above_keep_t;
+
   // Save record of the MVP
   typedef struct packed {
+    above_keep_t                keep;
     mvp_edge_t                  left;
     list_edge_t                 left_l1;
     ref_list_t [1:0]            refs;
