@@ -108,6 +108,11 @@ Test                                    Reason
                                         samples at x 160 to 163 of row 94 are the model's plus 1.
                                         They do not match the other context's reference either.
                                         Contexts 0 and 16 fail the same way. Both streams pass alone
+``mvp/stop_cabac``                      The stop at macroblock 150 of ``cabac_p`` trips the
+                                        handshake assertion ``a_se_req_hold`` of ``hv_mbsyn`` at
+                                        8,849,000 ps (the syntax element request drops its valid
+                                        before the transfer). It fails the same way without the
+                                        MVP save record change and is not looked at yet
 ``top/errors_cabac_alone``              Job 3's only error is a dropped slice (SLICE_ORDER, 16
                                         decoded, none concealed). The design reports status 0 and
                                         the model status 1. The interface specification does not
