@@ -100,14 +100,14 @@ Test                                    Reason
                                         the failure of ``top/stats``
 ``top/mc_pair_qcif``                    ``cabac_p_qcif`` in context 0 next to the first five
                                         pictures of ``b_pyramid_qcif`` in context 1, with a switch
-                                        at every switch point: every job ends JOB_OK, but pictures
-                                        1 to 4 of context 1 and picture 3 of context 0 differ (194,
-                                        75, 367, 65 and 855 samples), all near luma x 158 to 171.
-                                        The first is picture 1, macroblock 65 (P 16x16, vector 0,
-                                        -40, no residual there, strength 0 on its left edge), whose
-                                        samples at x 160 to 163 of row 94 are the model's plus 1.
-                                        They do not match the other context's reference either.
-                                        Contexts 0 and 16 fail the same way. Both streams pass alone
+                                        at every switch point: every job ends JOB_OK and context
+                                        1 matches, but pictures 2 and 3 of context 0 differ (215
+                                        and 862 samples) in the last macroblock column, first at
+                                        (160, 62) in macroblock 43. The MVP now keeps the
+                                        above-left record over a switch, which fixed context 1.
+                                        A case where no ring copy is saved (the next window
+                                        already taken, or the ring not holding the record) is
+                                        suspected and not traced yet
 ``mvp/stop_cabac``                      The stop at macroblock 150 of ``cabac_p`` trips the
                                         handshake assertion ``a_se_req_hold`` of ``hv_mbsyn`` at
                                         8,849,000 ps (the syntax element request drops its valid
