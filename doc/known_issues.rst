@@ -100,13 +100,6 @@ Test                                    Reason
                                         continuously. The same stream beside the same neighbour in
                                         ``top/conceal_errors_cabac`` passes. The test also meets
                                         the failure of ``top/stats``
-``top/mc_pair_b``                       ``b_temporal`` in context 21 next to ``b_pyramid`` in
-                                        context 5, with a switch at every switch point: job 7 ends
-                                        JOB_CONCEALED with ERROR bits HEADER and DPB_OVERFLOW
-                                        (0810), the model gives JOB_OK, and every picture matches.
-                                        With contexts 0 and 16 job 5 fails on REF_IDX instead and
-                                        picture 5 differs in 1,267 samples. Both streams pass
-                                        alone. The errors are raised in E, not in ``hv_mc``
 ``top/mc_pair_qcif``                    ``cabac_p_qcif`` in context 0 next to the first five
                                         pictures of ``b_pyramid_qcif`` in context 1, with a switch
                                         at every switch point: every job ends JOB_OK, but pictures
@@ -123,6 +116,19 @@ Test                                    Reason
                                         cycles, against the interface's bound of 100. The record of
                                         each job follows all of its frame-store and NV12 writes,
                                         also for the two jobs that end after three macroblocks
+                                        at every switch point: every job ends JOB_OK and context
+                                        1 matches, but pictures 2 and 3 of context 0 differ (215
+                                        and 862 samples) in the last macroblock column, first at
+                                        (160, 62) in macroblock 43. The MVP now keeps the
+                                        above-left record over a switch, which fixed context 1.
+                                        A case where no ring copy is saved (the next window
+                                        already taken, or the ring not holding the record) is
+                                        suspected and not traced yet
+``mvp/stop_cabac``                      The stop at macroblock 150 of ``cabac_p`` trips the
+                                        handshake assertion ``a_se_req_hold`` of ``hv_mbsyn`` at
+                                        8,849,000 ps (the syntax element request drops its valid
+                                        before the transfer). It fails the same way without the
+                                        MVP save record change and is not looked at yet
 ``top/errors_cabac_alone``              Job 3's only error is a dropped slice (SLICE_ORDER, 16
                                         decoded, none concealed). The design reports status 0 and
                                         the model status 1. The interface specification does not
