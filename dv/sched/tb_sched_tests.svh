@@ -199,15 +199,18 @@ task automatic test_fairness();
   hv_wdrr_model    wdrr;
   longint unsigned measure;
   longint unsigned warmup;
+  int unsigned     job_mbs;
 
   if (!$value$plusargs("cycles=%d", measure)) measure = 1_000_000;
   if (!$value$plusargs("warmup=%d", warmup)) warmup = 60000;
+  if (!$value$plusargs("job_mbs=%d", job_mbs)) job_mbs = 1200;
+  void'($value$plusargs("write_tail=%d", write_tail_max));
   regs.write(REG_CTRL, 32'h1);
   for (int c = 0; c < 4; c++) setup_ctx(c, 1'b0, weights[c], WIDE_ROW, MB_CYCLES);
   fork
     feeder();
   join_none
-  start_background(4'hF, 1200);
+  start_background(4'hF, job_mbs);
   run_cycles(warmup);
 
   for (int c = 0; c < 4; c++) base_charged[c] = charged[c];

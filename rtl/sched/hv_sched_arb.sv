@@ -44,7 +44,9 @@ module hv_sched_arb
   // Each turn admits at most N preemptions on the fresh rule, each context
   // at most one preemption on credit per pass of the scan (3N in two
   // rounds), and every preemption is followed by at most one return.
-  // 2N + 2 * (2N * N + 3N) = 4N^2 + 8N.
+  // 2N + 2 * (2N * N + 3N) = 4N^2 + 8N. Grants to contexts passed over with
+  // credit are not part of this sum. Each of them spends credit of its own,
+  // but a context with very short jobs can take several in one round.
   localparam int unsigned GRANT_BOUND = 4 * NUM_CTX * NUM_CTX + 8 * NUM_CTX;
 
   typedef enum logic [1:0] {
@@ -53,11 +55,12 @@ module hv_sched_arb
     PH_UPD  = 2'd2
   } scan_phase_e;
 
-  typedef enum logic [1:0] {
-    PICK_NONE    = 2'd0,
-    PICK_PREEMPT = 2'd1,
-    PICK_RETURN  = 2'd2,
-    PICK_NEXT    = 2'd3
+  typedef enum logic [2:0] {
+    PICK_NONE    = 3'd0,
+    PICK_PREEMPT = 3'd1,
+    PICK_RETURN  = 3'd2,
+    PICK_OWED    = 3'd3,
+    PICK_NEXT    = 3'd4
   } pick_kind_e;
 
   logic signed [DEF_W-1:0] deficit_q [NUM_CTX];
@@ -65,6 +68,7 @@ module hv_sched_arb
   logic [NUM_CTX-1:0]      lat_used_q;
   logic [NUM_CTX-1:0]      fresh_q;
   logic [NUM_CTX-1:0]      backlogged_q;
+  logic [NUM_CTX-1:0]      owed_q;
   logic                    fresh_block_q;
   logic [FRESH_W-1:0]      fresh_count_q;
   logic [CTX_W-1:0]        lat_ptr_q;
@@ -120,6 +124,8 @@ module hv_sched_arb
   logic [NUM_CTX-1:0] lat_contend;
   logic [CTX_W:0]     lat_pick;
   logic               hold_def_pos;
+  logic [NUM_CTX-1:0] owed_contend;
+  logic [CTX_W:0]     owed_pick;
   pick_kind_e         pick_kind;
   logic [CTX_W-1:0]   pick_ctx;
 
@@ -132,9 +138,12 @@ module hv_sched_arb
   assign lat_contend    = others & latency_i & (credit_ok | fresh_grant_ok);
   assign lat_pick       = pick_from(lat_contend, lat_ptr_q + 1'b1);
   assign hold_def_pos   = def_pos[hold_ctx_i];
+  assign owed_contend   = others & owed_q & def_pos;
+  assign owed_pick      = pick_from(owed_contend, turn_q + 1'b1);
 
   // A latency contender takes E first, then a holder with credit keeps it,
-  // then the preempted turn returns, then the next context of the round.
+  // then the preempted turn returns, then a context passed over with credit,
+  // then the next context of the round.
   always_comb begin
     dec_o     = DEC_IDLE;
     pick_kind = PICK_NONE;
@@ -146,6 +155,9 @@ module hv_sched_arb
     end else if (turn_valid_q && others[turn_q] && def_pos[turn_q]) begin
       pick_kind = PICK_RETURN;
       pick_ctx  = turn_q;
+    end else if (owed_pick[CTX_W]) begin
+      pick_kind = PICK_OWED;
+      pick_ctx  = owed_pick[CTX_W-1:0];
     end else if (next_valid_q && hold_sp_i && (next_q == hold_ctx_i)) begin
       pick_kind = PICK_NEXT;
       pick_ctx  = next_q;
@@ -184,11 +196,14 @@ module hv_sched_arb
   logic                next_lost;
   logic                turn_stall;
 
-  assign find        = pick_from(want_i, scan_ptr_q);
+  // Backlogged contexts that cannot run yet are scanned too, so that they
+  // are credited for the round instead of being passed over.
+  assign find        = pick_from(want_i | backlogged_i, scan_ptr_q);
 
   // The scan waits at the context whose turn it is while that context still
   // has credit. Replenishing it early would clip its credit at the cap.
-  assign turn_stall  = turn_valid_q && (find[CTX_W-1:0] == turn_q) && def_pos[turn_q];
+  assign turn_stall  = turn_valid_q && (find[CTX_W-1:0] == turn_q) && def_pos[turn_q] &&
+                       want_i[turn_q];
   assign scan_weight = (weight_i[scan_ctx_q] == '0) ? 4'd1 : weight_i[scan_ctx_q];
   assign wq_calc     = WQ_W'(scan_weight) * WQ_W'(quantum_i);
   assign scan_upd    = (phase_q == PH_UPD);
@@ -271,7 +286,7 @@ module hv_sched_arb
           phase_q      <= PH_UPD;
         end
         default: begin
-          if (!upd_val[DEF_W-1] && (upd_val != '0)) begin
+          if (!upd_val[DEF_W-1] && (upd_val != '0) && want_i[scan_ctx_q]) begin
             next_q       <= scan_ctx_q;
             next_valid_q <= 1'b1;
           end
@@ -298,6 +313,44 @@ module hv_sched_arb
       if (commit_grant && (pick_kind == PICK_PREEMPT) && credit_ok[pick_ctx]) begin
         lat_used_q[pick_ctx] <= 1'b1;
       end
+    end
+  end
+
+  // ==========================================================================
+  // Credit of contexts passed over
+  // ==========================================================================
+
+  // A context keeps its claim while it is backlogged and has credit. The
+  // claim is taken when the scan credits it while it cannot run, when its
+  // chosen turn is lost, and when its turn moves on with credit left.
+  logic               upd_owed;
+  logic [NUM_CTX-1:0] owed_d;
+
+  assign upd_owed = scan_upd && !upd_val[DEF_W-1] && (upd_val != '0);
+
+  always_comb begin
+    owed_d = owed_q & backlogged_i & def_pos;
+
+    if (scan_upd) begin
+      owed_d[scan_ctx_q] = upd_owed && !want_i[scan_ctx_q];
+    end
+
+    if (next_lost) begin
+      owed_d[next_q] = def_pos[next_q];
+    end
+
+    if (commit_turn && turn_valid_q && (turn_q != pick_ctx) && def_pos[turn_q]) begin
+      owed_d[turn_q] = backlogged_i[turn_q];
+    end
+
+    owed_d = owed_d & ~clear_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owed_q <= '0;
+    end else begin
+      owed_q <= owed_d;
     end
   end
 
