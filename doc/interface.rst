@@ -337,11 +337,11 @@ weight * QUANTUM, capped at that amount, and the context keeps the engine
 at switch points while its deficit is positive. Charged cycles are
 subtracted as they are spent. Debt is kept while a context is idle.
 
-A backlogged context that cannot run yet (its previous job record is still
-pending, or it has no free slot) is credited when the pointer reaches it
-all the same. Such a context, and one whose turn ends at a job end with
-credit left, keeps that credit while it stays backlogged. Once it can run
-it takes the engine at the next switch point at which the holder has no
+A backlogged context that cannot run yet, because its previous job record
+is still pending or it has no free slot, is credited when the pointer
+reaches it. It keeps that credit while it stays backlogged, as does a
+context whose turn ends at a job end with credit left. Once it can run it
+takes the engine at the next switch point at which the holder has no
 credit, ahead of the next context of the round.
 
 Switch points are: every row end, every job end, every SWITCH_N
