@@ -79,8 +79,8 @@ MC read traffic, P and B through hv_top  at most 0.60        0.54 to 1.41       
 Setup slack at 333 MHz, slow corner      at least 0          ``hv_picmgr`` -650 ps,           ``make synth``
                                                              ``hv_bsfe`` -95 ps,
                                                              ``hv_regs`` -28 ps
-Fairness 4:2:1:1 through hv_top          within 5 percent    10.5 percent at SWITCH_N 16,     ``perf/fair``,
-                                                             8.0 percent at SWITCH_N 0        ``perf/fair_sw0``
+Fairness 4:2:1:1 through hv_top          within 5 percent    5.5 percent at SWITCH_N 16,      ``perf/fair``,
+                                                             35.0 percent at SWITCH_N 0       ``perf/fair_sw0``
 =======================================  ==================  ===============================  ==========================
 
 On this version ``make perf`` was run for the 16 P, B and intra-feature
@@ -98,17 +98,23 @@ per macroblock and matched on their I pictures only.
 The scheduling runs of ``make perf`` were run again on this version. The
 latency runs met their bound of 83,416 cycles, with 10,873 at SWITCH_N 16
 (``perf/latency``) and 49,712 at SWITCH_N 0 (``perf/latency_sw0``). In
-both fairness runs the two 1920x1080 contexts of weight 4 and 2 stayed
-within 3.6 percent of their shares, and the two 64x64 contexts of weight
-1, whose jobs are 16 macroblocks long, were between 10.5 percent short and
-3.0 percent over. Three of their four figures were short. The suspected
-cause is twofold. A context whose
-previous job still waits for its job record is not a candidate, so the
-round-robin scan passes it without credit, and the credit left at the end
-of a job is lost when the context is next replenished, because the
-deficit is capped at one quantum times its weight. The shares are taken
-at the grant port of ``hv_estage``, because the statistics registers
-count only completed jobs.
+``perf/fair`` the worst share error was 5.5 percent, with ``hd_cabac``
+(weight 2) over its share and ``cavlc_i8x8`` 5.2 percent short. The
+16-macroblock jobs of the 64x64 contexts took 9,451 to 46,224 charged
+cycles in these runs, so their switch interval of one row is 2 to 9
+percent of a share of 125,000 cycles. The same bench over 3 million
+cycles (``+window=3000000``) gave +0.3, +1.1, -1.6 and -1.8 percent for
+the contexts of weight 4, 2, 1 and 1. In ``perf/fair_sw0`` a 1920x1080
+context is switched only at row ends, and a row of ``hd_cavlc_i`` takes
+65,452 cycles on average (``perf/latency_sw0``), about a quarter of the
+share of weight 2. That run gave +35.0 percent for ``hd_cabac``, and over
+3 million cycles +3.0, +1.6, -6.2 and -8.8 percent, so the 64x64 contexts
+still lose share at SWITCH_N 0. The suspected cause is the cap. A 64x64
+context that waits with credit for a free slot or for its job record is
+credited as the scan passes it, but its credit stays at the cap while the
+scan laps the contexts that are in debt after a 1920-wide row. The shares are taken at
+the grant port of ``hv_estage``, because the statistics registers count
+only completed jobs.
 
 The failing paths of ``make synth`` are ``hv_picmgr`` from ``cmd_i`` to
 the list registers of ``u_list`` (-650 ps), ``hv_bsfe`` from the state of
@@ -194,6 +200,11 @@ design, and are not fixed.
   buffer RAM of 4,128 bits is just over the macro threshold.
 - ``hv_picmgr`` inserts only the last 32 non-existing frames of a
   frame_num gap and gives them POC 0.
+- A context passed over with credit takes the engine ahead of the next
+  context of the round each time it becomes runnable. The grant bound of
+  ``hv_sched_arb`` (assertion ``a_grant_bound``) does not count these
+  grants, and a context with very short jobs can take several of them in
+  one round.
 - The interface specification now clears the statistics counters on a
   read, and ``top/stats`` was written for the earlier rule, in which a
   write cleared them. Neither ``hv_regs`` nor the test was checked

@@ -57,6 +57,8 @@ dropped, the context reported
 Drain of a halting context with reads and writes in flight         mem/drain
 Reset in mid-traffic, a request in the first cycle after reset     mem/reset
 Fairness of four contexts weighted 4:2:1:1 over 1 million cycles   sched/fairness
+The same with 8-macroblock jobs, each waiting up to 3,000 cycles    sched/fairness_short
+for its job record
 Latency-class start within one row plus 3,000 cycles               sched/latency_bound
 The same with three NAL switch points in front of every first      sched/latency_headers
 macroblock

@@ -73,11 +73,11 @@ The following figures were printed by the named tests and make targets.
 | CABAD bins per cycle, residual-heavy intra (qp0), unit bench | 1.83 | at least 1.5 | `cabad/rate_qp0` |
 | CABAD bins per cycle, ffmpeg intra streams, unit bench | 1.53 to 1.54 | at least 1.5 | `cabad/rate_cabac_i`, `cabad/rate_cabac_i8x8` |
 | CABAD bins per cycle with an element open, qp0 first picture through `hv_top` | 1.86 | at least 1.5 | `make perf` |
-| Fairness, worst share error of 4:2:1:1 over 1 million cycles (E-stage model) | 3.4% | within 5% | `sched/fairness` |
+| Fairness, worst share error of 4:2:1:1 over 1 million cycles (E-stage model) | 0.4% (long jobs), 3.2% (8-macroblock jobs) | within 5% | `sched/fairness`, `sched/fairness_short` |
 | Latency-class start, worst (E-stage model) | 18,403 cycles | one row plus 3,000 (39,000) | `sched/latency_bound` |
 | Latency-class start through `hv_top`, 1920x1080 intra stream preempted | 10,873 cycles (SWITCH_N 16), 49,712 (SWITCH_N 0) | longest row plus 3,000 (83,416) | `perf/latency`, `perf/latency_sw0` |
 | Latency-class start through `hv_top` behind a 4 MB filler NAL | 12,471 cycles | filler switch interval plus 3,000 (15,300) | `top/filler_latency` |
-| Fairness through `hv_top`, worst share error of 4:2:1:1 over 1 million cycles | 10.5% (SWITCH_N 16), 8.0% (SWITCH_N 0) | within 5% | `perf/fair`, `perf/fair_sw0` |
+| Fairness through `hv_top`, worst share error of 4:2:1:1 over 1 million cycles | 5.5% (SWITCH_N 16), 35.0% (SWITCH_N 0) | within 5% | `perf/fair`, `perf/fair_sw0` |
 | Cycles per macroblock through `hv_top`, 16 P, B and intra-feature streams (see below) | 810 (729 to 1,030 per stream) | at most 300 | `perf/*` |
 | Cycles per macroblock through `hv_top`, intra streams, earlier run | 688 | at most 300 | `make perf` |
 | Cycles per macroblock through `hv_top`, streams with B pictures, one context | 818 to 1,115 | at most 300 | `top/b_*` |
