@@ -83,6 +83,7 @@ module hv_estage_spimg
 
   img_state_e              state_q;
   logic [SP_TAG_W-1:0]     tag_q;
+  logic                    resume_open_q;
   logic [CHUNK_W-1:0]      chunk_q;
   logic [CBEAT_W-1:0]      beat_q;
   logic [WORD_IDX_W-1:0]   rd_idx_q;
@@ -174,7 +175,10 @@ module hv_estage_spimg
 
   assign save_done_o        = (state_q == I_DONE) && save_req_i;
   assign restore_done_o     = (state_q == I_DONE) && restore_req_i;
-  assign resume_tag_valid_o = restore_open_i;
+  // The front end can leave its slice on a stop before the syntax decoder is
+  // restored, so the new entry is named from the choice made at the restore
+  // start. Otherwise that decoder keeps the saved tag, which is freed already.
+  assign resume_tag_valid_o = resume_open_q;
   assign resume_tag_o       = tag_q;
 
   // ==========================================================================
@@ -183,18 +187,19 @@ module hv_estage_spimg
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q     <= I_IDLE;
-      tag_q       <= '0;
-      chunk_q     <= '0;
-      beat_q      <= '0;
-      rd_idx_q    <= '0;
-      lane_q      <= '0;
-      pack_q      <= '0;
-      in_flight_q <= '0;
-      load_q      <= '0;
-      wr_lane_q   <= '0;
-      wr_idx_q    <= '0;
-      load_last_q <= 1'b0;
+      state_q       <= I_IDLE;
+      tag_q         <= '0;
+      resume_open_q <= 1'b0;
+      chunk_q       <= '0;
+      beat_q        <= '0;
+      rd_idx_q      <= '0;
+      lane_q        <= '0;
+      pack_q        <= '0;
+      in_flight_q   <= '0;
+      load_q        <= '0;
+      wr_lane_q     <= '0;
+      wr_idx_q      <= '0;
+      load_last_q   <= 1'b0;
     end else begin
       // Reads in flight and packing
       in_flight_q <= in_flight_q + 3'(rd_valid_o && rd_ready_i) - 3'(rdata_valid_i);
@@ -217,7 +222,8 @@ module hv_estage_spimg
             tag_q   <= save_tag_i;
             state_q <= save_open_i ? I_SAVE_REQ : I_DONE;
           end else if (restore_req_i) begin
-            state_q <= restore_open_i ? I_ALLOC : I_DONE;
+            resume_open_q <= restore_open_i;
+            state_q       <= restore_open_i ? I_ALLOC : I_DONE;
           end
         end
 
