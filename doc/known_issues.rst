@@ -119,7 +119,7 @@ Test                                    Reason
                                         Contexts 0 and 16 fail the same way. Both streams pass alone
 ``top/midrow_end``                      Three contexts whose jobs are cut by budgets of 10,000,
                                         11,500 and 13,000 charged cycles, with write responses 400
-                                        cycles late, pass their budget by 562, 432 and 8,784
+                                        cycles late, pass their budget by 11,573, 347 and 7,550
                                         cycles, against the interface's bound of 100. The record of
                                         each job follows all of its frame-store and NV12 writes,
                                         also for the two jobs that end after three macroblocks
