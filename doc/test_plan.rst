@@ -244,7 +244,7 @@ Slot released while a picture waits for it, with a switch at       top/slot_wait
 every macroblock (R2)
 Halt or disable with traffic in flight, then reconfiguration and   top/halt_reenable,
 re-enable at once, the neighbours bit-exact (R4)                   top/disable_reenable
-Disable of a fresh context at 15 points spaced 63 cycles (I       top/drain_sweep_i,
+Disable of a fresh context at 15 points spaced 63 cycles (I        top/drain_sweep_i,
 stream) or 97 cycles (P stream, second picture) after its first R  top/drain_sweep_p
 or D request, with a neighbour bit-exact and a clean decode after
 Jobs cut in mid-row by their budget with write responses delayed   top/midrow_end

@@ -52,25 +52,23 @@ for bit) or against a reference written from the specification.
 `hv_top` bit-exact against ffmpeg's decode in display order, in CAVLC and
 CABAC, with the 8x8 transform, custom scaling lists, QP 0 and 51,
 constrained intra, several slices, I_PCM, a cropped size, QCIF, explicit
-and implicit weights, spatial and temporal direct, a B pyramid (also 1280 pixels wide), long-term
-references, a frame_num gap and vectors far outside the picture, both in
-the tiled frame slots and in the NV12 copies (`top/*` tests). Four
-contexts decode at the same time with a switch at every switch point,
-each bit-exact, also beside a context that decodes a damaged stream (the
-damage seeds that still fail are listed), and
-the DRAM model checks every burst against the windows of the context that
-issued it. The rest of a damaged P or B slice is concealed from its
-RefPicList0[0] as the model conceals it, pixel for pixel, after an
-out-of-range mb_type, coded_block_pattern or mb_qp_delta, an mb_skip_run
-past the picture and a ref_idx beyond the list (`top/conceal_*`). Cut NAL
-units and the concealment of an I slice from the DPB still fail.
+and implicit weights, spatial and temporal direct, a B pyramid (also 1280
+pixels wide), long-term references, a frame_num gap and vectors far
+outside the picture, both in the tiled frame slots and in the NV12 copies
+(`top/*` tests). Four contexts decode at the same time with a switch at
+every switch point, each bit-exact, also beside a context that decodes a
+damaged stream or is halted or disabled at any step of a macroblock and
+enabled again with new windows, and the DRAM model checks every burst
+against the windows of the context that issued it. The rest of a damaged
+slice is concealed as the model conceals it, pixel for pixel, from
+RefPicList0[0] of a P or B slice or from the DPB's most recent reference
+in an I slice, after a cut NAL unit, an out-of-range mb_type,
+coded_block_pattern or mb_qp_delta, an mb_skip_run past the picture and a
+ref_idx beyond the list (`top/conceal_*`). Two contexts with equal slot
+numbers decode B streams side by side with a switch at every switch point
+(`top/mc_pair_b`), while one such pair of QCIF streams still differs.
 Throughput is far from its target, and the failing cases are listed in
 [doc/known_issues.rst](doc/known_issues.rst).
-each bit-exact, also beside a context that decodes a damaged stream or is
-halted or disabled at any step of a macroblock and enabled again with new
-windows, and the DRAM model checks every burst against the windows of the
-context that issued it. Throughput is far from its target, and the failing cases are
-listed in [doc/known_issues.rst](doc/known_issues.rst).
 
 ## Measured results
 
@@ -80,40 +78,31 @@ The following figures were printed by the named tests and make targets.
 |---|---|---|---|
 | Front-end CABAC slice data bits per cycle, random data, memory latency 150 cycles | 31.0 | at least 16 | `bsfe/rate_dense` |
 | The same with emulation-prevention bytes at every beat offset | 26.9 | at least 16 | `bsfe/ep_align_rate` |
+| Front-end CAVLC slice data bits per cycle, random data | 2.67 | at least 16 | `bsfe/rate_dense_cavlc` |
 | CABAD bins per cycle, residual-heavy intra (qp0), unit bench | 1.83 | at least 1.5 | `cabad/rate_qp0` |
 | CABAD bins per cycle, ffmpeg intra streams, unit bench | 1.53 to 1.54 | at least 1.5 | `cabad/rate_cabac_i`, `cabad/rate_cabac_i8x8` |
-| CABAD bins per cycle with an element open, qp0 first picture through `hv_top` | 1.86 | at least 1.5 | `make perf` |
-| Fairness, worst share error of 4:2:1:1 over 1 million cycles (E-stage model) | 0.4% (long jobs), 3.2% (8-macroblock jobs) | within 5% | `sched/fairness`, `sched/fairness_short` |
+| CABAD bins per cycle with an element open, qp0 first picture through `hv_top` | 1.86 | at least 1.5 | `dv/perf/run_perf.py` (qp0) |
+| Fairness, worst share error of 4:2:1:1 over 1 million cycles (E-stage model) | 0.35% | within 5% | `sched/fairness` |
+| Fairness through `hv_top`, worst share error of 4:2:1:1 over 1 million cycles | 5.5% (SWITCH_N 16), 35.0% (SWITCH_N 0), and 1.8% and 8.8% over 3 million cycles | within 5% | `perf/fair`, `perf/fair_sw0` |
 | Latency-class start, worst (E-stage model) | 18,403 cycles | one row plus 3,000 (39,000) | `sched/latency_bound` |
 | Latency-class start through `hv_top`, 1920x1080 intra stream preempted | 10,873 cycles (SWITCH_N 16), 49,712 (SWITCH_N 0) | longest row plus 3,000 (83,416) | `perf/latency`, `perf/latency_sw0` |
 | Latency-class start through `hv_top` behind a 4 MB filler NAL | 12,471 cycles | filler switch interval plus 3,000 (15,300) | `top/filler_latency` |
-| Fairness through `hv_top`, worst share error of 4:2:1:1 over 1 million cycles | 5.5% (SWITCH_N 16), 35.0% (SWITCH_N 0) | within 5% | `perf/fair`, `perf/fair_sw0` |
-| Cycles per macroblock through `hv_top`, 16 P, B and intra-feature streams (see below) | 810 (729 to 1,030 per stream) | at most 300 | `perf/*` |
-| Cycles per macroblock through `hv_top`, intra streams, earlier run | 688 | at most 300 | `make perf` |
-| Cycles per macroblock through `hv_top`, streams with B pictures, one context | 818 to 1,115 | at most 300 | `top/b_*` |
-| Syntax decoder busy cycles per macroblock, E-stage bench, 64x64 intra streams | 262 (CAVLC), 552 (CABAC) | at most 300 for the whole design | `estage/cavlc_i`, `estage/cabac_i` |
+| Cycles per macroblock through `hv_top`, 16 P, B and intra-feature streams | 810 (729 to 1,030 per stream) | at most 300 | `make perf` |
 | E charged cycles per macroblock through `hv_top`, 64x64 streams | 496 to 1,141 | at most 300 | `top/*` (MEASURE ctx) |
+| Syntax decoder busy cycles per macroblock, E-stage bench, 64x64 intra | 262 (CAVLC), 552 (CABAC) | none | `estage/cavlc_i`, `estage/cabac_i` |
 | IQ/IT cycles per macroblock, back to back, every class | 48 | 48 (unit budget) | `iqit/*` |
 | Deblocking cycles per macroblock | 111 to 134 | 96 (unit budget) | `dbf/streams_*` |
-| MC cycles per macroblock in the unit bench | 67 to 329 (drain tests excluded) | 64 for a bi-predicted 16x16 (unit budget) | `mc/*` |
-| MC fill bytes against an uncached fetch of every window, B-pyramid stream | 0.71 | at most 0.60 | `mc/b_pyramid` |
-| MC fill bytes against an uncached fetch, P and B streams through `hv_top` | 0.54 to 1.41 (0.004 with `mv_far_*`) | at most 0.60 | `top/*` (MEASURE mc) |
-| MC cycles per macroblock in the unit bench | 81 to 342 | 64 for a bi-predicted 16x16 (unit budget) | `mc/*` |
-| MC fill bytes against an uncached fetch of every window, B-pyramid stream | 1.03 | at most 0.60 | `mc/b_pyramid` |
-| MC read bytes against an uncached fetch of every partition window, P and B streams through `hv_top` | 0.45 to 1.22 (0.06 with `mv_far_*`) | at most 0.60 | `top/*` (MEASURE mc traffic) |
-| The same on a B pyramid 1280x128 | 1.19 | at most 0.60 | `top/b_pyramid_wide` |
-| MC busy cycles per inter macroblock through `hv_top`, one context | 538 to 554 on P streams, 500 to 875 on B streams (790 on the 1280x128 B pyramid) | none | `top/*` (MEASURE mc traffic) |
-| MC cycles per macroblock in the unit bench | 67 to 337 (drain tests and `mc/busy_serial` excluded) | 64 for a bi-predicted 16x16 (unit budget) | `mc/*` |
-| MC fill bytes against an uncached fetch of every window, B-pyramid stream | 0.65 | at most 0.60 | `mc/b_pyramid` |
-| MC fill bytes against an uncached fetch, P and B streams through `hv_top` | 0.47 to 1.16 (0.004 with `mv_far_*`) | at most 0.60 | `top/*` (MEASURE mc) |
+| MC cycles per macroblock in the unit bench | 67 to 337 (drain and serial tests excluded) | 64 for a bi-predicted 16x16 (unit budget) | `mc/*` |
+| MC busy cycles per inter macroblock through `hv_top` | 504 to 791 | none | `top/*` (MEASURE mc traffic) |
+| MC read bytes against an uncached fetch of every partition window, B pyramid 64x64 through `hv_top` | 0.51 | at most 0.60 | `top/mc_traffic_b_pyramid` |
+| The same, B pyramid 1280x128 | 1.19 | at most 0.60 | `top/b_pyramid_wide` |
+| The same, other P and B streams | 0.27 to 1.14 (0.06 with `mv_far_*`) | at most 0.60 | `top/*` (MEASURE mc traffic) |
+| MC fill bytes against an uncached fetch, B pyramid 64x64, unit bench | 0.65 | at most 0.60 | `mc/b_pyramid` |
 | Read and write bursts per macroblock with the NV12 copy, 64x64 intra | 3.4 to 3.5 read, 17.2 write | at most 48 and 24 | `top/bursts_cavlc_i`, `top/bursts_cabac_i8x8` |
-| Read and write bursts per macroblock with the NV12 copy, `cavlc_p` | 8.2 read, 17.1 write | at most 48 and 24 | `top/bursts_cavlc_p` |
+| Read and write bursts per macroblock with the NV12 copy, `cavlc_p` | 16.8 read, 17.1 write | at most 48 and 24 | `top/bursts_cavlc_p` |
 | Read and write bursts per macroblock with the NV12 copy, `b_pyramid` | 22.2 read, 17.1 write | at most 48 and 24 | `top/bursts_b_pyramid` |
-| Worst setup slack at 333 MHz, ASAP7 slow corner, per unit | `hv_sched` +506 ps, `hv_mem` +469 ps, `hv_mvp` +365 ps, `hv_iqit` +341 ps, `hv_cavlc` +244 ps, `hv_cabad` +109 ps, `hv_regs` -28 ps, `hv_bsfe` -95 ps, `hv_picmgr` -650 ps | at least 0 | `make synth` |
-| Worst setup slack at 333 MHz, ASAP7 slow corner, per unit | `hv_sched` +506 ps, `hv_mem` +469 ps, `hv_mvp` +365 ps, `hv_iqit` +341 ps, `hv_regs` +289 ps, `hv_picmgr` +266 ps, `hv_cavlc` +244 ps, `hv_cabad` +109 ps, `hv_bsfe` +67 ps | at least 0 | `make synth` (`make synth-hv_regs` and the like for the last three) |
-| Cells and area of the same nine units | 858,124 cells, 113,184 um2, with ten 128x64, two 64x64 and 24 32x46 register-file macros | none | `make synth` |
-| Worst setup slack at 333 MHz, ASAP7 slow corner, each unit on its own | `hv_intra` +1,328 ps, `hv_iqit` +979 ps, `hv_sched` +579 ps, `hv_mem` +421 ps, `hv_mbsyn` +359 ps, `hv_cavlc` +244 ps, `hv_mvp` +220 ps, `hv_cabad` +182 ps, `hv_regs` +7 ps, `hv_bsfe` -6 ps, `hv_picmgr` -661 ps | at least 0 | `make synth` |
-| Worst setup slack of the whole design, the same eleven units linked, `hv_mc` and `hv_dbf` not included | -2,116 ps, 34,581 failing endpoints | at least 0 | `make synth` |
+| Worst setup slack at 333 MHz, ASAP7 slow corner, each unit on its own | `hv_intra` +1,328 ps, `hv_iqit` +979 ps, `hv_sched` +579 ps, `hv_mem` +421 ps, `hv_mbsyn` +359 ps, `hv_regs` +289 ps, `hv_picmgr` +266 ps, `hv_cavlc` +244 ps, `hv_mvp` +220 ps, `hv_cabad` +182 ps, `hv_bsfe` +67 ps | at least 0 | `make synth` (`make synth-hv_regs` and the like) |
+| Worst setup slack of the whole design, eleven units linked, `hv_mc` and `hv_dbf` as stubs, before the `hv_picmgr`, `hv_bsfe` and `hv_regs` fixes | -2,116 ps, 34,581 failing endpoints | at least 0 | `make synth` |
 | Cells and area of the whole design without `hv_mc` and `hv_dbf` | 1,281,689 cells, 176,531 um2, with 29 128x64, two 64x64 and 55 32x46 register-file macros | none | `make synth` |
 
 `make perf` decodes every ffmpeg-made stream of `dv/tests/cases`, with the
@@ -122,23 +111,17 @@ per-frame MD5, through `hv_top` with the DRAM model at a mean latency of
 150 cycles and 70 percent ready on every channel, and prints each figure
 with a busy, starved and blocked profile of E, R and D and of each unit
 inside them. On this version it was run for its scheduling runs and for
-the 16 P, B and intra-feature streams, which all decoded bit-exact. Over
-those streams E was busy for 619 cycles of every macroblock, 562 of them in
-`hv_mbsyn`, and D was blocked on its writes for 446. The intra set,
-`qp0`, `hd_cabac` and `uhd_cavlc` were not run again. In CI, `top/cabac_i`
-prints the same stage profile for a short stream. `make synth`
-times each unit on its own, and nine units were run to the end.
-inside them. Its figures above were printed before the multi-context,
-weight, B-slice and picture-manager fixes of this version were merged, so
-its conforming set held only the intra streams, and its fairness run
-stopped. It takes hours and was not run again. On `hd_cavlc_i`, E was busy
-for 683 cycles of every macroblock, all of them in `hv_mbsyn`, and D was
-blocked on its writes for 439. CI runs `perf/cabac_i` instead. The
-synthesis figures were printed by `syn/summary.py` after the unit targets,
-`synth-top` and `sta-top` had been run one at a time, the steps that
-`make synth` runs. Eleven units were synthesized to the end. `hv_dbf` does
-not finish and `hv_mc` did not finish within 1,500 s, so the whole-design
-timing holds port-only stubs for both.
+the 16 P, B and intra-feature streams, which all decoded bit-exact, and
+not for the intra set, `qp0`, `hd_cabac` and `uhd_cavlc`. Over those
+streams E was busy for 619 cycles of every macroblock, 562 of them in
+`hv_mbsyn`, and D was blocked on its writes for 446. In CI, `top/cabac_i`
+prints the same stage profile for a short stream. The synthesis figures
+were printed by `syn/summary.py` after the unit targets, `synth-top` and
+`sta-top` had been run one at a time, the steps that `make synth` runs.
+`hv_dbf` does not finish and `hv_mc` did not finish within 1,500 s, so the
+whole-design timing holds port-only stubs for both. The `hv_picmgr`,
+`hv_bsfe` and `hv_regs` slacks were taken by their unit targets after
+their timing fixes, which the whole-design run predates.
 
 ## Documents
 
@@ -158,7 +141,9 @@ The test command is:
 make lint test elab mutants
 ```
 
-`make lint` runs Verilator -Wall and slang on every build in `rtl/*.f`,
+`make lint` checks the Verible format of every RTL file against
+`rtl/lint/verible.flags` and runs Verilator -Wall and slang on every build
+in `rtl/*.f`,
 `make elab` runs Yosys on each and fails on latches, combinational loops,
 undriven or multiply driven nets, `make test` builds and runs every testbench
 listed in `dv/*/tests.txt` with Verilator, and `make mutants` runs the mutants
@@ -171,8 +156,8 @@ the units as black boxes, and OpenSTA times the linked netlists together at
 333 MHz ([syn/README.md](syn/README.md)). It needs the OpenROAD flow scripts
 in `FLOW_HOME`.
 `make perf`, outside CI, runs the conforming set and the scheduling runs
-through `hv_top`. Verilator 5, slang
-and Yosys with read_slang must be on the path. The test streams in
+through `hv_top`. Verilator 5, slang, Verible and Yosys with read_slang
+must be on the path. The test streams in
 `dv/tests/cases` were made by `dv/gen/make_streams.py` with Debian's ffmpeg,
 which is needed only to make them again. The hostile streams of the top-level
 tests in `dv/tests/cases/top` are written by `dv/gen/make_top_streams.py`
