@@ -13,8 +13,15 @@ export TMPDIR ?= /tmp
 
 all: lint test elab
 
-# Verilator -Wall and slang on every shipped build: the top and each unit
+# Verible format check of the RTL, then Verilator -Wall and slang on
+# every shipped build: the top and each unit
+# The generated tables keep the layout that their generators write.
+RTL_GEN    := rtl/estage/hv_cabad_init_tab.sv rtl/estage/hv_cavlc_tab_pkg.sv \
+              rtl/estage/hv_mvp_recip.sv
+RTL_SRC    := $(filter-out $(RTL_GEN),$(sort $(wildcard rtl/*/*.sv rtl/*/*.svh)))
+
 lint:
+	verible-verilog-format --flagfile=rtl/lint/verible.flags --verify --inplace $(RTL_SRC)
 	@set -e; for u in $(UNITS); do \
 	  echo "lint: verilator $$u"; \
 	  verilator --lint-only -Wall -Irtl/include $(VLT) -f rtl/$$u.f --top-module $$u; \

@@ -12,10 +12,10 @@ module hv_clk_gate (
 `ifdef HV_ASAP7
 
   ICGx1_ASAP7_75t_R u_icg (
-    .CLK  (clk_i),
-    .ENA  (en_i),
-    .SE   (test_en_i),
-    .GCLK (clk_o)
+    .CLK (clk_i),
+    .ENA (en_i),
+    .SE  (test_en_i),
+    .GCLK(clk_o)
   );
 
 `else

@@ -7,38 +7,38 @@
 module hv_coefbuf
   import hv_pkg::*;
 (
-  input  logic                            clk_i,
-  input  logic                            rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   // Write side (E): coefficients of the open slot, then commit
-  output logic                            wr_ready_o,
-  input  logic                            wr_valid_i,
-  input  coef_wr_t                        wr_i,
-  input  logic                            commit_i,
-  input  logic                            discard_i,
+  output logic     wr_ready_o,
+  input  logic     wr_valid_i,
+  input  coef_wr_t wr_i,
+  input  logic     commit_i,
+  input  logic     discard_i,
 
   // Read side (R): eight coefficients of the head slot a cycle
-  output logic                            rd_avail_o,
-  input  logic                            rd_en_i,
-  input  logic [COEF_RD_ADDR_W-1:0]       rd_addr_i,
-  output logic signed [COEF_RD_LANES-1:0][LEVEL_W-1:0] rd_data_o,
-  input  logic                            release_i
+  output logic                                          rd_avail_o,
+  input  logic                                          rd_en_i,
+  input  logic        [COEF_RD_ADDR_W-1:0]              rd_addr_i,
+  output logic signed [ COEF_RD_LANES-1:0][LEVEL_W-1:0] rd_data_o,
+  input  logic                                          release_i
 );
 
-  localparam int unsigned GROUPS  = COEF_PER_MB / COEF_RD_LANES;
-  localparam int unsigned ROWS    = COEF_SLOTS * GROUPS;
-  localparam int unsigned ROW_W   = $clog2(ROWS);
-  localparam int unsigned CNT_W   = $clog2(COEF_SLOTS + 1);
+  localparam int unsigned GROUPS = COEF_PER_MB / COEF_RD_LANES;
+  localparam int unsigned ROWS = COEF_SLOTS * GROUPS;
+  localparam int unsigned ROW_W = $clog2(ROWS);
+  localparam int unsigned CNT_W = $clog2(COEF_SLOTS + 1);
 
-  logic [COEF_SLOT_W-1:0]         wr_slot_q;
-  logic [COEF_SLOT_W-1:0]         rd_slot_q;
-  logic [CNT_W-1:0]               used_q;
-  logic [COEF_SLOTS-1:0][COEF_PER_MB-1:0] written_q;
-  logic [COEF_RD_LANES-1:0]       rd_written_q;
-  logic [COEF_RD_LANES-1:0][LEVEL_W-1:0] ram_rdata;
-  logic [ROW_W-1:0]               wr_row;
-  logic [ROW_W-1:0]               rd_row;
-  logic                           wr_fire;
+  logic [  COEF_SLOT_W-1:0]                  wr_slot_q;
+  logic [  COEF_SLOT_W-1:0]                  rd_slot_q;
+  logic [        CNT_W-1:0]                  used_q;
+  logic [   COEF_SLOTS-1:0][COEF_PER_MB-1:0] written_q;
+  logic [COEF_RD_LANES-1:0]                  rd_written_q;
+  logic [COEF_RD_LANES-1:0][    LEVEL_W-1:0] ram_rdata;
+  logic [        ROW_W-1:0]                  wr_row;
+  logic [        ROW_W-1:0]                  rd_row;
+  logic                                      wr_fire;
 
   // ==========================================================================
   // Slot bookkeeping
@@ -60,7 +60,9 @@ module hv_coefbuf
       if (release_i) begin
         rd_slot_q <= rd_slot_q + 1'b1;
       end
-      case ({commit_i, release_i})
+      case ({
+        commit_i, release_i
+      })
         2'b10:   used_q <= used_q + 1'b1;
         2'b01:   used_q <= used_q - 1'b1;
         default: used_q <= used_q;
@@ -93,17 +95,17 @@ module hv_coefbuf
 
   for (genvar lane = 0; lane < COEF_RD_LANES; lane++) begin : g_lane
     hv_ram_1r1w #(
-      .WIDTH (LEVEL_W),
-      .DEPTH (ROWS)
+      .WIDTH(LEVEL_W),
+      .DEPTH(ROWS)
     ) u_ram (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .we_i    (wr_fire && (wr_i.idx[2:0] == 3'(lane))),
-      .waddr_i (wr_row),
-      .wdata_i (wr_i.level),
-      .re_i    (rd_en_i),
-      .raddr_i (rd_row),
-      .rdata_o (ram_rdata[lane])
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (wr_fire && (wr_i.idx[2:0] == 3'(lane))),
+      .waddr_i(wr_row),
+      .wdata_i(wr_i.level),
+      .re_i   (rd_en_i),
+      .raddr_i(rd_row),
+      .rdata_o(ram_rdata[lane])
     );
   end
 
@@ -111,7 +113,7 @@ module hv_coefbuf
     if (!rst_ni) begin
       rd_written_q <= '0;
     end else if (rd_en_i) begin
-      rd_written_q <= written_q[rd_slot_q][8*rd_addr_i +: COEF_RD_LANES];
+      rd_written_q <= written_q[rd_slot_q][8*rd_addr_i+:COEF_RD_LANES];
     end
   end
 

@@ -5,28 +5,28 @@
 `include "hv_assert.svh"
 
 module hv_fifo #(
-  parameter type         T     = logic [7:0],
-  parameter int unsigned DEPTH = 4,
+  parameter  type         T     = logic                           [7:0],
+  parameter  int unsigned DEPTH = 4,
   localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1,
   localparam int unsigned CNT_W = $clog2(DEPTH + 1)
 ) (
-  input  logic             clk_i,
-  input  logic             rst_ni,
-  input  logic             flush_i,
+  input logic clk_i,
+  input logic rst_ni,
+  input logic flush_i,
 
-  input  logic             in_valid_i,
-  output logic             in_ready_o,
-  input  T                 in_data_i,
+  input  logic in_valid_i,
+  output logic in_ready_o,
+  input  T     in_data_i,
 
-  output logic             out_valid_o,
-  input  logic             out_ready_i,
-  output T                 out_data_o,
+  output logic out_valid_o,
+  input  logic out_ready_i,
+  output T     out_data_o,
 
   output logic [CNT_W-1:0] count_o
 );
 
-  localparam int unsigned WIDTH   = $bits(T);
-  localparam bit          USE_RAM = (WIDTH * DEPTH) > 4096;
+  localparam int unsigned WIDTH = $bits(T);
+  localparam bit USE_RAM = (WIDTH * DEPTH) > 4096;
 
   logic [CNT_W-1:0] count_q;
   logic             push;
@@ -35,8 +35,8 @@ module hv_fifo #(
   assign in_ready_o = (count_q != CNT_W'(DEPTH));
   assign count_o    = count_q;
 
-  assign push = in_valid_i && in_ready_o;
-  assign pop  = out_valid_o && out_ready_i;
+  assign push       = in_valid_i && in_ready_o;
+  assign pop        = out_valid_o && out_ready_i;
 
   function automatic logic [PTR_W-1:0] next_ptr(input logic [PTR_W-1:0] ptr);
     if (ptr == PTR_W'(DEPTH - 1)) begin
@@ -51,7 +51,9 @@ module hv_fifo #(
     end else if (flush_i) begin
       count_q <= '0;
     end else begin
-      case ({push, pop})
+      case ({
+        push, pop
+      })
         2'b10:   count_q <= count_q + 1'b1;
         2'b01:   count_q <= count_q - 1'b1;
         default: count_q <= count_q;
@@ -61,7 +63,7 @@ module hv_fifo #(
 
   if (!USE_RAM) begin : g_flops
 
-    T                 mem_q [DEPTH];
+    T                 mem_q    [DEPTH];
     logic [PTR_W-1:0] wr_ptr_q;
     logic [PTR_W-1:0] rd_ptr_q;
 
@@ -102,11 +104,11 @@ module hv_fifo #(
     logic [PTR_W-1:0] ram_rd_ptr_q;
     logic [CNT_W-1:0] ram_count_q;
     logic             pending_q;
-    T [1:0]           stage_q;
-    logic [1:0]       stage_count_q;
+    T     [      1:0] stage_q;
+    logic [      1:0] stage_count_q;
     logic             stage_wr_q;
     logic             stage_rd_q;
-    logic [2:0]       stage_free;
+    logic [      2:0] stage_free;
     logic             direct;
     logic             ram_write;
     logic             ram_read;
@@ -116,23 +118,23 @@ module hv_fifo #(
     assign out_data_o  = stage_q[stage_rd_q];
 
     // Room in the stage after this cycle, the returning read counted
-    assign stage_free = 3'd2 - 3'(stage_count_q) + 3'(pop) - 3'(pending_q);
-    assign direct     = push && (ram_count_q == '0) && (stage_free != '0);
-    assign ram_write  = push && !direct;
-    assign ram_read   = (ram_count_q != '0) && (stage_free != '0);
+    assign stage_free  = 3'd2 - 3'(stage_count_q) + 3'(pop) - 3'(pending_q);
+    assign direct      = push && (ram_count_q == '0) && (stage_free != '0);
+    assign ram_write   = push && !direct;
+    assign ram_read    = (ram_count_q != '0) && (stage_free != '0);
 
     hv_ram_1r1w #(
-      .WIDTH (WIDTH),
-      .DEPTH (DEPTH)
+      .WIDTH(WIDTH),
+      .DEPTH(DEPTH)
     ) u_ram (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .we_i    (ram_write),
-      .waddr_i (ram_wr_ptr_q),
-      .wdata_i (in_data_i),
-      .re_i    (ram_read),
-      .raddr_i (ram_rd_ptr_q),
-      .rdata_o (ram_rdata)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (ram_write),
+      .waddr_i(ram_wr_ptr_q),
+      .wdata_i(in_data_i),
+      .re_i   (ram_read),
+      .raddr_i(ram_rd_ptr_q),
+      .rdata_o(ram_rdata)
     );
 
     // Pointers and counts
@@ -176,7 +178,7 @@ module hv_fifo #(
         stage_q[stage_wr_q] <= ram_rdata;
       end
       if (direct) begin
-        stage_q[stage_wr_q ^ pending_q] <= in_data_i;
+        stage_q[stage_wr_q^pending_q] <= in_data_i;
       end
     end
 

@@ -5,8 +5,8 @@
 `include "hv_assert.svh"
 
 module hv_ram_1p #(
-  parameter int unsigned WIDTH = 32,
-  parameter int unsigned DEPTH = 256,
+  parameter  int unsigned WIDTH  = 32,
+  parameter  int unsigned DEPTH  = 256,
   localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
   input  logic              clk_i,
@@ -14,8 +14,8 @@ module hv_ram_1p #(
   input  logic              req_i,
   input  logic              we_i,
   input  logic [ADDR_W-1:0] addr_i,
-  input  logic [WIDTH-1:0]  wdata_i,
-  output logic [WIDTH-1:0]  rdata_o
+  input  logic [ WIDTH-1:0] wdata_i,
+  output logic [ WIDTH-1:0] rdata_o
 );
 
   // Arrays over 4,096 bits are built from macros in a technology build
@@ -27,7 +27,7 @@ module hv_ram_1p #(
 
   if (!USE_MACRO) begin : g_flops
 
-    logic [WIDTH-1:0] mem_q [DEPTH];
+    logic [WIDTH-1:0] mem_q   [DEPTH];
     logic [WIDTH-1:0] rdata_q;
 
     always_ff @(posedge clk_i) begin
@@ -49,28 +49,28 @@ module hv_ram_1p #(
     // ========================================================================
 
     // The one-port macros have no write mask, so words are never packed
-    localparam int unsigned LINE_W    = 64;
-    localparam int unsigned ROWS      = 256;
-    localparam int unsigned ROW_W     = 8;
-    localparam int unsigned BANKS     = (DEPTH + ROWS - 1) / ROWS;
-    localparam int unsigned BANK_W    = (BANKS > 1) ? $clog2(BANKS) : 1;
-    localparam int unsigned COLUMNS   = (WIDTH + LINE_W - 1) / LINE_W;
+    localparam int unsigned LINE_W = 64;
+    localparam int unsigned ROWS = 256;
+    localparam int unsigned ROW_W = 8;
+    localparam int unsigned BANKS = (DEPTH + ROWS - 1) / ROWS;
+    localparam int unsigned BANK_W = (BANKS > 1) ? $clog2(BANKS) : 1;
+    localparam int unsigned COLUMNS = (WIDTH + LINE_W - 1) / LINE_W;
     localparam int unsigned LINE_ADDR = ROW_W + BANK_W;
 
-    logic [LINE_ADDR-1:0]      addr_wide;
-    logic [BANK_W-1:0]         bank;
+    logic [     LINE_ADDR-1:0] addr_wide;
+    logic [        BANK_W-1:0] bank;
     logic [COLUMNS*LINE_W-1:0] line_wdata;
     logic [COLUMNS*LINE_W-1:0] line_rdata [BANKS];
     logic [COLUMNS*LINE_W-1:0] bank_rdata;
-    logic [BANK_W-1:0]         rbank_q;
+    logic [        BANK_W-1:0] rbank_q;
     logic                      read_q;
-    logic [WIDTH-1:0]          hold_q;
+    logic [         WIDTH-1:0] hold_q;
 
     assign addr_wide  = LINE_ADDR'(addr_i);
-    assign line_wdata = (COLUMNS*LINE_W)'(wdata_i);
+    assign line_wdata = (COLUMNS * LINE_W)'(wdata_i);
 
     if (BANKS > 1) begin : g_bank_sel
-      assign bank = addr_wide[ROW_W +: BANK_W];
+      assign bank = addr_wide[ROW_W+:BANK_W];
     end else begin : g_bank_one
       assign bank = '0;
     end
@@ -86,12 +86,12 @@ module hv_ram_1p #(
 
       for (genvar c = 0; c < COLUMNS; c++) begin : g_column
         fakeram_256x64 u_macro (
-          .clk     (clk_i),
-          .ce_in   (bank_ce),
-          .we_in   (we_i),
-          .addr_in (addr_wide[ROW_W-1:0]),
-          .wd_in   (line_wdata[c*LINE_W +: LINE_W]),
-          .rd_out  (line_rdata[b][c*LINE_W +: LINE_W])
+          .clk    (clk_i),
+          .ce_in  (bank_ce),
+          .we_in  (we_i),
+          .addr_in(addr_wide[ROW_W-1:0]),
+          .wd_in  (line_wdata[c*LINE_W+:LINE_W]),
+          .rd_out (line_rdata[b][c*LINE_W+:LINE_W])
         );
       end
     end

@@ -5,18 +5,18 @@
 `include "hv_assert.svh"
 
 module hv_ram_1r1w #(
-  parameter int unsigned WIDTH = 32,
-  parameter int unsigned DEPTH = 256,
+  parameter  int unsigned WIDTH  = 32,
+  parameter  int unsigned DEPTH  = 256,
   localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
   input  logic              clk_i,
   input  logic              rst_ni,
   input  logic              we_i,
   input  logic [ADDR_W-1:0] waddr_i,
-  input  logic [WIDTH-1:0]  wdata_i,
+  input  logic [ WIDTH-1:0] wdata_i,
   input  logic              re_i,
   input  logic [ADDR_W-1:0] raddr_i,
-  output logic [WIDTH-1:0]  rdata_o
+  output logic [ WIDTH-1:0] rdata_o
 );
 
   // Arrays over 4,096 bits are built from macros in a technology build
@@ -29,7 +29,7 @@ module hv_ram_1r1w #(
   if (!USE_MACRO) begin : g_flops
 
     // Read and write of one address in one cycle return the old data
-    logic [WIDTH-1:0] mem_q [DEPTH];
+    logic [WIDTH-1:0] mem_q   [DEPTH];
     logic [WIDTH-1:0] rdata_q;
 
     always_ff @(posedge clk_i) begin
@@ -52,36 +52,36 @@ module hv_ram_1r1w #(
     // Shallow wide arrays take the 32x46 register file. Otherwise narrow
     // words are packed several to a 64-bit line under the write mask, and
     // lines are banked 64 or 128 deep.
-    localparam bit          SHALLOW   = (DEPTH <= 32) && (WIDTH > 32);
-    localparam int unsigned LINE_W    = SHALLOW ? 46 : 64;
-    localparam int unsigned PACK_LOG  = (WIDTH > 32) ? 0 : $clog2(64 / WIDTH + 1) - 1;
-    localparam int unsigned PACK      = 1 << PACK_LOG;
-    localparam int unsigned LINES     = (DEPTH + PACK - 1) / PACK;
-    localparam int unsigned ROWS      = SHALLOW ? 32 : ((LINES <= 64) ? 64 : 128);
-    localparam int unsigned ROW_W     = $clog2(ROWS);
-    localparam int unsigned BANKS     = (LINES + ROWS - 1) / ROWS;
-    localparam int unsigned BANK_W    = (BANKS > 1) ? $clog2(BANKS) : 1;
-    localparam int unsigned COLUMNS   = (WIDTH * PACK + LINE_W - 1) / LINE_W;
-    localparam int unsigned SLOT_W    = (PACK > 1) ? PACK_LOG : 1;
+    localparam bit SHALLOW = (DEPTH <= 32) && (WIDTH > 32);
+    localparam int unsigned LINE_W = SHALLOW ? 46 : 64;
+    localparam int unsigned PACK_LOG = (WIDTH > 32) ? 0 : $clog2(64 / WIDTH + 1) - 1;
+    localparam int unsigned PACK = 1 << PACK_LOG;
+    localparam int unsigned LINES = (DEPTH + PACK - 1) / PACK;
+    localparam int unsigned ROWS = SHALLOW ? 32 : ((LINES <= 64) ? 64 : 128);
+    localparam int unsigned ROW_W = $clog2(ROWS);
+    localparam int unsigned BANKS = (LINES + ROWS - 1) / ROWS;
+    localparam int unsigned BANK_W = (BANKS > 1) ? $clog2(BANKS) : 1;
+    localparam int unsigned COLUMNS = (WIDTH * PACK + LINE_W - 1) / LINE_W;
+    localparam int unsigned SLOT_W = (PACK > 1) ? PACK_LOG : 1;
     localparam int unsigned LINE_ADDR = ROW_W + BANK_W + PACK_LOG + 1;
 
-    logic [LINE_ADDR-1:0]          waddr_wide;
-    logic [LINE_ADDR-1:0]          raddr_wide;
-    logic [ROW_W-1:0]              wrow;
-    logic [ROW_W-1:0]              rrow;
-    logic [BANK_W-1:0]             wbank;
-    logic [BANK_W-1:0]             rbank;
-    logic [SLOT_W-1:0]             wslot;
-    logic [SLOT_W-1:0]             rslot;
-    logic [COLUMNS*LINE_W-1:0]     line_wdata;
-    logic [COLUMNS*LINE_W-1:0]     line_wmask;
-    logic [COLUMNS*LINE_W-1:0]     line_rdata [BANKS];
-    logic [COLUMNS*LINE_W-1:0]     bank_rdata;
-    logic [BANK_W-1:0]             rbank_q;
-    logic [SLOT_W-1:0]             rslot_q;
-    logic                          read_q;
-    logic [WIDTH-1:0]              hold_q;
-    logic [WIDTH-1:0]              word_rdata;
+    logic [     LINE_ADDR-1:0] waddr_wide;
+    logic [     LINE_ADDR-1:0] raddr_wide;
+    logic [         ROW_W-1:0] wrow;
+    logic [         ROW_W-1:0] rrow;
+    logic [        BANK_W-1:0] wbank;
+    logic [        BANK_W-1:0] rbank;
+    logic [        SLOT_W-1:0] wslot;
+    logic [        SLOT_W-1:0] rslot;
+    logic [COLUMNS*LINE_W-1:0] line_wdata;
+    logic [COLUMNS*LINE_W-1:0] line_wmask;
+    logic [COLUMNS*LINE_W-1:0] line_rdata [BANKS];
+    logic [COLUMNS*LINE_W-1:0] bank_rdata;
+    logic [        BANK_W-1:0] rbank_q;
+    logic [        SLOT_W-1:0] rslot_q;
+    logic                      read_q;
+    logic [         WIDTH-1:0] hold_q;
+    logic [         WIDTH-1:0] word_rdata;
 
     // ========================================================================
     // Address split
@@ -89,12 +89,12 @@ module hv_ram_1r1w #(
 
     assign waddr_wide = LINE_ADDR'(waddr_i);
     assign raddr_wide = LINE_ADDR'(raddr_i);
-    assign wrow       = waddr_wide[PACK_LOG +: ROW_W];
-    assign rrow       = raddr_wide[PACK_LOG +: ROW_W];
+    assign wrow       = waddr_wide[PACK_LOG+:ROW_W];
+    assign rrow       = raddr_wide[PACK_LOG+:ROW_W];
 
     if (BANKS > 1) begin : g_bank_sel
-      assign wbank = waddr_wide[PACK_LOG + ROW_W +: BANK_W];
-      assign rbank = raddr_wide[PACK_LOG + ROW_W +: BANK_W];
+      assign wbank = waddr_wide[PACK_LOG+ROW_W+:BANK_W];
+      assign rbank = raddr_wide[PACK_LOG+ROW_W+:BANK_W];
     end else begin : g_bank_one
       assign wbank = '0;
       assign rbank = '0;
@@ -116,9 +116,9 @@ module hv_ram_1r1w #(
       line_wdata = '0;
       line_wmask = '0;
       for (int s = 0; s < PACK; s++) begin
-        line_wdata[s*WIDTH +: WIDTH] = wdata_i;
+        line_wdata[s*WIDTH+:WIDTH] = wdata_i;
         if (SLOT_W'(s) == wslot) begin
-          line_wmask[s*WIDTH +: WIDTH] = '1;
+          line_wmask[s*WIDTH+:WIDTH] = '1;
         end
       end
     end
@@ -137,39 +137,39 @@ module hv_ram_1r1w #(
       for (genvar c = 0; c < COLUMNS; c++) begin : g_column
         if (SHALLOW) begin : g_rf32
           fakeregfile_32x46 u_macro (
-            .rclk      (clk_i),
-            .wclk      (clk_i),
-            .ren_in    (bank_re),
-            .raddr_in  (rrow),
-            .rdata_out (line_rdata[b][c*LINE_W +: LINE_W]),
-            .wen_in    (bank_we),
-            .waddr_in  (wrow),
-            .wdata_in  (line_wdata[c*LINE_W +: LINE_W]),
-            .wmask_in  (line_wmask[c*LINE_W +: LINE_W])
+            .rclk     (clk_i),
+            .wclk     (clk_i),
+            .ren_in   (bank_re),
+            .raddr_in (rrow),
+            .rdata_out(line_rdata[b][c*LINE_W+:LINE_W]),
+            .wen_in   (bank_we),
+            .waddr_in (wrow),
+            .wdata_in (line_wdata[c*LINE_W+:LINE_W]),
+            .wmask_in (line_wmask[c*LINE_W+:LINE_W])
           );
         end else if (ROWS == 64) begin : g_rf64
           fakeregfile_64x64 u_macro (
-            .rclk      (clk_i),
-            .wclk      (clk_i),
-            .ren_in    (bank_re),
-            .raddr_in  (rrow),
-            .rdata_out (line_rdata[b][c*LINE_W +: LINE_W]),
-            .wen_in    (bank_we),
-            .waddr_in  (wrow),
-            .wdata_in  (line_wdata[c*LINE_W +: LINE_W]),
-            .wmask_in  (line_wmask[c*LINE_W +: LINE_W])
+            .rclk     (clk_i),
+            .wclk     (clk_i),
+            .ren_in   (bank_re),
+            .raddr_in (rrow),
+            .rdata_out(line_rdata[b][c*LINE_W+:LINE_W]),
+            .wen_in   (bank_we),
+            .waddr_in (wrow),
+            .wdata_in (line_wdata[c*LINE_W+:LINE_W]),
+            .wmask_in (line_wmask[c*LINE_W+:LINE_W])
           );
         end else begin : g_rf128
           fakeregfile_128x64 u_macro (
-            .rclk      (clk_i),
-            .wclk      (clk_i),
-            .ren_in    (bank_re),
-            .raddr_in  (rrow),
-            .rdata_out (line_rdata[b][c*LINE_W +: LINE_W]),
-            .wen_in    (bank_we),
-            .waddr_in  (wrow),
-            .wdata_in  (line_wdata[c*LINE_W +: LINE_W]),
-            .wmask_in  (line_wmask[c*LINE_W +: LINE_W])
+            .rclk     (clk_i),
+            .wclk     (clk_i),
+            .ren_in   (bank_re),
+            .raddr_in (rrow),
+            .rdata_out(line_rdata[b][c*LINE_W+:LINE_W]),
+            .wen_in   (bank_we),
+            .waddr_in (wrow),
+            .wdata_in (line_wdata[c*LINE_W+:LINE_W]),
+            .wmask_in (line_wmask[c*LINE_W+:LINE_W])
           );
         end
       end
@@ -196,7 +196,7 @@ module hv_ram_1r1w #(
     end
 
     assign bank_rdata = line_rdata[rbank_q];
-    assign word_rdata = bank_rdata[rslot_q*WIDTH +: WIDTH];
+    assign word_rdata = bank_rdata[rslot_q*WIDTH+:WIDTH];
 
     always_ff @(posedge clk_i) begin
       if (read_q) begin

@@ -5,27 +5,27 @@
 `include "hv_assert.svh"
 
 module hv_rr_arb #(
-  parameter int unsigned N = 4,
+  parameter  int unsigned N     = 4,
   localparam int unsigned IDX_W = (N > 1) ? $clog2(N) : 1
 ) (
   input  logic             clk_i,
   input  logic             rst_ni,
-  input  logic [N-1:0]     req_i,
+  input  logic [    N-1:0] req_i,
   input  logic             advance_i,
-  output logic [N-1:0]     gnt_o,
+  output logic [    N-1:0] gnt_o,
   output logic [IDX_W-1:0] gnt_idx_o,
   output logic             gnt_valid_o
 );
 
-  logic [N-1:0]   mask_q;
-  logic [N-1:0]   masked;
-  logic [N-1:0]   pick;
+  logic [N-1:0] mask_q;
+  logic [N-1:0] masked;
+  logic [N-1:0] pick;
 
   // Requests above the last winner first, then the rest
   assign masked = req_i & mask_q;
 
   always_comb begin
-    pick    = '0;
+    pick = '0;
     if (masked != '0) begin
       pick = masked & (~masked + 1'b1);
     end else begin

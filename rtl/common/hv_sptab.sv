@@ -7,46 +7,46 @@
 module hv_sptab
   import hv_pkg::*;
 #(
-  parameter int unsigned NUM_RD = 4,
+  parameter int unsigned NUM_RD   = 4,
   parameter int unsigned NUM_FREE = 2
 ) (
-  input  logic                       clk_i,
-  input  logic                       rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   // Allocate
-  input  logic                       alloc_req_i,
-  output logic                       alloc_gnt_o,
-  output logic [SP_TAG_W-1:0]        alloc_tag_o,
+  input  logic                alloc_req_i,
+  output logic                alloc_gnt_o,
+  output logic [SP_TAG_W-1:0] alloc_tag_o,
 
   // Free
-  input  logic [NUM_FREE-1:0]        free_valid_i,
-  input  logic [NUM_FREE-1:0][SP_TAG_W-1:0] free_tag_i,
+  input logic [NUM_FREE-1:0]               free_valid_i,
+  input logic [NUM_FREE-1:0][SP_TAG_W-1:0] free_tag_i,
 
   // Write
-  input  logic                       wr_valid_i,
-  input  sp_wr_t                     wr_i,
+  input logic   wr_valid_i,
+  input sp_wr_t wr_i,
 
   // Read ports, data one cycle after the grant
-  input  logic [NUM_RD-1:0]          rd_valid_i,
-  output logic [NUM_RD-1:0]          rd_ready_o,
-  input  sp_rd_t [NUM_RD-1:0]        rd_i,
-  output logic [NUM_RD-1:0]          rdata_valid_o,
-  output logic [31:0]                rdata_o,
+  input  logic   [NUM_RD-1:0] rd_valid_i,
+  output logic   [NUM_RD-1:0] rd_ready_o,
+  input  sp_rd_t [NUM_RD-1:0] rd_i,
+  output logic   [NUM_RD-1:0] rdata_valid_o,
+  output logic   [      31:0] rdata_o,
 
-  output logic [SP_ENTRIES-1:0]      busy_o
+  output logic [SP_ENTRIES-1:0] busy_o
 );
 
   localparam int unsigned RD_IDX_W = (NUM_RD > 1) ? $clog2(NUM_RD) : 1;
 
-  logic [SP_ENTRIES-1:0] busy_q;
-  logic [SP_ENTRIES-1:0] free_pick;
-  logic [SP_ENTRIES-1:0] free_mask;
-  logic [SP_TAG_W-1:0]   free_idx;
-  logic [NUM_RD-1:0]     gnt;
-  logic [RD_IDX_W-1:0]   gnt_idx;
-  logic                  gnt_valid;
-  logic [NUM_RD-1:0]     rdata_valid_q;
-  sp_rd_t                rd_sel;
+  logic   [SP_ENTRIES-1:0] busy_q;
+  logic   [SP_ENTRIES-1:0] free_pick;
+  logic   [SP_ENTRIES-1:0] free_mask;
+  logic   [  SP_TAG_W-1:0] free_idx;
+  logic   [    NUM_RD-1:0] gnt;
+  logic   [  RD_IDX_W-1:0] gnt_idx;
+  logic                    gnt_valid;
+  logic   [    NUM_RD-1:0] rdata_valid_q;
+  sp_rd_t                  rd_sel;
 
   // ==========================================================================
   // Entry allocation
@@ -89,15 +89,15 @@ module hv_sptab
   // ==========================================================================
 
   hv_rr_arb #(
-    .N (NUM_RD)
+    .N(NUM_RD)
   ) u_rd_arb (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .req_i       (rd_valid_i),
-    .advance_i   (1'b1),
-    .gnt_o       (gnt),
-    .gnt_idx_o   (gnt_idx),
-    .gnt_valid_o (gnt_valid)
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .req_i      (rd_valid_i),
+    .advance_i  (1'b1),
+    .gnt_o      (gnt),
+    .gnt_idx_o  (gnt_idx),
+    .gnt_valid_o(gnt_valid)
   );
 
   assign rd_ready_o = gnt;
@@ -105,17 +105,17 @@ module hv_sptab
 
   for (genvar lane = 0; lane < 4; lane++) begin : g_lane
     hv_ram_1r1w #(
-      .WIDTH (8),
-      .DEPTH (SP_ENTRIES * SP_WORDS)
+      .WIDTH(8),
+      .DEPTH(SP_ENTRIES * SP_WORDS)
     ) u_ram (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .we_i    (wr_valid_i && wr_i.be[lane]),
-      .waddr_i ({wr_i.entry, wr_i.word}),
-      .wdata_i (wr_i.data[8*lane +: 8]),
-      .re_i    (gnt_valid),
-      .raddr_i ({rd_sel.entry, rd_sel.word}),
-      .rdata_o (rdata_o[8*lane +: 8])
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (wr_valid_i && wr_i.be[lane]),
+      .waddr_i({wr_i.entry, wr_i.word}),
+      .wdata_i(wr_i.data[8*lane+:8]),
+      .re_i   (gnt_valid),
+      .raddr_i({rd_sel.entry, rd_sel.word}),
+      .rdata_o(rdata_o[8*lane+:8])
     );
   end
 
@@ -136,6 +136,7 @@ module hv_sptab
   for (genvar f = 0; f < NUM_FREE; f++) begin : g_free_chk
     `HV_ASSERT(a_free_busy, !free_valid_i[f] || busy_q[free_tag_i[f]])
   end
-  `HV_ASSERT(a_write_busy, !wr_valid_i || busy_q[wr_i.entry] || (alloc_gnt_o && alloc_tag_o == wr_i.entry))
+  `HV_ASSERT(a_write_busy,
+             !wr_valid_i || busy_q[wr_i.entry] || (alloc_gnt_o && alloc_tag_o == wr_i.entry))
 
 endmodule

@@ -8,199 +8,199 @@ module hv_dbf
   import hv_pkg::*;
   import hv_dbf_pkg::*;
 (
-  input  logic                          clk_i,
-  input  logic                          rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-  input  ctx_cfg_t [NUM_CTX-1:0]        ctx_cfg_i,
-  input  logic [NUM_CTX-1:0]            drain_i,
+  input ctx_cfg_t [NUM_CTX-1:0] ctx_cfg_i,
+  input logic     [NUM_CTX-1:0] drain_i,
 
   // From R
-  input  logic                          hdr_valid_i,
-  output logic                          hdr_ready_o,
-  input  rd_hdr_t                       hdr_i,
-  input  logic                          pix_valid_i,
-  output logic                          pix_ready_o,
-  input  rd_pix_t                       pix_i,
+  input  logic    hdr_valid_i,
+  output logic    hdr_ready_o,
+  input  rd_hdr_t hdr_i,
+  input  logic    pix_valid_i,
+  output logic    pix_ready_o,
+  input  rd_pix_t pix_i,
 
   // Slice parameter table
-  output logic                          sp_rd_valid_o,
-  input  logic                          sp_rd_ready_i,
-  output sp_rd_t                        sp_rd_o,
-  input  logic                          sp_rdata_valid_i,
-  input  logic [31:0]                   sp_rdata_i,
-  output logic                          sp_free_valid_o,
-  output logic [SP_TAG_W-1:0]           sp_free_tag_o,
+  output logic                  sp_rd_valid_o,
+  input  logic                  sp_rd_ready_i,
+  output sp_rd_t                sp_rd_o,
+  input  logic                  sp_rdata_valid_i,
+  input  logic   [        31:0] sp_rdata_i,
+  output logic                  sp_free_valid_o,
+  output logic   [SP_TAG_W-1:0] sp_free_tag_o,
 
   // Memory read client
-  output logic                          dbf_req_valid_o,
-  input  logic                          dbf_req_ready_i,
-  output mem_req_t                      dbf_req_o,
-  input  logic                          dbf_rsp_valid_i,
-  output logic                          dbf_rsp_ready_o,
-  input  mem_rsp_t                      dbf_rsp_i,
+  output logic     dbf_req_valid_o,
+  input  logic     dbf_req_ready_i,
+  output mem_req_t dbf_req_o,
+  input  logic     dbf_rsp_valid_i,
+  output logic     dbf_rsp_ready_o,
+  input  mem_rsp_t dbf_rsp_i,
 
   // Memory write client
-  output logic                          dbf_wreq_valid_o,
-  input  logic                          dbf_wreq_ready_i,
-  output mem_req_t                      dbf_wreq_o,
-  output logic                          dbf_wdat_valid_o,
-  input  logic                          dbf_wdat_ready_i,
-  output mem_wdat_t                     dbf_wdat_o,
-  input  logic                          dbf_wrsp_valid_i,
-  output logic                          dbf_wrsp_ready_o,
-  input  mem_wrsp_t                     dbf_wrsp_i,
+  output logic      dbf_wreq_valid_o,
+  input  logic      dbf_wreq_ready_i,
+  output mem_req_t  dbf_wreq_o,
+  output logic      dbf_wdat_valid_o,
+  input  logic      dbf_wdat_ready_i,
+  output mem_wdat_t dbf_wdat_o,
+  input  logic      dbf_wrsp_valid_i,
+  output logic      dbf_wrsp_ready_o,
+  input  mem_wrsp_t dbf_wrsp_i,
 
-  output logic [NUM_CTX-1:0]            busy_o
+  output logic [NUM_CTX-1:0] busy_o
 );
 
   // ==========================================================================
   // Input queues
   // ==========================================================================
 
-  logic                       hq_valid;
-  logic                       hq_pop;
-  rd_hdr_t                    head;
-  logic                       next_valid;
-  rd_hdr_t                    next_hdr;
-  logic                       pq_valid;
-  logic                       pq_pop;
-  rd_pix_t                    pq_data;
-  logic [NUM_CTX-1:0]         queued;
+  logic                  hq_valid;
+  logic                  hq_pop;
+  rd_hdr_t               head;
+  logic                  next_valid;
+  rd_hdr_t               next_hdr;
+  logic                  pq_valid;
+  logic                  pq_pop;
+  rd_pix_t               pq_data;
+  logic    [NUM_CTX-1:0] queued;
 
   hv_dbf_inq u_inq (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .hdr_valid_i  (hdr_valid_i),
-    .hdr_ready_o  (hdr_ready_o),
-    .hdr_i        (hdr_i),
-    .pix_valid_i  (pix_valid_i),
-    .pix_ready_o  (pix_ready_o),
-    .pix_i        (pix_i),
-    .hq_pop_i     (hq_pop),
-    .hq_valid_o   (hq_valid),
-    .head_o       (head),
-    .next_valid_o (next_valid),
-    .next_hdr_o   (next_hdr),
-    .pq_pop_i     (pq_pop),
-    .pq_valid_o   (pq_valid),
-    .pq_data_o    (pq_data),
-    .queued_o     (queued)
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .hdr_valid_i (hdr_valid_i),
+    .hdr_ready_o (hdr_ready_o),
+    .hdr_i       (hdr_i),
+    .pix_valid_i (pix_valid_i),
+    .pix_ready_o (pix_ready_o),
+    .pix_i       (pix_i),
+    .hq_pop_i    (hq_pop),
+    .hq_valid_o  (hq_valid),
+    .head_o      (head),
+    .next_valid_o(next_valid),
+    .next_hdr_o  (next_hdr),
+    .pq_pop_i    (pq_pop),
+    .pq_valid_o  (pq_valid),
+    .pq_data_o   (pq_data),
+    .queued_o    (queued)
   );
 
   // ==========================================================================
   // Above-row prefetch for the next record
   // ==========================================================================
 
-  logic                       pf_req;
-  logic                       pf_inflight;
-  logic                       pf_match;
-  logic [CTX_W-1:0]           pf_ctx;
-  logic [MBX_W-1:0]           pf_x;
-  logic [7:0][127:0]          pf_buf;
-  logic [NUM_CTX-1:0]         pf_busy;
-  logic                       ahead_hit;
-  logic                       main_reading;
+  logic                                       pf_req;
+  logic                                       pf_inflight;
+  logic                                       pf_match;
+  logic       [     CTX_W-1:0]                pf_ctx;
+  logic       [     MBX_W-1:0]                pf_x;
+  logic       [           7:0][   127:0]      pf_buf;
+  logic       [   NUM_CTX-1:0]                pf_busy;
+  logic                                       ahead_hit;
+  logic                                       main_reading;
 
   // ==========================================================================
   // State
   // ==========================================================================
 
-  dbf_state_e                 state;
-  logic [4:0]                 beat;
-  logic [2:0]                 geo_word;
-  nv12_cfg_t                  nv_cfg;
-  logic                       nv_late;
-  logic                       nv_full;
-  logic [MBX_W-1:0]           nv_x;
-  logic [MBY_W-1:0]           nv_y;
-  logic                       nv_cap_start;
-  logic                       nv_emit_start;
-  logic                       nv_emit_late;
-  logic                       nv_idle;
-  logic                       nv_conflict;
-  logic                       nv_early_due;
-  logic                       nv_late_due;
-  logic                       nv_early_open;
-  logic                       nv_late_open;
-  logic                       nv_drop;
-  logic [5:0]                 nv_line_sel;
-  logic [127:0]               nv_line_data;
-  logic                       nv_wreq_valid;
-  mem_req_t                   nv_wreq;
-  logic                       nv_wdat_valid;
-  mem_wdat_t                  nv_wdat;
-  logic                       wb_wreq_valid;
-  mem_req_t                   wb_wreq;
-  logic                       wb_wdat_valid;
-  mem_wdat_t                  wb_wdat;
-  dbf_geo_t                   geo;
-  logic                       geo_valid;
-  logic [SP_TAG_W-1:0]        geo_tag;
-  logic [CTX_W-1:0]           geo_ctx;
+  dbf_state_e                                 state;
+  logic       [           4:0]                beat;
+  logic       [           2:0]                geo_word;
+  nv12_cfg_t                                  nv_cfg;
+  logic                                       nv_late;
+  logic                                       nv_full;
+  logic       [     MBX_W-1:0]                nv_x;
+  logic       [     MBY_W-1:0]                nv_y;
+  logic                                       nv_cap_start;
+  logic                                       nv_emit_start;
+  logic                                       nv_emit_late;
+  logic                                       nv_idle;
+  logic                                       nv_conflict;
+  logic                                       nv_early_due;
+  logic                                       nv_late_due;
+  logic                                       nv_early_open;
+  logic                                       nv_late_open;
+  logic                                       nv_drop;
+  logic       [           5:0]                nv_line_sel;
+  logic       [         127:0]                nv_line_data;
+  logic                                       nv_wreq_valid;
+  mem_req_t                                   nv_wreq;
+  logic                                       nv_wdat_valid;
+  mem_wdat_t                                  nv_wdat;
+  logic                                       wb_wreq_valid;
+  mem_req_t                                   wb_wreq;
+  logic                                       wb_wdat_valid;
+  mem_wdat_t                                  wb_wdat;
+  dbf_geo_t                                   geo;
+  logic                                       geo_valid;
+  logic       [  SP_TAG_W-1:0]                geo_tag;
+  logic       [     CTX_W-1:0]                geo_ctx;
 
   // Held left macroblock and the macroblock above
-  dbf_held_t                  held;
-  logic [2:0][QP_W-1:0]       above_qp;
-  logic                       dispatch;
+  dbf_held_t                                  held;
+  logic       [           2:0][QP_W-1:0]      above_qp;
+  logic                                       dispatch;
 
   // Filter
-  logic                       filter_start;
-  logic                       filter_done;
-  logic                       b_valid;
-  dbf_step_t                  b_step;
-  logic [3:0][2:0][7:0]       b_p;
-  logic [3:0][2:0][7:0]       b_q;
+  logic                                       filter_start;
+  logic                                       filter_done;
+  logic                                       b_valid;
+  dbf_step_t                                  b_step;
+  logic       [           3:0][     2:0][7:0] b_p;
+  logic       [           3:0][     2:0][7:0] b_q;
 
   // Writer
-  logic                       wb_start;
-  wb_mode_e                   wb_mode;
-  logic [CTX_W-1:0]           wb_ctx;
-  dbf_geo_t                   wb_geo;
-  logic [MBX_W-1:0]           wb_x;
-  logic [MBY_W-1:0]           wb_y;
-  logic [127:0]               wb_meta;
-  logic                       wb_idle;
-  wb_kind_e                   wb_kind;
-  logic [4:0]                 wb_beat;
-  logic [127:0]               wb_data;
-  logic                       above_hit;
-  logic [NUM_CTX-1:0]         wr_busy;
-  logic                       bg_mode;
-  logic                       bg_launch;
-  logic                       bg_busy;
-  logic [CTX_W-1:0]           bg_busy_ctx;
-  logic                       bg_start;
-  wb_mode_e                   bg_wb_mode;
-  logic [CTX_W-1:0]           bg_wb_ctx;
-  dbf_geo_t                   bg_wb_geo;
-  logic [MBX_W-1:0]           bg_wb_x;
-  logic [MBY_W-1:0]           bg_wb_y;
-  logic [127:0]               bg_wb_meta;
-  logic                       bg_parked;
-  logic                       bg_query_hit;
-  logic                       bg_ahead_hit;
-  logic                       above_busy;
-  logic                       ahead_busy;
-  logic                       wb_start_main;
-  logic                       bg_mode_left;
-  logic [NUM_CTX-1:0]         save_pend;
+  logic                                       wb_start;
+  wb_mode_e                                   wb_mode;
+  logic       [     CTX_W-1:0]                wb_ctx;
+  dbf_geo_t                                   wb_geo;
+  logic       [     MBX_W-1:0]                wb_x;
+  logic       [     MBY_W-1:0]                wb_y;
+  logic       [         127:0]                wb_meta;
+  logic                                       wb_idle;
+  wb_kind_e                                   wb_kind;
+  logic       [           4:0]                wb_beat;
+  logic       [         127:0]                wb_data;
+  logic                                       above_hit;
+  logic       [   NUM_CTX-1:0]                wr_busy;
+  logic                                       bg_mode;
+  logic                                       bg_launch;
+  logic                                       bg_busy;
+  logic       [     CTX_W-1:0]                bg_busy_ctx;
+  logic                                       bg_start;
+  wb_mode_e                                   bg_wb_mode;
+  logic       [     CTX_W-1:0]                bg_wb_ctx;
+  dbf_geo_t                                   bg_wb_geo;
+  logic       [     MBX_W-1:0]                bg_wb_x;
+  logic       [     MBY_W-1:0]                bg_wb_y;
+  logic       [         127:0]                bg_wb_meta;
+  logic                                       bg_parked;
+  logic                                       bg_query_hit;
+  logic                                       bg_ahead_hit;
+  logic                                       above_busy;
+  logic                                       ahead_busy;
+  logic                                       wb_start_main;
+  logic                                       bg_mode_left;
+  logic       [   NUM_CTX-1:0]                save_pend;
 
   // Store access
-  logic                       load_valid;
-  load_sel_e                  load_sel;
-  logic                       shift;
-  dbf_step_t                  issue_step;
-  logic [3:0][3:0][7:0]       rd_p;
-  logic [3:0][3:0][7:0]       rd_q;
+  logic                                       load_valid;
+  load_sel_e                                  load_sel;
+  logic                                       shift;
+  dbf_step_t                                  issue_step;
+  logic       [           3:0][     3:0][7:0] rd_p;
+  logic       [           3:0][     3:0][7:0] rd_q;
 
   // Head fields
-  logic [CTX_W-1:0]           ctx;
-  logic [MBX_W-1:0]           mb_x;
-  logic [MBY_W-1:0]           mb_y;
-  logic                       draining;
-  logic                       left_is_pending;
-  logic                       last_col;
-  logic [AXI_ADDR_W-1:0]      work_base;
+  logic       [     CTX_W-1:0]                ctx;
+  logic       [     MBX_W-1:0]                mb_x;
+  logic       [     MBY_W-1:0]                mb_y;
+  logic                                       draining;
+  logic                                       left_is_pending;
+  logic                                       last_col;
+  logic       [AXI_ADDR_W-1:0]                work_base;
 
   assign ctx       = head.hdr.ctx;
   assign mb_x      = head.hdr.mb_x;
@@ -221,23 +221,23 @@ module hv_dbf
   assign filter_start = (state == ST_FILTER_PREP);
 
   hv_dbf_filter u_filter (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .start_i    (filter_start),
-    .run_i      (state == ST_FILTER),
-    .head_i     (head),
-    .left_ok_i  (left_ok),
-    .top_ok_i   (top_ok),
-    .left_qp_i  ({held.qp_cr, held.qp_cb, held.qp_y}),
-    .above_qp_i (above_qp),
-    .done_o     (filter_done),
-    .rd_step_o  (issue_step),
-    .rd_p_i     (rd_p),
-    .rd_q_i     (rd_q),
-    .wr_valid_o (b_valid),
-    .wr_step_o  (b_step),
-    .wr_p_o     (b_p),
-    .wr_q_o     (b_q)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .start_i   (filter_start),
+    .run_i     (state == ST_FILTER),
+    .head_i    (head),
+    .left_ok_i (left_ok),
+    .top_ok_i  (top_ok),
+    .left_qp_i ({held.qp_cr, held.qp_cb, held.qp_y}),
+    .above_qp_i(above_qp),
+    .done_o    (filter_done),
+    .rd_step_o (issue_step),
+    .rd_p_i    (rd_p),
+    .rd_q_i    (rd_q),
+    .wr_valid_o(b_valid),
+    .wr_step_o (b_step),
+    .wr_p_o    (b_p),
+    .wr_q_o    (b_q)
   );
 
   logic unused_fields;
@@ -248,93 +248,93 @@ module hv_dbf
   // ==========================================================================
 
   hv_dbf_store u_store (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .load_valid_i (load_valid),
-    .load_sel_i   (load_sel),
-    .load_beat_i  (beat),
-    .load_data_i  ((state == ST_LOAD) ? pq_data.data : dbf_rsp_i.data),
-    .above_all_i  (state == ST_ABOVE_COPY),
-    .above_buf_i  (pf_buf),
-    .shift_i      (shift),
-    .park_i       (bg_launch),
-    .wb_parked_i  (bg_parked),
-    .rd_step_i    (issue_step),
-    .rd_p_o       (rd_p),
-    .rd_q_o       (rd_q),
-    .wr_valid_i   (b_valid),
-    .wr_step_i    (b_step),
-    .wr_p_i       (b_p),
-    .wr_q_i       (b_q),
-    .wb_kind_i    (wb_kind),
-    .wb_beat_i    (wb_beat),
-    .wb_data_o    (wb_data),
-    .line_sel_i   (nv_line_sel),
-    .line_data_o  (nv_line_data)
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .load_valid_i(load_valid),
+    .load_sel_i  (load_sel),
+    .load_beat_i (beat),
+    .load_data_i ((state == ST_LOAD) ? pq_data.data : dbf_rsp_i.data),
+    .above_all_i (state == ST_ABOVE_COPY),
+    .above_buf_i (pf_buf),
+    .shift_i     (shift),
+    .park_i      (bg_launch),
+    .wb_parked_i (bg_parked),
+    .rd_step_i   (issue_step),
+    .rd_p_o      (rd_p),
+    .rd_q_o      (rd_q),
+    .wr_valid_i  (b_valid),
+    .wr_step_i   (b_step),
+    .wr_p_i      (b_p),
+    .wr_q_i      (b_q),
+    .wb_kind_i   (wb_kind),
+    .wb_beat_i   (wb_beat),
+    .wb_data_o   (wb_data),
+    .line_sel_i  (nv_line_sel),
+    .line_data_o (nv_line_data)
   );
 
   hv_dbf_wb u_wb (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .start_i      (wb_start),
-    .mode_i       (wb_mode),
-    .ctx_i        (wb_ctx),
-    .geo_i        (wb_geo),
-    .mb_x_i       (wb_x),
-    .mb_y_i       (wb_y),
-    .work_base_i  ({ctx_cfg_i[wb_ctx].win[WIN_WORK].base, 12'd0}),
-    .meta_i       (wb_meta),
-    .idle_o       (wb_idle),
-    .wb_kind_o    (wb_kind),
-    .wb_beat_o    (wb_beat),
-    .wb_data_i    (wb_data),
-    .wreq_valid_o (wb_wreq_valid),
-    .wreq_ready_i (dbf_wreq_ready_i),
-    .wreq_o       (wb_wreq),
-    .wdat_valid_o (wb_wdat_valid),
-    .wdat_ready_i (dbf_wdat_ready_i),
-    .wdat_o       (wb_wdat),
-    .wrsp_valid_i (dbf_wrsp_valid_i),
-    .wrsp_ready_o (dbf_wrsp_ready_o),
-    .wrsp_i       (dbf_wrsp_i),
-    .ext_fire_i   (nv_wreq_valid && dbf_wreq_ready_i),
-    .ext_ctx_i    (nv_cfg.ctx),
-    .query_ctx_i  (ctx),
-    .query_col_i  (mb_x),
-    .query_hit_o  (above_hit),
-    .ahead_ctx_i  (next_hdr.hdr.ctx),
-    .ahead_col_i  (next_hdr.hdr.mb_x),
-    .ahead_hit_o  (ahead_hit),
-    .wr_busy_o    (wr_busy),
-    .save_pend_o  (save_pend)
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .start_i     (wb_start),
+    .mode_i      (wb_mode),
+    .ctx_i       (wb_ctx),
+    .geo_i       (wb_geo),
+    .mb_x_i      (wb_x),
+    .mb_y_i      (wb_y),
+    .work_base_i ({ctx_cfg_i[wb_ctx].win[WIN_WORK].base, 12'd0}),
+    .meta_i      (wb_meta),
+    .idle_o      (wb_idle),
+    .wb_kind_o   (wb_kind),
+    .wb_beat_o   (wb_beat),
+    .wb_data_i   (wb_data),
+    .wreq_valid_o(wb_wreq_valid),
+    .wreq_ready_i(dbf_wreq_ready_i),
+    .wreq_o      (wb_wreq),
+    .wdat_valid_o(wb_wdat_valid),
+    .wdat_ready_i(dbf_wdat_ready_i),
+    .wdat_o      (wb_wdat),
+    .wrsp_valid_i(dbf_wrsp_valid_i),
+    .wrsp_ready_o(dbf_wrsp_ready_o),
+    .wrsp_i      (dbf_wrsp_i),
+    .ext_fire_i  (nv_wreq_valid && dbf_wreq_ready_i),
+    .ext_ctx_i   (nv_cfg.ctx),
+    .query_ctx_i (ctx),
+    .query_col_i (mb_x),
+    .query_hit_o (above_hit),
+    .ahead_ctx_i (next_hdr.hdr.ctx),
+    .ahead_col_i (next_hdr.hdr.mb_x),
+    .ahead_hit_o (ahead_hit),
+    .wr_busy_o   (wr_busy),
+    .save_pend_o (save_pend)
   );
 
   hv_dbf_nv12 u_nv12 (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
-    .cfg_i          (nv_cfg),
-    .cap_start_i    (nv_cap_start),
-    .cap_late_i     (nv_late),
-    .cap_full_i     (nv_full),
-    .cap_x_i        (nv_x),
-    .cap_y_i        (nv_y),
-    .line_sel_o     (nv_line_sel),
-    .line_data_i    (nv_line_data),
-    .cap_conflict_o (nv_conflict),
-    .drop_i         (nv_drop),
-    .emit_start_i   (nv_emit_start),
-    .emit_late_i    (nv_emit_late),
-    .idle_o         (nv_idle),
-    .early_due_o    (nv_early_due),
-    .late_due_o     (nv_late_due),
-    .early_open_o   (nv_early_open),
-    .late_open_o    (nv_late_open),
-    .wreq_valid_o   (nv_wreq_valid),
-    .wreq_ready_i   (dbf_wreq_ready_i),
-    .wreq_o         (nv_wreq),
-    .wdat_valid_o   (nv_wdat_valid),
-    .wdat_ready_i   (dbf_wdat_ready_i),
-    .wdat_o         (nv_wdat)
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .cfg_i         (nv_cfg),
+    .cap_start_i   (nv_cap_start),
+    .cap_late_i    (nv_late),
+    .cap_full_i    (nv_full),
+    .cap_x_i       (nv_x),
+    .cap_y_i       (nv_y),
+    .line_sel_o    (nv_line_sel),
+    .line_data_i   (nv_line_data),
+    .cap_conflict_o(nv_conflict),
+    .drop_i        (nv_drop),
+    .emit_start_i  (nv_emit_start),
+    .emit_late_i   (nv_emit_late),
+    .idle_o        (nv_idle),
+    .early_due_o   (nv_early_due),
+    .late_due_o    (nv_late_due),
+    .early_open_o  (nv_early_open),
+    .late_open_o   (nv_late_open),
+    .wreq_valid_o  (nv_wreq_valid),
+    .wreq_ready_i  (dbf_wreq_ready_i),
+    .wreq_o        (nv_wreq),
+    .wdat_valid_o  (nv_wdat_valid),
+    .wdat_ready_i  (dbf_wdat_ready_i),
+    .wdat_o        (nv_wdat)
   );
 
   // The tile writer and the NV12 copy never run at the same time
@@ -372,23 +372,23 @@ module hv_dbf
   // Writer commands: the pending macroblock, or the late lines above. The
   // background write-out of a parked macroblock goes first.
   always_comb begin
-    wb_start_main = 1'b0;
-    wb_mode  = WM_FLUSH_EARLY;
-    wb_ctx   = held.ctx;
-    wb_geo   = held.geo;
-    wb_x     = held.x;
-    wb_y     = held.y;
-    wb_meta  = '0;
-    wb_meta[QP_W-1:0]      = held.qp_y;
-    wb_meta[8 +: QP_W]     = held.qp_cb;
-    wb_meta[16 +: QP_W]    = held.qp_cr;
+    wb_start_main     = 1'b0;
+    wb_mode           = WM_FLUSH_EARLY;
+    wb_ctx            = held.ctx;
+    wb_geo            = held.geo;
+    wb_x              = held.x;
+    wb_y              = held.y;
+    wb_meta           = '0;
+    wb_meta[QP_W-1:0] = held.qp_y;
+    wb_meta[8+:QP_W]  = held.qp_cb;
+    wb_meta[16+:QP_W] = held.qp_cr;
     if (state == ST_SAVE) begin
-      wb_meta = '0;
-      wb_meta[MBX_W-1:0]   = held.x;
-      wb_meta[8 +: MBY_W]  = held.y;
-      wb_meta[16 +: QP_W]  = held.qp_y;
-      wb_meta[24 +: QP_W]  = held.qp_cb;
-      wb_meta[32 +: QP_W]  = held.qp_cr;
+      wb_meta            = '0;
+      wb_meta[MBX_W-1:0] = held.x;
+      wb_meta[8+:MBY_W]  = held.y;
+      wb_meta[16+:QP_W]  = held.qp_y;
+      wb_meta[24+:QP_W]  = held.qp_cb;
+      wb_meta[32+:QP_W]  = held.qp_cr;
     end
     unique case (state)
       ST_FLUSH_OTHER, ST_WB_LEFT, ST_WB_ROW_END, ST_END_FLUSH: begin
@@ -435,38 +435,38 @@ module hv_dbf
   assign bg_launch    = (state == ST_SHIFT) && bg_mode;
 
   hv_dbf_bg u_bg (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .launch_i      (bg_launch),
-    .flush_i       (held.valid),
-    .late_i        (mb_y != '0),
-    .row_end_i     (last_col),
-    .ctx_i         (ctx),
-    .left_x_i      (held.x),
-    .left_y_i      (held.y),
-    .left_qp_i     ({held.qp_cr, held.qp_cb, held.qp_y}),
-    .left_geo_i    (held.geo),
-    .cur_x_i       (mb_x),
-    .cur_y_i       (mb_y),
-    .cur_qp_i      ({head.qp_cr, head.qp_cb, head.qp_y}),
-    .cur_geo_i     (geo),
-    .wb_idle_i     (wb_idle),
-    .start_o       (bg_start),
-    .mode_o        (bg_wb_mode),
-    .ctx_o         (bg_wb_ctx),
-    .geo_o         (bg_wb_geo),
-    .x_o           (bg_wb_x),
-    .y_o           (bg_wb_y),
-    .meta_o        (bg_wb_meta),
-    .parked_o      (bg_parked),
-    .query_ctx_i   (ctx),
-    .query_col_i   (mb_x),
-    .query_hit_o   (bg_query_hit),
-    .ahead_ctx_i   (next_hdr.hdr.ctx),
-    .ahead_col_i   (next_hdr.hdr.mb_x),
-    .ahead_hit_o   (bg_ahead_hit),
-    .busy_o        (bg_busy),
-    .busy_ctx_o    (bg_busy_ctx)
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .launch_i   (bg_launch),
+    .flush_i    (held.valid),
+    .late_i     (mb_y != '0),
+    .row_end_i  (last_col),
+    .ctx_i      (ctx),
+    .left_x_i   (held.x),
+    .left_y_i   (held.y),
+    .left_qp_i  ({held.qp_cr, held.qp_cb, held.qp_y}),
+    .left_geo_i (held.geo),
+    .cur_x_i    (mb_x),
+    .cur_y_i    (mb_y),
+    .cur_qp_i   ({head.qp_cr, head.qp_cb, head.qp_y}),
+    .cur_geo_i  (geo),
+    .wb_idle_i  (wb_idle),
+    .start_o    (bg_start),
+    .mode_o     (bg_wb_mode),
+    .ctx_o      (bg_wb_ctx),
+    .geo_o      (bg_wb_geo),
+    .x_o        (bg_wb_x),
+    .y_o        (bg_wb_y),
+    .meta_o     (bg_wb_meta),
+    .parked_o   (bg_parked),
+    .query_ctx_i(ctx),
+    .query_col_i(mb_x),
+    .query_hit_o(bg_query_hit),
+    .ahead_ctx_i(next_hdr.hdr.ctx),
+    .ahead_col_i(next_hdr.hdr.mb_x),
+    .ahead_hit_o(bg_ahead_hit),
+    .busy_o     (bg_busy),
+    .busy_ctx_o (bg_busy_ctx)
   );
 
   assign above_busy = above_hit || bg_query_hit;
@@ -477,14 +477,14 @@ module hv_dbf
   // ==========================================================================
 
   always_comb begin
-    dbf_req_o      = '0;
-    dbf_req_o.ctx  = ctx;
-    dbf_req_o.win  = WIN_WORK;
+    dbf_req_o     = '0;
+    dbf_req_o.ctx = ctx;
+    dbf_req_o.win = WIN_WORK;
     if (pf_req) begin
-      dbf_req_o.ctx  = pf_ctx;
+      dbf_req_o.ctx = pf_ctx;
       dbf_req_o.addr = {ctx_cfg_i[pf_ctx].win[WIN_WORK].base, 12'd0} + AXI_ADDR_W'(WK_ABOVE_D)
                      + AXI_ADDR_W'({pf_x, 7'd0});
-      dbf_req_o.len  = AXI_LEN_W'(7);
+      dbf_req_o.len = AXI_LEN_W'(7);
     end else if (state == ST_RESTORE_REQ) begin
       dbf_req_o.addr = work_base + AXI_ADDR_W'(WK_SAVE_D);
       dbf_req_o.len  = AXI_LEN_W'(24);
@@ -499,30 +499,30 @@ module hv_dbf
                      || (state == ST_ABOVE_REQ) || (state == ST_ABOVE);
 
   hv_dbf_prefetch u_prefetch (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
-    .next_valid_i   (next_valid),
-    .next_hdr_i     (next_hdr.hdr),
-    .head_i         (head.hdr),
-    .head_valid_i   (hq_valid),
-    .idle_i         (state == ST_IDLE),
-    .drain_i        (drain_i),
-    .main_reading_i (main_reading),
-    .ahead_hit_i    (ahead_busy),
-    .pend_valid_i   (held.valid),
-    .pend_ctx_i     (held.ctx),
-    .pend_x_i       (held.x),
-    .copy_done_i    (state == ST_ABOVE_COPY),
-    .req_ready_i    (dbf_req_ready_i),
-    .rsp_valid_i    (dbf_rsp_valid_i),
-    .rsp_data_i     (dbf_rsp_i.data),
-    .req_o          (pf_req),
-    .inflight_o     (pf_inflight),
-    .match_o        (pf_match),
-    .ctx_o          (pf_ctx),
-    .x_o            (pf_x),
-    .buf_o          (pf_buf),
-    .busy_o         (pf_busy)
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .next_valid_i  (next_valid),
+    .next_hdr_i    (next_hdr.hdr),
+    .head_i        (head.hdr),
+    .head_valid_i  (hq_valid),
+    .idle_i        (state == ST_IDLE),
+    .drain_i       (drain_i),
+    .main_reading_i(main_reading),
+    .ahead_hit_i   (ahead_busy),
+    .pend_valid_i  (held.valid),
+    .pend_ctx_i    (held.ctx),
+    .pend_x_i      (held.x),
+    .copy_done_i   (state == ST_ABOVE_COPY),
+    .req_ready_i   (dbf_req_ready_i),
+    .rsp_valid_i   (dbf_rsp_valid_i),
+    .rsp_data_i    (dbf_rsp_i.data),
+    .req_o         (pf_req),
+    .inflight_o    (pf_inflight),
+    .match_o       (pf_match),
+    .ctx_o         (pf_ctx),
+    .x_o           (pf_x),
+    .buf_o         (pf_buf),
+    .busy_o        (pf_busy)
   );
 
   assign dbf_req_valid_o = pf_req
@@ -530,27 +530,27 @@ module hv_dbf
                         || (state == ST_ABOVE_REQ && !above_busy && !pf_inflight && !pf_match);
   assign dbf_rsp_ready_o = pf_inflight || (state == ST_RESTORE) || (state == ST_ABOVE);
 
-  assign sp_rd_valid_o  = (state == ST_GEO_REQ);
-  assign sp_rd_o.entry  = head.hdr.sp_tag;
+  assign sp_rd_valid_o = (state == ST_GEO_REQ);
+  assign sp_rd_o.entry = head.hdr.sp_tag;
 
   hv_dbf_geo u_geo (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_ni),
-    .wait_i           (state == ST_GEO_WAIT),
-    .done_i           (state == ST_GEO_DONE),
-    .clear_i          (dispatch && (head.hdr.kind == REC_END)),
-    .drain_i          (drain_i),
-    .ctx_i            (ctx),
-    .tag_i            (head.hdr.sp_tag),
-    .sp_rdata_valid_i (sp_rdata_valid_i),
-    .sp_rdata_i       (sp_rdata_i),
-    .word_o           (geo_word),
-    .sp_word_o        (sp_rd_o.word),
-    .geo_o            (geo),
-    .nv_cfg_o         (nv_cfg),
-    .valid_o          (geo_valid),
-    .tag_o            (geo_tag),
-    .ctx_o            (geo_ctx)
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .wait_i          (state == ST_GEO_WAIT),
+    .done_i          (state == ST_GEO_DONE),
+    .clear_i         (dispatch && (head.hdr.kind == REC_END)),
+    .drain_i         (drain_i),
+    .ctx_i           (ctx),
+    .tag_i           (head.hdr.sp_tag),
+    .sp_rdata_valid_i(sp_rdata_valid_i),
+    .sp_rdata_i      (sp_rdata_i),
+    .word_o          (geo_word),
+    .sp_word_o       (sp_rd_o.word),
+    .geo_o           (geo),
+    .nv_cfg_o        (nv_cfg),
+    .valid_o         (geo_valid),
+    .tag_o           (geo_tag),
+    .ctx_o           (geo_ctx)
   );
 
   assign load_valid = ((state == ST_LOAD) && pq_valid)
@@ -575,50 +575,50 @@ module hv_dbf
   // ==========================================================================
 
   hv_dbf_seq u_seq (
-    .clk_i             (clk_i),
-    .rst_ni            (rst_ni),
-    .drain_i           (drain_i),
-    .hq_valid_i        (hq_valid),
-    .head_i            (head),
-    .pq_valid_i        (pq_valid),
-    .last_col_i        (last_col),
-    .geo_i             (geo),
-    .geo_valid_i       (geo_valid),
-    .geo_tag_i         (geo_tag),
-    .geo_ctx_i         (geo_ctx),
-    .geo_word_i        (geo_word),
-    .sp_rd_ready_i     (sp_rd_ready_i),
-    .sp_rdata_valid_i  (sp_rdata_valid_i),
-    .req_valid_i       (dbf_req_valid_o),
-    .req_ready_i       (dbf_req_ready_i),
-    .rsp_valid_i       (dbf_rsp_valid_i),
-    .rsp_data_i        (dbf_rsp_i.data),
-    .pf_req_i          (pf_req),
-    .pf_inflight_i     (pf_inflight),
-    .pf_match_i        (pf_match),
-    .above_meta_i      (pf_buf[6]),
-    .filter_done_i     (filter_done),
-    .wb_start_i        (wb_start_main),
-    .wb_idle_i         (wb_idle),
-    .bg_mode_i         (bg_mode),
-    .bg_busy_i         (bg_busy),
-    .nv_enable_i       (nv_cfg.enable),
-    .nv_ctx_i          (nv_cfg.ctx),
-    .nv_idle_i         (nv_idle),
-    .nv_early_open_i   (nv_early_open),
-    .nv_late_open_i    (nv_late_open),
-    .nv_emit_start_i   (nv_emit_start),
-    .nv_cap_start_i    (nv_cap_start),
-    .state_o           (state),
-    .beat_o            (beat),
-    .held_o            (held),
-    .above_qp_o        (above_qp),
-    .left_is_pending_o (left_is_pending),
-    .dispatch_o        (dispatch),
-    .nv_late_o         (nv_late),
-    .nv_full_o         (nv_full),
-    .nv_x_o            (nv_x),
-    .nv_y_o            (nv_y)
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .drain_i          (drain_i),
+    .hq_valid_i       (hq_valid),
+    .head_i           (head),
+    .pq_valid_i       (pq_valid),
+    .last_col_i       (last_col),
+    .geo_i            (geo),
+    .geo_valid_i      (geo_valid),
+    .geo_tag_i        (geo_tag),
+    .geo_ctx_i        (geo_ctx),
+    .geo_word_i       (geo_word),
+    .sp_rd_ready_i    (sp_rd_ready_i),
+    .sp_rdata_valid_i (sp_rdata_valid_i),
+    .req_valid_i      (dbf_req_valid_o),
+    .req_ready_i      (dbf_req_ready_i),
+    .rsp_valid_i      (dbf_rsp_valid_i),
+    .rsp_data_i       (dbf_rsp_i.data),
+    .pf_req_i         (pf_req),
+    .pf_inflight_i    (pf_inflight),
+    .pf_match_i       (pf_match),
+    .above_meta_i     (pf_buf[6]),
+    .filter_done_i    (filter_done),
+    .wb_start_i       (wb_start_main),
+    .wb_idle_i        (wb_idle),
+    .bg_mode_i        (bg_mode),
+    .bg_busy_i        (bg_busy),
+    .nv_enable_i      (nv_cfg.enable),
+    .nv_ctx_i         (nv_cfg.ctx),
+    .nv_idle_i        (nv_idle),
+    .nv_early_open_i  (nv_early_open),
+    .nv_late_open_i   (nv_late_open),
+    .nv_emit_start_i  (nv_emit_start),
+    .nv_cap_start_i   (nv_cap_start),
+    .state_o          (state),
+    .beat_o           (beat),
+    .held_o           (held),
+    .above_qp_o       (above_qp),
+    .left_is_pending_o(left_is_pending),
+    .dispatch_o       (dispatch),
+    .nv_late_o        (nv_late),
+    .nv_full_o        (nv_full),
+    .nv_x_o           (nv_x),
+    .nv_y_o           (nv_y)
   );
   // ==========================================================================
   // Busy per context

@@ -8,45 +8,45 @@ module hv_dbf_bg
   import hv_pkg::*;
   import hv_dbf_pkg::*;
 (
-  input  logic                      clk_i,
-  input  logic                      rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   // Launch at the shift: which writes follow, and their macroblocks
-  input  logic                      launch_i,
-  input  logic                      flush_i,
-  input  logic                      late_i,
-  input  logic                      row_end_i,
-  input  logic [CTX_W-1:0]          ctx_i,
-  input  logic [MBX_W-1:0]          left_x_i,
-  input  logic [MBY_W-1:0]          left_y_i,
-  input  logic [2:0][QP_W-1:0]      left_qp_i,
-  input  dbf_geo_t                  left_geo_i,
-  input  logic [MBX_W-1:0]          cur_x_i,
-  input  logic [MBY_W-1:0]          cur_y_i,
-  input  logic [2:0][QP_W-1:0]      cur_qp_i,
-  input  dbf_geo_t                  cur_geo_i,
+  input logic                           launch_i,
+  input logic                           flush_i,
+  input logic                           late_i,
+  input logic                           row_end_i,
+  input logic     [CTX_W-1:0]           ctx_i,
+  input logic     [MBX_W-1:0]           left_x_i,
+  input logic     [MBY_W-1:0]           left_y_i,
+  input logic     [      2:0][QP_W-1:0] left_qp_i,
+  input dbf_geo_t                       left_geo_i,
+  input logic     [MBX_W-1:0]           cur_x_i,
+  input logic     [MBY_W-1:0]           cur_y_i,
+  input logic     [      2:0][QP_W-1:0] cur_qp_i,
+  input dbf_geo_t                       cur_geo_i,
 
   // Writer commands
-  input  logic                      wb_idle_i,
-  output logic                      start_o,
-  output wb_mode_e                  mode_o,
-  output logic [CTX_W-1:0]          ctx_o,
-  output dbf_geo_t                  geo_o,
-  output logic [MBX_W-1:0]          x_o,
-  output logic [MBY_W-1:0]          y_o,
-  output logic [127:0]              meta_o,
-  output logic                      parked_o,
+  input  logic                 wb_idle_i,
+  output logic                 start_o,
+  output wb_mode_e             mode_o,
+  output logic     [CTX_W-1:0] ctx_o,
+  output dbf_geo_t             geo_o,
+  output logic     [MBX_W-1:0] x_o,
+  output logic     [MBY_W-1:0] y_o,
+  output logic     [    127:0] meta_o,
+  output logic                 parked_o,
 
   // Above-row columns not yet written
-  input  logic [CTX_W-1:0]          query_ctx_i,
-  input  logic [MBX_W-1:0]          query_col_i,
-  output logic                      query_hit_o,
-  input  logic [CTX_W-1:0]          ahead_ctx_i,
-  input  logic [MBX_W-1:0]          ahead_col_i,
-  output logic                      ahead_hit_o,
+  input  logic [CTX_W-1:0] query_ctx_i,
+  input  logic [MBX_W-1:0] query_col_i,
+  output logic             query_hit_o,
+  input  logic [CTX_W-1:0] ahead_ctx_i,
+  input  logic [MBX_W-1:0] ahead_col_i,
+  output logic             ahead_hit_o,
 
-  output logic                      busy_o,
-  output logic [CTX_W-1:0]          busy_ctx_o
+  output logic             busy_o,
+  output logic [CTX_W-1:0] busy_ctx_o
 );
 
   typedef enum logic [2:0] {
@@ -57,22 +57,22 @@ module hv_dbf_bg
     BG_DRAIN
   } bg_state_e;
 
-  bg_state_e                  state_q;
-  logic                       flush_q;
-  logic                       late_q;
-  logic                       row_q;
-  logic                       parked_q;
-  logic [CTX_W-1:0]           ctx_q;
-  logic [MBX_W-1:0]           left_x_q;
-  logic [MBY_W-1:0]           left_y_q;
-  logic [2:0][QP_W-1:0]       left_qp_q;
-  dbf_geo_t                   left_geo_q;
-  logic [MBX_W-1:0]           cur_x_q;
-  logic [MBY_W-1:0]           cur_y_q;
-  logic [2:0][QP_W-1:0]       cur_qp_q;
-  dbf_geo_t                   cur_geo_q;
-  bg_state_e                  after_flush;
-  bg_state_e                  after_late;
+  bg_state_e                       state_q;
+  logic                            flush_q;
+  logic                            late_q;
+  logic                            row_q;
+  logic                            parked_q;
+  logic      [CTX_W-1:0]           ctx_q;
+  logic      [MBX_W-1:0]           left_x_q;
+  logic      [MBY_W-1:0]           left_y_q;
+  logic      [      2:0][QP_W-1:0] left_qp_q;
+  dbf_geo_t                        left_geo_q;
+  logic      [MBX_W-1:0]           cur_x_q;
+  logic      [MBY_W-1:0]           cur_y_q;
+  logic      [      2:0][QP_W-1:0] cur_qp_q;
+  dbf_geo_t                        cur_geo_q;
+  bg_state_e                       after_flush;
+  bg_state_e                       after_late;
 
   // ==========================================================================
   // Job order: parked left macroblock, late lines above, row-end flush
@@ -159,15 +159,15 @@ module hv_dbf_bg
 
   always_comb begin
     start_o = wb_idle_i && ((state_q == BG_FLUSH) || (state_q == BG_LATE) || (state_q == BG_ROW));
-    mode_o  = WM_FLUSH_EARLY;
-    ctx_o   = ctx_q;
-    geo_o   = left_geo_q;
-    x_o     = left_x_q;
-    y_o     = left_y_q;
-    meta_o  = '0;
-    meta_o[QP_W-1:0]   = left_qp_q[0];
-    meta_o[8 +: QP_W]  = left_qp_q[1];
-    meta_o[16 +: QP_W] = left_qp_q[2];
+    mode_o = WM_FLUSH_EARLY;
+    ctx_o = ctx_q;
+    geo_o = left_geo_q;
+    x_o = left_x_q;
+    y_o = left_y_q;
+    meta_o = '0;
+    meta_o[QP_W-1:0] = left_qp_q[0];
+    meta_o[8+:QP_W] = left_qp_q[1];
+    meta_o[16+:QP_W] = left_qp_q[2];
     unique case (state_q)
       BG_FLUSH: begin
         mode_o = (left_y_q == left_geo_q.height - 1'b1) ? WM_FLUSH_FULL : WM_FLUSH_EARLY;
@@ -179,13 +179,13 @@ module hv_dbf_bg
         y_o    = cur_y_q - 1'b1;
       end
       BG_ROW: begin
-        mode_o = (cur_y_q == cur_geo_q.height - 1'b1) ? WM_FLUSH_FULL : WM_FLUSH_EARLY;
-        geo_o  = cur_geo_q;
-        x_o    = cur_x_q;
-        y_o    = cur_y_q;
-        meta_o[QP_W-1:0]   = cur_qp_q[0];
-        meta_o[8 +: QP_W]  = cur_qp_q[1];
-        meta_o[16 +: QP_W] = cur_qp_q[2];
+        mode_o           = (cur_y_q == cur_geo_q.height - 1'b1) ? WM_FLUSH_FULL : WM_FLUSH_EARLY;
+        geo_o            = cur_geo_q;
+        x_o              = cur_x_q;
+        y_o              = cur_y_q;
+        meta_o[QP_W-1:0] = cur_qp_q[0];
+        meta_o[8+:QP_W]  = cur_qp_q[1];
+        meta_o[16+:QP_W] = cur_qp_q[2];
       end
       default: begin
       end

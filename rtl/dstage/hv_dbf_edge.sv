@@ -8,20 +8,20 @@ module hv_dbf_edge
   import hv_pkg::*;
   import hv_dbf_pkg::*;
 (
-  input  logic                       clk_i,
-  input  logic                       rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-  input  logic                       valid_i,
-  input  logic                       chroma_i,
-  input  dbf_thr_t                   thr_i,
-  input  logic [3:0][BS_W-1:0]       bs_i,
-  input  logic [3:0][3:0][7:0]       p_i,
-  input  logic [3:0][3:0][7:0]       q_i,
+  input logic                          valid_i,
+  input logic                          chroma_i,
+  input dbf_thr_t                      thr_i,
+  input logic     [3:0][BS_W-1:0]      bs_i,
+  input logic     [3:0][     3:0][7:0] p_i,
+  input logic     [3:0][     3:0][7:0] q_i,
 
-  output logic                       mid_o,
-  output logic                       valid_o,
-  output logic [3:0][2:0][7:0]       p_o,
-  output logic [3:0][2:0][7:0]       q_o
+  output logic                 mid_o,
+  output logic                 valid_o,
+  output logic [3:0][2:0][7:0] p_o,
+  output logic [3:0][2:0][7:0] q_o
 );
 
   typedef struct packed {
@@ -39,9 +39,8 @@ module hv_dbf_edge
     return value[7:0];
   endfunction
 
-  function automatic logic signed [11:0] clip3(input logic signed [11:0] low,
-                                               input logic signed [11:0] high,
-                                               input logic signed [11:0] value);
+  function automatic logic signed [11:0] clip3(
+    input logic signed [11:0] low, input logic signed [11:0] high, input logic signed [11:0] value);
     if (value < low) begin
       return low;
     end
@@ -68,32 +67,28 @@ module hv_dbf_edge
   } decision_t;
 
   // Sample decisions of one line, clause 8.7.2.3 and 8.7.2.4
-  function automatic decision_t decide(input logic [2:0][7:0] p,
-                                       input logic [2:0][7:0] q,
-                                       input logic [BS_W-1:0] bs,
-                                       input logic            chroma,
-                                       input dbf_thr_t        thr);
-    decision_t  d;
-    logic       active;
-    logic [7:0] strong_limit;
-    logic [4:0] tc0;
-    active = (bs != '0)
-          && (absdiff(p[0], q[0]) < thr.alpha)
-          && (absdiff(p[1], p[0]) < 8'(thr.beta))
-          && (absdiff(q[1], q[0]) < 8'(thr.beta));
-    d.ap_small   = absdiff(p[2], p[0]) < 8'(thr.beta);
-    d.aq_small   = absdiff(q[2], q[0]) < 8'(thr.beta);
+  function automatic decision_t decide(input logic [2:0][7:0] p, input logic [2:0][7:0] q,
+                                       input logic [BS_W-1:0] bs, input logic chroma,
+                                       input dbf_thr_t thr);
+    decision_t       d;
+    logic            active;
+    logic      [7:0] strong_limit;
+    logic      [4:0] tc0;
+    active = (bs != '0) && (absdiff(p[0], q[0]) < thr.alpha) &&
+      (absdiff(p[1], p[0]) < 8'(thr.beta)) && (absdiff(q[1], q[0]) < 8'(thr.beta));
+    d.ap_small = absdiff(p[2], p[0]) < 8'(thr.beta);
+    d.aq_small = absdiff(q[2], q[0]) < 8'(thr.beta);
     strong_limit = (thr.alpha >> 2) + 8'd2;
     unique case (bs)
       3'd1:    tc0 = thr.tc0[4:0];
       3'd2:    tc0 = thr.tc0[9:5];
       default: tc0 = thr.tc0[14:10];
     endcase
-    d.tc0      = 6'(tc0);
-    d.normal   = active && (bs < 3'd4);
-    d.strong_edge  = active && (bs == 3'd4);
-    d.strong_p = !chroma && d.ap_small && (absdiff(p[0], q[0]) < strong_limit);
-    d.strong_q = !chroma && d.aq_small && (absdiff(p[0], q[0]) < strong_limit);
+    d.tc0         = 6'(tc0);
+    d.normal      = active && (bs < 3'd4);
+    d.strong_edge = active && (bs == 3'd4);
+    d.strong_p    = !chroma && d.ap_small && (absdiff(p[0], q[0]) < strong_limit);
+    d.strong_q    = !chroma && d.aq_small && (absdiff(p[0], q[0]) < strong_limit);
     if (chroma) begin
       d.tc = 6'(tc0) + 6'sd1;
     end else begin
@@ -103,10 +98,8 @@ module hv_dbf_edge
   endfunction
 
   // Filtered samples of one line
-  function automatic line_out_t apply(input logic [3:0][7:0] p,
-                                      input logic [3:0][7:0] q,
-                                      input decision_t       d,
-                                      input logic            chroma);
+  function automatic line_out_t apply(input logic [3:0][7:0] p, input logic [3:0][7:0] q,
+                                      input decision_t d, input logic chroma);
     line_out_t          out;
     logic signed [11:0] p0;
     logic signed [11:0] p1;
@@ -134,15 +127,15 @@ module hv_dbf_edge
     out.p = {p[2], p[1], p[0]};
     out.q = {q[2], q[1], q[0]};
     if (d.normal) begin
-      delta = clip3(-tc, tc, (((q0 - p0) <<< 2) + (p1 - q1) + 12'sd4) >>> 3);
+      delta    = clip3(-tc, tc, (((q0 - p0) <<< 2) + (p1 - q1) + 12'sd4) >>> 3);
       out.p[0] = clip1(p0 + delta);
       out.q[0] = clip1(q0 - delta);
       if (!chroma && d.ap_small) begin
-        dp1 = clip3(-tc0, tc0, (p2 + ((p0 + q0 + 12'sd1) >>> 1) - (p1 <<< 1)) >>> 1);
+        dp1      = clip3(-tc0, tc0, (p2 + ((p0 + q0 + 12'sd1) >>> 1) - (p1 <<< 1)) >>> 1);
         out.p[1] = 8'(p1 + dp1);
       end
       if (!chroma && d.aq_small) begin
-        dq1 = clip3(-tc0, tc0, (q2 + ((p0 + q0 + 12'sd1) >>> 1) - (q1 <<< 1)) >>> 1);
+        dq1      = clip3(-tc0, tc0, (q2 + ((p0 + q0 + 12'sd1) >>> 1) - (q1 <<< 1)) >>> 1);
         out.q[1] = 8'(q1 + dq1);
       end
     end else if (d.strong_edge) begin
@@ -168,13 +161,13 @@ module hv_dbf_edge
   // Four lanes: decisions, then filtered samples
   // ==========================================================================
 
-  decision_t [3:0]        decision_q;
-  logic [3:0][3:0][7:0]   mid_p_q;
-  logic [3:0][3:0][7:0]   mid_q_q;
-  logic                   mid_chroma_q;
-  logic                   mid_valid_q;
-  line_out_t [3:0]        lane_q;
-  logic                   valid_q;
+  decision_t [3:0]           decision_q;
+  logic      [3:0][3:0][7:0] mid_p_q;
+  logic      [3:0][3:0][7:0] mid_q_q;
+  logic                      mid_chroma_q;
+  logic                      mid_valid_q;
+  line_out_t [3:0]           lane_q;
+  logic                      valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -210,6 +203,7 @@ module hv_dbf_edge
   assign mid_o   = mid_valid_q;
   assign valid_o = valid_q;
 
-  `HV_ASSERT(a_bs_range, !valid_i || (bs_i[0] <= 3'd4 && bs_i[1] <= 3'd4 && bs_i[2] <= 3'd4 && bs_i[3] <= 3'd4))
+  `HV_ASSERT(a_bs_range,
+             !valid_i || (bs_i[0] <= 3'd4 && bs_i[1] <= 3'd4 && bs_i[2] <= 3'd4 && bs_i[3] <= 3'd4))
 
 endmodule

@@ -8,30 +8,30 @@ module hv_dbf_filter
   import hv_pkg::*;
   import hv_dbf_pkg::*;
 (
-  input  logic                      clk_i,
-  input  logic                      rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   // Macroblock at the head and its neighbours' QPs
-  input  logic                      start_i,
-  input  logic                      run_i,
-  input  rd_hdr_t                   head_i,
-  input  logic                      left_ok_i,
-  input  logic                      top_ok_i,
-  input  logic [2:0][QP_W-1:0]      left_qp_i,
-  input  logic [2:0][QP_W-1:0]      above_qp_i,
-  output logic                      done_o,
+  input  logic                    start_i,
+  input  logic                    run_i,
+  input  rd_hdr_t                 head_i,
+  input  logic                    left_ok_i,
+  input  logic                    top_ok_i,
+  input  logic    [2:0][QP_W-1:0] left_qp_i,
+  input  logic    [2:0][QP_W-1:0] above_qp_i,
+  output logic                    done_o,
 
   // Pixel store read and write-back
   output dbf_step_t                 rd_step_o,
-  input  logic [3:0][3:0][7:0]      rd_p_i,
-  input  logic [3:0][3:0][7:0]      rd_q_i,
+  input  logic      [3:0][3:0][7:0] rd_p_i,
+  input  logic      [3:0][3:0][7:0] rd_q_i,
   output logic                      wr_valid_o,
   output dbf_step_t                 wr_step_o,
-  output logic [3:0][2:0][7:0]      wr_p_o,
-  output logic [3:0][2:0][7:0]      wr_q_o
+  output logic      [3:0][2:0][7:0] wr_p_o,
+  output logic      [3:0][2:0][7:0] wr_q_o
 );
 
-  localparam int unsigned STEPS  = 48;
+  localparam int unsigned STEPS = 48;
   localparam int unsigned STEP_SLOT_W = 6;
 
   // ==========================================================================
@@ -44,8 +44,8 @@ module hv_dbf_filter
   // direction is at least four slots after the last step it depends on, so
   // with every edge filtered no step waits for the pipeline.
   function automatic dbf_step_t step_at(input logic [STEP_SLOT_W-1:0] slot);
-    dbf_step_t  step;
-    logic [3:0] k;
+    dbf_step_t       step;
+    logic      [3:0] k;
     step = '0;
     if (slot < STEP_SLOT_W'(16) || (slot >= STEP_SLOT_W'(24) && slot < STEP_SLOT_W'(40))) begin
       k             = 4'((slot < STEP_SLOT_W'(16)) ? slot : slot - STEP_SLOT_W'(24));
@@ -54,17 +54,16 @@ module hv_dbf_filter
       step.edge_idx = k[3:2];
       step.seg      = k[1:0];
     end else begin
-      k             = 4'((slot < STEP_SLOT_W'(24)) ? slot - STEP_SLOT_W'(16) : slot - STEP_SLOT_W'(40));
-      step.plane    = k[0] ? PLANE_CR : PLANE_CB;
-      step.horiz    = (slot >= STEP_SLOT_W'(40));
+      k = 4'((slot < STEP_SLOT_W'(24)) ? slot - STEP_SLOT_W'(16) : slot - STEP_SLOT_W'(40));
+      step.plane = k[0] ? PLANE_CR : PLANE_CB;
+      step.horiz = (slot >= STEP_SLOT_W'(40));
       step.edge_idx = {1'b0, k[2]};
-      step.seg      = {1'b0, k[1]};
+      step.seg = {1'b0, k[1]};
     end
     return step;
   endfunction
 
-  function automatic logic [3:0][BS_W-1:0] step_bs(input dbf_step_t step,
-                                                   input bs_edges_t bs_v,
+  function automatic logic [3:0][BS_W-1:0] step_bs(input dbf_step_t step, input bs_edges_t bs_v,
                                                    input bs_edges_t bs_h);
     logic [3:0][BS_W-1:0] bs;
     logic [1:0]           luma_edge;
@@ -93,29 +92,29 @@ module hv_dbf_filter
   // Declarations
   // ==========================================================================
 
-  logic [STEPS-1:0]           active_mask;
-  logic [STEPS-1:0]           todo_q;
-  logic [STEPS-1:0]           pick;
-  logic [STEP_SLOT_W-1:0]          pick_slot;
-  dbf_step_t                  pick_step;
-  logic                       hazard;
-  logic                       issue;
-  dbf_thr_t                   pick_thr;
+  logic      [      STEPS-1:0]                active_mask;
+  logic      [      STEPS-1:0]                todo_q;
+  logic      [      STEPS-1:0]                pick;
+  logic      [STEP_SLOT_W-1:0]                pick_slot;
+  dbf_step_t                                  pick_step;
+  logic                                       hazard;
+  logic                                       issue;
+  dbf_thr_t                                   pick_thr;
 
-  logic                       s_valid_q;
-  dbf_step_t                  s_step_q;
-  dbf_thr_t                   s_thr_q;
-  logic [3:0][BS_W-1:0]       s_bs_q;
-  logic                       a_valid_q;
-  dbf_step_t                  a_step_q;
-  dbf_thr_t                   a_thr_q;
-  logic [3:0][BS_W-1:0]       a_bs_q;
-  logic [3:0][3:0][7:0]       a_p_q;
-  logic [3:0][3:0][7:0]       a_q_q;
-  logic                       e_valid_q;
-  dbf_step_t                  e_step_q;
-  dbf_step_t                  b_step_q;
-  logic                       b_valid;
+  logic                                       s_valid_q;
+  dbf_step_t                                  s_step_q;
+  dbf_thr_t                                   s_thr_q;
+  logic      [            3:0][BS_W-1:0]      s_bs_q;
+  logic                                       a_valid_q;
+  dbf_step_t                                  a_step_q;
+  dbf_thr_t                                   a_thr_q;
+  logic      [            3:0][BS_W-1:0]      a_bs_q;
+  logic      [            3:0][     3:0][7:0] a_p_q;
+  logic      [            3:0][     3:0][7:0] a_q_q;
+  logic                                       e_valid_q;
+  dbf_step_t                                  e_step_q;
+  dbf_step_t                                  b_step_q;
+  logic                                       b_valid;
 
   // ==========================================================================
   // Active steps and the next one
@@ -150,10 +149,14 @@ module hv_dbf_filter
   assign pick_step = step_at(pick_slot);
   // The store is read one cycle after the pick, so a step in the last stage
   // has written its samples by then
-  assign hazard    = conflicts(s_valid_q, s_step_q, pick_step)
-                  || conflicts(a_valid_q, a_step_q, pick_step)
-                  || conflicts(e_valid_q, e_step_q, pick_step);
-  assign issue     = run_i && (todo_q != '0) && !hazard;
+  assign hazard = conflicts(
+    s_valid_q, s_step_q, pick_step
+  ) || conflicts(
+    a_valid_q, a_step_q, pick_step
+  ) || conflicts(
+    e_valid_q, e_step_q, pick_step
+  );
+  assign issue = run_i && (todo_q != '0) && !hazard;
 
   // Thresholds of the picked step
   always_comb begin
@@ -229,18 +232,18 @@ module hv_dbf_filter
   end
 
   hv_dbf_edge u_edge (
-    .clk_i     (clk_i),
-    .rst_ni    (rst_ni),
-    .valid_i   (a_valid_q),
-    .chroma_i  (a_step_q.plane != PLANE_Y),
-    .thr_i     (a_thr_q),
-    .bs_i      (a_bs_q),
-    .p_i       (a_p_q),
-    .q_i       (a_q_q),
-    .mid_o     (e_valid_q),
-    .valid_o   (b_valid),
-    .p_o       (wr_p_o),
-    .q_o       (wr_q_o)
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .valid_i (a_valid_q),
+    .chroma_i(a_step_q.plane != PLANE_Y),
+    .thr_i   (a_thr_q),
+    .bs_i    (a_bs_q),
+    .p_i     (a_p_q),
+    .q_i     (a_q_q),
+    .mid_o   (e_valid_q),
+    .valid_o (b_valid),
+    .p_o     (wr_p_o),
+    .q_o     (wr_q_o)
   );
 
   assign rd_step_o  = s_step_q;
@@ -256,6 +259,7 @@ module hv_dbf_filter
   // ==========================================================================
 
   `HV_ASSERT(a_start_idle, !start_i || done_o)
-  `HV_COVER(c_strong_edge, issue && (step_bs(pick_step, head_i.dbf.bs_v, head_i.dbf.bs_h) == {4{3'd4}}))
+  `HV_COVER(c_strong_edge, issue && (step_bs(pick_step, head_i.dbf.bs_v, head_i.dbf.bs_h
+            ) == {4{3'd4}}))
 
 endmodule

@@ -8,40 +8,40 @@ module hv_dbf_geo
   import hv_pkg::*;
   import hv_dbf_pkg::*;
 (
-  input  logic                      clk_i,
-  input  logic                      rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   // Sequencer phases of a load, and the end of a slice
-  input  logic                      wait_i,
-  input  logic                      done_i,
-  input  logic                      clear_i,
-  input  logic [NUM_CTX-1:0]        drain_i,
-  input  logic [CTX_W-1:0]          ctx_i,
-  input  logic [SP_TAG_W-1:0]       tag_i,
+  input logic                wait_i,
+  input logic                done_i,
+  input logic                clear_i,
+  input logic [ NUM_CTX-1:0] drain_i,
+  input logic [   CTX_W-1:0] ctx_i,
+  input logic [SP_TAG_W-1:0] tag_i,
 
   // Slice parameter words in order
-  input  logic                      sp_rdata_valid_i,
-  input  logic [31:0]               sp_rdata_i,
-  output logic [2:0]                word_o,
-  output logic [SP_WORD_W-1:0]      sp_word_o,
+  input  logic                 sp_rdata_valid_i,
+  input  logic [         31:0] sp_rdata_i,
+  output logic [          2:0] word_o,
+  output logic [SP_WORD_W-1:0] sp_word_o,
 
   // Settings of the loaded slice
-  output dbf_geo_t                  geo_o,
-  output nv12_cfg_t                 nv_cfg_o,
-  output logic                      valid_o,
-  output logic [SP_TAG_W-1:0]       tag_o,
-  output logic [CTX_W-1:0]          ctx_o
+  output dbf_geo_t                 geo_o,
+  output nv12_cfg_t                nv_cfg_o,
+  output logic                     valid_o,
+  output logic      [SP_TAG_W-1:0] tag_o,
+  output logic      [   CTX_W-1:0] ctx_o
 );
 
-  logic [2:0]                 word_q;
-  dbf_geo_t                   geo_q;
-  nv12_cfg_t                  nv_cfg_q;
-  logic [PIX_POS_W-1:0]       nv_lines_q;
-  logic                       valid_q;
-  logic [SP_TAG_W-1:0]        tag_q;
-  logic [CTX_W-1:0]           ctx_q;
-  sp_geom_t                   sp_geom;
-  sp_crop_t                   sp_crop;
+  logic      [          2:0] word_q;
+  dbf_geo_t                  geo_q;
+  nv12_cfg_t                 nv_cfg_q;
+  logic      [PIX_POS_W-1:0] nv_lines_q;
+  logic                      valid_q;
+  logic      [ SP_TAG_W-1:0] tag_q;
+  logic      [    CTX_W-1:0] ctx_q;
+  sp_geom_t                  sp_geom;
+  sp_crop_t                  sp_crop;
 
   assign sp_geom = sp_geom_t'(sp_rdata_i);
   assign sp_crop = sp_crop_t'(sp_rdata_i);
@@ -98,7 +98,7 @@ module hv_dbf_geo
             nv_cfg_q.crop_right <= PIX_POS_W'(sp_crop.far_ofs);
           end
           default: begin
-            nv_cfg_q.crop_top    <= PIX_POS_W'(sp_crop.near_ofs);
+            nv_cfg_q.crop_top <= PIX_POS_W'(sp_crop.near_ofs);
             nv_cfg_q.crop_bottom <= PIX_POS_W'(sp_crop.far_ofs);
             nv_lines_q <= PIX_POS_W'({geo_q.height, 4'd0}) - PIX_POS_W'(sp_crop.near_ofs)
                         - PIX_POS_W'(sp_crop.far_ofs);

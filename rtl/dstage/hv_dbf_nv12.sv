@@ -8,45 +8,45 @@ module hv_dbf_nv12
   import hv_pkg::*;
   import hv_dbf_pkg::*;
 (
-  input  logic                      clk_i,
-  input  logic                      rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   // Picture settings, stable while a strip is open
-  input  nv12_cfg_t                 cfg_i,
+  input nv12_cfg_t cfg_i,
 
   // Capture of one macroblock's final lines from the pixel store
-  input  logic                      cap_start_i,
-  input  logic                      cap_late_i,
-  input  logic                      cap_full_i,
-  input  logic [MBX_W-1:0]          cap_x_i,
-  input  logic [MBY_W-1:0]          cap_y_i,
-  output logic [5:0]                line_sel_o,
-  input  logic [127:0]              line_data_i,
-  output logic                      cap_conflict_o,
-  input  logic                      drop_i,
+  input  logic             cap_start_i,
+  input  logic             cap_late_i,
+  input  logic             cap_full_i,
+  input  logic [MBX_W-1:0] cap_x_i,
+  input  logic [MBY_W-1:0] cap_y_i,
+  output logic [      5:0] line_sel_o,
+  input  logic [    127:0] line_data_i,
+  output logic             cap_conflict_o,
+  input  logic             drop_i,
 
   // Emission of a strip
-  input  logic                      emit_start_i,
-  input  logic                      emit_late_i,
-  output logic                      idle_o,
-  output logic                      early_due_o,
-  output logic                      late_due_o,
-  output logic                      early_open_o,
-  output logic                      late_open_o,
+  input  logic emit_start_i,
+  input  logic emit_late_i,
+  output logic idle_o,
+  output logic early_due_o,
+  output logic late_due_o,
+  output logic early_open_o,
+  output logic late_open_o,
 
   // Memory write client
-  output logic                      wreq_valid_o,
-  input  logic                      wreq_ready_i,
-  output mem_req_t                  wreq_o,
-  output logic                      wdat_valid_o,
-  input  logic                      wdat_ready_i,
-  output mem_wdat_t                 wdat_o
+  output logic      wreq_valid_o,
+  input  logic      wreq_ready_i,
+  output mem_req_t  wreq_o,
+  output logic      wdat_valid_o,
+  input  logic      wdat_ready_i,
+  output mem_wdat_t wdat_o
 );
 
   // Early strip lines 0-15 luma and 16-23 chroma, late strip lines 0-3
   // luma (12-15 of the row) and 4-5 chroma (6-7); four columns each.
   localparam int unsigned EARLY_ROWS = 24 * 4;
-  localparam int unsigned LATE_ROWS  = 6 * 4;
+  localparam int unsigned LATE_ROWS = 6 * 4;
 
   typedef enum logic [3:0] {
     N_IDLE    = 4'd0,
@@ -68,70 +68,70 @@ module hv_dbf_nv12
     logic [MBY_W-1:0] mb_y;
   } strip_t;
 
-  nstate_e               state_q;
-  logic                  late_q;
-  logic                  full_q;
-  logic [4:0]            line_q;
-  logic [1:0]            col_q;
-  logic [MBX_W-1:0]      x_q;
-  strip_t                early_q;
-  strip_t                late_strip_q;
-  strip_t                strip;
-  logic [MBX_W-1:0]      beat_q;
-  logic [MBX_W-1:0]      end_q;
-  logic [PIX_POS_W-1:0]  first_px_q;
-  logic [PIX_POS_W-1:0]  last_px_q;
-  logic [127:0]          hold_q;
-  logic [127:0]          cur_rdata;
-  logic [3:0]            shift;
-  logic [MBX_W-1:0]      crop_col;
-  logic [MBX_W-1:0]      src_col;
-  logic [PIX_POS_W-1:0]  first_px;
-  logic [PIX_POS_W-1:0]  last_px;
-  logic [AXI_ADDR_W-1:0] addr_q;
-  logic [12:0]           pic_line;
-  logic [12:0]           out_line;
-  logic                  line_visible;
-  logic                  chroma_line;
-  logic [4:0]            last_line;
-  logic [MBX_W-1:0]      vis_first;
-  logic [MBX_W-1:0]      vis_last;
-  logic [127:0]          early_rdata;
-  logic [127:0]          late_rdata;
-  logic                  ram_re;
-  logic [6:0]            ram_raddr;
-  logic [4:0]            ram_line;
+  nstate_e                  state_q;
+  logic                     late_q;
+  logic                     full_q;
+  logic    [           4:0] line_q;
+  logic    [           1:0] col_q;
+  logic    [     MBX_W-1:0] x_q;
+  strip_t                   early_q;
+  strip_t                   late_strip_q;
+  strip_t                   strip;
+  logic    [     MBX_W-1:0] beat_q;
+  logic    [     MBX_W-1:0] end_q;
+  logic    [ PIX_POS_W-1:0] first_px_q;
+  logic    [ PIX_POS_W-1:0] last_px_q;
+  logic    [         127:0] hold_q;
+  logic    [         127:0] cur_rdata;
+  logic    [           3:0] shift;
+  logic    [     MBX_W-1:0] crop_col;
+  logic    [     MBX_W-1:0] src_col;
+  logic    [ PIX_POS_W-1:0] first_px;
+  logic    [ PIX_POS_W-1:0] last_px;
+  logic    [AXI_ADDR_W-1:0] addr_q;
+  logic    [          12:0] pic_line;
+  logic    [          12:0] out_line;
+  logic                     line_visible;
+  logic                     chroma_line;
+  logic    [           4:0] last_line;
+  logic    [     MBX_W-1:0] vis_first;
+  logic    [     MBX_W-1:0] vis_last;
+  logic    [         127:0] early_rdata;
+  logic    [         127:0] late_rdata;
+  logic                     ram_re;
+  logic    [           6:0] ram_raddr;
+  logic    [           4:0] ram_line;
 
   // ==========================================================================
   // Strip stores
   // ==========================================================================
 
   hv_ram_1r1w #(
-    .WIDTH (128),
-    .DEPTH (EARLY_ROWS)
+    .WIDTH(128),
+    .DEPTH(EARLY_ROWS)
   ) u_early (
-    .clk_i   (clk_i),
-    .rst_ni  (rst_ni),
-    .we_i    ((state_q == N_CAPTURE) && !late_q),
-    .waddr_i ({ram_line, col_q}),
-    .wdata_i (line_data_i),
-    .re_i    (ram_re && !late_q),
-    .raddr_i (ram_raddr),
-    .rdata_o (early_rdata)
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .we_i   ((state_q == N_CAPTURE) && !late_q),
+    .waddr_i({ram_line, col_q}),
+    .wdata_i(line_data_i),
+    .re_i   (ram_re && !late_q),
+    .raddr_i(ram_raddr),
+    .rdata_o(early_rdata)
   );
 
   hv_ram_1r1w #(
-    .WIDTH (128),
-    .DEPTH (LATE_ROWS)
+    .WIDTH(128),
+    .DEPTH(LATE_ROWS)
   ) u_late (
-    .clk_i   (clk_i),
-    .rst_ni  (rst_ni),
-    .we_i    ((state_q == N_CAPTURE) && late_q),
-    .waddr_i ({ram_line[2:0], col_q}),
-    .wdata_i (line_data_i),
-    .re_i    (ram_re && late_q),
-    .raddr_i ({ram_raddr[4:2], ram_raddr[1:0]}),
-    .rdata_o (late_rdata)
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .we_i   ((state_q == N_CAPTURE) && late_q),
+    .waddr_i({ram_line[2:0], col_q}),
+    .wdata_i(line_data_i),
+    .re_i   (ram_re && late_q),
+    .raddr_i({ram_raddr[4:2], ram_raddr[1:0]}),
+    .rdata_o(late_rdata)
   );
 
   // ==========================================================================
@@ -140,7 +140,8 @@ module hv_dbf_nv12
 
   // Store line of a strip line index: early luma 0-11 (0-15 when full) and
   // chroma 16-21 (16-23), late luma 0-3 and chroma 4-5
-  function automatic logic [4:0] store_line(input logic late, input logic full, input logic [4:0] index);
+  function automatic logic [4:0] store_line(input logic late, input logic full,
+                                            input logic [4:0] index);
     if (late || full || (index < 5'd12)) begin
       return index;
     end
@@ -155,7 +156,7 @@ module hv_dbf_nv12
   // Picture line of a strip line, and whether it is luma or chroma
   always_comb begin
     logic [4:0] strip_line;
-    strip_line = late_q ? ((line_q < 5'd4) ? line_q + 5'd12 : line_q + 5'd18) : ram_line;
+    strip_line  = late_q ? ((line_q < 5'd4) ? line_q + 5'd12 : line_q + 5'd18) : ram_line;
     chroma_line = (strip_line >= 5'd16);
     if (chroma_line) begin
       pic_line = 13'({strip.mb_y, 3'd0}) + 13'(strip_line - 5'd16);
@@ -246,11 +247,11 @@ module hv_dbf_nv12
   // A capture that does not continue its open strip must wait for its emission
   strip_t target;
 
-  assign target         = cap_late_i ? late_strip_q : early_q;
+  assign target = cap_late_i ? late_strip_q : early_q;
   assign cap_conflict_o = target.open && ((target.mb_y != cap_y_i) || (cap_x_i != target.last_x + 1'b1)
                                        || (cap_x_i[1:0] == 2'd0));
   assign early_open_o = early_q.open;
-  assign late_open_o  = late_strip_q.open;
+  assign late_open_o = late_strip_q.open;
 
   // A strip is due when its four columns or the row end are in
   assign early_due_o  = early_q.open && ((early_q.last_x[1:0] == 2'd3)
@@ -292,9 +293,9 @@ module hv_dbf_nv12
             col_q   <= cap_x_i[1:0];
             x_q     <= cap_x_i;
             if (cap_late_i) begin
-              late_strip_q.open    <= 1'b1;
-              late_strip_q.mb_y    <= cap_y_i;
-              late_strip_q.last_x  <= cap_x_i;
+              late_strip_q.open   <= 1'b1;
+              late_strip_q.mb_y   <= cap_y_i;
+              late_strip_q.last_x <= cap_x_i;
               if (!late_strip_q.open) begin
                 late_strip_q.first_x <= cap_x_i;
               end

@@ -11,41 +11,170 @@ package hv_dbf_pkg;
   // Pixel positions and crop offsets inside a 4096x4096 picture
   localparam int unsigned PIX_POS_W = 13;
 
-  localparam logic [7:0] ALPHA_TAB [52] = '{
-    8'd0,   8'd0,   8'd0,   8'd0,   8'd0,   8'd0,   8'd0,   8'd0,
-    8'd0,   8'd0,   8'd0,   8'd0,   8'd0,   8'd0,   8'd0,   8'd0,
-    8'd4,   8'd4,   8'd5,   8'd6,   8'd7,   8'd8,   8'd9,   8'd10,
-    8'd12,  8'd13,  8'd15,  8'd17,  8'd20,  8'd22,  8'd25,  8'd28,
-    8'd32,  8'd36,  8'd40,  8'd45,  8'd50,  8'd56,  8'd63,  8'd71,
-    8'd80,  8'd90,  8'd101, 8'd113, 8'd127, 8'd144, 8'd162, 8'd182,
-    8'd203, 8'd226, 8'd255, 8'd255
+  localparam logic [7:0] ALPHA_TAB[52] = '{
+    8'd0,
+    8'd0,
+    8'd0,
+    8'd0,
+    8'd0,
+    8'd0,
+    8'd0,
+    8'd0,
+    8'd0,
+    8'd0,
+    8'd0,
+    8'd0,
+    8'd0,
+    8'd0,
+    8'd0,
+    8'd0,
+    8'd4,
+    8'd4,
+    8'd5,
+    8'd6,
+    8'd7,
+    8'd8,
+    8'd9,
+    8'd10,
+    8'd12,
+    8'd13,
+    8'd15,
+    8'd17,
+    8'd20,
+    8'd22,
+    8'd25,
+    8'd28,
+    8'd32,
+    8'd36,
+    8'd40,
+    8'd45,
+    8'd50,
+    8'd56,
+    8'd63,
+    8'd71,
+    8'd80,
+    8'd90,
+    8'd101,
+    8'd113,
+    8'd127,
+    8'd144,
+    8'd162,
+    8'd182,
+    8'd203,
+    8'd226,
+    8'd255,
+    8'd255
   };
 
-  localparam logic [4:0] BETA_TAB [52] = '{
-    5'd0,  5'd0,  5'd0,  5'd0,  5'd0,  5'd0,  5'd0,  5'd0,
-    5'd0,  5'd0,  5'd0,  5'd0,  5'd0,  5'd0,  5'd0,  5'd0,
-    5'd2,  5'd2,  5'd2,  5'd3,  5'd3,  5'd3,  5'd3,  5'd4,
-    5'd4,  5'd4,  5'd6,  5'd6,  5'd7,  5'd7,  5'd8,  5'd8,
-    5'd9,  5'd9,  5'd10, 5'd10, 5'd11, 5'd11, 5'd12, 5'd12,
-    5'd13, 5'd13, 5'd14, 5'd14, 5'd15, 5'd15, 5'd16, 5'd16,
-    5'd17, 5'd17, 5'd18, 5'd18
+  localparam logic [4:0] BETA_TAB[52] = '{
+    5'd0,
+    5'd0,
+    5'd0,
+    5'd0,
+    5'd0,
+    5'd0,
+    5'd0,
+    5'd0,
+    5'd0,
+    5'd0,
+    5'd0,
+    5'd0,
+    5'd0,
+    5'd0,
+    5'd0,
+    5'd0,
+    5'd2,
+    5'd2,
+    5'd2,
+    5'd3,
+    5'd3,
+    5'd3,
+    5'd3,
+    5'd4,
+    5'd4,
+    5'd4,
+    5'd6,
+    5'd6,
+    5'd7,
+    5'd7,
+    5'd8,
+    5'd8,
+    5'd9,
+    5'd9,
+    5'd10,
+    5'd10,
+    5'd11,
+    5'd11,
+    5'd12,
+    5'd12,
+    5'd13,
+    5'd13,
+    5'd14,
+    5'd14,
+    5'd15,
+    5'd15,
+    5'd16,
+    5'd16,
+    5'd17,
+    5'd17,
+    5'd18,
+    5'd18
   };
 
   // t'C0 for bS 1, 2 and 3, packed as {bS3, bS2, bS1}
-  localparam logic [14:0] TC0_TAB [52] = '{
-    {5'd0,  5'd0,  5'd0}, {5'd0,  5'd0,  5'd0}, {5'd0,  5'd0,  5'd0}, {5'd0,  5'd0,  5'd0},
-    {5'd0,  5'd0,  5'd0}, {5'd0,  5'd0,  5'd0}, {5'd0,  5'd0,  5'd0}, {5'd0,  5'd0,  5'd0},
-    {5'd0,  5'd0,  5'd0}, {5'd0,  5'd0,  5'd0}, {5'd0,  5'd0,  5'd0}, {5'd0,  5'd0,  5'd0},
-    {5'd0,  5'd0,  5'd0}, {5'd0,  5'd0,  5'd0}, {5'd0,  5'd0,  5'd0}, {5'd0,  5'd0,  5'd0},
-    {5'd0,  5'd0,  5'd0}, {5'd1,  5'd0,  5'd0}, {5'd1,  5'd0,  5'd0}, {5'd1,  5'd0,  5'd0},
-    {5'd1,  5'd0,  5'd0}, {5'd1,  5'd1,  5'd0}, {5'd1,  5'd1,  5'd0}, {5'd1,  5'd1,  5'd1},
-    {5'd1,  5'd1,  5'd1}, {5'd1,  5'd1,  5'd1}, {5'd1,  5'd1,  5'd1}, {5'd2,  5'd1,  5'd1},
-    {5'd2,  5'd1,  5'd1}, {5'd2,  5'd1,  5'd1}, {5'd2,  5'd1,  5'd1}, {5'd3,  5'd2,  5'd1},
-    {5'd3,  5'd2,  5'd1}, {5'd3,  5'd2,  5'd2}, {5'd4,  5'd2,  5'd2}, {5'd4,  5'd3,  5'd2},
-    {5'd4,  5'd3,  5'd2}, {5'd5,  5'd3,  5'd3}, {5'd6,  5'd4,  5'd3}, {5'd6,  5'd4,  5'd3},
-    {5'd7,  5'd5,  5'd4}, {5'd8,  5'd5,  5'd4}, {5'd9,  5'd6,  5'd4}, {5'd10, 5'd7,  5'd5},
-    {5'd11, 5'd8,  5'd6}, {5'd13, 5'd8,  5'd6}, {5'd14, 5'd10, 5'd7}, {5'd16, 5'd11, 5'd8},
-    {5'd18, 5'd12, 5'd9}, {5'd20, 5'd13, 5'd10}, {5'd23, 5'd15, 5'd11}, {5'd25, 5'd17, 5'd13}
+  localparam logic [14:0] TC0_TAB[52] = '{
+    {5'd0, 5'd0, 5'd0},
+    {5'd0, 5'd0, 5'd0},
+    {5'd0, 5'd0, 5'd0},
+    {5'd0, 5'd0, 5'd0},
+    {5'd0, 5'd0, 5'd0},
+    {5'd0, 5'd0, 5'd0},
+    {5'd0, 5'd0, 5'd0},
+    {5'd0, 5'd0, 5'd0},
+    {5'd0, 5'd0, 5'd0},
+    {5'd0, 5'd0, 5'd0},
+    {5'd0, 5'd0, 5'd0},
+    {5'd0, 5'd0, 5'd0},
+    {5'd0, 5'd0, 5'd0},
+    {5'd0, 5'd0, 5'd0},
+    {5'd0, 5'd0, 5'd0},
+    {5'd0, 5'd0, 5'd0},
+    {5'd0, 5'd0, 5'd0},
+    {5'd1, 5'd0, 5'd0},
+    {5'd1, 5'd0, 5'd0},
+    {5'd1, 5'd0, 5'd0},
+    {5'd1, 5'd0, 5'd0},
+    {5'd1, 5'd1, 5'd0},
+    {5'd1, 5'd1, 5'd0},
+    {5'd1, 5'd1, 5'd1},
+    {5'd1, 5'd1, 5'd1},
+    {5'd1, 5'd1, 5'd1},
+    {5'd1, 5'd1, 5'd1},
+    {5'd2, 5'd1, 5'd1},
+    {5'd2, 5'd1, 5'd1},
+    {5'd2, 5'd1, 5'd1},
+    {5'd2, 5'd1, 5'd1},
+    {5'd3, 5'd2, 5'd1},
+    {5'd3, 5'd2, 5'd1},
+    {5'd3, 5'd2, 5'd2},
+    {5'd4, 5'd2, 5'd2},
+    {5'd4, 5'd3, 5'd2},
+    {5'd4, 5'd3, 5'd2},
+    {5'd5, 5'd3, 5'd3},
+    {5'd6, 5'd4, 5'd3},
+    {5'd6, 5'd4, 5'd3},
+    {5'd7, 5'd5, 5'd4},
+    {5'd8, 5'd5, 5'd4},
+    {5'd9, 5'd6, 5'd4},
+    {5'd10, 5'd7, 5'd5},
+    {5'd11, 5'd8, 5'd6},
+    {5'd13, 5'd8, 5'd6},
+    {5'd14, 5'd10, 5'd7},
+    {5'd16, 5'd11, 5'd8},
+    {5'd18, 5'd12, 5'd9},
+    {5'd20, 5'd13, 5'd10},
+    {5'd23, 5'd15, 5'd11},
+    {5'd25, 5'd17, 5'd13}
   };
 
   // ==========================================================================
@@ -58,8 +187,7 @@ package hv_dbf_pkg;
     logic [14:0] tc0;
   } dbf_thr_t;
 
-  function automatic logic [5:0] clip_index(input logic [5:0] qp_p,
-                                            input logic [5:0] qp_q,
+  function automatic logic [5:0] clip_index(input logic [5:0] qp_p, input logic [5:0] qp_q,
                                             input logic signed [4:0] offset);
     logic signed [7:0] sum;
     sum = 8'(({1'b0, qp_p} + {1'b0, qp_q} + 7'd1) >> 1) + 8'(offset);
@@ -72,13 +200,12 @@ package hv_dbf_pkg;
     return sum[5:0];
   endfunction
 
-  function automatic dbf_thr_t thresholds(input logic [5:0] qp_p,
-                                          input logic [5:0] qp_q,
+  function automatic dbf_thr_t thresholds(input logic [5:0] qp_p, input logic [5:0] qp_q,
                                           input logic signed [4:0] alpha_off,
                                           input logic signed [4:0] beta_off);
-    dbf_thr_t   thr;
-    logic [5:0] index_a;
-    logic [5:0] index_b;
+    dbf_thr_t       thr;
+    logic     [5:0] index_a;
+    logic     [5:0] index_b;
     index_a   = clip_index(qp_p, qp_q, alpha_off);
     index_b   = clip_index(qp_p, qp_q, beta_off);
     thr.alpha = ALPHA_TAB[index_a];
@@ -196,15 +323,15 @@ package hv_dbf_pkg;
 
   // Left macroblock held until its right neighbour has filtered it
   typedef struct packed {
-    logic                          valid;
-    logic [hv_pkg::CTX_W-1:0]      ctx;
-    logic [hv_pkg::MBX_W-1:0]      x;
-    logic [hv_pkg::MBY_W-1:0]      y;
-    logic [hv_pkg::QP_W-1:0]       qp_y;
-    logic [hv_pkg::QP_W-1:0]       qp_cb;
-    logic [hv_pkg::QP_W-1:0]       qp_cr;
-    dbf_geo_t                      geo;
-    logic                          written;
+    logic                     valid;
+    logic [hv_pkg::CTX_W-1:0] ctx;
+    logic [hv_pkg::MBX_W-1:0] x;
+    logic [hv_pkg::MBY_W-1:0] y;
+    logic [hv_pkg::QP_W-1:0]  qp_y;
+    logic [hv_pkg::QP_W-1:0]  qp_cb;
+    logic [hv_pkg::QP_W-1:0]  qp_cr;
+    dbf_geo_t                 geo;
+    logic                     written;
   } dbf_held_t;
 
 endpackage

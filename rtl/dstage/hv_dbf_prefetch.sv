@@ -8,51 +8,51 @@ module hv_dbf_prefetch
   import hv_pkg::*;
   import hv_dbf_pkg::*;
 (
-  input  logic                      clk_i,
-  input  logic                      rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   // Records at the head and behind it
-  input  logic                      next_valid_i,
-  input  rec_hdr_t                  next_hdr_i,
-  input  rec_hdr_t                  head_i,
-  input  logic                      head_valid_i,
-  input  logic                      idle_i,
-  input  logic [NUM_CTX-1:0]        drain_i,
+  input logic                   next_valid_i,
+  input rec_hdr_t               next_hdr_i,
+  input rec_hdr_t               head_i,
+  input logic                   head_valid_i,
+  input logic                   idle_i,
+  input logic     [NUM_CTX-1:0] drain_i,
 
   // Conflicts with the main sequencer and the writer
-  input  logic                      main_reading_i,
-  input  logic                      ahead_hit_i,
-  input  logic                      pend_valid_i,
-  input  logic [CTX_W-1:0]          pend_ctx_i,
-  input  logic [MBX_W-1:0]          pend_x_i,
-  input  logic                      copy_done_i,
+  input logic             main_reading_i,
+  input logic             ahead_hit_i,
+  input logic             pend_valid_i,
+  input logic [CTX_W-1:0] pend_ctx_i,
+  input logic [MBX_W-1:0] pend_x_i,
+  input logic             copy_done_i,
 
   // Memory read client, shared with the sequencer
-  input  logic                      req_ready_i,
-  input  logic                      rsp_valid_i,
-  input  logic [127:0]              rsp_data_i,
+  input logic         req_ready_i,
+  input logic         rsp_valid_i,
+  input logic [127:0] rsp_data_i,
 
   // Prefetch state and its eight beats
   output logic                      req_o,
   output logic                      inflight_o,
   output logic                      match_o,
-  output logic [CTX_W-1:0]          ctx_o,
-  output logic [MBX_W-1:0]          x_o,
-  output logic [7:0][127:0]         buf_o,
+  output logic [  CTX_W-1:0]        ctx_o,
+  output logic [  MBX_W-1:0]        x_o,
+  output logic [        7:0][127:0] buf_o,
   output logic [NUM_CTX-1:0]        busy_o
 );
 
-  logic                       pf_req_q;
-  logic                       pf_inflight_q;
-  logic                       pf_valid_q;
-  logic [CTX_W-1:0]           pf_ctx_q;
-  logic [MBX_W-1:0]           pf_x_q;
-  logic [MBY_W-1:0]           pf_y_q;
-  logic [2:0]                 pf_beat_q;
-  logic [7:0][127:0]          pf_buf_q;
-  logic                       pf_start;
-  logic                       pf_match;
-  logic                       pf_drop;
+  logic                    pf_req_q;
+  logic                    pf_inflight_q;
+  logic                    pf_valid_q;
+  logic [CTX_W-1:0]        pf_ctx_q;
+  logic [MBX_W-1:0]        pf_x_q;
+  logic [MBY_W-1:0]        pf_y_q;
+  logic [      2:0]        pf_beat_q;
+  logic [      7:0][127:0] pf_buf_q;
+  logic                    pf_start;
+  logic                    pf_match;
+  logic                    pf_drop;
 
   // The next record's column must not be one that the current or left
   // macroblock still writes, and no write to it may be in flight
@@ -65,7 +65,7 @@ module hv_dbf_prefetch
                  && !(pend_valid_i && (pend_ctx_i == next_hdr_i.ctx) && (pend_x_i == next_hdr_i.mb_x));
   assign pf_match = pf_valid_q && (pf_ctx_q == head_i.ctx) && (pf_x_q == head_i.mb_x)
                  && (pf_y_q == head_i.mb_y);
-  assign pf_drop  = idle_i && head_valid_i && (head_i.kind == REC_MB) && pf_valid_q && !pf_match;
+  assign pf_drop = idle_i && head_valid_i && (head_i.kind == REC_MB) && pf_valid_q && !pf_match;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

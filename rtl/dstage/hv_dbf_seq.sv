@@ -8,104 +8,104 @@ module hv_dbf_seq
   import hv_pkg::*;
   import hv_dbf_pkg::*;
 (
-  input  logic                      clk_i,
-  input  logic                      rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-  input  logic [NUM_CTX-1:0]        drain_i,
+  input logic [NUM_CTX-1:0] drain_i,
 
   // Record at the head of the input queue
-  input  logic                      hq_valid_i,
-  input  rd_hdr_t                   head_i,
-  input  logic                      pq_valid_i,
-  input  logic                      last_col_i,
+  input logic    hq_valid_i,
+  input rd_hdr_t head_i,
+  input logic    pq_valid_i,
+  input logic    last_col_i,
 
   // Slice geometry
-  input  dbf_geo_t                  geo_i,
-  input  logic                      geo_valid_i,
-  input  logic [SP_TAG_W-1:0]       geo_tag_i,
-  input  logic [CTX_W-1:0]          geo_ctx_i,
-  input  logic [2:0]                geo_word_i,
-  input  logic                      sp_rd_ready_i,
-  input  logic                      sp_rdata_valid_i,
+  input dbf_geo_t                geo_i,
+  input logic                    geo_valid_i,
+  input logic     [SP_TAG_W-1:0] geo_tag_i,
+  input logic     [   CTX_W-1:0] geo_ctx_i,
+  input logic     [         2:0] geo_word_i,
+  input logic                    sp_rd_ready_i,
+  input logic                    sp_rdata_valid_i,
 
   // Memory reads and the above-row prefetch
-  input  logic                      req_valid_i,
-  input  logic                      req_ready_i,
-  input  logic                      rsp_valid_i,
-  input  logic [AXI_DATA_W-1:0]     rsp_data_i,
-  input  logic                      pf_req_i,
-  input  logic                      pf_inflight_i,
-  input  logic                      pf_match_i,
-  input  logic [127:0]              above_meta_i,
+  input logic                  req_valid_i,
+  input logic                  req_ready_i,
+  input logic                  rsp_valid_i,
+  input logic [AXI_DATA_W-1:0] rsp_data_i,
+  input logic                  pf_req_i,
+  input logic                  pf_inflight_i,
+  input logic                  pf_match_i,
+  input logic [         127:0] above_meta_i,
 
   // Filter, writer, background write-out and NV12 copy
-  input  logic                      filter_done_i,
-  input  logic                      wb_start_i,
-  input  logic                      wb_idle_i,
-  input  logic                      bg_mode_i,
-  input  logic                      bg_busy_i,
-  input  logic                      nv_enable_i,
-  input  logic [CTX_W-1:0]          nv_ctx_i,
-  input  logic                      nv_idle_i,
-  input  logic                      nv_early_open_i,
-  input  logic                      nv_late_open_i,
-  input  logic                      nv_emit_start_i,
-  input  logic                      nv_cap_start_i,
+  input logic             filter_done_i,
+  input logic             wb_start_i,
+  input logic             wb_idle_i,
+  input logic             bg_mode_i,
+  input logic             bg_busy_i,
+  input logic             nv_enable_i,
+  input logic [CTX_W-1:0] nv_ctx_i,
+  input logic             nv_idle_i,
+  input logic             nv_early_open_i,
+  input logic             nv_late_open_i,
+  input logic             nv_emit_start_i,
+  input logic             nv_cap_start_i,
 
-  output dbf_state_e                state_o,
-  output logic [4:0]                beat_o,
-  output dbf_held_t                 held_o,
-  output logic [2:0][QP_W-1:0]      above_qp_o,
-  output logic                      left_is_pending_o,
-  output logic                      dispatch_o,
-  output logic                      nv_late_o,
-  output logic                      nv_full_o,
-  output logic [MBX_W-1:0]          nv_x_o,
-  output logic [MBY_W-1:0]          nv_y_o
+  output dbf_state_e                       state_o,
+  output logic       [      4:0]           beat_o,
+  output dbf_held_t                        held_o,
+  output logic       [      2:0][QP_W-1:0] above_qp_o,
+  output logic                             left_is_pending_o,
+  output logic                             dispatch_o,
+  output logic                             nv_late_o,
+  output logic                             nv_full_o,
+  output logic       [MBX_W-1:0]           nv_x_o,
+  output logic       [MBY_W-1:0]           nv_y_o
 );
 
-  dbf_state_e                 state_q;
-  dbf_state_e                 after_wb_q;
-  logic [4:0]                 beat_q;
-  logic                       nv_late_q;
-  logic                       nv_full_q;
-  logic [MBX_W-1:0]           nv_x_q;
-  logic [MBY_W-1:0]           nv_y_q;
-  logic [1:0]                 nv_phase_q;
-  dbf_state_e                 nv_ret_q;
+  dbf_state_e               state_q;
+  dbf_state_e               after_wb_q;
+  logic       [        4:0] beat_q;
+  logic                     nv_late_q;
+  logic                     nv_full_q;
+  logic       [  MBX_W-1:0] nv_x_q;
+  logic       [  MBY_W-1:0] nv_y_q;
+  logic       [        1:0] nv_phase_q;
+  dbf_state_e               nv_ret_q;
 
   // Left (pending) macroblock
-  logic                       pend_valid_q;
-  logic [CTX_W-1:0]           pend_ctx_q;
-  logic [MBX_W-1:0]           pend_x_q;
-  logic [MBY_W-1:0]           pend_y_q;
-  logic [QP_W-1:0]            pend_qp_y_q;
-  logic [QP_W-1:0]            pend_qp_cb_q;
-  logic [QP_W-1:0]            pend_qp_cr_q;
-  dbf_geo_t                   pend_geo_q;
-  logic                       pend_written_q;
-  logic [NUM_CTX-1:0]         left_saved_q;
+  logic                     pend_valid_q;
+  logic       [  CTX_W-1:0] pend_ctx_q;
+  logic       [  MBX_W-1:0] pend_x_q;
+  logic       [  MBY_W-1:0] pend_y_q;
+  logic       [   QP_W-1:0] pend_qp_y_q;
+  logic       [   QP_W-1:0] pend_qp_cb_q;
+  logic       [   QP_W-1:0] pend_qp_cr_q;
+  dbf_geo_t                 pend_geo_q;
+  logic                     pend_written_q;
+  logic       [NUM_CTX-1:0] left_saved_q;
 
   // Above macroblock
-  logic [QP_W-1:0]            above_qp_y_q;
-  logic [QP_W-1:0]            above_qp_cb_q;
-  logic [QP_W-1:0]            above_qp_cr_q;
+  logic       [   QP_W-1:0] above_qp_y_q;
+  logic       [   QP_W-1:0] above_qp_cb_q;
+  logic       [   QP_W-1:0] above_qp_cr_q;
 
   // ==========================================================================
   // Head and held macroblock
   // ==========================================================================
 
-  logic [CTX_W-1:0]           ctx;
-  logic [MBX_W-1:0]           mb_x;
-  logic [MBY_W-1:0]           mb_y;
-  logic                       draining;
-  logic                       left_is_pending;
-  logic                       pend_stale;
-  logic                       pend_drop;
+  logic       [  CTX_W-1:0] ctx;
+  logic       [  MBX_W-1:0] mb_x;
+  logic       [  MBY_W-1:0] mb_y;
+  logic                     draining;
+  logic                     left_is_pending;
+  logic                     pend_stale;
+  logic                     pend_drop;
 
-  assign ctx      = head_i.hdr.ctx;
-  assign mb_x     = head_i.hdr.mb_x;
-  assign mb_y     = head_i.hdr.mb_y;
+  assign ctx = head_i.hdr.ctx;
+  assign mb_x = head_i.hdr.mb_x;
+  assign mb_y = head_i.hdr.mb_y;
   assign draining = drain_i[ctx];
   assign left_is_pending = pend_valid_q && (pend_ctx_q == ctx) && (pend_y_q == mb_y)
                         && (mb_x != '0) && (pend_x_q == mb_x - 1'b1);
@@ -116,7 +116,7 @@ module hv_dbf_seq
 
   // A held macroblock of a draining context is dropped before the head is
   // looked at, so the head waits a cycle
-  assign pend_drop  = pend_valid_q && drain_i[pend_ctx_q];
+  assign pend_drop = pend_valid_q && drain_i[pend_ctx_q];
   assign dispatch_o = (state_q == ST_IDLE) && hq_valid_i && !pend_drop;
 
   // ==========================================================================
@@ -125,28 +125,28 @@ module hv_dbf_seq
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q       <= ST_IDLE;
-      after_wb_q    <= ST_IDLE;
-      beat_q        <= '0;
-      nv_late_q     <= 1'b0;
-      nv_full_q     <= 1'b0;
-      nv_x_q        <= '0;
-      nv_y_q        <= '0;
-      nv_phase_q    <= '0;
-      nv_ret_q      <= ST_IDLE;
-      pend_valid_q  <= 1'b0;
-      pend_ctx_q    <= '0;
-      pend_x_q      <= '0;
-      pend_y_q      <= '0;
-      pend_qp_y_q   <= '0;
-      pend_qp_cb_q  <= '0;
-      pend_qp_cr_q  <= '0;
-      pend_geo_q    <= '0;
+      state_q        <= ST_IDLE;
+      after_wb_q     <= ST_IDLE;
+      beat_q         <= '0;
+      nv_late_q      <= 1'b0;
+      nv_full_q      <= 1'b0;
+      nv_x_q         <= '0;
+      nv_y_q         <= '0;
+      nv_phase_q     <= '0;
+      nv_ret_q       <= ST_IDLE;
+      pend_valid_q   <= 1'b0;
+      pend_ctx_q     <= '0;
+      pend_x_q       <= '0;
+      pend_y_q       <= '0;
+      pend_qp_y_q    <= '0;
+      pend_qp_cb_q   <= '0;
+      pend_qp_cr_q   <= '0;
+      pend_geo_q     <= '0;
       pend_written_q <= 1'b0;
-      left_saved_q  <= '0;
-      above_qp_y_q  <= '0;
-      above_qp_cb_q <= '0;
-      above_qp_cr_q <= '0;
+      left_saved_q   <= '0;
+      above_qp_y_q   <= '0;
+      above_qp_cb_q  <= '0;
+      above_qp_cr_q  <= '0;
     end else begin
       unique case (state_q)
 
@@ -288,10 +288,10 @@ module hv_dbf_seq
               pend_valid_q      <= 1'b1;
               pend_ctx_q        <= ctx;
               pend_x_q          <= rsp_data_i[MBX_W-1:0];
-              pend_y_q          <= rsp_data_i[8 +: MBY_W];
-              pend_qp_y_q       <= rsp_data_i[16 +: QP_W];
-              pend_qp_cb_q      <= rsp_data_i[24 +: QP_W];
-              pend_qp_cr_q      <= rsp_data_i[32 +: QP_W];
+              pend_y_q          <= rsp_data_i[8+:MBY_W];
+              pend_qp_y_q       <= rsp_data_i[16+:QP_W];
+              pend_qp_cb_q      <= rsp_data_i[24+:QP_W];
+              pend_qp_cr_q      <= rsp_data_i[32+:QP_W];
               pend_geo_q        <= geo_i;
               pend_written_q    <= 1'b0;
               left_saved_q[ctx] <= 1'b0;
@@ -317,8 +317,8 @@ module hv_dbf_seq
         // Every prefetched beat in one cycle
         ST_ABOVE_COPY: begin
           above_qp_y_q  <= above_meta_i[QP_W-1:0];
-          above_qp_cb_q <= above_meta_i[8 +: QP_W];
-          above_qp_cr_q <= above_meta_i[16 +: QP_W];
+          above_qp_cb_q <= above_meta_i[8+:QP_W];
+          above_qp_cr_q <= above_meta_i[16+:QP_W];
           beat_q        <= '0;
           state_q       <= ST_LOAD;
         end
@@ -327,8 +327,8 @@ module hv_dbf_seq
             beat_q <= beat_q + 1'b1;
             if (beat_q == 5'd6) begin
               above_qp_y_q  <= rsp_data_i[QP_W-1:0];
-              above_qp_cb_q <= rsp_data_i[8 +: QP_W];
-              above_qp_cr_q <= rsp_data_i[16 +: QP_W];
+              above_qp_cb_q <= rsp_data_i[8+:QP_W];
+              above_qp_cr_q <= rsp_data_i[16+:QP_W];
             end
             if (beat_q == 5'd7) begin
               beat_q  <= '0;

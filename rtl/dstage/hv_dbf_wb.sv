@@ -8,53 +8,53 @@ module hv_dbf_wb
   import hv_pkg::*;
   import hv_dbf_pkg::*;
 (
-  input  logic                      clk_i,
-  input  logic                      rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   // Command
   input  logic                      start_i,
   input  wb_mode_e                  mode_i,
-  input  logic [CTX_W-1:0]          ctx_i,
+  input  logic     [     CTX_W-1:0] ctx_i,
   input  dbf_geo_t                  geo_i,
-  input  logic [MBX_W-1:0]          mb_x_i,
-  input  logic [MBY_W-1:0]          mb_y_i,
-  input  logic [AXI_ADDR_W-1:0]     work_base_i,
-  input  logic [127:0]              meta_i,
+  input  logic     [     MBX_W-1:0] mb_x_i,
+  input  logic     [     MBY_W-1:0] mb_y_i,
+  input  logic     [AXI_ADDR_W-1:0] work_base_i,
+  input  logic     [         127:0] meta_i,
   output logic                      idle_o,
 
   // Store beat
-  output wb_kind_e                  wb_kind_o,
-  output logic [4:0]                wb_beat_o,
-  input  logic [127:0]              wb_data_i,
+  output wb_kind_e         wb_kind_o,
+  output logic     [  4:0] wb_beat_o,
+  input  logic     [127:0] wb_data_i,
 
   // Memory write client
-  output logic                      wreq_valid_o,
-  input  logic                      wreq_ready_i,
-  output mem_req_t                  wreq_o,
-  output logic                      wdat_valid_o,
-  input  logic                      wdat_ready_i,
-  output mem_wdat_t                 wdat_o,
-  input  logic                      wrsp_valid_i,
-  output logic                      wrsp_ready_o,
-  input  mem_wrsp_t                 wrsp_i,
+  output logic      wreq_valid_o,
+  input  logic      wreq_ready_i,
+  output mem_req_t  wreq_o,
+  output logic      wdat_valid_o,
+  input  logic      wdat_ready_i,
+  output mem_wdat_t wdat_o,
+  input  logic      wrsp_valid_i,
+  output logic      wrsp_ready_o,
+  input  mem_wrsp_t wrsp_i,
 
   // Bookkeeping, including the NV12 writes that share the client
-  input  logic                      ext_fire_i,
-  input  logic [CTX_W-1:0]          ext_ctx_i,
-  input  logic [CTX_W-1:0]          query_ctx_i,
-  input  logic [MBX_W-1:0]          query_col_i,
-  output logic                      query_hit_o,
-  input  logic [CTX_W-1:0]          ahead_ctx_i,
-  input  logic [MBX_W-1:0]          ahead_col_i,
-  output logic                      ahead_hit_o,
-  output logic [NUM_CTX-1:0]        wr_busy_o,
-  output logic [NUM_CTX-1:0]        save_pend_o
+  input  logic               ext_fire_i,
+  input  logic [  CTX_W-1:0] ext_ctx_i,
+  input  logic [  CTX_W-1:0] query_ctx_i,
+  input  logic [  MBX_W-1:0] query_col_i,
+  output logic               query_hit_o,
+  input  logic [  CTX_W-1:0] ahead_ctx_i,
+  input  logic [  MBX_W-1:0] ahead_col_i,
+  output logic               ahead_hit_o,
+  output logic [NUM_CTX-1:0] wr_busy_o,
+  output logic [NUM_CTX-1:0] save_pend_o
 );
 
   localparam int unsigned ABOVE_SLOTS = 4;
-  localparam logic [1:0]  TAG_FRAME   = 2'd0;
-  localparam logic [1:0]  TAG_ABOVE   = 2'd1;
-  localparam logic [1:0]  TAG_SAVE    = 2'd2;
+  localparam logic [1:0] TAG_FRAME = 2'd0;
+  localparam logic [1:0] TAG_ABOVE = 2'd1;
+  localparam logic [1:0] TAG_SAVE = 2'd2;
 
   typedef enum logic [1:0] {
     W_IDLE  = 2'd0,
@@ -69,33 +69,33 @@ module hv_dbf_wb
     logic [MBX_W-1:0] col;
   } above_slot_t;
 
-  wstate_e                 state_q;
-  wb_mode_e                mode_q;
-  wb_kind_e                kind_q;
-  logic [4:0]              beat_q;
-  logic [CTX_W-1:0]        ctx_q;
-  dbf_geo_t                geo_q;
-  logic [MBX_W-1:0]        mb_x_q;
-  logic [AXI_ADDR_W-1:0]   work_base_q;
-  logic [127:0]            meta_q;
-  logic [MBADDR_W-1:0]     mb_index_q;
-  logic [AXI_ADDR_W-1:0]   luma_base_q;
-  logic [AXI_ADDR_W-1:0]   chroma_base_q;
-  above_slot_t [ABOVE_SLOTS-1:0] above_q;
-  logic [1:0]              above_free_idx;
-  logic                    above_free;
-  logic                    above_sel_q;
-  logic [1:0]              above_idx_q;
-  logic [NUM_CTX-1:0][5:0] wr_count_q;
-  logic [NUM_CTX-1:0]      save_pend_q;
-  logic [4:0]              last_beat;
-  logic                    last_kind;
-  wb_kind_e                next_kind;
-  logic                    wreq_fire;
-  logic                    wdat_fire;
-  logic                    wrsp_fire;
-  logic [CTX_W-1:0]        rsp_ctx;
-  logic                    meta_beat;
+  wstate_e                            state_q;
+  wb_mode_e                           mode_q;
+  wb_kind_e                           kind_q;
+  logic        [            4:0]      beat_q;
+  logic        [      CTX_W-1:0]      ctx_q;
+  dbf_geo_t                           geo_q;
+  logic        [      MBX_W-1:0]      mb_x_q;
+  logic        [ AXI_ADDR_W-1:0]      work_base_q;
+  logic        [          127:0]      meta_q;
+  logic        [   MBADDR_W-1:0]      mb_index_q;
+  logic        [ AXI_ADDR_W-1:0]      luma_base_q;
+  logic        [ AXI_ADDR_W-1:0]      chroma_base_q;
+  above_slot_t [ABOVE_SLOTS-1:0]      above_q;
+  logic        [            1:0]      above_free_idx;
+  logic                               above_free;
+  logic                               above_sel_q;
+  logic        [            1:0]      above_idx_q;
+  logic        [    NUM_CTX-1:0][5:0] wr_count_q;
+  logic        [    NUM_CTX-1:0]      save_pend_q;
+  logic        [            4:0]      last_beat;
+  logic                               last_kind;
+  wb_kind_e                           next_kind;
+  logic                               wreq_fire;
+  logic                               wdat_fire;
+  logic                               wrsp_fire;
+  logic        [      CTX_W-1:0]      rsp_ctx;
+  logic                               meta_beat;
 
   // ==========================================================================
   // Burst sequence of each mode
@@ -172,23 +172,23 @@ module hv_dbf_wb
         wreq_o.swz  = 1'b0;
         wreq_o.tag  = {TAG_SAVE, 1'b0, ctx_q};
       end
-      default: wreq_o.addr = luma_base_q;
+      default:    wreq_o.addr = luma_base_q;
     endcase
   end
 
   assign meta_beat = ((kind_q == WB_ABOVE) && (beat_q == 5'd6))
                   || ((kind_q == WB_SAVE) && (beat_q == 5'd24));
 
-  assign wb_kind_o    = kind_q;
-  assign wb_beat_o    = beat_q;
+  assign wb_kind_o = kind_q;
+  assign wb_beat_o = beat_q;
   assign wreq_valid_o = (state_q == W_REQ) && ((kind_q != WB_ABOVE) || above_sel_q);
   assign wdat_valid_o = (state_q == W_DATA);
-  assign wdat_o.data  = meta_beat ? meta_q : wb_data_i;
-  assign wdat_o.strb  = '1;
-  assign wdat_o.last  = (beat_q == last_beat);
-  assign wreq_fire    = wreq_valid_o && wreq_ready_i;
-  assign wdat_fire    = wdat_valid_o && wdat_ready_i;
-  assign idle_o       = (state_q == W_IDLE);
+  assign wdat_o.data = meta_beat ? meta_q : wb_data_i;
+  assign wdat_o.strb = '1;
+  assign wdat_o.last = (beat_q == last_beat);
+  assign wreq_fire = wreq_valid_o && wreq_ready_i;
+  assign wdat_fire = wdat_valid_o && wdat_ready_i;
+  assign idle_o = (state_q == W_IDLE);
 
   // ==========================================================================
   // Sequencer
@@ -225,10 +225,10 @@ module hv_dbf_wb
           end
         end
         W_SETUP: begin
-          luma_base_q   <= geo_q.slot_addr + AXI_ADDR_W'({mb_index_q, 8'd0});
+          luma_base_q <= geo_q.slot_addr + AXI_ADDR_W'({mb_index_q, 8'd0});
           chroma_base_q <= geo_q.slot_addr + AXI_ADDR_W'(geo_q.chroma_ofs)
                          + AXI_ADDR_W'({mb_index_q, 7'd0});
-          state_q       <= W_REQ;
+          state_q <= W_REQ;
         end
         W_REQ: begin
           if (wreq_fire) begin
@@ -284,7 +284,7 @@ module hv_dbf_wb
   end
 
   assign wrsp_ready_o = 1'b1;
-  assign wrsp_fire    = wrsp_valid_i;
+  assign wrsp_fire = wrsp_valid_i;
   assign rsp_ctx      = (wrsp_i.tag[7:6] == TAG_ABOVE) ? above_q[wrsp_i.tag[1:0]].ctx
                                                        : wrsp_i.tag[CTX_W-1:0];
 
@@ -315,8 +315,10 @@ module hv_dbf_wb
         save_pend_q[rsp_ctx] <= 1'b0;
       end
       for (int c = 0; c < NUM_CTX; c++) begin
-        case ({(wreq_fire && (ctx_q == CTX_W'(c))) || (ext_fire_i && (ext_ctx_i == CTX_W'(c))),
-               wrsp_fire && (rsp_ctx == CTX_W'(c))})
+        case ({
+          (wreq_fire && (ctx_q == CTX_W'(c))) || (ext_fire_i && (ext_ctx_i == CTX_W'(c))),
+          wrsp_fire && (rsp_ctx == CTX_W'(c))
+        })
           2'b10:   wr_count_q[c] <= wr_count_q[c] + 1'b1;
           2'b01:   wr_count_q[c] <= wr_count_q[c] - 1'b1;
           default: wr_count_q[c] <= wr_count_q[c];
@@ -340,7 +342,8 @@ module hv_dbf_wb
   `HV_ASSERT(a_start_idle, !start_i || (state_q == W_IDLE))
   `HV_ASSERT(a_one_writer, !(ext_fire_i && wreq_fire))
   `HV_ASSERT(a_rsp_expected, !wrsp_valid_i || (wr_count_q[rsp_ctx] != '0))
-  `HV_ASSERT(a_above_rsp, !(wrsp_valid_i && (wrsp_i.tag[7:6] == TAG_ABOVE)) || above_q[wrsp_i.tag[1:0]].valid)
+  `HV_ASSERT(a_above_rsp,
+             !(wrsp_valid_i && (wrsp_i.tag[7:6] == TAG_ABOVE)) || above_q[wrsp_i.tag[1:0]].valid)
   `HV_ASSERT_HANDSHAKE(a_wreq, wreq_valid_o, wreq_ready_i, wreq_o)
   `HV_ASSERT_HANDSHAKE(a_wdat, wdat_valid_o, wdat_ready_i, wdat_o)
 

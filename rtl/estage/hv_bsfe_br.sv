@@ -8,43 +8,43 @@ module hv_bsfe_br
   import hv_pkg::*;
   import hv_bsfe_pkg::*;
 #(
-  parameter int unsigned LANES  = 4,
+  parameter  int unsigned LANES  = 4,
   localparam int unsigned LANE_W = $clog2(LANES + 1)
 ) (
-  input  logic             clk_i,
-  input  logic             rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-  input  logic             start_i,
-  input  logic [2:0]       start_bits_i,
-  input  logic             start_past_end_i,
+  input logic       start_i,
+  input logic [2:0] start_bits_i,
+  input logic       start_past_end_i,
 
   // Bytes arrive without the last one held back, so an open unit is not
   // known to have more data
-  input  logic             eager_i,
-  input  logic [OFS_W-1:0] start_end_ofs_i,
+  input logic             eager_i,
+  input logic [OFS_W-1:0] start_end_ofs_i,
 
   // RBSP bytes, in_count_i of them from in_i; ready takes LANES
-  input  logic             in_valid_i,
-  input  logic [LANE_W-1:0] in_count_i,
-  output logic             in_ready_o,
-  input  rbsp_byte_t [LANES-1:0] in_i,
+  input  logic                    in_valid_i,
+  input  logic       [LANE_W-1:0] in_count_i,
+  output logic                    in_ready_o,
+  input  rbsp_byte_t [ LANES-1:0] in_i,
 
   // View and take
-  output logic             view_valid_o,
-  output br_view_t         view_o,
-  input  logic             take_i,
-  input  logic [5:0]       count_i,
+  output logic           view_valid_o,
+  output br_view_t       view_o,
+  input  logic           take_i,
+  input  logic     [5:0] count_i,
 
   // Rest of the NAL unit dropped, then the next one opened
-  input  logic             skip_i,
-  input  logic             next_nal_i,
-  output logic             past_end_o,
-  output logic [3:0]       popped_o,
+  input  logic       skip_i,
+  input  logic       next_nal_i,
+  output logic       past_end_o,
+  output logic [3:0] popped_o,
 
   // Position of the next unread bit
-  output logic             head_valid_o,
-  output rbsp_byte_t       head_o,
-  output logic [OFS_W-1:0] end_ofs_o
+  output logic                   head_valid_o,
+  output rbsp_byte_t             head_o,
+  output logic       [OFS_W-1:0] end_ofs_o
 );
 
   // Room for a full input beside the 40-bit window, so input and takes
@@ -52,31 +52,31 @@ module hv_bsfe_br
   localparam int unsigned DEPTH = 8 + LANES;
   localparam int unsigned CNT_W = $clog2(DEPTH + 1);
 
-  rbsp_byte_t             items_q [DEPTH];
-  logic [CNT_W-1:0]       count_q;
-  logic [2:0]             bit_ofs_q;
-  logic                   past_end_q;
-  logic                   overrun_q;
-  logic [OFS_W-1:0]       end_ofs_q;
+  rbsp_byte_t              items_q    [DEPTH];
+  logic        [CNT_W-1:0] count_q;
+  logic        [      2:0] bit_ofs_q;
+  logic                    past_end_q;
+  logic                    overrun_q;
+  logic        [OFS_W-1:0] end_ofs_q;
 
-  logic [39:0]            window;
-  logic [39:0]            shifted;
-  logic                   unused_low;
-  logic                   end_in_buf;
-  logic [3:0]             in_zeros;
-  logic [7:0]             last_data;
-  logic signed [7:0]      last_end;
-  logic                   last_valid;
-  logic signed [7:0]      rem_bits;
-  logic signed [7:0]      ones_q;
-  logic signed [7:0]      rem_after;
-  logic signed [7:0]      ones_after;
-  logic [6:0]             new_pos;
-  logic [CNT_W-1:0]       pop;
-  logic                   pop_last;
-  logic                   push;
-  logic [CNT_W-1:0]       kept;
-  logic                   overrun;
+  logic        [     39:0] window;
+  logic        [     39:0] shifted;
+  logic                    unused_low;
+  logic                    end_in_buf;
+  logic        [      3:0] in_zeros;
+  logic        [      7:0] last_data;
+  logic signed [      7:0] last_end;
+  logic                    last_valid;
+  logic signed [      7:0] rem_bits;
+  logic signed [      7:0] ones_q;
+  logic signed [      7:0] rem_after;
+  logic signed [      7:0] ones_after;
+  logic        [      6:0] new_pos;
+  logic        [CNT_W-1:0] pop;
+  logic                    pop_last;
+  logic                    push;
+  logic        [CNT_W-1:0] kept;
+  logic                    overrun;
 
   // ==========================================================================
   // View
@@ -86,7 +86,7 @@ module hv_bsfe_br
   // flag need no select by the count
   always_comb begin
     for (int i = 0; i < 5; i++) begin
-      window[39-8*i -: 8] = items_q[i].data;
+      window[39-8*i-:8] = items_q[i].data;
     end
   end
 
@@ -127,11 +127,11 @@ module hv_bsfe_br
   assign view_valid_o = past_end_q || end_in_buf || (count_q > CNT_W'(4))
                      || (count_q == CNT_W'(4) && bit_ofs_q == '0);
   always_comb begin
-    view_o           = '0;
-    view_o.bit_ofs   = bit_ofs_q;
-    view_o.overrun   = overrun_q;
+    view_o         = '0;
+    view_o.bit_ofs = bit_ofs_q;
+    view_o.overrun = overrun_q;
     if (past_end_q) begin
-      view_o.at_end    = 1'b1;
+      view_o.at_end = 1'b1;
     end else begin
       view_o.bits      = shifted[39:8];
       view_o.more_data = (!end_in_buf && !eager_i) || (ones_q > 8'sd1);
@@ -161,7 +161,7 @@ module hv_bsfe_br
     end
   end
 
-  assign kept         = count_q - pop;
+  assign kept = count_q - pop;
 
   // A take whose last bit lies beyond the last byte marks the unit as cut
   // short, which a consumer sees as a truncation rather than a syntax error
@@ -214,7 +214,7 @@ module hv_bsfe_br
     end else begin
       for (int i = 0; i < DEPTH; i++) begin
         if (i + int'(pop) < DEPTH) begin
-          items_q[i] <= items_q[i + int'(pop)];
+          items_q[i] <= items_q[i+int'(pop)];
         end else begin
           items_q[i] <= '0;
         end
@@ -222,7 +222,7 @@ module hv_bsfe_br
       if (push) begin
         for (int j = 0; j < LANES; j++) begin
           if (LANE_W'(j) < in_count_i) begin
-            items_q[kept + CNT_W'(j)] <= in_i[j];
+            items_q[kept+CNT_W'(j)] <= in_i[j];
           end
         end
       end
@@ -231,7 +231,7 @@ module hv_bsfe_br
       if (pop_last) begin
         past_end_q <= 1'b1;
         bit_ofs_q  <= '0;
-        end_ofs_q  <= items_q[count_q - 1'b1].ofs + 1'b1;
+        end_ofs_q  <= items_q[count_q-1'b1].ofs + 1'b1;
       end else if (take_i && !past_end_q) begin
         bit_ofs_q <= new_pos[2:0];
       end

@@ -7,18 +7,18 @@
 module hv_bsfe_expg
   import hv_bsfe_pkg::*;
 (
-  input  logic [31:0]        bits_i,
-  input  logic               intra_i,
+  input logic [31:0] bits_i,
+  input logic        intra_i,
 
   // Leading zeros, 32 when the view holds no one bit
-  output logic [5:0]         lz_o,
+  output logic [5:0] lz_o,
 
   // Whole code inside the view (at most 15 leading zeros)
   output logic               fits_o,
-  output logic [5:0]         len_o,
-  output logic [31:0]        ue_o,
+  output logic        [ 5:0] len_o,
+  output logic        [31:0] ue_o,
   output logic signed [31:0] se_o,
-  output logic [5:0]         cbp_o,
+  output logic        [ 5:0] cbp_o,
   output logic               cbp_err_o
 );
 
@@ -38,8 +38,8 @@ module hv_bsfe_expg
   assign len_o  = {lz_o[4:0], 1'b1};
 
   // Code value, the top 2*lz+1 bits of the view
-  assign code = bits_i >> (5'd31 - {lz_o[3:0], 1'b0});
-  assign ue_o = code - 1'b1;
+  assign code   = bits_i >> (5'd31 - {lz_o[3:0], 1'b0});
+  assign ue_o   = code - 1'b1;
 
   // Mapped values
   always_comb begin
@@ -51,7 +51,6 @@ module hv_bsfe_expg
   end
 
   assign cbp_err_o = (ue_o > 32'd47);
-  assign cbp_o     = cbp_err_o ? 6'd0
-                   : (intra_i ? CBP_INTRA[ue_o[5:0]] : CBP_INTER[ue_o[5:0]]);
+  assign cbp_o     = cbp_err_o ? 6'd0 : (intra_i ? CBP_INTRA[ue_o[5:0]] : CBP_INTER[ue_o[5:0]]);
 
 endmodule

@@ -8,86 +8,86 @@ module hv_bsfe_nal
   import hv_pkg::*;
   import hv_bsfe_pkg::*;
 #(
-  parameter int unsigned LANES  = 4,
+  parameter  int unsigned LANES  = 4,
   localparam int unsigned LANE_W = $clog2(LANES + 1)
 ) (
-  input  logic             clk_i,
-  input  logic             rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   // Restart, either searching for a start code or inside a NAL unit
-  input  logic             start_i,
-  input  logic             start_in_nal_i,
-  input  logic             start_first_i,
-  input  logic [1:0]       start_zeros_i,
+  input logic       start_i,
+  input logic       start_in_nal_i,
+  input logic       start_first_i,
+  input logic [1:0] start_zeros_i,
 
   // Pass bytes on at once, without holding back the last one
-  input  logic             eager_i,
+  input logic eager_i,
 
   // Raw bytes, byte_count_i of them from bytes_i, take_o of them taken
-  input  logic             byte_valid_i,
-  input  logic [LANE_W-1:0] byte_count_i,
+  input  logic               byte_valid_i,
+  input  logic [ LANE_W-1:0] byte_count_i,
   input  logic [8*LANES-1:0] bytes_i,
-  input  logic [OFS_W-1:0] byte_ofs_i,
-  output logic [LANE_W-1:0] take_o,
-  input  logic             done_i,
+  input  logic [  OFS_W-1:0] byte_ofs_i,
+  output logic [ LANE_W-1:0] take_o,
+  input  logic               done_i,
 
   // RBSP bytes, out_count_o of them from out_o; ready takes LANES
-  output logic             out_valid_o,
-  output logic [LANE_W-1:0] out_count_o,
-  input  logic             out_ready_i,
-  output rbsp_byte_t [LANES-1:0] out_o,
-  output logic             au_end_o,
-  output logic             in_nal_o,
-  output logic [1:0]       zeros_o
+  output logic                    out_valid_o,
+  output logic       [LANE_W-1:0] out_count_o,
+  input  logic                    out_ready_i,
+  output rbsp_byte_t [ LANES-1:0] out_o,
+  output logic                    au_end_o,
+  output logic                    in_nal_o,
+  output logic       [       1:0] zeros_o
 );
 
-  logic             in_nal_q;
-  logic             first_q;
-  logic [1:0]       zeros_q;
+  logic                    in_nal_q;
+  logic                    first_q;
+  logic       [       1:0] zeros_q;
 
   // Byte held back until the next nonzero byte shows it is not the last
-  logic             held_valid_q;
-  logic             held_release_q;
-  logic             held_last_q;
-  rbsp_byte_t       held_q;
+  logic                    held_valid_q;
+  logic                    held_release_q;
+  logic                    held_last_q;
+  rbsp_byte_t              held_q;
 
   // Zero run not yet emitted, and the nonzero byte after it
-  logic [OFS_W-1:0] run_q;
-  logic [OFS_W-1:0] run_ofs_q;
-  logic             run_odd_q;
-  logic             next_valid_q;
-  rbsp_byte_t       next_q;
+  logic       [ OFS_W-1:0] run_q;
+  logic       [ OFS_W-1:0] run_ofs_q;
+  logic                    run_odd_q;
+  logic                    next_valid_q;
+  rbsp_byte_t              next_q;
 
-  logic             take;
-  logic             is_zero;
-  logic             start_code;
-  logic             nal_end;
-  logic             ep_byte;
-  logic             emit_held;
-  logic             emit_zero;
-  logic             emit_marker;
-  logic             marker_q;
-  logic [OFS_W-1:0] marker_ofs_q;
-  logic             out_take;
-  logic             zero_in;
-  logic             held_gone;
-  logic             eager;
-  logic             eager_hold_q;
-  logic             offer_wait;
-  logic             byte_ready;
-  logic [7:0]       byte_in;
-  logic             slow_valid;
-  rbsp_byte_t       slow_out;
+  logic                    take;
+  logic                    is_zero;
+  logic                    start_code;
+  logic                    nal_end;
+  logic                    ep_byte;
+  logic                    emit_held;
+  logic                    emit_zero;
+  logic                    emit_marker;
+  logic                    marker_q;
+  logic       [ OFS_W-1:0] marker_ofs_q;
+  logic                    out_take;
+  logic                    zero_in;
+  logic                    held_gone;
+  logic                    eager;
+  logic                    eager_hold_q;
+  logic                    offer_wait;
+  logic                    byte_ready;
+  logic       [       7:0] byte_in;
+  logic                    slow_valid;
+  rbsp_byte_t              slow_out;
 
   // Bulk path
-  logic [1:0]       lane_zeros [LANES+1];
-  logic [LANES-1:0] lane_ep;
-  logic [LANES-1:0] lane_run;
-  logic [LANE_W-1:0] bulk_count;
-  logic [LANE_W-1:0] bulk_items;
-  logic             bulk_ok;
-  logic             bulk;
-  rbsp_byte_t [LANES-1:0] bulk_out;
+  logic       [       1:0] lane_zeros     [LANES+1];
+  logic       [ LANES-1:0] lane_ep;
+  logic       [ LANES-1:0] lane_run;
+  logic       [LANE_W-1:0] bulk_count;
+  logic       [LANE_W-1:0] bulk_items;
+  logic                    bulk_ok;
+  logic                    bulk;
+  rbsp_byte_t [ LANES-1:0] bulk_out;
 
   // ==========================================================================
   // Input classification
@@ -95,15 +95,15 @@ module hv_bsfe_nal
 
   // Input waits while a byte or zero run is offered and not taken, so the
   // end of its NAL unit cannot change or withdraw the offer
-  assign byte_in    = bytes_i[7:0];
+  assign byte_in = bytes_i[7:0];
   assign offer_wait = slow_valid && !out_ready_i;
 
   // In eager mode the input also waits for the held byte and zero run to
   // leave, so the filter empties and the bulk path can take over
   assign byte_ready = !next_valid_q && !held_release_q && !marker_q && !offer_wait && !bulk
                    && !(eager && (held_valid_q || run_q != '0));
-  assign take       = byte_valid_i && byte_ready;
-  assign is_zero    = (byte_in == 8'h00);
+  assign take = byte_valid_i && byte_ready;
+  assign is_zero = (byte_in == 8'h00);
   assign start_code = take && (zeros_q >= 2'd2) && (byte_in == 8'h01);
 
   // Inside a NAL unit: three zeros, a start code or the end of the data
@@ -125,10 +125,10 @@ module hv_bsfe_nal
     lane_ep       = '0;
     lane_run      = '0;
     for (int i = 0; i < LANES; i++) begin
-      lane_ep[i]  = (lane_zeros[i] == 2'd2) && (bytes_i[8*i +: 8] == 8'h03);
+      lane_ep[i] = (lane_zeros[i] == 2'd2) && (bytes_i[8*i+:8] == 8'h03);
       lane_run[i] = (LANE_W'(i) < byte_count_i)
                  && !((lane_zeros[i] == 2'd2) && (bytes_i[8*i +: 8] <= 8'h02));
-      if (lane_ep[i] || bytes_i[8*i +: 8] != 8'h00) begin
+      if (lane_ep[i] || bytes_i[8*i+:8] != 8'h00) begin
         lane_zeros[i+1] = 2'd0;
       end else begin
         lane_zeros[i+1] = lane_zeros[i] + 2'd1;
@@ -149,7 +149,7 @@ module hv_bsfe_nal
   assign bulk_ok = eager && in_nal_q && !first_q && !start_i && byte_valid_i
                 && !held_valid_q && !next_valid_q && (run_q == '0) && !marker_q
                 && out_ready_i;
-  assign bulk    = bulk_ok && (bulk_count != '0);
+  assign bulk = bulk_ok && (bulk_count != '0);
 
   // Items packed without the prevention bytes
   always_comb begin
@@ -157,7 +157,7 @@ module hv_bsfe_nal
     bulk_items = '0;
     for (int i = 0; i < LANES; i++) begin
       if (LANE_W'(i) < bulk_count && !lane_ep[i]) begin
-        bulk_out[bulk_items].data  = bytes_i[8*i +: 8];
+        bulk_out[bulk_items].data  = bytes_i[8*i+:8];
         bulk_out[bulk_items].ofs   = byte_ofs_i + OFS_W'(i);
         bulk_out[bulk_items].zeros = lane_zeros[i];
         bulk_items                 = bulk_items + 1'b1;
@@ -165,7 +165,7 @@ module hv_bsfe_nal
     end
   end
 
-  assign take_o = bulk ? bulk_count : LANE_W'(take);
+  assign take_o      = bulk ? bulk_count : LANE_W'(take);
 
   // ==========================================================================
   // Output
@@ -194,8 +194,8 @@ module hv_bsfe_nal
       slow_out.ofs   = run_ofs_q;
       slow_out.zeros = {1'b0, run_odd_q};
     end else begin
-      slow_out.last  = 1'b1;
-      slow_out.ofs   = marker_ofs_q;
+      slow_out.last = 1'b1;
+      slow_out.ofs  = marker_ofs_q;
     end
   end
 
@@ -294,14 +294,14 @@ module hv_bsfe_nal
           in_nal_q <= start_code;
           first_q  <= start_code;
         end else if (first_q) begin
-          first_q         <= 1'b0;
-          zeros_q         <= is_zero ? 2'd1 : 2'd0;
-          next_valid_q    <= 1'b1;
-          next_q          <= '0;
-          next_q.data     <= byte_in;
-          next_q.first    <= 1'b1;
-          next_q.ofs      <= byte_ofs_i;
-          next_q.zeros    <= zeros_q;
+          first_q      <= 1'b0;
+          zeros_q      <= is_zero ? 2'd1 : 2'd0;
+          next_valid_q <= 1'b1;
+          next_q       <= '0;
+          next_q.data  <= byte_in;
+          next_q.first <= 1'b1;
+          next_q.ofs   <= byte_ofs_i;
+          next_q.zeros <= zeros_q;
         end else if (ep_byte) begin
           zeros_q <= 2'd0;
         end else if (is_zero) begin

@@ -8,105 +8,105 @@ module hv_bsfe_parse
   import hv_pkg::*;
   import hv_bsfe_pkg::*;
 (
-  input  logic                     clk_i,
-  input  logic                     rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   // Bit reader
-  input  logic                     view_valid_i,
-  input  br_view_t                 view_i,
-  output logic                     take_o,
-  output logic [5:0]               count_o,
+  input  logic           view_valid_i,
+  input  br_view_t       view_i,
+  output logic           take_o,
+  output logic     [5:0] count_o,
 
   // One NAL unit body, after its header byte
-  input  logic                     go_i,
-  input  logic                     abort_i,
-  input  nal_type_e                nal_type_i,
-  input  logic [1:0]               nal_ref_idc_i,
-  output logic                     done_o,
-  output logic [ERR_W-1:0]         err_o,
-  output logic                     drop_o,
+  input  logic                  go_i,
+  input  logic                  abort_i,
+  input  nal_type_e             nal_type_i,
+  input  logic      [      1:0] nal_ref_idc_i,
+  output logic                  done_o,
+  output logic      [ERR_W-1:0] err_o,
+  output logic                  drop_o,
 
   // Parsed parameter sets
-  output sps_rec_t                 sps_o,
-  output logic [4:0]               sps_id_o,
-  output pps_rec_t                 pps_o,
-  output logic [7:0]               pps_id_o,
+  output sps_rec_t       sps_o,
+  output logic     [4:0] sps_id_o,
+  output pps_rec_t       pps_o,
+  output logic     [7:0] pps_id_o,
 
   // Parameter sets of a slice
-  output logic                     ps_req_o,
-  input  logic                     ps_ack_i,
-  input  logic                     ps_err_i,
-  input  sps_rec_t                 sps_i,
-  input  pps_rec_t                 pps_i,
+  output logic     ps_req_o,
+  input  logic     ps_ack_i,
+  input  logic     ps_err_i,
+  input  sps_rec_t sps_i,
+  input  pps_rec_t pps_i,
 
   // Slice header
-  output sh_info_t                 sh_o,
+  output sh_info_t sh_o,
 
   // Reference list and marking commands
-  output logic                     cmd_valid_o,
-  input  logic                     cmd_ready_i,
-  output ref_cmd_t                 cmd_o,
-  input  logic                     cmd_flush_i,
+  output logic     cmd_valid_o,
+  input  logic     cmd_ready_i,
+  output ref_cmd_t cmd_o,
+  input  logic     cmd_flush_i,
 
   // Scaling lists of the NAL unit, read a beat at a time
-  input  logic [3:0]               sl_raddr_i,
-  output logic [AXI_DATA_W-1:0]    sl_rdata_o,
+  input  logic [           3:0] sl_raddr_i,
+  output logic [AXI_DATA_W-1:0] sl_rdata_o,
 
   // Weight table
-  input  logic [5:0]               wt_raddr_i,
-  output weight_t                  wt_rdata_o
+  input  logic    [5:0] wt_raddr_i,
+  output weight_t       wt_rdata_o
 );
 
   // ==========================================================================
   // Declarations
   // ==========================================================================
 
-  el_kind_e           el_kind;
-  logic [5:0]         el_bits;
-  logic               el_done;
-  logic [31:0]        el_u;
-  logic signed [31:0] el_s;
-  logic               long_q;
-  logic [4:0]         long_lz_q;
-  logic               el_bad;
-  logic               el_trunc;
+  el_kind_e                el_kind;
+  logic        [      5:0] el_bits;
+  logic                    el_done;
+  logic        [     31:0] el_u;
+  logic signed [     31:0] el_s;
+  logic                    long_q;
+  logic        [      4:0] long_lz_q;
+  logic                    el_bad;
+  logic                    el_trunc;
 
-  logic [5:0]         eg_lz;
-  logic               eg_fits;
-  logic [5:0]         eg_len;
-  logic [31:0]        eg_ue;
-  logic signed [31:0] eg_se;
-  logic [31:0]        suffix;
-  logic [5:0]         eg_cbp;
-  logic               eg_cbp_err;
-  logic [6:0]         cmd_count;
-  logic               unused_parse;
+  logic        [      5:0] eg_lz;
+  logic                    eg_fits;
+  logic        [      5:0] eg_len;
+  logic        [     31:0] eg_ue;
+  logic signed [     31:0] eg_se;
+  logic        [     31:0] suffix;
+  logic        [      5:0] eg_cbp;
+  logic                    eg_cbp_err;
+  logic        [      6:0] cmd_count;
+  logic                    unused_parse;
 
-  logic               ps_go;
-  logic               ps_active;
-  logic               ps_done;
-  logic [ERR_W-1:0]   ps_err;
-  el_kind_e           ps_kind;
-  logic [5:0]         ps_bits;
-  logic               sh_go;
-  logic               sh_active;
-  logic               sh_done;
-  logic [ERR_W-1:0]   sh_err;
-  el_kind_e           sh_kind;
-  logic [5:0]         sh_bits;
+  logic                    ps_go;
+  logic                    ps_active;
+  logic                    ps_done;
+  logic        [ERR_W-1:0] ps_err;
+  el_kind_e                ps_kind;
+  logic        [      5:0] ps_bits;
+  logic                    sh_go;
+  logic                    sh_active;
+  logic                    sh_done;
+  logic        [ERR_W-1:0] sh_err;
+  el_kind_e                sh_kind;
+  logic        [      5:0] sh_bits;
 
-  logic               cmd_push;
-  ref_cmd_t           cmd_in;
-  logic               cmd_in_ready;
-  logic               cmd_hold_valid_q;
-  ref_cmd_t           cmd_hold_q;
-  logic               cmd_fifo_ready;
-  logic               sl_we;
-  logic [7:0]         sl_wdata;
-  logic [7:0]         sl_waddr;
-  logic               wt_we;
-  logic [5:0]         wt_waddr;
-  weight_t            wt_wdata;
+  logic                    cmd_push;
+  ref_cmd_t                cmd_in;
+  logic                    cmd_in_ready;
+  logic                    cmd_hold_valid_q;
+  ref_cmd_t                cmd_hold_q;
+  logic                    cmd_fifo_ready;
+  logic                    sl_we;
+  logic        [      7:0] sl_wdata;
+  logic        [      7:0] sl_waddr;
+  logic                    wt_we;
+  logic        [      5:0] wt_waddr;
+  weight_t                 wt_wdata;
 
   // The parser of the open NAL unit asks for its elements
   assign el_kind = ps_active ? ps_kind : (sh_active ? sh_kind : EL_NONE);
@@ -117,15 +117,15 @@ module hv_bsfe_parse
   // ==========================================================================
 
   hv_bsfe_expg u_expg (
-    .bits_i    (view_i.bits),
-    .intra_i   (1'b0),
-    .lz_o      (eg_lz),
-    .fits_o    (eg_fits),
-    .len_o     (eg_len),
-    .ue_o      (eg_ue),
-    .se_o      (eg_se),
-    .cbp_o     (eg_cbp),
-    .cbp_err_o (eg_cbp_err)
+    .bits_i   (view_i.bits),
+    .intra_i  (1'b0),
+    .lz_o     (eg_lz),
+    .fits_o   (eg_fits),
+    .len_o    (eg_len),
+    .ue_o     (eg_ue),
+    .se_o     (eg_se),
+    .cbp_o    (eg_cbp),
+    .cbp_err_o(eg_cbp_err)
   );
 
   // Codes of 16 to 31 leading zeros take the prefix first, then the suffix
@@ -182,12 +182,12 @@ module hv_bsfe_parse
       long_q    <= 1'b0;
       long_lz_q <= '0;
     end else if (go_i) begin
-      long_q    <= 1'b0;
+      long_q <= 1'b0;
     end else if (take_o && !el_done) begin
       long_q    <= 1'b1;
       long_lz_q <= eg_lz[4:0];
     end else if (el_done) begin
-      long_q    <= 1'b0;
+      long_q <= 1'b0;
     end
   end
 
@@ -199,62 +199,62 @@ module hv_bsfe_parse
   assign sh_go = go_i && !(nal_type_i == NAL_SPS || nal_type_i == NAL_PPS);
 
   hv_bsfe_parse_ps u_ps (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .go_i        (ps_go),
+    .abort_i     (abort_i),
+    .nal_type_i  (nal_type_i),
+    .active_o    (ps_active),
+    .done_o      (ps_done),
+    .err_o       (ps_err),
+    .el_kind_o   (ps_kind),
+    .el_bits_o   (ps_bits),
+    .el_done_i   (el_done),
+    .el_u_i      (el_u),
+    .el_s_i      (el_s),
+    .el_trunc_i  (el_trunc),
+    .el_bad_i    (el_bad),
+    .view_valid_i(view_valid_i),
+    .more_data_i (view_i.more_data),
+    .sps_o       (sps_o),
+    .sps_id_o    (sps_id_o),
+    .pps_o       (pps_o),
+    .pps_id_o    (pps_id_o),
+    .sl_we_o     (sl_we),
+    .sl_waddr_o  (sl_waddr),
+    .sl_wdata_o  (sl_wdata)
+  );
+
+  hv_bsfe_parse_sh u_sh (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
-    .go_i         (ps_go),
+    .go_i         (sh_go),
     .abort_i      (abort_i),
     .nal_type_i   (nal_type_i),
-    .active_o     (ps_active),
-    .done_o       (ps_done),
-    .err_o        (ps_err),
-    .el_kind_o    (ps_kind),
-    .el_bits_o    (ps_bits),
+    .nal_ref_idc_i(nal_ref_idc_i),
+    .active_o     (sh_active),
+    .done_o       (sh_done),
+    .err_o        (sh_err),
+    .drop_o       (drop_o),
+    .el_kind_o    (sh_kind),
+    .el_bits_o    (sh_bits),
     .el_done_i    (el_done),
     .el_u_i       (el_u),
     .el_s_i       (el_s),
     .el_trunc_i   (el_trunc),
     .el_bad_i     (el_bad),
-    .view_valid_i (view_valid_i),
-    .more_data_i  (view_i.more_data),
-    .sps_o        (sps_o),
-    .sps_id_o     (sps_id_o),
-    .pps_o        (pps_o),
-    .pps_id_o     (pps_id_o),
-    .sl_we_o      (sl_we),
-    .sl_waddr_o   (sl_waddr),
-    .sl_wdata_o   (sl_wdata)
-  );
-
-  hv_bsfe_parse_sh u_sh (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .go_i          (sh_go),
-    .abort_i       (abort_i),
-    .nal_type_i    (nal_type_i),
-    .nal_ref_idc_i (nal_ref_idc_i),
-    .active_o      (sh_active),
-    .done_o        (sh_done),
-    .err_o         (sh_err),
-    .drop_o        (drop_o),
-    .el_kind_o     (sh_kind),
-    .el_bits_o     (sh_bits),
-    .el_done_i     (el_done),
-    .el_u_i        (el_u),
-    .el_s_i        (el_s),
-    .el_trunc_i    (el_trunc),
-    .el_bad_i      (el_bad),
-    .ps_req_o      (ps_req_o),
-    .ps_ack_i      (ps_ack_i),
-    .ps_err_i      (ps_err_i),
-    .sps_i         (sps_i),
-    .pps_i         (pps_i),
-    .sh_o          (sh_o),
-    .cmd_push_o    (cmd_push),
-    .cmd_o         (cmd_in),
-    .cmd_ready_i   (cmd_in_ready),
-    .wt_we_o       (wt_we),
-    .wt_waddr_o    (wt_waddr),
-    .wt_wdata_o    (wt_wdata)
+    .ps_req_o     (ps_req_o),
+    .ps_ack_i     (ps_ack_i),
+    .ps_err_i     (ps_err_i),
+    .sps_i        (sps_i),
+    .pps_i        (pps_i),
+    .sh_o         (sh_o),
+    .cmd_push_o   (cmd_push),
+    .cmd_o        (cmd_in),
+    .cmd_ready_i  (cmd_in_ready),
+    .wt_we_o      (wt_we),
+    .wt_waddr_o   (wt_waddr),
+    .wt_wdata_o   (wt_wdata)
   );
 
   assign done_o = ps_done || sh_done;
@@ -283,19 +283,19 @@ module hv_bsfe_parse
   assign cmd_in_ready = !cmd_hold_valid_q || cmd_fifo_ready;
 
   hv_fifo #(
-    .T     (ref_cmd_t),
-    .DEPTH (MAX_REF_CMDS)
+    .T    (ref_cmd_t),
+    .DEPTH(MAX_REF_CMDS)
   ) u_cmd_fifo (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .flush_i     (cmd_flush_i || go_i),
-    .in_valid_i  (cmd_hold_valid_q),
-    .in_ready_o  (cmd_fifo_ready),
-    .in_data_i   (cmd_hold_q),
-    .out_valid_o (cmd_valid_o),
-    .out_ready_i (cmd_ready_i),
-    .out_data_o  (cmd_o),
-    .count_o     (cmd_count)
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .flush_i    (cmd_flush_i || go_i),
+    .in_valid_i (cmd_hold_valid_q),
+    .in_ready_o (cmd_fifo_ready),
+    .in_data_i  (cmd_hold_q),
+    .out_valid_o(cmd_valid_o),
+    .out_ready_i(cmd_ready_i),
+    .out_data_o (cmd_o),
+    .count_o    (cmd_count)
   );
 
   // ==========================================================================
@@ -304,32 +304,32 @@ module hv_bsfe_parse
 
   for (genvar lane = 0; lane < 16; lane++) begin : g_sl_lane
     hv_ram_1r1w #(
-      .WIDTH (8),
-      .DEPTH (SCALE_BYTES / 16)
+      .WIDTH(8),
+      .DEPTH(SCALE_BYTES / 16)
     ) u_sl_ram (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .we_i    (sl_we && sl_waddr[3:0] == 4'(lane)),
-      .waddr_i (sl_waddr[7:4]),
-      .wdata_i (sl_wdata),
-      .re_i    (1'b1),
-      .raddr_i (sl_raddr_i),
-      .rdata_o (sl_rdata_o[8*lane +: 8])
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (sl_we && sl_waddr[3:0] == 4'(lane)),
+      .waddr_i(sl_waddr[7:4]),
+      .wdata_i(sl_wdata),
+      .re_i   (1'b1),
+      .raddr_i(sl_raddr_i),
+      .rdata_o(sl_rdata_o[8*lane+:8])
     );
   end
 
   hv_ram_1r1w #(
-    .WIDTH ($bits(weight_t)),
-    .DEPTH (64)
+    .WIDTH($bits(weight_t)),
+    .DEPTH(64)
   ) u_wt_ram (
-    .clk_i   (clk_i),
-    .rst_ni  (rst_ni),
-    .we_i    (wt_we),
-    .waddr_i (wt_waddr),
-    .wdata_i (wt_wdata),
-    .re_i    (1'b1),
-    .raddr_i (wt_raddr_i),
-    .rdata_o (wt_rdata_o)
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .we_i   (wt_we),
+    .waddr_i(wt_waddr),
+    .wdata_i(wt_wdata),
+    .re_i   (1'b1),
+    .raddr_i(wt_raddr_i),
+    .rdata_o(wt_rdata_o)
   );
 
   assign unused_parse = ^{eg_se, eg_cbp, eg_cbp_err, cmd_count, view_i.bit_ofs, view_i.overrun};

@@ -8,36 +8,36 @@ module hv_bsfe_parse_ps
   import hv_pkg::*;
   import hv_bsfe_pkg::*;
 (
-  input  logic                     clk_i,
-  input  logic                     rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-  input  logic                     go_i,
-  input  logic                     abort_i,
-  input  nal_type_e                nal_type_i,
-  output logic                     active_o,
-  output logic                     done_o,
-  output logic [ERR_W-1:0]         err_o,
+  input  logic                  go_i,
+  input  logic                  abort_i,
+  input  nal_type_e             nal_type_i,
+  output logic                  active_o,
+  output logic                  done_o,
+  output logic      [ERR_W-1:0] err_o,
 
   // Element request and result
-  output el_kind_e                 el_kind_o,
-  output logic [5:0]               el_bits_o,
-  input  logic                     el_done_i,
-  input  logic [31:0]              el_u_i,
-  input  logic signed [31:0]       el_s_i,
-  input  logic                     el_trunc_i,
-  input  logic                     el_bad_i,
-  input  logic                     view_valid_i,
-  input  logic                     more_data_i,
+  output el_kind_e           el_kind_o,
+  output logic        [ 5:0] el_bits_o,
+  input  logic               el_done_i,
+  input  logic        [31:0] el_u_i,
+  input  logic signed [31:0] el_s_i,
+  input  logic               el_trunc_i,
+  input  logic               el_bad_i,
+  input  logic               view_valid_i,
+  input  logic               more_data_i,
 
-  output sps_rec_t                 sps_o,
-  output logic [4:0]               sps_id_o,
-  output pps_rec_t                 pps_o,
-  output logic [7:0]               pps_id_o,
+  output sps_rec_t       sps_o,
+  output logic     [4:0] sps_id_o,
+  output pps_rec_t       pps_o,
+  output logic     [7:0] pps_id_o,
 
   // Scaling list bytes in scan order
-  output logic                     sl_we_o,
-  output logic [7:0]               sl_waddr_o,
-  output logic [7:0]               sl_wdata_o
+  output logic       sl_we_o,
+  output logic [7:0] sl_waddr_o,
+  output logic [7:0] sl_wdata_o
 );
 
   // ==========================================================================
@@ -110,59 +110,59 @@ module hv_bsfe_parse_ps
     S_DONE           = 9'b00_00_00110
   } state_e;
 
-  state_e             state_q;
-  state_e             sl_return_q;
-  logic [ERR_W-1:0]   err_q;
-  logic               done_q;
-  nal_type_e          nal_type_q;
-  sps_rec_t           sps_q;
-  logic [4:0]         sps_id_q;
-  pps_rec_t           pps_q;
-  logic [7:0]         pps_id_q;
-  logic [7:0]         profile_q;
+  state_e                  state_q;
+  state_e                  sl_return_q;
+  logic        [ERR_W-1:0] err_q;
+  logic                    done_q;
+  nal_type_e               nal_type_q;
+  sps_rec_t                sps_q;
+  logic        [      4:0] sps_id_q;
+  pps_rec_t                pps_q;
+  logic        [      7:0] pps_id_q;
+  logic        [      7:0] profile_q;
 
   // Loop counters
-  logic               vui_start_q;
+  logic                    vui_start_q;
 
   // Video usability information
-  logic               vui_active;
-  logic               vui_done;
-  logic               vui_err;
-  el_kind_e           vui_kind;
-  logic [5:0]         vui_bits;
-  logic               vui_restriction;
-  logic [4:0]         vui_max_num_reorder;
-  logic [4:0]         vui_max_dec_buffering;
-  logic               vui_oversize;
-  logic [7:0]         cycle_left_q;
-  logic [7:0]         cycle_idx_q;
-  logic [1:0]         cycle_byte_q;
-  logic signed [31:0] cycle_sum_q;
-  logic signed [31:0] cycle_ofs_q;
-  logic [2:0]         sl_list_q;
-  logic [2:0]         sl_lists_q;
-  logic [6:0]         sl_pos_q;
-  logic [7:0]         sl_last_q;
-  logic [7:0]         sl_next_q;
+  logic                    vui_active;
+  logic                    vui_done;
+  logic                    vui_err;
+  el_kind_e                vui_kind;
+  logic        [      5:0] vui_bits;
+  logic                    vui_restriction;
+  logic        [      4:0] vui_max_num_reorder;
+  logic        [      4:0] vui_max_dec_buffering;
+  logic                    vui_oversize;
+  logic        [      7:0] cycle_left_q;
+  logic        [      7:0] cycle_idx_q;
+  logic        [      1:0] cycle_byte_q;
+  logic signed [     31:0] cycle_sum_q;
+  logic signed [     31:0] cycle_ofs_q;
+  logic        [      2:0] sl_list_q;
+  logic        [      2:0] sl_lists_q;
+  logic        [      6:0] sl_pos_q;
+  logic        [      7:0] sl_last_q;
+  logic        [      7:0] sl_next_q;
 
-  el_kind_e           state_kind;
-  logic [5:0]         state_bits;
-  logic               active_q;
-  logic               el_done;
-  logic [31:0]        el_u;
-  logic signed [31:0] el_s;
-  logic               el_flag;
-  logic               el_trunc;
-  logic               el_bad;
-  logic [7:0]         sl_wdata;
-  logic [7:0]         sl_waddr;
+  el_kind_e                state_kind;
+  logic        [      5:0] state_bits;
+  logic                    active_q;
+  logic                    el_done;
+  logic        [     31:0] el_u;
+  logic signed [     31:0] el_s;
+  logic                    el_flag;
+  logic                    el_trunc;
+  logic                    el_bad;
+  logic        [      7:0] sl_wdata;
+  logic        [      7:0] sl_waddr;
 
-  assign el_done  = el_done_i;
-  assign el_u     = el_u_i;
-  assign el_s     = el_s_i;
-  assign el_flag  = el_u_i[0];
-  assign el_trunc = el_trunc_i && active_q;
-  assign el_bad   = el_bad_i && active_q;
+  assign el_done    = el_done_i;
+  assign el_u       = el_u_i;
+  assign el_s       = el_s_i;
+  assign el_flag    = el_u_i[0];
+  assign el_trunc   = el_trunc_i && active_q;
+  assign el_bad     = el_bad_i && active_q;
 
   // ==========================================================================
   // Element of each state
@@ -187,21 +187,21 @@ module hv_bsfe_parse_ps
   // ==========================================================================
 
   hv_bsfe_parse_vui u_vui (
-    .clk_i               (clk_i),
-    .rst_ni              (rst_ni),
-    .go_i                (vui_start_q),
-    .abort_i             (abort_i || el_trunc || el_bad),
-    .active_o            (vui_active),
-    .done_o              (vui_done),
-    .err_o               (vui_err),
-    .el_kind_o           (vui_kind),
-    .el_bits_o           (vui_bits),
-    .el_done_i           (el_done),
-    .el_u_i              (el_u),
-    .restriction_o       (vui_restriction),
-    .max_num_reorder_o   (vui_max_num_reorder),
-    .max_dec_buffering_o (vui_max_dec_buffering),
-    .oversize_o          (vui_oversize)
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .go_i               (vui_start_q),
+    .abort_i            (abort_i || el_trunc || el_bad),
+    .active_o           (vui_active),
+    .done_o             (vui_done),
+    .err_o              (vui_err),
+    .el_kind_o          (vui_kind),
+    .el_bits_o          (vui_bits),
+    .el_done_i          (el_done),
+    .el_u_i             (el_u),
+    .restriction_o      (vui_restriction),
+    .max_num_reorder_o  (vui_max_num_reorder),
+    .max_dec_buffering_o(vui_max_dec_buffering),
+    .oversize_o         (vui_oversize)
   );
 
   // ==========================================================================
@@ -222,28 +222,28 @@ module hv_bsfe_parse_ps
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q       <= S_IDLE;
-      sl_return_q   <= S_IDLE;
-      err_q         <= '0;
-      done_q        <= 1'b0;
-      nal_type_q    <= NAL_SPS;
-      sps_q         <= '0;
-      sps_id_q      <= '0;
-      pps_q         <= '0;
-      pps_id_q      <= '0;
-      profile_q     <= '0;
-      vui_start_q   <= 1'b0;
-      cycle_left_q  <= '0;
-      cycle_idx_q   <= '0;
-      cycle_byte_q  <= '0;
-      cycle_sum_q   <= '0;
-      cycle_ofs_q   <= '0;
-      sl_list_q     <= '0;
-      sl_lists_q    <= '0;
-      sl_pos_q      <= '0;
-      sl_last_q     <= '0;
-      sl_next_q     <= '0;
-      active_q      <= 1'b0;
+      state_q      <= S_IDLE;
+      sl_return_q  <= S_IDLE;
+      err_q        <= '0;
+      done_q       <= 1'b0;
+      nal_type_q   <= NAL_SPS;
+      sps_q        <= '0;
+      sps_id_q     <= '0;
+      pps_q        <= '0;
+      pps_id_q     <= '0;
+      profile_q    <= '0;
+      vui_start_q  <= 1'b0;
+      cycle_left_q <= '0;
+      cycle_idx_q  <= '0;
+      cycle_byte_q <= '0;
+      cycle_sum_q  <= '0;
+      cycle_ofs_q  <= '0;
+      sl_list_q    <= '0;
+      sl_lists_q   <= '0;
+      sl_pos_q     <= '0;
+      sl_last_q    <= '0;
+      sl_next_q    <= '0;
+      active_q     <= 1'b0;
     end else begin
       state_e state_d;
       state_d = state_q;
@@ -259,15 +259,15 @@ module hv_bsfe_parse_ps
         if (nal_type_i == NAL_SPS) begin
           sps_q       <= '0;
           sps_q.valid <= 1'b1;
-          state_d      = S_SPS_PROFILE;
+          state_d = S_SPS_PROFILE;
         end else begin
           pps_q       <= '0;
           pps_q.valid <= 1'b1;
-          state_d      = S_PPS_ID;
+          state_d = S_PPS_ID;
         end
       end else if (el_trunc || el_bad) begin
-        err_q[el_trunc ? ERR_TRUNCATED : ERR_SYNTAX] <= 1'b1;
-        err_q[ERR_HEADER] <= 1'b1;
+        err_q[el_trunc?ERR_TRUNCATED : ERR_SYNTAX] <= 1'b1;
+        err_q[ERR_HEADER]                          <= 1'b1;
         state_d = S_DONE;
       end else if (el_done || state_kind == EL_NONE) begin
         unique case (state_q)
@@ -276,7 +276,7 @@ module hv_bsfe_parse_ps
           end
           S_DONE: begin
             if (!done_q) begin
-              done_q  <= 1'b1;
+              done_q <= 1'b1;
               state_d = S_IDLE;
             end
           end
@@ -288,21 +288,21 @@ module hv_bsfe_parse_ps
           S_SPS_PROFILE: begin
             profile_q         <= el_u[7:0];
             sps_q.profile_idc <= el_u[7:0];
-            state_d            = S_SPS_CONSTR;
+            state_d = S_SPS_CONSTR;
           end
           S_SPS_CONSTR: begin
             sps_q.constraint3 <= el_u[4];
-            state_d            = S_SPS_LEVEL;
+            state_d = S_SPS_LEVEL;
           end
           S_SPS_LEVEL: begin
             sps_q.level_idc <= el_u[7:0];
-            state_d          = S_SPS_ID;
+            state_d = S_SPS_ID;
           end
           S_SPS_ID: begin
             sps_id_q <= el_u[4:0];
             if (el_u > 32'd31) begin
               err_q[ERR_HEADER] <= 1'b1;
-              state_d            = S_DONE;
+              state_d = S_DONE;
             end else begin
               state_d = high_profile(profile_q) ? S_SPS_CHROMA : S_SPS_FRAME_NUM;
             end
@@ -311,7 +311,7 @@ module hv_bsfe_parse_ps
             // Only 8-bit 4:2:0 without transform bypass is decoded
             if ((state_q == S_SPS_CHROMA) ? (el_u != 32'd1) : (el_u != 32'd0)) begin
               err_q[ERR_HEADER] <= 1'b1;
-              state_d            = S_DONE;
+              state_d = S_DONE;
             end else begin
               unique case (state_q)
                 S_SPS_CHROMA:  state_d = S_SPS_DEPTH_Y;
@@ -326,13 +326,13 @@ module hv_bsfe_parse_ps
             sl_list_q             <= '0;
             sl_lists_q            <= 3'd7;
             sl_return_q           <= S_SPS_FRAME_NUM;
-            state_d                = el_flag ? S_SL_FLAG : S_SPS_FRAME_NUM;
+            state_d = el_flag ? S_SL_FLAG : S_SPS_FRAME_NUM;
           end
           S_SPS_FRAME_NUM: begin
             sps_q.log2_max_frame_num <= 5'(el_u + 32'd4);
             if (el_u > 32'd12) begin
               err_q[ERR_HEADER] <= 1'b1;
-              state_d            = S_DONE;
+              state_d = S_DONE;
             end else begin
               state_d = S_SPS_POC_TYPE;
             end
@@ -341,7 +341,7 @@ module hv_bsfe_parse_ps
             sps_q.poc_type <= el_u[1:0];
             if (el_u > 32'd2) begin
               err_q[ERR_HEADER] <= 1'b1;
-              state_d            = S_DONE;
+              state_d = S_DONE;
             end else if (el_u == 32'd0) begin
               state_d = S_SPS_POC_LSB;
             end else if (el_u == 32'd1) begin
@@ -354,22 +354,22 @@ module hv_bsfe_parse_ps
             sps_q.log2_max_poc_lsb <= 5'(el_u + 32'd4);
             if (el_u > 32'd12) begin
               err_q[ERR_HEADER] <= 1'b1;
-              state_d            = S_DONE;
+              state_d = S_DONE;
             end else begin
               state_d = S_SPS_NUM_REF;
             end
           end
           S_SPS_POC_ZERO: begin
             sps_q.delta_poc_zero <= el_flag;
-            state_d               = S_SPS_NON_REF;
+            state_d = S_SPS_NON_REF;
           end
           S_SPS_NON_REF: begin
             sps_q.offset_non_ref <= el_s;
-            state_d               = S_SPS_TOP_BOTTOM;
+            state_d = S_SPS_TOP_BOTTOM;
           end
           S_SPS_TOP_BOTTOM: begin
             sps_q.offset_top_bottom <= el_s;
-            state_d                  = S_SPS_CYCLE;
+            state_d = S_SPS_CYCLE;
           end
           S_SPS_CYCLE: begin
             // A cycle table longer than one entry shares the scaling-list beats
@@ -380,7 +380,7 @@ module hv_bsfe_parse_ps
             sps_q.poc_cycle_len <= el_u[7:0];
             if (el_u > 32'd255) begin
               err_q[ERR_HEADER] <= 1'b1;
-              state_d            = S_DONE;
+              state_d = S_DONE;
             end else begin
               if (el_u > 32'(CYCLE_MAX) || (el_u > 32'd1 && sps_q.scaling_present)) begin
                 sps_q.oversize <= 1'b1;
@@ -391,7 +391,7 @@ module hv_bsfe_parse_ps
           // The offset is added a cycle later, off the element decoder's path
           S_SPS_CYCLE_OFS: begin
             cycle_ofs_q <= el_s;
-            state_d      = S_SPS_CYCLE_ADD;
+            state_d = S_SPS_CYCLE_ADD;
           end
           S_SPS_CYCLE_ADD: begin
             cycle_sum_q     <= cycle_sum_q + cycle_ofs_q;
@@ -408,7 +408,7 @@ module hv_bsfe_parse_ps
             cycle_byte_q <= cycle_byte_q + 2'd1;
             if (cycle_byte_q == 2'd3) begin
               cycle_idx_q <= cycle_idx_q + 8'd1;
-              state_d      = (cycle_left_q == 8'd0) ? S_SPS_NUM_REF : S_SPS_CYCLE_OFS;
+              state_d = (cycle_left_q == 8'd0) ? S_SPS_NUM_REF : S_SPS_CYCLE_OFS;
             end
           end
           S_SPS_NUM_REF: begin
@@ -421,7 +421,7 @@ module hv_bsfe_parse_ps
           end
           S_SPS_GAPS: begin
             sps_q.gaps_allowed <= el_flag;
-            state_d             = S_SPS_WIDTH;
+            state_d = S_SPS_WIDTH;
           end
           S_SPS_WIDTH, S_SPS_HEIGHT: begin
             if (el_u > 32'd255) begin
@@ -429,10 +429,10 @@ module hv_bsfe_parse_ps
             end
             if (state_q == S_SPS_WIDTH) begin
               sps_q.width_mbs_m1 <= el_u[7:0];
-              state_d             = S_SPS_HEIGHT;
+              state_d = S_SPS_HEIGHT;
             end else begin
               sps_q.height_mbs_m1 <= el_u[7:0];
-              state_d              = S_SPS_FRAME_ONLY;
+              state_d = S_SPS_FRAME_ONLY;
             end
           end
           S_SPS_FRAME_ONLY: begin
@@ -443,47 +443,47 @@ module hv_bsfe_parse_ps
             // Field coding is not decoded; frame pictures of such a stream are
             if (el_flag) begin
               err_q[ERR_HEADER] <= 1'b1;
-              state_d            = S_DONE;
+              state_d = S_DONE;
             end else begin
               state_d = S_SPS_D8X8;
             end
           end
           S_SPS_D8X8: begin
             sps_q.direct_8x8_inference <= el_flag;
-            state_d                     = S_SPS_CROP;
+            state_d = S_SPS_CROP;
           end
           S_SPS_CROP: begin
             sps_q.crop <= el_flag;
-            state_d     = el_flag ? S_SPS_CROP_L : S_SPS_VUI;
+            state_d = el_flag ? S_SPS_CROP_L : S_SPS_VUI;
           end
           S_SPS_CROP_L, S_SPS_CROP_R, S_SPS_CROP_T, S_SPS_CROP_B: begin
             if (el_u > 32'd2047) begin
               err_q[ERR_HEADER] <= 1'b1;
-              state_d            = S_DONE;
+              state_d = S_DONE;
             end else begin
               unique case (state_q)
                 S_SPS_CROP_L: begin
                   sps_q.crop_left <= el_u[10:0];
-                  state_d          = S_SPS_CROP_R;
+                  state_d = S_SPS_CROP_R;
                 end
                 S_SPS_CROP_R: begin
                   sps_q.crop_right <= el_u[10:0];
-                  state_d           = S_SPS_CROP_T;
+                  state_d = S_SPS_CROP_T;
                 end
                 S_SPS_CROP_T: begin
                   sps_q.crop_top <= el_u[10:0];
-                  state_d         = S_SPS_CROP_B;
+                  state_d = S_SPS_CROP_B;
                 end
                 default: begin
                   sps_q.crop_bottom <= el_u[10:0];
-                  state_d            = S_SPS_VUI;
+                  state_d = S_SPS_VUI;
                 end
               endcase
             end
           end
           S_SPS_VUI: begin
             vui_start_q <= el_flag;
-            state_d      = el_flag ? S_SPS_VUI_WAIT : S_DONE;
+            state_d = el_flag ? S_SPS_VUI_WAIT : S_DONE;
           end
           S_SPS_VUI_WAIT: begin
             if (vui_done) begin
@@ -506,7 +506,7 @@ module hv_bsfe_parse_ps
             pps_id_q <= el_u[7:0];
             if (el_u > 32'd255) begin
               err_q[ERR_HEADER] <= 1'b1;
-              state_d            = S_DONE;
+              state_d = S_DONE;
             end else begin
               state_d = S_PPS_SPS;
             end
@@ -515,24 +515,24 @@ module hv_bsfe_parse_ps
             pps_q.sps_id <= el_u[4:0];
             if (el_u > 32'd31) begin
               err_q[ERR_HEADER] <= 1'b1;
-              state_d            = S_DONE;
+              state_d = S_DONE;
             end else begin
               state_d = S_PPS_CABAC;
             end
           end
           S_PPS_CABAC: begin
             pps_q.cabac <= el_flag;
-            state_d      = S_PPS_BOTTOM;
+            state_d = S_PPS_BOTTOM;
           end
           S_PPS_BOTTOM: begin
             pps_q.bottom_poc_present <= el_flag;
-            state_d                   = S_PPS_GROUPS;
+            state_d = S_PPS_GROUPS;
           end
           S_PPS_GROUPS: begin
             // Slice groups are outside High Profile
             if (el_u != 32'd0) begin
               err_q[ERR_HEADER] <= 1'b1;
-              state_d            = S_DONE;
+              state_d = S_DONE;
             end else begin
               state_d = S_PPS_REF_L0;
             end
@@ -540,24 +540,24 @@ module hv_bsfe_parse_ps
           S_PPS_REF_L0, S_PPS_REF_L1: begin
             if (el_u > 32'd31) begin
               err_q[ERR_HEADER] <= 1'b1;
-              state_d            = S_DONE;
+              state_d = S_DONE;
             end else if (state_q == S_PPS_REF_L0) begin
               pps_q.num_ref_l0_m1 <= el_u[4:0];
-              state_d              = S_PPS_REF_L1;
+              state_d = S_PPS_REF_L1;
             end else begin
               pps_q.num_ref_l1_m1 <= el_u[4:0];
-              state_d              = S_PPS_WP;
+              state_d = S_PPS_WP;
             end
           end
           S_PPS_WP: begin
             pps_q.weighted_pred <= el_flag;
-            state_d              = S_PPS_WBP;
+            state_d = S_PPS_WBP;
           end
           S_PPS_WBP: begin
             pps_q.weighted_bipred <= el_u[1:0];
             if (el_u[1:0] == 2'd3) begin
               err_q[ERR_HEADER] <= 1'b1;
-              state_d            = S_DONE;
+              state_d = S_DONE;
             end else begin
               state_d = S_PPS_QP;
             end
@@ -566,7 +566,7 @@ module hv_bsfe_parse_ps
             pps_q.init_qp_m26 <= el_s[5:0];
             if (el_s < -32'sd26 || el_s > 32'sd25) begin
               err_q[ERR_HEADER] <= 1'b1;
-              state_d            = S_DONE;
+              state_d = S_DONE;
             end else begin
               state_d = S_PPS_QS;
             end
@@ -577,27 +577,27 @@ module hv_bsfe_parse_ps
           S_PPS_CQO, S_PPS_CQO2: begin
             if (el_s < -32'sd12 || el_s > 32'sd12) begin
               err_q[ERR_HEADER] <= 1'b1;
-              state_d            = S_DONE;
+              state_d = S_DONE;
             end else if (state_q == S_PPS_CQO) begin
               pps_q.chroma_qp_ofs  <= el_s[4:0];
               pps_q.chroma_qp_ofs2 <= el_s[4:0];
-              state_d               = S_PPS_DBF;
+              state_d = S_PPS_DBF;
             end else begin
               pps_q.chroma_qp_ofs2 <= el_s[4:0];
-              state_d               = S_DONE;
+              state_d = S_DONE;
             end
           end
           S_PPS_DBF: begin
             pps_q.dbf_control <= el_flag;
-            state_d            = S_PPS_CIP;
+            state_d = S_PPS_CIP;
           end
           S_PPS_CIP: begin
             pps_q.constrained_intra <= el_flag;
-            state_d                  = S_PPS_RPC;
+            state_d = S_PPS_RPC;
           end
           S_PPS_RPC: begin
             pps_q.redundant_pic_cnt <= el_flag;
-            state_d                  = S_PPS_MORE;
+            state_d = S_PPS_MORE;
           end
           S_PPS_MORE: begin
             if (view_valid_i) begin
@@ -606,14 +606,14 @@ module hv_bsfe_parse_ps
           end
           S_PPS_T8X8: begin
             pps_q.t8x8_mode <= el_flag;
-            state_d          = S_PPS_SCALING;
+            state_d = S_PPS_SCALING;
           end
           S_PPS_SCALING: begin
             pps_q.scaling_present <= el_flag;
             sl_list_q             <= '0;
             sl_lists_q            <= pps_q.t8x8_mode ? 3'd7 : 3'd5;
             sl_return_q           <= S_PPS_CQO2;
-            state_d                = el_flag ? S_SL_FLAG : S_PPS_CQO2;
+            state_d = el_flag ? S_SL_FLAG : S_PPS_CQO2;
           end
 
           // ==================================================================
@@ -633,16 +633,16 @@ module hv_bsfe_parse_ps
                 pps_q.scaling[sl_list_q] <= SL_FALLBACK;
               end
               sl_list_q <= sl_list_q + 3'd1;
-              state_d    = (sl_list_q == sl_lists_q) ? sl_return_q : S_SL_FLAG;
+              state_d = (sl_list_q == sl_lists_q) ? sl_return_q : S_SL_FLAG;
             end
           end
           S_SL_DELTA: begin
             if (el_s < -32'sd128 || el_s > 32'sd127) begin
               err_q[ERR_HEADER] <= 1'b1;
-              state_d            = S_DONE;
+              state_d = S_DONE;
             end else begin
               sl_next_q <= sl_last_q + el_s[7:0];
-              state_d    = S_SL_FILL;
+              state_d = S_SL_FILL;
             end
           end
           S_SL_FILL: begin
@@ -658,7 +658,7 @@ module hv_bsfe_parse_ps
             if (sl_pos_q == ((sl_list_q < 3'd6) ? 7'd15 : 7'd63)
                 || (sl_pos_q == '0 && sl_next_q == 8'd0)) begin
               sl_list_q <= sl_list_q + 3'd1;
-              state_d    = (sl_list_q == sl_lists_q) ? sl_return_q : S_SL_FLAG;
+              state_d = (sl_list_q == sl_lists_q) ? sl_return_q : S_SL_FLAG;
             end else begin
               state_d = (sl_next_q == 8'd0) ? S_SL_FILL : S_SL_DELTA;
             end
@@ -688,7 +688,7 @@ module hv_bsfe_parse_ps
   assign pps_id_o   = pps_id_q;
   assign sl_we_o    = (state_q == S_SL_FILL || state_q == S_SPS_CYCLE_WR) && !go_i && !abort_i;
   assign sl_waddr_o = (state_q == S_SPS_CYCLE_WR) ? {cycle_idx_q[5:0], cycle_byte_q} : sl_waddr;
-  assign sl_wdata_o = (state_q == S_SPS_CYCLE_WR) ? cycle_sum_q[8*cycle_byte_q +: 8] : sl_wdata;
+  assign sl_wdata_o = (state_q == S_SPS_CYCLE_WR) ? cycle_sum_q[8*cycle_byte_q+:8] : sl_wdata;
 
   // ==========================================================================
   // Checks

@@ -8,45 +8,45 @@ module hv_bsfe_parse_sh
   import hv_pkg::*;
   import hv_bsfe_pkg::*;
 (
-  input  logic                     clk_i,
-  input  logic                     rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-  input  logic                     go_i,
-  input  logic                     abort_i,
-  input  nal_type_e                nal_type_i,
-  input  logic [1:0]               nal_ref_idc_i,
-  output logic                     active_o,
-  output logic                     done_o,
-  output logic [ERR_W-1:0]         err_o,
-  output logic                     drop_o,
+  input  logic                  go_i,
+  input  logic                  abort_i,
+  input  nal_type_e             nal_type_i,
+  input  logic      [      1:0] nal_ref_idc_i,
+  output logic                  active_o,
+  output logic                  done_o,
+  output logic      [ERR_W-1:0] err_o,
+  output logic                  drop_o,
 
   // Element request and result
-  output el_kind_e                 el_kind_o,
-  output logic [5:0]               el_bits_o,
-  input  logic                     el_done_i,
-  input  logic [31:0]              el_u_i,
-  input  logic signed [31:0]       el_s_i,
-  input  logic                     el_trunc_i,
-  input  logic                     el_bad_i,
+  output el_kind_e           el_kind_o,
+  output logic        [ 5:0] el_bits_o,
+  input  logic               el_done_i,
+  input  logic        [31:0] el_u_i,
+  input  logic signed [31:0] el_s_i,
+  input  logic               el_trunc_i,
+  input  logic               el_bad_i,
 
   // Parameter sets of the slice
-  output logic                     ps_req_o,
-  input  logic                     ps_ack_i,
-  input  logic                     ps_err_i,
-  input  sps_rec_t                 sps_i,
-  input  pps_rec_t                 pps_i,
+  output logic     ps_req_o,
+  input  logic     ps_ack_i,
+  input  logic     ps_err_i,
+  input  sps_rec_t sps_i,
+  input  pps_rec_t pps_i,
 
-  output sh_info_t                 sh_o,
+  output sh_info_t sh_o,
 
   // Reference list and marking commands
-  output logic                     cmd_push_o,
-  output ref_cmd_t                 cmd_o,
-  input  logic                     cmd_ready_i,
+  output logic     cmd_push_o,
+  output ref_cmd_t cmd_o,
+  input  logic     cmd_ready_i,
 
   // Weight table entry
-  output logic                     wt_we_o,
-  output logic [5:0]               wt_waddr_o,
-  output weight_t                  wt_wdata_o
+  output logic          wt_we_o,
+  output logic    [5:0] wt_waddr_o,
+  output weight_t       wt_wdata_o
 );
 
   // ==========================================================================
@@ -55,48 +55,78 @@ module hv_bsfe_parse_sh
 
   typedef enum logic [5:0] {
     S_IDLE,
-    S_SH_FIRST_MB, S_SH_TYPE, S_SH_PPS, S_SH_LOAD, S_SH_FRAME_NUM,
-    S_SH_FIELD, S_SH_IDR_ID, S_SH_POC_LSB, S_SH_POC_BOTTOM, S_SH_POC0,
-    S_SH_POC1, S_SH_RPC, S_SH_DIRECT, S_SH_OVERRIDE, S_SH_REF_L0,
-    S_SH_REF_L1, S_SH_RPLM_FLAG, S_SH_RPLM_IDC, S_SH_RPLM_ARG,
-    S_SH_LUMA_DENOM, S_SH_CHROMA_DENOM, S_SH_LUMA_FLAG, S_SH_LUMA_W,
-    S_SH_LUMA_O, S_SH_CHROMA_FLAG, S_SH_CHROMA_W, S_SH_CHROMA_O,
-    S_SH_WT_STORE, S_SH_NO_OUTPUT, S_SH_LONG_TERM, S_SH_ADAPTIVE,
-    S_SH_MMCO, S_SH_MMCO_ARG1, S_SH_MMCO_ARG2, S_SH_CABAC_IDC,
-    S_SH_QP_DELTA, S_SH_DBF_IDC, S_SH_ALPHA, S_SH_BETA,
+    S_SH_FIRST_MB,
+    S_SH_TYPE,
+    S_SH_PPS,
+    S_SH_LOAD,
+    S_SH_FRAME_NUM,
+    S_SH_FIELD,
+    S_SH_IDR_ID,
+    S_SH_POC_LSB,
+    S_SH_POC_BOTTOM,
+    S_SH_POC0,
+    S_SH_POC1,
+    S_SH_RPC,
+    S_SH_DIRECT,
+    S_SH_OVERRIDE,
+    S_SH_REF_L0,
+    S_SH_REF_L1,
+    S_SH_RPLM_FLAG,
+    S_SH_RPLM_IDC,
+    S_SH_RPLM_ARG,
+    S_SH_LUMA_DENOM,
+    S_SH_CHROMA_DENOM,
+    S_SH_LUMA_FLAG,
+    S_SH_LUMA_W,
+    S_SH_LUMA_O,
+    S_SH_CHROMA_FLAG,
+    S_SH_CHROMA_W,
+    S_SH_CHROMA_O,
+    S_SH_WT_STORE,
+    S_SH_NO_OUTPUT,
+    S_SH_LONG_TERM,
+    S_SH_ADAPTIVE,
+    S_SH_MMCO,
+    S_SH_MMCO_ARG1,
+    S_SH_MMCO_ARG2,
+    S_SH_CABAC_IDC,
+    S_SH_QP_DELTA,
+    S_SH_DBF_IDC,
+    S_SH_ALPHA,
+    S_SH_BETA,
     S_DONE
   } state_e;
 
-  state_e             state_q;
-  logic [ERR_W-1:0]   err_q;
-  logic               drop_q;
-  logic               done_q;
-  nal_type_e          nal_type_q;
-  logic [1:0]         nal_ref_idc_q;
-  sh_info_t           sh_q;
+  state_e                  state_q;
+  logic        [ERR_W-1:0] err_q;
+  logic                    drop_q;
+  logic                    done_q;
+  nal_type_e               nal_type_q;
+  logic        [      1:0] nal_ref_idc_q;
+  sh_info_t                sh_q;
 
   // Loop counters
-  logic               rplm_list_q;
-  logic [2:0]         rplm_op_q;
-  logic [5:0]         rplm_count_q;
-  logic [2:0]         mmco_op_q;
-  logic [16:0]        mmco_arg1_q;
-  logic [6:0]         cmd_count_q;
-  logic               wt_list_q;
-  logic [4:0]         wt_idx_q;
-  logic               wt_chroma_q;
-  weight_t            wt_q;
+  logic                    rplm_list_q;
+  logic        [      2:0] rplm_op_q;
+  logic        [      5:0] rplm_count_q;
+  logic        [      2:0] mmco_op_q;
+  logic        [     16:0] mmco_arg1_q;
+  logic        [      6:0] cmd_count_q;
+  logic                    wt_list_q;
+  logic        [      4:0] wt_idx_q;
+  logic                    wt_chroma_q;
+  weight_t                 wt_q;
 
-  el_kind_e           el_kind;
-  logic [5:0]         el_bits;
-  logic               el_done;
-  logic [31:0]        el_u;
-  logic signed [31:0] el_s;
-  logic               el_flag;
-  logic               el_trunc;
-  logic               el_bad;
-  logic               cmd_push;
-  ref_cmd_t           cmd_in;
+  el_kind_e                el_kind;
+  logic        [      5:0] el_bits;
+  logic                    el_done;
+  logic        [     31:0] el_u;
+  logic signed [     31:0] el_s;
+  logic                    el_flag;
+  logic                    el_trunc;
+  logic                    el_bad;
+  logic                    cmd_push;
+  ref_cmd_t                cmd_in;
 
   assign el_done  = el_done_i;
   assign el_u     = el_u_i;
@@ -121,8 +151,7 @@ module hv_bsfe_parse_sh
         el_kind = EL_U;
         el_bits = {1'b0, sps_i.log2_max_poc_lsb};
       end
-      S_SH_OVERRIDE, S_SH_RPLM_FLAG, S_SH_LUMA_FLAG, S_SH_LONG_TERM,
-      S_SH_ADAPTIVE: begin
+      S_SH_OVERRIDE, S_SH_RPLM_FLAG, S_SH_LUMA_FLAG, S_SH_LONG_TERM, S_SH_ADAPTIVE: begin
         el_kind = EL_U;
         el_bits = 6'd1;
       end
@@ -198,9 +227,9 @@ module hv_bsfe_parse_sh
         sh_q          <= '0;
         state_q       <= S_SH_FIRST_MB;
       end else if (el_trunc || el_bad) begin
-        err_q[el_trunc ? ERR_TRUNCATED : ERR_SYNTAX] <= 1'b1;
-        err_q[ERR_HEADER] <= 1'b1;
-        state_q <= S_DONE;
+        err_q[el_trunc?ERR_TRUNCATED : ERR_SYNTAX] <= 1'b1;
+        err_q[ERR_HEADER]                          <= 1'b1;
+        state_q                                    <= S_DONE;
       end else if (el_done || el_kind == EL_NONE) begin
         unique case (state_q)
           S_IDLE: begin
@@ -289,7 +318,7 @@ module hv_bsfe_parse_sh
           end
           S_SH_POC_BOTTOM: begin
             sh_q.delta_poc_bottom <= el_s;
-            state_q <= pps_i.redundant_pic_cnt ? S_SH_RPC : S_SH_DIRECT;
+            state_q               <= pps_i.redundant_pic_cnt ? S_SH_RPC : S_SH_DIRECT;
           end
           S_SH_POC0: begin
             sh_q.delta_poc0 <= el_s;
@@ -298,7 +327,7 @@ module hv_bsfe_parse_sh
           end
           S_SH_POC1: begin
             sh_q.delta_poc1 <= el_s;
-            state_q <= pps_i.redundant_pic_cnt ? S_SH_RPC : S_SH_DIRECT;
+            state_q         <= pps_i.redundant_pic_cnt ? S_SH_RPC : S_SH_DIRECT;
           end
           S_SH_RPC: begin
             // Redundant coded slices are not decoded
@@ -334,7 +363,7 @@ module hv_bsfe_parse_sh
               state_q           <= S_DONE;
             end else if (state_q == S_SH_REF_L0) begin
               sh_q.num_ref_l0 <= 6'(el_u) + 6'd1;
-              state_q <= (sh_q.slice_type == SLICE_B) ? S_SH_REF_L1 : S_SH_RPLM_FLAG;
+              state_q         <= (sh_q.slice_type == SLICE_B) ? S_SH_REF_L1 : S_SH_RPLM_FLAG;
             end else begin
               sh_q.num_ref_l1 <= 6'(el_u) + 6'd1;
               state_q         <= S_SH_RPLM_FLAG;
@@ -379,8 +408,8 @@ module hv_bsfe_parse_sh
 
           // Weight table: entries are written whether or not they are coded
           S_SH_WT_STORE: begin
-            wt_list_q   <= 1'b0;
-            wt_idx_q    <= '0;
+            wt_list_q <= 1'b0;
+            wt_idx_q  <= '0;
             if ((pps_i.weighted_pred && sh_q.slice_type == SLICE_P)
                 || (pps_i.weighted_bipred == 2'd1 && sh_q.slice_type == SLICE_B)) begin
               state_q <= S_SH_LUMA_DENOM;
@@ -579,8 +608,8 @@ module hv_bsfe_parse_sh
   // ==========================================================================
 
   always_comb begin
-    cmd_push     = 1'b0;
-    cmd_in       = '0;
+    cmd_push = 1'b0;
+    cmd_in   = '0;
     if (el_done && !go_i && !abort_i) begin
       if (state_q == S_SH_RPLM_ARG && el_u <= 32'h1_FFFF) begin
         cmd_push    = 1'b1;
@@ -610,14 +639,14 @@ module hv_bsfe_parse_sh
   // Outputs
   // ==========================================================================
 
-  assign active_o   = (state_q != S_IDLE);
-  assign done_o     = done_q;
-  assign err_o      = err_q;
-  assign drop_o     = drop_q;
-  assign sh_o       = sh_q;
-  assign ps_req_o   = (state_q == S_SH_LOAD);
+  assign active_o = (state_q != S_IDLE);
+  assign done_o = done_q;
+  assign err_o = err_q;
+  assign drop_o = drop_q;
+  assign sh_o = sh_q;
+  assign ps_req_o = (state_q == S_SH_LOAD);
   assign cmd_push_o = cmd_push;
-  assign cmd_o      = cmd_in;
+  assign cmd_o = cmd_in;
   assign wt_we_o    = (state_q == S_SH_CHROMA_FLAG) && !go_i && !abort_i && !el_trunc && !el_bad
                    && (wt_chroma_q || (el_done && !el_flag));
   assign wt_waddr_o = {wt_list_q, wt_idx_q};

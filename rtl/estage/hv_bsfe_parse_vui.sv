@@ -8,26 +8,26 @@ module hv_bsfe_parse_vui
   import hv_pkg::*;
   import hv_bsfe_pkg::*;
 (
-  input  logic                     clk_i,
-  input  logic                     rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-  input  logic                     go_i,
-  input  logic                     abort_i,
-  output logic                     active_o,
-  output logic                     done_o,
-  output logic                     err_o,
+  input  logic go_i,
+  input  logic abort_i,
+  output logic active_o,
+  output logic done_o,
+  output logic err_o,
 
   // Element request and result
-  output el_kind_e                 el_kind_o,
-  output logic [5:0]               el_bits_o,
-  input  logic                     el_done_i,
-  input  logic [31:0]              el_u_i,
+  output el_kind_e        el_kind_o,
+  output logic     [ 5:0] el_bits_o,
+  input  logic            el_done_i,
+  input  logic     [31:0] el_u_i,
 
   // Fields kept from the VUI
-  output logic                     restriction_o,
-  output logic [4:0]               max_num_reorder_o,
-  output logic [4:0]               max_dec_buffering_o,
-  output logic                     oversize_o
+  output logic       restriction_o,
+  output logic [4:0] max_num_reorder_o,
+  output logic [4:0] max_dec_buffering_o,
+  output logic       oversize_o
 );
 
   // ==========================================================================
@@ -36,31 +36,62 @@ module hv_bsfe_parse_vui
 
   typedef enum logic [5:0] {
     V_IDLE,
-    V_AR, V_AR_IDC, V_SAR_W, V_SAR_H, V_OVERSCAN, V_OVERSCAN_OK,
-    V_SIGNAL, V_FORMAT, V_RANGE, V_COLOUR, V_PRIMARIES, V_TRANSFER,
-    V_MATRIX, V_CHROMA_LOC, V_LOC_TOP, V_LOC_BOT, V_TIMING, V_UNITS,
-    V_SCALE, V_FIXED, V_NAL_HRD, V_VCL_HRD, V_LOW_DELAY, V_PIC_STRUCT,
-    V_RESTRICT, V_MV_BOUND, V_BYTES, V_BITS, V_MV_H, V_MV_V, V_REORDER,
+    V_AR,
+    V_AR_IDC,
+    V_SAR_W,
+    V_SAR_H,
+    V_OVERSCAN,
+    V_OVERSCAN_OK,
+    V_SIGNAL,
+    V_FORMAT,
+    V_RANGE,
+    V_COLOUR,
+    V_PRIMARIES,
+    V_TRANSFER,
+    V_MATRIX,
+    V_CHROMA_LOC,
+    V_LOC_TOP,
+    V_LOC_BOT,
+    V_TIMING,
+    V_UNITS,
+    V_SCALE,
+    V_FIXED,
+    V_NAL_HRD,
+    V_VCL_HRD,
+    V_LOW_DELAY,
+    V_PIC_STRUCT,
+    V_RESTRICT,
+    V_MV_BOUND,
+    V_BYTES,
+    V_BITS,
+    V_MV_H,
+    V_MV_V,
+    V_REORDER,
     V_DPB,
     // Hypothetical reference decoder parameters
-    V_HRD_CNT, V_HRD_SCALES, V_HRD_RATE, V_HRD_SIZE, V_HRD_CBR, V_HRD_TAIL
+    V_HRD_CNT,
+    V_HRD_SCALES,
+    V_HRD_RATE,
+    V_HRD_SIZE,
+    V_HRD_CBR,
+    V_HRD_TAIL
   } vui_state_e;
 
-  vui_state_e  state_q;
-  vui_state_e  hrd_return_q;
-  logic [1:0]  hrd_tail_q;
-  logic [4:0]  hrd_count_q;
-  logic [4:0]  hrd_idx_q;
-  el_kind_e    el_kind_q;
-  logic [5:0]  el_bits_q;
-  logic        done_q;
-  logic        err_q;
-  logic        restriction_q;
-  logic [4:0]  max_num_reorder_q;
-  logic [4:0]  max_dec_buffering_q;
-  logic        oversize_q;
+  vui_state_e       state_q;
+  vui_state_e       hrd_return_q;
+  logic       [1:0] hrd_tail_q;
+  logic       [4:0] hrd_count_q;
+  logic       [4:0] hrd_idx_q;
+  el_kind_e         el_kind_q;
+  logic       [5:0] el_bits_q;
+  logic             done_q;
+  logic             err_q;
+  logic             restriction_q;
+  logic       [4:0] max_num_reorder_q;
+  logic       [4:0] max_dec_buffering_q;
+  logic             oversize_q;
 
-  logic        el_flag;
+  logic             el_flag;
 
   assign el_flag = el_u_i[0];
 
@@ -69,19 +100,20 @@ module hv_bsfe_parse_vui
   // ==========================================================================
 
   function automatic logic [7:0] element_of(input vui_state_e state, input logic [1:0] tail);
-    el_kind_e   el_kind;
-    logic [5:0] el_bits;
+    el_kind_e       el_kind;
+    logic     [5:0] el_bits;
     el_kind = EL_U;
     el_bits = 6'd1;
     unique case (state)
       V_AR_IDC, V_PRIMARIES, V_TRANSFER, V_MATRIX, V_HRD_SCALES: el_bits = 6'd8;
-      V_SAR_W, V_SAR_H:                                          el_bits = 6'd16;
-      V_UNITS, V_SCALE:                                          el_bits = 6'd32;
-      V_FORMAT:                                                  el_bits = 6'd3;
-      V_HRD_TAIL:                                                el_bits = 6'd5;
+      V_SAR_W, V_SAR_H: el_bits = 6'd16;
+      V_UNITS, V_SCALE: el_bits = 6'd32;
+      V_FORMAT: el_bits = 6'd3;
+      V_HRD_TAIL: el_bits = 6'd5;
       V_AR, V_OVERSCAN, V_OVERSCAN_OK, V_SIGNAL, V_RANGE, V_COLOUR, V_CHROMA_LOC,
       V_TIMING, V_FIXED, V_NAL_HRD, V_VCL_HRD, V_PIC_STRUCT, V_RESTRICT,
-      V_MV_BOUND, V_HRD_CBR:                                     el_bits = 6'd1;
+      V_MV_BOUND, V_HRD_CBR:
+      el_bits = 6'd1;
       V_IDLE: begin
         el_kind = EL_NONE;
         el_bits = '0;
@@ -116,10 +148,10 @@ module hv_bsfe_parse_vui
       max_dec_buffering_q <= '0;
       oversize_q          <= 1'b0;
     end else begin
-      vui_state_e state_d;
-      logic [1:0] tail_d;
-      logic [7:0] element;
-      logic       finish;
+      vui_state_e       state_d;
+      logic       [1:0] tail_d;
+      logic       [7:0] element;
+      logic             finish;
       state_d = state_q;
       tail_d  = hrd_tail_q;
       finish  = 1'b0;
@@ -127,8 +159,8 @@ module hv_bsfe_parse_vui
       if (abort_i) begin
         state_d = V_IDLE;
       end else if (go_i) begin
-        tail_d              = '0;
-        state_d             = V_AR;
+        tail_d  = '0;
+        state_d = V_AR;
         err_q               <= 1'b0;
         restriction_q       <= 1'b0;
         max_num_reorder_q   <= '0;
@@ -161,7 +193,7 @@ module hv_bsfe_parse_vui
             tail_d = {hrd_tail_q[0], el_flag};
             if (el_flag) begin
               hrd_return_q <= (state_q == V_NAL_HRD) ? V_VCL_HRD : V_LOW_DELAY;
-              state_d       = V_HRD_CNT;
+              state_d = V_HRD_CNT;
             end else begin
               state_d = (state_q == V_NAL_HRD) ? V_VCL_HRD : V_LOW_DELAY;
             end
@@ -183,12 +215,12 @@ module hv_bsfe_parse_vui
           V_MV_V:        state_d = V_REORDER;
           V_REORDER: begin
             max_num_reorder_q <= (el_u_i > 32'd16) ? 5'd16 : el_u_i[4:0];
-            state_d            = V_DPB;
+            state_d = V_DPB;
           end
           V_DPB: begin
             max_dec_buffering_q <= (el_u_i > 32'd16) ? 5'd16 : el_u_i[4:0];
             oversize_q          <= (el_u_i > 32'd16);
-            finish               = 1'b1;
+            finish = 1'b1;
           end
 
           // HRD parameters, skipped
@@ -196,21 +228,21 @@ module hv_bsfe_parse_vui
             hrd_count_q <= el_u_i[4:0];
             hrd_idx_q   <= '0;
             if (el_u_i > 32'd31) begin
-              err_q  <= 1'b1;
-              finish  = 1'b1;
+              err_q <= 1'b1;
+              finish = 1'b1;
             end else begin
               state_d = V_HRD_SCALES;
             end
           end
-          V_HRD_SCALES:  state_d = V_HRD_RATE;
-          V_HRD_RATE:    state_d = V_HRD_SIZE;
-          V_HRD_SIZE:    state_d = V_HRD_CBR;
+          V_HRD_SCALES: state_d = V_HRD_RATE;
+          V_HRD_RATE:   state_d = V_HRD_SIZE;
+          V_HRD_SIZE:   state_d = V_HRD_CBR;
           V_HRD_CBR: begin
             hrd_idx_q <= hrd_idx_q + 5'd1;
             if (hrd_idx_q == hrd_count_q) begin
               hrd_count_q <= 5'd3;
               hrd_idx_q   <= '0;
-              state_d      = V_HRD_TAIL;
+              state_d = V_HRD_TAIL;
             end else begin
               state_d = V_HRD_RATE;
             end

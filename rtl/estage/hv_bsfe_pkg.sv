@@ -10,11 +10,11 @@ package hv_bsfe_pkg;
   // Bitstream buffer and byte stream
   // ==========================================================================
 
-  localparam int unsigned BUF_REGIONS   = 8;
-  localparam int unsigned REGION_BEATS  = 8;
-  localparam int unsigned REGION_W      = 3;
-  localparam int unsigned BEAT_IDX_W    = 3;
-  localparam int unsigned OFS_W         = 32;
+  localparam int unsigned BUF_REGIONS = 8;
+  localparam int unsigned REGION_BEATS = 8;
+  localparam int unsigned REGION_W = 3;
+  localparam int unsigned BEAT_IDX_W = 3;
+  localparam int unsigned OFS_W = 32;
   localparam int unsigned SKIP_SP_BYTES = 4096;
 
   // One RBSP byte after start-code search and emulation-prevention removal
@@ -27,15 +27,15 @@ package hv_bsfe_pkg;
   } rbsp_byte_t;
 
   typedef enum logic [4:0] {
-    NAL_SLICE     = 5'd1,
-    NAL_IDR       = 5'd5,
-    NAL_SEI       = 5'd6,
-    NAL_SPS       = 5'd7,
-    NAL_PPS       = 5'd8,
-    NAL_AUD       = 5'd9,
-    NAL_END_SEQ   = 5'd10,
-    NAL_END_STR   = 5'd11,
-    NAL_FILLER    = 5'd12
+    NAL_SLICE   = 5'd1,
+    NAL_IDR     = 5'd5,
+    NAL_SEI     = 5'd6,
+    NAL_SPS     = 5'd7,
+    NAL_PPS     = 5'd8,
+    NAL_AUD     = 5'd9,
+    NAL_END_SEQ = 5'd10,
+    NAL_END_STR = 5'd11,
+    NAL_FILLER  = 5'd12
   } nal_type_e;
 
   // ==========================================================================
@@ -45,14 +45,14 @@ package hv_bsfe_pkg;
   // ==========================================================================
 
   localparam int unsigned PS_FIELD_BEATS = 2;
-  localparam int unsigned PS_BEATS       = 16;
-  localparam int unsigned SCALE_BYTES    = 224;
-  localparam int unsigned SCALE_ADDR_W   = 8;
-  localparam int unsigned SCALE8_BASE    = 96;
+  localparam int unsigned PS_BEATS = 16;
+  localparam int unsigned SCALE_BYTES = 224;
+  localparam int unsigned SCALE_ADDR_W = 8;
+  localparam int unsigned SCALE8_BASE = 96;
 
   // Without scaling lists, the same beats hold the running sums of
   // offset_for_ref_frame, one 32-bit word per cycle entry
-  localparam int unsigned CYCLE_MAX      = SCALE_BYTES / 4;
+  localparam int unsigned CYCLE_MAX = SCALE_BYTES / 4;
 
   // Scaling list state after parsing
   typedef enum logic [1:0] {
@@ -94,23 +94,23 @@ package hv_bsfe_pkg;
   } sps_rec_t;
 
   typedef struct packed {
-    logic               valid;
-    logic [4:0]         sps_id;
-    logic               cabac;
-    logic               bottom_poc_present;
-    logic [4:0]         num_ref_l0_m1;
-    logic [4:0]         num_ref_l1_m1;
-    logic               weighted_pred;
-    logic [1:0]         weighted_bipred;
-    logic signed [5:0]  init_qp_m26;
-    logic signed [4:0]  chroma_qp_ofs;
-    logic signed [4:0]  chroma_qp_ofs2;
-    logic               dbf_control;
-    logic               constrained_intra;
-    logic               redundant_pic_cnt;
-    logic               t8x8_mode;
-    logic               scaling_present;
-    sl_state_e [7:0]    scaling;
+    logic              valid;
+    logic [4:0]        sps_id;
+    logic              cabac;
+    logic              bottom_poc_present;
+    logic [4:0]        num_ref_l0_m1;
+    logic [4:0]        num_ref_l1_m1;
+    logic              weighted_pred;
+    logic [1:0]        weighted_bipred;
+    logic signed [5:0] init_qp_m26;
+    logic signed [4:0] chroma_qp_ofs;
+    logic signed [4:0] chroma_qp_ofs2;
+    logic              dbf_control;
+    logic              constrained_intra;
+    logic              redundant_pic_cnt;
+    logic              t8x8_mode;
+    logic              scaling_present;
+    sl_state_e [7:0]   scaling;
   } pps_rec_t;
 
   // ==========================================================================
@@ -145,30 +145,30 @@ package hv_bsfe_pkg;
   } pm_kind_e;
 
   typedef struct packed {
-    pm_kind_e           kind;
-    logic               first;
-    logic               eos;
-    logic               damaged;
-    pm_slice_t          slice;
+    pm_kind_e  kind;
+    logic      first;
+    logic      eos;
+    logic      damaged;
+    pm_slice_t slice;
   } pm_req_t;
 
   // Result of a slice start in the picture manager
   typedef struct packed {
-    logic [ERR_W-1:0]   errors;
-    logic               fail_job;
-    logic               new_picture;
-    logic [SLOT_W-1:0]  cur_slot;
-    logic [POC_W-1:0]   cur_poc;
-    logic [5:0]         num_ref_l0;
-    logic [5:0]         num_ref_l1;
+    logic [ERR_W-1:0]  errors;
+    logic              fail_job;
+    logic              new_picture;
+    logic [SLOT_W-1:0] cur_slot;
+    logic [POC_W-1:0]  cur_poc;
+    logic [5:0]        num_ref_l0;
+    logic [5:0]        num_ref_l1;
   } pm_rsp_t;
 
   // End of a job as seen by the front end
   typedef struct packed {
-    logic [CTX_W-1:0]   ctx;
-    logic [ERR_W-1:0]   errors;
-    logic               failed;
-    logic               halted;
+    logic [CTX_W-1:0] ctx;
+    logic [ERR_W-1:0] errors;
+    logic             failed;
+    logic             halted;
   } bsfe_end_t;
 
   // ==========================================================================
@@ -182,23 +182,23 @@ package hv_bsfe_pkg;
   } save_mode_e;
 
   typedef struct packed {
-    logic               valid;
-    save_mode_e         mode;
-    logic [OFS_W-1:0]   ofs;
-    logic [1:0]         zeros;
-    logic [2:0]         bit_ofs;
-    logic               first;
-    logic [15:0]        skipped;
-    logic [ERR_W-1:0]   errors;
-    logic               failed;
-    logic               past_end;
-    logic               pic_open;
-    logic               pic_damaged;
-    logic [7:0]         slice_count;
+    logic                valid;
+    save_mode_e          mode;
+    logic [OFS_W-1:0]    ofs;
+    logic [1:0]          zeros;
+    logic [2:0]          bit_ofs;
+    logic                first;
+    logic [15:0]         skipped;
+    logic [ERR_W-1:0]    errors;
+    logic                failed;
+    logic                past_end;
+    logic                pic_open;
+    logic                pic_damaged;
+    logic [7:0]          slice_count;
     logic [MBADDR_W-1:0] last_mb;
-    logic [POC_W-1:0]   cur_poc;
-    logic [SLOT_W-1:0]  cur_slot;
-    slice_hdr_t         slice;
+    logic [POC_W-1:0]    cur_poc;
+    logic [SLOT_W-1:0]   cur_slot;
+    slice_hdr_t          slice;
   } bsfe_save_t;
 
   // ==========================================================================
@@ -233,12 +233,12 @@ package hv_bsfe_pkg;
 
   // Weight table entry as stored while the header is parsed
   typedef struct packed {
-    logic signed [7:0]   cr_o;
-    logic signed [8:0]   cr_w;
-    logic signed [7:0]   cb_o;
-    logic signed [8:0]   cb_w;
-    logic signed [7:0]   luma_o;
-    logic signed [8:0]   luma_w;
+    logic signed [7:0] cr_o;
+    logic signed [8:0] cr_w;
+    logic signed [7:0] cb_o;
+    logic signed [8:0] cb_w;
+    logic signed [7:0] luma_o;
+    logic signed [8:0] luma_w;
   } weight_t;
 
   localparam int unsigned MAX_REF_CMDS = 64;
@@ -255,22 +255,106 @@ package hv_bsfe_pkg;
   // CAVLC coded_block_pattern mapping of me(v)
   // ==========================================================================
 
-  localparam logic [5:0] CBP_INTRA [48] = '{
-    6'd47, 6'd31, 6'd15, 6'd0,  6'd23, 6'd27, 6'd29, 6'd30,
-    6'd7,  6'd11, 6'd13, 6'd14, 6'd39, 6'd43, 6'd45, 6'd46,
-    6'd16, 6'd3,  6'd5,  6'd10, 6'd12, 6'd19, 6'd21, 6'd26,
-    6'd28, 6'd35, 6'd37, 6'd42, 6'd44, 6'd1,  6'd2,  6'd4,
-    6'd8,  6'd17, 6'd18, 6'd20, 6'd24, 6'd6,  6'd9,  6'd22,
-    6'd25, 6'd32, 6'd33, 6'd34, 6'd36, 6'd40, 6'd38, 6'd41
+  localparam logic [5:0] CBP_INTRA[48] = '{
+    6'd47,
+    6'd31,
+    6'd15,
+    6'd0,
+    6'd23,
+    6'd27,
+    6'd29,
+    6'd30,
+    6'd7,
+    6'd11,
+    6'd13,
+    6'd14,
+    6'd39,
+    6'd43,
+    6'd45,
+    6'd46,
+    6'd16,
+    6'd3,
+    6'd5,
+    6'd10,
+    6'd12,
+    6'd19,
+    6'd21,
+    6'd26,
+    6'd28,
+    6'd35,
+    6'd37,
+    6'd42,
+    6'd44,
+    6'd1,
+    6'd2,
+    6'd4,
+    6'd8,
+    6'd17,
+    6'd18,
+    6'd20,
+    6'd24,
+    6'd6,
+    6'd9,
+    6'd22,
+    6'd25,
+    6'd32,
+    6'd33,
+    6'd34,
+    6'd36,
+    6'd40,
+    6'd38,
+    6'd41
   };
 
-  localparam logic [5:0] CBP_INTER [48] = '{
-    6'd0,  6'd16, 6'd1,  6'd2,  6'd4,  6'd8,  6'd32, 6'd3,
-    6'd5,  6'd10, 6'd12, 6'd15, 6'd47, 6'd7,  6'd11, 6'd13,
-    6'd14, 6'd6,  6'd9,  6'd31, 6'd35, 6'd37, 6'd42, 6'd44,
-    6'd33, 6'd34, 6'd36, 6'd40, 6'd39, 6'd43, 6'd45, 6'd46,
-    6'd17, 6'd18, 6'd20, 6'd24, 6'd19, 6'd21, 6'd26, 6'd28,
-    6'd23, 6'd27, 6'd29, 6'd30, 6'd22, 6'd25, 6'd38, 6'd41
+  localparam logic [5:0] CBP_INTER[48] = '{
+    6'd0,
+    6'd16,
+    6'd1,
+    6'd2,
+    6'd4,
+    6'd8,
+    6'd32,
+    6'd3,
+    6'd5,
+    6'd10,
+    6'd12,
+    6'd15,
+    6'd47,
+    6'd7,
+    6'd11,
+    6'd13,
+    6'd14,
+    6'd6,
+    6'd9,
+    6'd31,
+    6'd35,
+    6'd37,
+    6'd42,
+    6'd44,
+    6'd33,
+    6'd34,
+    6'd36,
+    6'd40,
+    6'd39,
+    6'd43,
+    6'd45,
+    6'd46,
+    6'd17,
+    6'd18,
+    6'd20,
+    6'd24,
+    6'd19,
+    6'd21,
+    6'd26,
+    6'd28,
+    6'd23,
+    6'd27,
+    6'd29,
+    6'd30,
+    6'd22,
+    6'd25,
+    6'd38,
+    6'd41
   };
 
   // ==========================================================================
@@ -278,12 +362,12 @@ package hv_bsfe_pkg;
   // Entries 0 to 15 hold stored frames, entry 16 the current picture.
   // ==========================================================================
 
-  localparam int unsigned DPB_ENTRIES  = DPB_MAX + 1;
-  localparam int unsigned ENT_W        = 5;
-  localparam int unsigned CUR_ENT      = DPB_MAX;
-  localparam int unsigned MAX_MMCO     = 16;
-  localparam int unsigned PIC_BEATS    = 8;
-  localparam int unsigned GAP_MAX      = 32;
+  localparam int unsigned DPB_ENTRIES = DPB_MAX + 1;
+  localparam int unsigned ENT_W = 5;
+  localparam int unsigned CUR_ENT = DPB_MAX;
+  localparam int unsigned MAX_MMCO = 16;
+  localparam int unsigned PIC_BEATS = 8;
+  localparam int unsigned GAP_MAX = 32;
 
   // Scan of the DPB table, one entry a cycle
   typedef enum logic [2:0] {

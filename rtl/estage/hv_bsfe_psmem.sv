@@ -8,55 +8,55 @@ module hv_bsfe_psmem
   import hv_pkg::*;
   import hv_bsfe_pkg::*;
 (
-  input  logic                  clk_i,
-  input  logic                  rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-  input  logic [CTX_W-1:0]      ctx_i,
-  input  logic [AXI_ADDR_W-1:0] work_base_i,
-  input  logic                  invalidate_i,
+  input logic [     CTX_W-1:0] ctx_i,
+  input logic [AXI_ADDR_W-1:0] work_base_i,
+  input logic                  invalidate_i,
 
   // Store of a parsed set, fields then scaling-list beats; starts are pulses
   input  logic                  store_valid_i,
   input  logic                  store_sps_i,
-  input  logic [7:0]            store_id_i,
-  input  logic [255:0]          store_fields_i,
-  output logic [3:0]            sl_raddr_o,
+  input  logic [           7:0] store_id_i,
+  input  logic [         255:0] store_fields_i,
+  output logic [           3:0] sl_raddr_o,
   input  logic [AXI_DATA_W-1:0] sl_rdata_i,
   output logic                  store_done_o,
 
   // Load of a PPS and its SPS
-  input  logic                  load_valid_i,
-  input  logic [7:0]            load_pps_id_i,
-  output logic                  load_done_o,
-  output logic                  load_err_o,
-  output sps_rec_t              sps_o,
-  output pps_rec_t              pps_o,
+  input  logic           load_valid_i,
+  input  logic     [7:0] load_pps_id_i,
+  output logic           load_done_o,
+  output logic           load_err_o,
+  output sps_rec_t       sps_o,
+  output pps_rec_t       pps_o,
 
   // Scaling lists of the loaded sets
   input  logic                  list_pps_i,
-  input  logic [3:0]            list_raddr_i,
+  input  logic [           3:0] list_raddr_i,
   output logic [AXI_DATA_W-1:0] list_rdata_o,
 
   // Work window reads
-  output logic                  req_valid_o,
-  input  logic                  req_ready_i,
-  output mem_req_t              req_o,
-  input  logic                  rsp_valid_i,
-  output logic                  rsp_ready_o,
-  input  mem_rsp_t              rsp_i,
+  output logic     req_valid_o,
+  input  logic     req_ready_i,
+  output mem_req_t req_o,
+  input  logic     rsp_valid_i,
+  output logic     rsp_ready_o,
+  input  mem_rsp_t rsp_i,
 
   // Work window writes
-  output logic                  wreq_valid_o,
-  input  logic                  wreq_ready_i,
-  output mem_req_t              wreq_o,
-  output logic                  wdat_valid_o,
-  input  logic                  wdat_ready_i,
-  output mem_wdat_t             wdat_o,
-  input  logic                  wrsp_valid_i,
-  output logic                  wrsp_ready_o,
-  input  mem_wrsp_t             wrsp_i,
+  output logic      wreq_valid_o,
+  input  logic      wreq_ready_i,
+  output mem_req_t  wreq_o,
+  output logic      wdat_valid_o,
+  input  logic      wdat_ready_i,
+  output mem_wdat_t wdat_o,
+  input  logic      wrsp_valid_i,
+  output logic      wrsp_ready_o,
+  input  mem_wrsp_t wrsp_i,
 
-  output logic                  busy_o
+  output logic busy_o
 );
 
   typedef enum logic [3:0] {
@@ -71,32 +71,32 @@ module hv_bsfe_psmem
     P_DONE
   } ps_state_e;
 
-  ps_state_e             state_q;
-  logic [3:0]            beat_q;
-  logic                  settle_q;
-  logic                  err_q;
-  logic                  op_store_q;
-  logic                  store_sps_q;
-  logic [7:0]            store_id_q;
-  logic [255:0]          fields_q;
-  logic                  loaded_q;
-  logic [7:0]            loaded_pps_q;
-  logic [4:0]            loaded_sps_q;
-  logic [255:0]          sps_bits_q;
-  logic [255:0]          pps_bits_q;
-  sps_rec_t              sps_view;
-  pps_rec_t              pps_view;
-  logic                  list_pps_q;
-  logic [AXI_DATA_W-1:0] sps_list_rdata;
-  logic [AXI_DATA_W-1:0] pps_list_rdata;
-  logic                  rsp_take;
-  logic                  list_we;
-  logic                  unused_psmem;
+  ps_state_e                  state_q;
+  logic      [           3:0] beat_q;
+  logic                       settle_q;
+  logic                       err_q;
+  logic                       op_store_q;
+  logic                       store_sps_q;
+  logic      [           7:0] store_id_q;
+  logic      [         255:0] fields_q;
+  logic                       loaded_q;
+  logic      [           7:0] loaded_pps_q;
+  logic      [           4:0] loaded_sps_q;
+  logic      [         255:0] sps_bits_q;
+  logic      [         255:0] pps_bits_q;
+  sps_rec_t                   sps_view;
+  pps_rec_t                   pps_view;
+  logic                       list_pps_q;
+  logic      [AXI_DATA_W-1:0] sps_list_rdata;
+  logic      [AXI_DATA_W-1:0] pps_list_rdata;
+  logic                       rsp_take;
+  logic                       list_we;
+  logic                       unused_psmem;
 
-  assign sps_view = sps_rec_t'(sps_bits_q[$bits(sps_rec_t)-1:0]);
-  assign pps_view = pps_rec_t'(pps_bits_q[$bits(pps_rec_t)-1:0]);
-  assign sps_o    = sps_view;
-  assign pps_o    = pps_view;
+  assign sps_view    = sps_rec_t'(sps_bits_q[$bits(sps_rec_t)-1:0]);
+  assign pps_view    = pps_rec_t'(pps_bits_q[$bits(pps_rec_t)-1:0]);
+  assign sps_o       = sps_view;
+  assign pps_o       = pps_view;
 
   // ==========================================================================
   // Requests
@@ -104,25 +104,24 @@ module hv_bsfe_psmem
 
   assign req_valid_o = (state_q == P_LD_PPS_REQ) || (state_q == P_LD_SPS_REQ);
   always_comb begin
-    req_o      = '0;
-    req_o.ctx  = ctx_i;
-    req_o.win  = WIN_WORK;
-    req_o.len  = AXI_LEN_W'(PS_BEATS - 1);
-    req_o.tag  = '0;
+    req_o     = '0;
+    req_o.ctx = ctx_i;
+    req_o.win = WIN_WORK;
+    req_o.len = AXI_LEN_W'(PS_BEATS - 1);
+    req_o.tag = '0;
     if (state_q == P_LD_PPS_REQ) begin
       req_o.addr = work_base_i + AXI_ADDR_W'(WK_PPS) + {24'b0, load_pps_id_i, 8'h00};
     end else begin
-      req_o.addr = work_base_i + AXI_ADDR_W'(WK_SPS)
-                 + {27'b0, pps_view.sps_id, 8'h00};
+      req_o.addr = work_base_i + AXI_ADDR_W'(WK_SPS) + {27'b0, pps_view.sps_id, 8'h00};
     end
   end
 
   assign wreq_valid_o = (state_q == P_ST_REQ);
   always_comb begin
-    wreq_o      = '0;
-    wreq_o.ctx  = ctx_i;
-    wreq_o.win  = WIN_WORK;
-    wreq_o.len  = AXI_LEN_W'(PS_BEATS - 1);
+    wreq_o = '0;
+    wreq_o.ctx = ctx_i;
+    wreq_o.win = WIN_WORK;
+    wreq_o.len = AXI_LEN_W'(PS_BEATS - 1);
     wreq_o.addr = work_base_i + (store_sps_q ? AXI_ADDR_W'(WK_SPS) : AXI_ADDR_W'(WK_PPS))
                 + {24'b0, store_id_q, 8'h00};
   end
@@ -170,8 +169,8 @@ module hv_bsfe_psmem
       end
       unique case (state_q)
         P_IDLE: begin
-          beat_q   <= '0;
-          settle_q <= 1'b0;
+          beat_q     <= '0;
+          settle_q   <= 1'b0;
           op_store_q <= store_valid_i;
           if (store_valid_i) begin
             store_sps_q <= store_sps_i;
@@ -271,34 +270,34 @@ module hv_bsfe_psmem
   // Loaded scaling lists
   // ==========================================================================
 
-  assign list_we = rsp_take && (beat_q >= 4'd2);
+  assign list_we      = rsp_take && (beat_q >= 4'd2);
 
   hv_ram_1r1w #(
-    .WIDTH (AXI_DATA_W),
-    .DEPTH (PS_BEATS - PS_FIELD_BEATS)
+    .WIDTH(AXI_DATA_W),
+    .DEPTH(PS_BEATS - PS_FIELD_BEATS)
   ) u_sps_lists (
-    .clk_i   (clk_i),
-    .rst_ni  (rst_ni),
-    .we_i    (list_we && state_q == P_LD_SPS),
-    .waddr_i (beat_q - 4'd2),
-    .wdata_i (rsp_i.data),
-    .re_i    (1'b1),
-    .raddr_i (list_raddr_i),
-    .rdata_o (sps_list_rdata)
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .we_i   (list_we && state_q == P_LD_SPS),
+    .waddr_i(beat_q - 4'd2),
+    .wdata_i(rsp_i.data),
+    .re_i   (1'b1),
+    .raddr_i(list_raddr_i),
+    .rdata_o(sps_list_rdata)
   );
 
   hv_ram_1r1w #(
-    .WIDTH (AXI_DATA_W),
-    .DEPTH (PS_BEATS - PS_FIELD_BEATS)
+    .WIDTH(AXI_DATA_W),
+    .DEPTH(PS_BEATS - PS_FIELD_BEATS)
   ) u_pps_lists (
-    .clk_i   (clk_i),
-    .rst_ni  (rst_ni),
-    .we_i    (list_we && state_q == P_LD_PPS),
-    .waddr_i (beat_q - 4'd2),
-    .wdata_i (rsp_i.data),
-    .re_i    (1'b1),
-    .raddr_i (list_raddr_i),
-    .rdata_o (pps_list_rdata)
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .we_i   (list_we && state_q == P_LD_PPS),
+    .waddr_i(beat_q - 4'd2),
+    .wdata_i(rsp_i.data),
+    .re_i   (1'b1),
+    .raddr_i(list_raddr_i),
+    .rdata_o(pps_list_rdata)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

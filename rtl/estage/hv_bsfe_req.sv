@@ -7,26 +7,26 @@ module hv_bsfe_req
   import hv_bsfe_pkg::*;
 (
   // Parsed slice and its parameter sets
-  input  sh_info_t                  sh_i,
-  input  sps_rec_t                  sps_i,
-  input  pps_rec_t                  pps_i,
-  input  logic                      idr_i,
-  input  logic [1:0]                nal_ref_idc_i,
+  input sh_info_t       sh_i,
+  input sps_rec_t       sps_i,
+  input pps_rec_t       pps_i,
+  input logic           idr_i,
+  input logic     [1:0] nal_ref_idc_i,
 
   // Job and picture state
-  input  logic [CTX_W-1:0]          ctx_i,
-  input  job_desc_t                 desc_i,
-  input  logic [5:0]                slot_count_i,
-  input  logic [SP_TAG_W-1:0]       entry_i,
-  input  logic [7:0]                slice_count_i,
-  input  logic [SLOT_W-1:0]         cur_slot_i,
-  input  logic [POC_W-1:0]          cur_poc_i,
-  input  logic                      pic_open_i,
-  input  logic                      damaged_i,
-  input  logic                      slice_start_i,
+  input logic      [   CTX_W-1:0] ctx_i,
+  input job_desc_t                desc_i,
+  input logic      [         5:0] slot_count_i,
+  input logic      [SP_TAG_W-1:0] entry_i,
+  input logic      [         7:0] slice_count_i,
+  input logic      [  SLOT_W-1:0] cur_slot_i,
+  input logic      [   POC_W-1:0] cur_poc_i,
+  input logic                     pic_open_i,
+  input logic                     damaged_i,
+  input logic                     slice_start_i,
 
-  output slice_hdr_t                slice_o,
-  output pm_req_t                   pm_o
+  output slice_hdr_t slice_o,
+  output pm_req_t    pm_o
 );
 
   // ==========================================================================
@@ -61,14 +61,14 @@ module hv_bsfe_req
     end else if (sh_i.slice_type == SLICE_B && pps_i.weighted_bipred == 2'd2) begin
       slice_o.wp_mode = WP_IMPLICIT;
     end
-    slice_o.num_ref_l0           = sh_i.num_ref_l0;
-    slice_o.num_ref_l1           = sh_i.num_ref_l1;
-    slice_o.dbf_idc              = sh_i.dbf_idc;
-    slice_o.alpha_off            = sh_i.alpha_off;
-    slice_o.beta_off             = sh_i.beta_off;
-    slice_o.slice_id             = slice_count_i;
-    slice_o.cur_slot             = cur_slot_i;
-    slice_o.cur_poc              = cur_poc_i;
+    slice_o.num_ref_l0 = sh_i.num_ref_l0;
+    slice_o.num_ref_l1 = sh_i.num_ref_l1;
+    slice_o.dbf_idc    = sh_i.dbf_idc;
+    slice_o.alpha_off  = sh_i.alpha_off;
+    slice_o.beta_off   = sh_i.beta_off;
+    slice_o.slice_id   = slice_count_i;
+    slice_o.cur_slot   = cur_slot_i;
+    slice_o.cur_poc    = cur_poc_i;
   end
 
   // ==========================================================================

@@ -8,37 +8,37 @@ module hv_bsfe_save
   import hv_pkg::*;
   import hv_bsfe_pkg::*;
 (
-  input  logic                      clk_i,
-  input  logic                      rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-  input  logic [CTX_W-1:0]          ctx_i,
-  input  logic [AXI_ADDR_W-1:0]     work_base_i,
+  input logic [     CTX_W-1:0] ctx_i,
+  input logic [AXI_ADDR_W-1:0] work_base_i,
 
   // Record in and out
-  input  logic                      save_start_i,
-  input  bsfe_save_t                save_rec_i,
-  output logic                      save_done_o,
-  input  logic                      restore_start_i,
-  output logic                      restore_done_o,
-  output bsfe_save_t                restore_rec_o,
-  output logic                      restore_err_o,
+  input  logic       save_start_i,
+  input  bsfe_save_t save_rec_i,
+  output logic       save_done_o,
+  input  logic       restore_start_i,
+  output logic       restore_done_o,
+  output bsfe_save_t restore_rec_o,
+  output logic       restore_err_o,
 
   // Work window
-  output logic                      req_valid_o,
-  input  logic                      req_ready_i,
-  output mem_req_t                  req_o,
-  input  logic                      rsp_valid_i,
-  output logic                      rsp_ready_o,
-  input  mem_rsp_t                  rsp_i,
-  output logic                      wreq_valid_o,
-  input  logic                      wreq_ready_i,
-  output mem_req_t                  wreq_o,
-  output logic                      wdat_valid_o,
-  input  logic                      wdat_ready_i,
-  output mem_wdat_t                 wdat_o,
-  input  logic                      wrsp_valid_i,
-  output logic                      wrsp_ready_o,
-  input  mem_wrsp_t                 wrsp_i
+  output logic      req_valid_o,
+  input  logic      req_ready_i,
+  output mem_req_t  req_o,
+  input  logic      rsp_valid_i,
+  output logic      rsp_ready_o,
+  input  mem_rsp_t  rsp_i,
+  output logic      wreq_valid_o,
+  input  logic      wreq_ready_i,
+  output mem_req_t  wreq_o,
+  output logic      wdat_valid_o,
+  input  logic      wdat_ready_i,
+  output mem_wdat_t wdat_o,
+  input  logic      wrsp_valid_i,
+  output logic      wrsp_ready_o,
+  input  mem_wrsp_t wrsp_i
 );
 
   localparam int unsigned SAVE_BEATS = 4;
@@ -52,16 +52,16 @@ module hv_bsfe_save
     X_WR_RSP
   } xfer_state_e;
 
-  xfer_state_e                      state_q;
-  logic [1:0]                       beat_q;
-  logic [SAVE_BEATS*AXI_DATA_W-1:0] bits_q;
-  logic [SAVE_BEATS*AXI_DATA_W-1:0] restore_bits;
+  xfer_state_e                             state_q;
+  logic        [                      1:0] beat_q;
+  logic        [SAVE_BEATS*AXI_DATA_W-1:0] bits_q;
+  logic        [SAVE_BEATS*AXI_DATA_W-1:0] restore_bits;
 
   // The last beat is merged in as it arrives
   always_comb begin
     restore_bits = bits_q;
     if (rsp_valid_i) begin
-      restore_bits[AXI_DATA_W*beat_q +: AXI_DATA_W] = rsp_i.data;
+      restore_bits[AXI_DATA_W*beat_q+:AXI_DATA_W] = rsp_i.data;
     end
   end
 
@@ -91,7 +91,7 @@ module hv_bsfe_save
 
   always_comb begin
     wdat_o      = '0;
-    wdat_o.data = bits_q[AXI_DATA_W*beat_q +: AXI_DATA_W];
+    wdat_o.data = bits_q[AXI_DATA_W*beat_q+:AXI_DATA_W];
     wdat_o.strb = '1;
     wdat_o.last = (beat_q == 2'(SAVE_BEATS - 1));
   end
@@ -108,7 +108,7 @@ module hv_bsfe_save
           if (restore_start_i) begin
             state_q <= X_RD_REQ;
           end else if (save_start_i) begin
-            bits_q  <= (SAVE_BEATS*AXI_DATA_W)'(save_rec_i);
+            bits_q  <= (SAVE_BEATS * AXI_DATA_W)'(save_rec_i);
             state_q <= X_WR_REQ;
           end
         end
@@ -119,8 +119,8 @@ module hv_bsfe_save
         end
         X_RD_DATA: begin
           if (rsp_valid_i) begin
-            bits_q[AXI_DATA_W*beat_q +: AXI_DATA_W] <= rsp_i.data;
-            beat_q <= beat_q + 2'd1;
+            bits_q[AXI_DATA_W*beat_q+:AXI_DATA_W] <= rsp_i.data;
+            beat_q                                <= beat_q + 2'd1;
             if (rsp_i.last) begin
               state_q <= X_IDLE;
             end

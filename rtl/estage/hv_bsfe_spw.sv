@@ -8,83 +8,293 @@ module hv_bsfe_spw
   import hv_pkg::*;
   import hv_bsfe_pkg::*;
 (
-  input  logic                  clk_i,
-  input  logic                  rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-  input  logic                  start_i,
-  input  logic [SP_TAG_W-1:0]   entry_i,
-  input  sh_info_t              sh_i,
-  input  logic [1:0]            nal_ref_idc_i,
-  input  sps_rec_t              sps_i,
-  input  pps_rec_t              pps_i,
-  input  logic [SLOT_W-1:0]     slot_i,
-  input  logic [POC_W-1:0]      poc_i,
-  input  job_desc_t             desc_i,
-  input  logic [PAGE_W-1:0]     frame_base_i,
-  input  logic [PAGE_W-1:0]     slot_stride_i,
-  output logic                  done_o,
+  input  logic                     start_i,
+  input  logic      [SP_TAG_W-1:0] entry_i,
+  input  sh_info_t                 sh_i,
+  input  logic      [         1:0] nal_ref_idc_i,
+  input  sps_rec_t                 sps_i,
+  input  pps_rec_t                 pps_i,
+  input  logic      [  SLOT_W-1:0] slot_i,
+  input  logic      [   POC_W-1:0] poc_i,
+  input  job_desc_t                desc_i,
+  input  logic      [  PAGE_W-1:0] frame_base_i,
+  input  logic      [  PAGE_W-1:0] slot_stride_i,
+  output logic                     done_o,
 
   // Weight table and scaling lists
-  output logic [5:0]            wt_raddr_o,
-  input  weight_t               wt_rdata_i,
-  output logic                  list_pps_o,
-  output logic [3:0]            list_raddr_o,
-  input  logic [AXI_DATA_W-1:0] list_rdata_i,
+  output logic    [           5:0] wt_raddr_o,
+  input  weight_t                  wt_rdata_i,
+  output logic                     list_pps_o,
+  output logic    [           3:0] list_raddr_o,
+  input  logic    [AXI_DATA_W-1:0] list_rdata_i,
 
-  output logic                  sp_wr_valid_o,
-  output sp_wr_t                sp_wr_o
+  output logic   sp_wr_valid_o,
+  output sp_wr_t sp_wr_o
 );
 
   // ==========================================================================
   // Scan tables and default lists
   // ==========================================================================
 
-  localparam logic [3:0] ZZ4 [16] = '{
-    4'd0, 4'd1, 4'd4, 4'd8, 4'd5, 4'd2, 4'd3, 4'd6,
-    4'd9, 4'd12, 4'd13, 4'd10, 4'd7, 4'd11, 4'd14, 4'd15
+  localparam logic [3:0] ZZ4[16] = '{
+    4'd0,
+    4'd1,
+    4'd4,
+    4'd8,
+    4'd5,
+    4'd2,
+    4'd3,
+    4'd6,
+    4'd9,
+    4'd12,
+    4'd13,
+    4'd10,
+    4'd7,
+    4'd11,
+    4'd14,
+    4'd15
   };
 
-  localparam logic [5:0] ZZ8 [64] = '{
-    6'd0,  6'd1,  6'd8,  6'd16, 6'd9,  6'd2,  6'd3,  6'd10,
-    6'd17, 6'd24, 6'd32, 6'd25, 6'd18, 6'd11, 6'd4,  6'd5,
-    6'd12, 6'd19, 6'd26, 6'd33, 6'd40, 6'd48, 6'd41, 6'd34,
-    6'd27, 6'd20, 6'd13, 6'd6,  6'd7,  6'd14, 6'd21, 6'd28,
-    6'd35, 6'd42, 6'd49, 6'd56, 6'd57, 6'd50, 6'd43, 6'd36,
-    6'd29, 6'd22, 6'd15, 6'd23, 6'd30, 6'd37, 6'd44, 6'd51,
-    6'd58, 6'd59, 6'd52, 6'd45, 6'd38, 6'd31, 6'd39, 6'd46,
-    6'd53, 6'd60, 6'd61, 6'd54, 6'd47, 6'd55, 6'd62, 6'd63
+  localparam logic [5:0] ZZ8[64] = '{
+    6'd0,
+    6'd1,
+    6'd8,
+    6'd16,
+    6'd9,
+    6'd2,
+    6'd3,
+    6'd10,
+    6'd17,
+    6'd24,
+    6'd32,
+    6'd25,
+    6'd18,
+    6'd11,
+    6'd4,
+    6'd5,
+    6'd12,
+    6'd19,
+    6'd26,
+    6'd33,
+    6'd40,
+    6'd48,
+    6'd41,
+    6'd34,
+    6'd27,
+    6'd20,
+    6'd13,
+    6'd6,
+    6'd7,
+    6'd14,
+    6'd21,
+    6'd28,
+    6'd35,
+    6'd42,
+    6'd49,
+    6'd56,
+    6'd57,
+    6'd50,
+    6'd43,
+    6'd36,
+    6'd29,
+    6'd22,
+    6'd15,
+    6'd23,
+    6'd30,
+    6'd37,
+    6'd44,
+    6'd51,
+    6'd58,
+    6'd59,
+    6'd52,
+    6'd45,
+    6'd38,
+    6'd31,
+    6'd39,
+    6'd46,
+    6'd53,
+    6'd60,
+    6'd61,
+    6'd54,
+    6'd47,
+    6'd55,
+    6'd62,
+    6'd63
   };
 
-  localparam logic [7:0] DEF4_INTRA [16] = '{
-    8'd6, 8'd13, 8'd13, 8'd20, 8'd20, 8'd20, 8'd28, 8'd28,
-    8'd28, 8'd28, 8'd32, 8'd32, 8'd32, 8'd37, 8'd37, 8'd42
+  localparam logic [7:0] DEF4_INTRA[16] = '{
+    8'd6,
+    8'd13,
+    8'd13,
+    8'd20,
+    8'd20,
+    8'd20,
+    8'd28,
+    8'd28,
+    8'd28,
+    8'd28,
+    8'd32,
+    8'd32,
+    8'd32,
+    8'd37,
+    8'd37,
+    8'd42
   };
 
-  localparam logic [7:0] DEF4_INTER [16] = '{
-    8'd10, 8'd14, 8'd14, 8'd20, 8'd20, 8'd20, 8'd24, 8'd24,
-    8'd24, 8'd24, 8'd27, 8'd27, 8'd27, 8'd30, 8'd30, 8'd34
+  localparam logic [7:0] DEF4_INTER[16] = '{
+    8'd10,
+    8'd14,
+    8'd14,
+    8'd20,
+    8'd20,
+    8'd20,
+    8'd24,
+    8'd24,
+    8'd24,
+    8'd24,
+    8'd27,
+    8'd27,
+    8'd27,
+    8'd30,
+    8'd30,
+    8'd34
   };
 
-  localparam logic [7:0] DEF8_INTRA [64] = '{
-    8'd6,  8'd10, 8'd10, 8'd13, 8'd11, 8'd13, 8'd16, 8'd16,
-    8'd16, 8'd16, 8'd18, 8'd18, 8'd18, 8'd18, 8'd18, 8'd23,
-    8'd23, 8'd23, 8'd23, 8'd23, 8'd23, 8'd25, 8'd25, 8'd25,
-    8'd25, 8'd25, 8'd25, 8'd25, 8'd27, 8'd27, 8'd27, 8'd27,
-    8'd27, 8'd27, 8'd27, 8'd27, 8'd29, 8'd29, 8'd29, 8'd29,
-    8'd29, 8'd29, 8'd29, 8'd31, 8'd31, 8'd31, 8'd31, 8'd31,
-    8'd31, 8'd33, 8'd33, 8'd33, 8'd33, 8'd33, 8'd36, 8'd36,
-    8'd36, 8'd36, 8'd38, 8'd38, 8'd38, 8'd40, 8'd40, 8'd42
+  localparam logic [7:0] DEF8_INTRA[64] = '{
+    8'd6,
+    8'd10,
+    8'd10,
+    8'd13,
+    8'd11,
+    8'd13,
+    8'd16,
+    8'd16,
+    8'd16,
+    8'd16,
+    8'd18,
+    8'd18,
+    8'd18,
+    8'd18,
+    8'd18,
+    8'd23,
+    8'd23,
+    8'd23,
+    8'd23,
+    8'd23,
+    8'd23,
+    8'd25,
+    8'd25,
+    8'd25,
+    8'd25,
+    8'd25,
+    8'd25,
+    8'd25,
+    8'd27,
+    8'd27,
+    8'd27,
+    8'd27,
+    8'd27,
+    8'd27,
+    8'd27,
+    8'd27,
+    8'd29,
+    8'd29,
+    8'd29,
+    8'd29,
+    8'd29,
+    8'd29,
+    8'd29,
+    8'd31,
+    8'd31,
+    8'd31,
+    8'd31,
+    8'd31,
+    8'd31,
+    8'd33,
+    8'd33,
+    8'd33,
+    8'd33,
+    8'd33,
+    8'd36,
+    8'd36,
+    8'd36,
+    8'd36,
+    8'd38,
+    8'd38,
+    8'd38,
+    8'd40,
+    8'd40,
+    8'd42
   };
 
-  localparam logic [7:0] DEF8_INTER [64] = '{
-    8'd9,  8'd13, 8'd13, 8'd15, 8'd13, 8'd15, 8'd17, 8'd17,
-    8'd17, 8'd17, 8'd19, 8'd19, 8'd19, 8'd19, 8'd19, 8'd21,
-    8'd21, 8'd21, 8'd21, 8'd21, 8'd21, 8'd22, 8'd22, 8'd22,
-    8'd22, 8'd22, 8'd22, 8'd22, 8'd24, 8'd24, 8'd24, 8'd24,
-    8'd24, 8'd24, 8'd24, 8'd24, 8'd25, 8'd25, 8'd25, 8'd25,
-    8'd25, 8'd25, 8'd25, 8'd27, 8'd27, 8'd27, 8'd27, 8'd27,
-    8'd27, 8'd28, 8'd28, 8'd28, 8'd28, 8'd28, 8'd30, 8'd30,
-    8'd30, 8'd30, 8'd32, 8'd32, 8'd32, 8'd33, 8'd33, 8'd35
+  localparam logic [7:0] DEF8_INTER[64] = '{
+    8'd9,
+    8'd13,
+    8'd13,
+    8'd15,
+    8'd13,
+    8'd15,
+    8'd17,
+    8'd17,
+    8'd17,
+    8'd17,
+    8'd19,
+    8'd19,
+    8'd19,
+    8'd19,
+    8'd19,
+    8'd21,
+    8'd21,
+    8'd21,
+    8'd21,
+    8'd21,
+    8'd21,
+    8'd22,
+    8'd22,
+    8'd22,
+    8'd22,
+    8'd22,
+    8'd22,
+    8'd22,
+    8'd24,
+    8'd24,
+    8'd24,
+    8'd24,
+    8'd24,
+    8'd24,
+    8'd24,
+    8'd24,
+    8'd25,
+    8'd25,
+    8'd25,
+    8'd25,
+    8'd25,
+    8'd25,
+    8'd25,
+    8'd27,
+    8'd27,
+    8'd27,
+    8'd27,
+    8'd27,
+    8'd27,
+    8'd28,
+    8'd28,
+    8'd28,
+    8'd28,
+    8'd28,
+    8'd30,
+    8'd30,
+    8'd30,
+    8'd30,
+    8'd32,
+    8'd32,
+    8'd32,
+    8'd33,
+    8'd33,
+    8'd35
   };
 
   // ==========================================================================
@@ -117,7 +327,7 @@ module hv_bsfe_spw
             if (i == 0 || i == 3 || i >= 6) begin
               seq_src[i] = '{kind: SRC_DEFAULT, list: 3'(i)};
             end else begin
-              seq_src[i] = seq_src[(i == 0) ? 0 : i-1];
+              seq_src[i] = seq_src[(i==0)?0 : i-1];
             end
           end
         endcase
@@ -136,7 +346,7 @@ module hv_bsfe_spw
             end else if (i == 0 || i == 3 || i >= 6) begin
               pic_src[i] = '{kind: SRC_DEFAULT, list: 3'(i)};
             end else begin
-              pic_src[i] = pic_src[(i == 0) ? 0 : i-1];
+              pic_src[i] = pic_src[(i==0)?0 : i-1];
             end
           end
         endcase
@@ -157,22 +367,22 @@ module hv_bsfe_spw
     W_DONE
   } wstate_e;
 
-  wstate_e             state_q;
-  logic [SP_TAG_W-1:0] entry_q;
-  logic [3:0]          word_q;
-  logic                wt_list_q;
-  logic [4:0]          wt_idx_q;
-  logic [1:0]          wt_phase_q;
-  logic [2:0]          list_q;
-  logic [2:0]          beat_q;
-  logic [1:0]          load_phase_q;
-  logic [7:0]          zz_q [64];
-  wp_mode_e            wp_mode;
-  logic [AXI_ADDR_W-1:0] frame_addr;
-  src_t                cur_src;
-  logic                is8;
-  logic [2:0]          list_beats_m1;
-  logic [4:0]          list_words_m1;
+  wstate_e                   state_q;
+  logic     [  SP_TAG_W-1:0] entry_q;
+  logic     [           3:0] word_q;
+  logic                      wt_list_q;
+  logic     [           4:0] wt_idx_q;
+  logic     [           1:0] wt_phase_q;
+  logic     [           2:0] list_q;
+  logic     [           2:0] beat_q;
+  logic     [           1:0] load_phase_q;
+  logic     [           7:0] zz_q          [64];
+  wp_mode_e                  wp_mode;
+  logic     [AXI_ADDR_W-1:0] frame_addr;
+  src_t                      cur_src;
+  logic                      is8;
+  logic     [           2:0] list_beats_m1;
+  logic     [           4:0] list_words_m1;
 
   always_comb begin
     wp_mode = WP_DEFAULT;
@@ -190,18 +400,17 @@ module hv_bsfe_spw
     if (!rst_ni) begin
       frame_addr <= '0;
     end else begin
-      frame_addr <= {frame_base_i, 12'h000}
-                  + AXI_ADDR_W'({slot_stride_i, 12'h000} * slot_i);
+      frame_addr <= {frame_base_i, 12'h000} + AXI_ADDR_W'({slot_stride_i, 12'h000} * slot_i);
     end
   end
 
-  assign cur_src       = pic_src[list_q];
-  assign is8           = (list_q >= 3'd6);
+  assign cur_src = pic_src[list_q];
+  assign is8 = (list_q >= 3'd6);
   assign list_beats_m1 = is8 ? 3'd3 : 3'd0;
   assign list_words_m1 = is8 ? 5'd15 : 5'd3;
 
-  assign wt_raddr_o   = {wt_list_q, wt_idx_q};
-  assign list_pps_o   = (cur_src.kind == SRC_PPS);
+  assign wt_raddr_o = {wt_list_q, wt_idx_q};
+  assign list_pps_o = (cur_src.kind == SRC_PPS);
   assign list_raddr_o = (cur_src.list < 3'd6) ? {1'b0, cur_src.list}
                       : (4'd6 + {cur_src.list[0], 2'b00} + {2'b0, beat_q[1:0]});
 
@@ -228,13 +437,13 @@ module hv_bsfe_spw
         W_FIXED: begin
           word_q <= word_q + 4'd1;
           if (word_q == 4'(SPW_CROP_TB)) begin
-            wt_list_q  <= 1'b0;
-            wt_idx_q   <= '0;
-            wt_phase_q <= '0;
-            list_q     <= '0;
-            beat_q     <= '0;
+            wt_list_q    <= 1'b0;
+            wt_idx_q     <= '0;
+            wt_phase_q   <= '0;
+            list_q       <= '0;
+            beat_q       <= '0;
             load_phase_q <= '0;
-            state_q    <= (wp_mode == WP_EXPLICIT) ? W_WEIGHT : W_LIST_LOAD;
+            state_q      <= (wp_mode == WP_EXPLICIT) ? W_WEIGHT : W_LIST_LOAD;
           end
         end
         W_WEIGHT: begin
@@ -274,8 +483,8 @@ module hv_bsfe_spw
         W_LIST_WRITE: begin
           word_q <= word_q + 4'd1;
           if (5'(word_q) == list_words_m1) begin
-            word_q <= '0;
-            list_q <= list_q + 3'd1;
+            word_q  <= '0;
+            list_q  <= list_q + 3'd1;
             state_q <= (list_q == 3'd7) ? W_DONE : W_LIST_LOAD;
           end
         end
@@ -295,7 +504,7 @@ module hv_bsfe_spw
       if (cur_src.kind == SRC_SPS || cur_src.kind == SRC_PPS) begin
         if (load_phase_q == 2'd1) begin
           for (int b = 0; b < 16; b++) begin
-            zz_q[16*int'(beat_q[1:0]) + b] <= list_rdata_i[8*b +: 8];
+            zz_q[16*int'(beat_q[1:0])+b] <= list_rdata_i[8*b+:8];
           end
         end
       end else begin
@@ -342,16 +551,16 @@ module hv_bsfe_spw
   sp_wp_t       wp;
   sp_weight_a_t weight_a;
   sp_weight_b_t weight_b;
-  sp_crop_t        crop_lr;
-  sp_crop_t        crop_tb;
+  sp_crop_t     crop_lr;
+  sp_crop_t     crop_tb;
 
   always_comb begin
-    geom            = '0;
-    geom.slice_type = sh_i.slice_type;
-    geom.ref_pic    = (nal_ref_idc_i != 2'd0);
-    geom.cur_slot   = slot_i;
-    geom.height_mbs = MBY_W'(sps_i.height_mbs_m1) + 1'b1;
-    geom.width_mbs  = {1'b0, sps_i.width_mbs_m1} + 1'b1;
+    geom                 = '0;
+    geom.slice_type      = sh_i.slice_type;
+    geom.ref_pic         = (nal_ref_idc_i != 2'd0);
+    geom.cur_slot        = slot_i;
+    geom.height_mbs      = MBY_W'(sps_i.height_mbs_m1) + 1'b1;
+    geom.width_mbs       = {1'b0, sps_i.width_mbs_m1} + 1'b1;
 
     wp                   = '0;
     wp.mode              = wp_mode;
@@ -360,18 +569,18 @@ module hv_bsfe_spw
     wp.luma_log2_denom   = sh_i.luma_denom;
     wp.chroma_log2_denom = sh_i.chroma_denom;
 
-    weight_a        = '0;
-    weight_b        = '0;
-    weight_a.luma_w = wt_rdata_i.luma_w;
-    weight_a.luma_o = wt_rdata_i.luma_o;
-    weight_a.cb_o   = wt_rdata_i.cb_o;
-    weight_b.cb_w   = wt_rdata_i.cb_w;
-    weight_b.cr_w   = wt_rdata_i.cr_w;
-    weight_b.cr_o   = wt_rdata_i.cr_o;
+    weight_a             = '0;
+    weight_b             = '0;
+    weight_a.luma_w      = wt_rdata_i.luma_w;
+    weight_a.luma_o      = wt_rdata_i.luma_o;
+    weight_a.cb_o        = wt_rdata_i.cb_o;
+    weight_b.cb_w        = wt_rdata_i.cb_w;
+    weight_b.cr_w        = wt_rdata_i.cr_w;
+    weight_b.cr_o        = wt_rdata_i.cr_o;
 
     // Crop offsets in pixels, two per word
-    crop_lr = '0;
-    crop_tb = '0;
+    crop_lr              = '0;
+    crop_tb              = '0;
     if (sps_i.crop) begin
       crop_lr.near_ofs = CROP_W'({sps_i.crop_left, 1'b0});
       crop_lr.far_ofs  = CROP_W'({sps_i.crop_right, 1'b0});
@@ -411,19 +620,19 @@ module hv_bsfe_spw
         sp_wr_valid_o = (wt_phase_q != 2'd0);
         sp_wr_o.word  = (wt_list_q ? SPW_WEIGHT_L1 : SPW_WEIGHT_L0)
                       + SP_WORD_W'({wt_idx_q, 1'b0}) + SP_WORD_W'(wt_phase_q == 2'd2);
-        sp_wr_o.data  = (wt_phase_q == 2'd1) ? 32'(weight_a) : 32'(weight_b);
+        sp_wr_o.data = (wt_phase_q == 2'd1) ? 32'(weight_a) : 32'(weight_b);
       end
       W_LIST_WRITE: begin
         sp_wr_valid_o = 1'b1;
         if (is8) begin
           sp_wr_o.word = SPW_SCALE8 + SP_WORD_W'({list_q[0], 4'b0}) + SP_WORD_W'(word_q);
           for (int b = 0; b < 4; b++) begin
-            sp_wr_o.data[8*b +: 8] = raster8({word_q, 2'(b)});
+            sp_wr_o.data[8*b+:8] = raster8({word_q, 2'(b)});
           end
         end else begin
           sp_wr_o.word = SPW_SCALE4 + SP_WORD_W'({list_q, 2'b0}) + SP_WORD_W'(word_q[1:0]);
           for (int b = 0; b < 4; b++) begin
-            sp_wr_o.data[8*b +: 8] = raster4({word_q[1:0], 2'(b)});
+            sp_wr_o.data[8*b+:8] = raster4({word_q[1:0], 2'(b)});
           end
         end
       end

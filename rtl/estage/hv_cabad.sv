@@ -8,55 +8,55 @@ module hv_cabad
   import hv_pkg::*;
   import hv_cabad_pkg::*;
 (
-  input  logic                     clk_i,
-  input  logic                     rst_ni,
-  input  logic                     abort_i,
+  input logic clk_i,
+  input logic rst_ni,
+  input logic abort_i,
 
   // Syntax element requests
-  input  logic                     se_req_valid_i,
-  output logic                     se_req_ready_o,
-  input  se_req_t                  se_req_i,
-  output logic                     se_rsp_valid_o,
-  output se_rsp_t                  se_rsp_o,
+  input  logic    se_req_valid_i,
+  output logic    se_req_ready_o,
+  input  se_req_t se_req_i,
+  output logic    se_rsp_valid_o,
+  output se_rsp_t se_rsp_o,
 
   // Bit reader
-  input  logic                     br_valid_i,
-  input  br_view_t                 br_view_i,
-  output logic                     br_take_o,
-  output logic [5:0]               br_count_o,
+  input  logic           br_valid_i,
+  input  br_view_t       br_view_i,
+  output logic           br_take_o,
+  output logic     [5:0] br_count_o,
 
   // Coefficient buffer
-  output logic                     coef_wr_valid_o,
-  input  logic                     coef_wr_ready_i,
-  output coef_wr_t                 coef_wr_o,
+  output logic     coef_wr_valid_o,
+  input  logic     coef_wr_ready_i,
+  output coef_wr_t coef_wr_o,
 
   // Save and restore
-  input  logic                     save_req_i,
-  output logic                     save_done_o,
-  input  logic                     restore_req_i,
-  output logic                     restore_done_o,
-  input  logic [AXI_ADDR_W-1:0]    save_base_i,
-  input  logic [CTX_W-1:0]         save_ctx_i,
-  input  logic [9:0]               restore_init_i,
+  input  logic                  save_req_i,
+  output logic                  save_done_o,
+  input  logic                  restore_req_i,
+  output logic                  restore_done_o,
+  input  logic [AXI_ADDR_W-1:0] save_base_i,
+  input  logic [     CTX_W-1:0] save_ctx_i,
+  input  logic [           9:0] restore_init_i,
 
   // Save record memory client
-  output logic                     sv_req_valid_o,
-  input  logic                     sv_req_ready_i,
-  output mem_req_t                 sv_req_o,
-  input  logic                     sv_rsp_valid_i,
-  output logic                     sv_rsp_ready_o,
-  input  mem_rsp_t                 sv_rsp_i,
-  output logic                     sv_wreq_valid_o,
-  input  logic                     sv_wreq_ready_i,
-  output mem_req_t                 sv_wreq_o,
-  output logic                     sv_wdat_valid_o,
-  input  logic                     sv_wdat_ready_i,
-  output mem_wdat_t                sv_wdat_o,
-  input  logic                     sv_wrsp_valid_i,
-  output logic                     sv_wrsp_ready_o,
-  input  mem_wrsp_t                sv_wrsp_i,
+  output logic      sv_req_valid_o,
+  input  logic      sv_req_ready_i,
+  output mem_req_t  sv_req_o,
+  input  logic      sv_rsp_valid_i,
+  output logic      sv_rsp_ready_o,
+  input  mem_rsp_t  sv_rsp_i,
+  output logic      sv_wreq_valid_o,
+  input  logic      sv_wreq_ready_i,
+  output mem_req_t  sv_wreq_o,
+  output logic      sv_wdat_valid_o,
+  input  logic      sv_wdat_ready_i,
+  output mem_wdat_t sv_wdat_o,
+  input  logic      sv_wrsp_valid_i,
+  output logic      sv_wrsp_ready_o,
+  input  mem_wrsp_t sv_wrsp_i,
 
-  output logic                     idle_o
+  output logic idle_o
 );
 
   localparam logic [1:0] REGION_MB = 2'd0;
@@ -71,34 +71,34 @@ module hv_cabad
     M_RESTORE = 3'd4
   } mode_e;
 
-  mode_e                 mode_q;
-  logic                  save_pend_q;
-  logic                  restore_pend_q;
-  logic [NUM_GROUPS-1:0] groups_q;
-  logic                  flush_sent_q;
-  logic                  save_req_q;
-  logic                  restore_req_q;
+  mode_e                  mode_q;
+  logic                   save_pend_q;
+  logic                   restore_pend_q;
+  logic  [NUM_GROUPS-1:0] groups_q;
+  logic                   flush_sent_q;
+  logic                   save_req_q;
+  logic                   restore_req_q;
 
   // ==========================================================================
   // Request decode
   // ==========================================================================
 
-  elem_t       req_elem;
-  ctl_t        req_state;
-  logic        req_decode;
-  logic        req_region_needed;
-  logic [1:0]  req_region;
-  logic        req_region_ready;
+  elem_t                  req_elem;
+  ctl_t                   req_state;
+  logic                   req_decode;
+  logic                   req_region_needed;
+  logic  [           1:0] req_region;
+  logic                   req_region_ready;
 
   assign req_elem = '{
-    kind:  se_req_i.kind,
-    inc:   se_req_i.ctx_inc,
-    cond:  se_req_i.aux[7:0],
-    slice: slice_type_e'(se_req_i.aux[1:0]),
-    list:  se_req_i.aux[2],
-    cat:   se_req_i.cat,
-    max:   se_req_i.max_coeff
-  };
+      kind: se_req_i.kind,
+      inc: se_req_i.ctx_inc,
+      cond: se_req_i.aux[7:0],
+      slice: slice_type_e'(se_req_i.aux[1:0]),
+      list: se_req_i.aux[2],
+      cat: se_req_i.cat,
+      max: se_req_i.max_coeff
+    };
 
   always_comb begin
     req_state         = '0;
@@ -106,16 +106,15 @@ module hv_cabad
     req_region_needed = 1'b1;
     req_region        = REGION_MB;
     unique case (se_req_i.kind)
-      SE_MB_SKIP:     req_state.ph = PH_SKIP;
-      SE_T8X8:        req_state.ph = PH_T8X8;
-      SE_PREV_INTRA:  req_state.ph = PH_PREV;
-      SE_REM_INTRA:   req_state.ph = PH_REM;
-      SE_CHROMA_PRED: req_state.ph = PH_CHROMA;
-      SE_REF_IDX:     req_state.ph = PH_REF;
-      SE_QP_DELTA:    req_state.ph = PH_QP;
-      SE_MVD_X,
-      SE_MVD_Y:       req_state.ph = PH_MVD;
-      SE_CBP:         req_state.ph = PH_CBP_L;
+      SE_MB_SKIP:         req_state.ph = PH_SKIP;
+      SE_T8X8:            req_state.ph = PH_T8X8;
+      SE_PREV_INTRA:      req_state.ph = PH_PREV;
+      SE_REM_INTRA:       req_state.ph = PH_REM;
+      SE_CHROMA_PRED:     req_state.ph = PH_CHROMA;
+      SE_REF_IDX:         req_state.ph = PH_REF;
+      SE_QP_DELTA:        req_state.ph = PH_QP;
+      SE_MVD_X, SE_MVD_Y: req_state.ph = PH_MVD;
+      SE_CBP:             req_state.ph = PH_CBP_L;
       SE_MB_TYPE: begin
         unique case (slice_type_e'(se_req_i.aux[1:0]))
           SLICE_I: req_state.ph = PH_MBT_I;
@@ -172,220 +171,220 @@ module hv_cabad
   // Units
   // ==========================================================================
 
-  elem_t             elem;
-  ctl_t              cur;
-  ctl_t              branch;
-  bin_plan_t         plan0;
-  bin_plan_t  [1:0]  plan1;
-  logic       [1:0]  same;
-  ctx_state_t        ctx0;
-  ctx_state_t [1:0]  ctx1;
-  logic [11:0][CACHE_SLOT_W-1:0] rd_slot;
-  ctx_state_t [11:0] rd_state;
+  elem_t                               elem;
+  ctl_t                                cur;
+  ctl_t                                branch;
+  bin_plan_t                           plan0;
+  bin_plan_t  [ 1:0]                   plan1;
+  logic       [ 1:0]                   same;
+  ctx_state_t                          ctx0;
+  ctx_state_t [ 1:0]                   ctx1;
+  logic       [11:0][CACHE_SLOT_W-1:0] rd_slot;
+  ctx_state_t [11:0]                   rd_state;
 
-  logic              seq_load;
-  elem_t             seq_load_elem;
-  ctl_t              seq_load_state;
-  logic              fire;
-  logic              bin0;
-  logic              bin1;
-  logic              second;
-  logic [4:0]        used;
-  ctx_state_t        wr_state0;
-  ctx_state_t        wr_state1;
+  logic                                seq_load;
+  elem_t                               seq_load_elem;
+  ctl_t                                seq_load_state;
+  logic                                fire;
+  logic                                bin0;
+  logic                                bin1;
+  logic                                second;
+  logic       [ 4:0]                   used;
+  ctx_state_t                          wr_state0;
+  ctx_state_t                          wr_state1;
 
   hv_cabad_seq u_seq (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
-    .load_i         (seq_load),
-    .load_elem_i    (seq_load_elem),
-    .load_state_i   (seq_load_state),
-    .fire_i         (fire),
-    .bin0_i         (bin0),
-    .bin1_i         (bin1),
-    .second_i       (second),
-    .wr_state0_i    (wr_state0),
-    .wr_state1_i    (wr_state1),
-    .elem_o         (elem),
-    .state_o        (cur),
-    .branch_state_o (branch),
-    .plan0_o        (plan0),
-    .plan1_o        (plan1),
-    .same_o         (same),
-    .ctx0_o         (ctx0),
-    .ctx1_o         (ctx1),
-    .rd_slot_o      (rd_slot),
-    .rd_state_i     (rd_state)
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .load_i        (seq_load),
+    .load_elem_i   (seq_load_elem),
+    .load_state_i  (seq_load_state),
+    .fire_i        (fire),
+    .bin0_i        (bin0),
+    .bin1_i        (bin1),
+    .second_i      (second),
+    .wr_state0_i   (wr_state0),
+    .wr_state1_i   (wr_state1),
+    .elem_o        (elem),
+    .state_o       (cur),
+    .branch_state_o(branch),
+    .plan0_o       (plan0),
+    .plan1_o       (plan1),
+    .same_o        (same),
+    .ctx0_o        (ctx0),
+    .ctx1_o        (ctx1),
+    .rd_slot_o     (rd_slot),
+    .rd_state_i    (rd_state)
   );
 
-  logic        engine_start;
-  logic        engine_start_err;
-  logic        engine_restore;
-  logic [8:0]  engine_range;
-  logic [8:0]  engine_offset;
-  logic        engine_pending;
-  logic [8:0]  saved_range;
-  logic [8:0]  saved_offset;
-  logic        saved_pending;
+  logic       engine_start;
+  logic       engine_start_err;
+  logic       engine_restore;
+  logic [8:0] engine_range;
+  logic [8:0] engine_offset;
+  logic       engine_pending;
+  logic [8:0] saved_range;
+  logic [8:0] saved_offset;
+  logic       saved_pending;
 
   hv_cabad_engine u_engine (
-    .clk_i             (clk_i),
-    .rst_ni            (rst_ni),
-    .fire_i            (fire),
-    .op0_i             (plan0.op),
-    .ctx0_i            (ctx0),
-    .op1_i             ({plan1[1].op, plan1[0].op}),
-    .ctx1_i            (ctx1),
-    .same_i            (same),
-    .bits_i            (br_view_i.bits[31:16]),
-    .bin0_o            (bin0),
-    .bin1_o            (bin1),
-    .second_o          (second),
-    .used_o            (used),
-    .wr_state0_o       (wr_state0),
-    .wr_state1_o       (wr_state1),
-    .start_i           (engine_start),
-    .start_err_o       (engine_start_err),
-    .restore_i         (engine_restore),
-    .restore_range_i   (saved_range),
-    .restore_offset_i  (saved_offset),
-    .restore_pending_i (saved_pending),
-    .range_o           (engine_range),
-    .offset_o          (engine_offset),
-    .pending_o         (engine_pending)
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .fire_i           (fire),
+    .op0_i            (plan0.op),
+    .ctx0_i           (ctx0),
+    .op1_i            ({plan1[1].op, plan1[0].op}),
+    .ctx1_i           (ctx1),
+    .same_i           (same),
+    .bits_i           (br_view_i.bits[31:16]),
+    .bin0_o           (bin0),
+    .bin1_o           (bin1),
+    .second_o         (second),
+    .used_o           (used),
+    .wr_state0_o      (wr_state0),
+    .wr_state1_o      (wr_state1),
+    .start_i          (engine_start),
+    .start_err_o      (engine_start_err),
+    .restore_i        (engine_restore),
+    .restore_range_i  (saved_range),
+    .restore_offset_i (saved_offset),
+    .restore_pending_i(saved_pending),
+    .range_o          (engine_range),
+    .offset_o         (engine_offset),
+    .pending_o        (engine_pending)
   );
 
   // Context cache
-  logic                  cache_load;
-  logic                  cache_flush;
-  logic                  cache_invalidate;
-  logic                  cache_busy;
-  logic [2:0]            cache_valid;
-  blk_cat_e              cache_cat;
-  logic                  wr_a;
-  logic                  wr_b;
-  logic [LANES-1:0]      cache_re;
-  logic [LANES-1:0][6:0] cache_raddr;
-  logic [LANES-1:0]      cache_we;
-  logic [LANES-1:0][6:0] cache_waddr;
-  ctx_state_t [LANES-1:0] cache_wdata;
-  logic [NUM_GROUPS-1:0] group_set;
-  ctx_state_t [LANES-1:0] store_rdata;
+  logic                             cache_load;
+  logic                             cache_flush;
+  logic                             cache_invalidate;
+  logic                             cache_busy;
+  logic       [           2:0]      cache_valid;
+  blk_cat_e                         cache_cat;
+  logic                             wr_a;
+  logic                             wr_b;
+  logic       [     LANES-1:0]      cache_re;
+  logic       [     LANES-1:0][6:0] cache_raddr;
+  logic       [     LANES-1:0]      cache_we;
+  logic       [     LANES-1:0][6:0] cache_waddr;
+  ctx_state_t [     LANES-1:0]      cache_wdata;
+  logic       [NUM_GROUPS-1:0]      group_set;
+  ctx_state_t [     LANES-1:0]      store_rdata;
 
   assign wr_a = fire && (plan0.op == OP_DEC);
   assign wr_b = fire && second && (plan1[bin0].op == OP_DEC) && !same[bin0];
 
   hv_cabad_cache u_cache (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .rd_slot_i     (rd_slot),
-    .rd_state_o    (rd_state),
-    .wr_a_i        (wr_a),
-    .wr_a_slot_i   (plan0.slot),
-    .wr_a_state_i  (wr_state0),
-    .wr_b_i        (wr_b),
-    .wr_b_slot_i   (plan1[bin0].slot),
-    .wr_b_state_i  (wr_state1),
-    .load_i        (cache_load),
-    .load_region_i (req_region),
-    .load_cat_i    (se_req_i.cat),
-    .flush_i       (cache_flush),
-    .invalidate_i  (cache_invalidate),
-    .busy_o        (cache_busy),
-    .valid_o       (cache_valid),
-    .luma_cat_o    (cache_cat),
-    .st_re_o       (cache_re),
-    .st_raddr_o    (cache_raddr),
-    .st_rdata_i    (store_rdata),
-    .st_we_o       (cache_we),
-    .st_waddr_o    (cache_waddr),
-    .st_wdata_o    (cache_wdata),
-    .group_set_o   (group_set)
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .rd_slot_i    (rd_slot),
+    .rd_state_o   (rd_state),
+    .wr_a_i       (wr_a),
+    .wr_a_slot_i  (plan0.slot),
+    .wr_a_state_i (wr_state0),
+    .wr_b_i       (wr_b),
+    .wr_b_slot_i  (plan1[bin0].slot),
+    .wr_b_state_i (wr_state1),
+    .load_i       (cache_load),
+    .load_region_i(req_region),
+    .load_cat_i   (se_req_i.cat),
+    .flush_i      (cache_flush),
+    .invalidate_i (cache_invalidate),
+    .busy_o       (cache_busy),
+    .valid_o      (cache_valid),
+    .luma_cat_o   (cache_cat),
+    .st_re_o      (cache_re),
+    .st_raddr_o   (cache_raddr),
+    .st_rdata_i   (store_rdata),
+    .st_we_o      (cache_we),
+    .st_waddr_o   (cache_waddr),
+    .st_wdata_o   (cache_wdata),
+    .group_set_o  (group_set)
   );
 
   // Context initialization
-  logic                   init_start;
-  slice_type_e            init_slice;
-  logic [1:0]             init_idc;
-  logic [QP_W-1:0]        init_qp;
-  logic                   init_busy;
-  logic                   init_done;
-  logic [LANES-1:0]       init_we;
-  logic [LANES-1:0][6:0]  init_waddr;
-  ctx_state_t [LANES-1:0] init_wdata;
+  logic                         init_start;
+  slice_type_e                  init_slice;
+  logic        [      1:0]      init_idc;
+  logic        [ QP_W-1:0]      init_qp;
+  logic                         init_busy;
+  logic                         init_done;
+  logic        [LANES-1:0]      init_we;
+  logic        [LANES-1:0][6:0] init_waddr;
+  ctx_state_t  [LANES-1:0]      init_wdata;
 
   hv_cabad_ctxinit u_ctxinit (
-    .clk_i   (clk_i),
-    .rst_ni  (rst_ni),
-    .start_i (init_start),
-    .slice_i (init_slice),
-    .idc_i   (init_idc),
-    .qp_i    (init_qp),
-    .busy_o  (init_busy),
-    .done_o  (init_done),
-    .we_o    (init_we),
-    .waddr_o (init_waddr),
-    .wdata_o (init_wdata)
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .start_i(init_start),
+    .slice_i(init_slice),
+    .idc_i  (init_idc),
+    .qp_i   (init_qp),
+    .busy_o (init_busy),
+    .done_o (init_done),
+    .we_o   (init_we),
+    .waddr_o(init_waddr),
+    .wdata_o(init_wdata)
   );
 
   // Save and restore
-  logic                   save_start;
-  logic                   restore_start;
-  logic                   save_done;
-  logic [NUM_GROUPS-1:0]  saved_groups;
-  logic [LANES-1:0]       save_re;
-  logic [LANES-1:0][6:0]  save_raddr;
-  logic [LANES-1:0]       save_we;
-  logic [LANES-1:0][6:0]  save_waddr;
-  ctx_state_t [LANES-1:0] save_wdata;
+  logic                             save_start;
+  logic                             restore_start;
+  logic                             save_done;
+  logic       [NUM_GROUPS-1:0]      saved_groups;
+  logic       [     LANES-1:0]      save_re;
+  logic       [     LANES-1:0][6:0] save_raddr;
+  logic       [     LANES-1:0]      save_we;
+  logic       [     LANES-1:0][6:0] save_waddr;
+  ctx_state_t [     LANES-1:0]      save_wdata;
 
   hv_cabad_save u_save (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
-    .save_i         (save_start),
-    .restore_i      (restore_start),
-    .init_busy_i    (init_busy),
-    .done_o         (save_done),
-    .base_i         (save_base_i),
-    .ctx_i          (save_ctx_i),
-    .range_i        (engine_range),
-    .offset_i       (engine_offset),
-    .pending_i      (engine_pending),
-    .groups_i       (groups_q),
-    .engine_load_o  (engine_restore),
-    .range_o        (saved_range),
-    .offset_o       (saved_offset),
-    .pending_o      (saved_pending),
-    .groups_o       (saved_groups),
-    .st_re_o        (save_re),
-    .st_raddr_o     (save_raddr),
-    .st_rdata_i     (store_rdata),
-    .st_we_o        (save_we),
-    .st_waddr_o     (save_waddr),
-    .st_wdata_o     (save_wdata),
-    .rd_req_valid_o (sv_req_valid_o),
-    .rd_req_ready_i (sv_req_ready_i),
-    .rd_req_o       (sv_req_o),
-    .rd_rsp_valid_i (sv_rsp_valid_i),
-    .rd_rsp_ready_o (sv_rsp_ready_o),
-    .rd_rsp_i       (sv_rsp_i),
-    .wr_req_valid_o (sv_wreq_valid_o),
-    .wr_req_ready_i (sv_wreq_ready_i),
-    .wr_req_o       (sv_wreq_o),
-    .wr_dat_valid_o (sv_wdat_valid_o),
-    .wr_dat_ready_i (sv_wdat_ready_i),
-    .wr_dat_o       (sv_wdat_o),
-    .wr_rsp_valid_i (sv_wrsp_valid_i),
-    .wr_rsp_ready_o (sv_wrsp_ready_o),
-    .wr_rsp_i       (sv_wrsp_i)
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .save_i        (save_start),
+    .restore_i     (restore_start),
+    .init_busy_i   (init_busy),
+    .done_o        (save_done),
+    .base_i        (save_base_i),
+    .ctx_i         (save_ctx_i),
+    .range_i       (engine_range),
+    .offset_i      (engine_offset),
+    .pending_i     (engine_pending),
+    .groups_i      (groups_q),
+    .engine_load_o (engine_restore),
+    .range_o       (saved_range),
+    .offset_o      (saved_offset),
+    .pending_o     (saved_pending),
+    .groups_o      (saved_groups),
+    .st_re_o       (save_re),
+    .st_raddr_o    (save_raddr),
+    .st_rdata_i    (store_rdata),
+    .st_we_o       (save_we),
+    .st_waddr_o    (save_waddr),
+    .st_wdata_o    (save_wdata),
+    .rd_req_valid_o(sv_req_valid_o),
+    .rd_req_ready_i(sv_req_ready_i),
+    .rd_req_o      (sv_req_o),
+    .rd_rsp_valid_i(sv_rsp_valid_i),
+    .rd_rsp_ready_o(sv_rsp_ready_o),
+    .rd_rsp_i      (sv_rsp_i),
+    .wr_req_valid_o(sv_wreq_valid_o),
+    .wr_req_ready_i(sv_wreq_ready_i),
+    .wr_req_o      (sv_wreq_o),
+    .wr_dat_valid_o(sv_wdat_valid_o),
+    .wr_dat_ready_i(sv_wdat_ready_i),
+    .wr_dat_o      (sv_wdat_o),
+    .wr_rsp_valid_i(sv_wrsp_valid_i),
+    .wr_rsp_ready_o(sv_wrsp_ready_o),
+    .wr_rsp_i      (sv_wrsp_i)
   );
 
   // Context store, shared by the cache, the initialization and save
-  logic [LANES-1:0]       store_re;
-  logic [LANES-1:0][6:0]  store_raddr;
-  logic [LANES-1:0]       store_we;
-  logic [LANES-1:0][6:0]  store_waddr;
-  ctx_state_t [LANES-1:0] store_wdata;
+  logic       [LANES-1:0]      store_re;
+  logic       [LANES-1:0][6:0] store_raddr;
+  logic       [LANES-1:0]      store_we;
+  logic       [LANES-1:0][6:0] store_waddr;
+  ctx_state_t [LANES-1:0]      store_wdata;
 
   always_comb begin
     for (int j = 0; j < LANES; j++) begin
@@ -398,44 +397,44 @@ module hv_cabad
   end
 
   hv_cabad_store u_store (
-    .clk_i   (clk_i),
-    .rst_ni  (rst_ni),
-    .re_i    (store_re),
-    .raddr_i (store_raddr),
-    .rdata_o (store_rdata),
-    .we_i    (store_we),
-    .waddr_i (store_waddr),
-    .wdata_i (store_wdata)
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .re_i   (store_re),
+    .raddr_i(store_raddr),
+    .rdata_o(store_rdata),
+    .we_i   (store_we),
+    .waddr_i(store_waddr),
+    .wdata_i(store_wdata)
   );
 
   // Levels, coefficients and results
   logic               coef_start;
   logic signed [31:0] result_value;
-  logic [6:0]         result_count;
+  logic        [ 6:0] result_count;
   logic               coef_room;
   logic               coef_busy;
 
   hv_cabad_coef u_coef (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .abort_i         (abort_i),
-    .start_i         (coef_start),
-    .start_base_i    (se_req_i.coef_base),
-    .fire_i          (fire),
-    .elem_i          (elem),
-    .pre0_i          (cur),
-    .pre1_i          (branch),
-    .bin0_i          (bin0),
-    .bin1_i          (bin1),
-    .second_i        (second),
-    .cur_i           (cur),
-    .value_o         (result_value),
-    .num_coeff_o     (result_count),
-    .room_o          (coef_room),
-    .busy_o          (coef_busy),
-    .coef_wr_valid_o (coef_wr_valid_o),
-    .coef_wr_ready_i (coef_wr_ready_i),
-    .coef_wr_o       (coef_wr_o)
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .abort_i        (abort_i),
+    .start_i        (coef_start),
+    .start_base_i   (se_req_i.coef_base),
+    .fire_i         (fire),
+    .elem_i         (elem),
+    .pre0_i         (cur),
+    .pre1_i         (branch),
+    .bin0_i         (bin0),
+    .bin1_i         (bin1),
+    .second_i       (second),
+    .cur_i          (cur),
+    .value_o        (result_value),
+    .num_coeff_o    (result_count),
+    .room_o         (coef_room),
+    .busy_o         (coef_busy),
+    .coef_wr_valid_o(coef_wr_valid_o),
+    .coef_wr_ready_i(coef_wr_ready_i),
+    .coef_wr_o      (coef_wr_o)
   );
 
   // ==========================================================================
@@ -451,8 +450,7 @@ module hv_cabad
 
   assign seq_idle = (cur.ph == PH_IDLE);
   assign seq_done = (cur.ph == PH_DONE);
-  assign run_idle = (mode_q == M_RUN) && seq_idle && !save_pend_q && !restore_pend_q
-                 && !cache_busy;
+  assign run_idle = (mode_q == M_RUN) && seq_idle && !save_pend_q && !restore_pend_q && !cache_busy;
 
   always_comb begin
     unique case (req_region)
@@ -475,7 +473,7 @@ module hv_cabad
     end
   end
 
-  assign accept      = se_req_valid_i && se_req_ready_o;
+  assign accept = se_req_valid_i && se_req_ready_o;
   assign cache_load  = run_idle && se_req_valid_i && req_decode && req_region_needed
                     && !req_region_ready;
   assign unsupported = accept && !req_decode && (se_req_i.kind != SE_ENGINE_INIT)
@@ -483,33 +481,32 @@ module hv_cabad
 
   // Decoding. A residual block answers only once its coefficients have left
   // the FIFO, so the syntax decoder never commits a macroblock early.
-  assign fire = (mode_q == M_RUN) && (plan0.op != OP_NONE) && br_valid_i && coef_room
-             && !abort_i;
+  assign fire = (mode_q == M_RUN) && (plan0.op != OP_NONE) && br_valid_i && coef_room && !abort_i;
   assign result = (mode_q == M_RUN) && seq_done && !abort_i
                && ((elem.kind != SE_RESIDUAL) || !coef_busy);
 
-  assign engine_start   = accept && (se_req_i.kind == SE_ENGINE_INIT);
-  assign coef_start     = accept && req_decode;
-  assign seq_load       = (accept && req_decode) || result || restore_start || abort_i;
-  assign seq_load_elem  = accept ? req_elem : elem;
+  assign engine_start = accept && (se_req_i.kind == SE_ENGINE_INIT);
+  assign coef_start = accept && req_decode;
+  assign seq_load = (accept && req_decode) || result || restore_start || abort_i;
+  assign seq_load_elem = accept ? req_elem : elem;
   assign seq_load_state = (accept && !abort_i) ? req_state : '0;
 
   // A take of zero bits is allowed, so the take does not wait for the
   // decoded bit count, which ends the longest path of the engine
-  assign br_take_o  = fire || engine_start;
+  assign br_take_o = fire || engine_start;
   assign br_count_o = {1'b0, used};
 
   // Slice start and restore both rebuild the store from the tables
-  assign init_start       = (accept && (se_req_i.kind == SE_SLICE_INIT)) || restore_start;
+  assign init_start = (accept && (se_req_i.kind == SE_SLICE_INIT)) || restore_start;
   assign init_slice       = restore_start ? slice_type_e'(restore_init_i[9:8])
                                           : slice_type_e'(se_req_i.aux[9:8]);
-  assign init_idc         = restore_start ? restore_init_i[7:6] : se_req_i.aux[7:6];
-  assign init_qp          = restore_start ? restore_init_i[5:0] : se_req_i.aux[5:0];
+  assign init_idc = restore_start ? restore_init_i[7:6] : se_req_i.aux[7:6];
+  assign init_qp = restore_start ? restore_init_i[5:0] : se_req_i.aux[5:0];
   assign cache_invalidate = init_start;
 
-  assign save_start    = (mode_q == M_FLUSH) && flush_sent_q && !cache_busy;
+  assign save_start = (mode_q == M_FLUSH) && flush_sent_q && !cache_busy;
   assign restore_start = (mode_q == M_RUN) && restore_pend_q && seq_idle && !cache_busy;
-  assign cache_flush   = (mode_q == M_FLUSH) && !flush_sent_q;
+  assign cache_flush = (mode_q == M_FLUSH) && !flush_sent_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -582,8 +579,7 @@ module hv_cabad
       save_done_o    <= 1'b0;
       restore_done_o <= 1'b0;
     end else begin
-      se_rsp_valid_o <= result || engine_start || unsupported
-                     || ((mode_q == M_INIT) && init_done);
+      se_rsp_valid_o <= result || engine_start || unsupported || ((mode_q == M_INIT) && init_done);
       save_done_o    <= (mode_q == M_SAVE) && save_done;
       restore_done_o <= (mode_q == M_RESTORE) && save_done;
       if (result) begin

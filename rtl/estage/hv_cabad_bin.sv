@@ -7,40 +7,40 @@
 module hv_cabad_bin
   import hv_cabad_pkg::*;
 (
-  input  bin_op_e     op_i,
-  input  logic [8:0]  range_i,
-  input  logic [8:0]  offset_i,
-  input  logic [7:0]  bits_i,
-  input  ctx_state_t  state_i,
+  input bin_op_e          op_i,
+  input logic       [8:0] range_i,
+  input logic       [8:0] offset_i,
+  input logic       [7:0] bits_i,
+  input ctx_state_t       state_i,
 
-  output logic        bin_o,
-  output logic [8:0]  range_o,
-  output logic [8:0]  offset_o,
-  output logic [3:0]  used_o,
-  output ctx_state_t  state_o
+  output logic             bin_o,
+  output logic       [8:0] range_o,
+  output logic       [8:0] offset_o,
+  output logic       [3:0] used_o,
+  output ctx_state_t       state_o
 );
 
   logic [31:0] row;
-  logic [7:0]  rlps;
-  logic [8:0]  rmps;
-  logic [8:0]  rterm;
+  logic [ 7:0] rlps;
+  logic [ 8:0] rmps;
+  logic [ 8:0] rterm;
   logic        lps;
-  logic [2:0]  shift;
-  logic [8:0]  residue;
-  logic [9:0]  widened;
+  logic [ 2:0] shift;
+  logic [ 8:0] residue;
+  logic [ 9:0] widened;
   logic        over;
-  logic [8:0]  lps_offset;
+  logic [ 8:0] lps_offset;
 
-  assign row     = range_lps_row(state_i.pstate);
-  assign rlps    = row[8*range_i[7:6] +: 8];
-  assign rmps    = range_i - {1'b0, rlps};
-  assign lps     = (offset_i >= rmps);
-  assign shift   = lps_shift(rlps[7:2]);
-  assign residue = offset_i - rmps;
+  assign row        = range_lps_row(state_i.pstate);
+  assign rlps       = row[8*range_i[7:6]+:8];
+  assign rmps       = range_i - {1'b0, rlps};
+  assign lps        = (offset_i >= rmps);
+  assign shift      = lps_shift(rlps[7:2]);
+  assign residue    = offset_i - rmps;
   assign lps_offset = 9'(({residue, bits_i} << shift) >> 8);
-  assign rterm   = range_i - 9'd2;
-  assign widened = {offset_i, bits_i[7]};
-  assign over    = (widened >= {1'b0, range_i});
+  assign rterm      = range_i - 9'd2;
+  assign widened    = {offset_i, bits_i[7]};
+  assign over       = (widened >= {1'b0, range_i});
 
   always_comb begin
     bin_o    = 1'b0;
@@ -67,7 +67,7 @@ module hv_cabad_bin
             offset_o = {offset_i[7:0], bits_i[7]};
             used_o   = 4'd1;
           end else begin
-            range_o  = rmps;
+            range_o = rmps;
           end
         end
       end

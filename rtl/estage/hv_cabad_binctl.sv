@@ -8,38 +8,38 @@ module hv_cabad_binctl
   import hv_pkg::*;
   import hv_cabad_pkg::*;
 (
-  input  elem_t      elem_i,
-  input  ctl_t       state_i,
-  input  logic       bin_i,
+  input elem_t elem_i,
+  input ctl_t  state_i,
+  input logic  bin_i,
 
-  output bin_plan_t  plan_o,
-  output ctl_t       next_o
+  output bin_plan_t plan_o,
+  output ctl_t      next_o
 );
 
-  logic                intra_slice;
-  logic                p_slice;
-  logic [CACHE_SLOT_W-1:0]   inc;
-  logic [CACHE_SLOT_W-1:0]   mbt_base;
-  logic [CACHE_SLOT_W-1:0]   mvd_base;
-  logic [1:0]          chroma;
-  logic                cond_a;
-  logic                cond_b;
-  logic [5:0]          intra_type;
-  logic [5:0]          type_base;
-  logic [3:0]          b_bits;
-  bin_plan_t           res_plan;
-  ctl_t                res_next;
+  logic                         intra_slice;
+  logic                         p_slice;
+  logic      [CACHE_SLOT_W-1:0] inc;
+  logic      [CACHE_SLOT_W-1:0] mbt_base;
+  logic      [CACHE_SLOT_W-1:0] mvd_base;
+  logic      [             1:0] chroma;
+  logic                         cond_a;
+  logic                         cond_b;
+  logic      [             5:0] intra_type;
+  logic      [             5:0] type_base;
+  logic      [             3:0] b_bits;
+  bin_plan_t                    res_plan;
+  ctl_t                         res_next;
 
   assign intra_slice = (elem_i.slice == SLICE_I);
-  assign p_slice     = (elem_i.slice == SLICE_P);
-  assign inc         = CACHE_SLOT_W'(elem_i.inc);
+  assign p_slice = (elem_i.slice == SLICE_P);
+  assign inc = CACHE_SLOT_W'(elem_i.inc);
   assign mbt_base    = intra_slice ? CACHE_SLOT_W'(3) : p_slice ? CACHE_SLOT_W'(17) : CACHE_SLOT_W'(32);
-  assign type_base   = intra_slice ? 6'd0 : p_slice ? 6'd5 : 6'd23;
-  assign mvd_base    = (elem_i.kind == SE_MVD_Y) ? CACHE_SLOT_W'(47) : CACHE_SLOT_W'(40);
-  assign chroma      = state_i.hist[1] ? (state_i.hist[2] ? 2'd2 : 2'd1) : 2'd0;
+  assign type_base = intra_slice ? 6'd0 : p_slice ? 6'd5 : 6'd23;
+  assign mvd_base = (elem_i.kind == SE_MVD_Y) ? CACHE_SLOT_W'(47) : CACHE_SLOT_W'(40);
+  assign chroma = state_i.hist[1] ? (state_i.hist[2] ? 2'd2 : 2'd1) : 2'd0;
   assign intra_type  = 6'd1 + {4'd0, state_i.hist[3], bin_i} + {2'd0, chroma, 2'd0}
                      + (state_i.hist[0] ? 6'd12 : 6'd0) + type_base;
-  assign b_bits      = {state_i.hist[3:1], bin_i};
+  assign b_bits = {state_i.hist[3:1], bin_i};
 
   // Coded block pattern neighbours of the current 8x8 block
   always_comb begin
@@ -64,11 +64,11 @@ module hv_cabad_binctl
   end
 
   hv_cabad_resctl u_resctl (
-    .elem_i  (elem_i),
-    .state_i (state_i),
-    .bin_i   (bin_i),
-    .plan_o  (res_plan),
-    .next_o  (res_next)
+    .elem_i (elem_i),
+    .state_i(state_i),
+    .bin_i  (bin_i),
+    .plan_o (res_plan),
+    .next_o (res_next)
   );
 
   always_comb begin
@@ -78,24 +78,27 @@ module hv_cabad_binctl
     unique case (state_i.ph)
       // Single flags
       PH_SKIP: begin
-        plan_o          = '{op: OP_DEC, slot: (elem_i.slice == SLICE_B ? CACHE_SLOT_W'(24) : CACHE_SLOT_W'(11)) + inc};
-        next_o.hist[0]  = bin_i;
-        next_o.ph       = PH_DONE;
+        plan_o = '{
+          op: OP_DEC,
+          slot: (elem_i.slice == SLICE_B ? CACHE_SLOT_W'(24) : CACHE_SLOT_W'(11)) + inc
+        };
+        next_o.hist[0] = bin_i;
+        next_o.ph = PH_DONE;
       end
       PH_T8X8: begin
-        plan_o          = '{op: OP_DEC, slot: CACHE_SLOT_W'(SLOT_T8X8) + inc};
-        next_o.hist[0]  = bin_i;
-        next_o.ph       = PH_DONE;
+        plan_o         = '{op: OP_DEC, slot: CACHE_SLOT_W'(SLOT_T8X8) + inc};
+        next_o.hist[0] = bin_i;
+        next_o.ph      = PH_DONE;
       end
       PH_PREV: begin
-        plan_o          = '{op: OP_DEC, slot: CACHE_SLOT_W'(68)};
-        next_o.hist[0]  = bin_i;
-        next_o.ph       = PH_DONE;
+        plan_o         = '{op: OP_DEC, slot: CACHE_SLOT_W'(68)};
+        next_o.hist[0] = bin_i;
+        next_o.ph      = PH_DONE;
       end
       PH_EOS: begin
-        plan_o          = '{op: OP_TERM, slot: '0};
-        next_o.hist[0]  = bin_i;
-        next_o.ph       = PH_DONE;
+        plan_o         = '{op: OP_TERM, slot: '0};
+        next_o.hist[0] = bin_i;
+        next_o.ph      = PH_DONE;
       end
 
       // rem_intra_pred_mode, three bins least significant first
@@ -110,7 +113,10 @@ module hv_cabad_binctl
 
       // intra_chroma_pred_mode, truncated unary to 3
       PH_CHROMA: begin
-        plan_o = '{op: OP_DEC, slot: CACHE_SLOT_W'(64) + ((state_i.idx == 7'd0) ? inc : CACHE_SLOT_W'(3))};
+        plan_o = '{
+          op: OP_DEC,
+          slot: CACHE_SLOT_W'(64) + ((state_i.idx == 7'd0) ? inc : CACHE_SLOT_W'(3))
+        };
         if (bin_i) begin
           next_o.idx = state_i.idx + 7'd1;
           if (state_i.idx == 7'd2) begin
@@ -123,8 +129,16 @@ module hv_cabad_binctl
 
       // ref_idx, unary
       PH_REF: begin
-        plan_o = '{op: OP_DEC, slot: CACHE_SLOT_W'(54) + ((state_i.idx == 7'd0) ? inc :
-                                                    (state_i.idx == 7'd1) ? CACHE_SLOT_W'(4) : CACHE_SLOT_W'(5))};
+        plan_o = '{
+          op: OP_DEC,
+          slot:
+          CACHE_SLOT_W
+          '(
+          54
+          ) + (
+          (state_i.idx == 7'd0) ? inc : (state_i.idx == 7'd1) ? CACHE_SLOT_W'(4) : CACHE_SLOT_W'(5)
+          )
+        };
         if (bin_i) begin
           next_o.idx = state_i.idx + 7'd1;
           if (state_i.idx == 7'(REF_IDX_LIMIT - 1)) begin
@@ -138,8 +152,16 @@ module hv_cabad_binctl
 
       // mb_qp_delta, unary of the mapped value
       PH_QP: begin
-        plan_o = '{op: OP_DEC, slot: CACHE_SLOT_W'(60) + ((state_i.idx == 7'd0) ? inc :
-                                                    (state_i.idx == 7'd1) ? CACHE_SLOT_W'(2) : CACHE_SLOT_W'(3))};
+        plan_o = '{
+          op: OP_DEC,
+          slot:
+          CACHE_SLOT_W
+          '(
+          60
+          ) + (
+          (state_i.idx == 7'd0) ? inc : (state_i.idx == 7'd1) ? CACHE_SLOT_W'(2) : CACHE_SLOT_W'(3)
+          )
+        };
         if (bin_i) begin
           next_o.idx = state_i.idx + 7'd1;
           if (state_i.idx == 7'(QP_DELTA_MAX)) begin
@@ -201,8 +223,8 @@ module hv_cabad_binctl
         next_o.hist[0] = bin_i;
         next_o.ph      = PH_DONE;
         if (elem_i.kind == SE_RESIDUAL) begin
-          next_o         = res_next;
-          plan_o         = res_plan;
+          next_o = res_next;
+          plan_o = res_plan;
         end
       end
 
@@ -228,30 +250,45 @@ module hv_cabad_binctl
             end
           end
           7'd2: begin
-            plan_o         = '{op: OP_DEC, slot: mbt_base + (intra_slice ? CACHE_SLOT_W'(3) : CACHE_SLOT_W'(1))};
+            plan_o = '{
+              op: OP_DEC,
+              slot: mbt_base + (intra_slice ? CACHE_SLOT_W'(3) : CACHE_SLOT_W'(1))
+            };
             next_o.hist[0] = bin_i;
-            next_o.idx     = 7'd3;
+            next_o.idx = 7'd3;
           end
           7'd3: begin
-            plan_o         = '{op: OP_DEC, slot: mbt_base + (intra_slice ? CACHE_SLOT_W'(4) : CACHE_SLOT_W'(2))};
+            plan_o = '{
+              op: OP_DEC,
+              slot: mbt_base + (intra_slice ? CACHE_SLOT_W'(4) : CACHE_SLOT_W'(2))
+            };
             next_o.hist[1] = bin_i;
-            next_o.idx     = bin_i ? 7'd4 : 7'd5;
+            next_o.idx = bin_i ? 7'd4 : 7'd5;
           end
           7'd4: begin
-            plan_o         = '{op: OP_DEC, slot: mbt_base + (intra_slice ? CACHE_SLOT_W'(5) : CACHE_SLOT_W'(2))};
+            plan_o = '{
+              op: OP_DEC,
+              slot: mbt_base + (intra_slice ? CACHE_SLOT_W'(5) : CACHE_SLOT_W'(2))
+            };
             next_o.hist[2] = bin_i;
-            next_o.idx     = 7'd5;
+            next_o.idx = 7'd5;
           end
           7'd5: begin
-            plan_o         = '{op: OP_DEC, slot: mbt_base + (intra_slice ? CACHE_SLOT_W'(6) : CACHE_SLOT_W'(3))};
+            plan_o = '{
+              op: OP_DEC,
+              slot: mbt_base + (intra_slice ? CACHE_SLOT_W'(6) : CACHE_SLOT_W'(3))
+            };
             next_o.hist[3] = bin_i;
-            next_o.idx     = 7'd6;
+            next_o.idx = 7'd6;
           end
           default: begin
-            plan_o         = '{op: OP_DEC, slot: mbt_base + (intra_slice ? CACHE_SLOT_W'(7) : CACHE_SLOT_W'(3))};
+            plan_o = '{
+              op: OP_DEC,
+              slot: mbt_base + (intra_slice ? CACHE_SLOT_W'(7) : CACHE_SLOT_W'(3))
+            };
             next_o.hist[4] = bin_i;
-            next_o.val     = intra_type;
-            next_o.ph      = PH_DONE;
+            next_o.val = intra_type;
+            next_o.ph = PH_DONE;
           end
         endcase
       end
@@ -273,9 +310,9 @@ module hv_cabad_binctl
             next_o.idx     = 7'd2;
           end
           default: begin
-            plan_o     = '{op: OP_DEC, slot: state_i.hist[0] ? CACHE_SLOT_W'(17) : CACHE_SLOT_W'(16)};
+            plan_o = '{op: OP_DEC, slot: state_i.hist[0] ? CACHE_SLOT_W'(17) : CACHE_SLOT_W'(16)};
             next_o.val = state_i.hist[0] ? (bin_i ? 6'd1 : 6'd2) : (bin_i ? 6'd3 : 6'd0);
-            next_o.ph  = PH_DONE;
+            next_o.ph = PH_DONE;
           end
         endcase
       end
@@ -422,9 +459,9 @@ module hv_cabad_binctl
 
       // coded_block_pattern, luma prefix then chroma suffix
       PH_CBP_L: begin
-        plan_o                      = '{op: OP_DEC, slot: CACHE_SLOT_W'(73) + CACHE_SLOT_W'({cond_b, cond_a})};
+        plan_o = '{op: OP_DEC, slot: CACHE_SLOT_W'(73) + CACHE_SLOT_W'({cond_b, cond_a})};
         next_o.hist[{1'b0, state_i.idx[1:0]}] = bin_i;
-        next_o.idx                  = state_i.idx + 7'd1;
+        next_o.idx = state_i.idx + 7'd1;
         if (state_i.idx == 7'd3) begin
           next_o.idx = 7'd0;
           next_o.ph  = PH_CBP_C;
@@ -432,16 +469,22 @@ module hv_cabad_binctl
       end
       PH_CBP_C: begin
         if (state_i.idx == 7'd0) begin
-          plan_o = '{op: OP_DEC, slot: CACHE_SLOT_W'(77) + CACHE_SLOT_W'({elem_i.cond[5], elem_i.cond[4]})};
+          plan_o = '{
+            op: OP_DEC,
+            slot: CACHE_SLOT_W'(77) + CACHE_SLOT_W'({elem_i.cond[5], elem_i.cond[4]})
+          };
           if (bin_i) begin
             next_o.idx = 7'd1;
           end else begin
             next_o.ph = PH_DONE;
           end
         end else begin
-          plan_o           = '{op: OP_DEC, slot: CACHE_SLOT_W'(81) + CACHE_SLOT_W'({elem_i.cond[7], elem_i.cond[6]})};
+          plan_o = '{
+            op: OP_DEC,
+            slot: CACHE_SLOT_W'(81) + CACHE_SLOT_W'({elem_i.cond[7], elem_i.cond[6]})
+          };
           next_o.hist[5:4] = bin_i ? 2'd2 : 2'd1;
-          next_o.ph        = PH_DONE;
+          next_o.ph = PH_DONE;
         end
       end
 

@@ -8,32 +8,32 @@ module hv_cabad_coef
   import hv_pkg::*;
   import hv_cabad_pkg::*;
 (
-  input  logic                     clk_i,
-  input  logic                     rst_ni,
-  input  logic                     abort_i,
+  input logic clk_i,
+  input logic rst_ni,
+  input logic abort_i,
 
   // Bins of the engine and the states they were decoded in
-  input  logic                     start_i,
-  input  logic [COEF_IDX_W-1:0]    start_base_i,
-  input  logic                     fire_i,
-  input  elem_t                    elem_i,
-  input  ctl_t                     pre0_i,
-  input  ctl_t                     pre1_i,
-  input  logic                     bin0_i,
-  input  logic                     bin1_i,
-  input  logic                     second_i,
+  input logic                   start_i,
+  input logic  [COEF_IDX_W-1:0] start_base_i,
+  input logic                   fire_i,
+  input elem_t                  elem_i,
+  input ctl_t                   pre0_i,
+  input ctl_t                   pre1_i,
+  input logic                   bin0_i,
+  input logic                   bin1_i,
+  input logic                   second_i,
 
   // Result of the element that has reached its end
-  input  ctl_t                     cur_i,
-  output logic signed [31:0]       value_o,
-  output logic [6:0]               num_coeff_o,
+  input  ctl_t               cur_i,
+  output logic signed [31:0] value_o,
+  output logic        [ 6:0] num_coeff_o,
 
   // Coefficient buffer
-  output logic                     room_o,
-  output logic                     busy_o,
-  output logic                     coef_wr_valid_o,
-  input  logic                     coef_wr_ready_i,
-  output coef_wr_t                 coef_wr_o
+  output logic     room_o,
+  output logic     busy_o,
+  output logic     coef_wr_valid_o,
+  input  logic     coef_wr_ready_i,
+  output coef_wr_t coef_wr_o
 );
 
   localparam int unsigned ACC_W = 20;
@@ -50,8 +50,8 @@ module hv_cabad_coef
   logic                  bin1_q;
   logic                  second_q;
   logic [COEF_IDX_W-1:0] base_q;
-  logic [ACC_W-1:0]      acc_q;
-  logic [5:0]            list_q [64];
+  logic [     ACC_W-1:0] acc_q;
+  logic [           5:0] list_q   [64];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -91,14 +91,13 @@ module hv_cabad_coef
     logic [15:0]      level;
   } effect_t;
 
-  function automatic effect_t effect(input phase_e ph, input logic [6:0] idx,
-                                     input logic [5:0] nsig, input logic [6:0] left,
-                                     input logic [4:0] egk, input logic [4:0] egn,
-                                     input logic bin, input logic [ACC_W-1:0] acc,
-                                     input logic residual, input logic [6:0] max);
-    effect_t     e;
-    logic        inferred;
-    logic [15:0] mag;
+  function automatic effect_t effect(
+    input phase_e ph, input logic [6:0] idx, input logic [5:0] nsig, input logic [6:0] left,
+    input logic [4:0] egk, input logic [4:0] egn, input logic bin, input logic [ACC_W-1:0] acc,
+    input logic residual, input logic [6:0] max);
+    effect_t        e;
+    logic           inferred;
+    logic    [15:0] mag;
     e         = '0;
     e.acc     = acc;
     e.push_at = nsig;
@@ -137,23 +136,43 @@ module hv_cabad_coef
     return e;
   endfunction
 
-  effect_t first;
-  effect_t second;
-  logic    write;
-  logic [5:0]  scan_pos;
-  logic [15:0] level;
+  effect_t        first;
+  effect_t        second;
+  logic           write;
+  logic    [ 5:0] scan_pos;
+  logic    [15:0] level;
 
-  logic residual;
+  logic           residual;
 
   assign residual = (elem_i.kind == SE_RESIDUAL);
-  assign first    = effect(pre0_q.ph, pre0_q.idx, pre0_q.nsig[5:0], pre0_q.left, pre0_q.egk,
-                           pre0_q.egn, bin0_q, acc_q, residual, elem_i.max);
-  assign second   = effect(pre1_q.ph, pre1_q.idx, pre1_q.nsig[5:0], pre1_q.left, pre1_q.egk,
-                           pre1_q.egn, bin1_q, first.acc, residual, elem_i.max);
+  assign first = effect(
+    pre0_q.ph,
+    pre0_q.idx,
+    pre0_q.nsig[5:0],
+    pre0_q.left,
+    pre0_q.egk,
+    pre0_q.egn,
+    bin0_q,
+    acc_q,
+    residual,
+    elem_i.max
+  );
+  assign second = effect(
+    pre1_q.ph,
+    pre1_q.idx,
+    pre1_q.nsig[5:0],
+    pre1_q.left,
+    pre1_q.egk,
+    pre1_q.egn,
+    bin1_q,
+    first.acc,
+    residual,
+    elem_i.max
+  );
 
-  assign write    = valid_q && !abort_i && (first.write || (second_q && second.write));
+  assign write = valid_q && !abort_i && (first.write || (second_q && second.write));
   assign scan_pos = first.write ? list_q[first.write_pos] : list_q[second.write_pos];
-  assign level    = first.write ? first.level : second.level;
+  assign level = first.write ? first.level : second.level;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -180,12 +199,13 @@ module hv_cabad_coef
   // ==========================================================================
 
   logic [COEF_IDX_W-1:0] position;
-  logic [3:0]            raster4;
-  logic [3:0]            ac_pos;
+  logic [           3:0] raster4;
+  logic [           3:0] ac_pos;
 
-  assign ac_pos  = scan_pos[3:0] + 4'd1;
-  assign raster4 = zigzag4((elem_i.cat == CAT_LUMA_AC || elem_i.cat == CAT_CHROMA_AC) ? ac_pos
-                                                                                     : scan_pos[3:0]);
+  assign ac_pos = scan_pos[3:0] + 4'd1;
+  assign raster4 = zigzag4(
+    (elem_i.cat == CAT_LUMA_AC || elem_i.cat == CAT_CHROMA_AC) ? ac_pos : scan_pos[3:0]
+  );
 
   always_comb begin
     unique case (elem_i.cat)
@@ -200,47 +220,47 @@ module hv_cabad_coef
   // Coefficient FIFO
   // ==========================================================================
 
-  logic                            fifo_ready;
-  logic                            fifo_valid;
-  coef_wr_t                        fifo_data;
-  logic [$clog2(FIFO_DEPTH+1)-1:0] fifo_count;
-  logic                            direct;
-  coef_wr_t                        entry;
+  logic                                fifo_ready;
+  logic                                fifo_valid;
+  coef_wr_t                            fifo_data;
+  logic     [$clog2(FIFO_DEPTH+1)-1:0] fifo_count;
+  logic                                direct;
+  coef_wr_t                            entry;
 
-  assign entry = '{idx: position, level: level};
+  assign entry  = '{idx: position, level: level};
 
   // A coefficient bypasses the empty FIFO when the buffer takes it at once
   assign direct = write && !fifo_valid && coef_wr_ready_i;
 
   hv_fifo #(
-    .T     (coef_wr_t),
-    .DEPTH (FIFO_DEPTH)
+    .T    (coef_wr_t),
+    .DEPTH(FIFO_DEPTH)
   ) u_fifo (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .flush_i     (abort_i),
-    .in_valid_i  (write && !direct),
-    .in_ready_o  (fifo_ready),
-    .in_data_i   (entry),
-    .out_valid_o (fifo_valid),
-    .out_ready_i (coef_wr_ready_i),
-    .out_data_o  (fifo_data),
-    .count_o     (fifo_count)
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .flush_i    (abort_i),
+    .in_valid_i (write && !direct),
+    .in_ready_o (fifo_ready),
+    .in_data_i  (entry),
+    .out_valid_o(fifo_valid),
+    .out_ready_i(coef_wr_ready_i),
+    .out_data_o (fifo_data),
+    .count_o    (fifo_count)
   );
 
   assign coef_wr_valid_o = fifo_valid || write;
   assign coef_wr_o       = fifo_valid ? fifo_data : entry;
 
-  assign room_o = (fifo_count <= 3'(FIFO_DEPTH - 2));
-  assign busy_o = fifo_valid || (write && !direct);
+  assign room_o          = (fifo_count <= 3'(FIFO_DEPTH - 2));
+  assign busy_o          = fifo_valid || (write && !direct);
 
   // ==========================================================================
   // Element result
   // ==========================================================================
 
   logic [ACC_W-1:0] acc_now;
-  logic [31:0]      magnitude;
-  logic [6:0]       qp_half;
+  logic [     31:0] magnitude;
+  logic [      6:0] qp_half;
 
   assign acc_now   = valid_q ? (second_q ? second.acc : first.acc) : acc_q;
   assign magnitude = 32'(cur_i.idx) + 32'(acc_now);
@@ -250,19 +270,17 @@ module hv_cabad_coef
     value_o     = '0;
     num_coeff_o = '0;
     unique case (elem_i.kind)
-      SE_REM_INTRA:            value_o = {29'd0, cur_i.hist[0], cur_i.hist[1], cur_i.hist[2]};
-      SE_CHROMA_PRED,
-      SE_REF_IDX:              value_o = {25'd0, cur_i.idx};
-      SE_QP_DELTA:             value_o = cur_i.idx[0] ? {25'd0, qp_half} : -{25'd0, qp_half};
-      SE_MVD_X, SE_MVD_Y:      value_o = cur_i.hist[0] ? -magnitude : magnitude;
-      SE_MB_TYPE,
-      SE_SUB_MB_TYPE:          value_o = {26'd0, cur_i.val};
-      SE_CBP:                  value_o = {26'd0, cur_i.hist[5:0]};
+      SE_REM_INTRA:               value_o = {29'd0, cur_i.hist[0], cur_i.hist[1], cur_i.hist[2]};
+      SE_CHROMA_PRED, SE_REF_IDX: value_o = {25'd0, cur_i.idx};
+      SE_QP_DELTA:                value_o = cur_i.idx[0] ? {25'd0, qp_half} : -{25'd0, qp_half};
+      SE_MVD_X, SE_MVD_Y:         value_o = cur_i.hist[0] ? -magnitude : magnitude;
+      SE_MB_TYPE, SE_SUB_MB_TYPE: value_o = {26'd0, cur_i.val};
+      SE_CBP:                     value_o = {26'd0, cur_i.hist[5:0]};
       SE_RESIDUAL: begin
         value_o     = {31'd0, cur_i.hist[0]};
         num_coeff_o = cur_i.nsig;
       end
-      default:                 value_o = {31'd0, cur_i.hist[0]};
+      default:                    value_o = {31'd0, cur_i.hist[0]};
     endcase
   end
 

@@ -8,37 +8,37 @@ module hv_cabad_ctxinit
   import hv_pkg::*;
   import hv_cabad_pkg::*;
 (
-  input  logic                           clk_i,
-  input  logic                           rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-  input  logic                           start_i,
-  input  slice_type_e                    slice_i,
-  input  logic [1:0]                     idc_i,
-  input  logic [QP_W-1:0]                qp_i,
-  output logic                           busy_o,
-  output logic                           done_o,
+  input  logic                   start_i,
+  input  slice_type_e            slice_i,
+  input  logic        [     1:0] idc_i,
+  input  logic        [QP_W-1:0] qp_i,
+  output logic                   busy_o,
+  output logic                   done_o,
 
-  output logic       [LANES-1:0]         we_o,
-  output logic       [LANES-1:0][6:0]    waddr_o,
-  output ctx_state_t [LANES-1:0]         wdata_o
+  output logic       [LANES-1:0]      we_o,
+  output logic       [LANES-1:0][6:0] waddr_o,
+  output ctx_state_t [LANES-1:0]      wdata_o
 );
 
-  logic             run_q;
-  logic [6:0]       word_q;
-  logic [1:0]       model_q;
-  logic [QP_W-1:0]  qp_q;
-  logic             out_valid_q;
-  logic [6:0]       out_word_q;
-  logic [127:0]     mn_q;
-  logic [127:0]     mn;
-  logic [QP_W-1:0]  qp_clip;
+  logic            run_q;
+  logic [     6:0] word_q;
+  logic [     1:0] model_q;
+  logic [QP_W-1:0] qp_q;
+  logic            out_valid_q;
+  logic [     6:0] out_word_q;
+  logic [   127:0] mn_q;
+  logic [   127:0] mn;
+  logic [QP_W-1:0] qp_clip;
 
   assign qp_clip = (qp_i > QP_W'(51)) ? QP_W'(51) : qp_i;
 
   hv_cabad_init_tab u_tab (
-    .model_i (model_q),
-    .word_i  (word_q),
-    .mn_o    (mn)
+    .model_i(model_q),
+    .word_i (word_q),
+    .mn_o   (mn)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -73,22 +73,23 @@ module hv_cabad_ctxinit
 
   // preCtxState of clause 9.3.1.1 for each lane
   for (genvar l = 0; l < LANES; l++) begin : g_lane
-    logic signed [7:0]  m;
-    logic signed [7:0]  n;
+    logic signed [ 7:0] m;
+    logic signed [ 7:0] n;
     logic signed [14:0] product;
     logic signed [10:0] pre;
-    logic [6:0]         clipped;
+    logic        [ 6:0] clipped;
 
-    assign m       = mn_q[16*l + 8 +: 8];
-    assign n       = mn_q[16*l +: 8];
+    assign m = mn_q[16*l+8+:8];
+    assign n = mn_q[16*l+:8];
     assign product = m * $signed({1'b0, qp_q});
-    assign pre     = 11'(product >>> 4) + 11'(n);
+    assign pre = 11'(product >>> 4) + 11'(n);
     assign clipped = (pre < 11'sd1) ? 7'd1 : (pre > 11'sd126) ? 7'd126 : 7'(pre);
 
-    assign we_o[l]    = out_valid_q;
+    assign we_o[l] = out_valid_q;
     assign waddr_o[l] = out_word_q;
-    assign wdata_o[l] = (clipped <= 7'd63) ? '{mps: 1'b0, pstate: 6'(7'd63 - clipped)}
-                                            : '{mps: 1'b1, pstate: 6'(clipped - 7'd64)};
+    assign wdata_o[l] = (clipped <= 7'd63) ?
+      '{mps: 1'b0, pstate: 6'(7'd63 - clipped)}
+      : '{mps: 1'b1, pstate: 6'(clipped - 7'd64)};
   end
 
   `HV_ASSERT(a_start_idle, !start_i || !busy_o)

@@ -8,31 +8,31 @@ module hv_cabad_resctl
   import hv_pkg::*;
   import hv_cabad_pkg::*;
 (
-  input  elem_t      elem_i,
-  input  ctl_t       state_i,
-  input  logic       bin_i,
+  input elem_t elem_i,
+  input ctl_t  state_i,
+  input logic  bin_i,
 
-  output bin_plan_t  plan_o,
-  output ctl_t       next_o
+  output bin_plan_t plan_o,
+  output ctl_t      next_o
 );
 
-  logic              chroma;
-  logic              chroma_ac;
-  logic              chroma_dc;
+  logic                    chroma;
+  logic                    chroma_ac;
+  logic                    chroma_dc;
   logic [CACHE_SLOT_W-1:0] cbf_slot;
   logic [CACHE_SLOT_W-1:0] sig_base;
   logic [CACHE_SLOT_W-1:0] last_base;
   logic [CACHE_SLOT_W-1:0] abs_base;
-  logic [3:0]        sig_inc;
-  logic [3:0]        last_inc;
-  logic [3:0]        abs_inc;
-  logic [2:0]        gt1_cap;
-  logic              inferred;
-  logic [6:0]        nsig_next;
+  logic [             3:0] sig_inc;
+  logic [             3:0] last_inc;
+  logic [             3:0] abs_inc;
+  logic [             2:0] gt1_cap;
+  logic                    inferred;
+  logic [             6:0] nsig_next;
 
   assign chroma_dc = (elem_i.cat == CAT_CHROMA_DC);
   assign chroma_ac = (elem_i.cat == CAT_CHROMA_AC);
-  assign chroma    = chroma_dc || chroma_ac;
+  assign chroma = chroma_dc || chroma_ac;
 
   // Slots of the block category in its cache region
   assign cbf_slot  = chroma ? CACHE_SLOT_W'(SLOT_CH) + (chroma_ac ? CACHE_SLOT_W'(4) : CACHE_SLOT_W'(0)) + CACHE_SLOT_W'(elem_i.inc)

@@ -8,54 +8,54 @@ module hv_cabad_save
   import hv_pkg::*;
   import hv_cabad_pkg::*;
 (
-  input  logic                           clk_i,
-  input  logic                           rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   // Commands from the CABAD control
-  input  logic                           save_i,
-  input  logic                           restore_i,
-  input  logic                           init_busy_i,
-  output logic                           done_o,
-  input  logic [AXI_ADDR_W-1:0]          base_i,
-  input  logic [CTX_W-1:0]               ctx_i,
+  input  logic                  save_i,
+  input  logic                  restore_i,
+  input  logic                  init_busy_i,
+  output logic                  done_o,
+  input  logic [AXI_ADDR_W-1:0] base_i,
+  input  logic [     CTX_W-1:0] ctx_i,
 
   // Engine state and dirty groups
-  input  logic [8:0]                     range_i,
-  input  logic [8:0]                     offset_i,
-  input  logic                           pending_i,
-  input  logic [NUM_GROUPS-1:0]          groups_i,
-  output logic                           engine_load_o,
-  output logic [8:0]                     range_o,
-  output logic [8:0]                     offset_o,
-  output logic                           pending_o,
-  output logic [NUM_GROUPS-1:0]          groups_o,
+  input  logic [           8:0] range_i,
+  input  logic [           8:0] offset_i,
+  input  logic                  pending_i,
+  input  logic [NUM_GROUPS-1:0] groups_i,
+  output logic                  engine_load_o,
+  output logic [           8:0] range_o,
+  output logic [           8:0] offset_o,
+  output logic                  pending_o,
+  output logic [NUM_GROUPS-1:0] groups_o,
 
   // Context store
-  output logic       [LANES-1:0]         st_re_o,
-  output logic       [LANES-1:0][6:0]    st_raddr_o,
-  input  ctx_state_t [LANES-1:0]         st_rdata_i,
-  output logic       [LANES-1:0]         st_we_o,
-  output logic       [LANES-1:0][6:0]    st_waddr_o,
-  output ctx_state_t [LANES-1:0]         st_wdata_o,
+  output logic       [LANES-1:0]      st_re_o,
+  output logic       [LANES-1:0][6:0] st_raddr_o,
+  input  ctx_state_t [LANES-1:0]      st_rdata_i,
+  output logic       [LANES-1:0]      st_we_o,
+  output logic       [LANES-1:0][6:0] st_waddr_o,
+  output ctx_state_t [LANES-1:0]      st_wdata_o,
 
   // Save record reads
-  output logic                           rd_req_valid_o,
-  input  logic                           rd_req_ready_i,
-  output mem_req_t                       rd_req_o,
-  input  logic                           rd_rsp_valid_i,
-  output logic                           rd_rsp_ready_o,
-  input  mem_rsp_t                       rd_rsp_i,
+  output logic     rd_req_valid_o,
+  input  logic     rd_req_ready_i,
+  output mem_req_t rd_req_o,
+  input  logic     rd_rsp_valid_i,
+  output logic     rd_rsp_ready_o,
+  input  mem_rsp_t rd_rsp_i,
 
   // Save record writes
-  output logic                           wr_req_valid_o,
-  input  logic                           wr_req_ready_i,
-  output mem_req_t                       wr_req_o,
-  output logic                           wr_dat_valid_o,
-  input  logic                           wr_dat_ready_i,
-  output mem_wdat_t                      wr_dat_o,
-  input  logic                           wr_rsp_valid_i,
-  output logic                           wr_rsp_ready_o,
-  input  mem_wrsp_t                      wr_rsp_i
+  output logic      wr_req_valid_o,
+  input  logic      wr_req_ready_i,
+  output mem_req_t  wr_req_o,
+  output logic      wr_dat_valid_o,
+  input  logic      wr_dat_ready_i,
+  output mem_wdat_t wr_dat_o,
+  input  logic      wr_rsp_valid_i,
+  output logic      wr_rsp_ready_o,
+  input  mem_wrsp_t wr_rsp_i
 );
 
   typedef enum logic [3:0] {
@@ -77,21 +77,21 @@ module hv_cabad_save
     RS_DONE     = 4'd15
   } save_state_e;
 
-  save_state_e           state_q;
-  logic [NUM_GROUPS-1:0] todo_q;
-  logic [4:0]            group_q;
-  logic                  beat_q;
-  logic [127:0]          beat_data_q;
-  logic [4:0]            outstanding_q;
-  logic                  load_lo_q;
-  logic                  load_hi_q;
-  logic                  req_sent_q;
-  logic [8:0]            range_q;
-  logic [8:0]            offset_q;
-  logic                  pending_q;
-  logic [NUM_GROUPS-1:0] groups_q;
-  logic [4:0]            next_group;
-  logic                  any_left;
+  save_state_e                  state_q;
+  logic        [NUM_GROUPS-1:0] todo_q;
+  logic        [           4:0] group_q;
+  logic                         beat_q;
+  logic        [         127:0] beat_data_q;
+  logic        [           4:0] outstanding_q;
+  logic                         load_lo_q;
+  logic                         load_hi_q;
+  logic                         req_sent_q;
+  logic        [           8:0] range_q;
+  logic        [           8:0] offset_q;
+  logic                         pending_q;
+  logic        [NUM_GROUPS-1:0] groups_q;
+  logic        [           4:0] next_group;
+  logic                         any_left;
 
   // Lowest group still to move
   always_comb begin
@@ -111,21 +111,21 @@ module hv_cabad_save
 
   logic [AXI_ADDR_W-1:0] engine_addr;
   logic [AXI_ADDR_W-1:0] group_addr;
-  logic [127:0]          engine_beat;
+  logic [         127:0] engine_beat;
 
   assign engine_addr = base_i + AXI_ADDR_W'(SAVE_ENGINE_OFS);
   assign group_addr  = base_i + AXI_ADDR_W'(SAVE_CONTEXT_OFS) + AXI_ADDR_W'({group_q, 5'd0});
   assign engine_beat = {32'd0, groups_i, 31'd0, pending_i, 7'd0, offset_i, 7'd0, range_i};
 
   always_comb begin
-    rd_req_o           = '0;
-    rd_req_o.ctx       = ctx_i;
-    rd_req_o.win       = WIN_WORK;
-    rd_req_o.addr      = (state_q == RS_ENG_REQ) ? engine_addr : group_addr;
-    rd_req_o.len       = (state_q == RS_ENG_REQ) ? 8'd0 : 8'd1;
-    wr_req_o           = rd_req_o;
-    wr_req_o.addr      = (state_q == SV_ENG_REQ) ? engine_addr : group_addr;
-    wr_req_o.len       = (state_q == SV_ENG_REQ) ? 8'd0 : 8'd1;
+    rd_req_o      = '0;
+    rd_req_o.ctx  = ctx_i;
+    rd_req_o.win  = WIN_WORK;
+    rd_req_o.addr = (state_q == RS_ENG_REQ) ? engine_addr : group_addr;
+    rd_req_o.len  = (state_q == RS_ENG_REQ) ? 8'd0 : 8'd1;
+    wr_req_o      = rd_req_o;
+    wr_req_o.addr = (state_q == SV_ENG_REQ) ? engine_addr : group_addr;
+    wr_req_o.len  = (state_q == SV_ENG_REQ) ? 8'd0 : 8'd1;
   end
 
   assign rd_req_valid_o = (state_q == RS_ENG_REQ) || ((state_q == RS_GRP_RSP) && !req_sent_q);
@@ -157,9 +157,9 @@ module hv_cabad_save
     st_wdata_o = '0;
     for (int j = 0; j < LANES; j++) begin
       st_raddr_o[j] = word | {6'd0, state_q == SV_READ_HI};
-      st_re_o[j]    = (state_q == SV_READ_LO) || (state_q == SV_READ_HI);
+      st_re_o[j] = (state_q == SV_READ_LO) || (state_q == SV_READ_HI);
       st_waddr_o[j] = word | {6'd0, state_q == RS_WRITE_HI};
-      st_we_o[j]    = (state_q == RS_WRITE_LO) || (state_q == RS_WRITE_HI);
+      st_we_o[j] = (state_q == RS_WRITE_LO) || (state_q == RS_WRITE_HI);
       st_wdata_o[j] = (state_q == RS_WRITE_HI) ? beat_data_q[64 + 8*j +: STATE_W]
                                                : beat_data_q[8*j +: STATE_W];
     end
@@ -189,12 +189,11 @@ module hv_cabad_save
       load_hi_q <= (state_q == SV_READ_HI);
       if (load_lo_q || load_hi_q) begin
         for (int j = 0; j < LANES; j++) begin
-          beat_data_q[(load_hi_q ? 64 : 0) + 8*j +: 8] <= {1'b0, st_rdata_i[j]};
+          beat_data_q[(load_hi_q?64 : 0)+8*j+:8] <= {1'b0, st_rdata_i[j]};
         end
       end
 
-      outstanding_q <= outstanding_q + 5'(wr_req_valid_o && wr_req_ready_i)
-                                     - 5'(wr_rsp_valid_i);
+      outstanding_q <= outstanding_q + 5'(wr_req_valid_o && wr_req_ready_i) - 5'(wr_rsp_valid_i);
 
       unique case (state_q)
         SV_IDLE: begin

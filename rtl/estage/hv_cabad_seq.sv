@@ -8,35 +8,35 @@ module hv_cabad_seq
   import hv_pkg::*;
   import hv_cabad_pkg::*;
 (
-  input  logic                              clk_i,
-  input  logic                              rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   // Element start, or return to idle after the response
-  input  logic                              load_i,
-  input  elem_t                             load_elem_i,
-  input  ctl_t                              load_state_i,
+  input logic  load_i,
+  input elem_t load_elem_i,
+  input ctl_t  load_state_i,
 
   // Outcome of the engine in this cycle
-  input  logic                              fire_i,
-  input  logic                              bin0_i,
-  input  logic                              bin1_i,
-  input  logic                              second_i,
-  input  ctx_state_t                        wr_state0_i,
-  input  ctx_state_t                        wr_state1_i,
+  input logic       fire_i,
+  input logic       bin0_i,
+  input logic       bin1_i,
+  input logic       second_i,
+  input ctx_state_t wr_state0_i,
+  input ctx_state_t wr_state1_i,
 
   // Current element and the plan of this cycle
-  output elem_t                             elem_o,
-  output ctl_t                              state_o,
-  output ctl_t                              branch_state_o,
-  output bin_plan_t                         plan0_o,
-  output bin_plan_t  [1:0]                  plan1_o,
-  output logic       [1:0]                  same_o,
-  output ctx_state_t                        ctx0_o,
-  output ctx_state_t [1:0]                  ctx1_o,
+  output elem_t            elem_o,
+  output ctl_t             state_o,
+  output ctl_t             branch_state_o,
+  output bin_plan_t        plan0_o,
+  output bin_plan_t  [1:0] plan1_o,
+  output logic       [1:0] same_o,
+  output ctx_state_t       ctx0_o,
+  output ctx_state_t [1:0] ctx1_o,
 
   // Context cache reads for the next cycle's candidates
-  output logic       [11:0][CACHE_SLOT_W-1:0]     rd_slot_o,
-  input  ctx_state_t [11:0]                 rd_state_i
+  output logic       [11:0][CACHE_SLOT_W-1:0] rd_slot_o,
+  input  ctx_state_t [11:0]                   rd_state_i
 );
 
   // ==========================================================================
@@ -44,22 +44,22 @@ module hv_cabad_seq
   // ==========================================================================
 
   typedef struct packed {
-    ctl_t                   state;
-    bin_plan_t              plan0;
-    bin_plan_t  [1:0]       plan1;
-    logic       [1:0]       same;
-    ctx_state_t [2:0]       raw;
-    logic       [2:0]       hit_a;
-    logic       [2:0]       hit_b;
+    ctl_t             state;
+    bin_plan_t        plan0;
+    bin_plan_t [1:0]  plan1;
+    logic [1:0]       same;
+    ctx_state_t [2:0] raw;
+    logic [2:0]       hit_a;
+    logic [2:0]       hit_b;
   } cand_t;
 
-  cand_t [3:0] cand_q;
-  cand_t [3:0] cand_d;
-  logic  [1:0] sel_q;
-  elem_t       elem_q;
-  ctx_state_t  fwd_a_q;
-  ctx_state_t  fwd_b_q;
-  cand_t       cur;
+  cand_t      [3:0] cand_q;
+  cand_t      [3:0] cand_d;
+  logic       [1:0] sel_q;
+  elem_t            elem_q;
+  ctx_state_t       fwd_a_q;
+  ctx_state_t       fwd_b_q;
+  cand_t            cur;
 
   assign cur    = cand_q[sel_q];
   assign elem_o = elem_q;
@@ -79,48 +79,48 @@ module hv_cabad_seq
     return raw;
   endfunction
 
-  assign state_o    = cur.state;
-  assign plan0_o    = cur.plan0;
-  assign plan1_o    = cur.plan1;
-  assign same_o     = cur.same;
-  assign ctx0_o     = forward(cur.raw[0], cur.hit_a[0], cur.hit_b[0], fwd_a_q, fwd_b_q);
-  assign ctx1_o[0]  = forward(cur.raw[1], cur.hit_a[1], cur.hit_b[1], fwd_a_q, fwd_b_q);
-  assign ctx1_o[1]  = forward(cur.raw[2], cur.hit_a[2], cur.hit_b[2], fwd_a_q, fwd_b_q);
+  assign state_o   = cur.state;
+  assign plan0_o   = cur.plan0;
+  assign plan1_o   = cur.plan1;
+  assign same_o    = cur.same;
+  assign ctx0_o    = forward(cur.raw[0], cur.hit_a[0], cur.hit_b[0], fwd_a_q, fwd_b_q);
+  assign ctx1_o[0] = forward(cur.raw[1], cur.hit_a[1], cur.hit_b[1], fwd_a_q, fwd_b_q);
+  assign ctx1_o[1] = forward(cur.raw[2], cur.hit_a[2], cur.hit_b[2], fwd_a_q, fwd_b_q);
 
   // ==========================================================================
   // Outcome tree: two bins of this cycle, then the plan of the next
   // ==========================================================================
 
-  elem_t                  elem;
-  ctl_t       [1:0]       after_one;
-  ctl_t       [1:0][1:0]  after_two;
-  ctl_t       [3:0]       start;
-  bin_plan_t  [3:0]       head;
-  ctl_t       [3:0][1:0]  start_one;
-  bin_plan_t  [3:0][1:0]  tail;
-  bin_plan_t  [1:0]       unused_plan;
-  bin_plan_t  [1:0][1:0]  unused_plan_two;
-  ctl_t       [3:0][1:0]  unused_next;
-  bin_plan_t  [3:0][1:0]  head_plan;
+  elem_t                elem;
+  ctl_t      [1:0]      after_one;
+  ctl_t      [1:0][1:0] after_two;
+  ctl_t      [3:0]      start;
+  bin_plan_t [3:0]      head;
+  ctl_t      [3:0][1:0] start_one;
+  bin_plan_t [3:0][1:0] tail;
+  bin_plan_t [1:0]      unused_plan;
+  bin_plan_t [1:0][1:0] unused_plan_two;
+  ctl_t      [3:0][1:0] unused_next;
+  bin_plan_t [3:0][1:0] head_plan;
 
   assign elem = load_i ? load_elem_i : elem_q;
 
   for (genvar b = 0; b < 2; b++) begin : g_first
     hv_cabad_binctl u_first (
-      .elem_i  (elem_q),
-      .state_i (cur.state),
-      .bin_i   (1'(b)),
-      .plan_o  (unused_plan[b]),
-      .next_o  (after_one[b])
+      .elem_i (elem_q),
+      .state_i(cur.state),
+      .bin_i  (1'(b)),
+      .plan_o (unused_plan[b]),
+      .next_o (after_one[b])
     );
 
     for (genvar c = 0; c < 2; c++) begin : g_second
       hv_cabad_binctl u_second (
-        .elem_i  (elem_q),
-        .state_i (after_one[b]),
-        .bin_i   (1'(c)),
-        .plan_o  (unused_plan_two[b][c]),
-        .next_o  (after_two[b][c])
+        .elem_i (elem_q),
+        .state_i(after_one[b]),
+        .bin_i  (1'(c)),
+        .plan_o (unused_plan_two[b][c]),
+        .next_o (after_two[b][c])
       );
     end
   end
@@ -145,19 +145,19 @@ module hv_cabad_seq
 
     for (genvar d = 0; d < 2; d++) begin : g_head
       hv_cabad_binctl u_head (
-        .elem_i  (elem),
-        .state_i (start[o]),
-        .bin_i   (1'(d)),
-        .plan_o  (head_plan[o][d]),
-        .next_o  (start_one[o][d])
+        .elem_i (elem),
+        .state_i(start[o]),
+        .bin_i  (1'(d)),
+        .plan_o (head_plan[o][d]),
+        .next_o (start_one[o][d])
       );
 
       hv_cabad_binctl u_tail (
-        .elem_i  (elem),
-        .state_i (start_one[o][d]),
-        .bin_i   (1'b0),
-        .plan_o  (tail[o][d]),
-        .next_o  (unused_next[o][d])
+        .elem_i (elem),
+        .state_i(start_one[o][d]),
+        .bin_i  (1'b0),
+        .plan_o (tail[o][d]),
+        .next_o (unused_next[o][d])
       );
     end
 
@@ -168,7 +168,7 @@ module hv_cabad_seq
   // Candidate formation and prefetch
   // ==========================================================================
 
-  logic       [1:0] write_b;
+  logic [1:0] write_b;
 
   // A second bin that is written separately from the first
   assign write_b[0] = (cur.plan1[0].op == OP_DEC) && !cur.same[0];
@@ -176,9 +176,9 @@ module hv_cabad_seq
 
   always_comb begin
     for (int o = 0; o < 4; o++) begin
-      cand_d[o].state  = start[o];
-      cand_d[o].plan0  = head[o];
-      cand_d[o].plan1  = tail[o];
+      cand_d[o].state = start[o];
+      cand_d[o].plan0 = head[o];
+      cand_d[o].plan1 = tail[o];
 
       // Terminate bins and element ends stop the pair
       for (int d = 0; d < 2; d++) begin
@@ -189,12 +189,12 @@ module hv_cabad_seq
                          && (head[o].slot == tail[o][d].slot);
       end
 
-      rd_slot_o[3*o]     = head[o].slot;
-      rd_slot_o[3*o + 1] = tail[o][0].slot;
-      rd_slot_o[3*o + 2] = tail[o][1].slot;
+      rd_slot_o[3*o]   = head[o].slot;
+      rd_slot_o[3*o+1] = tail[o][0].slot;
+      rd_slot_o[3*o+2] = tail[o][1].slot;
 
       for (int r = 0; r < 3; r++) begin
-        cand_d[o].raw[r]   = rd_state_i[3*o + r];
+        cand_d[o].raw[r] = rd_state_i[3*o+r];
         cand_d[o].hit_a[r] = fire_i && (cur.plan0.op == OP_DEC)
                           && (rd_slot_o[3*o + r] == cur.plan0.slot);
         cand_d[o].hit_b[r] = fire_i && (bin0_i ? (write_b[1] && (rd_slot_o[3*o + r] == cur.plan1[1].slot))

@@ -8,29 +8,29 @@ module hv_cavlc
   import hv_pkg::*;
   import hv_cavlc_tab_pkg::*;
 (
-  input  logic        clk_i,
-  input  logic        rst_ni,
-  input  logic        abort_i,
+  input logic clk_i,
+  input logic rst_ni,
+  input logic abort_i,
 
   // Block requests from the syntax decoder
-  input  logic        res_req_valid_i,
-  output logic        res_req_ready_o,
-  input  cavlc_req_t  res_req_i,
-  output logic        res_rsp_valid_o,
-  output cavlc_rsp_t  res_rsp_o,
+  input  logic       res_req_valid_i,
+  output logic       res_req_ready_o,
+  input  cavlc_req_t res_req_i,
+  output logic       res_rsp_valid_o,
+  output cavlc_rsp_t res_rsp_o,
 
   // Bit reader
-  input  logic        br_valid_i,
-  input  br_view_t    br_view_i,
-  output logic        br_take_o,
-  output logic [5:0]  br_count_o,
+  input  logic           br_valid_i,
+  input  br_view_t       br_view_i,
+  output logic           br_take_o,
+  output logic     [5:0] br_count_o,
 
   // Coefficient buffer
-  output logic        coef_wr_valid_o,
-  input  logic        coef_wr_ready_i,
-  output coef_wr_t    coef_wr_o,
+  output logic     coef_wr_valid_o,
+  input  logic     coef_wr_ready_i,
+  output coef_wr_t coef_wr_o,
 
-  output logic        busy_o
+  output logic busy_o
 );
 
   localparam int unsigned MAX_LEVELS = 16;
@@ -45,36 +45,36 @@ module hv_cavlc
     ST_DONE
   } state_e;
 
-  state_e                               state_q;
-  cavlc_req_t                           req_q;
-  logic [4:0]                           total_q;
-  logic [1:0]                           ones_q;
-  logic [4:0]                           level_index_q;
-  logic [2:0]                           suffix_len_q;
-  logic [MAX_LEVELS-1:0][LEVEL_W-1:0]   levels_q;
-  logic [3:0]                           zeros_left_q;
-  logic [MAX_LEVELS-1:0][3:0]           runs_q;
-  logic [6:0]                           first_pos_q;
-  logic                                 err_q;
+  state_e                                   state_q;
+  cavlc_req_t                               req_q;
+  logic       [           4:0]              total_q;
+  logic       [           1:0]              ones_q;
+  logic       [           4:0]              level_index_q;
+  logic       [           2:0]              suffix_len_q;
+  logic       [MAX_LEVELS-1:0][LEVEL_W-1:0] levels_q;
+  logic       [           3:0]              zeros_left_q;
+  logic       [MAX_LEVELS-1:0][        3:0] runs_q;
+  logic       [           6:0]              first_pos_q;
+  logic                                     err_q;
 
   // Block handed to the writer
-  logic                                 wr_active_q;
-  logic [MAX_LEVELS-1:0][LEVEL_W-1:0]   wr_levels_q;
-  logic [MAX_LEVELS-1:0][3:0]           wr_runs_q;
-  logic [4:0]                           wr_last_q;
-  logic [4:0]                           wr_index_q;
-  logic [6:0]                           scan_pos_q;
-  blk_cat_e                             wr_cat_q;
-  logic [COEF_IDX_W-1:0]                wr_base_q;
-  logic [1:0]                           wr_interleave_q;
+  logic                                     wr_active_q;
+  logic       [MAX_LEVELS-1:0][LEVEL_W-1:0] wr_levels_q;
+  logic       [MAX_LEVELS-1:0][        3:0] wr_runs_q;
+  logic       [           4:0]              wr_last_q;
+  logic       [           4:0]              wr_index_q;
+  logic       [           6:0]              scan_pos_q;
+  blk_cat_e                                 wr_cat_q;
+  logic       [COEF_IDX_W-1:0]              wr_base_q;
+  logic       [           1:0]              wr_interleave_q;
 
-  logic                                 out_valid_q;
-  coef_wr_t                             out_q;
-  logic                                 out_free;
+  logic                                     out_valid_q;
+  coef_wr_t                                 out_q;
+  logic                                     out_free;
 
-  logic [31:0]                          bits;
+  logic       [          31:0]              bits;
 
-  assign bits     = br_view_i.bits;
+  assign bits = br_view_i.bits;
 
   // Block syntax has no alignment or end-of-data checks of its own
   /* verilator lint_off UNUSEDSIGNAL */
@@ -88,10 +88,10 @@ module hv_cavlc
   // coeff_token and trailing ones
   // ==========================================================================
 
-  token_t     token;
-  logic [2:0] token_sel;
-  logic [2:0] sign_bits;
-  logic       token_err;
+  token_t       token;
+  logic   [2:0] token_sel;
+  logic   [2:0] sign_bits;
+  logic         token_err;
 
   always_comb begin
     if (req_q.nc_chroma_dc) begin
@@ -122,16 +122,16 @@ module hv_cavlc
   // Level prefix and suffix
   // ==========================================================================
 
-  logic [5:0]              prefix;
-  logic [4:0]              suffix_size;
-  logic [31:0]             after_prefix;
-  logic [13:0]             suffix;
-  logic [16:0]             level_code;
+  logic        [        5:0] prefix;
+  logic        [        4:0] suffix_size;
+  logic        [       31:0] after_prefix;
+  logic        [       13:0] suffix;
+  logic        [       16:0] level_code;
   logic signed [LEVEL_W-1:0] level_val;
-  logic [15:0]             level_abs;
-  logic [2:0]              suffix_len_next;
-  logic                    level_err;
-  logic [5:0]              level_bits;
+  logic        [       15:0] level_abs;
+  logic        [        2:0] suffix_len_next;
+  logic                      level_err;
+  logic        [        5:0] level_bits;
 
   always_comb begin
     prefix = 6'd32;
@@ -156,7 +156,7 @@ module hv_cavlc
     level_bits   = prefix + 6'd1 + 6'(suffix_size);
     level_err    = (prefix > 6'(MAX_PREFIX));
 
-    level_code = (17'(prefix > 6'd15 ? 6'd15 : prefix) << suffix_len_q) + 17'(suffix);
+    level_code   = (17'(prefix > 6'd15 ? 6'd15 : prefix) << suffix_len_q) + 17'(suffix);
     if (prefix >= 6'd15 && suffix_len_q == 3'd0) begin
       level_code = level_code + 17'd15;
     end
@@ -185,19 +185,19 @@ module hv_cavlc
   // total_zeros and run_before
   // ==========================================================================
 
-  small_t      zeros_code;
-  logic        zeros_err;
-  small_t      run_code;
-  logic [2:0]  run_sel;
-  logic        run_err;
-  logic [3:0]  zeros_after;
-  logic        runs_end;
-  logic [10:0] bits_next;
-  small_t      run_code_next;
-  logic [2:0]  run_sel_next;
-  logic [3:0]  zeros_after_next;
-  logic        run_pair;
-  logic        runs_end_pair;
+  small_t        zeros_code;
+  logic          zeros_err;
+  small_t        run_code;
+  logic   [ 2:0] run_sel;
+  logic          run_err;
+  logic   [ 3:0] zeros_after;
+  logic          runs_end;
+  logic   [10:0] bits_next;
+  small_t        run_code_next;
+  logic   [ 2:0] run_sel_next;
+  logic   [ 3:0] zeros_after_next;
+  logic          run_pair;
+  logic          runs_end_pair;
 
   always_comb begin
     if (req_q.nc_chroma_dc) begin
@@ -205,16 +205,15 @@ module hv_cavlc
     end else begin
       zeros_code = total_zeros_4x4(total_q[3:0], bits[31:23]);
     end
-    zeros_err = !zeros_code.valid
-             || (7'(total_q) + 7'(zeros_code.value) > req_q.max_coeff);
+    zeros_err        = !zeros_code.valid || (7'(total_q) + 7'(zeros_code.value) > req_q.max_coeff);
 
-    run_sel   = (zeros_left_q > 4'd6) ? 3'd7 : zeros_left_q[2:0];
-    run_code  = run_before(run_sel, bits[31:21]);
-    run_err   = !run_code.valid || (run_code.value > zeros_left_q);
+    run_sel          = (zeros_left_q > 4'd6) ? 3'd7 : zeros_left_q[2:0];
+    run_code         = run_before(run_sel, bits[31:21]);
+    run_err          = !run_code.valid || (run_code.value > zeros_left_q);
 
     // Once no zeros are left, every later run is zero and is not coded
-    zeros_after = zeros_left_q - run_code.value;
-    runs_end    = (zeros_after == '0) || (level_index_q + 5'd2 == total_q);
+    zeros_after      = zeros_left_q - run_code.value;
+    runs_end         = (zeros_after == '0) || (level_index_q + 5'd2 == total_q);
 
     // A second run_before in the same cycle. A bad second code is left for
     // the next cycle, which reports it as the first.
@@ -231,9 +230,9 @@ module hv_cavlc
   // ==========================================================================
 
   logic [COEF_IDX_W-1:0] coef_idx;
-  logic [3:0]            raster4;
-  logic [5:0]            raster8;
-  logic [3:0]            dc_block;
+  logic [           3:0] raster4;
+  logic [           5:0] raster8;
+  logic [           3:0] dc_block;
 
   always_comb begin
     raster4  = zigzag4(scan_pos_q[3:0]);
@@ -297,8 +296,8 @@ module hv_cavlc
 
   // The parser answers once the writer can take the block, so that it moves
   // on to the next block while the writer still drains this one
-  assign wr_free  = !wr_active_q;
-  assign hand_off = (state_q == ST_DONE) && wr_free && !err_q && (total_q != '0) && !abort_i;
+  assign wr_free    = !wr_active_q;
+  assign hand_off   = (state_q == ST_DONE) && wr_free && !err_q && (total_q != '0) && !abort_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -389,10 +388,10 @@ module hv_cavlc
               err_q   <= 1'b1;
               state_q <= ST_DONE;
             end else if (run_pair) begin
-              runs_q[level_index_q[3:0]]        <= run_code.value;
-              runs_q[level_index_q[3:0] + 4'd1] <= run_code_next.value;
-              zeros_left_q                      <= zeros_after_next;
-              level_index_q                     <= level_index_q + 5'd2;
+              runs_q[level_index_q[3:0]]      <= run_code.value;
+              runs_q[level_index_q[3:0]+4'd1] <= run_code_next.value;
+              zeros_left_q                    <= zeros_after_next;
+              level_index_q                   <= level_index_q + 5'd2;
               if (runs_end_pair) begin
                 state_q <= ST_DONE;
               end
@@ -476,12 +475,11 @@ module hv_cavlc
   end
 
   assign coef_wr_valid_o = out_valid_q;
-  assign coef_wr_o       = out_q;
+  assign coef_wr_o = out_q;
 
-  assign res_rsp_valid_o       = (state_q == ST_DONE) && (wr_free || err_q || total_q == '0)
-                              && !abort_i;
+  assign res_rsp_valid_o = (state_q == ST_DONE) && (wr_free || err_q || total_q == '0) && !abort_i;
   assign res_rsp_o.total_coeff = total_q;
-  assign res_rsp_o.err         = err_q;
+  assign res_rsp_o.err = err_q;
 
   assign busy_o = (state_q != ST_IDLE) || wr_active_q || out_valid_q;
 

@@ -10,155 +10,155 @@ module hv_estage
   import hv_mbsyn_pkg::*;
   import hv_estage_pkg::*;
 (
-  input  logic                            clk_i,
-  input  logic                            rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   // Configuration
-  input  ctx_cfg_t [NUM_CTX-1:0]          ctx_cfg_i,
-  input  glb_cfg_t                        glb_cfg_i,
-  input  logic [NUM_CTX-1:0]              drain_i,
+  input ctx_cfg_t [NUM_CTX-1:0] ctx_cfg_i,
+  input glb_cfg_t               glb_cfg_i,
+  input logic     [NUM_CTX-1:0] drain_i,
 
   // Scheduler
-  input  logic                            grant_valid_i,
-  output logic                            grant_ready_o,
-  input  grant_t                          grant_i,
-  output logic                            sp_valid_o,
-  output sp_req_t                         sp_o,
-  input  logic                            sp_ack_i,
-  input  logic                            sp_yield_i,
-  output logic                            switched_o,
-  output logic                            job_done_valid_o,
-  input  logic                            job_done_ready_i,
-  output job_done_t                       job_done_o,
-  input  logic                            stop_i,
+  input  logic      grant_valid_i,
+  output logic      grant_ready_o,
+  input  grant_t    grant_i,
+  output logic      sp_valid_o,
+  output sp_req_t   sp_o,
+  input  logic      sp_ack_i,
+  input  logic      sp_yield_i,
+  output logic      switched_o,
+  output logic      job_done_valid_o,
+  input  logic      job_done_ready_i,
+  output job_done_t job_done_o,
+  input  logic      stop_i,
 
   // Picture manager outputs and slot releases
-  output logic                            out_valid_o,
-  input  logic                            out_ready_i,
-  output out_rec_t                        out_o,
-  output logic [CTX_W-1:0]                out_ctx_o,
-  input  logic                            slot_rel_valid_i,
-  input  logic [CTX_W-1:0]                slot_rel_ctx_i,
-  input  logic [SLOT_W-1:0]               slot_rel_slot_i,
-  output logic [NUM_CTX-1:0]              slot_free_o,
-  output logic [NUM_CTX-1:0][NUM_SLOTS-1:0] slot_held_o,
+  output logic                                  out_valid_o,
+  input  logic                                  out_ready_i,
+  output out_rec_t                              out_o,
+  output logic     [  CTX_W-1:0]                out_ctx_o,
+  input  logic                                  slot_rel_valid_i,
+  input  logic     [  CTX_W-1:0]                slot_rel_ctx_i,
+  input  logic     [ SLOT_W-1:0]                slot_rel_slot_i,
+  output logic     [NUM_CTX-1:0]                slot_free_o,
+  output logic     [NUM_CTX-1:0][NUM_SLOTS-1:0] slot_held_o,
 
   // Slice parameter table
-  output logic                            spt_alloc_req_o,
-  input  logic                            spt_alloc_gnt_i,
-  input  logic [SP_TAG_W-1:0]             spt_alloc_tag_i,
-  output logic                            spt_wr_valid_o,
-  output sp_wr_t                          spt_wr_o,
-  output logic                            spt_free_valid_o,
-  output logic [SP_TAG_W-1:0]             spt_free_tag_o,
-  output logic                            spt_rd_valid_o,
-  input  logic                            spt_rd_ready_i,
-  output sp_rd_t                          spt_rd_o,
-  input  logic                            spt_rdata_valid_i,
-  input  logic [31:0]                     spt_rdata_i,
+  output logic                  spt_alloc_req_o,
+  input  logic                  spt_alloc_gnt_i,
+  input  logic   [SP_TAG_W-1:0] spt_alloc_tag_i,
+  output logic                  spt_wr_valid_o,
+  output sp_wr_t                spt_wr_o,
+  output logic                  spt_free_valid_o,
+  output logic   [SP_TAG_W-1:0] spt_free_tag_o,
+  output logic                  spt_rd_valid_o,
+  input  logic                  spt_rd_ready_i,
+  output sp_rd_t                spt_rd_o,
+  input  logic                  spt_rdata_valid_i,
+  input  logic   [        31:0] spt_rdata_i,
 
   // Coefficient buffer write side
-  output logic                            coef_wr_valid_o,
-  input  logic                            coef_wr_ready_i,
-  output coef_wr_t                        coef_wr_o,
-  output logic                            coef_commit_o,
-  output logic                            coef_discard_o,
+  output logic     coef_wr_valid_o,
+  input  logic     coef_wr_ready_i,
+  output coef_wr_t coef_wr_o,
+  output logic     coef_commit_o,
+  output logic     coef_discard_o,
 
   // Records to R
-  output logic                            mb_valid_o,
-  input  logic                            mb_ready_i,
-  output mb_rec_t                         mb_o,
+  output logic    mb_valid_o,
+  input  logic    mb_ready_i,
+  output mb_rec_t mb_o,
 
   // Memory clients RD_BSFE and WR_BSFE
-  output logic                            bsfe_req_valid_o,
-  input  logic                            bsfe_req_ready_i,
-  output mem_req_t                        bsfe_req_o,
-  input  logic                            bsfe_rsp_valid_i,
-  output logic                            bsfe_rsp_ready_o,
-  input  mem_rsp_t                        bsfe_rsp_i,
-  output logic                            bsfe_wreq_valid_o,
-  input  logic                            bsfe_wreq_ready_i,
-  output mem_req_t                        bsfe_wreq_o,
-  output logic                            bsfe_wdat_valid_o,
-  input  logic                            bsfe_wdat_ready_i,
-  output mem_wdat_t                       bsfe_wdat_o,
-  input  logic                            bsfe_wrsp_valid_i,
-  output logic                            bsfe_wrsp_ready_o,
-  input  mem_wrsp_t                       bsfe_wrsp_i,
+  output logic      bsfe_req_valid_o,
+  input  logic      bsfe_req_ready_i,
+  output mem_req_t  bsfe_req_o,
+  input  logic      bsfe_rsp_valid_i,
+  output logic      bsfe_rsp_ready_o,
+  input  mem_rsp_t  bsfe_rsp_i,
+  output logic      bsfe_wreq_valid_o,
+  input  logic      bsfe_wreq_ready_i,
+  output mem_req_t  bsfe_wreq_o,
+  output logic      bsfe_wdat_valid_o,
+  input  logic      bsfe_wdat_ready_i,
+  output mem_wdat_t bsfe_wdat_o,
+  input  logic      bsfe_wrsp_valid_i,
+  output logic      bsfe_wrsp_ready_o,
+  input  mem_wrsp_t bsfe_wrsp_i,
 
   // Memory clients RD_PICMGR and WR_PICMGR
-  output logic                            pm_req_valid_o,
-  input  logic                            pm_req_ready_i,
-  output mem_req_t                        pm_req_o,
-  input  logic                            pm_rsp_valid_i,
-  output logic                            pm_rsp_ready_o,
-  input  mem_rsp_t                        pm_rsp_i,
-  output logic                            pm_wreq_valid_o,
-  input  logic                            pm_wreq_ready_i,
-  output mem_req_t                        pm_wreq_o,
-  output logic                            pm_wdat_valid_o,
-  input  logic                            pm_wdat_ready_i,
-  output mem_wdat_t                       pm_wdat_o,
-  input  logic                            pm_wrsp_valid_i,
-  output logic                            pm_wrsp_ready_o,
-  input  mem_wrsp_t                       pm_wrsp_i,
+  output logic      pm_req_valid_o,
+  input  logic      pm_req_ready_i,
+  output mem_req_t  pm_req_o,
+  input  logic      pm_rsp_valid_i,
+  output logic      pm_rsp_ready_o,
+  input  mem_rsp_t  pm_rsp_i,
+  output logic      pm_wreq_valid_o,
+  input  logic      pm_wreq_ready_i,
+  output mem_req_t  pm_wreq_o,
+  output logic      pm_wdat_valid_o,
+  input  logic      pm_wdat_ready_i,
+  output mem_wdat_t pm_wdat_o,
+  input  logic      pm_wrsp_valid_i,
+  output logic      pm_wrsp_ready_o,
+  input  mem_wrsp_t pm_wrsp_i,
 
   // Memory clients RD_ESAVE and WR_ESAVE
-  output logic                            esv_req_valid_o,
-  input  logic                            esv_req_ready_i,
-  output mem_req_t                        esv_req_o,
-  input  logic                            esv_rsp_valid_i,
-  output logic                            esv_rsp_ready_o,
-  input  mem_rsp_t                        esv_rsp_i,
-  output logic                            esv_wreq_valid_o,
-  input  logic                            esv_wreq_ready_i,
-  output mem_req_t                        esv_wreq_o,
-  output logic                            esv_wdat_valid_o,
-  input  logic                            esv_wdat_ready_i,
-  output mem_wdat_t                       esv_wdat_o,
-  input  logic                            esv_wrsp_valid_i,
-  output logic                            esv_wrsp_ready_o,
-  input  mem_wrsp_t                       esv_wrsp_i,
+  output logic      esv_req_valid_o,
+  input  logic      esv_req_ready_i,
+  output mem_req_t  esv_req_o,
+  input  logic      esv_rsp_valid_i,
+  output logic      esv_rsp_ready_o,
+  input  mem_rsp_t  esv_rsp_i,
+  output logic      esv_wreq_valid_o,
+  input  logic      esv_wreq_ready_i,
+  output mem_req_t  esv_wreq_o,
+  output logic      esv_wdat_valid_o,
+  input  logic      esv_wdat_ready_i,
+  output mem_wdat_t esv_wdat_o,
+  input  logic      esv_wrsp_valid_i,
+  output logic      esv_wrsp_ready_o,
+  input  mem_wrsp_t esv_wrsp_i,
 
   // Memory clients RD_MVP and WR_MVP
-  output logic                            mvp_req_valid_o,
-  input  logic                            mvp_req_ready_i,
-  output mem_req_t                        mvp_req_o,
-  input  logic                            mvp_rsp_valid_i,
-  output logic                            mvp_rsp_ready_o,
-  input  mem_rsp_t                        mvp_rsp_i,
-  output logic                            mvp_wreq_valid_o,
-  input  logic                            mvp_wreq_ready_i,
-  output mem_req_t                        mvp_wreq_o,
-  output logic                            mvp_wdat_valid_o,
-  input  logic                            mvp_wdat_ready_i,
-  output mem_wdat_t                       mvp_wdat_o,
-  input  logic                            mvp_wrsp_valid_i,
-  output logic                            mvp_wrsp_ready_o,
-  input  mem_wrsp_t                       mvp_wrsp_i,
+  output logic      mvp_req_valid_o,
+  input  logic      mvp_req_ready_i,
+  output mem_req_t  mvp_req_o,
+  input  logic      mvp_rsp_valid_i,
+  output logic      mvp_rsp_ready_o,
+  input  mem_rsp_t  mvp_rsp_i,
+  output logic      mvp_wreq_valid_o,
+  input  logic      mvp_wreq_ready_i,
+  output mem_req_t  mvp_wreq_o,
+  output logic      mvp_wdat_valid_o,
+  input  logic      mvp_wdat_ready_i,
+  output mem_wdat_t mvp_wdat_o,
+  input  logic      mvp_wrsp_valid_i,
+  output logic      mvp_wrsp_ready_o,
+  input  mem_wrsp_t mvp_wrsp_i,
 
-  output logic [NUM_CTX-1:0]              busy_o
+  output logic [NUM_CTX-1:0] busy_o
 );
 
-  localparam logic [23:0] CNT_OFS   = WK_SAVE_E + 24'h40;
+  localparam logic [23:0] CNT_OFS = WK_SAVE_E + 24'h40;
   localparam logic [23:0] SPIMG_OFS = WK_SAVE_E + 24'h1800;
 
   // ==========================================================================
   // Context of the grant
   // ==========================================================================
 
-  logic [CTX_W-1:0]       cur_ctx;
+  logic  [     CTX_W-1:0] cur_ctx;
   unit_e                  cur_unit;
   logic                   e_run;
   logic                   e_restoring;
   logic                   e_ending;
   logic                   e_held;
   logic                   mid_slice;
-  logic [SP_TAG_W-1:0]    free_tag;
+  logic  [  SP_TAG_W-1:0] free_tag;
 
-  logic [AXI_ADDR_W-1:0]  work_base;
-  logic [AXI_ADDR_W-1:0]  frame_base;
-  logic [PAGE_W-1:0]      slot_stride;
+  logic  [AXI_ADDR_W-1:0] work_base;
+  logic  [AXI_ADDR_W-1:0] frame_base;
+  logic  [    PAGE_W-1:0] slot_stride;
 
   assign work_base   = AXI_ADDR_W'(ctx_cfg_i[cur_ctx].win[WIN_WORK].base) << PAGE_SHIFT;
   assign frame_base  = AXI_ADDR_W'(ctx_cfg_i[cur_ctx].win[WIN_FRAME].base) << PAGE_SHIFT;
@@ -169,58 +169,58 @@ module hv_estage
   // ==========================================================================
 
   // Front end
-  logic        job_valid;
-  logic        job_ready;
-  logic        job_end_valid;
-  logic        job_end_ready;
-  bsfe_end_t   job_end;
-  logic        bsfe_sp_valid;
-  sp_req_t     bsfe_sp;
-  logic        br_valid;
-  br_view_t    br_view;
-  logic        br_take;
-  logic [5:0]  br_count;
-  logic        slice_valid;
-  logic        slice_ready;
-  slice_hdr_t  slice_hdr;
-  logic        slice_end;
-  logic        slice_err;
-  logic [MBADDR_W-1:0] slice_last_mb;
-  logic        pm_valid;
-  logic        pm_ready;
-  pm_req_t     pm_req;
-  logic        pm_cmd_valid;
-  logic        pm_cmd_ready;
-  ref_cmd_t    pm_cmd;
-  logic        pm_result_valid;
-  pm_rsp_t     pm_result;
-  logic        ref_valid;
-  ref_entry_t  ref_entry;
-  logic [NUM_CTX-1:0] bsfe_busy;
-  logic [NUM_CTX-1:0] picmgr_busy;
-  logic               bsfe_alloc_req;
-  logic               bsfe_wr_valid;
-  sp_wr_t             bsfe_wr;
-  logic               bsfe_slice_open;
-  logic               img_alloc_req;
-  logic               img_wr_valid;
-  sp_wr_t             img_wr;
-  logic               resume_tag_valid;
-  logic [SP_TAG_W-1:0] resume_tag;
+  logic                      job_valid;
+  logic                      job_ready;
+  logic                      job_end_valid;
+  logic                      job_end_ready;
+  bsfe_end_t                 job_end;
+  logic                      bsfe_sp_valid;
+  sp_req_t                   bsfe_sp;
+  logic                      br_valid;
+  br_view_t                  br_view;
+  logic                      br_take;
+  logic       [         5:0] br_count;
+  logic                      slice_valid;
+  logic                      slice_ready;
+  slice_hdr_t                slice_hdr;
+  logic                      slice_end;
+  logic                      slice_err;
+  logic       [MBADDR_W-1:0] slice_last_mb;
+  logic                      pm_valid;
+  logic                      pm_ready;
+  pm_req_t                   pm_req;
+  logic                      pm_cmd_valid;
+  logic                      pm_cmd_ready;
+  ref_cmd_t                  pm_cmd;
+  logic                      pm_result_valid;
+  pm_rsp_t                   pm_result;
+  logic                      ref_valid;
+  ref_entry_t                ref_entry;
+  logic       [ NUM_CTX-1:0] bsfe_busy;
+  logic       [ NUM_CTX-1:0] picmgr_busy;
+  logic                      bsfe_alloc_req;
+  logic                      bsfe_wr_valid;
+  sp_wr_t                    bsfe_wr;
+  logic                      bsfe_slice_open;
+  logic                      img_alloc_req;
+  logic                      img_wr_valid;
+  sp_wr_t                    img_wr;
+  logic                      resume_tag_valid;
+  logic       [SP_TAG_W-1:0] resume_tag;
 
   // Per-unit save ports
-  logic [UNITS-1:0]      save_req;
-  logic [UNITS-1:0]      save_done;
-  logic [UNITS-1:0]      restore_req;
-  logic [UNITS-1:0]      restore_done;
-  logic [UNITS-1:0]      u_req_valid;
-  mem_req_t [UNITS-1:0]  u_req;
-  logic [UNITS-1:0]      u_rsp_ready;
-  logic [UNITS-1:0]      u_wreq_valid;
-  mem_req_t [UNITS-1:0]  u_wreq;
-  logic [UNITS-1:0]      u_wdat_valid;
-  mem_wdat_t [UNITS-1:0] u_wdat;
-  logic [UNITS-1:0]      u_wrsp_ready;
+  logic       [   UNITS-1:0] save_req;
+  logic       [   UNITS-1:0] save_done;
+  logic       [   UNITS-1:0] restore_req;
+  logic       [   UNITS-1:0] restore_done;
+  logic       [   UNITS-1:0] u_req_valid;
+  mem_req_t   [   UNITS-1:0] u_req;
+  logic       [   UNITS-1:0] u_rsp_ready;
+  logic       [   UNITS-1:0] u_wreq_valid;
+  mem_req_t   [   UNITS-1:0] u_wreq;
+  logic       [   UNITS-1:0] u_wdat_valid;
+  mem_wdat_t  [   UNITS-1:0] u_wdat;
+  logic       [   UNITS-1:0] u_wrsp_ready;
 
   hv_bsfe u_bsfe (
     .clk_i           (clk_i),
@@ -305,44 +305,44 @@ module hv_estage
 
   // Slice parameter entry image of a context switched out in mid-slice
   hv_estage_spimg u_spimg (
-    .clk_i              (clk_i),
-    .rst_ni             (rst_ni),
-    .ctx_i              (cur_ctx),
-    .base_i             (work_base + AXI_ADDR_W'(SPIMG_OFS)),
-    .save_req_i         (save_req[U_SPIMG]),
-    .save_open_i        (mid_slice),
-    .save_tag_i         (free_tag),
-    .save_done_o        (save_done[U_SPIMG]),
-    .restore_req_i      (restore_req[U_SPIMG]),
-    .restore_open_i     (bsfe_slice_open),
-    .restore_done_o     (restore_done[U_SPIMG]),
-    .resume_tag_valid_o (resume_tag_valid),
-    .resume_tag_o       (resume_tag),
-    .alloc_req_o        (img_alloc_req),
-    .alloc_gnt_i        (spt_alloc_gnt_i),
-    .alloc_tag_i        (spt_alloc_tag_i),
-    .rd_valid_o         (spt_rd_valid_o),
-    .rd_ready_i         (spt_rd_ready_i),
-    .rd_o               (spt_rd_o),
-    .rdata_valid_i      (spt_rdata_valid_i),
-    .rdata_i            (spt_rdata_i),
-    .wr_valid_o         (img_wr_valid),
-    .wr_o               (img_wr),
-    .sv_req_valid_o     (u_req_valid[U_SPIMG]),
-    .sv_req_ready_i     (esv_req_ready_i && cur_unit == U_SPIMG),
-    .sv_req_o           (u_req[U_SPIMG]),
-    .sv_rsp_valid_i     (esv_rsp_valid_i && cur_unit == U_SPIMG),
-    .sv_rsp_ready_o     (u_rsp_ready[U_SPIMG]),
-    .sv_rsp_i           (esv_rsp_i),
-    .sv_wreq_valid_o    (u_wreq_valid[U_SPIMG]),
-    .sv_wreq_ready_i    (esv_wreq_ready_i && cur_unit == U_SPIMG),
-    .sv_wreq_o          (u_wreq[U_SPIMG]),
-    .sv_wdat_valid_o    (u_wdat_valid[U_SPIMG]),
-    .sv_wdat_ready_i    (esv_wdat_ready_i && cur_unit == U_SPIMG),
-    .sv_wdat_o          (u_wdat[U_SPIMG]),
-    .sv_wrsp_valid_i    (esv_wrsp_valid_i && cur_unit == U_SPIMG),
-    .sv_wrsp_ready_o    (u_wrsp_ready[U_SPIMG]),
-    .sv_wrsp_i          (esv_wrsp_i)
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .ctx_i             (cur_ctx),
+    .base_i            (work_base + AXI_ADDR_W'(SPIMG_OFS)),
+    .save_req_i        (save_req[U_SPIMG]),
+    .save_open_i       (mid_slice),
+    .save_tag_i        (free_tag),
+    .save_done_o       (save_done[U_SPIMG]),
+    .restore_req_i     (restore_req[U_SPIMG]),
+    .restore_open_i    (bsfe_slice_open),
+    .restore_done_o    (restore_done[U_SPIMG]),
+    .resume_tag_valid_o(resume_tag_valid),
+    .resume_tag_o      (resume_tag),
+    .alloc_req_o       (img_alloc_req),
+    .alloc_gnt_i       (spt_alloc_gnt_i),
+    .alloc_tag_i       (spt_alloc_tag_i),
+    .rd_valid_o        (spt_rd_valid_o),
+    .rd_ready_i        (spt_rd_ready_i),
+    .rd_o              (spt_rd_o),
+    .rdata_valid_i     (spt_rdata_valid_i),
+    .rdata_i           (spt_rdata_i),
+    .wr_valid_o        (img_wr_valid),
+    .wr_o              (img_wr),
+    .sv_req_valid_o    (u_req_valid[U_SPIMG]),
+    .sv_req_ready_i    (esv_req_ready_i && cur_unit == U_SPIMG),
+    .sv_req_o          (u_req[U_SPIMG]),
+    .sv_rsp_valid_i    (esv_rsp_valid_i && cur_unit == U_SPIMG),
+    .sv_rsp_ready_o    (u_rsp_ready[U_SPIMG]),
+    .sv_rsp_i          (esv_rsp_i),
+    .sv_wreq_valid_o   (u_wreq_valid[U_SPIMG]),
+    .sv_wreq_ready_i   (esv_wreq_ready_i && cur_unit == U_SPIMG),
+    .sv_wreq_o         (u_wreq[U_SPIMG]),
+    .sv_wdat_valid_o   (u_wdat_valid[U_SPIMG]),
+    .sv_wdat_ready_i   (esv_wdat_ready_i && cur_unit == U_SPIMG),
+    .sv_wdat_o         (u_wdat[U_SPIMG]),
+    .sv_wrsp_valid_i   (esv_wrsp_valid_i && cur_unit == U_SPIMG),
+    .sv_wrsp_ready_o   (u_wrsp_ready[U_SPIMG]),
+    .sv_wrsp_i         (esv_wrsp_i)
   );
 
   // The front end allocates and writes at slice start, the image unit only
@@ -352,316 +352,316 @@ module hv_estage
   assign spt_wr_o        = img_wr_valid ? img_wr : bsfe_wr;
 
   hv_picmgr u_picmgr (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_ni),
-    .ctx_cfg_i        (ctx_cfg_i),
-    .glb_cfg_i        (glb_cfg_i),
-    .drain_i          (drain_i),
-    .pm_valid_i       (pm_valid),
-    .pm_ready_o       (pm_ready),
-    .pm_i             (pm_req),
-    .cmd_valid_i      (pm_cmd_valid),
-    .cmd_ready_o      (pm_cmd_ready),
-    .cmd_i            (pm_cmd),
-    .pm_rsp_valid_o   (pm_result_valid),
-    .pm_rsp_o         (pm_result),
-    .ref_valid_o      (ref_valid),
-    .ref_o            (ref_entry),
-    .out_valid_o      (out_valid_o),
-    .out_ready_i      (out_ready_i),
-    .out_o            (out_o),
-    .out_ctx_o        (out_ctx_o),
-    .slot_rel_valid_i (slot_rel_valid_i),
-    .slot_rel_ctx_i   (slot_rel_ctx_i),
-    .slot_rel_slot_i  (slot_rel_slot_i),
-    .slot_free_o      (slot_free_o),
-    .slot_held_o      (slot_held_o),
-    .wk_req_valid_o   (pm_req_valid_o),
-    .wk_req_ready_i   (pm_req_ready_i),
-    .wk_req_o         (pm_req_o),
-    .wk_rsp_valid_i   (pm_rsp_valid_i),
-    .wk_rsp_ready_o   (pm_rsp_ready_o),
-    .wk_rsp_i         (pm_rsp_i),
-    .wk_wreq_valid_o  (pm_wreq_valid_o),
-    .wk_wreq_ready_i  (pm_wreq_ready_i),
-    .wk_wreq_o        (pm_wreq_o),
-    .wk_wdat_valid_o  (pm_wdat_valid_o),
-    .wk_wdat_ready_i  (pm_wdat_ready_i),
-    .wk_wdat_o        (pm_wdat_o),
-    .wk_wrsp_valid_i  (pm_wrsp_valid_i),
-    .wk_wrsp_ready_o  (pm_wrsp_ready_o),
-    .wk_wrsp_i        (pm_wrsp_i),
-    .busy_o           (picmgr_busy)
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .ctx_cfg_i       (ctx_cfg_i),
+    .glb_cfg_i       (glb_cfg_i),
+    .drain_i         (drain_i),
+    .pm_valid_i      (pm_valid),
+    .pm_ready_o      (pm_ready),
+    .pm_i            (pm_req),
+    .cmd_valid_i     (pm_cmd_valid),
+    .cmd_ready_o     (pm_cmd_ready),
+    .cmd_i           (pm_cmd),
+    .pm_rsp_valid_o  (pm_result_valid),
+    .pm_rsp_o        (pm_result),
+    .ref_valid_o     (ref_valid),
+    .ref_o           (ref_entry),
+    .out_valid_o     (out_valid_o),
+    .out_ready_i     (out_ready_i),
+    .out_o           (out_o),
+    .out_ctx_o       (out_ctx_o),
+    .slot_rel_valid_i(slot_rel_valid_i),
+    .slot_rel_ctx_i  (slot_rel_ctx_i),
+    .slot_rel_slot_i (slot_rel_slot_i),
+    .slot_free_o     (slot_free_o),
+    .slot_held_o     (slot_held_o),
+    .wk_req_valid_o  (pm_req_valid_o),
+    .wk_req_ready_i  (pm_req_ready_i),
+    .wk_req_o        (pm_req_o),
+    .wk_rsp_valid_i  (pm_rsp_valid_i),
+    .wk_rsp_ready_o  (pm_rsp_ready_o),
+    .wk_rsp_i        (pm_rsp_i),
+    .wk_wreq_valid_o (pm_wreq_valid_o),
+    .wk_wreq_ready_i (pm_wreq_ready_i),
+    .wk_wreq_o       (pm_wreq_o),
+    .wk_wdat_valid_o (pm_wdat_valid_o),
+    .wk_wdat_ready_i (pm_wdat_ready_i),
+    .wk_wdat_o       (pm_wdat_o),
+    .wk_wrsp_valid_i (pm_wrsp_valid_i),
+    .wk_wrsp_ready_o (pm_wrsp_ready_o),
+    .wk_wrsp_i       (pm_wrsp_i),
+    .busy_o          (picmgr_busy)
   );
 
   // Syntax decoder
-  logic         mbsyn_stop;
-  logic         mbsyn_err_valid;
-  logic [ERR_W-1:0] mbsyn_err;
-  logic         mbsyn_sp_valid;
-  sp_kind_e     mbsyn_sp_kind;
-  logic         parked;
-  logic         mbsyn_take;
-  logic [5:0]   mbsyn_count;
-  logic         se_req_valid;
-  logic         se_req_ready;
-  se_req_t      se_req;
-  logic         se_rsp_valid;
-  se_rsp_t      se_rsp;
-  logic         res_req_valid;
-  logic         res_req_ready;
-  cavlc_req_t   res_req;
-  logic         res_rsp_valid;
-  cavlc_rsp_t   res_rsp;
-  logic         pcm_wr_valid;
-  logic         pcm_wr_ready;
-  coef_wr_t     pcm_wr;
-  logic         pic_start;
-  logic         above_start_valid;
-  above_start_t above_start;
-  logic         above_valid;
-  logic         above_ready;
-  above_win_t   above_win;
-  logic         syn_valid;
-  logic         syn_ready;
-  mb_syn_t      syn;
-  above_win_t   syn_above;
-  syn_edge_t    syn_edge;
-  slice_hdr_t   syn_hdr;
+  logic                     mbsyn_stop;
+  logic                     mbsyn_err_valid;
+  logic         [ERR_W-1:0] mbsyn_err;
+  logic                     mbsyn_sp_valid;
+  sp_kind_e                 mbsyn_sp_kind;
+  logic                     parked;
+  logic                     mbsyn_take;
+  logic         [      5:0] mbsyn_count;
+  logic                     se_req_valid;
+  logic                     se_req_ready;
+  se_req_t                  se_req;
+  logic                     se_rsp_valid;
+  se_rsp_t                  se_rsp;
+  logic                     res_req_valid;
+  logic                     res_req_ready;
+  cavlc_req_t               res_req;
+  logic                     res_rsp_valid;
+  cavlc_rsp_t               res_rsp;
+  logic                     pcm_wr_valid;
+  logic                     pcm_wr_ready;
+  coef_wr_t                 pcm_wr;
+  logic                     pic_start;
+  logic                     above_start_valid;
+  above_start_t             above_start;
+  logic                     above_valid;
+  logic                     above_ready;
+  above_win_t               above_win;
+  logic                     syn_valid;
+  logic                     syn_ready;
+  mb_syn_t                  syn;
+  above_win_t               syn_above;
+  syn_edge_t                syn_edge;
+  slice_hdr_t               syn_hdr;
   /* verilator lint_off UNUSEDSIGNAL */
-  slice_hdr_t   cur_hdr;
+  slice_hdr_t               cur_hdr;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic         mbsyn_busy;
-  logic         cavlc_busy;
-  logic         coef_room;
+  logic                     mbsyn_busy;
+  logic                     cavlc_busy;
+  logic                     coef_room;
 
   assign mbsyn_stop = stop_i || drain_i[cur_ctx];
 
   // A macroblock is committed only once the CAVLC writer has drained, because
   // its last block is still written after the parser has answered
-  assign coef_room = coef_wr_ready_i && !cavlc_busy;
+  assign coef_room  = coef_wr_ready_i && !cavlc_busy;
 
   hv_mbsyn u_mbsyn (
-    .clk_i               (clk_i),
-    .rst_ni              (rst_ni),
-    .switch_n_i          (glb_cfg_i.switch_n),
-    .work_base_i         (work_base),
-    .stop_i              (mbsyn_stop),
-    .hold_i              (e_restoring),
-    .ctx_i               (cur_ctx),
-    .slice_valid_i       (slice_valid),
-    .slice_ready_o       (slice_ready),
-    .slice_i             (slice_hdr),
-    .pic_start_o         (pic_start),
-    .slice_end_o         (slice_end),
-    .slice_err_o         (slice_err),
-    .slice_last_mb_o     (slice_last_mb),
-    .err_valid_o         (mbsyn_err_valid),
-    .err_o               (mbsyn_err),
-    .job_end_i           (e_ending && job_end_valid),
-    .sp_valid_o          (mbsyn_sp_valid),
-    .sp_kind_o           (mbsyn_sp_kind),
-    .sp_ack_i            (sp_ack_i && mbsyn_sp_valid && e_run),
-    .sp_yield_i          (sp_yield_i),
-    .parked_o            (parked),
-    .save_req_i          (save_req[U_MBSYN]),
-    .save_done_o         (save_done[U_MBSYN]),
-    .restore_req_i       (restore_req[U_MBSYN]),
-    .restore_done_o      (restore_done[U_MBSYN]),
-    .resume_tag_valid_i  (resume_tag_valid),
-    .resume_tag_i        (resume_tag),
-    .cur_hdr_o           (cur_hdr),
-    .sv_req_valid_o      (u_req_valid[U_MBSYN]),
-    .sv_req_ready_i      (esv_req_ready_i && cur_unit == U_MBSYN),
-    .sv_req_o            (u_req[U_MBSYN]),
-    .sv_rsp_valid_i      (esv_rsp_valid_i && cur_unit == U_MBSYN),
-    .sv_rsp_ready_o      (u_rsp_ready[U_MBSYN]),
-    .sv_rsp_i            (esv_rsp_i),
-    .sv_wreq_valid_o     (u_wreq_valid[U_MBSYN]),
-    .sv_wreq_ready_i     (esv_wreq_ready_i && cur_unit == U_MBSYN),
-    .sv_wreq_o           (u_wreq[U_MBSYN]),
-    .sv_wdat_valid_o     (u_wdat_valid[U_MBSYN]),
-    .sv_wdat_ready_i     (esv_wdat_ready_i && cur_unit == U_MBSYN),
-    .sv_wdat_o           (u_wdat[U_MBSYN]),
-    .sv_wrsp_valid_i     (esv_wrsp_valid_i && cur_unit == U_MBSYN),
-    .sv_wrsp_ready_o     (u_wrsp_ready[U_MBSYN]),
-    .sv_wrsp_i           (esv_wrsp_i),
-    .br_valid_i          (br_valid),
-    .br_view_i           (br_view),
-    .br_take_o           (mbsyn_take),
-    .br_count_o          (mbsyn_count),
-    .se_req_valid_o      (se_req_valid),
-    .se_req_ready_i      (se_req_ready),
-    .se_req_o            (se_req),
-    .se_rsp_valid_i      (se_rsp_valid),
-    .se_rsp_i            (se_rsp),
-    .res_req_valid_o     (res_req_valid),
-    .res_req_ready_i     (res_req_ready),
-    .res_req_o           (res_req),
-    .res_rsp_valid_i     (res_rsp_valid),
-    .res_rsp_i           (res_rsp),
-    .pcm_wr_valid_o      (pcm_wr_valid),
-    .pcm_wr_ready_i      (pcm_wr_ready),
-    .pcm_wr_o            (pcm_wr),
-    .coef_room_i         (coef_room),
-    .coef_commit_o       (coef_commit_o),
-    .coef_discard_o      (coef_discard_o),
-    .above_start_valid_o (above_start_valid),
-    .above_start_o       (above_start),
-    .above_valid_i       (above_valid),
-    .above_ready_o       (above_ready),
-    .above_i             (above_win),
-    .syn_valid_o         (syn_valid),
-    .syn_ready_i         (syn_ready),
-    .syn_o               (syn),
-    .syn_above_o         (syn_above),
-    .syn_edge_o          (syn_edge),
-    .syn_hdr_o           (syn_hdr),
-    .busy_o              (mbsyn_busy)
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .switch_n_i         (glb_cfg_i.switch_n),
+    .work_base_i        (work_base),
+    .stop_i             (mbsyn_stop),
+    .hold_i             (e_restoring),
+    .ctx_i              (cur_ctx),
+    .slice_valid_i      (slice_valid),
+    .slice_ready_o      (slice_ready),
+    .slice_i            (slice_hdr),
+    .pic_start_o        (pic_start),
+    .slice_end_o        (slice_end),
+    .slice_err_o        (slice_err),
+    .slice_last_mb_o    (slice_last_mb),
+    .err_valid_o        (mbsyn_err_valid),
+    .err_o              (mbsyn_err),
+    .job_end_i          (e_ending && job_end_valid),
+    .sp_valid_o         (mbsyn_sp_valid),
+    .sp_kind_o          (mbsyn_sp_kind),
+    .sp_ack_i           (sp_ack_i && mbsyn_sp_valid && e_run),
+    .sp_yield_i         (sp_yield_i),
+    .parked_o           (parked),
+    .save_req_i         (save_req[U_MBSYN]),
+    .save_done_o        (save_done[U_MBSYN]),
+    .restore_req_i      (restore_req[U_MBSYN]),
+    .restore_done_o     (restore_done[U_MBSYN]),
+    .resume_tag_valid_i (resume_tag_valid),
+    .resume_tag_i       (resume_tag),
+    .cur_hdr_o          (cur_hdr),
+    .sv_req_valid_o     (u_req_valid[U_MBSYN]),
+    .sv_req_ready_i     (esv_req_ready_i && cur_unit == U_MBSYN),
+    .sv_req_o           (u_req[U_MBSYN]),
+    .sv_rsp_valid_i     (esv_rsp_valid_i && cur_unit == U_MBSYN),
+    .sv_rsp_ready_o     (u_rsp_ready[U_MBSYN]),
+    .sv_rsp_i           (esv_rsp_i),
+    .sv_wreq_valid_o    (u_wreq_valid[U_MBSYN]),
+    .sv_wreq_ready_i    (esv_wreq_ready_i && cur_unit == U_MBSYN),
+    .sv_wreq_o          (u_wreq[U_MBSYN]),
+    .sv_wdat_valid_o    (u_wdat_valid[U_MBSYN]),
+    .sv_wdat_ready_i    (esv_wdat_ready_i && cur_unit == U_MBSYN),
+    .sv_wdat_o          (u_wdat[U_MBSYN]),
+    .sv_wrsp_valid_i    (esv_wrsp_valid_i && cur_unit == U_MBSYN),
+    .sv_wrsp_ready_o    (u_wrsp_ready[U_MBSYN]),
+    .sv_wrsp_i          (esv_wrsp_i),
+    .br_valid_i         (br_valid),
+    .br_view_i          (br_view),
+    .br_take_o          (mbsyn_take),
+    .br_count_o         (mbsyn_count),
+    .se_req_valid_o     (se_req_valid),
+    .se_req_ready_i     (se_req_ready),
+    .se_req_o           (se_req),
+    .se_rsp_valid_i     (se_rsp_valid),
+    .se_rsp_i           (se_rsp),
+    .res_req_valid_o    (res_req_valid),
+    .res_req_ready_i    (res_req_ready),
+    .res_req_o          (res_req),
+    .res_rsp_valid_i    (res_rsp_valid),
+    .res_rsp_i          (res_rsp),
+    .pcm_wr_valid_o     (pcm_wr_valid),
+    .pcm_wr_ready_i     (pcm_wr_ready),
+    .pcm_wr_o           (pcm_wr),
+    .coef_room_i        (coef_room),
+    .coef_commit_o      (coef_commit_o),
+    .coef_discard_o     (coef_discard_o),
+    .above_start_valid_o(above_start_valid),
+    .above_start_o      (above_start),
+    .above_valid_i      (above_valid),
+    .above_ready_o      (above_ready),
+    .above_i            (above_win),
+    .syn_valid_o        (syn_valid),
+    .syn_ready_i        (syn_ready),
+    .syn_o              (syn),
+    .syn_above_o        (syn_above),
+    .syn_edge_o         (syn_edge),
+    .syn_hdr_o          (syn_hdr),
+    .busy_o             (mbsyn_busy)
   );
 
   // CAVLC residual decoder
-  logic        cavlc_take;
-  logic [5:0]  cavlc_count;
-  logic        cavlc_wr_valid;
-  logic        cavlc_wr_ready;
-  coef_wr_t    cavlc_wr;
+  logic           cavlc_take;
+  logic     [5:0] cavlc_count;
+  logic           cavlc_wr_valid;
+  logic           cavlc_wr_ready;
+  coef_wr_t       cavlc_wr;
 
   hv_cavlc u_cavlc (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .abort_i         (mbsyn_stop),
-    .res_req_valid_i (res_req_valid),
-    .res_req_ready_o (res_req_ready),
-    .res_req_i       (res_req),
-    .res_rsp_valid_o (res_rsp_valid),
-    .res_rsp_o       (res_rsp),
-    .br_valid_i      (br_valid),
-    .br_view_i       (br_view),
-    .br_take_o       (cavlc_take),
-    .br_count_o      (cavlc_count),
-    .coef_wr_valid_o (cavlc_wr_valid),
-    .coef_wr_ready_i (cavlc_wr_ready),
-    .coef_wr_o       (cavlc_wr),
-    .busy_o          (cavlc_busy)
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .abort_i        (mbsyn_stop),
+    .res_req_valid_i(res_req_valid),
+    .res_req_ready_o(res_req_ready),
+    .res_req_i      (res_req),
+    .res_rsp_valid_o(res_rsp_valid),
+    .res_rsp_o      (res_rsp),
+    .br_valid_i     (br_valid),
+    .br_view_i      (br_view),
+    .br_take_o      (cavlc_take),
+    .br_count_o     (cavlc_count),
+    .coef_wr_valid_o(cavlc_wr_valid),
+    .coef_wr_ready_i(cavlc_wr_ready),
+    .coef_wr_o      (cavlc_wr),
+    .busy_o         (cavlc_busy)
   );
 
   // CABAD
-  logic        cabad_take;
-  logic [5:0]  cabad_count;
-  logic        cabad_wr_valid;
-  logic        cabad_wr_ready;
-  coef_wr_t    cabad_wr;
-  logic        cabad_idle;
+  logic           cabad_take;
+  logic     [5:0] cabad_count;
+  logic           cabad_wr_valid;
+  logic           cabad_wr_ready;
+  coef_wr_t       cabad_wr;
+  logic           cabad_idle;
 
   hv_cabad u_cabad (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .abort_i         (mbsyn_stop),
-    .se_req_valid_i  (se_req_valid),
-    .se_req_ready_o  (se_req_ready),
-    .se_req_i        (se_req),
-    .se_rsp_valid_o  (se_rsp_valid),
-    .se_rsp_o        (se_rsp),
-    .br_valid_i      (br_valid),
-    .br_view_i       (br_view),
-    .br_take_o       (cabad_take),
-    .br_count_o      (cabad_count),
-    .coef_wr_valid_o (cabad_wr_valid),
-    .coef_wr_ready_i (cabad_wr_ready),
-    .coef_wr_o       (cabad_wr),
-    .save_req_i      (save_req[U_CABAD]),
-    .save_done_o     (save_done[U_CABAD]),
-    .restore_req_i   (restore_req[U_CABAD]),
-    .restore_done_o  (restore_done[U_CABAD]),
-    .save_base_i     (work_base + AXI_ADDR_W'(WK_SAVE_E)),
-    .save_ctx_i      (cur_ctx),
-    .restore_init_i  ({cur_hdr.slice_type, cur_hdr.cabac_init_idc, cur_hdr.slice_qp}),
-    .sv_req_valid_o  (u_req_valid[U_CABAD]),
-    .sv_req_ready_i  (esv_req_ready_i && cur_unit == U_CABAD),
-    .sv_req_o        (u_req[U_CABAD]),
-    .sv_rsp_valid_i  (esv_rsp_valid_i && cur_unit == U_CABAD),
-    .sv_rsp_ready_o  (u_rsp_ready[U_CABAD]),
-    .sv_rsp_i        (esv_rsp_i),
-    .sv_wreq_valid_o (u_wreq_valid[U_CABAD]),
-    .sv_wreq_ready_i (esv_wreq_ready_i && cur_unit == U_CABAD),
-    .sv_wreq_o       (u_wreq[U_CABAD]),
-    .sv_wdat_valid_o (u_wdat_valid[U_CABAD]),
-    .sv_wdat_ready_i (esv_wdat_ready_i && cur_unit == U_CABAD),
-    .sv_wdat_o       (u_wdat[U_CABAD]),
-    .sv_wrsp_valid_i (esv_wrsp_valid_i && cur_unit == U_CABAD),
-    .sv_wrsp_ready_o (u_wrsp_ready[U_CABAD]),
-    .sv_wrsp_i       (esv_wrsp_i),
-    .idle_o          (cabad_idle)
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .abort_i        (mbsyn_stop),
+    .se_req_valid_i (se_req_valid),
+    .se_req_ready_o (se_req_ready),
+    .se_req_i       (se_req),
+    .se_rsp_valid_o (se_rsp_valid),
+    .se_rsp_o       (se_rsp),
+    .br_valid_i     (br_valid),
+    .br_view_i      (br_view),
+    .br_take_o      (cabad_take),
+    .br_count_o     (cabad_count),
+    .coef_wr_valid_o(cabad_wr_valid),
+    .coef_wr_ready_i(cabad_wr_ready),
+    .coef_wr_o      (cabad_wr),
+    .save_req_i     (save_req[U_CABAD]),
+    .save_done_o    (save_done[U_CABAD]),
+    .restore_req_i  (restore_req[U_CABAD]),
+    .restore_done_o (restore_done[U_CABAD]),
+    .save_base_i    (work_base + AXI_ADDR_W'(WK_SAVE_E)),
+    .save_ctx_i     (cur_ctx),
+    .restore_init_i ({cur_hdr.slice_type, cur_hdr.cabac_init_idc, cur_hdr.slice_qp}),
+    .sv_req_valid_o (u_req_valid[U_CABAD]),
+    .sv_req_ready_i (esv_req_ready_i && cur_unit == U_CABAD),
+    .sv_req_o       (u_req[U_CABAD]),
+    .sv_rsp_valid_i (esv_rsp_valid_i && cur_unit == U_CABAD),
+    .sv_rsp_ready_o (u_rsp_ready[U_CABAD]),
+    .sv_rsp_i       (esv_rsp_i),
+    .sv_wreq_valid_o(u_wreq_valid[U_CABAD]),
+    .sv_wreq_ready_i(esv_wreq_ready_i && cur_unit == U_CABAD),
+    .sv_wreq_o      (u_wreq[U_CABAD]),
+    .sv_wdat_valid_o(u_wdat_valid[U_CABAD]),
+    .sv_wdat_ready_i(esv_wdat_ready_i && cur_unit == U_CABAD),
+    .sv_wdat_o      (u_wdat[U_CABAD]),
+    .sv_wrsp_valid_i(esv_wrsp_valid_i && cur_unit == U_CABAD),
+    .sv_wrsp_ready_o(u_wrsp_ready[U_CABAD]),
+    .sv_wrsp_i      (esv_wrsp_i),
+    .idle_o         (cabad_idle)
   );
 
   // Motion-vector predictor
-  logic     mvp_mb_valid;
-  logic     mvp_mb_ready;
-  mb_rec_t  mvp_mb;
-  logic     mvp_busy;
+  logic    mvp_mb_valid;
+  logic    mvp_mb_ready;
+  mb_rec_t mvp_mb;
+  logic    mvp_busy;
 
   hv_mvp u_mvp (
-    .clk_i               (clk_i),
-    .rst_ni              (rst_ni),
-    .ctx_i               (cur_ctx),
-    .work_base_i         (work_base),
-    .frame_base_i        (frame_base),
-    .slot_stride_i       (slot_stride),
-    .syn_valid_i         (syn_valid),
-    .syn_ready_o         (syn_ready),
-    .syn_i               (syn),
-    .syn_above_i         (syn_above),
-    .syn_edge_i          (syn_edge),
-    .syn_hdr_i           (syn_hdr),
-    .pic_start_i         (pic_start),
-    .ref_valid_i         (ref_valid),
-    .ref_i               (ref_entry),
-    .above_start_valid_i (above_start_valid),
-    .above_start_i       (above_start),
-    .above_valid_o       (above_valid),
-    .above_ready_i       (above_ready),
-    .above_o             (above_win),
-    .mb_valid_o          (mvp_mb_valid),
-    .mb_ready_i          (mvp_mb_ready),
-    .mb_o                (mvp_mb),
-    .save_req_i          (save_req[U_MVP]),
-    .save_done_o         (save_done[U_MVP]),
-    .restore_req_i       (restore_req[U_MVP]),
-    .restore_done_o      (restore_done[U_MVP]),
-    .resume_tag_valid_i  (resume_tag_valid),
-    .resume_tag_i        (resume_tag),
-    .sv_req_valid_o      (u_req_valid[U_MVP]),
-    .sv_req_ready_i      (esv_req_ready_i && cur_unit == U_MVP),
-    .sv_req_o            (u_req[U_MVP]),
-    .sv_rsp_valid_i      (esv_rsp_valid_i && cur_unit == U_MVP),
-    .sv_rsp_ready_o      (u_rsp_ready[U_MVP]),
-    .sv_rsp_i            (esv_rsp_i),
-    .sv_wreq_valid_o     (u_wreq_valid[U_MVP]),
-    .sv_wreq_ready_i     (esv_wreq_ready_i && cur_unit == U_MVP),
-    .sv_wreq_o           (u_wreq[U_MVP]),
-    .sv_wdat_valid_o     (u_wdat_valid[U_MVP]),
-    .sv_wdat_ready_i     (esv_wdat_ready_i && cur_unit == U_MVP),
-    .sv_wdat_o           (u_wdat[U_MVP]),
-    .sv_wrsp_valid_i     (esv_wrsp_valid_i && cur_unit == U_MVP),
-    .sv_wrsp_ready_o     (u_wrsp_ready[U_MVP]),
-    .sv_wrsp_i           (esv_wrsp_i),
-    .mv_req_valid_o      (mvp_req_valid_o),
-    .mv_req_ready_i      (mvp_req_ready_i),
-    .mv_req_o            (mvp_req_o),
-    .mv_rsp_valid_i      (mvp_rsp_valid_i),
-    .mv_rsp_ready_o      (mvp_rsp_ready_o),
-    .mv_rsp_i            (mvp_rsp_i),
-    .mv_wreq_valid_o     (mvp_wreq_valid_o),
-    .mv_wreq_ready_i     (mvp_wreq_ready_i),
-    .mv_wreq_o           (mvp_wreq_o),
-    .mv_wdat_valid_o     (mvp_wdat_valid_o),
-    .mv_wdat_ready_i     (mvp_wdat_ready_i),
-    .mv_wdat_o           (mvp_wdat_o),
-    .mv_wrsp_valid_i     (mvp_wrsp_valid_i),
-    .mv_wrsp_ready_o     (mvp_wrsp_ready_o),
-    .mv_wrsp_i           (mvp_wrsp_i),
-    .busy_o              (mvp_busy)
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .ctx_i              (cur_ctx),
+    .work_base_i        (work_base),
+    .frame_base_i       (frame_base),
+    .slot_stride_i      (slot_stride),
+    .syn_valid_i        (syn_valid),
+    .syn_ready_o        (syn_ready),
+    .syn_i              (syn),
+    .syn_above_i        (syn_above),
+    .syn_edge_i         (syn_edge),
+    .syn_hdr_i          (syn_hdr),
+    .pic_start_i        (pic_start),
+    .ref_valid_i        (ref_valid),
+    .ref_i              (ref_entry),
+    .above_start_valid_i(above_start_valid),
+    .above_start_i      (above_start),
+    .above_valid_o      (above_valid),
+    .above_ready_i      (above_ready),
+    .above_o            (above_win),
+    .mb_valid_o         (mvp_mb_valid),
+    .mb_ready_i         (mvp_mb_ready),
+    .mb_o               (mvp_mb),
+    .save_req_i         (save_req[U_MVP]),
+    .save_done_o        (save_done[U_MVP]),
+    .restore_req_i      (restore_req[U_MVP]),
+    .restore_done_o     (restore_done[U_MVP]),
+    .resume_tag_valid_i (resume_tag_valid),
+    .resume_tag_i       (resume_tag),
+    .sv_req_valid_o     (u_req_valid[U_MVP]),
+    .sv_req_ready_i     (esv_req_ready_i && cur_unit == U_MVP),
+    .sv_req_o           (u_req[U_MVP]),
+    .sv_rsp_valid_i     (esv_rsp_valid_i && cur_unit == U_MVP),
+    .sv_rsp_ready_o     (u_rsp_ready[U_MVP]),
+    .sv_rsp_i           (esv_rsp_i),
+    .sv_wreq_valid_o    (u_wreq_valid[U_MVP]),
+    .sv_wreq_ready_i    (esv_wreq_ready_i && cur_unit == U_MVP),
+    .sv_wreq_o          (u_wreq[U_MVP]),
+    .sv_wdat_valid_o    (u_wdat_valid[U_MVP]),
+    .sv_wdat_ready_i    (esv_wdat_ready_i && cur_unit == U_MVP),
+    .sv_wdat_o          (u_wdat[U_MVP]),
+    .sv_wrsp_valid_i    (esv_wrsp_valid_i && cur_unit == U_MVP),
+    .sv_wrsp_ready_o    (u_wrsp_ready[U_MVP]),
+    .sv_wrsp_i          (esv_wrsp_i),
+    .mv_req_valid_o     (mvp_req_valid_o),
+    .mv_req_ready_i     (mvp_req_ready_i),
+    .mv_req_o           (mvp_req_o),
+    .mv_rsp_valid_i     (mvp_rsp_valid_i),
+    .mv_rsp_ready_o     (mvp_rsp_ready_o),
+    .mv_rsp_i           (mvp_rsp_i),
+    .mv_wreq_valid_o    (mvp_wreq_valid_o),
+    .mv_wreq_ready_i    (mvp_wreq_ready_i),
+    .mv_wreq_o          (mvp_wreq_o),
+    .mv_wdat_valid_o    (mvp_wdat_valid_o),
+    .mv_wdat_ready_i    (mvp_wdat_ready_i),
+    .mv_wdat_o          (mvp_wdat_o),
+    .mv_wrsp_valid_i    (mvp_wrsp_valid_i),
+    .mv_wrsp_ready_o    (mvp_wrsp_ready_o),
+    .mv_wrsp_i          (mvp_wrsp_i),
+    .busy_o             (mvp_busy)
   );
 
   // ==========================================================================
@@ -684,21 +684,21 @@ module hv_estage
   assign cnt_back = cnt_rec_t'(esv_rsp_i.data[$bits(cnt_rec_t)-1:0]);
 
   always_comb begin
-    u_req[U_CNT]            = '0;
-    u_req[U_CNT].ctx        = cur_ctx;
-    u_req[U_CNT].win        = WIN_WORK;
-    u_req[U_CNT].addr       = work_base + AXI_ADDR_W'(CNT_OFS);
-    u_wreq[U_CNT]           = u_req[U_CNT];
-    u_req_valid[U_CNT]      = (cnt_state_q == C_RREQ);
-    u_rsp_ready[U_CNT]      = (cnt_state_q == C_RDAT);
-    u_wreq_valid[U_CNT]     = (cnt_state_q == C_WREQ);
-    u_wdat_valid[U_CNT]     = (cnt_state_q == C_WDAT);
-    u_wdat[U_CNT].data      = AXI_DATA_W'(cnt_now);
-    u_wdat[U_CNT].strb      = '1;
-    u_wdat[U_CNT].last      = 1'b1;
-    u_wrsp_ready[U_CNT]     = (cnt_state_q == C_WRSP);
-    save_done[U_CNT]        = (cnt_state_q == C_WRSP) && esv_wrsp_valid_i && cur_unit == U_CNT;
-    restore_done[U_CNT]     = (cnt_state_q == C_RDAT) && esv_rsp_valid_i && cur_unit == U_CNT;
+    u_req[U_CNT]        = '0;
+    u_req[U_CNT].ctx    = cur_ctx;
+    u_req[U_CNT].win    = WIN_WORK;
+    u_req[U_CNT].addr   = work_base + AXI_ADDR_W'(CNT_OFS);
+    u_wreq[U_CNT]       = u_req[U_CNT];
+    u_req_valid[U_CNT]  = (cnt_state_q == C_RREQ);
+    u_rsp_ready[U_CNT]  = (cnt_state_q == C_RDAT);
+    u_wreq_valid[U_CNT] = (cnt_state_q == C_WREQ);
+    u_wdat_valid[U_CNT] = (cnt_state_q == C_WDAT);
+    u_wdat[U_CNT].data  = AXI_DATA_W'(cnt_now);
+    u_wdat[U_CNT].strb  = '1;
+    u_wdat[U_CNT].last  = 1'b1;
+    u_wrsp_ready[U_CNT] = (cnt_state_q == C_WRSP);
+    save_done[U_CNT]    = (cnt_state_q == C_WRSP) && esv_wrsp_valid_i && cur_unit == U_CNT;
+    restore_done[U_CNT] = (cnt_state_q == C_RDAT) && esv_rsp_valid_i && cur_unit == U_CNT;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -713,11 +713,11 @@ module hv_estage
             cnt_state_q <= C_RREQ;
           end
         end
-        C_WREQ: if (esv_wreq_ready_i) cnt_state_q <= C_WDAT;
-        C_WDAT: if (esv_wdat_ready_i) cnt_state_q <= C_WRSP;
-        C_WRSP: if (esv_wrsp_valid_i) cnt_state_q <= C_IDLE;
-        C_RREQ: if (esv_req_ready_i) cnt_state_q <= C_RDAT;
-        C_RDAT: if (esv_rsp_valid_i) cnt_state_q <= C_IDLE;
+        C_WREQ:  if (esv_wreq_ready_i) cnt_state_q <= C_WDAT;
+        C_WDAT:  if (esv_wdat_ready_i) cnt_state_q <= C_WRSP;
+        C_WRSP:  if (esv_wrsp_valid_i) cnt_state_q <= C_IDLE;
+        C_RREQ:  if (esv_req_ready_i) cnt_state_q <= C_RDAT;
+        C_RDAT:  if (esv_rsp_valid_i) cnt_state_q <= C_IDLE;
         default: cnt_state_q <= C_IDLE;
       endcase
     end
@@ -790,58 +790,58 @@ module hv_estage
   // ==========================================================================
 
   hv_estage_seq u_seq (
-    .clk_i             (clk_i),
-    .rst_ni            (rst_ni),
-    .grant_valid_i     (grant_valid_i),
-    .grant_ready_o     (grant_ready_o),
-    .grant_ctx_i       (grant_i.ctx),
-    .grant_resume_i    (grant_i.resume),
-    .job_ready_i       (job_ready),
-    .job_valid_o       (job_valid),
-    .job_end_valid_i   (job_end_valid),
-    .job_end_ready_o   (job_end_ready),
-    .job_end_i         (job_end),
-    .job_done_valid_o  (job_done_valid_o),
-    .job_done_ready_i  (job_done_ready_i),
-    .job_done_o        (job_done_o),
-    .stop_i            (stop_i),
-    .bsfe_sp_valid_i   (bsfe_sp_valid),
-    .bsfe_sp_i         (bsfe_sp),
-    .mbsyn_sp_valid_i  (mbsyn_sp_valid),
-    .mbsyn_sp_kind_i   (mbsyn_sp_kind),
-    .sp_valid_o        (sp_valid_o),
-    .sp_o              (sp_o),
-    .sp_ack_i          (sp_ack_i),
-    .sp_yield_i        (sp_yield_i),
-    .switched_o        (switched_o),
-    .ctx_o             (cur_ctx),
-    .unit_o            (cur_unit),
-    .run_o             (e_run),
-    .restoring_o       (e_restoring),
-    .ending_o          (e_ending),
-    .held_o            (e_held),
-    .mid_slice_o       (mid_slice),
-    .free_tag_o        (free_tag),
-    .cur_tag_i         (cur_hdr.sp_tag),
-    .save_req_o        (save_req),
-    .save_done_i       (save_done),
-    .restore_req_o     (restore_req),
-    .restore_done_i    (restore_done),
-    .cnt_now_o         (cnt_now),
-    .cnt_back_i        (cnt_back),
-    .parked_i          (parked),
-    .mbsyn_busy_i      (mbsyn_busy),
-    .mvp_busy_i        (mvp_busy),
-    .cavlc_busy_i      (cavlc_busy),
-    .cabad_idle_i      (cabad_idle),
-    .mbsyn_err_valid_i (mbsyn_err_valid),
-    .mbsyn_err_i       (mbsyn_err),
-    .mvp_mb_valid_i    (mvp_mb_valid),
-    .mb_ready_i        (mb_ready_i),
-    .rec_mb_i          (rec_mb),
-    .rec_conceal_i     (rec_conceal),
-    .mark_valid_o      (mark_valid),
-    .mark_o            (mark)
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .grant_valid_i    (grant_valid_i),
+    .grant_ready_o    (grant_ready_o),
+    .grant_ctx_i      (grant_i.ctx),
+    .grant_resume_i   (grant_i.resume),
+    .job_ready_i      (job_ready),
+    .job_valid_o      (job_valid),
+    .job_end_valid_i  (job_end_valid),
+    .job_end_ready_o  (job_end_ready),
+    .job_end_i        (job_end),
+    .job_done_valid_o (job_done_valid_o),
+    .job_done_ready_i (job_done_ready_i),
+    .job_done_o       (job_done_o),
+    .stop_i           (stop_i),
+    .bsfe_sp_valid_i  (bsfe_sp_valid),
+    .bsfe_sp_i        (bsfe_sp),
+    .mbsyn_sp_valid_i (mbsyn_sp_valid),
+    .mbsyn_sp_kind_i  (mbsyn_sp_kind),
+    .sp_valid_o       (sp_valid_o),
+    .sp_o             (sp_o),
+    .sp_ack_i         (sp_ack_i),
+    .sp_yield_i       (sp_yield_i),
+    .switched_o       (switched_o),
+    .ctx_o            (cur_ctx),
+    .unit_o           (cur_unit),
+    .run_o            (e_run),
+    .restoring_o      (e_restoring),
+    .ending_o         (e_ending),
+    .held_o           (e_held),
+    .mid_slice_o      (mid_slice),
+    .free_tag_o       (free_tag),
+    .cur_tag_i        (cur_hdr.sp_tag),
+    .save_req_o       (save_req),
+    .save_done_i      (save_done),
+    .restore_req_o    (restore_req),
+    .restore_done_i   (restore_done),
+    .cnt_now_o        (cnt_now),
+    .cnt_back_i       (cnt_back),
+    .parked_i         (parked),
+    .mbsyn_busy_i     (mbsyn_busy),
+    .mvp_busy_i       (mvp_busy),
+    .cavlc_busy_i     (cavlc_busy),
+    .cabad_idle_i     (cabad_idle),
+    .mbsyn_err_valid_i(mbsyn_err_valid),
+    .mbsyn_err_i      (mbsyn_err),
+    .mvp_mb_valid_i   (mvp_mb_valid),
+    .mb_ready_i       (mb_ready_i),
+    .rec_mb_i         (rec_mb),
+    .rec_conceal_i    (rec_conceal),
+    .mark_valid_o     (mark_valid),
+    .mark_o           (mark)
   );
 
   // ==========================================================================
@@ -850,9 +850,8 @@ module hv_estage
 
   logic stage_busy;
 
-  assign stage_busy = mbsyn_busy || cavlc_busy || !cabad_idle || mvp_busy || mvp_mb_valid
-                   || e_held;
-  assign busy_o     = bsfe_busy | picmgr_busy | (stage_busy ? (NUM_CTX'(1) << cur_ctx) : '0);
+  assign stage_busy = mbsyn_busy || cavlc_busy || !cabad_idle || mvp_busy || mvp_mb_valid || e_held;
+  assign busy_o = bsfe_busy | picmgr_busy | (stage_busy ? (NUM_CTX'(1) << cur_ctx) : '0);
 
   // ==========================================================================
   // Assertions
@@ -863,7 +862,8 @@ module hv_estage
   `HV_ASSERT(a_one_writer, $onehot0({cavlc_wr_valid, cabad_wr_valid, pcm_wr_valid}))
   `HV_ASSERT(a_one_table_writer, !(bsfe_wr_valid && img_wr_valid))
   `HV_ASSERT(a_one_table_alloc, !(bsfe_alloc_req && img_alloc_req))
-  `HV_ASSERT(a_esv_owner, (u_req_valid | u_wreq_valid) == '0
-                          || ((u_req_valid | u_wreq_valid) & ~(UNITS'(1) << cur_unit)) == '0)
+  `HV_ASSERT(
+    a_esv_owner,
+    (u_req_valid | u_wreq_valid) == '0 || ((u_req_valid | u_wreq_valid) & ~(UNITS'(1) << cur_unit)) == '0)
 
 endmodule

@@ -9,13 +9,13 @@ module hv_estage_seq
   import hv_bsfe_pkg::*;
   import hv_estage_pkg::*;
 (
-  input  logic                  clk_i,
-  input  logic                  rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   // Grant, job and job result
   input  logic                  grant_valid_i,
   output logic                  grant_ready_o,
-  input  logic [CTX_W-1:0]      grant_ctx_i,
+  input  logic      [CTX_W-1:0] grant_ctx_i,
   input  logic                  grant_resume_i,
   input  logic                  job_ready_i,
   output logic                  job_valid_o,
@@ -31,51 +31,51 @@ module hv_estage_seq
   input  logic                  stop_i,
 
   // Switch points
-  input  logic                  bsfe_sp_valid_i,
-  input  sp_req_t               bsfe_sp_i,
-  input  logic                  mbsyn_sp_valid_i,
-  input  sp_kind_e              mbsyn_sp_kind_i,
-  output logic                  sp_valid_o,
-  output sp_req_t               sp_o,
-  input  logic                  sp_ack_i,
-  input  logic                  sp_yield_i,
-  output logic                  switched_o,
+  input  logic     bsfe_sp_valid_i,
+  input  sp_req_t  bsfe_sp_i,
+  input  logic     mbsyn_sp_valid_i,
+  input  sp_kind_e mbsyn_sp_kind_i,
+  output logic     sp_valid_o,
+  output sp_req_t  sp_o,
+  input  logic     sp_ack_i,
+  input  logic     sp_yield_i,
+  output logic     switched_o,
 
   // Context held and unit in save or restore
-  output logic [CTX_W-1:0]      ctx_o,
-  output unit_e                 unit_o,
-  output logic                  run_o,
-  output logic                  restoring_o,
-  output logic                  ending_o,
-  output logic                  held_o,
-  output logic                  mid_slice_o,
-  output logic [SP_TAG_W-1:0]   free_tag_o,
-  input  logic [SP_TAG_W-1:0]   cur_tag_i,
+  output logic  [   CTX_W-1:0] ctx_o,
+  output unit_e                unit_o,
+  output logic                 run_o,
+  output logic                 restoring_o,
+  output logic                 ending_o,
+  output logic                 held_o,
+  output logic                 mid_slice_o,
+  output logic  [SP_TAG_W-1:0] free_tag_o,
+  input  logic  [SP_TAG_W-1:0] cur_tag_i,
 
   // Save and restore of each unit
-  output logic [UNITS-1:0]      save_req_o,
-  input  logic [UNITS-1:0]      save_done_i,
-  output logic [UNITS-1:0]      restore_req_o,
-  input  logic [UNITS-1:0]      restore_done_i,
-  output cnt_rec_t              cnt_now_o,
-  input  cnt_rec_t              cnt_back_i,
+  output logic     [UNITS-1:0] save_req_o,
+  input  logic     [UNITS-1:0] save_done_i,
+  output logic     [UNITS-1:0] restore_req_o,
+  input  logic     [UNITS-1:0] restore_done_i,
+  output cnt_rec_t             cnt_now_o,
+  input  cnt_rec_t             cnt_back_i,
 
   // Unit state
-  input  logic                  parked_i,
-  input  logic                  mbsyn_busy_i,
-  input  logic                  mvp_busy_i,
-  input  logic                  cavlc_busy_i,
-  input  logic                  cabad_idle_i,
-  input  logic                  mbsyn_err_valid_i,
-  input  logic [ERR_W-1:0]      mbsyn_err_i,
+  input logic             parked_i,
+  input logic             mbsyn_busy_i,
+  input logic             mvp_busy_i,
+  input logic             cavlc_busy_i,
+  input logic             cabad_idle_i,
+  input logic             mbsyn_err_valid_i,
+  input logic [ERR_W-1:0] mbsyn_err_i,
 
   // Records to R
-  input  logic                  mvp_mb_valid_i,
-  input  logic                  mb_ready_i,
-  input  logic                  rec_mb_i,
-  input  logic                  rec_conceal_i,
-  output logic                  mark_valid_o,
-  output mb_rec_t               mark_o
+  input  logic    mvp_mb_valid_i,
+  input  logic    mb_ready_i,
+  input  logic    rec_mb_i,
+  input  logic    rec_conceal_i,
+  output logic    mark_valid_o,
+  output mb_rec_t mark_o
 );
 
   typedef enum logic [2:0] {
@@ -93,19 +93,19 @@ module hv_estage_seq
   // Context of the grant
   // ==========================================================================
 
-  state_e                 state_q;
-  unit_e                  unit_q;
-  logic                   unit_go_q;
-  logic [CTX_W-1:0]       ctx_q;
-  logic                   stopped_q;
-  logic [MBADDR_W:0]      mbs_q;
-  logic [MBADDR_W:0]      concealed_q;
-  logic [ERR_W-1:0]       errors_q;
-  logic                   mid_slice_q;
-  logic [SP_TAG_W-1:0]    free_tag_q;
-  logic                   job_done_taken_q;
-  logic                   job_sp_taken_q;
-  logic                   pipe_idle;
+  state_e                state_q;
+  unit_e                 unit_q;
+  logic                  unit_go_q;
+  logic   [   CTX_W-1:0] ctx_q;
+  logic                  stopped_q;
+  logic   [  MBADDR_W:0] mbs_q;
+  logic   [  MBADDR_W:0] concealed_q;
+  logic   [   ERR_W-1:0] errors_q;
+  logic                  mid_slice_q;
+  logic   [SP_TAG_W-1:0] free_tag_q;
+  logic                  job_done_taken_q;
+  logic                  job_sp_taken_q;
+  logic                  pipe_idle;
 
   assign ctx_o       = ctx_q;
   assign unit_o      = unit_q;
@@ -141,8 +141,7 @@ module hv_estage_seq
   logic job_sp_valid;
 
   assign job_sp_valid = (state_q == E_DONE) && job_end_valid_i && pipe_idle && !job_sp_taken_q;
-  assign sp_valid_o   = ((bsfe_sp_valid_i || mbsyn_sp_valid_i) && (state_q == E_RUN))
-                     || job_sp_valid;
+  assign sp_valid_o = ((bsfe_sp_valid_i || mbsyn_sp_valid_i) && (state_q == E_RUN)) || job_sp_valid;
 
   always_comb begin
     if (state_q == E_DONE) begin
@@ -170,7 +169,7 @@ module hv_estage_seq
                         && (job_sp_taken_q || (job_sp_valid && sp_ack_i));
 
   assign grant_ready_o = (state_q == E_IDLE) && job_ready_i;
-  assign job_valid_o   = (state_q == E_IDLE) && grant_valid_i;
+  assign job_valid_o = (state_q == E_IDLE) && grant_valid_i;
 
   always_comb begin
     save_req_o    = '0;
@@ -189,7 +188,7 @@ module hv_estage_seq
                          && cabad_idle_i;
   assign job_done_valid_o = (state_q == E_DONE) && job_end_valid_i && pipe_idle
                          && !job_done_taken_q;
-  assign job_end_ready_o  = job_done_finish;
+  assign job_end_ready_o = job_done_finish;
 
   always_comb begin
     job_done_o                      = '0;

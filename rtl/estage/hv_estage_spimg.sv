@@ -7,67 +7,67 @@
 module hv_estage_spimg
   import hv_pkg::*;
 (
-  input  logic                  clk_i,
-  input  logic                  rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-  input  logic [CTX_W-1:0]      ctx_i,
-  input  logic [AXI_ADDR_W-1:0] base_i,
+  input logic [     CTX_W-1:0] ctx_i,
+  input logic [AXI_ADDR_W-1:0] base_i,
 
   // Save of the entry named by save_tag_i, when the slice is open
-  input  logic                  save_req_i,
-  input  logic                  save_open_i,
-  input  logic [SP_TAG_W-1:0]   save_tag_i,
-  output logic                  save_done_o,
+  input  logic                save_req_i,
+  input  logic                save_open_i,
+  input  logic [SP_TAG_W-1:0] save_tag_i,
+  output logic                save_done_o,
 
   // Restore into a newly allocated entry, when the slice was open
-  input  logic                  restore_req_i,
-  input  logic                  restore_open_i,
-  output logic                  restore_done_o,
-  output logic                  resume_tag_valid_o,
-  output logic [SP_TAG_W-1:0]   resume_tag_o,
+  input  logic                restore_req_i,
+  input  logic                restore_open_i,
+  output logic                restore_done_o,
+  output logic                resume_tag_valid_o,
+  output logic [SP_TAG_W-1:0] resume_tag_o,
 
   // Slice parameter table
   output logic                  alloc_req_o,
   input  logic                  alloc_gnt_i,
-  input  logic [SP_TAG_W-1:0]   alloc_tag_i,
+  input  logic   [SP_TAG_W-1:0] alloc_tag_i,
   output logic                  rd_valid_o,
   input  logic                  rd_ready_i,
   output sp_rd_t                rd_o,
   input  logic                  rdata_valid_i,
-  input  logic [31:0]           rdata_i,
+  input  logic   [        31:0] rdata_i,
   output logic                  wr_valid_o,
   output sp_wr_t                wr_o,
 
   // Save record port
-  output logic                  sv_req_valid_o,
-  input  logic                  sv_req_ready_i,
-  output mem_req_t              sv_req_o,
-  input  logic                  sv_rsp_valid_i,
-  output logic                  sv_rsp_ready_o,
-  input  mem_rsp_t              sv_rsp_i,
-  output logic                  sv_wreq_valid_o,
-  input  logic                  sv_wreq_ready_i,
-  output mem_req_t              sv_wreq_o,
-  output logic                  sv_wdat_valid_o,
-  input  logic                  sv_wdat_ready_i,
-  output mem_wdat_t             sv_wdat_o,
-  input  logic                  sv_wrsp_valid_i,
-  output logic                  sv_wrsp_ready_o,
-  input  mem_wrsp_t             sv_wrsp_i
+  output logic      sv_req_valid_o,
+  input  logic      sv_req_ready_i,
+  output mem_req_t  sv_req_o,
+  input  logic      sv_rsp_valid_i,
+  output logic      sv_rsp_ready_o,
+  input  mem_rsp_t  sv_rsp_i,
+  output logic      sv_wreq_valid_o,
+  input  logic      sv_wreq_ready_i,
+  output mem_req_t  sv_wreq_o,
+  output logic      sv_wdat_valid_o,
+  input  logic      sv_wdat_ready_i,
+  output mem_wdat_t sv_wdat_o,
+  input  logic      sv_wrsp_valid_i,
+  output logic      sv_wrsp_ready_o,
+  input  mem_wrsp_t sv_wrsp_i
 );
 
   localparam int unsigned WORDS_PER_BEAT = AXI_DATA_W / 32;
-  localparam int unsigned IMG_BEATS      = SP_WORDS / WORDS_PER_BEAT;
-  localparam int unsigned CHUNK_BEATS    = 16;
-  localparam int unsigned CHUNKS         = IMG_BEATS / CHUNK_BEATS;
-  localparam int unsigned WORD_IDX_W     = $clog2(SP_WORDS) + 1;
-  localparam int unsigned LANE_W         = $clog2(WORDS_PER_BEAT);
-  localparam int unsigned CHUNK_W        = $clog2(CHUNKS) + 1;
-  localparam int unsigned CBEAT_W        = $clog2(CHUNK_BEATS);
-  localparam int unsigned PACK_W         = AXI_DATA_W - 32;
-  localparam int unsigned FIFO_DEPTH     = 4;
-  localparam int unsigned FIFO_CNT_W     = $clog2(FIFO_DEPTH + 1);
-  localparam int unsigned HELD_W         = FIFO_CNT_W + LANE_W + 1;
+  localparam int unsigned IMG_BEATS = SP_WORDS / WORDS_PER_BEAT;
+  localparam int unsigned CHUNK_BEATS = 16;
+  localparam int unsigned CHUNKS = IMG_BEATS / CHUNK_BEATS;
+  localparam int unsigned WORD_IDX_W = $clog2(SP_WORDS) + 1;
+  localparam int unsigned LANE_W = $clog2(WORDS_PER_BEAT);
+  localparam int unsigned CHUNK_W = $clog2(CHUNKS) + 1;
+  localparam int unsigned CBEAT_W = $clog2(CHUNK_BEATS);
+  localparam int unsigned PACK_W = AXI_DATA_W - 32;
+  localparam int unsigned FIFO_DEPTH = 4;
+  localparam int unsigned FIFO_CNT_W = $clog2(FIFO_DEPTH + 1);
+  localparam int unsigned HELD_W = FIFO_CNT_W + LANE_W + 1;
 
   typedef enum logic [3:0] {
     I_IDLE,
@@ -81,27 +81,27 @@ module hv_estage_spimg
     I_DONE
   } img_state_e;
 
-  img_state_e              state_q;
-  logic [SP_TAG_W-1:0]     tag_q;
-  logic                    resume_open_q;
-  logic [CHUNK_W-1:0]      chunk_q;
-  logic [CBEAT_W-1:0]      beat_q;
-  logic [WORD_IDX_W-1:0]   rd_idx_q;
-  logic [LANE_W-1:0]       lane_q;
-  logic [PACK_W-1:0]       pack_q;
-  logic [2:0]              in_flight_q;
-  logic [AXI_DATA_W-1:0]   load_q;
-  logic [LANE_W-1:0]       wr_lane_q;
-  logic [WORD_IDX_W-1:0]   wr_idx_q;
-  logic                    load_last_q;
+  img_state_e                  state_q;
+  logic       [  SP_TAG_W-1:0] tag_q;
+  logic                        resume_open_q;
+  logic       [   CHUNK_W-1:0] chunk_q;
+  logic       [   CBEAT_W-1:0] beat_q;
+  logic       [WORD_IDX_W-1:0] rd_idx_q;
+  logic       [    LANE_W-1:0] lane_q;
+  logic       [    PACK_W-1:0] pack_q;
+  logic       [           2:0] in_flight_q;
+  logic       [AXI_DATA_W-1:0] load_q;
+  logic       [    LANE_W-1:0] wr_lane_q;
+  logic       [WORD_IDX_W-1:0] wr_idx_q;
+  logic                        load_last_q;
 
-  logic                    beat_push;
-  logic                    fifo_ready;
-  logic                    fifo_valid;
-  logic [AXI_DATA_W-1:0]   fifo_data;
-  logic [FIFO_CNT_W-1:0]   fifo_count;
-  logic [HELD_W-1:0]       words_held;
-  logic                    saving;
+  logic                        beat_push;
+  logic                        fifo_ready;
+  logic                        fifo_valid;
+  logic       [AXI_DATA_W-1:0] fifo_data;
+  logic       [FIFO_CNT_W-1:0] fifo_count;
+  logic       [    HELD_W-1:0] words_held;
+  logic                        saving;
 
   // ==========================================================================
   // Table reads, packed four words to a beat
@@ -109,29 +109,29 @@ module hv_estage_spimg
 
   // Reads run ahead of the write beats only as far as the beat buffer
   // reaches, counting words buffered, packed and in flight
-  assign saving     = (state_q == I_SAVE_REQ) || (state_q == I_SAVE_DATA);
+  assign saving = (state_q == I_SAVE_REQ) || (state_q == I_SAVE_DATA);
   assign words_held = HELD_W'({fifo_count, LANE_W'(0)}) + HELD_W'(lane_q) + HELD_W'(in_flight_q);
   assign rd_valid_o = saving && (rd_idx_q < WORD_IDX_W'(SP_WORDS))
                    && (words_held < HELD_W'(FIFO_DEPTH * WORDS_PER_BEAT));
   assign rd_o.entry = tag_q;
-  assign rd_o.word  = SP_WORD_W'(rd_idx_q);
+  assign rd_o.word = SP_WORD_W'(rd_idx_q);
 
   assign beat_push = rdata_valid_i && (lane_q == LANE_W'(WORDS_PER_BEAT - 1));
 
   hv_fifo #(
-    .T     (logic [AXI_DATA_W-1:0]),
-    .DEPTH (FIFO_DEPTH)
+    .T    (logic [AXI_DATA_W-1:0]),
+    .DEPTH(FIFO_DEPTH)
   ) u_beats (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .flush_i     (state_q == I_IDLE),
-    .in_valid_i  (beat_push),
-    .in_ready_o  (fifo_ready),
-    .in_data_i   ({rdata_i, pack_q}),
-    .out_valid_o (fifo_valid),
-    .out_ready_i (sv_wdat_ready_i && state_q == I_SAVE_DATA),
-    .out_data_o  (fifo_data),
-    .count_o     (fifo_count)
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .flush_i    (state_q == I_IDLE),
+    .in_valid_i (beat_push),
+    .in_ready_o (fifo_ready),
+    .in_data_i  ({rdata_i, pack_q}),
+    .out_valid_o(fifo_valid),
+    .out_ready_i(sv_wdat_ready_i && state_q == I_SAVE_DATA),
+    .out_data_o (fifo_data),
+    .count_o    (fifo_count)
   );
 
   // ==========================================================================
@@ -162,16 +162,16 @@ module hv_estage_spimg
   // ==========================================================================
 
   // A drained context allocates too, because its end marker frees the entry
-  assign alloc_req_o = (state_q == I_ALLOC);
+  assign alloc_req_o     = (state_q == I_ALLOC);
 
   always_comb begin
     wr_o       = '0;
     wr_o.entry = tag_q;
     wr_o.word  = SP_WORD_W'(wr_idx_q);
-    wr_o.data  = load_q[32*wr_lane_q +: 32];
+    wr_o.data  = load_q[32*wr_lane_q+:32];
     wr_o.be    = 4'hF;
   end
-  assign wr_valid_o = (state_q == I_LOAD_WRITE);
+  assign wr_valid_o         = (state_q == I_LOAD_WRITE);
 
   assign save_done_o        = (state_q == I_DONE) && save_req_i;
   assign restore_done_o     = (state_q == I_DONE) && restore_req_i;

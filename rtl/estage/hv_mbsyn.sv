@@ -8,104 +8,104 @@ module hv_mbsyn
   import hv_pkg::*;
   import hv_mbsyn_pkg::*;
 (
-  input  logic                  clk_i,
-  input  logic                  rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   // Configuration and control
-  input  logic [7:0]            switch_n_i,
-  input  logic [AXI_ADDR_W-1:0] work_base_i,
-  input  logic                  stop_i,
-  input  logic                  hold_i,
-  input  logic [CTX_W-1:0]      ctx_i,
+  input logic [           7:0] switch_n_i,
+  input logic [AXI_ADDR_W-1:0] work_base_i,
+  input logic                  stop_i,
+  input logic                  hold_i,
+  input logic [     CTX_W-1:0] ctx_i,
 
   // Slices from the front end
-  input  logic                  slice_valid_i,
-  output logic                  slice_ready_o,
-  input  slice_hdr_t            slice_i,
-  output logic                  pic_start_o,
-  output logic                  slice_end_o,
-  output logic                  slice_err_o,
-  output logic [MBADDR_W-1:0]   slice_last_mb_o,
-  output logic                  err_valid_o,
-  output logic [ERR_W-1:0]      err_o,
-  input  logic                  job_end_i,
+  input  logic                      slice_valid_i,
+  output logic                      slice_ready_o,
+  input  slice_hdr_t                slice_i,
+  output logic                      pic_start_o,
+  output logic                      slice_end_o,
+  output logic                      slice_err_o,
+  output logic       [MBADDR_W-1:0] slice_last_mb_o,
+  output logic                      err_valid_o,
+  output logic       [   ERR_W-1:0] err_o,
+  input  logic                      job_end_i,
 
   // Switch points
-  output logic                  sp_valid_o,
-  output sp_kind_e              sp_kind_o,
-  input  logic                  sp_ack_i,
-  input  logic                  sp_yield_i,
-  output logic                  parked_o,
+  output logic     sp_valid_o,
+  output sp_kind_e sp_kind_o,
+  input  logic     sp_ack_i,
+  input  logic     sp_yield_i,
+  output logic     parked_o,
 
   // Save and restore
-  input  logic                  save_req_i,
-  output logic                  save_done_o,
-  input  logic                  restore_req_i,
-  output logic                  restore_done_o,
-  input  logic                  resume_tag_valid_i,
-  input  logic [SP_TAG_W-1:0]   resume_tag_i,
-  output slice_hdr_t            cur_hdr_o,
+  input  logic                      save_req_i,
+  output logic                      save_done_o,
+  input  logic                      restore_req_i,
+  output logic                      restore_done_o,
+  input  logic                      resume_tag_valid_i,
+  input  logic       [SP_TAG_W-1:0] resume_tag_i,
+  output slice_hdr_t                cur_hdr_o,
 
-  output logic                  sv_req_valid_o,
-  input  logic                  sv_req_ready_i,
-  output mem_req_t              sv_req_o,
-  input  logic                  sv_rsp_valid_i,
-  output logic                  sv_rsp_ready_o,
-  input  mem_rsp_t              sv_rsp_i,
-  output logic                  sv_wreq_valid_o,
-  input  logic                  sv_wreq_ready_i,
-  output mem_req_t              sv_wreq_o,
-  output logic                  sv_wdat_valid_o,
-  input  logic                  sv_wdat_ready_i,
-  output mem_wdat_t             sv_wdat_o,
-  input  logic                  sv_wrsp_valid_i,
-  output logic                  sv_wrsp_ready_o,
-  input  mem_wrsp_t             sv_wrsp_i,
+  output logic      sv_req_valid_o,
+  input  logic      sv_req_ready_i,
+  output mem_req_t  sv_req_o,
+  input  logic      sv_rsp_valid_i,
+  output logic      sv_rsp_ready_o,
+  input  mem_rsp_t  sv_rsp_i,
+  output logic      sv_wreq_valid_o,
+  input  logic      sv_wreq_ready_i,
+  output mem_req_t  sv_wreq_o,
+  output logic      sv_wdat_valid_o,
+  input  logic      sv_wdat_ready_i,
+  output mem_wdat_t sv_wdat_o,
+  input  logic      sv_wrsp_valid_i,
+  output logic      sv_wrsp_ready_o,
+  input  mem_wrsp_t sv_wrsp_i,
 
   // Bit reader
-  input  logic                  br_valid_i,
-  input  br_view_t              br_view_i,
-  output logic                  br_take_o,
-  output logic [5:0]            br_count_o,
+  input  logic           br_valid_i,
+  input  br_view_t       br_view_i,
+  output logic           br_take_o,
+  output logic     [5:0] br_count_o,
 
   // CABAD
-  output logic                  se_req_valid_o,
-  input  logic                  se_req_ready_i,
-  output se_req_t               se_req_o,
-  input  logic                  se_rsp_valid_i,
-  input  se_rsp_t               se_rsp_i,
+  output logic    se_req_valid_o,
+  input  logic    se_req_ready_i,
+  output se_req_t se_req_o,
+  input  logic    se_rsp_valid_i,
+  input  se_rsp_t se_rsp_i,
 
   // CAVLC residual
-  output logic                  res_req_valid_o,
-  input  logic                  res_req_ready_i,
-  output cavlc_req_t            res_req_o,
-  input  logic                  res_rsp_valid_i,
-  input  cavlc_rsp_t            res_rsp_i,
+  output logic       res_req_valid_o,
+  input  logic       res_req_ready_i,
+  output cavlc_req_t res_req_o,
+  input  logic       res_rsp_valid_i,
+  input  cavlc_rsp_t res_rsp_i,
 
   // I_PCM samples and coefficient slots
-  output logic                  pcm_wr_valid_o,
-  input  logic                  pcm_wr_ready_i,
-  output coef_wr_t              pcm_wr_o,
-  input  logic                  coef_room_i,
-  output logic                  coef_commit_o,
-  output logic                  coef_discard_o,
+  output logic     pcm_wr_valid_o,
+  input  logic     pcm_wr_ready_i,
+  output coef_wr_t pcm_wr_o,
+  input  logic     coef_room_i,
+  output logic     coef_commit_o,
+  output logic     coef_discard_o,
 
   // Above neighbours
-  output logic                  above_start_valid_o,
-  output above_start_t          above_start_o,
-  input  logic                  above_valid_i,
-  output logic                  above_ready_o,
-  input  above_win_t            above_i,
+  output logic         above_start_valid_o,
+  output above_start_t above_start_o,
+  input  logic         above_valid_i,
+  output logic         above_ready_o,
+  input  above_win_t   above_i,
 
   // Records to the motion-vector predictor
-  output logic                  syn_valid_o,
-  input  logic                  syn_ready_i,
-  output mb_syn_t               syn_o,
-  output above_win_t            syn_above_o,
-  output syn_edge_t             syn_edge_o,
-  output slice_hdr_t            syn_hdr_o,
+  output logic       syn_valid_o,
+  input  logic       syn_ready_i,
+  output mb_syn_t    syn_o,
+  output above_win_t syn_above_o,
+  output syn_edge_t  syn_edge_o,
+  output slice_hdr_t syn_hdr_o,
 
-  output logic                  busy_o
+  output logic busy_o
 );
 
   typedef enum logic [4:0] {
@@ -137,49 +137,49 @@ module hv_mbsyn
   // State
   // ==========================================================================
 
-  state_e                     state_q;
-  slice_hdr_t                 hdr_q;
-  logic                       cabac;
-  logic [MBADDR_W-1:0]        mb_addr_q;
-  logic [MBX_W-1:0]           mb_x_q;
-  logic [MBY_W-1:0]           mb_y_q;
-  logic [MBADDR_W-1:0]        pic_size_q;
-  logic                       first_mb_q;
-  logic                       sp_skip_q;
-  logic [7:0]                 sp_count_q;
-  logic                       above_start_q;
-  logic                       above_have_q;
-  above_win_t                 above_q;
+  state_e                    state_q;
+  slice_hdr_t                hdr_q;
+  logic                      cabac;
+  logic       [MBADDR_W-1:0] mb_addr_q;
+  logic       [   MBX_W-1:0] mb_x_q;
+  logic       [   MBY_W-1:0] mb_y_q;
+  logic       [MBADDR_W-1:0] pic_size_q;
+  logic                      first_mb_q;
+  logic                      sp_skip_q;
+  logic       [         7:0] sp_count_q;
+  logic                      above_start_q;
+  logic                      above_have_q;
+  above_win_t                above_q;
 
   // Picture coverage and the held end of a slice that stopped short of the
   // picture end: its end marker waits until the macroblocks after it are
   // concealed under its own slice parameters
-  logic                       pic_open_q;
-  logic [SLOT_W-1:0]          pic_slot_q;
-  logic [POC_W-1:0]           pic_poc_q;
-  logic [MBADDR_W-1:0]        next_expected_q;
-  logic [MBX_W-1:0]           next_x_q;
-  logic [MBY_W-1:0]           next_y_q;
-  logic                       end_held_q;
-  logic [MBADDR_W-1:0]        flush_to_q;
-  logic                       flush_tail_q;
+  logic                      pic_open_q;
+  logic       [  SLOT_W-1:0] pic_slot_q;
+  logic       [   POC_W-1:0] pic_poc_q;
+  logic       [MBADDR_W-1:0] next_expected_q;
+  logic       [   MBX_W-1:0] next_x_q;
+  logic       [   MBY_W-1:0] next_y_q;
+  logic                      end_held_q;
+  logic       [MBADDR_W-1:0] flush_to_q;
+  logic                      flush_tail_q;
 
   // Previous macroblock in decoding order and skip run
-  logic [QP_W-1:0]            qp_pred_q;
-  logic                       prev_valid_q;
-  logic                       prev_qpd_nz_q;
-  logic [MBADDR_W:0]          skip_left_q;
-  logic                       run_read_q;
-  syn_edge_t                  left_q;
+  logic       [    QP_W-1:0] qp_pred_q;
+  logic                      prev_valid_q;
+  logic                      prev_qpd_nz_q;
+  logic       [  MBADDR_W:0] skip_left_q;
+  logic                      run_read_q;
+  syn_edge_t                 left_q;
 
   // Errors
-  logic                       err_q;
-  logic [ERR_W-1:0]           err_bits_q;
-  logic                       slice_err_q;
+  logic                      err_q;
+  logic       [   ERR_W-1:0] err_bits_q;
+  logic                      slice_err_q;
 
   // Output record
-  logic                       syn_valid_q;
-  logic                       out_free;
+  logic                      syn_valid_q;
+  logic                      out_free;
 
   assign cabac    = hdr_q.cabac;
   assign out_free = !syn_valid_q || syn_ready_i;
@@ -197,7 +197,7 @@ module hv_mbsyn
   logic signed [31:0] elem_value;
   logic               elem_err;
   logic               elem_trunc;
-  logic [1:0]         skip_inc;
+  logic        [ 1:0] skip_inc;
 
   always_comb begin
     unique case (state_q)
@@ -213,34 +213,34 @@ module hv_mbsyn
   end
 
   hv_mbsyn_elem u_elem (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
-    .stop_i         (stop_i),
-    .slice_req_i    (slice_req),
-    .slice_type_i   (hdr_q.slice_type),
-    .cabac_i        (cabac),
-    .init_idc_i     (hdr_q.cabac_init_idc),
-    .slice_qp_i     (hdr_q.slice_qp),
-    .bit_ofs_i      (br_view_i.bit_ofs),
-    .skip_inc_i     (skip_inc),
-    .mb_req_i       (mb_req),
-    .need_o         (req_need),
-    .rsp_o          (rsp),
-    .mb_rsp_o       (mb_rsp),
-    .br_valid_i     (br_valid_i),
-    .br_bits_i      (br_view_i.bits),
-    .br_at_end_i    (br_view_i.at_end),
-    .br_overrun_i   (br_view_i.overrun),
-    .br_take_o      (br_take_o),
-    .br_count_o     (br_count_o),
-    .se_req_valid_o (se_req_valid_o),
-    .se_req_ready_i (se_req_ready_i),
-    .se_kind_o      (se_req_o.kind),
-    .se_inc_o       (se_req_o.ctx_inc),
-    .se_aux_o       (se_req_o.aux),
-    .se_rsp_valid_i (se_rsp_valid_i),
-    .se_value_i     (se_rsp_i.value),
-    .se_err_i       (se_rsp_i.err)
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .stop_i        (stop_i),
+    .slice_req_i   (slice_req),
+    .slice_type_i  (hdr_q.slice_type),
+    .cabac_i       (cabac),
+    .init_idc_i    (hdr_q.cabac_init_idc),
+    .slice_qp_i    (hdr_q.slice_qp),
+    .bit_ofs_i     (br_view_i.bit_ofs),
+    .skip_inc_i    (skip_inc),
+    .mb_req_i      (mb_req),
+    .need_o        (req_need),
+    .rsp_o         (rsp),
+    .mb_rsp_o      (mb_rsp),
+    .br_valid_i    (br_valid_i),
+    .br_bits_i     (br_view_i.bits),
+    .br_at_end_i   (br_view_i.at_end),
+    .br_overrun_i  (br_view_i.overrun),
+    .br_take_o     (br_take_o),
+    .br_count_o    (br_count_o),
+    .se_req_valid_o(se_req_valid_o),
+    .se_req_ready_i(se_req_ready_i),
+    .se_kind_o     (se_req_o.kind),
+    .se_inc_o      (se_req_o.ctx_inc),
+    .se_aux_o      (se_req_o.aux),
+    .se_rsp_valid_i(se_rsp_valid_i),
+    .se_value_i    (se_rsp_i.value),
+    .se_err_i      (se_rsp_i.err)
   );
 
   assign se_req_o.is_cb = 1'b0;
@@ -253,95 +253,95 @@ module hv_mbsyn
   // Macroblock layer
   // ==========================================================================
 
-  logic       pic_last;
-  logic       row_last;
-  logic       conceal_now;
-  logic       mb_clear;
-  logic       mb_done;
-  logic       mb_fail;
-  logic [3:0] mb_fail_bit;
-  logic       mb_busy;
-  logic [QP_W-1:0] mb_qp;
-  logic       mb_qpd_nz;
-  mb_syn_t    rec;
-  syn_edge_t  bottom;
-  syn_edge_t  right;
+  logic                 pic_last;
+  logic                 row_last;
+  logic                 conceal_now;
+  logic                 mb_clear;
+  logic                 mb_done;
+  logic                 mb_fail;
+  logic      [     3:0] mb_fail_bit;
+  logic                 mb_busy;
+  logic      [QP_W-1:0] mb_qp;
+  logic                 mb_qpd_nz;
+  mb_syn_t              rec;
+  syn_edge_t            bottom;
+  syn_edge_t            right;
 
   assign pic_last = (mb_addr_q == pic_size_q - 1'b1);
   assign row_last = ({1'b0, mb_x_q} == hdr_q.width_mbs - 1'b1);
 
   hv_mbsyn_mb u_mb (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_ni),
-    .stop_i           (stop_i),
-    .hdr_i            (hdr_q),
-    .mb_x_i           (mb_x_q),
-    .mb_y_i           (mb_y_q),
-    .first_in_pic_i   (mb_addr_q == '0),
-    .last_in_pic_i    (pic_last),
-    .first_in_slice_i (first_mb_q),
-    .row_end_i        (row_last),
-    .conceal_i        (conceal_now),
-    .left_i           (left_q),
-    .above_i          (above_q),
-    .qp_pred_i        (qp_pred_q),
-    .qpd_inc_i        (prev_valid_q && prev_qpd_nz_q),
-    .clear_i          (mb_clear),
-    .start_i          (state_q == ST_LAYER),
-    .done_o           (mb_done),
-    .fail_o           (mb_fail),
-    .fail_bit_o       (mb_fail_bit),
-    .busy_o           (mb_busy),
-    .req_o            (mb_req),
-    .rsp_i            (mb_rsp),
-    .bit_ofs_i        (br_view_i.bit_ofs),
-    .res_cat_o        (se_req_o.cat),
-    .res_base_o       (se_req_o.coef_base),
-    .res_max_o        (se_req_o.max_coeff),
-    .se_rsp_i         (se_rsp_i),
-    .skip_inc_o       (skip_inc),
-    .res_req_valid_o  (res_req_valid_o),
-    .res_req_ready_i  (res_req_ready_i),
-    .res_req_o        (res_req_o),
-    .res_rsp_valid_i  (res_rsp_valid_i),
-    .res_rsp_i        (res_rsp_i),
-    .pcm_wr_valid_o   (pcm_wr_valid_o),
-    .pcm_wr_ready_i   (pcm_wr_ready_i),
-    .pcm_wr_o         (pcm_wr_o),
-    .qp_o             (mb_qp),
-    .qpd_nz_o         (mb_qpd_nz),
-    .rec_o            (rec),
-    .bottom_o         (bottom),
-    .right_o          (right)
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .stop_i          (stop_i),
+    .hdr_i           (hdr_q),
+    .mb_x_i          (mb_x_q),
+    .mb_y_i          (mb_y_q),
+    .first_in_pic_i  (mb_addr_q == '0),
+    .last_in_pic_i   (pic_last),
+    .first_in_slice_i(first_mb_q),
+    .row_end_i       (row_last),
+    .conceal_i       (conceal_now),
+    .left_i          (left_q),
+    .above_i         (above_q),
+    .qp_pred_i       (qp_pred_q),
+    .qpd_inc_i       (prev_valid_q && prev_qpd_nz_q),
+    .clear_i         (mb_clear),
+    .start_i         (state_q == ST_LAYER),
+    .done_o          (mb_done),
+    .fail_o          (mb_fail),
+    .fail_bit_o      (mb_fail_bit),
+    .busy_o          (mb_busy),
+    .req_o           (mb_req),
+    .rsp_i           (mb_rsp),
+    .bit_ofs_i       (br_view_i.bit_ofs),
+    .res_cat_o       (se_req_o.cat),
+    .res_base_o      (se_req_o.coef_base),
+    .res_max_o       (se_req_o.max_coeff),
+    .se_rsp_i        (se_rsp_i),
+    .skip_inc_o      (skip_inc),
+    .res_req_valid_o (res_req_valid_o),
+    .res_req_ready_i (res_req_ready_i),
+    .res_req_o       (res_req_o),
+    .res_rsp_valid_i (res_rsp_valid_i),
+    .res_rsp_i       (res_rsp_i),
+    .pcm_wr_valid_o  (pcm_wr_valid_o),
+    .pcm_wr_ready_i  (pcm_wr_ready_i),
+    .pcm_wr_o        (pcm_wr_o),
+    .qp_o            (mb_qp),
+    .qpd_nz_o        (mb_qpd_nz),
+    .rec_o           (rec),
+    .bottom_o        (bottom),
+    .right_o         (right)
   );
 
   // ==========================================================================
   // Output register
   // ==========================================================================
 
-  logic       emit_mb;
-  logic       emit_marker;
-  logic       hold_end;
-  rec_kind_e  marker_kind;
+  logic      emit_mb;
+  logic      emit_marker;
+  logic      hold_end;
+  rec_kind_e marker_kind;
 
   hv_mbsyn_out u_out (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .emit_mb_i     (emit_mb),
-    .emit_marker_i (emit_marker),
-    .marker_kind_i (marker_kind),
-    .rec_i         (rec),
-    .above_i       ((state_q == ST_GAP || state_q == ST_FLUSH) ? '0 : above_q),
-    .edge_i        (bottom),
-    .hdr_i         (hdr_q),
-    .mb_x_i        (mb_x_q),
-    .mb_y_i        (mb_y_q),
-    .syn_valid_o   (syn_valid_q),
-    .syn_ready_i   (syn_ready_i),
-    .syn_o         (syn_o),
-    .syn_above_o   (syn_above_o),
-    .syn_edge_o    (syn_edge_o),
-    .syn_hdr_o     (syn_hdr_o)
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .emit_mb_i    (emit_mb),
+    .emit_marker_i(emit_marker),
+    .marker_kind_i(marker_kind),
+    .rec_i        (rec),
+    .above_i      ((state_q == ST_GAP || state_q == ST_FLUSH) ? '0 : above_q),
+    .edge_i       (bottom),
+    .hdr_i        (hdr_q),
+    .mb_x_i       (mb_x_q),
+    .mb_y_i       (mb_y_q),
+    .syn_valid_o  (syn_valid_q),
+    .syn_ready_i  (syn_ready_i),
+    .syn_o        (syn_o),
+    .syn_above_o  (syn_above_o),
+    .syn_edge_o   (syn_edge_o),
+    .syn_hdr_o    (syn_hdr_o)
   );
 
   assign syn_valid_o = syn_valid_q;
@@ -351,17 +351,17 @@ module hv_mbsyn
   // Switch points
   // ==========================================================================
 
-  logic    sp_row;
-  logic    sp_interval;
-  logic    sp_due;
+  logic sp_row;
+  logic sp_interval;
+  logic sp_due;
 
   assign sp_row      = (mb_x_q == '0) && !first_mb_q;
   assign sp_interval = (switch_n_i != 8'd0) && (sp_count_q >= switch_n_i) && !first_mb_q;
   assign sp_due      = (sp_row || sp_interval) && !sp_skip_q;
 
-  assign sp_valid_o = (state_q == ST_SP);
-  assign sp_kind_o  = sp_row ? SP_ROW_END : SP_INTERVAL;
-  assign parked_o   = (state_q == ST_PARK) && !syn_valid_q;
+  assign sp_valid_o  = (state_q == ST_SP);
+  assign sp_kind_o   = sp_row ? SP_ROW_END : SP_INTERVAL;
+  assign parked_o    = (state_q == ST_PARK) && !syn_valid_q;
 
   // ==========================================================================
   // Save record transfer
@@ -404,36 +404,36 @@ module hv_mbsyn
   assign restore_go = restore_req_i && state_q == ST_IDLE && sv_idle;
 
   hv_mbsyn_save u_save (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .ctx_i           (ctx_i),
-    .addr_i          (work_base_i + AXI_ADDR_W'(SAVE_OFS)),
-    .save_go_i       (save_go),
-    .restore_go_i    (restore_go),
-    .snapshot_i      (save_now),
-    .back_o          (save_back),
-    .idle_o          (sv_idle),
-    .write_done_o    (sv_write_done),
-    .read_done_o     (sv_read_done),
-    .sv_req_valid_o  (sv_req_valid_o),
-    .sv_req_ready_i  (sv_req_ready_i),
-    .sv_req_o        (sv_req_o),
-    .sv_rsp_valid_i  (sv_rsp_valid_i),
-    .sv_rsp_ready_o  (sv_rsp_ready_o),
-    .sv_rsp_i        (sv_rsp_i),
-    .sv_wreq_valid_o (sv_wreq_valid_o),
-    .sv_wreq_ready_i (sv_wreq_ready_i),
-    .sv_wreq_o       (sv_wreq_o),
-    .sv_wdat_valid_o (sv_wdat_valid_o),
-    .sv_wdat_ready_i (sv_wdat_ready_i),
-    .sv_wdat_o       (sv_wdat_o),
-    .sv_wrsp_valid_i (sv_wrsp_valid_i),
-    .sv_wrsp_ready_o (sv_wrsp_ready_o),
-    .sv_wrsp_i       (sv_wrsp_i)
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .ctx_i          (ctx_i),
+    .addr_i         (work_base_i + AXI_ADDR_W'(SAVE_OFS)),
+    .save_go_i      (save_go),
+    .restore_go_i   (restore_go),
+    .snapshot_i     (save_now),
+    .back_o         (save_back),
+    .idle_o         (sv_idle),
+    .write_done_o   (sv_write_done),
+    .read_done_o    (sv_read_done),
+    .sv_req_valid_o (sv_req_valid_o),
+    .sv_req_ready_i (sv_req_ready_i),
+    .sv_req_o       (sv_req_o),
+    .sv_rsp_valid_i (sv_rsp_valid_i),
+    .sv_rsp_ready_o (sv_rsp_ready_o),
+    .sv_rsp_i       (sv_rsp_i),
+    .sv_wreq_valid_o(sv_wreq_valid_o),
+    .sv_wreq_ready_i(sv_wreq_ready_i),
+    .sv_wreq_o      (sv_wreq_o),
+    .sv_wdat_valid_o(sv_wdat_valid_o),
+    .sv_wdat_ready_i(sv_wdat_ready_i),
+    .sv_wdat_o      (sv_wdat_o),
+    .sv_wrsp_valid_i(sv_wrsp_valid_i),
+    .sv_wrsp_ready_o(sv_wrsp_ready_o),
+    .sv_wrsp_i      (sv_wrsp_i)
   );
 
-  assign save_done_o    = (state_q == ST_SAVE) && sv_write_done;
-  assign restore_done_o = (state_q == ST_RESTORE) && sv_read_done;
+  assign save_done_o             = (state_q == ST_SAVE) && sv_write_done;
+  assign restore_done_o          = (state_q == ST_RESTORE) && sv_read_done;
 
   // ==========================================================================
   // Above stream
@@ -450,21 +450,21 @@ module hv_mbsyn
   // ==========================================================================
 
   logic [MBADDR_W-1:0] mb_next_addr;
-  logic [MBX_W-1:0]    mb_next_x;
-  logic [MBY_W-1:0]    mb_next_y;
+  logic [   MBX_W-1:0] mb_next_x;
+  logic [   MBY_W-1:0] mb_next_y;
   logic                new_pic;
   logic                flush_go;
   logic [MBADDR_W-1:0] flush_to;
 
   assign mb_next_addr = mb_addr_q + 1'b1;
-  assign mb_next_x    = row_last ? '0 : mb_x_q + 1'b1;
-  assign mb_next_y    = row_last ? mb_y_q + 1'b1 : mb_y_q;
+  assign mb_next_x = row_last ? '0 : mb_x_q + 1'b1;
+  assign mb_next_y = row_last ? mb_y_q + 1'b1 : mb_y_q;
   assign new_pic      = !pic_open_q || (slice_i.cur_slot != pic_slot_q)
                      || (slice_i.cur_poc != pic_poc_q) || (slice_i.first_mb == '0);
 
   assign slice_ready_o = (state_q == ST_IDLE) && !end_held_q && !stop_i && !hold_i && !save_req_i
                       && !restore_req_i;
-  assign pic_start_o   = slice_valid_i && slice_ready_o && new_pic;
+  assign pic_start_o = slice_valid_i && slice_ready_o && new_pic;
 
   // A held slice end is released by the job end or by the next slice, after
   // the macroblocks up to that slice or to the picture end are concealed
@@ -494,7 +494,7 @@ module hv_mbsyn
                      || (state_q == ST_FLUSH_END)) && out_free;
   assign marker_kind = (state_q == ST_SWITCH) ? REC_SWITCH : REC_END;
 
-  assign coef_commit_o  = emit_mb;
+  assign coef_commit_o = emit_mb;
   assign coef_discard_o = (state_q == ST_ERR && emit_mb) || (stop_i && state_q != ST_IDLE);
 
   assign mb_clear = (state_q == ST_SLICE) || (state_q == ST_MB);
@@ -737,7 +737,7 @@ module hv_mbsyn
           ST_SKIP_RUN: begin
             if (elem_done) begin
               run_read_q  <= 1'b1;
-              skip_left_q <= (MBADDR_W+1)'(elem_value);
+              skip_left_q <= (MBADDR_W + 1)'(elem_value);
               if (elem_err) begin
                 fail(elem_trunc ? ERR_TRUNCATED : ERR_SYNTAX);
               end else if (elem_value > 32'(pic_size_q - mb_addr_q)) begin
@@ -773,7 +773,7 @@ module hv_mbsyn
               end else begin
                 skip_left_q <= skip_left_q - 1'b1;
                 // The last macroblock of a run is followed by a more-data check
-                state_q     <= (skip_left_q == (MBADDR_W+1)'(1)) ? ST_EOS : ST_MB;
+                state_q     <= (skip_left_q == (MBADDR_W + 1)'(1)) ? ST_EOS : ST_MB;
               end
             end
           end
@@ -861,7 +861,7 @@ module hv_mbsyn
 
           ST_RESTORE: begin
             if (sv_read_done) begin
-              hdr_q           <= save_back.hdr;
+              hdr_q <= save_back.hdr;
               if (resume_tag_valid_i) begin
                 hdr_q.sp_tag <= resume_tag_i;
               end
@@ -901,12 +901,12 @@ module hv_mbsyn
   // Slice end and errors
   // ==========================================================================
 
-  assign slice_end_o     = (state_q == ST_END) && (hold_end || emit_marker);
+  assign slice_end_o = (state_q == ST_END) && (hold_end || emit_marker);
   assign slice_last_mb_o = next_expected_q - 1'b1;
-  assign slice_err_o     = slice_err_q || err_q || (err_bits_q != '0);
+  assign slice_err_o = slice_err_q || err_q || (err_bits_q != '0);
   assign err_valid_o     = (slice_end_o || ((state_q == ST_FLUSH_END) && emit_marker))
                         && (err_bits_q != '0);
-  assign err_o           = err_bits_q;
+  assign err_o = err_bits_q;
 
   assign busy_o = (state_q != ST_IDLE) || syn_valid_q || mb_busy || !sv_idle
                || (end_held_q && (job_end_i || stop_i));

@@ -8,47 +8,47 @@ module hv_mbsyn_elem
   import hv_pkg::*;
   import hv_mbsyn_pkg::*;
 (
-  input  logic                  clk_i,
-  input  logic                  rst_ni,
-  input  logic                  stop_i,
+  input logic clk_i,
+  input logic rst_ni,
+  input logic stop_i,
 
   // Slice-level requests, or the macroblock layer's
-  input  slice_req_e            slice_req_i,
-  input  slice_type_e           slice_type_i,
-  input  logic                  cabac_i,
-  input  logic [1:0]            init_idc_i,
-  input  logic [QP_W-1:0]       slice_qp_i,
-  input  logic [2:0]            bit_ofs_i,
-  input  logic [1:0]            skip_inc_i,
-  input  elem_req_t             mb_req_i,
-  output logic                  need_o,
-  output elem_rsp_t             rsp_o,
-  output elem_rsp_t             mb_rsp_o,
+  input  slice_req_e             slice_req_i,
+  input  slice_type_e            slice_type_i,
+  input  logic                   cabac_i,
+  input  logic        [     1:0] init_idc_i,
+  input  logic        [QP_W-1:0] slice_qp_i,
+  input  logic        [     2:0] bit_ofs_i,
+  input  logic        [     1:0] skip_inc_i,
+  input  elem_req_t              mb_req_i,
+  output logic                   need_o,
+  output elem_rsp_t              rsp_o,
+  output elem_rsp_t              mb_rsp_o,
 
   // Bit reader
-  input  logic                  br_valid_i,
-  input  logic [31:0]           br_bits_i,
-  input  logic                  br_at_end_i,
-  input  logic                  br_overrun_i,
-  output logic                  br_take_o,
-  output logic [5:0]            br_count_o,
+  input  logic        br_valid_i,
+  input  logic [31:0] br_bits_i,
+  input  logic        br_at_end_i,
+  input  logic        br_overrun_i,
+  output logic        br_take_o,
+  output logic [ 5:0] br_count_o,
 
   // CABAD
-  output logic                  se_req_valid_o,
-  input  logic                  se_req_ready_i,
-  output se_kind_e              se_kind_o,
-  output logic [2:0]            se_inc_o,
-  output logic [15:0]           se_aux_o,
-  input  logic                  se_rsp_valid_i,
-  input  logic signed [31:0]    se_value_i,
-  input  logic                  se_err_i
+  output logic               se_req_valid_o,
+  input  logic               se_req_ready_i,
+  output se_kind_e           se_kind_o,
+  output logic        [ 2:0] se_inc_o,
+  output logic        [15:0] se_aux_o,
+  input  logic               se_rsp_valid_i,
+  input  logic signed [31:0] se_value_i,
+  input  logic               se_err_i
 );
 
   logic               sent_q;
   elem_req_t          own_req;
   elem_req_t          req_i;
   logic signed [31:0] cv_value;
-  logic [5:0]         cv_len;
+  logic        [ 5:0] cv_len;
   logic               cv_err;
 
   // ==========================================================================
@@ -101,15 +101,15 @@ module hv_mbsyn_elem
   assign need_o = req_i.need;
 
   hv_mbsyn_expg u_expg (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .bits_i   (br_bits_i),
-    .code_i   (req_i.code),
-    .nbits_i  (req_i.nbits),
-    .te_max_i (req_i.te_max),
-    .value_o  (cv_value),
-    .len_o    (cv_len),
-    .err_o    (cv_err)
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .bits_i  (br_bits_i),
+    .code_i  (req_i.code),
+    .nbits_i (req_i.nbits),
+    .te_max_i(req_i.te_max),
+    .value_o (cv_value),
+    .len_o   (cv_len),
+    .err_o   (cv_err)
   );
 
   // ==========================================================================
@@ -143,8 +143,8 @@ module hv_mbsyn_elem
   assign se_inc_o       = req_i.inc;
   assign se_aux_o       = req_i.aux;
 
-  assign br_take_o  = rsp_o.done && req_i.from_reader && !cv_err && !br_at_end_i;
-  assign br_count_o = cv_len;
+  assign br_take_o      = rsp_o.done && req_i.from_reader && !cv_err && !br_at_end_i;
+  assign br_count_o     = cv_len;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

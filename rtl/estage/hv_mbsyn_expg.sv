@@ -8,20 +8,20 @@ module hv_mbsyn_expg
   import hv_pkg::*;
   import hv_mbsyn_pkg::*;
 (
-  input  logic               clk_i,
-  input  logic               rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-  input  logic [31:0]        bits_i,
-  input  cv_code_e           code_i,
-  input  logic [5:0]         nbits_i,
-  input  logic [5:0]         te_max_i,
+  input logic     [31:0] bits_i,
+  input cv_code_e        code_i,
+  input logic     [ 5:0] nbits_i,
+  input logic     [ 5:0] te_max_i,
 
   output logic signed [31:0] value_o,
-  output logic [5:0]         len_o,
+  output logic        [ 5:0] len_o,
   output logic               err_o
 );
 
-  logic [5:0]  lz;
+  logic [ 5:0] lz;
   logic [31:0] code_num;
 
   // Leading zeros

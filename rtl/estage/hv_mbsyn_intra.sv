@@ -8,44 +8,44 @@ module hv_mbsyn_intra
   import hv_pkg::*;
   import hv_mbsyn_pkg::*;
 (
-  input  logic                clk_i,
-  input  logic                rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   // Slice
-  input  logic                cabac_i,
-  input  logic                t8x8_mode_i,
-  input  logic [15:0]         slice_aux_i,
+  input logic        cabac_i,
+  input logic        t8x8_mode_i,
+  input logic [15:0] slice_aux_i,
 
   // Macroblock control
-  input  logic                clear_i,
-  input  logic                start_i,
-  input  logic                i16_i,
-  input  logic [1:0]          i16_mode_i,
-  output logic                done_o,
-  output logic                fail_o,
+  input  logic       clear_i,
+  input  logic       start_i,
+  input  logic       i16_i,
+  input  logic [1:0] i16_mode_i,
+  output logic       done_o,
+  output logic       fail_o,
 
   // Elements
-  output elem_req_t           req_o,
+  output elem_req_t req_o,
   /* verilator lint_off UNUSEDSIGNAL */
-  input  elem_rsp_t           rsp_i,
+  input  elem_rsp_t rsp_i,
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Neighbour terms of the block of interest
-  output logic [3:0]          nb_blk_o,
+  output logic      [3:0] nb_blk_o,
   /* verilator lint_off UNUSEDSIGNAL */
-  input  nb_avail_t           intra_avail_i,
+  input  nb_avail_t       intra_avail_i,
   /* verilator lint_on UNUSEDSIGNAL */
-  input  logic [3:0]          pred_mode_i,
-  input  logic                blk_left_ok_i,
-  input  logic                blk_top_ok_i,
-  input  logic                blk_corner_ok_i,
-  input  logic [1:0]          t8x8_inc_i,
-  input  logic [1:0]          chroma_inc_i,
+  input  logic      [3:0] pred_mode_i,
+  input  logic            blk_left_ok_i,
+  input  logic            blk_top_ok_i,
+  input  logic            blk_corner_ok_i,
+  input  logic      [1:0] t8x8_inc_i,
+  input  logic      [1:0] chroma_inc_i,
 
   // Decoded fields
-  output logic                t8x8_o,
-  output logic [15:0][3:0]    mode_o,
-  output logic [1:0]          chroma_mode_o
+  output logic             t8x8_o,
+  output logic [15:0][3:0] mode_o,
+  output logic [ 1:0]      chroma_mode_o
 );
 
   typedef enum logic [2:0] {
@@ -57,12 +57,12 @@ module hv_mbsyn_intra
     IS_DONE
   } intra_state_e;
 
-  intra_state_e     state_q;
-  logic             i16_q;
-  logic             t8x8_q;
-  logic [15:0][3:0] mode_q;
-  logic [1:0]       chroma_mode_q;
-  logic [3:0]       blk_q;
+  intra_state_e             state_q;
+  logic                     i16_q;
+  logic                     t8x8_q;
+  logic         [15:0][3:0] mode_q;
+  logic         [ 1:0]      chroma_mode_q;
+  logic         [ 3:0]      blk_q;
 
   // ==========================================================================
   // Element requests
@@ -133,9 +133,13 @@ module hv_mbsyn_intra
   assign new_mode = (coded_mode == 4'd8) ? pred_mode_i
                   : ((coded_mode < pred_mode_i) ? coded_mode : coded_mode + 4'd1);
 
-  assign mode_bad   = (mode_needs_left(new_mode) && !blk_left_ok_i)
-                   || (mode_needs_top(new_mode) && !blk_top_ok_i)
-                   || (mode_needs_corner(new_mode) && !blk_corner_ok_i);
+  assign mode_bad = (mode_needs_left(
+    new_mode
+  ) && !blk_left_ok_i) || (mode_needs_top(
+    new_mode
+  ) && !blk_top_ok_i) || (mode_needs_corner(
+    new_mode
+  ) && !blk_corner_ok_i);
   assign i16_bad    = ((i16_mode_i == 2'd0 || i16_mode_i == 2'd3) && !intra_avail_i.b)
                    || ((i16_mode_i == 2'd1 || i16_mode_i == 2'd3) && !intra_avail_i.a)
                    || (i16_mode_i == 2'd3 && !intra_avail_i.d);

@@ -8,29 +8,29 @@ module hv_mbsyn_pcm
   import hv_pkg::*;
   import hv_mbsyn_pkg::*;
 (
-  input  logic                  clk_i,
-  input  logic                  rst_ni,
-  input  logic                  stop_i,
+  input logic clk_i,
+  input logic rst_ni,
+  input logic stop_i,
 
   // Macroblock control
-  input  logic                  cabac_i,
-  input  logic                  start_i,
-  output logic                  done_o,
-  output logic                  fail_o,
-  output logic                  fill_o,
-  output logic                  busy_o,
+  input  logic cabac_i,
+  input  logic start_i,
+  output logic done_o,
+  output logic fail_o,
+  output logic fill_o,
+  output logic busy_o,
 
   // Elements
-  input  logic [2:0]            bit_ofs_i,
-  output elem_req_t             req_o,
+  input  logic      [2:0] bit_ofs_i,
+  output elem_req_t       req_o,
   /* verilator lint_off UNUSEDSIGNAL */
-  input  elem_rsp_t             rsp_i,
+  input  elem_rsp_t       rsp_i,
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Sample writes
-  output logic                  pcm_wr_valid_o,
-  input  logic                  pcm_wr_ready_i,
-  output coef_wr_t              pcm_wr_o
+  output logic     pcm_wr_valid_o,
+  input  logic     pcm_wr_ready_i,
+  output coef_wr_t pcm_wr_o
 );
 
   typedef enum logic [2:0] {
@@ -41,11 +41,11 @@ module hv_mbsyn_pcm
     PM_DONE
   } pcm_state_e;
 
-  pcm_state_e            state_q;
-  logic [8:0]            idx_q;
-  logic                  valid_q;
-  coef_wr_t              wr_q;
-  logic [COEF_IDX_W-1:0] pos;
+  pcm_state_e                  state_q;
+  logic       [           8:0] idx_q;
+  logic                        valid_q;
+  coef_wr_t                    wr_q;
+  logic       [COEF_IDX_W-1:0] pos;
 
   // ==========================================================================
   // Element requests
@@ -158,7 +158,7 @@ module hv_mbsyn_pcm
     end else if (stop_i) begin
       valid_q <= 1'b0;
     end else if (state_q == PM_BYTES && rsp_i.done) begin
-      valid_q   <= 1'b1;
+      valid_q    <= 1'b1;
       wr_q.idx   <= pos;
       wr_q.level <= LEVEL_W'(rsp_i.value[7:0]);
     end else if (pcm_wr_ready_i) begin

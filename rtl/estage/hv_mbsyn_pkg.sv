@@ -17,62 +17,62 @@ package hv_mbsyn_pkg;
   localparam int unsigned MVD_ABS_W = 6;
 
   typedef struct packed {
-    logic                              avail;
-    logic [7:0]                        slice_id;
-    mb_class_e                         mbc;
-    logic                              t8x8;
-    logic [5:0]                        cbp;
-    logic                              cbf_dc_y;
-    logic                              cbf_dc_cb;
-    logic                              cbf_dc_cr;
-    logic [3:0]                        cbf_y;
-    logic [1:0]                        cbf_cb;
-    logic [1:0]                        cbf_cr;
-    logic [3:0][4:0]                   tc_y;
-    logic [1:0][4:0]                   tc_cb;
-    logic [1:0][4:0]                   tc_cr;
-    logic [3:0][3:0]                   mode;
-    logic [1:0]                        chroma_mode;
-    logic                              direct16;
-    logic [1:0][1:0]                   ref_gt0;
+    logic                                avail;
+    logic [7:0]                          slice_id;
+    mb_class_e                           mbc;
+    logic                                t8x8;
+    logic [5:0]                          cbp;
+    logic                                cbf_dc_y;
+    logic                                cbf_dc_cb;
+    logic                                cbf_dc_cr;
+    logic [3:0]                          cbf_y;
+    logic [1:0]                          cbf_cb;
+    logic [1:0]                          cbf_cr;
+    logic [3:0][4:0]                     tc_y;
+    logic [1:0][4:0]                     tc_cb;
+    logic [1:0][4:0]                     tc_cr;
+    logic [3:0][3:0]                     mode;
+    logic [1:0]                          chroma_mode;
+    logic                                direct16;
+    logic [1:0][1:0]                     ref_gt0;
     logic [3:0][1:0][1:0][MVD_ABS_W-1:0] mvd_abs;
   } syn_edge_t;
 
   typedef struct packed {
-    logic                              avail;
-    logic [7:0]                        slice_id;
-    logic                              intra;
-    logic                              t8x8;
-    logic [3:0]                        nz;
-    logic [1:0]                        pred;
-    logic [1:0][REFIDX_W-1:0]          ref_idx;
-    logic [1:0][SLOT_W-1:0]            ref_slot;
-    mv_t [3:0]                         mv;
+    logic                     avail;
+    logic [7:0]               slice_id;
+    logic                     intra;
+    logic                     t8x8;
+    logic [3:0]               nz;
+    logic [1:0]               pred;
+    logic [1:0][REFIDX_W-1:0] ref_idx;
+    logic [1:0][SLOT_W-1:0]   ref_slot;
+    mv_t [3:0]                mv;
   } mvp_edge_t;
 
   typedef struct packed {
-    syn_edge_t                         syn;
-    mvp_edge_t                         mvp;
+    syn_edge_t syn;
+    mvp_edge_t mvp;
   } edge_t;
 
   /* verilator lint_off UNUSEDPARAM */
-  localparam int unsigned EDGE_BITS  = $bits(edge_t);
+  localparam int unsigned EDGE_BITS = $bits(edge_t);
   /* verilator lint_on UNUSEDPARAM */
 
   // Above neighbours of one macroblock: D (above left), B (above), C (above right)
   typedef struct packed {
-    logic                              d_valid;
-    edge_t                             d;
-    logic                              b_valid;
-    edge_t                             b;
-    logic                              c_valid;
-    edge_t                             c;
+    logic  d_valid;
+    edge_t d;
+    logic  b_valid;
+    edge_t b;
+    logic  c_valid;
+    edge_t c;
   } above_win_t;
 
   typedef struct packed {
-    logic [MBX_W-1:0]                  mb_x;
-    logic [MBY_W-1:0]                  mb_y;
-    logic [MBX_W:0]                    width_mbs;
+    logic [MBX_W-1:0] mb_x;
+    logic [MBY_W-1:0] mb_y;
+    logic [MBX_W:0]   width_mbs;
   } above_start_t;
 
   // Codes read straight from the bit reader
@@ -99,21 +99,21 @@ package hv_mbsyn_pkg;
 
   // Element request of one sequencer and its completion
   typedef struct packed {
-    logic                              need;
-    logic                              from_reader;
-    cv_code_e                          code;
-    logic [5:0]                        nbits;
-    logic [5:0]                        te_max;
-    se_kind_e                          kind;
-    logic [2:0]                        inc;
-    logic [15:0]                       aux;
+    logic        need;
+    logic        from_reader;
+    cv_code_e    code;
+    logic [5:0]  nbits;
+    logic [5:0]  te_max;
+    se_kind_e    kind;
+    logic [2:0]  inc;
+    logic [15:0] aux;
   } elem_req_t;
 
   typedef struct packed {
-    logic                              done;
-    logic signed [31:0]                value;
-    logic                              err;
-    logic                              trunc;
+    logic               done;
+    logic signed [31:0] value;
+    logic               err;
+    logic               trunc;
   } elem_rsp_t;
 
   // ==========================================================================
@@ -121,24 +121,24 @@ package hv_mbsyn_pkg;
   // ==========================================================================
 
   typedef struct packed {
-    logic                              in_slice;
-    slice_hdr_t                        hdr;
-    logic [MBADDR_W-1:0]               mb_addr;
-    logic [MBX_W-1:0]                  mb_x;
-    logic [MBY_W-1:0]                  mb_y;
-    logic [MBADDR_W-1:0]               pic_size;
-    logic [MBADDR_W:0]                 skip_left;
-    logic                              run_read;
-    logic [QP_W-1:0]                   qp_pred;
-    logic                              prev_valid;
-    logic                              prev_qpd_nz;
-    logic [7:0]                        sp_count;
-    logic                              pic_open;
-    logic [MBADDR_W-1:0]               next_expected;
-    logic [SLOT_W-1:0]                 pic_slot;
-    logic [POC_W-1:0]                  pic_poc;
-    logic                              end_held;
-    syn_edge_t                         left;
+    logic                in_slice;
+    slice_hdr_t          hdr;
+    logic [MBADDR_W-1:0] mb_addr;
+    logic [MBX_W-1:0]    mb_x;
+    logic [MBY_W-1:0]    mb_y;
+    logic [MBADDR_W-1:0] pic_size;
+    logic [MBADDR_W:0]   skip_left;
+    logic                run_read;
+    logic [QP_W-1:0]     qp_pred;
+    logic                prev_valid;
+    logic                prev_qpd_nz;
+    logic [7:0]          sp_count;
+    logic                pic_open;
+    logic [MBADDR_W-1:0] next_expected;
+    logic [SLOT_W-1:0]   pic_slot;
+    logic [POC_W-1:0]    pic_poc;
+    logic                end_held;
+    syn_edge_t           left;
   } mbsyn_save_t;
 
   /* verilator lint_off UNUSEDPARAM */
@@ -175,10 +175,8 @@ package hv_mbsyn_pkg;
   } part_geom_t;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic part_geom_t part_geom(input part_e     part,
-                                           input logic [1:0] part_idx,
-                                           input sub_part_e sub,
-                                           input logic [1:0] sub_idx);
+  function automatic part_geom_t part_geom(input part_e part, input logic [1:0] part_idx,
+                                           input sub_part_e sub, input logic [1:0] sub_idx);
     part_geom_t geom;
 
     geom.num_subs = 3'd1;
@@ -241,23 +239,24 @@ package hv_mbsyn_pkg;
   // Inter mb_type of B slices, Table 7-14: partition shape and the lists
   // each partition predicts from (bit 0 list 0, bit 1 list 1)
   typedef struct packed {
-    part_e                             part;
-    logic [1:0][1:0]                   lists;
+    part_e           part;
+    logic [1:0][1:0] lists;
   } b_type_t;
 
   function automatic b_type_t b_type(input logic [4:0] mb_type);
-    b_type_t          info;
-    logic [3:0]       pair;
-    logic [8:0][3:0]  pairs;
-    pairs = {4'b11_11, 4'b10_11, 4'b01_11, 4'b11_10, 4'b11_01, 4'b01_10, 4'b10_01,
-             4'b10_10, 4'b01_01};
-    info  = '0;
+    b_type_t            info;
+    logic    [3:0]      pair;
+    logic    [8:0][3:0] pairs;
+    pairs = {
+      4'b11_11, 4'b10_11, 4'b01_11, 4'b11_10, 4'b11_01, 4'b01_10, 4'b10_01, 4'b10_10, 4'b01_01
+    };
+    info = '0;
     if (mb_type <= 5'd3) begin
-      info.part   = PART_16X16;
+      info.part     = PART_16X16;
       info.lists[0] = mb_type[1:0];
     end else begin
-      pair        = 4'((mb_type - 5'd4) >> 1);
-      info.part   = mb_type[0] ? PART_8X16 : PART_16X8;
+      pair          = 4'((mb_type - 5'd4) >> 1);
+      info.part     = mb_type[0] ? PART_8X16 : PART_16X8;
       info.lists[0] = pairs[pair][1:0];
       info.lists[1] = pairs[pair][3:2];
     end
@@ -266,8 +265,8 @@ package hv_mbsyn_pkg;
 
   // sub_mb_type of B slices, Table 7-18 (type 0 is direct)
   typedef struct packed {
-    sub_part_e                         sub;
-    logic [1:0]                        lists;
+    sub_part_e  sub;
+    logic [1:0] lists;
   } b_sub_t;
 
   function automatic b_sub_t b_sub_type(input logic [3:0] sub_type);
@@ -293,8 +292,8 @@ package hv_mbsyn_pkg;
   // Table 8-15
   function automatic logic [QP_W-1:0] chroma_qp(input logic [QP_W-1:0] qp_y,
                                                 input logic signed [4:0] offset);
-    logic signed [7:0] index;
-    logic [QP_W-1:0]   qpi;
+    logic signed [     7:0] index;
+    logic        [QP_W-1:0] qpi;
     index = $signed({2'b00, qp_y}) + 8'(offset);
     if (index < 0) begin
       qpi = '0;
@@ -333,23 +332,111 @@ package hv_mbsyn_pkg;
   // Table 9-4, coded_block_pattern from codeNum, 4:2:0
   function automatic logic [5:0] cbp_intra(input logic [5:0] code);
     logic [47:0][5:0] table_values;
-    table_values = {6'd41, 6'd38, 6'd40, 6'd36, 6'd34, 6'd33, 6'd32, 6'd25,
-                    6'd22, 6'd9,  6'd6,  6'd24, 6'd20, 6'd18, 6'd17, 6'd8,
-                    6'd4,  6'd2,  6'd1,  6'd44, 6'd42, 6'd37, 6'd35, 6'd28,
-                    6'd26, 6'd21, 6'd19, 6'd12, 6'd10, 6'd5,  6'd3,  6'd16,
-                    6'd46, 6'd45, 6'd43, 6'd39, 6'd14, 6'd13, 6'd11, 6'd7,
-                    6'd30, 6'd29, 6'd27, 6'd23, 6'd0,  6'd15, 6'd31, 6'd47};
+    table_values = {
+      6'd41,
+      6'd38,
+      6'd40,
+      6'd36,
+      6'd34,
+      6'd33,
+      6'd32,
+      6'd25,
+      6'd22,
+      6'd9,
+      6'd6,
+      6'd24,
+      6'd20,
+      6'd18,
+      6'd17,
+      6'd8,
+      6'd4,
+      6'd2,
+      6'd1,
+      6'd44,
+      6'd42,
+      6'd37,
+      6'd35,
+      6'd28,
+      6'd26,
+      6'd21,
+      6'd19,
+      6'd12,
+      6'd10,
+      6'd5,
+      6'd3,
+      6'd16,
+      6'd46,
+      6'd45,
+      6'd43,
+      6'd39,
+      6'd14,
+      6'd13,
+      6'd11,
+      6'd7,
+      6'd30,
+      6'd29,
+      6'd27,
+      6'd23,
+      6'd0,
+      6'd15,
+      6'd31,
+      6'd47
+    };
     return table_values[code];
   endfunction
 
   function automatic logic [5:0] cbp_inter(input logic [5:0] code);
     logic [47:0][5:0] table_values;
-    table_values = {6'd41, 6'd38, 6'd25, 6'd22, 6'd30, 6'd29, 6'd27, 6'd23,
-                    6'd28, 6'd26, 6'd21, 6'd19, 6'd24, 6'd20, 6'd18, 6'd17,
-                    6'd46, 6'd45, 6'd43, 6'd39, 6'd40, 6'd36, 6'd34, 6'd33,
-                    6'd44, 6'd42, 6'd37, 6'd35, 6'd31, 6'd9,  6'd6,  6'd14,
-                    6'd13, 6'd11, 6'd7,  6'd47, 6'd15, 6'd12, 6'd10, 6'd5,
-                    6'd3,  6'd32, 6'd8,  6'd4,  6'd2,  6'd1,  6'd16, 6'd0};
+    table_values = {
+      6'd41,
+      6'd38,
+      6'd25,
+      6'd22,
+      6'd30,
+      6'd29,
+      6'd27,
+      6'd23,
+      6'd28,
+      6'd26,
+      6'd21,
+      6'd19,
+      6'd24,
+      6'd20,
+      6'd18,
+      6'd17,
+      6'd46,
+      6'd45,
+      6'd43,
+      6'd39,
+      6'd40,
+      6'd36,
+      6'd34,
+      6'd33,
+      6'd44,
+      6'd42,
+      6'd37,
+      6'd35,
+      6'd31,
+      6'd9,
+      6'd6,
+      6'd14,
+      6'd13,
+      6'd11,
+      6'd7,
+      6'd47,
+      6'd15,
+      6'd12,
+      6'd10,
+      6'd5,
+      6'd3,
+      6'd32,
+      6'd8,
+      6'd4,
+      6'd2,
+      6'd1,
+      6'd16,
+      6'd0
+    };
     return table_values[code];
   endfunction
 

@@ -8,49 +8,49 @@ module hv_mbsyn_pred
   import hv_pkg::*;
   import hv_mbsyn_pkg::*;
 (
-  input  logic                                clk_i,
-  input  logic                                rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   // Slice
-  input  logic                                slice_b_i,
-  input  logic                                inference_i,
-  input  logic [5:0]                          num_ref_l0_i,
-  input  logic [5:0]                          num_ref_l1_i,
-  input  logic [15:0]                         slice_aux_i,
+  input logic        slice_b_i,
+  input logic        inference_i,
+  input logic [ 5:0] num_ref_l0_i,
+  input logic [ 5:0] num_ref_l1_i,
+  input logic [15:0] slice_aux_i,
 
   // Macroblock control
-  input  logic                                clear_i,
-  input  logic                                start_i,
-  input  part_e                               part_i,
-  input  logic [1:0][1:0]                     lists_i,
-  input  logic                                direct16_i,
-  input  logic                                ref0_i,
-  output logic                                done_o,
-  output logic                                fail_o,
-  output logic [3:0]                          fail_bit_o,
+  input  logic             clear_i,
+  input  logic             start_i,
+  input  part_e            part_i,
+  input  logic  [1:0][1:0] lists_i,
+  input  logic             direct16_i,
+  input  logic             ref0_i,
+  output logic             done_o,
+  output logic             fail_o,
+  output logic  [3:0]      fail_bit_o,
 
   // Elements
-  output elem_req_t                           req_o,
-  input  elem_rsp_t                           rsp_i,
+  output elem_req_t req_o,
+  input  elem_rsp_t rsp_i,
 
   // Neighbour terms of the block of interest
-  output logic [3:0]                          nb_blk_o,
-  output logic                                nb_list_o,
-  input  logic [1:0]                          ref_inc_i,
-  input  logic [1:0]                          mvd_inc_x_i,
-  input  logic [1:0]                          mvd_inc_y_i,
+  output logic [3:0] nb_blk_o,
+  output logic       nb_list_o,
+  input  logic [1:0] ref_inc_i,
+  input  logic [1:0] mvd_inc_x_i,
+  input  logic [1:0] mvd_inc_y_i,
 
   // Decoded fields
-  output part_e                               part_o,
-  output sub_part_e [3:0]                     sub_o,
-  output logic                                direct16_o,
-  output logic [3:0]                          direct8_o,
-  output logic                                small_o,
-  output logic [1:0][3:0]                     pred_flag_o,
-  output logic [1:0][3:0][REFIDX_W-1:0]       ref_idx_o,
-  output logic [1:0][3:0]                     ref_gt0_o,
-  output mv_t [1:0][15:0]                     mvd_o,
-  output logic [15:0][1:0][1:0][MVD_ABS_W-1:0] mvd_abs_o
+  output part_e                                               part_o,
+  output sub_part_e [ 3:0]                                    sub_o,
+  output logic                                                direct16_o,
+  output logic      [ 3:0]                                    direct8_o,
+  output logic                                                small_o,
+  output logic      [ 1:0][ 3:0]                              pred_flag_o,
+  output logic      [ 1:0][ 3:0][REFIDX_W-1:0]                ref_idx_o,
+  output logic      [ 1:0][ 3:0]                              ref_gt0_o,
+  output mv_t       [ 1:0][15:0]                              mvd_o,
+  output logic      [15:0][ 1:0][         1:0][MVD_ABS_W-1:0] mvd_abs_o
 );
 
   typedef enum logic [2:0] {
@@ -67,26 +67,26 @@ module hv_mbsyn_pred
   // State
   // ==========================================================================
 
-  pred_state_e                    state_q;
-  part_e                          part_q;
-  sub_part_e [3:0]                sub_q;
-  logic                           direct16_q;
-  logic [3:0]                     direct8_q;
-  logic                           ref0_q;
-  logic [3:0][1:0]                lists_q;
-  logic [1:0][3:0]                pred_flag_q;
-  logic [1:0][3:0][REFIDX_W-1:0]  ref_q;
-  logic [1:0][3:0]                ref_gt0_q;
-  mv_t [1:0][15:0]                mvd_q;
-  logic [15:0][1:0][1:0][MVD_ABS_W-1:0] mvd_abs_q;
+  pred_state_e                                           state_q;
+  part_e                                                 part_q;
+  sub_part_e   [ 3:0]                                    sub_q;
+  logic                                                  direct16_q;
+  logic        [ 3:0]                                    direct8_q;
+  logic                                                  ref0_q;
+  logic        [ 3:0][ 1:0]                              lists_q;
+  logic        [ 1:0][ 3:0]                              pred_flag_q;
+  logic        [ 1:0][ 3:0][REFIDX_W-1:0]                ref_q;
+  logic        [ 1:0][ 3:0]                              ref_gt0_q;
+  mv_t         [ 1:0][15:0]                              mvd_q;
+  logic        [15:0][ 1:0][         1:0][MVD_ABS_W-1:0] mvd_abs_q;
 
   // Position: list in bit 2, partition in bits 1:0
-  logic [2:0]                     pos_q;
-  logic [1:0]                     sub_idx_q;
+  logic        [ 2:0]                                    pos_q;
+  logic        [ 1:0]                                    sub_idx_q;
 
-  logic                           list;
-  logic [1:0]                     part_idx;
-  sub_part_e                      direct_sub;
+  logic                                                  list;
+  logic        [ 1:0]                                    part_idx;
+  sub_part_e                                             direct_sub;
 
   assign list       = pos_q[2];
   assign part_idx   = pos_q[1:0];
@@ -96,10 +96,10 @@ module hv_mbsyn_pred
   // Geometry
   // ==========================================================================
 
-  part_geom_t part_shape;
-  part_geom_t block_shape;
-  logic [3:0] part_quads;
-  logic [15:0] block_mask;
+  part_geom_t        part_shape;
+  part_geom_t        block_shape;
+  logic       [ 3:0] part_quads;
+  logic       [15:0] block_mask;
 
   assign part_shape  = part_geom(part_q, part_idx, SUB_8X8, 2'd0);
   assign block_shape = part_geom(part_q, part_idx, sub_q[part_idx], sub_idx_q);
@@ -135,7 +135,7 @@ module hv_mbsyn_pred
     for (int p = 0; p < 8; p++) begin
       logic       in_mb;
       logic [5:0] count;
-      in_mb       = 3'(p % 4) < parts && lists_q[p % 4][p / 4];
+      in_mb       = 3'(p % 4) < parts && lists_q[p%4][p/4];
       count       = (p >= 4) ? num_ref_l1_i : num_ref_l0_i;
       mvd_need[p] = in_mb;
       ref_need[p] = in_mb && count > 6'd1 && !ref0_q;
@@ -173,11 +173,11 @@ module hv_mbsyn_pred
   assign count_cur = list ? num_ref_l1_i : num_ref_l0_i;
 
   always_comb begin
-    req_o             = '0;
-    req_o.code        = CV_UE;
-    req_o.nbits       = 6'd1;
-    req_o.te_max      = count_cur - 6'd1;
-    req_o.aux         = slice_aux_i | {13'd0, list, 2'd0};
+    req_o        = '0;
+    req_o.code   = CV_UE;
+    req_o.nbits  = 6'd1;
+    req_o.te_max = count_cur - 6'd1;
+    req_o.aux    = slice_aux_i | {13'd0, list, 2'd0};
     unique case (state_q)
       PS_SUB: begin
         req_o.need = 1'b1;
@@ -209,16 +209,19 @@ module hv_mbsyn_pred
   end
 
   assign nb_list_o = list;
-  assign nb_blk_o  = (state_q == PS_REF) ? blk_idx(part_shape.x0, part_shape.y0)
-                                         : blk_idx(block_shape.x0, block_shape.y0);
+  assign nb_blk_o = (state_q == PS_REF) ? blk_idx(
+    part_shape.x0, part_shape.y0
+  ) : blk_idx(
+    block_shape.x0, block_shape.y0
+  );
 
   // ==========================================================================
   // Element checks
   // ==========================================================================
 
-  logic       sub_bad;
-  logic       mvd_bad;
-  b_sub_t     b_sub;
+  logic   sub_bad;
+  logic   mvd_bad;
+  b_sub_t b_sub;
 
   assign sub_bad = rsp_i.err || rsp_i.value < 0 || rsp_i.value > (slice_b_i ? 32'sd12 : 32'sd3);
   assign mvd_bad = rsp_i.err || rsp_i.value > 32'sd32767 || rsp_i.value < -32'sd32768;
@@ -230,7 +233,7 @@ module hv_mbsyn_pred
     return (magnitude > 32'((1 << MVD_ABS_W) - 1)) ? '1 : MVD_ABS_W'(magnitude);
   endfunction
 
-  assign done_o     = (state_q == PS_DONE);
+  assign done_o = (state_q == PS_DONE);
   assign fail_o     = rsp_i.done && (((state_q == PS_SUB) && sub_bad)
                    || ((state_q == PS_REF) && (rsp_i.err || rsp_i.value < 0
                                                || rsp_i.value >= 32'(count_cur)))
@@ -297,8 +300,8 @@ module hv_mbsyn_pred
                   for (int l = 0; l < 2; l++) begin
                     unique case (part_i)
                       PART_16X16: pred_flag_q[l][k] <= lists_i[0][l];
-                      PART_16X8:  pred_flag_q[l][k] <= lists_i[k / 2][l];
-                      default:    pred_flag_q[l][k] <= lists_i[k % 2][l];
+                      PART_16X8:  pred_flag_q[l][k] <= lists_i[k/2][l];
+                      default:    pred_flag_q[l][k] <= lists_i[k%2][l];
                     endcase
                   end
                 end
@@ -312,15 +315,15 @@ module hv_mbsyn_pred
         PS_SUB: begin
           if (rsp_i.done && !sub_bad) begin
             if (!slice_b_i) begin
-              sub_q[part_idx]     <= sub_part_e'(rsp_i.value[1:0]);
-              lists_q[part_idx]   <= 2'b01;
+              sub_q[part_idx]          <= sub_part_e'(rsp_i.value[1:0]);
+              lists_q[part_idx]        <= 2'b01;
               pred_flag_q[0][part_idx] <= 1'b1;
             end else if (rsp_i.value == 0) begin
               sub_q[part_idx]     <= direct_sub;
               direct8_q[part_idx] <= 1'b1;
             end else begin
-              sub_q[part_idx]     <= b_sub.sub;
-              lists_q[part_idx]   <= b_sub.lists;
+              sub_q[part_idx]          <= b_sub.sub;
+              lists_q[part_idx]        <= b_sub.lists;
               pred_flag_q[0][part_idx] <= b_sub.lists[0];
               pred_flag_q[1][part_idx] <= b_sub.lists[1];
             end
@@ -369,11 +372,11 @@ module hv_mbsyn_pred
             for (int b = 0; b < 16; b++) begin
               if (block_mask[b]) begin
                 if (state_q == PS_MVD_X) begin
-                  mvd_q[list][b].x        <= MV_W'(rsp_i.value);
-                  mvd_abs_q[b][list][0]   <= sat_abs(rsp_i.value);
+                  mvd_q[list][b].x      <= MV_W'(rsp_i.value);
+                  mvd_abs_q[b][list][0] <= sat_abs(rsp_i.value);
                 end else begin
-                  mvd_q[list][b].y        <= MV_W'(rsp_i.value);
-                  mvd_abs_q[b][list][1]   <= sat_abs(rsp_i.value);
+                  mvd_q[list][b].y      <= MV_W'(rsp_i.value);
+                  mvd_abs_q[b][list][1] <= sat_abs(rsp_i.value);
                 end
               end
             end

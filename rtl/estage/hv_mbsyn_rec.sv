@@ -8,49 +8,49 @@ module hv_mbsyn_rec
 (
   // Slice and position
   /* verilator lint_off UNUSEDSIGNAL */
-  input  slice_hdr_t                          hdr_i,
+  input slice_hdr_t             hdr_i,
   /* verilator lint_on UNUSEDSIGNAL */
-  input  logic [MBX_W-1:0]                    mb_x_i,
-  input  logic [MBY_W-1:0]                    mb_y_i,
-  input  logic                                first_in_pic_i,
-  input  logic                                last_in_pic_i,
-  input  logic                                first_in_slice_i,
-  input  logic                                row_end_i,
-  input  logic                                conceal_i,
+  input logic       [MBX_W-1:0] mb_x_i,
+  input logic       [MBY_W-1:0] mb_y_i,
+  input logic                   first_in_pic_i,
+  input logic                   last_in_pic_i,
+  input logic                   first_in_slice_i,
+  input logic                   row_end_i,
+  input logic                   conceal_i,
 
   // Macroblock layer
-  input  mb_class_e                           mbc_i,
-  input  logic [QP_W-1:0]                     qp_i,
-  input  logic                                t8x8_i,
-  input  logic [1:0]                          i16_mode_i,
-  input  logic [1:0]                          chroma_mode_i,
-  input  logic [5:0]                          cbp_i,
-  input  nb_avail_t                           nb_avail_i,
-  input  nb_avail_t                           intra_avail_i,
-  input  logic [15:0][3:0]                    mode_i,
+  input mb_class_e                 mbc_i,
+  input logic      [QP_W-1:0]      qp_i,
+  input logic                      t8x8_i,
+  input logic      [     1:0]      i16_mode_i,
+  input logic      [     1:0]      chroma_mode_i,
+  input logic      [     5:0]      cbp_i,
+  input nb_avail_t                 nb_avail_i,
+  input nb_avail_t                 intra_avail_i,
+  input logic      [    15:0][3:0] mode_i,
 
   // Prediction
-  input  part_e                               part_i,
-  input  sub_part_e [3:0]                     sub_i,
-  input  logic                                direct16_i,
-  input  logic [3:0]                          direct8_i,
-  input  logic [1:0][3:0]                     pred_flag_i,
-  input  logic [1:0][3:0][REFIDX_W-1:0]       ref_idx_i,
-  input  logic [1:0][3:0]                     ref_gt0_i,
-  input  mv_t [1:0][15:0]                     mvd_i,
-  input  logic [15:0][1:0][1:0][MVD_ABS_W-1:0] mvd_abs_i,
+  input part_e                                               part_i,
+  input sub_part_e [ 3:0]                                    sub_i,
+  input logic                                                direct16_i,
+  input logic      [ 3:0]                                    direct8_i,
+  input logic      [ 1:0][ 3:0]                              pred_flag_i,
+  input logic      [ 1:0][ 3:0][REFIDX_W-1:0]                ref_idx_i,
+  input logic      [ 1:0][ 3:0]                              ref_gt0_i,
+  input mv_t       [ 1:0][15:0]                              mvd_i,
+  input logic      [15:0][ 1:0][         1:0][MVD_ABS_W-1:0] mvd_abs_i,
 
   // Residual
-  input  logic [15:0][4:0]                    tc_y_i,
-  input  logic [15:0]                         cbf_y_i,
-  input  logic [15:0]                         nz_y_i,
-  input  logic [1:0][3:0][4:0]                tc_c_i,
-  input  logic [1:0][3:0]                     cbf_c_i,
-  input  logic [2:0]                          cbf_dc_i,
+  input logic [15:0][4:0]      tc_y_i,
+  input logic [15:0]           cbf_y_i,
+  input logic [15:0]           nz_y_i,
+  input logic [ 1:0][3:0][4:0] tc_c_i,
+  input logic [ 1:0][3:0]      cbf_c_i,
+  input logic [ 2:0]           cbf_dc_i,
 
-  output mb_syn_t                             rec_o,
-  output syn_edge_t                           bottom_o,
-  output syn_edge_t                           right_o
+  output mb_syn_t   rec_o,
+  output syn_edge_t bottom_o,
+  output syn_edge_t right_o
 );
 
   logic      intra;
@@ -146,14 +146,14 @@ module hv_mbsyn_rec
       right_o.mvd_abs[i]  = mvd_abs_i[blk_idx(2'd3, 2'(i))];
     end
     for (int i = 0; i < 2; i++) begin
-      bottom_o.cbf_cb[i] = cbf_c_i[0][2 + i];
-      bottom_o.cbf_cr[i] = cbf_c_i[1][2 + i];
-      bottom_o.tc_cb[i]  = tc_c_i[0][2 + i];
-      bottom_o.tc_cr[i]  = tc_c_i[1][2 + i];
-      right_o.cbf_cb[i]  = cbf_c_i[0][2 * i + 1];
-      right_o.cbf_cr[i]  = cbf_c_i[1][2 * i + 1];
-      right_o.tc_cb[i]   = tc_c_i[0][2 * i + 1];
-      right_o.tc_cr[i]   = tc_c_i[1][2 * i + 1];
+      bottom_o.cbf_cb[i] = cbf_c_i[0][2+i];
+      bottom_o.cbf_cr[i] = cbf_c_i[1][2+i];
+      bottom_o.tc_cb[i]  = tc_c_i[0][2+i];
+      bottom_o.tc_cr[i]  = tc_c_i[1][2+i];
+      right_o.cbf_cb[i]  = cbf_c_i[0][2*i+1];
+      right_o.cbf_cr[i]  = cbf_c_i[1][2*i+1];
+      right_o.tc_cb[i]   = tc_c_i[0][2*i+1];
+      right_o.tc_cr[i]   = tc_c_i[1][2*i+1];
     end
     for (int l = 0; l < 2; l++) begin
       bottom_o.ref_gt0[l] = {ref_gt0_i[l][3], ref_gt0_i[l][2]};

@@ -8,54 +8,54 @@ module hv_mbsyn_res
   import hv_pkg::*;
   import hv_mbsyn_pkg::*;
 (
-  input  logic                  clk_i,
-  input  logic                  rst_ni,
-  input  logic                  stop_i,
+  input logic clk_i,
+  input logic rst_ni,
+  input logic stop_i,
 
   // Macroblock control
-  input  logic                  clear_i,
-  input  logic                  active_i,
-  input  logic                  pcm_fill_i,
-  input  logic                  cabac_i,
-  input  mb_class_e             mbc_i,
-  input  logic [5:0]            cbp_i,
-  input  logic                  t8x8_i,
-  output logic                  done_o,
-  output logic                  fail_o,
+  input  logic            clear_i,
+  input  logic            active_i,
+  input  logic            pcm_fill_i,
+  input  logic            cabac_i,
+  input  mb_class_e       mbc_i,
+  input  logic      [5:0] cbp_i,
+  input  logic            t8x8_i,
+  output logic            done_o,
+  output logic            fail_o,
 
   // Neighbour terms of the block of interest
-  output logic [3:0]            nb_blk_o,
-  output logic [1:0]            nb_cblk_o,
-  output logic                  nb_plane_o,
-  input  logic [4:0]            nc_luma_i,
-  input  logic [4:0]            nc_chroma_i,
-  input  logic [1:0]            cbf_inc_luma_i,
-  input  logic [1:0]            cbf_inc_chroma_i,
-  input  logic [1:0]            cbf_inc_dc_y_i,
-  input  logic [1:0]            cbf_inc_dc_c_i,
+  output logic [3:0] nb_blk_o,
+  output logic [1:0] nb_cblk_o,
+  output logic       nb_plane_o,
+  input  logic [4:0] nc_luma_i,
+  input  logic [4:0] nc_chroma_i,
+  input  logic [1:0] cbf_inc_luma_i,
+  input  logic [1:0] cbf_inc_chroma_i,
+  input  logic [1:0] cbf_inc_dc_y_i,
+  input  logic [1:0] cbf_inc_dc_c_i,
 
   // CABAC residual blocks
-  output elem_req_t             req_o,
-  output blk_cat_e              cat_o,
-  output logic [COEF_IDX_W-1:0] base_o,
-  output logic [6:0]            max_o,
-  input  logic                  se_done_i,
-  input  se_rsp_t               se_rsp_i,
+  output elem_req_t                  req_o,
+  output blk_cat_e                   cat_o,
+  output logic      [COEF_IDX_W-1:0] base_o,
+  output logic      [           6:0] max_o,
+  input  logic                       se_done_i,
+  input  se_rsp_t                    se_rsp_i,
 
   // CAVLC residual blocks
-  output logic                  res_req_valid_o,
-  input  logic                  res_req_ready_i,
-  output cavlc_req_t            res_req_o,
-  input  logic                  res_rsp_valid_i,
-  input  cavlc_rsp_t            res_rsp_i,
+  output logic       res_req_valid_o,
+  input  logic       res_req_ready_i,
+  output cavlc_req_t res_req_o,
+  input  logic       res_rsp_valid_i,
+  input  cavlc_rsp_t res_rsp_i,
 
   // Coefficient counts and flags
   output logic [15:0][4:0]      tc_y_o,
   output logic [15:0]           cbf_y_o,
   output logic [15:0]           nz_y_o,
-  output logic [1:0][3:0][4:0]  tc_c_o,
-  output logic [1:0][3:0]       cbf_c_o,
-  output logic [2:0]            cbf_dc_o
+  output logic [ 1:0][3:0][4:0] tc_c_o,
+  output logic [ 1:0][3:0]      cbf_c_o,
+  output logic [ 2:0]           cbf_dc_o
 );
 
   typedef enum logic [2:0] {
@@ -66,31 +66,31 @@ module hv_mbsyn_res
     RP_DONE
   } res_phase_e;
 
-  res_phase_e            phase_q;
-  logic [3:0]            blk_q;
-  logic [2:0]            idx_q;
-  logic                  sent_q;
-  logic [15:0][4:0]      tc_y_q;
-  logic [15:0]           cbf_y_q;
-  logic [15:0]           nz_y_q;
-  logic [1:0][3:0][4:0]  tc_c_q;
-  logic [1:0][3:0]       cbf_c_q;
-  logic [2:0]            cbf_dc_q;
+  res_phase_e                            phase_q;
+  logic       [           3:0]           blk_q;
+  logic       [           2:0]           idx_q;
+  logic                                  sent_q;
+  logic       [          15:0][4:0]      tc_y_q;
+  logic       [          15:0]           cbf_y_q;
+  logic       [          15:0]           nz_y_q;
+  logic       [           1:0][3:0][4:0] tc_c_q;
+  logic       [           1:0][3:0]      cbf_c_q;
+  logic       [           2:0]           cbf_dc_q;
 
-  logic                  plane;
-  logic [1:0]            cblk;
-  logic                  skip;
-  logic                  active;
-  logic                  res_done;
-  logic [6:0]            count;
-  logic                  res_err;
-  blk_cat_e              cat;
-  logic [COEF_IDX_W-1:0] base;
-  logic [6:0]            max_coeff;
-  logic [6:0]            start;
-  logic [4:0]            nc;
-  logic                  nc_dc;
-  logic [1:0]            inc;
+  logic                                  plane;
+  logic       [           1:0]           cblk;
+  logic                                  skip;
+  logic                                  active;
+  logic                                  res_done;
+  logic       [           6:0]           count;
+  logic                                  res_err;
+  blk_cat_e                              cat;
+  logic       [COEF_IDX_W-1:0]           base;
+  logic       [           6:0]           max_coeff;
+  logic       [           6:0]           start;
+  logic       [           4:0]           nc;
+  logic                                  nc_dc;
+  logic       [           1:0]           inc;
 
   assign plane = idx_q[2];
   assign cblk  = idx_q[1:0];
@@ -167,13 +167,13 @@ module hv_mbsyn_res
         inc       = cbf_inc_dc_c_i;
       end
       default: begin
-        cat       = CAT_CHROMA_AC;
+        cat = CAT_CHROMA_AC;
         base      = (plane ? COEF_IDX_W'(COEF_CR_BASE) : COEF_IDX_W'(COEF_CB_BASE))
                   + COEF_IDX_W'({cblk, 4'd0});
         max_coeff = 7'd15;
-        start     = 7'd1;
-        nc        = nc_chroma_i;
-        inc       = cbf_inc_chroma_i;
+        start = 7'd1;
+        nc = nc_chroma_i;
+        inc = cbf_inc_chroma_i;
       end
     endcase
   end
@@ -190,9 +190,9 @@ module hv_mbsyn_res
     req_o.inc         = 3'(inc);
   end
 
-  assign cat_o  = cat;
-  assign base_o = base;
-  assign max_o  = max_coeff;
+  assign cat_o                  = cat;
+  assign base_o                 = base;
+  assign max_o                  = max_coeff;
 
   assign res_req_valid_o        = active && !cabac_i && !sent_q;
   assign res_req_o.cat          = cat;
@@ -261,7 +261,7 @@ module hv_mbsyn_res
         cbf_dc_q <= '1;
       end else if (active_i && skip) begin
         unique case (phase_q)
-          RP_LUMA_DC: phase_q <= RP_LUMA;
+          RP_LUMA_DC:   phase_q <= RP_LUMA;
           RP_LUMA: begin
             if (mbc_i == MBC_I16X16 || blk_q[3:2] == 2'd3) begin
               blk_q   <= '0;
@@ -274,7 +274,7 @@ module hv_mbsyn_res
           end
           RP_CHROMA_DC: phase_q <= RP_CHROMA_AC;
           RP_CHROMA_AC: phase_q <= RP_DONE;
-          default: ;
+          default:      ;
         endcase
       end else if (res_done && !res_err) begin
         unique case (phase_q)
@@ -310,8 +310,8 @@ module hv_mbsyn_res
             end
           end
           RP_CHROMA_DC: begin
-            cbf_dc_q[1 + int'(idx_q[0])] <= (count != '0);
-            idx_q <= idx_q + 1'b1;
+            cbf_dc_q[1+int'(idx_q[0])] <= (count != '0);
+            idx_q                      <= idx_q + 1'b1;
             if (idx_q[0]) begin
               idx_q   <= '0;
               phase_q <= RP_CHROMA_AC;
@@ -320,7 +320,7 @@ module hv_mbsyn_res
           default: begin
             tc_c_q[plane][cblk]  <= 5'(count);
             cbf_c_q[plane][cblk] <= (count != '0);
-            idx_q <= idx_q + 1'b1;
+            idx_q                <= idx_q + 1'b1;
             if (idx_q == 3'd7) begin
               phase_q <= RP_DONE;
             end

@@ -8,36 +8,36 @@ module hv_mbsyn_save
   import hv_pkg::*;
   import hv_mbsyn_pkg::*;
 (
-  input  logic                  clk_i,
-  input  logic                  rst_ni,
-  input  logic [CTX_W-1:0]      ctx_i,
-  input  logic [AXI_ADDR_W-1:0] addr_i,
+  input logic                  clk_i,
+  input logic                  rst_ni,
+  input logic [     CTX_W-1:0] ctx_i,
+  input logic [AXI_ADDR_W-1:0] addr_i,
 
   // Snapshot out, record back
-  input  logic                  save_go_i,
-  input  logic                  restore_go_i,
-  input  mbsyn_save_t           snapshot_i,
-  output mbsyn_save_t           back_o,
-  output logic                  idle_o,
-  output logic                  write_done_o,
-  output logic                  read_done_o,
+  input  logic        save_go_i,
+  input  logic        restore_go_i,
+  input  mbsyn_save_t snapshot_i,
+  output mbsyn_save_t back_o,
+  output logic        idle_o,
+  output logic        write_done_o,
+  output logic        read_done_o,
 
   // Save record port
-  output logic                  sv_req_valid_o,
-  input  logic                  sv_req_ready_i,
-  output mem_req_t              sv_req_o,
-  input  logic                  sv_rsp_valid_i,
-  output logic                  sv_rsp_ready_o,
-  input  mem_rsp_t              sv_rsp_i,
-  output logic                  sv_wreq_valid_o,
-  input  logic                  sv_wreq_ready_i,
-  output mem_req_t              sv_wreq_o,
-  output logic                  sv_wdat_valid_o,
-  input  logic                  sv_wdat_ready_i,
-  output mem_wdat_t             sv_wdat_o,
-  input  logic                  sv_wrsp_valid_i,
-  output logic                  sv_wrsp_ready_o,
-  input  mem_wrsp_t             sv_wrsp_i
+  output logic      sv_req_valid_o,
+  input  logic      sv_req_ready_i,
+  output mem_req_t  sv_req_o,
+  input  logic      sv_rsp_valid_i,
+  output logic      sv_rsp_ready_o,
+  input  mem_rsp_t  sv_rsp_i,
+  output logic      sv_wreq_valid_o,
+  input  logic      sv_wreq_ready_i,
+  output mem_req_t  sv_wreq_o,
+  output logic      sv_wdat_valid_o,
+  input  logic      sv_wdat_ready_i,
+  output mem_wdat_t sv_wdat_o,
+  input  logic      sv_wrsp_valid_i,
+  output logic      sv_wrsp_ready_o,
+  input  mem_wrsp_t sv_wrsp_i
 );
 
   typedef enum logic [2:0] {
@@ -51,14 +51,14 @@ module hv_mbsyn_save
 
   localparam int unsigned SAVE_W = SYN_SAVE_BEATS * AXI_DATA_W;
 
-  sv_state_e         state_q;
-  logic [1:0]        beat_q;
-  logic [SAVE_W-1:0] data_q;
-  logic              last_beat;
+  sv_state_e              state_q;
+  logic      [       1:0] beat_q;
+  logic      [SAVE_W-1:0] data_q;
+  logic                   last_beat;
 
   // The padding of the last beat is not part of the record
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [SAVE_W-1:0] back_bits;
+  logic      [SAVE_W-1:0] back_bits;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign last_beat = (beat_q == 2'(SYN_SAVE_BEATS - 1));
@@ -68,12 +68,12 @@ module hv_mbsyn_save
   always_comb begin
     back_bits = data_q;
     if (state_q == SV_RDAT && sv_rsp_valid_i) begin
-      back_bits[beat_q*AXI_DATA_W +: AXI_DATA_W] = sv_rsp_i.data;
+      back_bits[beat_q*AXI_DATA_W+:AXI_DATA_W] = sv_rsp_i.data;
     end
   end
 
   assign back_o = mbsyn_save_t'(back_bits[$bits(mbsyn_save_t)-1:0]);
-  assign idle_o    = (state_q == SV_IDLE);
+  assign idle_o = (state_q == SV_IDLE);
 
   // ==========================================================================
   // Requests and beats
@@ -89,7 +89,7 @@ module hv_mbsyn_save
     sv_wreq_valid_o = (state_q == SV_WREQ);
     sv_wreq_o       = sv_req_o;
     sv_wdat_valid_o = (state_q == SV_WDAT);
-    sv_wdat_o.data  = data_q[beat_q*AXI_DATA_W +: AXI_DATA_W];
+    sv_wdat_o.data  = data_q[beat_q*AXI_DATA_W+:AXI_DATA_W];
     sv_wdat_o.strb  = '1;
     sv_wdat_o.last  = last_beat;
   end
@@ -152,7 +152,7 @@ module hv_mbsyn_save
     if (state_q == SV_IDLE && save_go_i) begin
       data_q <= SAVE_W'(snapshot_i);
     end else if (state_q == SV_RDAT && sv_rsp_valid_i) begin
-      data_q[beat_q*AXI_DATA_W +: AXI_DATA_W] <= sv_rsp_i.data;
+      data_q[beat_q*AXI_DATA_W+:AXI_DATA_W] <= sv_rsp_i.data;
     end
   end
 

@@ -9,82 +9,82 @@ module hv_mvp
   import hv_mbsyn_pkg::*;
   import hv_mvp_pkg::*;
 (
-  input  logic                  clk_i,
-  input  logic                  rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   // Context and windows
-  input  logic [CTX_W-1:0]      ctx_i,
-  input  logic [AXI_ADDR_W-1:0] work_base_i,
-  input  logic [AXI_ADDR_W-1:0] frame_base_i,
-  input  logic [PAGE_W-1:0]     slot_stride_i,
+  input logic [     CTX_W-1:0] ctx_i,
+  input logic [AXI_ADDR_W-1:0] work_base_i,
+  input logic [AXI_ADDR_W-1:0] frame_base_i,
+  input logic [    PAGE_W-1:0] slot_stride_i,
 
   // Records from the syntax decoder
-  input  logic                  syn_valid_i,
-  output logic                  syn_ready_o,
-  input  mb_syn_t               syn_i,
-  input  above_win_t            syn_above_i,
-  input  syn_edge_t             syn_edge_i,
-  input  slice_hdr_t            syn_hdr_i,
-  input  logic                  pic_start_i,
+  input  logic       syn_valid_i,
+  output logic       syn_ready_o,
+  input  mb_syn_t    syn_i,
+  input  above_win_t syn_above_i,
+  input  syn_edge_t  syn_edge_i,
+  input  slice_hdr_t syn_hdr_i,
+  input  logic       pic_start_i,
 
   // Reference list entries of the next slice
-  input  logic                  ref_valid_i,
-  input  ref_entry_t            ref_i,
+  input logic       ref_valid_i,
+  input ref_entry_t ref_i,
 
   // Above neighbours for the syntax decoder
-  input  logic                  above_start_valid_i,
-  input  above_start_t          above_start_i,
-  output logic                  above_valid_o,
-  input  logic                  above_ready_i,
-  output above_win_t            above_o,
+  input  logic         above_start_valid_i,
+  input  above_start_t above_start_i,
+  output logic         above_valid_o,
+  input  logic         above_ready_i,
+  output above_win_t   above_o,
 
   // Macroblock records to R
-  output logic                  mb_valid_o,
-  input  logic                  mb_ready_i,
-  output mb_rec_t               mb_o,
+  output logic    mb_valid_o,
+  input  logic    mb_ready_i,
+  output mb_rec_t mb_o,
 
   // Save and restore
-  input  logic                  save_req_i,
-  output logic                  save_done_o,
-  input  logic                  restore_req_i,
-  output logic                  restore_done_o,
-  input  logic                  resume_tag_valid_i,
-  input  logic [SP_TAG_W-1:0]   resume_tag_i,
+  input  logic                save_req_i,
+  output logic                save_done_o,
+  input  logic                restore_req_i,
+  output logic                restore_done_o,
+  input  logic                resume_tag_valid_i,
+  input  logic [SP_TAG_W-1:0] resume_tag_i,
 
-  output logic                  sv_req_valid_o,
-  input  logic                  sv_req_ready_i,
-  output mem_req_t              sv_req_o,
-  input  logic                  sv_rsp_valid_i,
-  output logic                  sv_rsp_ready_o,
-  input  mem_rsp_t              sv_rsp_i,
-  output logic                  sv_wreq_valid_o,
-  input  logic                  sv_wreq_ready_i,
-  output mem_req_t              sv_wreq_o,
-  output logic                  sv_wdat_valid_o,
-  input  logic                  sv_wdat_ready_i,
-  output mem_wdat_t             sv_wdat_o,
-  input  logic                  sv_wrsp_valid_i,
-  output logic                  sv_wrsp_ready_o,
-  input  mem_wrsp_t             sv_wrsp_i,
+  output logic      sv_req_valid_o,
+  input  logic      sv_req_ready_i,
+  output mem_req_t  sv_req_o,
+  input  logic      sv_rsp_valid_i,
+  output logic      sv_rsp_ready_o,
+  input  mem_rsp_t  sv_rsp_i,
+  output logic      sv_wreq_valid_o,
+  input  logic      sv_wreq_ready_i,
+  output mem_req_t  sv_wreq_o,
+  output logic      sv_wdat_valid_o,
+  input  logic      sv_wdat_ready_i,
+  output mem_wdat_t sv_wdat_o,
+  input  logic      sv_wrsp_valid_i,
+  output logic      sv_wrsp_ready_o,
+  input  mem_wrsp_t sv_wrsp_i,
 
   // Above-row and co-located motion traffic
-  output logic                  mv_req_valid_o,
-  input  logic                  mv_req_ready_i,
-  output mem_req_t              mv_req_o,
-  input  logic                  mv_rsp_valid_i,
-  output logic                  mv_rsp_ready_o,
-  input  mem_rsp_t              mv_rsp_i,
-  output logic                  mv_wreq_valid_o,
-  input  logic                  mv_wreq_ready_i,
-  output mem_req_t              mv_wreq_o,
-  output logic                  mv_wdat_valid_o,
-  input  logic                  mv_wdat_ready_i,
-  output mem_wdat_t             mv_wdat_o,
-  input  logic                  mv_wrsp_valid_i,
-  output logic                  mv_wrsp_ready_o,
-  input  mem_wrsp_t             mv_wrsp_i,
+  output logic      mv_req_valid_o,
+  input  logic      mv_req_ready_i,
+  output mem_req_t  mv_req_o,
+  input  logic      mv_rsp_valid_i,
+  output logic      mv_rsp_ready_o,
+  input  mem_rsp_t  mv_rsp_i,
+  output logic      mv_wreq_valid_o,
+  input  logic      mv_wreq_ready_i,
+  output mem_req_t  mv_wreq_o,
+  output logic      mv_wdat_valid_o,
+  input  logic      mv_wdat_ready_i,
+  output mem_wdat_t mv_wdat_o,
+  input  logic      mv_wrsp_valid_i,
+  output logic      mv_wrsp_ready_o,
+  input  mem_wrsp_t mv_wrsp_i,
 
-  output logic                  busy_o
+  output logic busy_o
 );
 
   typedef enum logic [3:0] {
@@ -111,16 +111,16 @@ module hv_mvp
   // Active reference lists and the concealment source
   // ==========================================================================
 
-  ref_list_t [1:0]          active_q;
-  logic [SP_TAG_W-1:0]      active_tag_q;
+  ref_list_t [         1:0] active_q;
+  logic      [SP_TAG_W-1:0] active_tag_q;
   logic                     active_set_q;
   logic                     active_recent_q;
-  logic [SLOT_W-1:0]        active_recent_slot_q;
+  logic      [  SLOT_W-1:0] active_recent_slot_q;
   logic                     accept;
-  logic [MBADDR_W-1:0]      accept_addr;
+  logic      [MBADDR_W-1:0] accept_addr;
   logic                     take;
   logic                     conceal_copy;
-  logic [SLOT_W-1:0]        conceal_slot;
+  logic      [  SLOT_W-1:0] conceal_slot;
 
   // Concealed macroblocks copy from RefPicList0[0], else the DPB's most recent reference
   assign conceal_copy = active_q[0][0].valid || active_recent_q;
@@ -132,47 +132,47 @@ module hv_mvp
 
   // Records and headers carry fields for other units
   /* verilator lint_off UNUSEDSIGNAL */
-  mb_syn_t                  syn_q;
-  slice_hdr_t               hdr_q;
+  mb_syn_t                                                  syn_q;
+  slice_hdr_t                                               hdr_q;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  state_e                   state_q;
-  col_phase_e               col_phase_q;
-  above_win_t               win_q;
-  syn_edge_t                sedge_q;
-  mvp_edge_t                left_q;
-  list_edge_t               left_l1_q;
-  mv_t [1:0][15:0]          mv_q;
-  logic [1:0][3:0]          pf_q;
-  logic [1:0][3:0][REFIDX_W-1:0] ref_q;
-  logic [15:0]              done_q;
-  logic [1:0]               part_idx_q;
-  logic [1:0]               sub_idx_q;
-  bs_edges_t                bs_v_q;
-  bs_edges_t                bs_h_q;
-  logic [MBADDR_W-1:0]      next_addr_q;
-  logic [MBADDR_W-1:0]      mb_addr_q;
-  logic [AXI_ADDR_W-1:0]    col_base_q;
-  logic [AXI_ADDR_W-1:0]    col_addr_q;
-  logic [1:0][5:0]          sref_q;
-  mv_t [1:0]                smv_q;
-  logic                     szero_q;
-  mv_t [1:0][15:0]          dir_mv_q;
-  logic signed [3:0][WEIGHT_W-1:0] w1_q;
-  logic                     temp_start_q;
-  logic                     weight_start_q;
+  state_e                                                   state_q;
+  col_phase_e                                               col_phase_q;
+  above_win_t                                               win_q;
+  syn_edge_t                                                sedge_q;
+  mvp_edge_t                                                left_q;
+  list_edge_t                                               left_l1_q;
+  mv_t         [           1:0][        15:0]               mv_q;
+  logic        [           1:0][         3:0]               pf_q;
+  logic        [           1:0][         3:0][REFIDX_W-1:0] ref_q;
+  logic        [          15:0]                             done_q;
+  logic        [           1:0]                             part_idx_q;
+  logic        [           1:0]                             sub_idx_q;
+  bs_edges_t                                                bs_v_q;
+  bs_edges_t                                                bs_h_q;
+  logic        [  MBADDR_W-1:0]                             next_addr_q;
+  logic        [  MBADDR_W-1:0]                             mb_addr_q;
+  logic        [AXI_ADDR_W-1:0]                             col_base_q;
+  logic        [AXI_ADDR_W-1:0]                             col_addr_q;
+  logic        [           1:0][         5:0]               sref_q;
+  mv_t         [           1:0]                             smv_q;
+  logic                                                     szero_q;
+  mv_t         [           1:0][        15:0]               dir_mv_q;
+  logic signed [           3:0][WEIGHT_W-1:0]               w1_q;
+  logic                                                     temp_start_q;
+  logic                                                     weight_start_q;
 
-  logic                     out_valid_q;
-  mb_rec_t                  out_q;
+  logic                                                     out_valid_q;
+  mb_rec_t                                                  out_q;
 
-  logic                     is_mb;
-  logic                     p_inter;
-  logic                     b_inter;
-  logic                     inter;
-  logic                     conceal;
-  logic                     skip;
-  logic                     direct16;
-  logic                     implicit;
+  logic                                                     is_mb;
+  logic                                                     p_inter;
+  logic                                                     b_inter;
+  logic                                                     inter;
+  logic                                                     conceal;
+  logic                                                     skip;
+  logic                                                     direct16;
+  logic                                                     implicit;
 
   assign is_mb    = (syn_q.hdr.kind == REC_MB);
   assign p_inter  = (syn_q.mbc == MBC_P) || (syn_q.mbc == MBC_P_SKIP);
@@ -187,157 +187,155 @@ module hv_mvp
   // Neighbour macroblocks, list 1 from the records taken with the window
   // ==========================================================================
 
-  logic       left_ok;
-  logic       above_ok;
-  logic       above_right_ok;
-  logic       above_left_ok;
-  logic       l1_hit;
-  above_l1_t  l1_above;
-  above_l1_t  l1_found;
+  logic      left_ok;
+  logic      above_ok;
+  logic      above_right_ok;
+  logic      above_left_ok;
+  logic      l1_hit;
+  above_l1_t l1_above;
+  above_l1_t l1_found;
 
-  assign left_ok        = (syn_q.hdr.mb_x != '0) && left_q.avail
-                       && (left_q.slice_id == syn_q.slice_id);
-  assign above_ok       = win_q.b_valid && win_q.b.mvp.avail
-                       && (win_q.b.mvp.slice_id == syn_q.slice_id);
+  assign left_ok = (syn_q.hdr.mb_x != '0) && left_q.avail && (left_q.slice_id == syn_q.slice_id);
+  assign above_ok = win_q.b_valid && win_q.b.mvp.avail && (win_q.b.mvp.slice_id == syn_q.slice_id);
   assign above_right_ok = win_q.c_valid && win_q.c.mvp.avail
                        && (win_q.c.mvp.slice_id == syn_q.slice_id);
   assign above_left_ok  = win_q.d_valid && win_q.d.mvp.avail
                        && (win_q.d.mvp.slice_id == syn_q.slice_id);
-  assign l1_above       = l1_hit ? l1_found : '0;
+  assign l1_above = l1_hit ? l1_found : '0;
 
   // ==========================================================================
   // Partition walk
   // ==========================================================================
 
-  part_e           part_eff;
-  sub_part_e       sub_eff;
+  part_e                  part_eff;
+  sub_part_e              sub_eff;
   /* verilator lint_off UNUSEDSIGNAL */
-  part_geom_t      geom;
-  logic [3:0]      part_blk;
+  part_geom_t             geom;
+  logic       [ 3:0]      part_blk;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic            setup;
-  logic            direct_part;
-  logic [15:0]     part_mask;
-  mv_t [1:0]       mvp;
-  mv_t [1:0]       mv_new;
-  logic [1:0][5:0] ref_a;
-  logic [1:0][5:0] ref_b;
-  logic [1:0][5:0] ref_c;
+  logic                   setup;
+  logic                   direct_part;
+  logic       [15:0]      part_mask;
+  mv_t        [ 1:0]      mvp;
+  mv_t        [ 1:0]      mv_new;
+  logic       [ 1:0][5:0] ref_a;
+  logic       [ 1:0][5:0] ref_b;
+  logic       [ 1:0][5:0] ref_c;
 
-  assign part_eff    = (skip || direct16) ? PART_16X16 : syn_q.part;
+  assign part_eff = (skip || direct16) ? PART_16X16 : syn_q.part;
   assign direct_part = direct16 || (b_inter && syn_q.part == PART_8X8 && syn_q.direct8[part_idx_q]);
-  assign sub_eff     = direct_part ? SUB_8X8 : syn_q.sub_part[part_idx_q];
+  assign sub_eff = direct_part ? SUB_8X8 : syn_q.sub_part[part_idx_q];
 
   // Spatial direct predicts the whole macroblock before any partition
   assign setup = (state_q == MS_SREF) || (state_q == MS_SMV);
 
   hv_mvp_walk u_walk (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_ni),
-    .setup_i          (setup),
-    .part_i           (part_eff),
-    .sub_i            (sub_eff),
-    .part_idx_i       (part_idx_q),
-    .sub_idx_i        (sub_idx_q),
-    .skip_i           (skip),
-    .setup_ref_i      (sref_q),
-    .mvd_i            (syn_q.mvd),
-    .mv_i             (mv_q),
-    .ref_idx_i        (ref_q),
-    .pred_i           (pf_q),
-    .done_i           (done_q),
-    .left_ok_i        (left_ok),
-    .above_ok_i       (above_ok),
-    .above_right_ok_i (above_right_ok),
-    .above_left_ok_i  (above_left_ok),
-    .left_i           (left_q),
-    .left_l1_i        (left_l1_q),
-    .above_i          (win_q),
-    .above_l1_i       (l1_above),
-    .geom_o           (geom),
-    .mask_o           (part_mask),
-    .blk_o            (part_blk),
-    .mvp_o            (mvp),
-    .mv_new_o         (mv_new),
-    .ref_a_o          (ref_a),
-    .ref_b_o          (ref_b),
-    .ref_c_o          (ref_c)
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .setup_i         (setup),
+    .part_i          (part_eff),
+    .sub_i           (sub_eff),
+    .part_idx_i      (part_idx_q),
+    .sub_idx_i       (sub_idx_q),
+    .skip_i          (skip),
+    .setup_ref_i     (sref_q),
+    .mvd_i           (syn_q.mvd),
+    .mv_i            (mv_q),
+    .ref_idx_i       (ref_q),
+    .pred_i          (pf_q),
+    .done_i          (done_q),
+    .left_ok_i       (left_ok),
+    .above_ok_i      (above_ok),
+    .above_right_ok_i(above_right_ok),
+    .above_left_ok_i (above_left_ok),
+    .left_i          (left_q),
+    .left_l1_i       (left_l1_q),
+    .above_i         (win_q),
+    .above_l1_i      (l1_above),
+    .geom_o          (geom),
+    .mask_o          (part_mask),
+    .blk_o           (part_blk),
+    .mvp_o           (mvp),
+    .mv_new_o        (mv_new),
+    .ref_a_o         (ref_a),
+    .ref_b_o         (ref_b),
+    .ref_c_o         (ref_c)
   );
 
   // ==========================================================================
   // Spatial direct, clause 8.4.1.2.2
   // ==========================================================================
 
-  col_mb_t                       col_q;
-  logic [1:0][5:0]               sref_new;
-  mv_t [1:0][15:0]               sdir_mv;
-  logic [1:0][3:0]               sdir_pf;
-  logic [1:0][3:0][REFIDX_W-1:0] sdir_ref;
+  col_mb_t                           col_q;
+  logic    [1:0][ 5:0]               sref_new;
+  mv_t     [1:0][15:0]               sdir_mv;
+  logic    [1:0][ 3:0]               sdir_pf;
+  logic    [1:0][ 3:0][REFIDX_W-1:0] sdir_ref;
 
   hv_mvp_spatial u_spatial (
-    .ref_a_i     (ref_a),
-    .ref_b_i     (ref_b),
-    .ref_c_i     (ref_c),
-    .ref_o       (sref_new),
-    .ref_i       (sref_q),
-    .mvp_i       (smv_q),
-    .zero_i      (szero_q),
-    .col_i       (col_q),
-    .col_long_i  (active_q[1][0].long_term),
-    .inference_i (hdr_q.direct_8x8_inference),
-    .mv_o        (sdir_mv),
-    .pred_o      (sdir_pf),
-    .ref_idx_o   (sdir_ref)
+    .ref_a_i    (ref_a),
+    .ref_b_i    (ref_b),
+    .ref_c_i    (ref_c),
+    .ref_o      (sref_new),
+    .ref_i      (sref_q),
+    .mvp_i      (smv_q),
+    .zero_i     (szero_q),
+    .col_i      (col_q),
+    .col_long_i (active_q[1][0].long_term),
+    .inference_i(hdr_q.direct_8x8_inference),
+    .mv_o       (sdir_mv),
+    .pred_o     (sdir_pf),
+    .ref_idx_o  (sdir_ref)
   );
 
   // ==========================================================================
   // Temporal direct and implicit weights
   // ==========================================================================
 
-  logic                          temp_done;
-  mv_t [1:0][15:0]               temp_mv;
-  logic [3:0][REFIDX_W-1:0]      temp_ref0;
-  logic                          weight_done;
+  logic                            temp_done;
+  mv_t         [1:0][        15:0] temp_mv;
+  logic        [3:0][REFIDX_W-1:0] temp_ref0;
+  logic                            weight_done;
   logic signed [3:0][WEIGHT_W-1:0] weight_w1;
 
   hv_mvp_temporal u_temporal (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .start_i     (temp_start_q),
-    .col_i       (col_q),
-    .list0_i     (active_q[0]),
-    .col_poc_i   (active_q[1][0].poc),
-    .cur_poc_i   (hdr_q.cur_poc),
-    .inference_i (hdr_q.direct_8x8_inference),
-    .done_o      (temp_done),
-    .mv_o        (temp_mv),
-    .ref0_o      (temp_ref0)
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .start_i    (temp_start_q),
+    .col_i      (col_q),
+    .list0_i    (active_q[0]),
+    .col_poc_i  (active_q[1][0].poc),
+    .cur_poc_i  (hdr_q.cur_poc),
+    .inference_i(hdr_q.direct_8x8_inference),
+    .done_o     (temp_done),
+    .mv_o       (temp_mv),
+    .ref0_o     (temp_ref0)
   );
 
   hv_mvp_weight u_weight (
-    .clk_i     (clk_i),
-    .rst_ni    (rst_ni),
-    .start_i   (weight_start_q),
-    .pred_i    (pf_q),
-    .ref_idx_i (ref_q),
-    .list0_i   (active_q[0]),
-    .list1_i   (active_q[1]),
-    .cur_poc_i (hdr_q.cur_poc),
-    .done_o    (weight_done),
-    .w1_o      (weight_w1)
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .start_i  (weight_start_q),
+    .pred_i   (pf_q),
+    .ref_idx_i(ref_q),
+    .list0_i  (active_q[0]),
+    .list1_i  (active_q[1]),
+    .cur_poc_i(hdr_q.cur_poc),
+    .done_o   (weight_done),
+    .w1_o     (weight_w1)
   );
 
   // ==========================================================================
   // Boundary strengths
   // ==========================================================================
 
-  logic                         filter_left;
-  logic                         filter_top;
-  logic                         filter_inner;
-  logic [1:0][3:0][SLOT_W-1:0]  cur_slots;
-  logic [1:0][3:0]              cur_pred;
-  bs_edges_t                    bs_v;
-  bs_edges_t                    bs_h;
+  logic                             filter_left;
+  logic                             filter_top;
+  logic                             filter_inner;
+  logic      [1:0][3:0][SLOT_W-1:0] cur_slots;
+  logic      [1:0][3:0]             cur_pred;
+  bs_edges_t                        bs_v;
+  bs_edges_t                        bs_h;
 
   always_comb begin
     // Concealed macroblocks keep their filter flags and get strength 0 on every edge
@@ -356,80 +354,80 @@ module hv_mvp
   end
 
   hv_mvp_bs u_bs (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .intra_i       (is_intra(syn_q.mbc)),
-    .t8x8_i        (syn_q.t8x8),
-    .nz_i          (syn_q.nz_luma),
-    .mv_i          (mv_q),
-    .slot_i        (cur_slots),
-    .pred_i        (cur_pred),
-    .left_exists_i (filter_left),
-    .left_i        (left_q),
-    .left_l1_i     (left_l1_q),
-    .top_exists_i  (filter_top),
-    .top_i         (win_q.b.mvp),
-    .top_l1_i      (l1_above.b),
-    .bs_v_o        (bs_v),
-    .bs_h_o        (bs_h)
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .intra_i      (is_intra(syn_q.mbc)),
+    .t8x8_i       (syn_q.t8x8),
+    .nz_i         (syn_q.nz_luma),
+    .mv_i         (mv_q),
+    .slot_i       (cur_slots),
+    .pred_i       (cur_pred),
+    .left_exists_i(filter_left),
+    .left_i       (left_q),
+    .left_l1_i    (left_l1_q),
+    .top_exists_i (filter_top),
+    .top_i        (win_q.b.mvp),
+    .top_l1_i     (l1_above.b),
+    .bs_v_o       (bs_v),
+    .bs_h_o       (bs_h)
   );
 
   // ==========================================================================
   // Records, edges and co-located motion
   // ==========================================================================
 
-  mb_rec_t                 rec;
-  list_edge_t              bottom_l1;
-  mvp_edge_t               right;
-  list_edge_t              right_l1;
-  edge_t                   above_rec;
-  logic [8*AXI_DATA_W-1:0] col_data;
+  mb_rec_t                       rec;
+  list_edge_t                    bottom_l1;
+  mvp_edge_t                     right;
+  list_edge_t                    right_l1;
+  edge_t                         above_rec;
+  logic       [8*AXI_DATA_W-1:0] col_data;
 
   hv_mvp_rec u_rec (
-    .syn_i          (syn_q),
-    .edge_i         (sedge_q),
-    .is_mb_i        (is_mb),
-    .inter_i        (inter),
-    .conceal_i      (conceal),
-    .implicit_i     (implicit),
-    .pred_i         (cur_pred),
-    .ref_idx_i      (ref_q),
-    .ref_slot_i     (cur_slots),
-    .mv_i           (mv_q),
-    .w1_i           (w1_q),
-    .lists_i        (active_q),
-    .conceal_copy_i (conceal_copy),
-    .conceal_slot_i (conceal_slot),
-    .filter_left_i  (filter_left),
-    .filter_top_i   (filter_top),
-    .filter_inner_i (filter_inner),
-    .alpha_off_i    (hdr_q.alpha_off),
-    .beta_off_i     (hdr_q.beta_off),
-    .bs_v_i         (bs_v_q),
-    .bs_h_i         (bs_h_q),
-    .rec_o          (rec),
-    .above_o        (above_rec),
-    .bottom_l1_o    (bottom_l1),
-    .right_o        (right),
-    .right_l1_o     (right_l1),
-    .col_o          (col_data)
+    .syn_i         (syn_q),
+    .edge_i        (sedge_q),
+    .is_mb_i       (is_mb),
+    .inter_i       (inter),
+    .conceal_i     (conceal),
+    .implicit_i    (implicit),
+    .pred_i        (cur_pred),
+    .ref_idx_i     (ref_q),
+    .ref_slot_i    (cur_slots),
+    .mv_i          (mv_q),
+    .w1_i          (w1_q),
+    .lists_i       (active_q),
+    .conceal_copy_i(conceal_copy),
+    .conceal_slot_i(conceal_slot),
+    .filter_left_i (filter_left),
+    .filter_top_i  (filter_top),
+    .filter_inner_i(filter_inner),
+    .alpha_off_i   (hdr_q.alpha_off),
+    .beta_off_i    (hdr_q.beta_off),
+    .bs_v_i        (bs_v_q),
+    .bs_h_i        (bs_h_q),
+    .rec_o         (rec),
+    .above_o       (above_rec),
+    .bottom_l1_o   (bottom_l1),
+    .right_o       (right),
+    .right_l1_o    (right_l1),
+    .col_o         (col_data)
   );
 
   // ==========================================================================
   // Memory traffic
   // ==========================================================================
 
-  logic                  aw_valid;
-  logic                  aw_ready;
-  logic                  cw_valid;
-  logic                  cw_ready;
-  logic                  writes_idle;
-  logic                  mem_idle;
-  logic                  set_issued;
-  logic [MBADDR_W-1:0]   set_issued_addr;
-  above_keep_t           keep_now;
-  above_keep_t           keep_back;
-  logic [AXI_ADDR_W-1:0] col_addr;
+  logic                         aw_valid;
+  logic                         aw_ready;
+  logic                         cw_valid;
+  logic                         cw_ready;
+  logic                         writes_idle;
+  logic                         mem_idle;
+  logic                         set_issued;
+  logic        [  MBADDR_W-1:0] set_issued_addr;
+  above_keep_t                  keep_now;
+  above_keep_t                  keep_back;
+  logic        [AXI_ADDR_W-1:0] col_addr;
 
   assign col_addr = col_base_q + AXI_ADDR_W'({mb_addr_q, 7'd0});
   assign aw_valid = (state_q == MS_OUT) && is_mb && !(out_valid_q && !mb_ready_i) && cw_ready;
@@ -439,16 +437,16 @@ module hv_mvp
   // Co-located motion of the next macroblocks of a B slice, read ahead
   // ==========================================================================
 
-  logic [MBADDR_W-1:0]   pic_mbs;
-  logic                  own_load;
-  logic                  pf_load;
-  logic [MBADDR_W-1:0]   pf_mb;
-  logic [AXI_ADDR_W-1:0] pf_addr;
-  logic                  cl_load;
-  logic [MBADDR_W-1:0]   cl_mb;
-  logic [AXI_ADDR_W-1:0] cl_addr;
-  col_state_e            cl_state;
-  col_mb_t               cl_data;
+  logic       [  MBADDR_W-1:0] pic_mbs;
+  logic                        own_load;
+  logic                        pf_load;
+  logic       [  MBADDR_W-1:0] pf_mb;
+  logic       [AXI_ADDR_W-1:0] pf_addr;
+  logic                        cl_load;
+  logic       [  MBADDR_W-1:0] cl_mb;
+  logic       [AXI_ADDR_W-1:0] cl_addr;
+  col_state_e                  cl_state;
+  col_mb_t                     cl_data;
 
   assign pic_mbs  = MBADDR_W'(hdr_q.width_mbs) * MBADDR_W'(hdr_q.height_mbs);
   assign own_load = (state_q == MS_COL) && (col_phase_q == CP_WAIT);
@@ -457,75 +455,75 @@ module hv_mvp
   assign cl_addr  = own_load ? col_addr_q : pf_addr;
 
   hv_mvp_ahead u_ahead (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .take_i        (accept),
-    .b_slice_i     (syn_i.hdr.kind == REC_MB && syn_hdr_i.slice_type == SLICE_B),
-    .mb_i          (accept_addr),
-    .col_valid_i   (active_q[1][0].valid),
-    .col_slot_i    (active_q[1][0].slot),
-    .frame_base_i  (frame_base_i),
-    .slot_stride_i (slot_stride_i),
-    .pic_mbs_i     (pic_mbs),
-    .busy_i        (own_load),
-    .load_o        (pf_load),
-    .load_mb_o     (pf_mb),
-    .load_addr_o   (pf_addr)
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .take_i       (accept),
+    .b_slice_i    (syn_i.hdr.kind == REC_MB && syn_hdr_i.slice_type == SLICE_B),
+    .mb_i         (accept_addr),
+    .col_valid_i  (active_q[1][0].valid),
+    .col_slot_i   (active_q[1][0].slot),
+    .frame_base_i (frame_base_i),
+    .slot_stride_i(slot_stride_i),
+    .pic_mbs_i    (pic_mbs),
+    .busy_i       (own_load),
+    .load_o       (pf_load),
+    .load_mb_o    (pf_mb),
+    .load_addr_o  (pf_addr)
   );
 
   hv_mvp_mem u_mem (
-    .clk_i             (clk_i),
-    .rst_ni            (rst_ni),
-    .ctx_i             (ctx_i),
-    .work_base_i       (work_base_i),
-    .pic_start_i       (pic_start_i),
-    .start_valid_i     (above_start_valid_i),
-    .start_i           (above_start_i),
-    .win_valid_o       (above_valid_o),
-    .win_ready_i       (above_ready_i),
-    .win_o             (above_o),
-    .l1_addr_i         (mb_addr_q),
-    .l1_hit_o          (l1_hit),
-    .l1_o              (l1_found),
-    .aw_valid_i        (aw_valid),
-    .aw_ready_o        (aw_ready),
-    .aw_addr_i         (mb_addr_q),
-    .aw_x_i            (syn_q.hdr.mb_x),
-    .aw_data_i         (above_rec),
-    .aw_l1_i           (bottom_l1),
-    .cw_valid_i        (cw_valid),
-    .cw_ready_o        (cw_ready),
-    .cw_addr_i         (col_addr),
-    .cw_slot_i         (hdr_q.cur_slot),
-    .cw_data_i         (col_data),
-    .cl_load_i         (cl_load),
-    .cl_mb_i           (cl_mb),
-    .cl_addr_i         (cl_addr),
-    .cl_slot_i         (active_q[1][0].slot),
-    .cl_state_o        (cl_state),
-    .cl_data_o         (cl_data),
-    .set_issued_i      (set_issued),
-    .set_issued_addr_i (set_issued_addr),
-    .keep_o            (keep_now),
-    .keep_set_i        (restore_done_o),
-    .keep_i            (keep_back),
-    .mv_req_valid_o    (mv_req_valid_o),
-    .mv_req_ready_i    (mv_req_ready_i),
-    .mv_req_o          (mv_req_o),
-    .mv_rsp_valid_i    (mv_rsp_valid_i),
-    .mv_rsp_ready_o    (mv_rsp_ready_o),
-    .mv_rsp_i          (mv_rsp_i),
-    .mv_wreq_valid_o   (mv_wreq_valid_o),
-    .mv_wreq_ready_i   (mv_wreq_ready_i),
-    .mv_wreq_o         (mv_wreq_o),
-    .mv_wdat_valid_o   (mv_wdat_valid_o),
-    .mv_wdat_ready_i   (mv_wdat_ready_i),
-    .mv_wdat_o         (mv_wdat_o),
-    .mv_wrsp_valid_i   (mv_wrsp_valid_i),
-    .mv_wrsp_ready_o   (mv_wrsp_ready_o),
-    .mv_wrsp_i         (mv_wrsp_i),
-    .writes_idle_o     (writes_idle),
-    .idle_o            (mem_idle)
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .ctx_i            (ctx_i),
+    .work_base_i      (work_base_i),
+    .pic_start_i      (pic_start_i),
+    .start_valid_i    (above_start_valid_i),
+    .start_i          (above_start_i),
+    .win_valid_o      (above_valid_o),
+    .win_ready_i      (above_ready_i),
+    .win_o            (above_o),
+    .l1_addr_i        (mb_addr_q),
+    .l1_hit_o         (l1_hit),
+    .l1_o             (l1_found),
+    .aw_valid_i       (aw_valid),
+    .aw_ready_o       (aw_ready),
+    .aw_addr_i        (mb_addr_q),
+    .aw_x_i           (syn_q.hdr.mb_x),
+    .aw_data_i        (above_rec),
+    .aw_l1_i          (bottom_l1),
+    .cw_valid_i       (cw_valid),
+    .cw_ready_o       (cw_ready),
+    .cw_addr_i        (col_addr),
+    .cw_slot_i        (hdr_q.cur_slot),
+    .cw_data_i        (col_data),
+    .cl_load_i        (cl_load),
+    .cl_mb_i          (cl_mb),
+    .cl_addr_i        (cl_addr),
+    .cl_slot_i        (active_q[1][0].slot),
+    .cl_state_o       (cl_state),
+    .cl_data_o        (cl_data),
+    .set_issued_i     (set_issued),
+    .set_issued_addr_i(set_issued_addr),
+    .keep_o           (keep_now),
+    .keep_set_i       (restore_done_o),
+    .keep_i           (keep_back),
+    .mv_req_valid_o   (mv_req_valid_o),
+    .mv_req_ready_i   (mv_req_ready_i),
+    .mv_req_o         (mv_req_o),
+    .mv_rsp_valid_i   (mv_rsp_valid_i),
+    .mv_rsp_ready_o   (mv_rsp_ready_o),
+    .mv_rsp_i         (mv_rsp_i),
+    .mv_wreq_valid_o  (mv_wreq_valid_o),
+    .mv_wreq_ready_i  (mv_wreq_ready_i),
+    .mv_wreq_o        (mv_wreq_o),
+    .mv_wdat_valid_o  (mv_wdat_valid_o),
+    .mv_wdat_ready_i  (mv_wdat_ready_i),
+    .mv_wdat_o        (mv_wdat_o),
+    .mv_wrsp_valid_i  (mv_wrsp_valid_i),
+    .mv_wrsp_ready_o  (mv_wrsp_ready_o),
+    .mv_wrsp_i        (mv_wrsp_i),
+    .writes_idle_o    (writes_idle),
+    .idle_o           (mem_idle)
   );
 
   // ==========================================================================
@@ -533,8 +531,8 @@ module hv_mvp
   // ==========================================================================
 
   localparam int unsigned MVP_SAVE_BEATS = ($bits(mvp_save_t) + AXI_DATA_W - 1) / AXI_DATA_W;
-  localparam int unsigned SAVE_W     = MVP_SAVE_BEATS * AXI_DATA_W;
-  localparam logic [23:0] SAVE_OFS   = WK_SAVE_E + 24'h200;
+  localparam int unsigned SAVE_W = MVP_SAVE_BEATS * AXI_DATA_W;
+  localparam logic [23:0] SAVE_OFS = WK_SAVE_E + 24'h200;
 
   typedef enum logic [2:0] {
     SV_IDLE,
@@ -545,20 +543,20 @@ module hv_mvp
     SV_RDAT
   } sv_state_e;
 
-  sv_state_e          sv_state_q;
-  logic [4:0]         sv_beat_q;
-  logic [SAVE_W-1:0]  sv_data_q;
+  sv_state_e              sv_state_q;
+  logic      [       4:0] sv_beat_q;
+  logic      [SAVE_W-1:0] sv_data_q;
   // The padding of the last beat is not part of the record
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [SAVE_W-1:0]  sv_back_bits;
+  logic      [SAVE_W-1:0] sv_back_bits;
   /* verilator lint_on UNUSEDSIGNAL */
-  mvp_save_t          save_now;
-  mvp_save_t          save_back;
-  logic               save_go;
-  logic               restore_go;
-  logic               sv_last_rd;
+  mvp_save_t              save_now;
+  mvp_save_t              save_back;
+  logic                   save_go;
+  logic                   restore_go;
+  logic                   sv_last_rd;
 
-  assign save_back  = mvp_save_t'(sv_back_bits[$bits(mvp_save_t)-1:0]);
+  assign save_back            = mvp_save_t'(sv_back_bits[$bits(mvp_save_t)-1:0]);
 
   assign keep_back            = save_back.keep;
   assign save_now.keep        = keep_now;
@@ -575,7 +573,7 @@ module hv_mvp
   always_comb begin
     sv_back_bits = sv_data_q;
     if (sv_state_q == SV_RDAT && sv_rsp_valid_i) begin
-      sv_back_bits[sv_beat_q*AXI_DATA_W +: AXI_DATA_W] = sv_rsp_i.data;
+      sv_back_bits[sv_beat_q*AXI_DATA_W+:AXI_DATA_W] = sv_rsp_i.data;
     end
   end
 
@@ -595,7 +593,7 @@ module hv_mvp
     sv_wreq_valid_o = (sv_state_q == SV_WREQ);
     sv_wreq_o       = sv_req_o;
     sv_wdat_valid_o = (sv_state_q == SV_WDAT);
-    sv_wdat_o.data  = sv_data_q[sv_beat_q*AXI_DATA_W +: AXI_DATA_W];
+    sv_wdat_o.data  = sv_data_q[sv_beat_q*AXI_DATA_W+:AXI_DATA_W];
     sv_wdat_o.strb  = '1;
     sv_wdat_o.last  = (sv_beat_q == 5'(MVP_SAVE_BEATS - 1));
   end
@@ -647,19 +645,18 @@ module hv_mvp
     if (save_go) begin
       sv_data_q <= SAVE_W'(save_now);
     end else if (sv_state_q == SV_RDAT && sv_rsp_valid_i) begin
-      sv_data_q[sv_beat_q*AXI_DATA_W +: AXI_DATA_W] <= sv_rsp_i.data;
+      sv_data_q[sv_beat_q*AXI_DATA_W+:AXI_DATA_W] <= sv_rsp_i.data;
     end
   end
 
-  assign set_issued      = restore_done_o;
+  assign set_issued = restore_done_o;
   assign set_issued_addr = save_back.next_addr;
 
   // ==========================================================================
   // Reference lists: staged for the next slice, active for the current one
   // ==========================================================================
 
-  assign accept      = (state_q == MS_IDLE) && syn_valid_i && syn_ready_o && !save_go
-                    && !restore_go;
+  assign accept = (state_q == MS_IDLE) && syn_valid_i && syn_ready_o && !save_go && !restore_go;
   assign accept_addr = MBADDR_W'(syn_i.hdr.mb_y) * MBADDR_W'(syn_hdr_i.width_mbs)
                      + MBADDR_W'(syn_i.hdr.mb_x);
   // A slice can get the entry of the slice before it, so its first
@@ -668,22 +665,22 @@ module hv_mvp
                                   (syn_i.hdr.kind == REC_MB && syn_i.hdr.first_in_slice));
 
   hv_mvp_lists u_lists (
-    .clk_i              (clk_i),
-    .rst_ni             (rst_ni),
-    .ref_valid_i        (ref_valid_i),
-    .ref_i              (ref_i),
-    .take_i             (take),
-    .take_tag_i         (syn_i.hdr.sp_tag),
-    .take_hdr_i         (syn_hdr_i),
-    .restore_i          (restore_done_o),
-    .restore_data_i     (save_back),
-    .resume_tag_valid_i (resume_tag_valid_i),
-    .resume_tag_i       (resume_tag_i),
-    .active_o           (active_q),
-    .tag_o              (active_tag_q),
-    .set_o              (active_set_q),
-    .recent_o           (active_recent_q),
-    .recent_slot_o      (active_recent_slot_q)
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .ref_valid_i       (ref_valid_i),
+    .ref_i             (ref_i),
+    .take_i            (take),
+    .take_tag_i        (syn_i.hdr.sp_tag),
+    .take_hdr_i        (syn_hdr_i),
+    .restore_i         (restore_done_o),
+    .restore_data_i    (save_back),
+    .resume_tag_valid_i(resume_tag_valid_i),
+    .resume_tag_i      (resume_tag_i),
+    .active_o          (active_q),
+    .tag_o             (active_tag_q),
+    .set_o             (active_set_q),
+    .recent_o          (active_recent_q),
+    .recent_slot_o     (active_recent_slot_q)
   );
 
 
@@ -793,7 +790,7 @@ module hv_mvp
         end
 
         MS_SREF: begin
-          sref_q <= sref_new;
+          sref_q  <= sref_new;
           state_q <= MS_SMV;
         end
 
@@ -901,10 +898,10 @@ module hv_mvp
 
         MS_RESTORE: begin
           if (restore_done_o) begin
-            left_q               <= save_back.left;
-            left_l1_q            <= save_back.left_l1;
-            next_addr_q          <= save_back.next_addr;
-            state_q              <= MS_IDLE;
+            left_q      <= save_back.left;
+            left_l1_q   <= save_back.left_l1;
+            next_addr_q <= save_back.next_addr;
+            state_q     <= MS_IDLE;
           end
         end
 
@@ -936,7 +933,7 @@ module hv_mvp
   assign mb_valid_o = out_valid_q;
   assign mb_o       = out_q;
 
-  assign busy_o = (state_q != MS_IDLE) || out_valid_q || !mem_idle || (sv_state_q != SV_IDLE);
+  assign busy_o     = (state_q != MS_IDLE) || out_valid_q || !mem_idle || (sv_state_q != SV_IDLE);
 
   // ==========================================================================
   // Assertions

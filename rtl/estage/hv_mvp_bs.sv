@@ -9,34 +9,34 @@ module hv_mvp_bs
   import hv_mbsyn_pkg::*;
   import hv_mvp_pkg::*;
 (
-  input  logic                       clk_i,
-  input  logic                       rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   // Current macroblock
-  input  logic                       intra_i,
-  input  logic                       t8x8_i,
-  input  logic [15:0]                nz_i,
-  input  mv_t [1:0][15:0]            mv_i,
-  input  logic [1:0][3:0][SLOT_W-1:0] slot_i,
-  input  logic [1:0][3:0]            pred_i,
+  input logic                          intra_i,
+  input logic                          t8x8_i,
+  input logic [15:0]                   nz_i,
+  input mv_t  [ 1:0][15:0]             mv_i,
+  input logic [ 1:0][ 3:0][SLOT_W-1:0] slot_i,
+  input logic [ 1:0][ 3:0]             pred_i,
 
   // Neighbours across the macroblock edges, list 1 beside the edge record
-  input  logic                       left_exists_i,
-  input  mvp_edge_t                  left_i,
-  input  list_edge_t                 left_l1_i,
-  input  logic                       top_exists_i,
-  input  mvp_edge_t                  top_i,
-  input  list_edge_t                 top_l1_i,
+  input logic       left_exists_i,
+  input mvp_edge_t  left_i,
+  input list_edge_t left_l1_i,
+  input logic       top_exists_i,
+  input mvp_edge_t  top_i,
+  input list_edge_t top_l1_i,
 
-  output bs_edges_t                  bs_v_o,
-  output bs_edges_t                  bs_h_o
+  output bs_edges_t bs_v_o,
+  output bs_edges_t bs_h_o
 );
 
   typedef struct packed {
-    logic                    nz;
-    logic [1:0]              pred;
-    logic [1:0][SLOT_W-1:0]  slot;
-    mv_t [1:0]               mv;
+    logic                   nz;
+    logic [1:0]             pred;
+    logic [1:0][SLOT_W-1:0] slot;
+    mv_t [1:0]              mv;
   } side_t;
 
   function automatic logic mv_far(input mv_t p, input mv_t q);
@@ -81,8 +81,15 @@ module hv_mvp_bs
       end
       return mv_far(p.mv[0], q.mv[1]) || mv_far(p.mv[1], q.mv[0]);
     end
-    return (mv_far(p.mv[0], q.mv[0]) || mv_far(p.mv[1], q.mv[1]))
-        && (mv_far(p.mv[0], q.mv[1]) || mv_far(p.mv[1], q.mv[0]));
+    return (mv_far(
+      p.mv[0], q.mv[0]
+    ) || mv_far(
+      p.mv[1], q.mv[1]
+    )) && (mv_far(
+      p.mv[0], q.mv[1]
+    ) || mv_far(
+      p.mv[1], q.mv[0]
+    ));
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -97,10 +104,9 @@ module hv_mvp_bs
     return 3'd0;
   endfunction
 
-  function automatic side_t cur_side(input logic [3:0] blk, input logic [15:0] nz,
-                                     input mv_t [1:0][15:0] mvs,
-                                     input logic [1:0][3:0][SLOT_W-1:0] slots,
-                                     input logic [1:0][3:0] preds);
+  function automatic side_t cur_side(
+    input logic [3:0] blk, input logic [15:0] nz, input mv_t [1:0][15:0] mvs,
+    input logic [1:0][3:0][SLOT_W-1:0] slots, input logic [1:0][3:0] preds);
     side_t result;
     result.nz = nz[blk];
     for (int l = 0; l < 2; l++) begin

@@ -8,39 +8,39 @@ module hv_mvp_lists
   import hv_pkg::*;
   import hv_mvp_pkg::*;
 (
-  input  logic                  clk_i,
-  input  logic                  rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   // Entries of the next slice from the picture manager
-  input  logic                  ref_valid_i,
-  input  ref_entry_t            ref_i,
+  input logic       ref_valid_i,
+  input ref_entry_t ref_i,
 
   // First macroblock of a slice takes the staged lists
-  input  logic                  take_i,
-  input  logic [SP_TAG_W-1:0]   take_tag_i,
+  input logic                      take_i,
+  input logic       [SP_TAG_W-1:0] take_tag_i,
   /* verilator lint_off UNUSEDSIGNAL */
-  input  slice_hdr_t            take_hdr_i,
+  input slice_hdr_t                take_hdr_i,
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Lists of a resumed slice
-  input  logic                  restore_i,
+  input logic                     restore_i,
   /* verilator lint_off UNUSEDSIGNAL */
-  input  mvp_save_t             restore_data_i,
+  input mvp_save_t                restore_data_i,
   /* verilator lint_on UNUSEDSIGNAL */
-  input  logic                  resume_tag_valid_i,
-  input  logic [SP_TAG_W-1:0]   resume_tag_i,
+  input logic                     resume_tag_valid_i,
+  input logic      [SP_TAG_W-1:0] resume_tag_i,
 
-  output ref_list_t [1:0]       active_o,
-  output logic [SP_TAG_W-1:0]   tag_o,
-  output logic                  set_o,
-  output logic                  recent_o,
-  output logic [SLOT_W-1:0]     recent_slot_o
+  output ref_list_t [         1:0] active_o,
+  output logic      [SP_TAG_W-1:0] tag_o,
+  output logic                     set_o,
+  output logic                     recent_o,
+  output logic      [  SLOT_W-1:0] recent_slot_o
 );
 
-  ref_list_t [1:0]   stage_q;
-  ref_list_t [1:0]   stage_used;
-  logic              stage_recent_q;
-  logic [SLOT_W-1:0] stage_recent_slot_q;
+  ref_list_t [       1:0] stage_q;
+  ref_list_t [       1:0] stage_used;
+  logic                   stage_recent_q;
+  logic      [SLOT_W-1:0] stage_recent_slot_q;
 
   // Entries past the active counts of the slice are not references
   always_comb begin
@@ -74,8 +74,12 @@ module hv_mvp_lists
         stage_recent_q <= 1'b0;
       end
       if (ref_valid_i && !ref_i.recent) begin
-        stage_q[ref_i.list][ref_i.idx] <= '{valid: ref_i.valid, long_term: ref_i.long_term,
-                                            slot: ref_i.slot, poc: ref_i.poc};
+        stage_q[ref_i.list][ref_i.idx] <= '{
+          valid: ref_i.valid,
+          long_term: ref_i.long_term,
+          slot: ref_i.slot,
+          poc: ref_i.poc
+        };
       end
 
       if (take_i) begin

@@ -9,84 +9,84 @@ module hv_mvp_mem
   import hv_mbsyn_pkg::*;
   import hv_mvp_pkg::*;
 (
-  input  logic                  clk_i,
-  input  logic                  rst_ni,
-  input  logic [CTX_W-1:0]      ctx_i,
-  input  logic [AXI_ADDR_W-1:0] work_base_i,
+  input logic                  clk_i,
+  input logic                  rst_ni,
+  input logic [     CTX_W-1:0] ctx_i,
+  input logic [AXI_ADDR_W-1:0] work_base_i,
 
   // New picture: no above record has been written yet
-  input  logic                  pic_start_i,
+  input logic pic_start_i,
 
   // Above stream, restarted at every slice start and resume
-  input  logic                  start_valid_i,
-  input  above_start_t          start_i,
-  output logic                  win_valid_o,
-  input  logic                  win_ready_i,
-  output above_win_t            win_o,
+  input  logic         start_valid_i,
+  input  above_start_t start_i,
+  output logic         win_valid_o,
+  input  logic         win_ready_i,
+  output above_win_t   win_o,
 
   // List 1 of the above neighbours of a window already taken
-  input  logic [MBADDR_W-1:0]   l1_addr_i,
-  output logic                  l1_hit_o,
-  output above_l1_t             l1_o,
+  input  logic      [MBADDR_W-1:0] l1_addr_i,
+  output logic                     l1_hit_o,
+  output above_l1_t                l1_o,
 
   // Above record writes in raster order
-  input  logic                  aw_valid_i,
-  output logic                  aw_ready_o,
-  input  logic [MBADDR_W-1:0]   aw_addr_i,
-  input  logic [MBX_W-1:0]      aw_x_i,
-  input  edge_t                 aw_data_i,
-  input  list_edge_t            aw_l1_i,
+  input  logic                      aw_valid_i,
+  output logic                      aw_ready_o,
+  input  logic       [MBADDR_W-1:0] aw_addr_i,
+  input  logic       [   MBX_W-1:0] aw_x_i,
+  input  edge_t                     aw_data_i,
+  input  list_edge_t                aw_l1_i,
 
   // Co-located motion writes
-  input  logic                  cw_valid_i,
-  output logic                  cw_ready_o,
-  input  logic [AXI_ADDR_W-1:0] cw_addr_i,
-  input  logic [SLOT_W-1:0]     cw_slot_i,
+  input  logic                    cw_valid_i,
+  output logic                    cw_ready_o,
+  input  logic [  AXI_ADDR_W-1:0] cw_addr_i,
+  input  logic [      SLOT_W-1:0] cw_slot_i,
   input  logic [8*AXI_DATA_W-1:0] cw_data_i,
 
   // Co-located motion of a macroblock: looked up, and loaded when asked for
-  input  logic                  cl_load_i,
-  input  logic [MBADDR_W-1:0]   cl_mb_i,
-  input  logic [AXI_ADDR_W-1:0] cl_addr_i,
-  input  logic [SLOT_W-1:0]     cl_slot_i,
-  output col_state_e            cl_state_o,
-  output col_mb_t               cl_data_o,
+  input  logic                        cl_load_i,
+  input  logic       [  MBADDR_W-1:0] cl_mb_i,
+  input  logic       [AXI_ADDR_W-1:0] cl_addr_i,
+  input  logic       [    SLOT_W-1:0] cl_slot_i,
+  output col_state_e                  cl_state_o,
+  output col_mb_t                     cl_data_o,
 
   // Writer position after a restore
-  input  logic                  set_issued_i,
-  input  logic [MBADDR_W-1:0]   set_issued_addr_i,
+  input logic                set_issued_i,
+  input logic [MBADDR_W-1:0] set_issued_addr_i,
 
   // Above-left record of the next macroblock, saved and restored
-  output above_keep_t           keep_o,
-  input  logic                  keep_set_i,
-  input  above_keep_t           keep_i,
+  output above_keep_t keep_o,
+  input  logic        keep_set_i,
+  input  above_keep_t keep_i,
 
   // Memory client
-  output logic                  mv_req_valid_o,
-  input  logic                  mv_req_ready_i,
-  output mem_req_t              mv_req_o,
-  input  logic                  mv_rsp_valid_i,
-  output logic                  mv_rsp_ready_o,
-  input  mem_rsp_t              mv_rsp_i,
-  output logic                  mv_wreq_valid_o,
-  input  logic                  mv_wreq_ready_i,
-  output mem_req_t              mv_wreq_o,
-  output logic                  mv_wdat_valid_o,
-  input  logic                  mv_wdat_ready_i,
-  output mem_wdat_t             mv_wdat_o,
-  input  logic                  mv_wrsp_valid_i,
-  output logic                  mv_wrsp_ready_o,
-  input  mem_wrsp_t             mv_wrsp_i,
+  output logic      mv_req_valid_o,
+  input  logic      mv_req_ready_i,
+  output mem_req_t  mv_req_o,
+  input  logic      mv_rsp_valid_i,
+  output logic      mv_rsp_ready_o,
+  input  mem_rsp_t  mv_rsp_i,
+  output logic      mv_wreq_valid_o,
+  input  logic      mv_wreq_ready_i,
+  output mem_req_t  mv_wreq_o,
+  output logic      mv_wdat_valid_o,
+  input  logic      mv_wdat_ready_i,
+  output mem_wdat_t mv_wdat_o,
+  input  logic      mv_wrsp_valid_i,
+  output logic      mv_wrsp_ready_o,
+  input  mem_wrsp_t mv_wrsp_i,
 
-  output logic                  writes_idle_o,
-  output logic                  idle_o
+  output logic writes_idle_o,
+  output logic idle_o
 );
 
-  localparam int unsigned RING      = 4;
-  localparam int unsigned PEND      = 4;
+  localparam int unsigned RING = 4;
+  localparam int unsigned PEND = 4;
   localparam int unsigned REC_BEATS = 4;
   localparam int unsigned COL_BEATS = 8;
-  localparam int unsigned ADDR_S_W  = MBADDR_W + 2;
+  localparam int unsigned ADDR_S_W = MBADDR_W + 2;
 
   typedef logic signed [ADDR_S_W-1:0] saddr_t;
 
@@ -94,13 +94,13 @@ module hv_mvp_mem
   // Consumer position
   // ==========================================================================
 
-  logic [MBX_W:0]       width_q;
-  logic [MBX_W-1:0]     cur_x_q;
-  logic [MBY_W-1:0]     cur_y_q;
-  saddr_t               cur_addr_q;
-  logic                 running_q;
-  logic                 restart_wait_q;
-  saddr_t               start_addr;
+  logic   [  MBX_W:0] width_q;
+  logic   [MBX_W-1:0] cur_x_q;
+  logic   [MBY_W-1:0] cur_y_q;
+  saddr_t             cur_addr_q;
+  logic               running_q;
+  logic               restart_wait_q;
+  saddr_t             start_addr;
 
   assign start_addr = saddr_t'(MBADDR_W'(start_i.mb_y) * MBADDR_W'(start_i.width_mbs))
                     + saddr_t'(start_i.mb_x);
@@ -109,46 +109,46 @@ module hv_mvp_mem
   // Read ring
   // ==========================================================================
 
-  logic [RING-1:0]                        slot_valid_q;
-  logic [RING-1:0]                        slot_busy_q;
-  saddr_t [RING-1:0]                      slot_tag_q;
-  logic [RING-1:0][1:0]                   slot_beat_q;
-  logic [RING-1:0][REC_BEATS*AXI_DATA_W-1:0] slot_data_q;
-  saddr_t                                 rd_next_q;
-  logic [MBX_W-1:0]                       rd_x_q;
-  logic [2:0]                             rd_inflight_q;
+  logic     [    RING-1:0]                           slot_valid_q;
+  logic     [    RING-1:0]                           slot_busy_q;
+  saddr_t   [    RING-1:0]                           slot_tag_q;
+  logic     [    RING-1:0][                     1:0] slot_beat_q;
+  logic     [    RING-1:0][REC_BEATS*AXI_DATA_W-1:0] slot_data_q;
+  saddr_t                                            rd_next_q;
+  logic     [   MBX_W-1:0]                           rd_x_q;
+  logic     [         2:0]                           rd_inflight_q;
 
-  saddr_t         horizon;
-  logic [1:0]     rd_slot;
-  logic           rd_write_ok;
-  logic           rd_allowed;
-  logic           rd_fire;
-  logic           ring_ok;
-  logic           fwd_hit;
-  logic           keep_hit;
-  logic           fwd_fill;
-  logic           req_valid_q;
-  mem_req_t       req_q;
-  logic           rsp_fire;
-  logic [1:0]     rsp_slot;
+  saddr_t                                            horizon;
+  logic     [         1:0]                           rd_slot;
+  logic                                              rd_write_ok;
+  logic                                              rd_allowed;
+  logic                                              rd_fire;
+  logic                                              ring_ok;
+  logic                                              fwd_hit;
+  logic                                              keep_hit;
+  logic                                              fwd_fill;
+  logic                                              req_valid_q;
+  mem_req_t                                          req_q;
+  logic                                              rsp_fire;
+  logic     [         1:0]                           rsp_slot;
 
-  logic [MBADDR_W-1:0]      issued_q;
-  logic [PEND-1:0]          pend_valid_q;
-  logic [PEND-1:0][MBX_W-1:0]    pend_x_q;
+  logic     [MBADDR_W-1:0]                           issued_q;
+  logic     [    PEND-1:0]                           pend_valid_q;
+  logic     [    PEND-1:0][               MBX_W-1:0] pend_x_q;
 
   localparam logic [MEM_TAG_W-1:0] COL_TAG = MEM_TAG_W'(8'h40);
-  localparam int unsigned          COL_ENTRIES = 4;
+  localparam int unsigned COL_ENTRIES = 4;
 
   // Co-located entries by macroblock address modulo 4
-  col_state_e [COL_ENTRIES-1:0]                  ce_state_q;
-  logic [COL_ENTRIES-1:0][MBADDR_W-1:0]          ce_mb_q;
-  logic [COL_ENTRIES-1:0][AXI_ADDR_W-1:0]        ce_addr_q;
-  logic [COL_ENTRIES-1:0][SLOT_W-1:0]            ce_slot_q;
-  logic [COL_ENTRIES-1:0][CTX_W-1:0]             ce_ctx_q;
-  logic [COL_ENTRIES-1:0][2:0]                   ce_beat_q;
-  col_mb_t [COL_ENTRIES-1:0]                     ce_data_q;
-  logic                                          ce_issue;
-  logic [1:0]                                    ce_pick;
+  col_state_e [COL_ENTRIES-1:0]                 ce_state_q;
+  logic       [COL_ENTRIES-1:0][  MBADDR_W-1:0] ce_mb_q;
+  logic       [COL_ENTRIES-1:0][AXI_ADDR_W-1:0] ce_addr_q;
+  logic       [COL_ENTRIES-1:0][    SLOT_W-1:0] ce_slot_q;
+  logic       [COL_ENTRIES-1:0][     CTX_W-1:0] ce_ctx_q;
+  logic       [COL_ENTRIES-1:0][           2:0] ce_beat_q;
+  col_mb_t    [COL_ENTRIES-1:0]                 ce_data_q;
+  logic                                         ce_issue;
+  logic       [            1:0]                 ce_pick;
 
   always_comb begin
     ce_issue = 1'b0;
@@ -181,8 +181,8 @@ module hv_mvp_mem
                    && !slot_busy_q[rd_slot]
                    && (!slot_valid_q[rd_slot] || slot_tag_q[rd_slot] < horizon);
   assign rd_allowed = ring_ok && !fwd_hit && !keep_hit && !req_valid_q && !ce_issue && rd_write_ok;
-  assign rd_fire    = rd_allowed;
-  assign fwd_fill   = ring_ok && (fwd_hit || keep_hit);
+  assign rd_fire = rd_allowed;
+  assign fwd_fill = ring_ok && (fwd_hit || keep_hit);
   assign rsp_fire = mv_rsp_valid_i && !mv_rsp_i.tag[6];
   assign rsp_slot = mv_rsp_i.tag[1:0];
 
@@ -202,13 +202,13 @@ module hv_mvp_mem
       req_q.slot  <= ce_slot_q[ce_pick];
       req_q.tag   <= COL_TAG | MEM_TAG_W'(ce_pick);
     end else if (rd_fire) begin
-      req_valid_q   <= 1'b1;
-      req_q         <= '0;
-      req_q.ctx     <= ctx_i;
-      req_q.win     <= WIN_WORK;
-      req_q.addr    <= work_base_i + AXI_ADDR_W'(WK_ABOVE_E) + AXI_ADDR_W'({rd_x_q, 6'd0});
-      req_q.len     <= AXI_LEN_W'(REC_BEATS - 1);
-      req_q.tag     <= MEM_TAG_W'(rd_slot);
+      req_valid_q <= 1'b1;
+      req_q       <= '0;
+      req_q.ctx   <= ctx_i;
+      req_q.win   <= WIN_WORK;
+      req_q.addr  <= work_base_i + AXI_ADDR_W'(WK_ABOVE_E) + AXI_ADDR_W'({rd_x_q, 6'd0});
+      req_q.len   <= AXI_LEN_W'(REC_BEATS - 1);
+      req_q.tag   <= MEM_TAG_W'(rd_slot);
     end else if (mv_req_ready_i) begin
       req_valid_q <= 1'b0;
     end
@@ -226,9 +226,9 @@ module hv_mvp_mem
   // The last records written are kept by address modulo 4 and fill the ring
   // without a read. In a narrow picture the record above-right is written
   // just before it is needed, and its write and read would both wait on DRAM.
-  logic [RING-1:0]                           fwd_valid_q;
-  saddr_t [RING-1:0]                         fwd_tag_q;
-  logic [RING-1:0][REC_BEATS*AXI_DATA_W-1:0] fwd_data_q;
+  logic   [RING-1:0]                           fwd_valid_q;
+  saddr_t [RING-1:0]                           fwd_tag_q;
+  logic   [RING-1:0][REC_BEATS*AXI_DATA_W-1:0] fwd_data_q;
 
   // A hit also needs the write of this picture, so an entry left from the
   // picture before is never taken
@@ -249,7 +249,7 @@ module hv_mvp_mem
 
   always_ff @(posedge clk_i) begin
     if (aw_valid_i && aw_ready_o) begin
-      fwd_data_q[aw_addr_i[1:0]] <= (REC_BEATS*AXI_DATA_W)'({aw_l1_i, aw_data_i});
+      fwd_data_q[aw_addr_i[1:0]] <= (REC_BEATS * AXI_DATA_W)'({aw_l1_i, aw_data_i});
     end
   end
 
@@ -262,17 +262,17 @@ module hv_mvp_mem
   // copy is saved and fills the ring in place of that read after the restore.
   // A context switched out again before its stream restarts passes on the
   // record it was given, because the ring still belongs to the context before.
-  logic             keep_valid_q;
-  saddr_t           keep_addr_q;
-  logic [CTX_W-1:0] keep_ctx_q;
-  above_keep_t      keep_q;
-  logic             keep_mine;
-  logic             horizon_held;
-  logic             stream_own_q;
-  logic [CTX_W-1:0] stream_ctx_q;
+  logic                    keep_valid_q;
+  saddr_t                  keep_addr_q;
+  logic        [CTX_W-1:0] keep_ctx_q;
+  above_keep_t             keep_q;
+  logic                    keep_mine;
+  logic                    horizon_held;
+  logic                    stream_own_q;
+  logic        [CTX_W-1:0] stream_ctx_q;
 
-  assign keep_mine    = keep_valid_q && (keep_ctx_q == ctx_i);
-  assign keep_hit     = keep_mine && (keep_addr_q == rd_next_q);
+  assign keep_mine = keep_valid_q && (keep_ctx_q == ctx_i);
+  assign keep_hit = keep_mine && (keep_addr_q == rd_next_q);
   assign horizon_held = slot_valid_q[horizon[1:0]] && !slot_busy_q[horizon[1:0]]
                      && (slot_tag_q[horizon[1:0]] == horizon);
 
@@ -286,9 +286,9 @@ module hv_mvp_mem
       if (horizon_held) begin
         keep_o.valid = 1'b1;
         keep_o.rec   = edge_t'(slot_data_q[horizon[1:0]][$bits(edge_t)-1:0]);
-        keep_o.l1    = list_edge_t'(slot_data_q[horizon[1:0]][$bits(edge_t) +: $bits(list_edge_t)]);
+        keep_o.l1    = list_edge_t'(slot_data_q[horizon[1:0]][$bits(edge_t)+:$bits(list_edge_t)]);
       end else if (keep_mine && keep_addr_q == horizon) begin
-        keep_o       = keep_q;
+        keep_o = keep_q;
       end
     end
   end
@@ -346,16 +346,15 @@ module hv_mvp_mem
     if (cur_y_q == '0) begin
       win_valid_o = running_q;
     end else begin
-      win_valid_o = running_q
-                 && present(addr_b, slot_valid_q, slot_tag_q, slot_busy_q)
-                 && (!need_d || present(addr_b - 1, slot_valid_q, slot_tag_q, slot_busy_q))
-                 && (!need_c || present(addr_b + 1, slot_valid_q, slot_tag_q, slot_busy_q));
+      win_valid_o = running_q && present(addr_b, slot_valid_q, slot_tag_q, slot_busy_q) &&
+        (!need_d || present(addr_b - 1, slot_valid_q, slot_tag_q, slot_busy_q)) &&
+        (!need_c || present(addr_b + 1, slot_valid_q, slot_tag_q, slot_busy_q));
       win_o.b_valid = 1'b1;
-      win_o.b       = edge_t'(slot_data_q[addr_b[1:0]][$bits(edge_t)-1:0]);
+      win_o.b = edge_t'(slot_data_q[addr_b[1:0]][$bits(edge_t)-1:0]);
       win_o.d_valid = need_d;
-      win_o.d       = edge_t'(slot_data_q[2'(addr_b[1:0] - 2'd1)][$bits(edge_t)-1:0]);
+      win_o.d = edge_t'(slot_data_q[2'(addr_b[1:0]-2'd1)][$bits(edge_t)-1:0]);
       win_o.c_valid = need_c;
-      win_o.c       = edge_t'(slot_data_q[2'(addr_b[1:0] + 2'd1)][$bits(edge_t)-1:0]);
+      win_o.c = edge_t'(slot_data_q[2'(addr_b[1:0]+2'd1)][$bits(edge_t)-1:0]);
     end
   end
 
@@ -365,16 +364,16 @@ module hv_mvp_mem
 
   localparam int unsigned L1_ENTRIES = 4;
 
-  logic [L1_ENTRIES-1:0]                 l1_valid_q;
-  logic [L1_ENTRIES-1:0][MBADDR_W-1:0]   l1_tag_q;
-  above_l1_t [L1_ENTRIES-1:0]            l1_data_q;
-  above_l1_t                             l1_win;
-  logic [1:0]                            l1_put;
-  logic [1:0]                            l1_get;
+  logic      [L1_ENTRIES-1:0]               l1_valid_q;
+  logic      [L1_ENTRIES-1:0][MBADDR_W-1:0] l1_tag_q;
+  above_l1_t [L1_ENTRIES-1:0]               l1_data_q;
+  above_l1_t                                l1_win;
+  logic      [           1:0]               l1_put;
+  logic      [           1:0]               l1_get;
 
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic list_edge_t l1_part(input logic [REC_BEATS*AXI_DATA_W-1:0] data);
-    return list_edge_t'(data[$bits(edge_t) +: $bits(list_edge_t)]);
+    return list_edge_t'(data[$bits(edge_t)+:$bits(list_edge_t)]);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -383,10 +382,10 @@ module hv_mvp_mem
     if (cur_y_q != '0) begin
       l1_win.b = l1_part(slot_data_q[addr_b[1:0]]);
       if (need_d) begin
-        l1_win.d = l1_part(slot_data_q[2'(addr_b[1:0] - 2'd1)]);
+        l1_win.d = l1_part(slot_data_q[2'(addr_b[1:0]-2'd1)]);
       end
       if (need_c) begin
-        l1_win.c = l1_part(slot_data_q[2'(addr_b[1:0] + 2'd1)]);
+        l1_win.c = l1_part(slot_data_q[2'(addr_b[1:0]+2'd1)]);
       end
     end
   end
@@ -460,7 +459,7 @@ module hv_mvp_mem
 
   always_ff @(posedge clk_i) begin
     if (ce_rsp) begin
-      ce_data_q[ce_rsp_index][ce_beat_q[ce_rsp_index]*AXI_DATA_W +: AXI_DATA_W] <= mv_rsp_i.data;
+      ce_data_q[ce_rsp_index][ce_beat_q[ce_rsp_index]*AXI_DATA_W+:AXI_DATA_W] <= mv_rsp_i.data;
     end
   end
 
@@ -546,7 +545,9 @@ module hv_mvp_mem
         end
       end
 
-      case ({rd_fire, rsp_fire && mv_rsp_i.last})
+      case ({
+        rd_fire, rsp_fire && mv_rsp_i.last
+      })
         2'b10:   rd_inflight_q <= rd_inflight_q + 1'b1;
         2'b01:   rd_inflight_q <= rd_inflight_q - 1'b1;
         default: rd_inflight_q <= rd_inflight_q;
@@ -556,7 +557,7 @@ module hv_mvp_mem
 
   always_ff @(posedge clk_i) begin
     if (rsp_fire) begin
-      slot_data_q[rsp_slot][slot_beat_q[rsp_slot]*AXI_DATA_W +: AXI_DATA_W] <= mv_rsp_i.data;
+      slot_data_q[rsp_slot][slot_beat_q[rsp_slot]*AXI_DATA_W+:AXI_DATA_W] <= mv_rsp_i.data;
     end
     if (fwd_fill) begin
       slot_data_q[rd_slot] <= keep_hit ? (REC_BEATS*AXI_DATA_W)'({keep_q.l1, keep_q.rec})
@@ -574,23 +575,23 @@ module hv_mvp_mem
     WS_DATA
   } wr_state_e;
 
-  wr_state_e                   wr_state_q;
-  logic                        wr_col_q;
-  logic [2:0]                  wr_beat_q;
-  logic [1:0]                  wr_pend_q;
+  wr_state_e                            wr_state_q;
+  logic                                 wr_col_q;
+  logic      [                     2:0] wr_beat_q;
+  logic      [                     1:0] wr_pend_q;
 
-  logic                        ab_valid_q;
-  logic [MBX_W-1:0]            ab_x_q;
-  logic [1:0]                  ab_pend_q;
-  logic [REC_BEATS*AXI_DATA_W-1:0] ab_data_q;
-  logic                        cb_valid_q;
-  logic [AXI_ADDR_W-1:0]       cb_addr_q;
-  logic [SLOT_W-1:0]           cb_slot_q;
-  logic [8*AXI_DATA_W-1:0]     cb_data_q;
-  logic [4:0]                  col_out_q;
+  logic                                 ab_valid_q;
+  logic      [               MBX_W-1:0] ab_x_q;
+  logic      [                     1:0] ab_pend_q;
+  logic      [REC_BEATS*AXI_DATA_W-1:0] ab_data_q;
+  logic                                 cb_valid_q;
+  logic      [          AXI_ADDR_W-1:0] cb_addr_q;
+  logic      [              SLOT_W-1:0] cb_slot_q;
+  logic      [        8*AXI_DATA_W-1:0] cb_data_q;
+  logic      [                     4:0] col_out_q;
 
-  logic [1:0]                  pend_free;
-  logic                        pend_any_free;
+  logic      [                     1:0] pend_free;
+  logic                                 pend_any_free;
 
   always_comb begin
     pend_free     = '0;
@@ -627,10 +628,10 @@ module hv_mvp_mem
     mv_wdat_valid_o = (wr_state_q == WS_DATA);
     mv_wdat_o.strb  = '1;
     if (wr_col_q) begin
-      mv_wdat_o.data = cb_data_q[wr_beat_q*AXI_DATA_W +: AXI_DATA_W];
+      mv_wdat_o.data = cb_data_q[wr_beat_q*AXI_DATA_W+:AXI_DATA_W];
       mv_wdat_o.last = (wr_beat_q == 3'(COL_BEATS - 1));
     end else begin
-      mv_wdat_o.data = ab_data_q[wr_beat_q[1:0]*AXI_DATA_W +: AXI_DATA_W];
+      mv_wdat_o.data = ab_data_q[wr_beat_q[1:0]*AXI_DATA_W+:AXI_DATA_W];
       mv_wdat_o.last = (wr_beat_q == 3'(REC_BEATS - 1));
     end
   end
@@ -714,8 +715,9 @@ module hv_mvp_mem
       if (mv_wrsp_valid_i && !mv_wrsp_i.tag[7]) begin
         pend_valid_q[mv_wrsp_i.tag[1:0]] <= 1'b0;
       end
-      case ({wr_state_q == WS_REQ && wr_col_q && mv_wreq_ready_i,
-             mv_wrsp_valid_i && mv_wrsp_i.tag[7]})
+      case ({
+        wr_state_q == WS_REQ && wr_col_q && mv_wreq_ready_i, mv_wrsp_valid_i && mv_wrsp_i.tag[7]
+      })
         2'b10:   col_out_q <= col_out_q + 1'b1;
         2'b01:   col_out_q <= col_out_q - 1'b1;
         default: col_out_q <= col_out_q;
@@ -725,7 +727,7 @@ module hv_mvp_mem
 
   always_ff @(posedge clk_i) begin
     if (aw_valid_i && aw_ready_o) begin
-      ab_data_q <= (REC_BEATS*AXI_DATA_W)'({aw_l1_i, aw_data_i});
+      ab_data_q <= (REC_BEATS * AXI_DATA_W)'({aw_l1_i, aw_data_i});
     end
     if (cw_valid_i && cw_ready_o) begin
       cb_data_q <= cw_data_i;
@@ -734,7 +736,7 @@ module hv_mvp_mem
 
   assign writes_idle_o = !ab_valid_q && !cb_valid_q && (pend_valid_q == '0) && (col_out_q == '0)
                       && (wr_state_q == WS_IDLE);
-  assign idle_o        = writes_idle_o && (rd_inflight_q == '0) && !ce_busy;
+  assign idle_o = writes_idle_o && (rd_inflight_q == '0) && !ce_busy;
 
   // ==========================================================================
   // Assertions
@@ -754,6 +756,7 @@ module hv_mvp_mem
   `HV_ASSERT(a_rec_fits, $bits(edge_t) + $bits(list_edge_t) <= REC_BEATS * AXI_DATA_W)
   `HV_ASSERT(a_col_rsp, !ce_rsp || ce_state_q[ce_rsp_index] == CE_FLIGHT)
   `HV_ASSERT(a_inflight_max, rd_inflight_q <= 3'(RING))
-  `HV_ASSERT(a_pend_resp, !(mv_wrsp_valid_i && !mv_wrsp_i.tag[7]) || pend_valid_q[mv_wrsp_i.tag[1:0]])
+  `HV_ASSERT(a_pend_resp,
+             !(mv_wrsp_valid_i && !mv_wrsp_i.tag[7]) || pend_valid_q[mv_wrsp_i.tag[1:0]])
 
 endmodule

@@ -9,40 +9,40 @@ module hv_mvp_pred
   import hv_mbsyn_pkg::*;
   import hv_mvp_pkg::*;
 (
-  input  logic                       clk_i,
-  input  logic                       rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   // Partition: top-left 4x4 block, size in 4x4 blocks, shape rule
-  input  logic [1:0]                 x0_i,
-  input  logic [1:0]                 y0_i,
-  input  logic [2:0]                 w_i,
-  input  part_e                      part_i,
-  input  logic                       part_second_i,
-  input  logic                       skip_i,
-  input  logic signed [5:0]          ref_i,
+  input logic        [1:0] x0_i,
+  input logic        [1:0] y0_i,
+  input logic        [2:0] w_i,
+  input part_e             part_i,
+  input logic              part_second_i,
+  input logic              skip_i,
+  input logic signed [5:0] ref_i,
 
   // Current macroblock so far, this list
-  input  mv_t [15:0]                 cur_mv_i,
-  input  logic [3:0][REFIDX_W-1:0]   cur_ref_i,
-  input  logic [3:0]                 cur_pred_i,
-  input  logic [15:0]                done_i,
+  input mv_t  [15:0]               cur_mv_i,
+  input logic [ 3:0][REFIDX_W-1:0] cur_ref_i,
+  input logic [ 3:0]               cur_pred_i,
+  input logic [15:0]               done_i,
 
   // Neighbour macroblocks, this list
-  input  logic                       left_ok_i,
-  input  list_edge_t                 left_i,
-  input  logic                       above_ok_i,
-  input  list_edge_t                 above_i,
-  input  logic                       above_right_ok_i,
-  input  list_edge_t                 above_right_i,
-  input  logic                       above_left_ok_i,
-  input  list_edge_t                 above_left_i,
+  input logic       left_ok_i,
+  input list_edge_t left_i,
+  input logic       above_ok_i,
+  input list_edge_t above_i,
+  input logic       above_right_ok_i,
+  input list_edge_t above_right_i,
+  input logic       above_left_ok_i,
+  input list_edge_t above_left_i,
 
-  output mv_t                        mvp_o,
+  output mv_t mvp_o,
 
   // Reference indices of A, B and C for spatial direct
-  output logic signed [5:0]          ref_a_o,
-  output logic signed [5:0]          ref_b_o,
-  output logic signed [5:0]          ref_c_o
+  output logic signed [5:0] ref_a_o,
+  output logic signed [5:0] ref_b_o,
+  output logic signed [5:0] ref_c_o
 );
 
   typedef struct packed {
@@ -111,7 +111,9 @@ module hv_mvp_pred
       nb_c = '{avail: 1'b0, ref_idx: -6'sd1, mv: '0};
     end
 
-    case ({x0_i != 2'd0, y0_i != 2'd0})
+    case ({
+      x0_i != 2'd0, y0_i != 2'd0
+    })
       2'b11:   nb_d = from_cur(x0_i - 2'd1, y0_i - 2'd1, cur_mv_i, cur_ref_i, cur_pred_i, done_i);
       2'b01:   nb_d = from_edge(left_ok_i, left_i, y0_i - 2'd1);
       2'b10:   nb_d = from_edge(above_ok_i, above_i, x0_i - 2'd1);
@@ -162,9 +164,9 @@ module hv_mvp_pred
       c_eff = nb_a;
     end
 
-    match_a = (a_eff.ref_idx == ref_i);
-    match_b = (b_eff.ref_idx == ref_i);
-    match_c = (c_eff.ref_idx == ref_i);
+    match_a  = (a_eff.ref_idx == ref_i);
+    match_b  = (b_eff.ref_idx == ref_i);
+    match_c  = (c_eff.ref_idx == ref_i);
 
     median.x = median3(a_eff.mv.x, b_eff.mv.x, c_eff.mv.x);
     median.y = median3(a_eff.mv.y, b_eff.mv.y, c_eff.mv.y);

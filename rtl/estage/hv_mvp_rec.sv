@@ -9,39 +9,39 @@ module hv_mvp_rec
 (
   // Macroblock and its class
   /* verilator lint_off UNUSEDSIGNAL */
-  input  mb_syn_t                         syn_i,
+  input mb_syn_t   syn_i,
   /* verilator lint_on UNUSEDSIGNAL */
-  input  syn_edge_t                       edge_i,
-  input  logic                            is_mb_i,
-  input  logic                            inter_i,
-  input  logic                            conceal_i,
-  input  logic                            implicit_i,
+  input syn_edge_t edge_i,
+  input logic      is_mb_i,
+  input logic      inter_i,
+  input logic      conceal_i,
+  input logic      implicit_i,
 
   // Motion of both lists
-  input  logic [1:0][3:0]                 pred_i,
-  input  logic [1:0][3:0][REFIDX_W-1:0]   ref_idx_i,
-  input  logic [1:0][3:0][SLOT_W-1:0]     ref_slot_i,
-  input  mv_t [1:0][15:0]                 mv_i,
-  input  logic signed [3:0][WEIGHT_W-1:0] w1_i,
-  input  ref_list_t [1:0]                 lists_i,
-  input  logic                            conceal_copy_i,
-  input  logic [SLOT_W-1:0]               conceal_slot_i,
+  input logic        [       1:0][         3:0]               pred_i,
+  input logic        [       1:0][         3:0][REFIDX_W-1:0] ref_idx_i,
+  input logic        [       1:0][         3:0][  SLOT_W-1:0] ref_slot_i,
+  input mv_t         [       1:0][        15:0]               mv_i,
+  input logic signed [       3:0][WEIGHT_W-1:0]               w1_i,
+  input ref_list_t   [       1:0]                             lists_i,
+  input logic                                                 conceal_copy_i,
+  input logic        [SLOT_W-1:0]                             conceal_slot_i,
 
   // Deblocking controls
-  input  logic                            filter_left_i,
-  input  logic                            filter_top_i,
-  input  logic                            filter_inner_i,
-  input  logic signed [4:0]               alpha_off_i,
-  input  logic signed [4:0]               beta_off_i,
-  input  bs_edges_t                       bs_v_i,
-  input  bs_edges_t                       bs_h_i,
+  input logic              filter_left_i,
+  input logic              filter_top_i,
+  input logic              filter_inner_i,
+  input logic signed [4:0] alpha_off_i,
+  input logic signed [4:0] beta_off_i,
+  input bs_edges_t         bs_v_i,
+  input bs_edges_t         bs_h_i,
 
-  output mb_rec_t                         rec_o,
-  output edge_t                           above_o,
-  output list_edge_t                      bottom_l1_o,
-  output mvp_edge_t                       right_o,
-  output list_edge_t                      right_l1_o,
-  output logic [8*AXI_DATA_W-1:0]         col_o
+  output mb_rec_t                       rec_o,
+  output edge_t                         above_o,
+  output list_edge_t                    bottom_l1_o,
+  output mvp_edge_t                     right_o,
+  output list_edge_t                    right_l1_o,
+  output logic       [8*AXI_DATA_W-1:0] col_o
 );
 
   // ==========================================================================
@@ -109,18 +109,18 @@ module hv_mvp_rec
       right_l1_o.mv[i]  = inter_i ? mv_i[1][blk_idx(2'd3, 2'(i))] : '0;
     end
     for (int i = 0; i < 2; i++) begin
-      bottom.pred[i]          = pred_i[0][2 + i];
-      bottom.ref_idx[i]       = ref_idx_i[0][2 + i];
-      bottom.ref_slot[i]      = ref_slot_i[0][2 + i];
-      bottom_l1_o.pred[i]     = pred_i[1][2 + i];
-      bottom_l1_o.ref_idx[i]  = ref_idx_i[1][2 + i];
-      bottom_l1_o.ref_slot[i] = ref_slot_i[1][2 + i];
-      right_o.pred[i]         = pred_i[0][2 * i + 1];
-      right_o.ref_idx[i]      = ref_idx_i[0][2 * i + 1];
-      right_o.ref_slot[i]     = ref_slot_i[0][2 * i + 1];
-      right_l1_o.pred[i]      = pred_i[1][2 * i + 1];
-      right_l1_o.ref_idx[i]   = ref_idx_i[1][2 * i + 1];
-      right_l1_o.ref_slot[i]  = ref_slot_i[1][2 * i + 1];
+      bottom.pred[i]          = pred_i[0][2+i];
+      bottom.ref_idx[i]       = ref_idx_i[0][2+i];
+      bottom.ref_slot[i]      = ref_slot_i[0][2+i];
+      bottom_l1_o.pred[i]     = pred_i[1][2+i];
+      bottom_l1_o.ref_idx[i]  = ref_idx_i[1][2+i];
+      bottom_l1_o.ref_slot[i] = ref_slot_i[1][2+i];
+      right_o.pred[i]         = pred_i[0][2*i+1];
+      right_o.ref_idx[i]      = ref_idx_i[0][2*i+1];
+      right_o.ref_slot[i]     = ref_slot_i[0][2*i+1];
+      right_l1_o.pred[i]      = pred_i[1][2*i+1];
+      right_l1_o.ref_idx[i]   = ref_idx_i[1][2*i+1];
+      right_l1_o.ref_slot[i]  = ref_slot_i[1][2*i+1];
     end
     above_o.syn = edge_i;
     above_o.mvp = bottom;
@@ -141,7 +141,7 @@ module hv_mvp_rec
       list  = !pred_i[0][k];
       index = ref_idx_i[list][k];
       for (int i = 0; i < 4; i++) begin
-        store.mv[4 * k + i] = used ? mv_i[list][4 * k + i] : '0;
+        store.mv[4*k+i] = used ? mv_i[list][4*k+i] : '0;
       end
       store.entry[k].intra = !used;
       if (used) begin

@@ -9,21 +9,20 @@ module hv_mvp_scale
   import hv_mvp_pkg::*;
 #(
   parameter int unsigned TAG_W = 8
-)
-(
-  input  logic                        clk_i,
-  input  logic                        rst_ni,
+) (
+  input logic clk_i,
+  input logic rst_ni,
 
-  input  logic                        valid_i,
-  input  logic [POC_W-1:0]            cur_poc_i,
-  input  logic [POC_W-1:0]            poc0_i,
-  input  logic [POC_W-1:0]            poc1_i,
-  input  logic [TAG_W-1:0]            tag_i,
+  input logic             valid_i,
+  input logic [POC_W-1:0] cur_poc_i,
+  input logic [POC_W-1:0] poc0_i,
+  input logic [POC_W-1:0] poc1_i,
+  input logic [TAG_W-1:0] tag_i,
 
-  output logic                        valid_o,
-  output logic signed [DSF_W-1:0]     dsf_o,
-  output logic                        td_zero_o,
-  output logic [TAG_W-1:0]            tag_o
+  output logic                    valid_o,
+  output logic signed [DSF_W-1:0] dsf_o,
+  output logic                    td_zero_o,
+  output logic        [TAG_W-1:0] tag_o
 );
 
   localparam int unsigned DIFF_W = POC_W + 1;
@@ -43,9 +42,9 @@ module hv_mvp_scale
   // ==========================================================================
 
   logic                     s1_valid_q;
-  logic signed [7:0]        s1_tb_q;
-  logic signed [7:0]        s1_td_q;
-  logic [TAG_W-1:0]         s1_tag_q;
+  logic signed [       7:0] s1_tb_q;
+  logic signed [       7:0] s1_td_q;
+  logic        [ TAG_W-1:0] s1_tag_q;
   logic signed [DIFF_W-1:0] tb_full;
   logic signed [DIFF_W-1:0] td_full;
 
@@ -56,16 +55,16 @@ module hv_mvp_scale
   // Stage 2: tx from the reciprocal table
   // ==========================================================================
 
-  logic                     s2_valid_q;
-  logic signed [7:0]        s2_tb_q;
-  logic signed [TX_W-1:0]   s2_tx_q;
-  logic                     s2_zero_q;
-  logic [TAG_W-1:0]         s2_tag_q;
-  logic signed [TX_W-1:0]   tx;
+  logic                    s2_valid_q;
+  logic signed [      7:0] s2_tb_q;
+  logic signed [ TX_W-1:0] s2_tx_q;
+  logic                    s2_zero_q;
+  logic        [TAG_W-1:0] s2_tag_q;
+  logic signed [ TX_W-1:0] tx;
 
   hv_mvp_recip u_recip (
-    .td_i (s1_td_q),
-    .tx_o (tx)
+    .td_i(s1_td_q),
+    .tx_o(tx)
   );
 
   // ==========================================================================
@@ -75,9 +74,9 @@ module hv_mvp_scale
   logic                     s3_valid_q;
   logic signed [PROD_W-1:0] s3_prod_q;
   logic                     s3_zero_q;
-  logic [TAG_W-1:0]         s3_tag_q;
+  logic        [ TAG_W-1:0] s3_tag_q;
   logic signed [PROD_W-1:0] rounded;
-  logic signed [DSF_W-1:0]  dsf;
+  logic signed [ DSF_W-1:0] dsf;
 
   always_comb begin
     rounded = (s3_prod_q + PROD_W'(32)) >>> 6;

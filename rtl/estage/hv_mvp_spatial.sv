@@ -7,26 +7,26 @@ module hv_mvp_spatial
   import hv_mvp_pkg::*;
 (
   // Reference indices of A, B and C per list, and their MinPositive
-  input  logic [1:0][5:0]               ref_a_i,
-  input  logic [1:0][5:0]               ref_b_i,
-  input  logic [1:0][5:0]               ref_c_i,
-  output logic [1:0][5:0]               ref_o,
+  input  logic [1:0][5:0] ref_a_i,
+  input  logic [1:0][5:0] ref_b_i,
+  input  logic [1:0][5:0] ref_c_i,
+  output logic [1:0][5:0] ref_o,
 
   // Indices and predictors taken for the macroblock
-  input  logic [1:0][5:0]               ref_i,
-  input  mv_t [1:0]                     mvp_i,
-  input  logic                          zero_i,
+  input logic [1:0][5:0] ref_i,
+  input mv_t  [1:0]      mvp_i,
+  input logic            zero_i,
 
   // Co-located macroblock
   /* verilator lint_off UNUSEDSIGNAL */
-  input  col_mb_t                       col_i,
+  input col_mb_t col_i,
   /* verilator lint_on UNUSEDSIGNAL */
-  input  logic                          col_long_i,
-  input  logic                          inference_i,
+  input logic    col_long_i,
+  input logic    inference_i,
 
-  output mv_t [1:0][15:0]               mv_o,
-  output logic [1:0][3:0]               pred_o,
-  output logic [1:0][3:0][REFIDX_W-1:0] ref_idx_o
+  output mv_t  [1:0][15:0]               mv_o,
+  output logic [1:0][ 3:0]               pred_o,
+  output logic [1:0][ 3:0][REFIDX_W-1:0] ref_idx_o
 );
 
   function automatic logic [5:0] min_positive(input logic [5:0] a, input logic [5:0] b);
@@ -51,7 +51,7 @@ module hv_mvp_spatial
     for (int b = 0; b < 16; b++) begin
       logic [3:0] source;
       logic       col_zero;
-      source   = inference_i ? corner_blk(2'(b >> 2)) : 4'(b);
+      source = inference_i ? corner_blk(2'(b >> 2)) : 4'(b);
       col_zero = !col_long_i && !col_i.entry[b >> 2].intra && col_i.entry[b >> 2].ref_idx == '0
               && unit_length(col_i.mv[source].x) && unit_length(col_i.mv[source].y);
       for (int l = 0; l < 2; l++) begin

@@ -8,21 +8,21 @@ module hv_mvp_temporal
   import hv_pkg::*;
   import hv_mvp_pkg::*;
 (
-  input  logic                          clk_i,
-  input  logic                          rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-  input  logic                          start_i,
+  input logic                  start_i,
   /* verilator lint_off UNUSEDSIGNAL */
-  input  col_mb_t                       col_i,
+  input col_mb_t               col_i,
   /* verilator lint_on UNUSEDSIGNAL */
-  input  ref_list_t                     list0_i,
-  input  logic [POC_W-1:0]              col_poc_i,
-  input  logic [POC_W-1:0]              cur_poc_i,
-  input  logic                          inference_i,
+  input ref_list_t             list0_i,
+  input logic      [POC_W-1:0] col_poc_i,
+  input logic      [POC_W-1:0] cur_poc_i,
+  input logic                  inference_i,
 
-  output logic                          done_o,
-  output mv_t [1:0][15:0]               mv_o,
-  output logic [3:0][REFIDX_W-1:0]      ref0_o
+  output logic                     done_o,
+  output mv_t  [1:0][        15:0] mv_o,
+  output logic [3:0][REFIDX_W-1:0] ref0_o
 );
 
   localparam int unsigned MUL_W = DSF_W + MV_W;
@@ -49,21 +49,21 @@ module hv_mvp_temporal
   // Issue: one 4x4 block a cycle, co-located block and MapColToList0
   // ==========================================================================
 
-  logic                running_q;
-  logic [4:0]          issue_q;
-  logic [4:0]          written_q;
-  logic                t1_valid_q;
-  item_t               t1_q;
-  item_t               issue;
+  logic             running_q;
+  logic       [4:0] issue_q;
+  logic       [4:0] written_q;
+  logic             t1_valid_q;
+  item_t            t1_q;
+  item_t            issue;
   /* verilator lint_off UNUSEDSIGNAL */
-  col_entry_t          entry;
+  col_entry_t       entry;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [3:0]          source;
+  logic       [3:0] source;
 
   always_comb begin
-    source = inference_i ? corner_blk(issue_q[3:2]) : issue_q[3:0];
-    entry  = col_i.entry[issue_q[3:2]];
-    issue  = '0;
+    source    = inference_i ? corner_blk(issue_q[3:2]) : issue_q[3:0];
+    entry     = col_i.entry[issue_q[3:2]];
+    issue     = '0;
     issue.blk = issue_q[3:0];
     if (!entry.intra) begin
       issue.mv_col = col_i.mv[source];
@@ -79,11 +79,11 @@ module hv_mvp_temporal
   // DistScaleFactor of the list 0 picture and the co-located picture
   // ==========================================================================
 
-  logic        scale_valid;
+  logic                    scale_valid;
   logic signed [DSF_W-1:0] dsf;
-  logic        td_zero;
-  item_t       scale_tag;
-  item_t       t1_item;
+  logic                    td_zero;
+  item_t                   scale_tag;
+  item_t                   t1_item;
 
   always_comb begin
     t1_item           = t1_q;
@@ -91,19 +91,19 @@ module hv_mvp_temporal
   end
 
   hv_mvp_scale #(
-    .TAG_W ($bits(item_t))
+    .TAG_W($bits(item_t))
   ) u_scale (
-    .clk_i     (clk_i),
-    .rst_ni    (rst_ni),
-    .valid_i   (t1_valid_q),
-    .cur_poc_i (cur_poc_i),
-    .poc0_i    (list0_i[t1_q.ref0].poc),
-    .poc1_i    (col_poc_i),
-    .tag_i     (t1_item),
-    .valid_o   (scale_valid),
-    .dsf_o     (dsf),
-    .td_zero_o (td_zero),
-    .tag_o     (scale_tag)
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .valid_i  (t1_valid_q),
+    .cur_poc_i(cur_poc_i),
+    .poc0_i   (list0_i[t1_q.ref0].poc),
+    .poc1_i   (col_poc_i),
+    .tag_i    (t1_item),
+    .valid_o  (scale_valid),
+    .dsf_o    (dsf),
+    .td_zero_o(td_zero),
+    .tag_o    (scale_tag)
   );
 
   // ==========================================================================
@@ -121,8 +121,8 @@ module hv_mvp_temporal
   mv_t                     mv1;
 
   always_comb begin
-    mv0   = t6_q.mv_col;
-    mv1   = '0;
+    mv0 = t6_q.mv_col;
+    mv1 = '0;
     if (!t6_copy_q) begin
       mv0.x = scale_mv(t6_x_q);
       mv0.y = scale_mv(t6_y_q);
@@ -169,8 +169,8 @@ module hv_mvp_temporal
     t6_x_q    <= MUL_W'(dsf) * MUL_W'(scale_tag.mv_col.x);
     t6_y_q    <= MUL_W'(dsf) * MUL_W'(scale_tag.mv_col.y);
     if (t6_valid_q) begin
-      mv_o[0][t6_q.blk]    <= mv0;
-      mv_o[1][t6_q.blk]    <= mv1;
+      mv_o[0][t6_q.blk]     <= mv0;
+      mv_o[1][t6_q.blk]     <= mv1;
       ref0_o[t6_q.blk[3:2]] <= t6_q.ref0;
     end
   end

@@ -7,45 +7,45 @@ module hv_mvp_walk
   import hv_mbsyn_pkg::*;
   import hv_mvp_pkg::*;
 (
-  input  logic                          clk_i,
-  input  logic                          rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   // Partition, or the whole macroblock for spatial direct
-  input  logic                          setup_i,
-  input  part_e                         part_i,
-  input  sub_part_e                     sub_i,
-  input  logic [1:0]                    part_idx_i,
-  input  logic [1:0]                    sub_idx_i,
-  input  logic                          skip_i,
-  input  logic [1:0][5:0]               setup_ref_i,
-  input  mv_t [1:0][15:0]               mvd_i,
+  input logic                  setup_i,
+  input part_e                 part_i,
+  input sub_part_e             sub_i,
+  input logic      [1:0]       part_idx_i,
+  input logic      [1:0]       sub_idx_i,
+  input logic                  skip_i,
+  input logic      [1:0][ 5:0] setup_ref_i,
+  input mv_t       [1:0][15:0] mvd_i,
 
   // Current macroblock so far
-  input  mv_t [1:0][15:0]               mv_i,
-  input  logic [1:0][3:0][REFIDX_W-1:0] ref_idx_i,
-  input  logic [1:0][3:0]               pred_i,
-  input  logic [15:0]                   done_i,
+  input mv_t  [ 1:0][15:0]               mv_i,
+  input logic [ 1:0][ 3:0][REFIDX_W-1:0] ref_idx_i,
+  input logic [ 1:0][ 3:0]               pred_i,
+  input logic [15:0]                     done_i,
 
   // Neighbours: list 0 in the edge records, list 1 beside them
-  input  logic                          left_ok_i,
-  input  logic                          above_ok_i,
-  input  logic                          above_right_ok_i,
-  input  logic                          above_left_ok_i,
-  input  mvp_edge_t                     left_i,
-  input  list_edge_t                    left_l1_i,
+  input logic       left_ok_i,
+  input logic       above_ok_i,
+  input logic       above_right_ok_i,
+  input logic       above_left_ok_i,
+  input mvp_edge_t  left_i,
+  input list_edge_t left_l1_i,
   /* verilator lint_off UNUSEDSIGNAL */
-  input  above_win_t                    above_i,
+  input above_win_t above_i,
   /* verilator lint_on UNUSEDSIGNAL */
-  input  above_l1_t                     above_l1_i,
+  input above_l1_t  above_l1_i,
 
-  output part_geom_t                    geom_o,
-  output logic [15:0]                   mask_o,
-  output logic [3:0]                    blk_o,
-  output mv_t [1:0]                     mvp_o,
-  output mv_t [1:0]                     mv_new_o,
-  output logic [1:0][5:0]               ref_a_o,
-  output logic [1:0][5:0]               ref_b_o,
-  output logic [1:0][5:0]               ref_c_o
+  output part_geom_t             geom_o,
+  output logic       [15:0]      mask_o,
+  output logic       [ 3:0]      blk_o,
+  output mv_t        [ 1:0]      mvp_o,
+  output mv_t        [ 1:0]      mv_new_o,
+  output logic       [ 1:0][5:0] ref_a_o,
+  output logic       [ 1:0][5:0] ref_b_o,
+  output logic       [ 1:0][5:0] ref_c_o
 );
 
   // ==========================================================================
@@ -112,31 +112,31 @@ module hv_mvp_walk
     assign part_ref = setup_i ? $signed(setup_ref_i[l]) : 6'(ref_idx_i[l][blk_o[3:2]]);
 
     hv_mvp_pred u_pred (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .x0_i             (x0),
-      .y0_i             (y0),
-      .w_i              (width),
-      .part_i           (setup_i ? PART_16X16 : part_i),
-      .part_second_i    (part_idx_i[0]),
-      .skip_i           (l == 0 && skip_i),
-      .ref_i            (part_ref),
-      .cur_mv_i         (mv_i[l]),
-      .cur_ref_i        (ref_idx_i[l]),
-      .cur_pred_i       (pred_i[l]),
-      .done_i           (done_i),
-      .left_ok_i        (left_ok_i),
-      .left_i           (left_view[l]),
-      .above_ok_i       (above_ok_i),
-      .above_i          (above_view[l]),
-      .above_right_ok_i (above_right_ok_i),
-      .above_right_i    (above_right_view[l]),
-      .above_left_ok_i  (above_left_ok_i),
-      .above_left_i     (above_left_view[l]),
-      .mvp_o            (mvp_o[l]),
-      .ref_a_o          (ref_a_o[l]),
-      .ref_b_o          (ref_b_o[l]),
-      .ref_c_o          (ref_c_o[l])
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .x0_i            (x0),
+      .y0_i            (y0),
+      .w_i             (width),
+      .part_i          (setup_i ? PART_16X16 : part_i),
+      .part_second_i   (part_idx_i[0]),
+      .skip_i          (l == 0 && skip_i),
+      .ref_i           (part_ref),
+      .cur_mv_i        (mv_i[l]),
+      .cur_ref_i       (ref_idx_i[l]),
+      .cur_pred_i      (pred_i[l]),
+      .done_i          (done_i),
+      .left_ok_i       (left_ok_i),
+      .left_i          (left_view[l]),
+      .above_ok_i      (above_ok_i),
+      .above_i         (above_view[l]),
+      .above_right_ok_i(above_right_ok_i),
+      .above_right_i   (above_right_view[l]),
+      .above_left_ok_i (above_left_ok_i),
+      .above_left_i    (above_left_view[l]),
+      .mvp_o           (mvp_o[l]),
+      .ref_a_o         (ref_a_o[l]),
+      .ref_b_o         (ref_b_o[l]),
+      .ref_c_o         (ref_c_o[l])
     );
 
     assign mv_new_o[l].x = mvp_o[l].x + mvd_i[l][blk_o].x;

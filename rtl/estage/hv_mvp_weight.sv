@@ -8,18 +8,18 @@ module hv_mvp_weight
   import hv_pkg::*;
   import hv_mvp_pkg::*;
 (
-  input  logic                               clk_i,
-  input  logic                               rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-  input  logic                               start_i,
-  input  logic [1:0][3:0]                    pred_i,
-  input  logic [1:0][3:0][REFIDX_W-1:0]      ref_idx_i,
-  input  ref_list_t                          list0_i,
-  input  ref_list_t                          list1_i,
-  input  logic [POC_W-1:0]                   cur_poc_i,
+  input logic                                     start_i,
+  input logic      [      1:0][3:0]               pred_i,
+  input logic      [      1:0][3:0][REFIDX_W-1:0] ref_idx_i,
+  input ref_list_t                                list0_i,
+  input ref_list_t                                list1_i,
+  input logic      [POC_W-1:0]                    cur_poc_i,
 
-  output logic                               done_o,
-  output logic signed [3:0][WEIGHT_W-1:0]    w1_o
+  output logic                            done_o,
+  output logic signed [3:0][WEIGHT_W-1:0] w1_o
 );
 
   localparam logic signed [WEIGHT_W-1:0] W_DEFAULT = WEIGHT_W'(32);
@@ -30,17 +30,17 @@ module hv_mvp_weight
     logic       long_term;
   } item_t;
 
-  logic        running_q;
-  logic [2:0]  issue_q;
-  logic [2:0]  written_q;
-  item_t       issue;
-  logic        scale_valid;
+  logic                    running_q;
+  logic        [      2:0] issue_q;
+  logic        [      2:0] written_q;
+  item_t                   issue;
+  logic                    scale_valid;
   logic signed [DSF_W-1:0] dsf;
-  logic        td_zero;
-  item_t       scale_tag;
+  logic                    td_zero;
+  item_t                   scale_tag;
   /* verilator lint_off UNUSEDSIGNAL */
-  ref_info_t   pic0;
-  ref_info_t   pic1;
+  ref_info_t               pic0;
+  ref_info_t               pic1;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ==========================================================================
@@ -56,30 +56,30 @@ module hv_mvp_weight
   end
 
   hv_mvp_scale #(
-    .TAG_W ($bits(item_t))
+    .TAG_W($bits(item_t))
   ) u_scale (
-    .clk_i     (clk_i),
-    .rst_ni    (rst_ni),
-    .valid_i   (running_q && !issue_q[2]),
-    .cur_poc_i (cur_poc_i),
-    .poc0_i    (pic0.poc),
-    .poc1_i    (pic1.poc),
-    .tag_i     (issue),
-    .valid_o   (scale_valid),
-    .dsf_o     (dsf),
-    .td_zero_o (td_zero),
-    .tag_o     (scale_tag)
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .valid_i  (running_q && !issue_q[2]),
+    .cur_poc_i(cur_poc_i),
+    .poc0_i   (pic0.poc),
+    .poc1_i   (pic1.poc),
+    .tag_i    (issue),
+    .valid_o  (scale_valid),
+    .dsf_o    (dsf),
+    .td_zero_o(td_zero),
+    .tag_o    (scale_tag)
   );
 
   // ==========================================================================
   // Weight of list 1, or the default pair outside the implicit range
   // ==========================================================================
 
-  logic signed [DSF_W-3:0]    quarter;
+  logic signed [   DSF_W-3:0] quarter;
   logic signed [WEIGHT_W-1:0] weight;
 
   always_comb begin
-    quarter = (DSF_W-2)'(dsf >>> 2);
+    quarter = (DSF_W - 2)'(dsf >>> 2);
     if (!scale_tag.bi) begin
       weight = '0;
     end else if (td_zero || scale_tag.long_term || quarter < -(DSF_W-2)'(64)

@@ -8,58 +8,58 @@ module hv_picmgr
   import hv_pkg::*;
   import hv_bsfe_pkg::*;
 (
-  input  logic                            clk_i,
-  input  logic                            rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-  input  ctx_cfg_t [NUM_CTX-1:0]          ctx_cfg_i,
-  input  glb_cfg_t                        glb_cfg_i,
-  input  logic [NUM_CTX-1:0]              drain_i,
+  input ctx_cfg_t [NUM_CTX-1:0] ctx_cfg_i,
+  input glb_cfg_t               glb_cfg_i,
+  input logic     [NUM_CTX-1:0] drain_i,
 
   // Requests of the front end
-  input  logic                            pm_valid_i,
-  output logic                            pm_ready_o,
-  input  pm_req_t                         pm_i,
-  input  logic                            cmd_valid_i,
-  output logic                            cmd_ready_o,
-  input  ref_cmd_t                        cmd_i,
-  output logic                            pm_rsp_valid_o,
-  output pm_rsp_t                         pm_rsp_o,
+  input  logic     pm_valid_i,
+  output logic     pm_ready_o,
+  input  pm_req_t  pm_i,
+  input  logic     cmd_valid_i,
+  output logic     cmd_ready_o,
+  input  ref_cmd_t cmd_i,
+  output logic     pm_rsp_valid_o,
+  output pm_rsp_t  pm_rsp_o,
 
   // Reference lists
-  output logic                            ref_valid_o,
-  output ref_entry_t                      ref_o,
+  output logic       ref_valid_o,
+  output ref_entry_t ref_o,
 
   // Output records
-  output logic                            out_valid_o,
-  input  logic                            out_ready_i,
-  output out_rec_t                        out_o,
-  output logic [CTX_W-1:0]                out_ctx_o,
+  output logic                 out_valid_o,
+  input  logic                 out_ready_i,
+  output out_rec_t             out_o,
+  output logic     [CTX_W-1:0] out_ctx_o,
 
   // Frame slots
-  input  logic                            slot_rel_valid_i,
-  input  logic [CTX_W-1:0]                slot_rel_ctx_i,
-  input  logic [SLOT_W-1:0]               slot_rel_slot_i,
-  output logic [NUM_CTX-1:0]              slot_free_o,
+  input  logic                              slot_rel_valid_i,
+  input  logic [  CTX_W-1:0]                slot_rel_ctx_i,
+  input  logic [ SLOT_W-1:0]                slot_rel_slot_i,
+  output logic [NUM_CTX-1:0]                slot_free_o,
   output logic [NUM_CTX-1:0][NUM_SLOTS-1:0] slot_held_o,
 
   // RD_PICMGR and WR_PICMGR
-  output logic                            wk_req_valid_o,
-  input  logic                            wk_req_ready_i,
-  output mem_req_t                        wk_req_o,
-  input  logic                            wk_rsp_valid_i,
-  output logic                            wk_rsp_ready_o,
-  input  mem_rsp_t                        wk_rsp_i,
-  output logic                            wk_wreq_valid_o,
-  input  logic                            wk_wreq_ready_i,
-  output mem_req_t                        wk_wreq_o,
-  output logic                            wk_wdat_valid_o,
-  input  logic                            wk_wdat_ready_i,
-  output mem_wdat_t                       wk_wdat_o,
-  input  logic                            wk_wrsp_valid_i,
-  output logic                            wk_wrsp_ready_o,
-  input  mem_wrsp_t                       wk_wrsp_i,
+  output logic      wk_req_valid_o,
+  input  logic      wk_req_ready_i,
+  output mem_req_t  wk_req_o,
+  input  logic      wk_rsp_valid_i,
+  output logic      wk_rsp_ready_o,
+  input  mem_rsp_t  wk_rsp_i,
+  output logic      wk_wreq_valid_o,
+  input  logic      wk_wreq_ready_i,
+  output mem_req_t  wk_wreq_o,
+  output logic      wk_wdat_valid_o,
+  input  logic      wk_wdat_ready_i,
+  output mem_wdat_t wk_wdat_o,
+  input  logic      wk_wrsp_valid_i,
+  output logic      wk_wrsp_ready_o,
+  input  mem_wrsp_t wk_wrsp_i,
 
-  output logic [NUM_CTX-1:0]              busy_o
+  output logic [NUM_CTX-1:0] busy_o
 );
 
   // ==========================================================================
@@ -102,116 +102,116 @@ module hv_picmgr
     M_RSP
   } pm_state_e;
 
-  localparam int unsigned IMG_BEATS  = DPB_ENTRIES + PIC_BEATS;
+  localparam int unsigned IMG_BEATS = DPB_ENTRIES + PIC_BEATS;
   localparam logic [15:0] STATE_MARK = 16'h4450;
 
-  pm_state_e          state_q;
-  pm_state_e          after_scan_q;
-  pm_state_e          after_out_q;
-  pm_req_t            req_q;
-  dpb_ent_t           ent_q [DPB_ENTRIES];
-  pm_state_t          st_q;
-  ref_cmd_t           mmco_q [MAX_MMCO];
-  logic [15:0]        mark_q;
-  logic               loaded_q;
-  logic [CTX_W-1:0]   loaded_ctx_q;
-  logic [4:0]         beat_q;
-  logic               wbusy_q;
-  logic [ERR_W-1:0]   errors_q;
-  logic               fail_q;
-  logic               mmco5_q;
+  pm_state_e                                  state_q;
+  pm_state_e                                  after_scan_q;
+  pm_state_e                                  after_out_q;
+  pm_req_t                                    req_q;
+  dpb_ent_t                                   ent_q           [DPB_ENTRIES];
+  pm_state_t                                  st_q;
+  ref_cmd_t                                   mmco_q          [   MAX_MMCO];
+  logic        [                        15:0] mark_q;
+  logic                                       loaded_q;
+  logic        [                   CTX_W-1:0] loaded_ctx_q;
+  logic        [                         4:0] beat_q;
+  logic                                       wbusy_q;
+  logic        [                   ERR_W-1:0] errors_q;
+  logic                                       fail_q;
+  logic                                       mmco5_q;
 
   // Scan engine
-  scan_mode_e         scan_mode_q;
-  logic [ENT_W-1:0]   scan_idx_q;
-  logic               scan_active_q;
-  logic               best_valid_q;
-  logic [ENT_W-1:0]   best_q;
-  logic signed [32:0] best_key_q;
-  logic signed [32:0] scan_key;
-  logic               scan_better;
-  dpb_ent_t           emit_ent;
+  scan_mode_e                                 scan_mode_q;
+  logic        [                   ENT_W-1:0] scan_idx_q;
+  logic                                       scan_active_q;
+  logic                                       best_valid_q;
+  logic        [                   ENT_W-1:0] best_q;
+  logic signed [                        32:0] best_key_q;
+  logic signed [                        32:0] scan_key;
+  logic                                       scan_better;
+  dpb_ent_t                                   emit_ent;
 
   // Lists
-  logic               list_clear;
-  logic               list_append;
-  logic               list_finish;
-  logic               list_mod;
-  logic               list_mod_err;
-  logic               list_busy;
-  logic [5:0]         list_len;
-  logic               list_rd_valid;
-  logic [ENT_W-1:0]   list_rd_ent;
-  logic [3:0]         long_idx [DPB_MAX];
-  logic [DPB_MAX-1:0] picked_q;
-  logic               emit_list_q;
-  logic [1:0]         group_q;
-  logic [5:0]         group0_q;
-  logic [5:0]         group1_q;
-  logic [5:0]         cur_count;
-  logic               is_b;
-  scan_mode_e         group_mode [3];
-  logic [5:0]         emit_idx_q;
+  logic                                       list_clear;
+  logic                                       list_append;
+  logic                                       list_finish;
+  logic                                       list_mod;
+  logic                                       list_mod_err;
+  logic                                       list_busy;
+  logic        [                         5:0] list_len;
+  logic                                       list_rd_valid;
+  logic        [                   ENT_W-1:0] list_rd_ent;
+  logic        [                         3:0] long_idx        [    DPB_MAX];
+  logic        [                 DPB_MAX-1:0] picked_q;
+  logic                                       emit_list_q;
+  logic        [                         1:0] group_q;
+  logic        [                         5:0] group0_q;
+  logic        [                         5:0] group1_q;
+  logic        [                         5:0] cur_count;
+  logic                                       is_b;
+  scan_mode_e                                 group_mode      [          3];
+  logic        [                         5:0] emit_idx_q;
 
   // Picture start
-  logic               limits_done;
-  logic               limits_fail;
-  logic [4:0]         limits_dpb_size;
-  logic [12:0]        crop_x;
-  logic [12:0]        crop_y;
-  logic [12:0]        crop_w;
-  logic [12:0]        crop_h;
-  logic [15:0]        gap_fn_q;
-  logic [5:0]         gap_left_q;
-  logic               poc_enter;
-  logic               poc_started_q;
-  logic               poc_done;
-  logic signed [31:0] poc_msb;
-  logic [31:0]        poc_offset;
-  logic signed [31:0] poc_top;
-  logic signed [31:0] poc_bottom;
-  logic               poc_req_valid;
-  mem_req_t           poc_req;
-  logic [4:0]         mmco_idx_q;
-  logic               scanned_q;
-  out_rec_t           out_q;
-  logic [AXI_DATA_W-1:0] tail_q [PIC_BEATS];
-  logic                  unpack_q;
-  logic [3*AXI_DATA_W-1:0] tail_state;
-  pm_state_t               tail_st;
-  logic [(PIC_BEATS-3)*AXI_DATA_W-1:0] tail_mmco;
+  logic                                       limits_done;
+  logic                                       limits_fail;
+  logic        [                         4:0] limits_dpb_size;
+  logic        [                        12:0] crop_x;
+  logic        [                        12:0] crop_y;
+  logic        [                        12:0] crop_w;
+  logic        [                        12:0] crop_h;
+  logic        [                        15:0] gap_fn_q;
+  logic        [                         5:0] gap_left_q;
+  logic                                       poc_enter;
+  logic                                       poc_started_q;
+  logic                                       poc_done;
+  logic signed [                        31:0] poc_msb;
+  logic        [                        31:0] poc_offset;
+  logic signed [                        31:0] poc_top;
+  logic signed [                        31:0] poc_bottom;
+  logic                                       poc_req_valid;
+  mem_req_t                                   poc_req;
+  logic        [                         4:0] mmco_idx_q;
+  logic                                       scanned_q;
+  out_rec_t                                   out_q;
+  logic        [              AXI_DATA_W-1:0] tail_q          [  PIC_BEATS];
+  logic                                       unpack_q;
+  logic        [            3*AXI_DATA_W-1:0] tail_state;
+  pm_state_t                                  tail_st;
+  logic        [(PIC_BEATS-3)*AXI_DATA_W-1:0] tail_mmco;
 
-  ctx_cfg_t           cfg;
-  sps_rec_t           sps;
-  pm_slice_t          sl;
-  logic [AXI_ADDR_W-1:0] work_base;
-  logic [16:0]        max_frame_num;
-  logic               pic_end;
-  logic [15:0]        cur_frame_num;
-  logic [DPB_MAX-1:0] is_short;
-  logic [DPB_MAX-1:0] is_long;
-  logic [DPB_MAX-1:0] is_waiting;
-  logic [4:0]         num_short;
-  logic [4:0]         num_long;
-  logic [4:0]         fullness;
-  logic [4:0]         max_refs;
-  logic               free_ent_valid;
-  logic [ENT_W-1:0]   free_ent;
-  logic signed [16:0] pic_num [DPB_MAX];
-  logic [ENT_W-1:0]   first_long;
+  ctx_cfg_t                                   cfg;
+  sps_rec_t                                   sps;
+  pm_slice_t                                  sl;
+  logic        [              AXI_ADDR_W-1:0] work_base;
+  logic        [                        16:0] max_frame_num;
+  logic                                       pic_end;
+  logic        [                        15:0] cur_frame_num;
+  logic        [                 DPB_MAX-1:0] is_short;
+  logic        [                 DPB_MAX-1:0] is_long;
+  logic        [                 DPB_MAX-1:0] is_waiting;
+  logic        [                         4:0] num_short;
+  logic        [                         4:0] num_long;
+  logic        [                         4:0] fullness;
+  logic        [                         4:0] max_refs;
+  logic                                       free_ent_valid;
+  logic        [                   ENT_W-1:0] free_ent;
+  logic signed [                        16:0] pic_num         [    DPB_MAX];
+  logic        [                   ENT_W-1:0] first_long;
 
   // Per-context slot state
-  logic                 use_valid;
-  logic [NUM_SLOTS-1:0] use_mask;
-  logic [NUM_SLOTS-1:0] table_used;
+  logic                                       use_valid;
+  logic        [               NUM_SLOTS-1:0] use_mask;
+  logic        [               NUM_SLOTS-1:0] table_used;
 
-  assign tail_state = {tail_q[2], tail_q[1], tail_q[0]};
-  assign tail_st    = pm_state_t'(tail_state[16 +: $bits(pm_state_t)]);
-  assign tail_mmco  = {tail_q[7], tail_q[6], tail_q[5], tail_q[4], tail_q[3]};
-  assign cfg       = ctx_cfg_i[req_q.slice.ctx];
-  assign sl        = req_q.slice;
-  assign sps       = req_q.slice.sps;
-  assign work_base = {cfg.win[WIN_WORK].base, 12'h000};
+  assign tail_state    = {tail_q[2], tail_q[1], tail_q[0]};
+  assign tail_st       = pm_state_t'(tail_state[16+:$bits(pm_state_t)]);
+  assign tail_mmco     = {tail_q[7], tail_q[6], tail_q[5], tail_q[4], tail_q[3]};
+  assign cfg           = ctx_cfg_i[req_q.slice.ctx];
+  assign sl            = req_q.slice;
+  assign sps           = req_q.slice.sps;
+  assign work_base     = {cfg.win[WIN_WORK].base, 12'h000};
 
   // The picture end takes the picture's own frame_num and SPS values from the
   // state, because the request after a resume of the front end carries the
@@ -224,65 +224,65 @@ module hv_picmgr
   // Table views
   // ==========================================================================
 
-  logic [DPB_MAX-1:0] mm_short_hit;
-  ref_cmd_t           mm;
+  logic     [DPB_MAX-1:0] mm_short_hit;
+  ref_cmd_t               mm;
 
   assign mm = mmco_q[mmco_idx_q[3:0]];
 
   logic [DPB_MAX-1:0] mm_unmark;
   logic [DPB_MAX-1:0] mm_make_long;
-  logic [3:0]         mm_new_long_idx;
+  logic [        3:0] mm_new_long_idx;
   logic               mm_cur_long;
   logic               mm_limit_valid;
-  logic [3:0]         mm_max_long_idx;
+  logic [        3:0] mm_max_long_idx;
   logic               mm_no_long_valid;
   logic               mm_no_long;
   logic               mm_clear_all;
   logic               mm_err;
 
   hv_picmgr_mmco u_mmco (
-    .mm_i            (mm),
-    .short_hit_i     (mm_short_hit),
-    .is_long_i       (is_long),
-    .long_idx_i      (long_idx),
-    .unmark_o        (mm_unmark),
-    .make_long_o     (mm_make_long),
-    .new_long_idx_o  (mm_new_long_idx),
-    .cur_long_o      (mm_cur_long),
-    .limit_valid_o   (mm_limit_valid),
-    .max_long_idx_o  (mm_max_long_idx),
-    .no_long_valid_o (mm_no_long_valid),
-    .no_long_o       (mm_no_long),
-    .clear_all_o     (mm_clear_all),
-    .err_o           (mm_err)
+    .mm_i           (mm),
+    .short_hit_i    (mm_short_hit),
+    .is_long_i      (is_long),
+    .long_idx_i     (long_idx),
+    .unmark_o       (mm_unmark),
+    .make_long_o    (mm_make_long),
+    .new_long_idx_o (mm_new_long_idx),
+    .cur_long_o     (mm_cur_long),
+    .limit_valid_o  (mm_limit_valid),
+    .max_long_idx_o (mm_max_long_idx),
+    .no_long_valid_o(mm_no_long_valid),
+    .no_long_o      (mm_no_long),
+    .clear_all_o    (mm_clear_all),
+    .err_o          (mm_err)
   );
 
   hv_picmgr_view u_view (
-    .ent_i            (ent_q),
-    .cur_frame_num_i  (cur_frame_num),
-    .max_frame_num_i  (max_frame_num),
-    .is_short_o       (is_short),
-    .is_long_o        (is_long),
-    .is_waiting_o     (is_waiting),
-    .pic_num_o        (pic_num),
-    .long_idx_o       (long_idx),
-    .num_short_o      (num_short),
-    .num_long_o       (num_long),
-    .fullness_o       (fullness),
-    .first_long_o     (first_long),
-    .free_ent_valid_o (free_ent_valid),
-    .free_ent_o       (free_ent),
-    .table_used_o     (table_used),
-    .scan_mode_i      (scan_mode_q),
-    .scan_idx_i       (scan_idx_q),
-    .picked_i         (picked_q),
-    .best_valid_i     (best_valid_q),
-    .best_key_i       (best_key_q),
-    .scan_key_o       (scan_key),
-    .scan_better_o    (scan_better),
-    .mm_frame_num_i   (cur_frame_num),
-    .mm_arg_i         (mm.arg1),
-    .mm_short_hit_o   (mm_short_hit)
+    .ent_i           (ent_q),
+    .cur_frame_num_i (cur_frame_num),
+    .max_frame_num_i (max_frame_num),
+    .is_short_o      (is_short),
+    .is_long_o       (is_long),
+    .is_waiting_o    (is_waiting),
+    .pic_num_o       (pic_num),
+    .long_idx_o      (long_idx),
+    .num_short_o     (num_short),
+    .num_long_o      (num_long),
+    .fullness_o      (fullness),
+    .first_long_o    (first_long),
+    .free_ent_valid_o(free_ent_valid),
+    .free_ent_o      (free_ent),
+    .table_used_o    (table_used),
+    .scan_mode_i     (scan_mode_q),
+    .scan_idx_i      (scan_idx_q),
+    .picked_i        (picked_q),
+    .best_valid_i    (best_valid_q),
+    .best_key_i      (best_key_q),
+    .scan_key_o      (scan_key),
+    .scan_better_o   (scan_better),
+    .mm_frame_num_i  (cur_frame_num),
+    .mm_arg_i        (mm.arg1),
+    .mm_short_hit_o  (mm_short_hit)
   );
 
   always_comb begin
@@ -297,7 +297,7 @@ module hv_picmgr
   // Reference list modification
   // ==========================================================================
 
-  assign list_clear  = (state_q == M_LIST_START);
+  assign list_clear = (state_q == M_LIST_START);
   assign list_append = (state_q == M_LIST) && !scan_active_q && best_valid_q;
   assign list_finish = (state_q == M_LIST) && !scan_active_q && !best_valid_q
                     && !(group_q != 2'd2 && !(group_q == 2'd1 && !is_b));
@@ -305,29 +305,29 @@ module hv_picmgr
                     && cmd_i.kind == (emit_list_q ? RCMD_RPLM_L1 : RCMD_RPLM_L0);
 
   hv_picmgr_list u_list (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .clear_i         (list_clear),
-    .append_i        (list_append),
-    .append_ent_i    (best_q),
-    .len_o           (list_len),
-    .finish_i        (list_finish),
-    .swap_i          (emit_list_q && (group0_q == '0 || group1_q == '0)),
-    .count_i         (cur_count),
-    .frame_num_i     (sl.frame_num),
-    .max_frame_num_i (max_frame_num),
-    .mod_i           (list_mod),
-    .mod_op_i        (cmd_i.op),
-    .mod_arg_i       (cmd_i.arg1),
-    .mod_err_o       (list_mod_err),
-    .mod_busy_o      (list_busy),
-    .is_short_i      (is_short),
-    .is_long_i       (is_long),
-    .pic_num_i       (pic_num),
-    .long_idx_i      (long_idx),
-    .rd_idx_i        (emit_idx_q[4:0]),
-    .rd_valid_o      (list_rd_valid),
-    .rd_ent_o        (list_rd_ent)
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .clear_i        (list_clear),
+    .append_i       (list_append),
+    .append_ent_i   (best_q),
+    .len_o          (list_len),
+    .finish_i       (list_finish),
+    .swap_i         (emit_list_q && (group0_q == '0 || group1_q == '0)),
+    .count_i        (cur_count),
+    .frame_num_i    (sl.frame_num),
+    .max_frame_num_i(max_frame_num),
+    .mod_i          (list_mod),
+    .mod_op_i       (cmd_i.op),
+    .mod_arg_i      (cmd_i.arg1),
+    .mod_err_o      (list_mod_err),
+    .mod_busy_o     (list_busy),
+    .is_short_i     (is_short),
+    .is_long_i      (is_long),
+    .pic_num_i      (pic_num),
+    .long_idx_i     (long_idx),
+    .rd_idx_i       (emit_idx_q[4:0]),
+    .rd_valid_o     (list_rd_valid),
+    .rd_ent_o       (list_rd_ent)
   );
 
   // ==========================================================================
@@ -335,19 +335,19 @@ module hv_picmgr
   // ==========================================================================
 
   hv_picmgr_limits u_limits (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .start_i      (state_q == M_ACT),
-    .sps_i        (sps),
-    .slot_count_i (sl.slot_count),
-    .cfg_i        (cfg),
-    .done_o       (limits_done),
-    .fail_o       (limits_fail),
-    .dpb_size_o   (limits_dpb_size),
-    .crop_x_o     (crop_x),
-    .crop_y_o     (crop_y),
-    .crop_w_o     (crop_w),
-    .crop_h_o     (crop_h)
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .start_i     (state_q == M_ACT),
+    .sps_i       (sps),
+    .slot_count_i(sl.slot_count),
+    .cfg_i       (cfg),
+    .done_o      (limits_done),
+    .fail_o      (limits_fail),
+    .dpb_size_o  (limits_dpb_size),
+    .crop_x_o    (crop_x),
+    .crop_y_o    (crop_y),
+    .crop_w_o    (crop_w),
+    .crop_h_o    (crop_h)
   );
 
   // ==========================================================================
@@ -374,30 +374,30 @@ module hv_picmgr
 
   logic [IMG_BEATS*AXI_DATA_W-1:0] image;
   logic                            slot_found;
-  logic [SLOT_W-1:0]               slot_pick;
+  logic [              SLOT_W-1:0] slot_pick;
 
   hv_picmgr_slot u_slot (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_ni),
-    .ctx_cfg_i        (ctx_cfg_i),
-    .glb_cfg_i        (glb_cfg_i),
-    .rel_valid_i      (slot_rel_valid_i),
-    .rel_ctx_i        (slot_rel_ctx_i),
-    .rel_slot_i       (slot_rel_slot_i),
-    .hold_valid_i     (out_valid_o && out_ready_i),
-    .hold_ctx_i       (sl.ctx),
-    .hold_slot_i      (out_q.slot),
-    .use_valid_i      (use_valid),
-    .use_ctx_i        (sl.ctx),
-    .use_mask_i       (use_mask),
-    .ctx_i            (sl.ctx),
-    .table_used_i     (table_used),
-    .last_ref_valid_i (st_q.last_ref_valid),
-    .last_ref_slot_i  (st_q.last_ref_slot),
-    .found_o          (slot_found),
-    .pick_o           (slot_pick),
-    .slot_free_o      (slot_free_o),
-    .slot_held_o      (slot_held_o)
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .ctx_cfg_i       (ctx_cfg_i),
+    .glb_cfg_i       (glb_cfg_i),
+    .rel_valid_i     (slot_rel_valid_i),
+    .rel_ctx_i       (slot_rel_ctx_i),
+    .rel_slot_i      (slot_rel_slot_i),
+    .hold_valid_i    (out_valid_o && out_ready_i),
+    .hold_ctx_i      (sl.ctx),
+    .hold_slot_i     (out_q.slot),
+    .use_valid_i     (use_valid),
+    .use_ctx_i       (sl.ctx),
+    .use_mask_i      (use_mask),
+    .ctx_i           (sl.ctx),
+    .table_used_i    (table_used),
+    .last_ref_valid_i(st_q.last_ref_valid),
+    .last_ref_slot_i (st_q.last_ref_slot),
+    .found_o         (slot_found),
+    .pick_o          (slot_pick),
+    .slot_free_o     (slot_free_o),
+    .slot_held_o     (slot_held_o)
   );
 
   // The slots in use follow the table at every store and allocation
@@ -413,12 +413,12 @@ module hv_picmgr
   always_comb begin
     image = '0;
     for (int e = 0; e < DPB_ENTRIES; e++) begin
-      image[AXI_DATA_W*e +: $bits(dpb_ent_t)] = ent_q[e];
+      image[AXI_DATA_W*e+:$bits(dpb_ent_t)] = ent_q[e];
     end
-    image[AXI_DATA_W*DPB_ENTRIES +: 16] = STATE_MARK;
-    image[AXI_DATA_W*DPB_ENTRIES + 16 +: $bits(pm_state_t)] = st_q;
+    image[AXI_DATA_W*DPB_ENTRIES+:16]                   = STATE_MARK;
+    image[AXI_DATA_W*DPB_ENTRIES+16+:$bits(pm_state_t)] = st_q;
     for (int m = 0; m < MAX_MMCO; m++) begin
-      image[AXI_DATA_W*(DPB_ENTRIES + 3) + $bits(ref_cmd_t)*m +: $bits(ref_cmd_t)] = mmco_q[m];
+      image[AXI_DATA_W*(DPB_ENTRIES+3)+$bits(ref_cmd_t)*m+:$bits(ref_cmd_t)] = mmco_q[m];
     end
   end
 
@@ -437,25 +437,25 @@ module hv_picmgr
   assign poc_enter = (state_q == M_POC) && !poc_started_q;
 
   hv_picmgr_poc u_poc (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_ni),
-    .start_i          (poc_enter),
-    .sl_i             (sl),
-    .prev_msb_i       (st_q.prev_msb),
-    .prev_lsb_i       (st_q.prev_lsb),
-    .prev_frame_num_i (st_q.prev_frame_num),
-    .prev_offset_i    (st_q.prev_offset),
-    .done_o           (poc_done),
-    .msb_o            (poc_msb),
-    .offset_o         (poc_offset),
-    .top_o            (poc_top),
-    .bottom_o         (poc_bottom),
-    .work_base_i      (work_base),
-    .req_valid_o      (poc_req_valid),
-    .req_ready_i      (wk_req_ready_i && state_q == M_POC),
-    .req_o            (poc_req),
-    .rsp_valid_i      (wk_rsp_valid_i && state_q == M_POC),
-    .rsp_i            (wk_rsp_i)
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .start_i         (poc_enter),
+    .sl_i            (sl),
+    .prev_msb_i      (st_q.prev_msb),
+    .prev_lsb_i      (st_q.prev_lsb),
+    .prev_frame_num_i(st_q.prev_frame_num),
+    .prev_offset_i   (st_q.prev_offset),
+    .done_o          (poc_done),
+    .msb_o           (poc_msb),
+    .offset_o        (poc_offset),
+    .top_o           (poc_top),
+    .bottom_o        (poc_bottom),
+    .work_base_i     (work_base),
+    .req_valid_o     (poc_req_valid),
+    .req_ready_i     (wk_req_ready_i && state_q == M_POC),
+    .req_o           (poc_req),
+    .rsp_valid_i     (wk_rsp_valid_i && state_q == M_POC),
+    .rsp_i           (wk_rsp_i)
   );
 
   assign wk_req_valid_o = (state_q == M_LOAD_REQ) || (state_q == M_POC && poc_req_valid);
@@ -469,7 +469,7 @@ module hv_picmgr
       wk_req_o = poc_req;
     end
   end
-  assign wk_rsp_ready_o = (state_q == M_LOAD_DATA) || (state_q == M_POC);
+  assign wk_rsp_ready_o  = (state_q == M_LOAD_DATA) || (state_q == M_POC);
 
   assign wk_wreq_valid_o = (state_q == M_STORE_REQ);
   always_comb begin
@@ -482,16 +482,16 @@ module hv_picmgr
   assign wk_wdat_valid_o = (state_q == M_STORE_DATA);
   always_comb begin
     wk_wdat_o      = '0;
-    wk_wdat_o.data = image[AXI_DATA_W*beat_q +: AXI_DATA_W];
+    wk_wdat_o.data = image[AXI_DATA_W*beat_q+:AXI_DATA_W];
     wk_wdat_o.strb = '1;
     wk_wdat_o.last = (beat_q == 5'(IMG_BEATS - 1));
   end
   assign wk_wrsp_ready_o = 1'b1;
 
-  assign pm_ready_o  = (state_q == M_IDLE) && !wbusy_q;
-  assign cmd_ready_o = (state_q == M_CMD) && !(!emit_list_q && cmd_i.kind == RCMD_RPLM_L1);
-  assign is_b        = (sl.slice_type == SLICE_B);
-  assign cur_count   = emit_list_q ? sl.num_ref_l1 : sl.num_ref_l0;
+  assign pm_ready_o      = (state_q == M_IDLE) && !wbusy_q;
+  assign cmd_ready_o     = (state_q == M_CMD) && !(!emit_list_q && cmd_i.kind == RCMD_RPLM_L1);
+  assign is_b            = (sl.slice_type == SLICE_B);
+  assign cur_count       = emit_list_q ? sl.num_ref_l1 : sl.num_ref_l0;
 
   always_comb begin
     group_mode[0] = SCAN_SHORT;
@@ -606,7 +606,7 @@ module hv_picmgr
             if (beat_q < 5'(DPB_ENTRIES)) begin
               ent_q[beat_q] <= dpb_ent_t'(wk_rsp_i.data[$bits(dpb_ent_t)-1:0]);
             end else begin
-              tail_q[3'(beat_q - 5'(DPB_ENTRIES))] <= wk_rsp_i.data;
+              tail_q[3'(beat_q-5'(DPB_ENTRIES))] <= wk_rsp_i.data;
             end
             if (wk_rsp_i.last) begin
               unpack_q     <= 1'b1;
@@ -622,7 +622,7 @@ module hv_picmgr
             mark_q <= tail_state[15:0];
             st_q   <= tail_st;
             for (int m = 0; m < MAX_MMCO; m++) begin
-              mmco_q[m] <= ref_cmd_t'(tail_mmco[$bits(ref_cmd_t)*m +: $bits(ref_cmd_t)]);
+              mmco_q[m] <= ref_cmd_t'(tail_mmco[$bits(ref_cmd_t)*m+:$bits(ref_cmd_t)]);
             end
           end
           // A context whose image was never written starts empty
@@ -753,13 +753,13 @@ module hv_picmgr
             fail_q                     <= 1'b1;
             state_q                    <= M_RSP;
           end else begin
-            ent_q[CUR_ENT]           <= '0;
-            ent_q[CUR_ENT].valid     <= 1'b1;
-            ent_q[CUR_ENT].has_slot  <= 1'b1;
-            ent_q[CUR_ENT].slot      <= slot_pick;
+            ent_q[CUR_ENT] <= '0;
+            ent_q[CUR_ENT].valid <= 1'b1;
+            ent_q[CUR_ENT].has_slot <= 1'b1;
+            ent_q[CUR_ENT].slot <= slot_pick;
             ent_q[CUR_ENT].frame_num <= sl.frame_num;
-            ent_q[CUR_ENT].poc       <= (st_q.cur_top < st_q.cur_bottom) ? st_q.cur_top : st_q.cur_bottom;
-            ent_q[CUR_ENT].tag       <= sl.tag;
+            ent_q[CUR_ENT].poc <= (st_q.cur_top < st_q.cur_bottom) ? st_q.cur_top : st_q.cur_bottom;
+            ent_q[CUR_ENT].tag <= sl.tag;
             if (sl.nal_ref_idc != 2'd0) begin
               st_q.last_ref_valid <= 1'b1;
               st_q.last_ref_slot  <= slot_pick;
@@ -772,8 +772,8 @@ module hv_picmgr
             st_q.cur_adaptive      <= sl.adaptive_marking;
             st_q.cur_poc_lsb       <= sl.poc_lsb;
             st_q.mmco_count        <= '0;
-            emit_list_q   <= 1'b0;
-            state_q       <= M_LIST_START;
+            emit_list_q            <= 1'b0;
+            state_q                <= M_LIST_START;
           end
         end
 
@@ -797,7 +797,7 @@ module hv_picmgr
         M_LIST: begin
           if (!scan_active_q) begin
             if (best_valid_q) begin
-              picked_q[best_q[3:0]]         <= 1'b1;
+              picked_q[best_q[3:0]] <= 1'b1;
               if (group_q == 2'd0) begin
                 group0_q <= group0_q + 6'd1;
               end else if (group_q == 2'd1) begin
@@ -809,7 +809,7 @@ module hv_picmgr
               after_scan_q  <= M_LIST;
             end else if (group_q != 2'd2 && !(group_q == 2'd1 && !is_b)) begin
               group_q       <= group_q + 2'd1;
-              scan_mode_q   <= group_mode[group_q + 2'd1];
+              scan_mode_q   <= group_mode[group_q+2'd1];
               scan_idx_q    <= '0;
               best_valid_q  <= 1'b0;
               scan_active_q <= 1'b1;
@@ -965,8 +965,8 @@ module hv_picmgr
           logic signed [31:0] low;
           low = (st_q.cur_top < st_q.cur_bottom) ? st_q.cur_top : st_q.cur_bottom;
           if (mmco5_q) begin
-            st_q.cur_top    <= st_q.cur_top - low;
-            st_q.cur_bottom <= st_q.cur_bottom - low;
+            st_q.cur_top             <= st_q.cur_top - low;
+            st_q.cur_bottom          <= st_q.cur_bottom - low;
             ent_q[CUR_ENT].poc       <= '0;
             ent_q[CUR_ENT].frame_num <= '0;
           end
@@ -991,7 +991,7 @@ module hv_picmgr
         // IDR and MMCO 5 empty the DPB, with or without output
         M_FLUSH: begin
           if (!(st_q.cur_idr || mmco5_q)) begin
-            state_q <= M_STORE_PREP;
+            state_q     <= M_STORE_PREP;
             after_out_q <= M_INSERT;
           end else if (st_q.cur_idr && st_q.cur_no_output) begin
             for (int e = 0; e < DPB_MAX; e++) begin
@@ -1001,11 +1001,11 @@ module hv_picmgr
             after_out_q <= M_INSERT;
           end else if (!scan_active_q) begin
             if (best_valid_q) begin
-              out_q                            <= make_out(best_q);
-              ent_q[best_q].output_needed      <= 1'b0;
-              best_valid_q                     <= 1'b0;
-              after_out_q                      <= M_FLUSH;
-              state_q                          <= M_OUT;
+              out_q                       <= make_out(best_q);
+              ent_q[best_q].output_needed <= 1'b0;
+              best_valid_q                <= 1'b0;
+              after_out_q                 <= M_FLUSH;
+              state_q                     <= M_OUT;
             end else if (is_waiting != '0) begin
               scan_mode_q   <= SCAN_BUMP;
               scan_idx_q    <= '0;
@@ -1054,7 +1054,7 @@ module hv_picmgr
               if (ent_q[CUR_ENT].valid && ent_q[CUR_ENT].marking == MARK_UNUSED
                   && ent_q[CUR_ENT].output_needed
                   && (!best_valid_q || 33'(ent_q[CUR_ENT].poc) < best_key_q)) begin
-                out_q <= make_out(ENT_W'(CUR_ENT));
+                out_q          <= make_out(ENT_W'(CUR_ENT));
                 ent_q[CUR_ENT] <= '0;
                 after_out_q    <= M_INSERT;
                 state_q        <= M_OUT;
@@ -1062,8 +1062,8 @@ module hv_picmgr
                 out_q                       <= make_out(best_q);
                 ent_q[best_q].output_needed <= 1'b0;
                 ent_q[best_q].valid         <= ent_q[best_q].marking != MARK_UNUSED;
-                after_out_q <= M_BUMP;
-                state_q     <= M_OUT;
+                after_out_q                 <= M_BUMP;
+                state_q                     <= M_OUT;
               end else begin
                 // Every frame is a reference: the oldest short-term one goes
                 errors_q[ERR_DPB_OVERFLOW] <= 1'b1;
@@ -1099,9 +1099,9 @@ module hv_picmgr
               ent_q[CUR_ENT] <= '0;
               state_q        <= (gap_left_q != '0) ? M_GAP_STORE : M_EOS;
               if (gap_left_q != '0) begin
-                gap_left_q <= gap_left_q - 6'd1;
-                gap_fn_q   <= 16'((17'(gap_fn_q) + 17'd1) & (max_frame_num - 17'd1));
-                state_q    <= (gap_left_q == 6'd1) ? M_POC : M_GAP_SLIDE;
+                gap_left_q              <= gap_left_q - 6'd1;
+                gap_fn_q                <= 16'((17'(gap_fn_q) + 17'd1) & (max_frame_num - 17'd1));
+                state_q                 <= (gap_left_q == 6'd1) ? M_POC : M_GAP_SLIDE;
                 st_q.prev_ref_frame_num <= gap_fn_q;
               end
             end
@@ -1115,12 +1115,12 @@ module hv_picmgr
             state_q <= M_STORE_REQ;
           end else if (!scan_active_q) begin
             if (best_valid_q) begin
-              out_q                              <= make_out(best_q);
-              ent_q[best_q].output_needed        <= 1'b0;
-              ent_q[best_q].valid                <= ent_q[best_q].marking != MARK_UNUSED;
-              best_valid_q                       <= 1'b0;
-              after_out_q                        <= M_EOS;
-              state_q                            <= M_OUT;
+              out_q                       <= make_out(best_q);
+              ent_q[best_q].output_needed <= 1'b0;
+              ent_q[best_q].valid         <= ent_q[best_q].marking != MARK_UNUSED;
+              best_valid_q                <= 1'b0;
+              after_out_q                 <= M_EOS;
+              state_q                     <= M_OUT;
             end else if (is_waiting != '0) begin
               scan_mode_q   <= SCAN_BUMP;
               scan_idx_q    <= '0;
@@ -1173,7 +1173,7 @@ module hv_picmgr
   // Outputs
   // ==========================================================================
 
-  assign pm_rsp_valid_o       = (state_q == M_RSP);
+  assign pm_rsp_valid_o = (state_q == M_RSP);
   always_comb begin
     pm_rsp_o             = '0;
     pm_rsp_o.errors      = errors_q;
@@ -1214,7 +1214,7 @@ module hv_picmgr
   logic unused_picmgr;
   assign unused_picmgr = ^{glb_cfg_i, wk_rsp_i, wk_wrsp_i, tail_state, cfg, sps, sl, mm,
                           emit_ent, list_len};
-  assign busy_o      = (state_q != M_IDLE || wbusy_q) ? (NUM_CTX'(1) << sl.ctx) : '0;
+  assign busy_o = (state_q != M_IDLE || wbusy_q) ? (NUM_CTX'(1) << sl.ctx) : '0;
 
   // ==========================================================================
   // Checks

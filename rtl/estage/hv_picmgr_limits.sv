@@ -8,21 +8,21 @@ module hv_picmgr_limits
   import hv_pkg::*;
   import hv_bsfe_pkg::*;
 (
-  input  logic                      clk_i,
-  input  logic                      rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-  input  logic                      start_i,
-  input  sps_rec_t                  sps_i,
-  input  logic [5:0]                slot_count_i,
-  input  ctx_cfg_t                  cfg_i,
+  input logic           start_i,
+  input sps_rec_t       sps_i,
+  input logic     [5:0] slot_count_i,
+  input ctx_cfg_t       cfg_i,
 
-  output logic                      done_o,
-  output logic                      fail_o,
-  output logic [4:0]                dpb_size_o,
-  output logic [12:0]               crop_x_o,
-  output logic [12:0]               crop_y_o,
-  output logic [12:0]               crop_w_o,
-  output logic [12:0]               crop_h_o
+  output logic        done_o,
+  output logic        fail_o,
+  output logic [ 4:0] dpb_size_o,
+  output logic [12:0] crop_x_o,
+  output logic [12:0] crop_y_o,
+  output logic [12:0] crop_w_o,
+  output logic [12:0] crop_h_o
 );
 
   typedef enum logic [1:0] {
@@ -31,17 +31,17 @@ module hv_picmgr_limits
     L_STEP
   } limits_state_e;
 
-  limits_state_e      state_q;
-  logic [15:0]        pic_mbs_q;
-  logic [PAGE_W+5:0]  slot_pages_q;
-  logic [20:0]        dpb_acc_q;
-  logic [4:0]         dpb_n_q;
-  logic               done_q;
-  logic               fail_q;
-  logic [4:0]         dpb_size_q;
+  limits_state_e              state_q;
+  logic          [      15:0] pic_mbs_q;
+  logic          [PAGE_W+5:0] slot_pages_q;
+  logic          [      20:0] dpb_acc_q;
+  logic          [       4:0] dpb_n_q;
+  logic                       done_q;
+  logic                       fail_q;
+  logic          [       4:0] dpb_size_q;
 
-  logic               slots_fit;
-  logic [4:0]         dpb_size;
+  logic                       slots_fit;
+  logic          [       4:0] dpb_size;
 
   // ==========================================================================
   // Level limits (Table A-1, MaxDpbMbs)
@@ -66,7 +66,7 @@ module hv_picmgr_limits
   // Every slot inside the frame-store window, each of 512 bytes a macroblock
   assign slots_fit = (slot_pages_q <= (PAGE_W+6)'(cfg_i.win[WIN_FRAME].size))
                   && ({cfg_i.slot_stride, 3'b000} >= (PAGE_W+3)'(pic_mbs_q));
-  assign dpb_size  = sps_i.restriction ? sps_i.max_dec_buffering : dpb_n_q;
+  assign dpb_size = sps_i.restriction ? sps_i.max_dec_buffering : dpb_n_q;
 
   // ==========================================================================
   // Largest n up to 16 with n frames inside the level's MaxDpbMbs
@@ -90,9 +90,9 @@ module hv_picmgr_limits
           if (start_i) begin
             pic_mbs_q    <= 16'({8'b0, sps_i.width_mbs_m1} + 16'd1)
                           * 16'({8'b0, sps_i.height_mbs_m1} + 16'd1);
-            slot_pages_q <= (PAGE_W+6)'(cfg_i.slot_count) * (PAGE_W+6)'(cfg_i.slot_stride);
-            dpb_n_q      <= 5'd16;
-            fail_q       <= 1'b0;
+            slot_pages_q <= (PAGE_W + 6)'(cfg_i.slot_count) * (PAGE_W + 6)'(cfg_i.slot_stride);
+            dpb_n_q <= 5'd16;
+            fail_q <= 1'b0;
             if (sps_i.oversize || sps_i.height_mbs_m1 > 8'(MAX_HEIGHT_MBS - 1)) begin
               done_q <= 1'b1;
               fail_q <= 1'b1;
@@ -106,24 +106,26 @@ module hv_picmgr_limits
           state_q   <= L_STEP;
         end
         default: begin
-          if (dpb_n_q != '0 && dpb_acc_q > 21'(max_dpb_mbs(sps_i.level_idc, sps_i.constraint3))) begin
+          if (dpb_n_q != '0 && dpb_acc_q > 21'(max_dpb_mbs(
+              sps_i.level_idc, sps_i.constraint3
+            ))) begin
             dpb_acc_q <= dpb_acc_q - 21'(pic_mbs_q);
             dpb_n_q   <= dpb_n_q - 5'd1;
           end else begin
-            done_q     <= 1'b1;
+            done_q <= 1'b1;
             dpb_size_q <= dpb_size;
             fail_q     <= (sps_i.max_num_ref_frames > dpb_size)
                        || (6'(dpb_size) + 6'd1 > slot_count_i)
                        || !slots_fit;
-            state_q    <= L_IDLE;
+            state_q <= L_IDLE;
           end
         end
       endcase
     end
   end
 
-  assign done_o     = done_q;
-  assign fail_o     = fail_q;
+  assign done_o = done_q;
+  assign fail_o = fail_q;
   assign dpb_size_o = dpb_size_q;
 
   // ==========================================================================

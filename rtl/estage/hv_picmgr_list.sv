@@ -8,64 +8,64 @@ module hv_picmgr_list
   import hv_pkg::*;
   import hv_bsfe_pkg::*;
 (
-  input  logic                      clk_i,
-  input  logic                      rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   // Initial list, in order
-  input  logic                      clear_i,
-  input  logic                      append_i,
-  input  logic [ENT_W-1:0]          append_ent_i,
-  output logic [5:0]                len_o,
+  input  logic             clear_i,
+  input  logic             append_i,
+  input  logic [ENT_W-1:0] append_ent_i,
+  output logic [      5:0] len_o,
 
   // End of initialization: optional swap of the first two, then truncation
-  input  logic                      finish_i,
-  input  logic                      swap_i,
-  input  logic [5:0]                count_i,
-  input  logic [15:0]               frame_num_i,
-  input  logic [16:0]               max_frame_num_i,
+  input logic        finish_i,
+  input logic        swap_i,
+  input logic [ 5:0] count_i,
+  input logic [15:0] frame_num_i,
+  input logic [16:0] max_frame_num_i,
 
   // Modification command of this list
-  input  logic                      mod_i,
-  input  logic [2:0]                mod_op_i,
-  input  logic [16:0]               mod_arg_i,
-  output logic                      mod_err_o,
-  output logic                      mod_busy_o,
+  input  logic        mod_i,
+  input  logic [ 2:0] mod_op_i,
+  input  logic [16:0] mod_arg_i,
+  output logic        mod_err_o,
+  output logic        mod_busy_o,
 
   // Table view
-  input  logic [DPB_MAX-1:0]        is_short_i,
-  input  logic [DPB_MAX-1:0]        is_long_i,
-  input  logic signed [16:0]        pic_num_i [DPB_MAX],
-  input  logic [3:0]                long_idx_i [DPB_MAX],
+  input logic        [DPB_MAX-1:0] is_short_i,
+  input logic        [DPB_MAX-1:0] is_long_i,
+  input logic signed [       16:0] pic_num_i [DPB_MAX],
+  input logic        [        3:0] long_idx_i[DPB_MAX],
 
   // Read port for emission
-  input  logic [4:0]                rd_idx_i,
-  output logic                      rd_valid_o,
-  output logic [ENT_W-1:0]          rd_ent_o
+  input  logic [      4:0] rd_idx_i,
+  output logic             rd_valid_o,
+  output logic [ENT_W-1:0] rd_ent_o
 );
 
   localparam int unsigned LIST_MAX = 32;
 
-  logic [ENT_W-1:0]    list_q [LIST_MAX];
-  logic [LIST_MAX-1:0] valid_q;
-  logic [5:0]          len_q;
-  logic [5:0]          mod_idx_q;
-  logic [16:0]         pred_q;
+  logic        [   ENT_W-1:0] list_q      [LIST_MAX];
+  logic        [LIST_MAX-1:0] valid_q;
+  logic        [         5:0] len_q;
+  logic        [         5:0] mod_idx_q;
+  logic        [        16:0] pred_q;
 
   // Command register, then target register
-  logic                cmd_valid_q;
-  logic [2:0]          cmd_op_q;
-  logic [16:0]         cmd_arg_q;
-  logic                put_valid_q;
-  logic [4:0]          put_idx_q;
-  logic [ENT_W-1:0]    put_ent_q;
+  logic                       cmd_valid_q;
+  logic        [         2:0] cmd_op_q;
+  logic        [        16:0] cmd_arg_q;
+  logic                       put_valid_q;
+  logic        [         4:0] put_idx_q;
+  logic        [   ENT_W-1:0] put_ent_q;
 
-  logic [16:0]         no_wrap;
-  logic signed [16:0]  target_num;
-  logic                found;
-  logic [ENT_W-1:0]    target;
-  logic                mod_ok;
-  logic                dup_found;
-  logic [5:0]          dup;
+  logic        [        16:0] no_wrap;
+  logic signed [        16:0] target_num;
+  logic                       found;
+  logic        [   ENT_W-1:0] target;
+  logic                       mod_ok;
+  logic                       dup_found;
+  logic        [         5:0] dup;
 
   // ==========================================================================
   // Target of a modification (clause 8.2.4.3)
@@ -81,9 +81,9 @@ module hv_picmgr_list
       no_wrap = (pred_q + delta >= max_frame_num_i) ? pred_q + delta - max_frame_num_i
                                                     : pred_q + delta;
     end
-    target_num = (no_wrap > {1'b0, frame_num_i})
-               ? $signed(no_wrap) - $signed(max_frame_num_i) : $signed(no_wrap);
-    found  = 1'b0;
+    target_num = (no_wrap > {1'b0, frame_num_i}) ? $signed(no_wrap) - $signed(max_frame_num_i) :
+      $signed(no_wrap);
+    found = 1'b0;
     target = '0;
     for (int e = DPB_MAX - 1; e >= 0; e--) begin
       if (cmd_op_q == 3'd2) begin

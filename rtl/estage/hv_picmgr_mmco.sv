@@ -6,24 +6,24 @@ module hv_picmgr_mmco
   import hv_pkg::*;
   import hv_bsfe_pkg::*;
 (
-  input  ref_cmd_t                  mm_i,
-  input  logic [DPB_MAX-1:0]        short_hit_i,
-  input  logic [DPB_MAX-1:0]        is_long_i,
-  input  logic [3:0]                long_idx_i [DPB_MAX],
+  input ref_cmd_t               mm_i,
+  input logic     [DPB_MAX-1:0] short_hit_i,
+  input logic     [DPB_MAX-1:0] is_long_i,
+  input logic     [        3:0] long_idx_i [DPB_MAX],
 
   // Stored frames
-  output logic [DPB_MAX-1:0]        unmark_o,
-  output logic [DPB_MAX-1:0]        make_long_o,
-  output logic [3:0]                new_long_idx_o,
+  output logic [DPB_MAX-1:0] unmark_o,
+  output logic [DPB_MAX-1:0] make_long_o,
+  output logic [        3:0] new_long_idx_o,
 
   // Current picture and context state
-  output logic                      cur_long_o,
-  output logic                      limit_valid_o,
-  output logic [3:0]                max_long_idx_o,
-  output logic                      no_long_valid_o,
-  output logic                      no_long_o,
-  output logic                      clear_all_o,
-  output logic                      err_o
+  output logic       cur_long_o,
+  output logic       limit_valid_o,
+  output logic [3:0] max_long_idx_o,
+  output logic       no_long_valid_o,
+  output logic       no_long_o,
+  output logic       clear_all_o,
+  output logic       err_o
 );
 
   always_comb begin

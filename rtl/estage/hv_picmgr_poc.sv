@@ -8,28 +8,28 @@ module hv_picmgr_poc
   import hv_pkg::*;
   import hv_bsfe_pkg::*;
 (
-  input  logic                  clk_i,
-  input  logic                  rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-  input  logic                  start_i,
-  input  pm_slice_t             sl_i,
-  input  logic signed [31:0]    prev_msb_i,
-  input  logic [15:0]           prev_lsb_i,
-  input  logic [15:0]           prev_frame_num_i,
-  input  logic [31:0]           prev_offset_i,
-  output logic                  done_o,
-  output logic signed [31:0]    msb_o,
-  output logic [31:0]           offset_o,
-  output logic signed [31:0]    top_o,
-  output logic signed [31:0]    bottom_o,
+  input  logic               start_i,
+  input  pm_slice_t          sl_i,
+  input  logic signed [31:0] prev_msb_i,
+  input  logic        [15:0] prev_lsb_i,
+  input  logic        [15:0] prev_frame_num_i,
+  input  logic        [31:0] prev_offset_i,
+  output logic               done_o,
+  output logic signed [31:0] msb_o,
+  output logic        [31:0] offset_o,
+  output logic signed [31:0] top_o,
+  output logic signed [31:0] bottom_o,
 
   // Running sum of the POC cycle from the SPS record
-  input  logic [AXI_ADDR_W-1:0] work_base_i,
-  output logic                  req_valid_o,
-  input  logic                  req_ready_i,
-  output mem_req_t              req_o,
-  input  logic                  rsp_valid_i,
-  input  mem_rsp_t              rsp_i
+  input  logic     [AXI_ADDR_W-1:0] work_base_i,
+  output logic                      req_valid_o,
+  input  logic                      req_ready_i,
+  output mem_req_t                  req_o,
+  input  logic                      rsp_valid_i,
+  input  mem_rsp_t                  rsp_i
 );
 
   typedef enum logic [2:0] {
@@ -42,20 +42,20 @@ module hv_picmgr_poc
   } poc_state_e;
 
   poc_state_e         state_q;
-  logic [31:0]        mul_a_q;
-  logic [31:0]        mul_b_q;
-  logic [31:0]        mul_acc_q;
-  logic [5:0]         step_q;
-  logic [31:0]        prefix_q;
-  logic [31:0]        div_num_q;
-  logic [7:0]         div_rem_q;
+  logic        [31:0] mul_a_q;
+  logic        [31:0] mul_b_q;
+  logic        [31:0] mul_acc_q;
+  logic        [ 5:0] step_q;
+  logic        [31:0] prefix_q;
+  logic        [31:0] div_num_q;
+  logic        [ 7:0] div_rem_q;
   logic signed [31:0] msb_q;
-  logic [31:0]        offset_q;
+  logic        [31:0] offset_q;
   logic signed [31:0] top_q;
   logic signed [31:0] bottom_q;
 
   sps_rec_t           sps;
-  logic [16:0]        max_frame_num;
+  logic        [16:0] max_frame_num;
 
   assign sps           = sl_i.sps;
   assign max_frame_num = 17'd1 << sps.log2_max_frame_num;
@@ -84,7 +84,7 @@ module hv_picmgr_poc
           if (start_i) begin
             logic signed [31:0] lsb_max;
             logic signed [31:0] msb;
-            logic [31:0]        offset;
+            logic        [31:0] offset;
             lsb_max = 32'sd1 <<< sps.log2_max_poc_lsb;
             offset  = sl_i.idr ? 32'd0
                     : (prev_frame_num_i > sl_i.frame_num) ? prev_offset_i + 32'(max_frame_num)
@@ -97,11 +97,17 @@ module hv_picmgr_poc
                 logic signed [31:0] prev_lsb;
                 prev_msb = sl_i.idr ? 32'sd0 : prev_msb_i;
                 prev_lsb = sl_i.idr ? 32'sd0 : $signed({16'b0, prev_lsb_i});
-                if ($signed({16'b0, sl_i.poc_lsb}) < prev_lsb
-                    && prev_lsb - $signed({16'b0, sl_i.poc_lsb}) >= (lsb_max >>> 1)) begin
+                if ($signed(
+                    {16'b0, sl_i.poc_lsb}
+                  ) < prev_lsb && prev_lsb - $signed(
+                    {16'b0, sl_i.poc_lsb}
+                  ) >= (lsb_max >>> 1)) begin
                   msb = prev_msb + lsb_max;
-                end else if ($signed({16'b0, sl_i.poc_lsb}) > prev_lsb
-                             && $signed({16'b0, sl_i.poc_lsb}) - prev_lsb > (lsb_max >>> 1)) begin
+                end else if ($signed(
+                    {16'b0, sl_i.poc_lsb}
+                  ) > prev_lsb && $signed(
+                    {16'b0, sl_i.poc_lsb}
+                  ) - prev_lsb > (lsb_max >>> 1)) begin
                   msb = prev_msb - lsb_max;
                 end else begin
                   msb = prev_msb;
@@ -128,9 +134,9 @@ module hv_picmgr_poc
               end
               default: begin
                 logic signed [31:0] temp;
-                temp = sl_i.idr ? 32'sd0
-                     : (sl_i.nal_ref_idc == 2'd0) ? $signed((offset + 32'(sl_i.frame_num)) << 1) - 32'sd1
-                     : $signed((offset + 32'(sl_i.frame_num)) << 1);
+                temp = sl_i.idr ? 32'sd0 : (sl_i.nal_ref_idc == 2'd0) ?
+                  $signed((offset + 32'(sl_i.frame_num)) << 1) - 32'sd1 :
+                  $signed((offset + 32'(sl_i.frame_num)) << 1);
                 top_q    <= temp;
                 bottom_q <= temp;
               end
@@ -141,8 +147,8 @@ module hv_picmgr_poc
         // Cycle count and position by restoring division
         P_DIV: begin
           logic [8:0] trial;
-          trial     = {div_rem_q, div_num_q[31]};
-          step_q    <= step_q + 6'd1;
+          trial = {div_rem_q, div_num_q[31]};
+          step_q <= step_q + 6'd1;
           div_num_q <= {div_num_q[30:0], trial >= {1'b0, sps.poc_cycle_len}};
           div_rem_q <= (trial >= {1'b0, sps.poc_cycle_len}) ? 8'(trial - {1'b0, sps.poc_cycle_len})
                                                             : trial[7:0];
@@ -159,7 +165,7 @@ module hv_picmgr_poc
         end
         P_RD: begin
           if (rsp_valid_i) begin
-            prefix_q <= rsp_i.data[32*div_rem_q[1:0] +: 32];
+            prefix_q <= rsp_i.data[32*div_rem_q[1:0]+:32];
             state_q  <= P_MUL;
           end
         end
@@ -174,8 +180,8 @@ module hv_picmgr_poc
           mul_b_q <= mul_b_q << 1;
           if (step_q == 6'd32) begin
             logic signed [31:0] expected;
-            expected = $signed(mul_acc_q) + $signed(prefix_q)
-                     + ((sl_i.nal_ref_idc == 2'd0) ? sps.offset_non_ref : 32'sd0);
+            expected = $signed(mul_acc_q) + $signed(prefix_q) +
+              ((sl_i.nal_ref_idc == 2'd0) ? sps.offset_non_ref : 32'sd0);
             top_q    <= expected + sl_i.delta_poc0;
             bottom_q <= expected + sl_i.delta_poc0 + sps.offset_top_bottom + sl_i.delta_poc1;
             state_q  <= P_DONE;
@@ -193,18 +199,18 @@ module hv_picmgr_poc
   // Outputs
   // ==========================================================================
 
-  assign done_o   = (state_q == P_DONE);
-  assign msb_o    = msb_q;
-  assign offset_o = offset_q;
-  assign top_o    = top_q;
-  assign bottom_o = bottom_q;
+  assign done_o      = (state_q == P_DONE);
+  assign msb_o       = msb_q;
+  assign offset_o    = offset_q;
+  assign top_o       = top_q;
+  assign bottom_o    = bottom_q;
 
   assign req_valid_o = (state_q == P_REQ);
   always_comb begin
-    req_o      = '0;
-    req_o.ctx  = sl_i.ctx;
-    req_o.win  = WIN_WORK;
-    req_o.len  = '0;
+    req_o = '0;
+    req_o.ctx = sl_i.ctx;
+    req_o.win = WIN_WORK;
+    req_o.len = '0;
     req_o.addr = work_base_i + AXI_ADDR_W'(WK_SPS) + {27'b0, sl_i.sps_id, 8'h00}
                + AXI_ADDR_W'(PS_FIELD_BEATS * 16) + {30'b0, div_rem_q[7:2], 4'h0};
   end

@@ -7,43 +7,43 @@
 module hv_picmgr_slot
   import hv_pkg::*;
 (
-  input  logic                              clk_i,
-  input  logic                              rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-  input  ctx_cfg_t [NUM_CTX-1:0]            ctx_cfg_i,
-  input  glb_cfg_t                          glb_cfg_i,
+  input ctx_cfg_t [NUM_CTX-1:0] ctx_cfg_i,
+  input glb_cfg_t               glb_cfg_i,
 
   // Software releases and output records
-  input  logic                              rel_valid_i,
-  input  logic [CTX_W-1:0]                  rel_ctx_i,
-  input  logic [SLOT_W-1:0]                 rel_slot_i,
-  input  logic                              hold_valid_i,
-  input  logic [CTX_W-1:0]                  hold_ctx_i,
-  input  logic [SLOT_W-1:0]                 hold_slot_i,
+  input logic              rel_valid_i,
+  input logic [ CTX_W-1:0] rel_ctx_i,
+  input logic [SLOT_W-1:0] rel_slot_i,
+  input logic              hold_valid_i,
+  input logic [ CTX_W-1:0] hold_ctx_i,
+  input logic [SLOT_W-1:0] hold_slot_i,
 
   // Slots holding pictures of the DPB
-  input  logic                              use_valid_i,
-  input  logic [CTX_W-1:0]                  use_ctx_i,
-  input  logic [NUM_SLOTS-1:0]              use_mask_i,
+  input logic                 use_valid_i,
+  input logic [    CTX_W-1:0] use_ctx_i,
+  input logic [NUM_SLOTS-1:0] use_mask_i,
 
   // Allocation for the context being decoded
-  input  logic [CTX_W-1:0]                  ctx_i,
-  input  logic [NUM_SLOTS-1:0]              table_used_i,
-  input  logic                              last_ref_valid_i,
-  input  logic [SLOT_W-1:0]                 last_ref_slot_i,
-  output logic                              found_o,
-  output logic [SLOT_W-1:0]                 pick_o,
+  input  logic [    CTX_W-1:0] ctx_i,
+  input  logic [NUM_SLOTS-1:0] table_used_i,
+  input  logic                 last_ref_valid_i,
+  input  logic [   SLOT_W-1:0] last_ref_slot_i,
+  output logic                 found_o,
+  output logic [   SLOT_W-1:0] pick_o,
 
   output logic [NUM_CTX-1:0]                slot_free_o,
   output logic [NUM_CTX-1:0][NUM_SLOTS-1:0] slot_held_o
 );
 
-  logic [NUM_CTX-1:0][NUM_SLOTS-1:0] used_q;
-  logic [NUM_CTX-1:0][NUM_SLOTS-1:0] held_q;
-  logic [NUM_SLOTS-1:0]              count_mask [NUM_CTX];
-  logic [NUM_SLOTS-1:0]              free_slots;
-  logic [NUM_SLOTS-1:0]              preferred;
-  logic [2:0]                        bank_mask;
+  logic [  NUM_CTX-1:0][NUM_SLOTS-1:0] used_q;
+  logic [  NUM_CTX-1:0][NUM_SLOTS-1:0] held_q;
+  logic [NUM_SLOTS-1:0]                count_mask [NUM_CTX];
+  logic [NUM_SLOTS-1:0]                free_slots;
+  logic [NUM_SLOTS-1:0]                preferred;
+  logic [          2:0]                bank_mask;
 
   // ==========================================================================
   // Slot counts
@@ -65,7 +65,7 @@ module hv_picmgr_slot
   // reference slot, else the lowest free slot
   // ==========================================================================
 
-  assign bank_mask = 3'((4'd2 << glb_cfg_i.dram_map.bank_w_m1) - 4'd1);
+  assign bank_mask   = 3'((4'd2 << glb_cfg_i.dram_map.bank_w_m1) - 4'd1);
 
   always_comb begin
     free_slots = count_mask[ctx_i] & ~held_q[ctx_i] & ~table_used_i;

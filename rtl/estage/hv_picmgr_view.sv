@@ -6,37 +6,37 @@ module hv_picmgr_view
   import hv_pkg::*;
   import hv_bsfe_pkg::*;
 (
-  input  dpb_ent_t                  ent_i [DPB_ENTRIES],
-  input  logic [15:0]               cur_frame_num_i,
-  input  logic [16:0]               max_frame_num_i,
+  input dpb_ent_t        ent_i          [DPB_ENTRIES],
+  input logic     [15:0] cur_frame_num_i,
+  input logic     [16:0] max_frame_num_i,
 
   // Entry views
-  output logic [DPB_MAX-1:0]        is_short_o,
-  output logic [DPB_MAX-1:0]        is_long_o,
-  output logic [DPB_MAX-1:0]        is_waiting_o,
-  output logic signed [16:0]        pic_num_o [DPB_MAX],
-  output logic [3:0]                long_idx_o [DPB_MAX],
-  output logic [4:0]                num_short_o,
-  output logic [4:0]                num_long_o,
-  output logic [4:0]                fullness_o,
-  output logic [ENT_W-1:0]          first_long_o,
-  output logic                      free_ent_valid_o,
-  output logic [ENT_W-1:0]          free_ent_o,
-  output logic [NUM_SLOTS-1:0]      table_used_o,
+  output logic        [  DPB_MAX-1:0] is_short_o,
+  output logic        [  DPB_MAX-1:0] is_long_o,
+  output logic        [  DPB_MAX-1:0] is_waiting_o,
+  output logic signed [         16:0] pic_num_o       [DPB_MAX],
+  output logic        [          3:0] long_idx_o      [DPB_MAX],
+  output logic        [          4:0] num_short_o,
+  output logic        [          4:0] num_long_o,
+  output logic        [          4:0] fullness_o,
+  output logic        [    ENT_W-1:0] first_long_o,
+  output logic                        free_ent_valid_o,
+  output logic        [    ENT_W-1:0] free_ent_o,
+  output logic        [NUM_SLOTS-1:0] table_used_o,
 
   // One scan step
   input  scan_mode_e                scan_mode_i,
-  input  logic [ENT_W-1:0]          scan_idx_i,
-  input  logic [DPB_MAX-1:0]        picked_i,
+  input  logic        [  ENT_W-1:0] scan_idx_i,
+  input  logic        [DPB_MAX-1:0] picked_i,
   input  logic                      best_valid_i,
-  input  logic signed [32:0]        best_key_i,
-  output logic signed [32:0]        scan_key_o,
+  input  logic signed [       32:0] best_key_i,
+  output logic signed [       32:0] scan_key_o,
   output logic                      scan_better_o,
 
   // Short-term frames named by a marking command
-  input  logic [15:0]               mm_frame_num_i,
-  input  logic [16:0]               mm_arg_i,
-  output logic [DPB_MAX-1:0]        mm_short_hit_o
+  input  logic [       15:0] mm_frame_num_i,
+  input  logic [       16:0] mm_arg_i,
+  output logic [DPB_MAX-1:0] mm_short_hit_o
 );
 
   logic [DPB_MAX-1:0] is_used;

@@ -11,113 +11,113 @@ module hv_mem
   parameter int unsigned N_RD = NUM_RD_CLIENTS,
   parameter int unsigned N_WR = NUM_WR_CLIENTS
 ) (
-  input  logic                         clk_i,
-  input  logic                         rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-  input  ctx_cfg_t [NUM_CTX-1:0]       ctx_cfg_i,
-  input  glb_cfg_t                     glb_cfg_i,
-  input  logic [NUM_CTX-1:0]           drain_i,
+  input ctx_cfg_t [NUM_CTX-1:0] ctx_cfg_i,
+  input glb_cfg_t               glb_cfg_i,
+  input logic     [NUM_CTX-1:0] drain_i,
 
   // Read clients
-  input  logic [N_RD-1:0]              rd_req_valid_i,
-  output logic [N_RD-1:0]              rd_req_ready_o,
-  input  mem_req_t [N_RD-1:0]          rd_req_i,
-  output logic [N_RD-1:0]              rd_rsp_valid_o,
-  input  logic [N_RD-1:0]              rd_rsp_ready_i,
-  output mem_rsp_t [N_RD-1:0]          rd_rsp_o,
+  input  logic     [N_RD-1:0] rd_req_valid_i,
+  output logic     [N_RD-1:0] rd_req_ready_o,
+  input  mem_req_t [N_RD-1:0] rd_req_i,
+  output logic     [N_RD-1:0] rd_rsp_valid_o,
+  input  logic     [N_RD-1:0] rd_rsp_ready_i,
+  output mem_rsp_t [N_RD-1:0] rd_rsp_o,
 
   // Write clients
-  input  logic [N_WR-1:0]              wreq_valid_i,
-  output logic [N_WR-1:0]              wreq_ready_o,
-  input  mem_req_t [N_WR-1:0]          wreq_i,
-  input  logic [N_WR-1:0]              wdat_valid_i,
-  output logic [N_WR-1:0]              wdat_ready_o,
-  input  mem_wdat_t [N_WR-1:0]         wdat_i,
-  output logic [N_WR-1:0]              wrsp_valid_o,
-  input  logic [N_WR-1:0]              wrsp_ready_i,
-  output mem_wrsp_t [N_WR-1:0]         wrsp_o,
+  input  logic      [N_WR-1:0] wreq_valid_i,
+  output logic      [N_WR-1:0] wreq_ready_o,
+  input  mem_req_t  [N_WR-1:0] wreq_i,
+  input  logic      [N_WR-1:0] wdat_valid_i,
+  output logic      [N_WR-1:0] wdat_ready_o,
+  input  mem_wdat_t [N_WR-1:0] wdat_i,
+  output logic      [N_WR-1:0] wrsp_valid_o,
+  input  logic      [N_WR-1:0] wrsp_ready_i,
+  output mem_wrsp_t [N_WR-1:0] wrsp_o,
 
   // Context status
-  output logic [NUM_CTX-1:0]           busy_o,
-  output logic [NUM_CTX-1:0]           wr_pending_o,
-  output logic                         err_valid_o,
-  output logic [CTX_W-1:0]             err_ctx_o,
-  output logic [ERR_W-1:0]             err_code_o,
+  output logic [NUM_CTX-1:0] busy_o,
+  output logic [NUM_CTX-1:0] wr_pending_o,
+  output logic               err_valid_o,
+  output logic [  CTX_W-1:0] err_ctx_o,
+  output logic [  ERR_W-1:0] err_code_o,
 
   // AXI4 master: write address
-  output logic [AXI_ID_W-1:0]          m_axi_awid_o,
-  output logic [AXI_ADDR_W-1:0]        m_axi_awaddr_o,
-  output logic [AXI_LEN_W-1:0]         m_axi_awlen_o,
-  output logic [2:0]                   m_axi_awsize_o,
-  output logic [1:0]                   m_axi_awburst_o,
-  output logic                         m_axi_awlock_o,
-  output logic [3:0]                   m_axi_awcache_o,
-  output logic [2:0]                   m_axi_awprot_o,
-  output logic [3:0]                   m_axi_awqos_o,
-  output logic                         m_axi_awvalid_o,
-  input  logic                         m_axi_awready_i,
+  output logic [  AXI_ID_W-1:0] m_axi_awid_o,
+  output logic [AXI_ADDR_W-1:0] m_axi_awaddr_o,
+  output logic [ AXI_LEN_W-1:0] m_axi_awlen_o,
+  output logic [           2:0] m_axi_awsize_o,
+  output logic [           1:0] m_axi_awburst_o,
+  output logic                  m_axi_awlock_o,
+  output logic [           3:0] m_axi_awcache_o,
+  output logic [           2:0] m_axi_awprot_o,
+  output logic [           3:0] m_axi_awqos_o,
+  output logic                  m_axi_awvalid_o,
+  input  logic                  m_axi_awready_i,
 
   // AXI4 master: write data
-  output logic [AXI_DATA_W-1:0]        m_axi_wdata_o,
-  output logic [AXI_STRB_W-1:0]        m_axi_wstrb_o,
-  output logic                         m_axi_wlast_o,
-  output logic                         m_axi_wvalid_o,
-  input  logic                         m_axi_wready_i,
+  output logic [AXI_DATA_W-1:0] m_axi_wdata_o,
+  output logic [AXI_STRB_W-1:0] m_axi_wstrb_o,
+  output logic                  m_axi_wlast_o,
+  output logic                  m_axi_wvalid_o,
+  input  logic                  m_axi_wready_i,
 
   // AXI4 master: write response
-  input  logic [AXI_ID_W-1:0]          m_axi_bid_i,
-  input  logic [1:0]                   m_axi_bresp_i,
-  input  logic                         m_axi_bvalid_i,
-  output logic                         m_axi_bready_o,
+  input  logic [AXI_ID_W-1:0] m_axi_bid_i,
+  input  logic [         1:0] m_axi_bresp_i,
+  input  logic                m_axi_bvalid_i,
+  output logic                m_axi_bready_o,
 
   // AXI4 master: read address
-  output logic [AXI_ID_W-1:0]          m_axi_arid_o,
-  output logic [AXI_ADDR_W-1:0]        m_axi_araddr_o,
-  output logic [AXI_LEN_W-1:0]         m_axi_arlen_o,
-  output logic [2:0]                   m_axi_arsize_o,
-  output logic [1:0]                   m_axi_arburst_o,
-  output logic                         m_axi_arlock_o,
-  output logic [3:0]                   m_axi_arcache_o,
-  output logic [2:0]                   m_axi_arprot_o,
-  output logic [3:0]                   m_axi_arqos_o,
-  output logic                         m_axi_arvalid_o,
-  input  logic                         m_axi_arready_i,
+  output logic [  AXI_ID_W-1:0] m_axi_arid_o,
+  output logic [AXI_ADDR_W-1:0] m_axi_araddr_o,
+  output logic [ AXI_LEN_W-1:0] m_axi_arlen_o,
+  output logic [           2:0] m_axi_arsize_o,
+  output logic [           1:0] m_axi_arburst_o,
+  output logic                  m_axi_arlock_o,
+  output logic [           3:0] m_axi_arcache_o,
+  output logic [           2:0] m_axi_arprot_o,
+  output logic [           3:0] m_axi_arqos_o,
+  output logic                  m_axi_arvalid_o,
+  input  logic                  m_axi_arready_i,
 
   // AXI4 master: read data
-  input  logic [AXI_ID_W-1:0]          m_axi_rid_i,
-  input  logic [AXI_DATA_W-1:0]        m_axi_rdata_i,
-  input  logic [1:0]                   m_axi_rresp_i,
-  input  logic                         m_axi_rlast_i,
-  input  logic                         m_axi_rvalid_i,
-  output logic                         m_axi_rready_o
+  input  logic [  AXI_ID_W-1:0] m_axi_rid_i,
+  input  logic [AXI_DATA_W-1:0] m_axi_rdata_i,
+  input  logic [           1:0] m_axi_rresp_i,
+  input  logic                  m_axi_rlast_i,
+  input  logic                  m_axi_rvalid_i,
+  output logic                  m_axi_rready_o
 );
 
   localparam int unsigned RD_DONE_W = $clog2(N_RD + 1);
   localparam int unsigned WR_DONE_W = $clog2(N_WR + 1);
 
-  logic [NUM_CTX-1:0]             halt_q;
-  logic [NUM_CTX-1:0]             stop;
+  logic [NUM_CTX-1:0]                halt_q;
+  logic [NUM_CTX-1:0]                stop;
 
-  logic [N_RD-1:0]                rd_done;
-  logic [N_RD-1:0][CTX_W-1:0]     rd_done_ctx;
-  logic [N_WR-1:0]                wr_done;
-  logic [N_WR-1:0][CTX_W-1:0]     wr_done_ctx;
+  logic [   N_RD-1:0]                rd_done;
+  logic [   N_RD-1:0][    CTX_W-1:0] rd_done_ctx;
+  logic [   N_WR-1:0]                wr_done;
+  logic [   N_WR-1:0][    CTX_W-1:0] wr_done_ctx;
 
-  logic                           rd_viol;
-  logic [CTX_W-1:0]               rd_viol_ctx;
-  logic                           rd_axi_err;
-  logic [CTX_W-1:0]               rd_axi_err_ctx;
-  logic                           wr_viol;
-  logic [CTX_W-1:0]               wr_viol_ctx;
-  logic                           wr_axi_err;
-  logic [CTX_W-1:0]               wr_axi_err_ctx;
+  logic                              rd_viol;
+  logic [  CTX_W-1:0]                rd_viol_ctx;
+  logic                              rd_axi_err;
+  logic [  CTX_W-1:0]                rd_axi_err_ctx;
+  logic                              wr_viol;
+  logic [  CTX_W-1:0]                wr_viol_ctx;
+  logic                              wr_axi_err;
+  logic [  CTX_W-1:0]                wr_axi_err_ctx;
 
-  logic [NUM_CTX-1:0]             win_set;
-  logic [NUM_CTX-1:0]             axi_set;
-  logic [NUM_CTX-1:0]             win_pend_q;
-  logic [NUM_CTX-1:0]             axi_pend_q;
-  logic [NUM_CTX-1:0]             report_pick;
-  logic [CTX_W-1:0]               report_ctx;
+  logic [NUM_CTX-1:0]                win_set;
+  logic [NUM_CTX-1:0]                axi_set;
+  logic [NUM_CTX-1:0]                win_pend_q;
+  logic [NUM_CTX-1:0]                axi_pend_q;
+  logic [NUM_CTX-1:0]                report_pick;
+  logic [  CTX_W-1:0]                report_ctx;
 
   logic [NUM_CTX-1:0][CTX_CNT_W-1:0] rd_cnt_q;
   logic [NUM_CTX-1:0][CTX_CNT_W-1:0] wr_cnt_q;
@@ -149,71 +149,71 @@ module hv_mem
   // ==========================================================================
 
   hv_mem_rd u_rd (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .ctx_cfg_i       (ctx_cfg_i),
-    .glb_cfg_i       (glb_cfg_i),
-    .stop_i          (stop),
-    .req_valid_i     (rd_req_valid_i),
-    .req_ready_o     (rd_req_ready_o),
-    .req_i           (rd_req_i),
-    .rsp_valid_o     (rd_rsp_valid_o),
-    .rsp_ready_i     (rd_rsp_ready_i),
-    .rsp_o           (rd_rsp_o),
-    .m_axi_arid_o    (m_axi_arid_o),
-    .m_axi_araddr_o  (m_axi_araddr_o),
-    .m_axi_arlen_o   (m_axi_arlen_o),
-    .m_axi_arvalid_o (m_axi_arvalid_o),
-    .m_axi_arready_i (m_axi_arready_i),
-    .m_axi_rid_i     (m_axi_rid_i),
-    .m_axi_rdata_i   (m_axi_rdata_i),
-    .m_axi_rresp_i   (m_axi_rresp_i),
-    .m_axi_rlast_i   (m_axi_rlast_i),
-    .m_axi_rvalid_i  (m_axi_rvalid_i),
-    .m_axi_rready_o  (m_axi_rready_o),
-    .done_o          (rd_done),
-    .done_ctx_o      (rd_done_ctx),
-    .viol_o          (rd_viol),
-    .viol_ctx_o      (rd_viol_ctx),
-    .axi_err_o       (rd_axi_err),
-    .axi_err_ctx_o   (rd_axi_err_ctx)
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .ctx_cfg_i      (ctx_cfg_i),
+    .glb_cfg_i      (glb_cfg_i),
+    .stop_i         (stop),
+    .req_valid_i    (rd_req_valid_i),
+    .req_ready_o    (rd_req_ready_o),
+    .req_i          (rd_req_i),
+    .rsp_valid_o    (rd_rsp_valid_o),
+    .rsp_ready_i    (rd_rsp_ready_i),
+    .rsp_o          (rd_rsp_o),
+    .m_axi_arid_o   (m_axi_arid_o),
+    .m_axi_araddr_o (m_axi_araddr_o),
+    .m_axi_arlen_o  (m_axi_arlen_o),
+    .m_axi_arvalid_o(m_axi_arvalid_o),
+    .m_axi_arready_i(m_axi_arready_i),
+    .m_axi_rid_i    (m_axi_rid_i),
+    .m_axi_rdata_i  (m_axi_rdata_i),
+    .m_axi_rresp_i  (m_axi_rresp_i),
+    .m_axi_rlast_i  (m_axi_rlast_i),
+    .m_axi_rvalid_i (m_axi_rvalid_i),
+    .m_axi_rready_o (m_axi_rready_o),
+    .done_o         (rd_done),
+    .done_ctx_o     (rd_done_ctx),
+    .viol_o         (rd_viol),
+    .viol_ctx_o     (rd_viol_ctx),
+    .axi_err_o      (rd_axi_err),
+    .axi_err_ctx_o  (rd_axi_err_ctx)
   );
 
   hv_mem_wr u_wr (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .ctx_cfg_i       (ctx_cfg_i),
-    .glb_cfg_i       (glb_cfg_i),
-    .stop_i          (stop),
-    .wreq_valid_i    (wreq_valid_i),
-    .wreq_ready_o    (wreq_ready_o),
-    .wreq_i          (wreq_i),
-    .wdat_valid_i    (wdat_valid_i),
-    .wdat_ready_o    (wdat_ready_o),
-    .wdat_i          (wdat_i),
-    .wrsp_valid_o    (wrsp_valid_o),
-    .wrsp_ready_i    (wrsp_ready_i),
-    .wrsp_o          (wrsp_o),
-    .m_axi_awid_o    (m_axi_awid_o),
-    .m_axi_awaddr_o  (m_axi_awaddr_o),
-    .m_axi_awlen_o   (m_axi_awlen_o),
-    .m_axi_awvalid_o (m_axi_awvalid_o),
-    .m_axi_awready_i (m_axi_awready_i),
-    .m_axi_wdata_o   (m_axi_wdata_o),
-    .m_axi_wstrb_o   (m_axi_wstrb_o),
-    .m_axi_wlast_o   (m_axi_wlast_o),
-    .m_axi_wvalid_o  (m_axi_wvalid_o),
-    .m_axi_wready_i  (m_axi_wready_i),
-    .m_axi_bid_i     (m_axi_bid_i),
-    .m_axi_bresp_i   (m_axi_bresp_i),
-    .m_axi_bvalid_i  (m_axi_bvalid_i),
-    .m_axi_bready_o  (m_axi_bready_o),
-    .done_o          (wr_done),
-    .done_ctx_o      (wr_done_ctx),
-    .viol_o          (wr_viol),
-    .viol_ctx_o      (wr_viol_ctx),
-    .axi_err_o       (wr_axi_err),
-    .axi_err_ctx_o   (wr_axi_err_ctx)
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .ctx_cfg_i      (ctx_cfg_i),
+    .glb_cfg_i      (glb_cfg_i),
+    .stop_i         (stop),
+    .wreq_valid_i   (wreq_valid_i),
+    .wreq_ready_o   (wreq_ready_o),
+    .wreq_i         (wreq_i),
+    .wdat_valid_i   (wdat_valid_i),
+    .wdat_ready_o   (wdat_ready_o),
+    .wdat_i         (wdat_i),
+    .wrsp_valid_o   (wrsp_valid_o),
+    .wrsp_ready_i   (wrsp_ready_i),
+    .wrsp_o         (wrsp_o),
+    .m_axi_awid_o   (m_axi_awid_o),
+    .m_axi_awaddr_o (m_axi_awaddr_o),
+    .m_axi_awlen_o  (m_axi_awlen_o),
+    .m_axi_awvalid_o(m_axi_awvalid_o),
+    .m_axi_awready_i(m_axi_awready_i),
+    .m_axi_wdata_o  (m_axi_wdata_o),
+    .m_axi_wstrb_o  (m_axi_wstrb_o),
+    .m_axi_wlast_o  (m_axi_wlast_o),
+    .m_axi_wvalid_o (m_axi_wvalid_o),
+    .m_axi_wready_i (m_axi_wready_i),
+    .m_axi_bid_i    (m_axi_bid_i),
+    .m_axi_bresp_i  (m_axi_bresp_i),
+    .m_axi_bvalid_i (m_axi_bvalid_i),
+    .m_axi_bready_o (m_axi_bready_o),
+    .done_o         (wr_done),
+    .done_ctx_o     (wr_done_ctx),
+    .viol_o         (wr_viol),
+    .viol_ctx_o     (wr_viol_ctx),
+    .axi_err_o      (wr_axi_err),
+    .axi_err_ctx_o  (wr_axi_err_ctx)
   );
 
   // Fixed burst attributes
@@ -249,11 +249,11 @@ module hv_mem
         rd_out = '0;
         wr_out = '0;
         for (int unsigned c = 0; c < N_RD; c++) begin
-          rd_in  |= rd_req_valid_i[c] && rd_req_ready_o[c] && (rd_req_i[c].ctx == CTX_W'(x));
+          rd_in |= rd_req_valid_i[c] && rd_req_ready_o[c] && (rd_req_i[c].ctx == CTX_W'(x));
           rd_out += RD_DONE_W'(rd_done[c] && (rd_done_ctx[c] == CTX_W'(x)));
         end
         for (int unsigned c = 0; c < N_WR; c++) begin
-          wr_in  |= wreq_valid_i[c] && wreq_ready_o[c] && (wreq_i[c].ctx == CTX_W'(x));
+          wr_in |= wreq_valid_i[c] && wreq_ready_o[c] && (wreq_i[c].ctx == CTX_W'(x));
           wr_out += WR_DONE_W'(wr_done[c] && (wr_done_ctx[c] == CTX_W'(x)));
         end
         rd_cnt_q[x] <= rd_cnt_q[x] + CTX_CNT_W'(rd_in) - CTX_CNT_W'(rd_out);
@@ -307,11 +307,11 @@ module hv_mem
       err_ctx_o   <= '0;
       err_code_o  <= '0;
     end else begin
-      win_pend_q  <= (win_pend_q & ~report_pick) | win_set;
-      axi_pend_q  <= (axi_pend_q & ~report_pick) | axi_set;
-      err_valid_o <= (report_pick != '0);
-      err_ctx_o   <= report_ctx;
-      err_code_o  <= '0;
+      win_pend_q             <= (win_pend_q & ~report_pick) | win_set;
+      axi_pend_q             <= (axi_pend_q & ~report_pick) | axi_set;
+      err_valid_o            <= (report_pick != '0);
+      err_ctx_o              <= report_ctx;
+      err_code_o             <= '0;
       err_code_o[ERR_WINDOW] <= win_pend_q[report_ctx];
       err_code_o[ERR_AXI]    <= axi_pend_q[report_ctx];
     end

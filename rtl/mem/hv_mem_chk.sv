@@ -8,25 +8,25 @@ module hv_mem_chk
   import hv_pkg::*;
   import hv_mem_pkg::*;
 #(
-  parameter int unsigned N     = 8,
+  parameter  int unsigned N     = 8,
   localparam int unsigned CLI_W = (N > 1) ? $clog2(N) : 1
 ) (
-  input  logic                    clk_i,
-  input  logic                    rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-  input  ctx_cfg_t [NUM_CTX-1:0]  ctx_cfg_i,
-  input  glb_cfg_t                glb_cfg_i,
+  input ctx_cfg_t [NUM_CTX-1:0] ctx_cfg_i,
+  input glb_cfg_t               glb_cfg_i,
 
   // Client requests
-  input  logic [N-1:0]            req_valid_i,
-  output logic [N-1:0]            req_ready_o,
-  input  mem_req_t [N-1:0]        req_i,
+  input  logic     [N-1:0] req_valid_i,
+  output logic     [N-1:0] req_ready_o,
+  input  mem_req_t [N-1:0] req_i,
 
   // Checked requests, in acceptance order
-  output logic                    out_valid_o,
-  input  logic                    out_ready_i,
-  output chk_req_t                out_o,
-  output logic [CLI_W-1:0]        out_client_o
+  output logic                 out_valid_o,
+  input  logic                 out_ready_i,
+  output chk_req_t             out_o,
+  output logic     [CLI_W-1:0] out_client_o
 );
 
   typedef struct packed {
@@ -40,15 +40,15 @@ module hv_mem_chk
     logic [MEM_TAG_W-1:0]  tag;
   } stage_t;
 
-  logic [N-1:0]            grant;
-  logic [CLI_W-1:0]        grant_idx;
+  logic     [       N-1:0] grant;
+  logic     [   CLI_W-1:0] grant_idx;
   logic                    grant_valid;
   logic                    accept;
   mem_req_t                pick;
-  logic [3:0]              bank_mask;
-  logic [AXI_ADDR_W:0]     block_mask;
-  logic [AXI_ADDR_W:0]     s2_lo_addr;
-  logic [AXI_ADDR_W:0]     s2_hi_last;
+  logic     [         3:0] bank_mask;
+  logic     [AXI_ADDR_W:0] block_mask;
+  logic     [AXI_ADDR_W:0] s2_lo_addr;
+  logic     [AXI_ADDR_W:0] s2_hi_last;
 
   logic                    s1_valid_q;
   stage_t                  s1_q;
@@ -58,10 +58,10 @@ module hv_mem_chk
 
   logic                    s2_valid_q;
   stage_t                  s2_q;
-  logic [AXI_ADDR_W:0]     s2_end_q;
-  logic [AXI_ADDR_W:0]     s2_last_q;
-  logic [PAGE_W-1:0]       s2_lo_q;
-  logic [PAGE_W:0]         s2_hi_q;
+  logic     [AXI_ADDR_W:0] s2_end_q;
+  logic     [AXI_ADDR_W:0] s2_last_q;
+  logic     [  PAGE_W-1:0] s2_lo_q;
+  logic     [    PAGE_W:0] s2_hi_q;
   logic                    s2_known_q;
   logic                    s2_ready;
 
@@ -70,15 +70,15 @@ module hv_mem_chk
   // ==========================================================================
 
   hv_rr_arb #(
-    .N (N)
+    .N(N)
   ) u_arb (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .req_i       (req_valid_i),
-    .advance_i   (accept),
-    .gnt_o       (grant),
-    .gnt_idx_o   (grant_idx),
-    .gnt_valid_o (grant_valid)
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .req_i      (req_valid_i),
+    .advance_i  (accept),
+    .gnt_o      (grant),
+    .gnt_idx_o  (grant_idx),
+    .gnt_valid_o(grant_valid)
   );
 
   assign s1_ready    = !s1_valid_q || s2_ready;
@@ -90,7 +90,7 @@ module hv_mem_chk
   // Stage 1: bank pattern of the slot
   // ==========================================================================
 
-  assign bank_mask = 4'((5'd1 << (3'(glb_cfg_i.dram_map.bank_w_m1) + 3'd1)) - 5'd1);
+  assign bank_mask   = 4'((5'd1 << (3'(glb_cfg_i.dram_map.bank_w_m1) + 3'd1)) - 5'd1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -130,13 +130,13 @@ module hv_mem_chk
     end else if (s2_ready) begin
       s2_valid_q <= s1_valid_q;
       if (s1_valid_q) begin
-        s2_q       <= s1_q;
+        s2_q <= s1_q;
         s2_end_q   <= {1'b0, s1_q.addr}
                     + ((AXI_ADDR_W + 1)'(s1_q.len) + 1'b1) * (AXI_ADDR_W + 1)'(16);
         s2_last_q  <= {1'b0, s1_q.addr}
                     + (AXI_ADDR_W + 1)'(s1_q.len) * (AXI_ADDR_W + 1)'(16) + (AXI_ADDR_W + 1)'(15);
-        s2_lo_q    <= s1_win.base;
-        s2_hi_q    <= {1'b0, s1_win.base} + {1'b0, s1_win.size};
+        s2_lo_q <= s1_win.base;
+        s2_hi_q <= {1'b0, s1_win.base} + {1'b0, s1_win.size};
         s2_known_q <= s1_win_known;
       end
     end
@@ -155,19 +155,19 @@ module hv_mem_chk
   assign s2_lo_addr = (s2_q.pattern != '0) ? ({1'b0, s2_q.addr} & ~block_mask) : {1'b0, s2_q.addr};
   assign s2_hi_last = (s2_q.pattern != '0) ? (s2_last_q | block_mask) : s2_last_q;
 
-  assign s2_ready     = !s2_valid_q || out_ready_i;
-  assign out_valid_o  = s2_valid_q;
+  assign s2_ready = !s2_valid_q || out_ready_i;
+  assign out_valid_o = s2_valid_q;
   assign out_client_o = s2_q.client;
 
   always_comb begin
-    out_o           = '0;
-    out_o.ctx       = s2_q.ctx;
-    out_o.pattern   = s2_q.pattern;
-    out_o.addr      = s2_q.addr;
-    out_o.end_addr  = s2_end_q;
-    out_o.len       = s2_q.len;
+    out_o = '0;
+    out_o.ctx = s2_q.ctx;
+    out_o.pattern = s2_q.pattern;
+    out_o.addr = s2_q.addr;
+    out_o.end_addr = s2_end_q;
+    out_o.len = s2_q.len;
     out_o.ref_fetch = s2_q.ref_fetch;
-    out_o.tag       = s2_q.tag;
+    out_o.tag = s2_q.tag;
     out_o.ok        = s2_known_q
                    && (s2_lo_addr >= {1'b0, s2_lo_q, PAGE_SHIFT'(0)})
                    && (s2_hi_last < {s2_hi_q, PAGE_SHIFT'(0)});
@@ -186,7 +186,7 @@ module hv_mem_chk
   end
   `HV_ASSERT_HANDSHAKE(a_out, out_valid_o, out_ready_i, out_o)
   `HV_ASSERT(a_one_accept, $onehot0(req_valid_i & req_ready_o))
-  `HV_ASSERT(a_pattern_above_burst, !s2_valid_q || (s2_q.pattern == '0)
-             || (glb_cfg_i.dram_map.bank_lo >= 5'(BLOCK_SHIFT)))
+  `HV_ASSERT(a_pattern_above_burst,
+             !s2_valid_q || (s2_q.pattern == '0) || (glb_cfg_i.dram_map.bank_lo >= 5'(BLOCK_SHIFT)))
 
 endmodule

@@ -10,44 +10,44 @@ package hv_mem_pkg;
   // Sizes
   // ==========================================================================
 
-  localparam int unsigned RD_CLI_W      = $clog2(NUM_RD_CLIENTS);
-  localparam int unsigned WR_CLI_W      = $clog2(NUM_WR_CLIENTS);
-  localparam int unsigned RD_ID_W       = $clog2(MAX_RD_OUT);
-  localparam int unsigned WR_ID_W       = $clog2(MAX_WR_OUT);
+  localparam int unsigned RD_CLI_W = $clog2(NUM_RD_CLIENTS);
+  localparam int unsigned WR_CLI_W = $clog2(NUM_WR_CLIENTS);
+  localparam int unsigned RD_ID_W = $clog2(MAX_RD_OUT);
+  localparam int unsigned WR_ID_W = $clog2(MAX_WR_OUT);
 
   // Bursts never cross a 256-byte boundary, so a burst is 1 to 16 beats
-  localparam int unsigned PIECE_BEATS   = 16;
-  localparam int unsigned BEAT_SHIFT    = 4;
-  localparam int unsigned BLOCK_SHIFT   = 8;
-  localparam int unsigned REQ_BEATS_W   = AXI_LEN_W + 1;
+  localparam int unsigned PIECE_BEATS = 16;
+  localparam int unsigned BEAT_SHIFT = 4;
+  localparam int unsigned BLOCK_SHIFT = 8;
+  localparam int unsigned REQ_BEATS_W = AXI_LEN_W + 1;
 
   // Read response buffer of each client
-  localparam int unsigned ROB_BEATS     = 32;
-  localparam int unsigned ROB_PTR_W     = $clog2(ROB_BEATS);
-  localparam int unsigned ROB_DESCS     = 8;
-  localparam int unsigned DESC_CNT_W    = $clog2(ROB_DESCS + 1);
+  localparam int unsigned ROB_BEATS = 32;
+  localparam int unsigned ROB_PTR_W = $clog2(ROB_BEATS);
+  localparam int unsigned ROB_DESCS = 8;
+  localparam int unsigned DESC_CNT_W = $clog2(ROB_DESCS + 1);
 
   // Read queues and merging of reference fetches
-  localparam int unsigned RDQ_DEPTH     = 8;
-  localparam int unsigned CHK_STAGES    = 2;
-  localparam int unsigned REFQ_DEPTH    = 8;
-  localparam int unsigned REFQ_W        = $clog2(REFQ_DEPTH);
-  localparam int unsigned MERGE_MAX     = 8;
-  localparam int unsigned MERGE_W       = $clog2(MERGE_MAX);
-  localparam int unsigned BANK_HIT_MAX  = 8;
-  localparam int unsigned ROW_KEY_W     = 16;
+  localparam int unsigned RDQ_DEPTH = 8;
+  localparam int unsigned CHK_STAGES = 2;
+  localparam int unsigned REFQ_DEPTH = 8;
+  localparam int unsigned REFQ_W = $clog2(REFQ_DEPTH);
+  localparam int unsigned MERGE_MAX = 8;
+  localparam int unsigned MERGE_W = $clog2(MERGE_MAX);
+  localparam int unsigned BANK_HIT_MAX = 8;
+  localparam int unsigned ROW_KEY_W = 16;
 
   // Write queue, data buffers and completion rings
-  localparam int unsigned WRQ_DEPTH     = 8;
-  localparam int unsigned WDAT_DEPTH    = PIECE_BEATS;
-  localparam int unsigned WDAT_CNT_W    = $clog2(WDAT_DEPTH + 1);
-  localparam int unsigned WCOMP_DEPTH   = 4;
-  localparam int unsigned WCOMP_W       = $clog2(WCOMP_DEPTH);
-  localparam int unsigned PIECES_W      = 5;
-  localparam int unsigned WORD_DEPTH    = 8;
+  localparam int unsigned WRQ_DEPTH = 8;
+  localparam int unsigned WDAT_DEPTH = PIECE_BEATS;
+  localparam int unsigned WDAT_CNT_W = $clog2(WDAT_DEPTH + 1);
+  localparam int unsigned WCOMP_DEPTH = 4;
+  localparam int unsigned WCOMP_W = $clog2(WCOMP_DEPTH);
+  localparam int unsigned PIECES_W = 5;
+  localparam int unsigned WORD_DEPTH = 8;
 
   // Per-context count of requests inside the unit
-  localparam int unsigned CTX_CNT_W     = 8;
+  localparam int unsigned CTX_CNT_W = 8;
 
   // Bank pattern bits of an address, placed by the DRAM map
   function automatic logic [AXI_ADDR_W-1:0] swizzle(input logic [3:0] pattern,
@@ -84,29 +84,29 @@ package hv_mem_pkg;
   } rd_entry_t;
 
   typedef struct packed {
-    logic [MEM_TAG_W-1:0]  tag;
-    logic [AXI_LEN_W-1:0]  len;
+    logic [MEM_TAG_W-1:0] tag;
+    logic [AXI_LEN_W-1:0] len;
   } rd_sub_t;
 
   // Response buffer descriptor, one per client request
   typedef struct packed {
-    logic [CTX_W-1:0]      ctx;
-    logic [MEM_TAG_W-1:0]  tag;
-    logic [AXI_LEN_W-1:0]  len;
-    logic                  synth;
+    logic [CTX_W-1:0]     ctx;
+    logic [MEM_TAG_W-1:0] tag;
+    logic [AXI_LEN_W-1:0] len;
+    logic                 synth;
   } rob_desc_t;
 
   // Beat on its way to the client
   typedef struct packed {
-    logic [CTX_W-1:0]      ctx;
-    mem_rsp_t              rsp;
+    logic [CTX_W-1:0] ctx;
+    mem_rsp_t         rsp;
   } rob_beat_t;
 
   // Read ID table
   typedef struct packed {
-    logic [RD_CLI_W-1:0]   client;
-    logic [CTX_W-1:0]      ctx;
-    logic [ROB_PTR_W-1:0]  ptr;
+    logic [RD_CLI_W-1:0]  client;
+    logic [CTX_W-1:0]     ctx;
+    logic [ROB_PTR_W-1:0] ptr;
   } rd_id_t;
 
   // Write queue entry
@@ -129,9 +129,9 @@ package hv_mem_pkg;
   } wr_order_t;
 
   typedef struct packed {
-    logic [WR_CLI_W-1:0]   client;
-    logic [CTX_W-1:0]      ctx;
-    logic [WCOMP_W-1:0]    comp;
+    logic [WR_CLI_W-1:0] client;
+    logic [CTX_W-1:0]    ctx;
+    logic [WCOMP_W-1:0]  comp;
   } wr_id_t;
 
 endpackage

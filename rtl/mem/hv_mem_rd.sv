@@ -8,41 +8,41 @@ module hv_mem_rd
   import hv_pkg::*;
   import hv_mem_pkg::*;
 (
-  input  logic                                 clk_i,
-  input  logic                                 rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-  input  ctx_cfg_t [NUM_CTX-1:0]               ctx_cfg_i,
-  input  glb_cfg_t                             glb_cfg_i,
-  input  logic [NUM_CTX-1:0]                   stop_i,
+  input ctx_cfg_t [NUM_CTX-1:0] ctx_cfg_i,
+  input glb_cfg_t               glb_cfg_i,
+  input logic     [NUM_CTX-1:0] stop_i,
 
   // Read clients
-  input  logic [NUM_RD_CLIENTS-1:0]            req_valid_i,
-  output logic [NUM_RD_CLIENTS-1:0]            req_ready_o,
-  input  mem_req_t [NUM_RD_CLIENTS-1:0]        req_i,
-  output logic [NUM_RD_CLIENTS-1:0]            rsp_valid_o,
-  input  logic [NUM_RD_CLIENTS-1:0]            rsp_ready_i,
-  output mem_rsp_t [NUM_RD_CLIENTS-1:0]        rsp_o,
+  input  logic     [NUM_RD_CLIENTS-1:0] req_valid_i,
+  output logic     [NUM_RD_CLIENTS-1:0] req_ready_o,
+  input  mem_req_t [NUM_RD_CLIENTS-1:0] req_i,
+  output logic     [NUM_RD_CLIENTS-1:0] rsp_valid_o,
+  input  logic     [NUM_RD_CLIENTS-1:0] rsp_ready_i,
+  output mem_rsp_t [NUM_RD_CLIENTS-1:0] rsp_o,
 
   // AXI4 read address and data
-  output logic [AXI_ID_W-1:0]                  m_axi_arid_o,
-  output logic [AXI_ADDR_W-1:0]                m_axi_araddr_o,
-  output logic [AXI_LEN_W-1:0]                 m_axi_arlen_o,
-  output logic                                 m_axi_arvalid_o,
-  input  logic                                 m_axi_arready_i,
-  input  logic [AXI_ID_W-1:0]                  m_axi_rid_i,
-  input  logic [AXI_DATA_W-1:0]                m_axi_rdata_i,
-  input  logic [1:0]                           m_axi_rresp_i,
-  input  logic                                 m_axi_rlast_i,
-  input  logic                                 m_axi_rvalid_i,
-  output logic                                 m_axi_rready_o,
+  output logic [  AXI_ID_W-1:0] m_axi_arid_o,
+  output logic [AXI_ADDR_W-1:0] m_axi_araddr_o,
+  output logic [ AXI_LEN_W-1:0] m_axi_arlen_o,
+  output logic                  m_axi_arvalid_o,
+  input  logic                  m_axi_arready_i,
+  input  logic [  AXI_ID_W-1:0] m_axi_rid_i,
+  input  logic [AXI_DATA_W-1:0] m_axi_rdata_i,
+  input  logic [           1:0] m_axi_rresp_i,
+  input  logic                  m_axi_rlast_i,
+  input  logic                  m_axi_rvalid_i,
+  output logic                  m_axi_rready_o,
 
   // Completions and errors
   output logic [NUM_RD_CLIENTS-1:0]            done_o,
   output logic [NUM_RD_CLIENTS-1:0][CTX_W-1:0] done_ctx_o,
   output logic                                 viol_o,
-  output logic [CTX_W-1:0]                     viol_ctx_o,
+  output logic [         CTX_W-1:0]            viol_ctx_o,
   output logic                                 axi_err_o,
-  output logic [CTX_W-1:0]                     axi_err_ctx_o
+  output logic [         CTX_W-1:0]            axi_err_ctx_o
 );
 
   typedef struct packed {
@@ -52,86 +52,86 @@ module hv_mem_rd
   } ar_t;
 
   // Requests admitted only with queue space behind the check pipeline
-  logic [NUM_RD_CLIENTS-1:0]              admit;
-  logic [REFQ_W:0]                        ref_free;
-  logic [$clog2(RDQ_DEPTH+1)-1:0]         plain_count;
-  logic                                   plain_room;
-  logic                                   ref_room;
+  logic      [     NUM_RD_CLIENTS-1:0]                 admit;
+  logic      [               REFQ_W:0]                 ref_free;
+  logic      [$clog2(RDQ_DEPTH+1)-1:0]                 plain_count;
+  logic                                                plain_room;
+  logic                                                ref_room;
 
   // Checked requests
-  logic                                   chk_valid;
-  logic                                   chk_ready;
-  chk_req_t                               chk;
-  logic [RD_CLI_W-1:0]                    chk_client;
+  logic                                                chk_valid;
+  logic                                                chk_ready;
+  chk_req_t                                            chk;
+  logic      [           RD_CLI_W-1:0]                 chk_client;
 
   // Plain queue and reference queue
-  logic                                   plain_in_ready;
-  logic                                   plain_valid;
-  logic                                   plain_take;
-  rd_entry_t                              plain;
-  logic                                   ref_in_ready;
-  logic                                   ref_valid;
-  logic                                   ref_take;
-  rd_entry_t                              ref_entry;
-  logic [MERGE_W-1:0]                     ref_nsub;
-  rd_sub_t [MERGE_MAX-1:0]                ref_sub;
-  logic                                   prefer_ref_q;
+  logic                                                plain_in_ready;
+  logic                                                plain_valid;
+  logic                                                plain_take;
+  rd_entry_t                                           plain;
+  logic                                                ref_in_ready;
+  logic                                                ref_valid;
+  logic                                                ref_take;
+  rd_entry_t                                           ref_entry;
+  logic      [            MERGE_W-1:0]                 ref_nsub;
+  rd_sub_t   [          MERGE_MAX-1:0]                 ref_sub;
+  logic                                                prefer_ref_q;
 
   // Issue stage
-  logic                                   cur_valid_q;
-  rd_entry_t                              cur_q;
-  logic [MERGE_W-1:0]                     cur_nsub_q;
-  rd_sub_t [MERGE_MAX-1:0]                cur_sub_q;
-  logic [MERGE_W-1:0]                     cur_next_q;
-  logic                                   cur_desc_q;
-  logic [REQ_BEATS_W-1:0]                 cur_left_q;
-  logic                                   cur_synth_q;
-  logic                                   cur_free;
-  logic                                   load;
-  logic                                   load_ref;
+  logic                                                cur_valid_q;
+  rd_entry_t                                           cur_q;
+  logic      [            MERGE_W-1:0]                 cur_nsub_q;
+  rd_sub_t   [          MERGE_MAX-1:0]                 cur_sub_q;
+  logic      [            MERGE_W-1:0]                 cur_next_q;
+  logic                                                cur_desc_q;
+  logic      [        REQ_BEATS_W-1:0]                 cur_left_q;
+  logic                                                cur_synth_q;
+  logic                                                cur_free;
+  logic                                                load;
+  logic                                                load_ref;
 
-  logic                                   need_piece;
-  logic [BEAT_SHIFT:0]                    room;
-  logic [BEAT_SHIFT:0]                    piece_beats;
-  logic                                   step;
-  logic                                   desc_more;
-  logic                                   piece_more;
-  logic                                   finish;
+  logic                                                need_piece;
+  logic      [           BEAT_SHIFT:0]                 room;
+  logic      [           BEAT_SHIFT:0]                 piece_beats;
+  logic                                                step;
+  logic                                                desc_more;
+  logic                                                piece_more;
+  logic                                                finish;
 
   // Response buffers
-  logic [NUM_RD_CLIENTS-1:0]              rob_res;
-  logic [NUM_RD_CLIENTS-1:0][ROB_PTR_W:0] rob_free;
-  logic [NUM_RD_CLIENTS-1:0][ROB_PTR_W-1:0] rob_base;
-  logic [NUM_RD_CLIENTS-1:0]              rob_desc_valid;
-  logic [NUM_RD_CLIENTS-1:0]              rob_desc_ready;
-  logic [NUM_RD_CLIENTS-1:0][DESC_CNT_W-1:0] rob_desc_free;
-  logic [NUM_RD_CLIENTS-1:0][ROB_PTR_W:0] free_next;
-  logic [NUM_RD_CLIENTS-1:0][DESC_CNT_W-1:0] desc_next;
-  logic                                   plain_start;
-  logic                                   ref_start;
-  rob_desc_t                              desc;
-  logic [NUM_RD_CLIENTS-1:0]              rob_wr;
+  logic      [     NUM_RD_CLIENTS-1:0]                 rob_res;
+  logic      [     NUM_RD_CLIENTS-1:0][   ROB_PTR_W:0] rob_free;
+  logic      [     NUM_RD_CLIENTS-1:0][ ROB_PTR_W-1:0] rob_base;
+  logic      [     NUM_RD_CLIENTS-1:0]                 rob_desc_valid;
+  logic      [     NUM_RD_CLIENTS-1:0]                 rob_desc_ready;
+  logic      [     NUM_RD_CLIENTS-1:0][DESC_CNT_W-1:0] rob_desc_free;
+  logic      [     NUM_RD_CLIENTS-1:0][   ROB_PTR_W:0] free_next;
+  logic      [     NUM_RD_CLIENTS-1:0][DESC_CNT_W-1:0] desc_next;
+  logic                                                plain_start;
+  logic                                                ref_start;
+  rob_desc_t                                           desc;
+  logic      [     NUM_RD_CLIENTS-1:0]                 rob_wr;
 
   // ID pool
-  logic [MAX_RD_OUT-1:0]                  id_free_q;
-  rd_id_t [MAX_RD_OUT-1:0]                id_tab_q;
-  logic [MAX_RD_OUT-1:0]                  id_pick;
-  logic [RD_ID_W-1:0]                     id_new;
-  logic                                   id_avail;
-  logic [MAX_RD_OUT-1:0]                  id_alloc;
-  logic [MAX_RD_OUT-1:0]                  id_release;
+  logic      [         MAX_RD_OUT-1:0]                 id_free_q;
+  rd_id_t    [         MAX_RD_OUT-1:0]                 id_tab_q;
+  logic      [         MAX_RD_OUT-1:0]                 id_pick;
+  logic      [            RD_ID_W-1:0]                 id_new;
+  logic                                                id_avail;
+  logic      [         MAX_RD_OUT-1:0]                 id_alloc;
+  logic      [         MAX_RD_OUT-1:0]                 id_release;
 
   // AR and R
-  logic                                   ar_in_ready;
-  ar_t                                    ar_in;
-  ar_t                                    ar_out;
-  logic                                   rready_q;
-  logic                                   r_valid_q;
-  logic [RD_ID_W-1:0]                     r_id_q;
-  logic [AXI_DATA_W-1:0]                  r_data_q;
-  logic                                   r_err_q;
-  logic                                   r_last_q;
-  rd_id_t                                 r_entry;
+  logic                                                ar_in_ready;
+  ar_t                                                 ar_in;
+  ar_t                                                 ar_out;
+  logic                                                rready_q;
+  logic                                                r_valid_q;
+  logic      [            RD_ID_W-1:0]                 r_id_q;
+  logic      [         AXI_DATA_W-1:0]                 r_data_q;
+  logic                                                r_err_q;
+  logic                                                r_last_q;
+  rd_id_t                                              r_entry;
 
   // ==========================================================================
   // Arbitration and window check
@@ -148,19 +148,19 @@ module hv_mem_rd
   end
 
   hv_mem_chk #(
-    .N (NUM_RD_CLIENTS)
+    .N(NUM_RD_CLIENTS)
   ) u_chk (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .ctx_cfg_i    (ctx_cfg_i),
-    .glb_cfg_i    (glb_cfg_i),
-    .req_valid_i  (admit),
-    .req_ready_o  (req_ready_o),
-    .req_i        (req_i),
-    .out_valid_o  (chk_valid),
-    .out_ready_i  (chk_ready),
-    .out_o        (chk),
-    .out_client_o (chk_client)
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .ctx_cfg_i   (ctx_cfg_i),
+    .glb_cfg_i   (glb_cfg_i),
+    .req_valid_i (admit),
+    .req_ready_o (req_ready_o),
+    .req_i       (req_i),
+    .out_valid_o (chk_valid),
+    .out_ready_i (chk_ready),
+    .out_o       (chk),
+    .out_client_o(chk_client)
   );
 
   assign chk_ready  = chk.ref_fetch ? ref_in_ready : plain_in_ready;
@@ -172,50 +172,55 @@ module hv_mem_rd
   // ==========================================================================
 
   hv_fifo #(
-    .T     (rd_entry_t),
-    .DEPTH (RDQ_DEPTH)
+    .T    (rd_entry_t),
+    .DEPTH(RDQ_DEPTH)
   ) u_plain (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .flush_i     (1'b0),
-    .in_valid_i  (chk_valid && !chk.ref_fetch),
-    .in_ready_o  (plain_in_ready),
-    .in_data_i   ('{client: chk_client, ctx: chk.ctx, pattern: chk.pattern, addr: chk.addr,
-                    len: chk.len, ok: chk.ok, tag: chk.tag}),
-    .out_valid_o (plain_valid),
-    .out_ready_i (plain_take),
-    .out_data_o  (plain),
-    .count_o     (plain_count)
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .flush_i(1'b0),
+    .in_valid_i(chk_valid && !chk.ref_fetch),
+    .in_ready_o(plain_in_ready),
+    .in_data_i(
+    '{
+      client: chk_client,
+      ctx: chk.ctx,
+      pattern: chk.pattern,
+      addr: chk.addr,
+      len: chk.len,
+      ok: chk.ok,
+      tag: chk.tag
+    }
+    ),
+    .out_valid_o(plain_valid),
+    .out_ready_i(plain_take),
+    .out_data_o(plain),
+    .count_o(plain_count)
   );
 
   hv_mem_refq u_refq (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .glb_cfg_i   (glb_cfg_i),
-    .in_valid_i  (chk_valid && chk.ref_fetch),
-    .in_ready_o  (ref_in_ready),
-    .in_i        (chk),
-    .in_client_i (chk_client),
-    .out_valid_o (ref_valid),
-    .out_ready_i (ref_take),
-    .out_o       (ref_entry),
-    .out_nsub_o  (ref_nsub),
-    .out_sub_o   (ref_sub),
-    .free_o      (ref_free)
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .glb_cfg_i  (glb_cfg_i),
+    .in_valid_i (chk_valid && chk.ref_fetch),
+    .in_ready_o (ref_in_ready),
+    .in_i       (chk),
+    .in_client_i(chk_client),
+    .out_valid_o(ref_valid),
+    .out_ready_i(ref_take),
+    .out_o      (ref_entry),
+    .out_nsub_o (ref_nsub),
+    .out_sub_o  (ref_sub),
+    .free_o     (ref_free)
   );
 
   // An entry starts only when its client can take all of its descriptors
   // and its first burst. A client that is slow to take its responses then
   // holds up the other queue only for its own multi-burst reads.
   function automatic logic can_start(
-    input logic [RD_CLI_W-1:0]                       client,
-    input logic [BEAT_SHIFT-1:0]                     block_beat,
-    input logic [AXI_LEN_W-1:0]                      len,
-    input logic [MERGE_W-1:0]                        nsub,
-    input logic                                      synth,
-    input logic [NUM_RD_CLIENTS-1:0][ROB_PTR_W:0]    free,
-    input logic [NUM_RD_CLIENTS-1:0][DESC_CNT_W-1:0] desc_free
-  );
+    input logic [RD_CLI_W-1:0] client, input logic [BEAT_SHIFT-1:0] block_beat,
+    input logic [AXI_LEN_W-1:0] len, input logic [MERGE_W-1:0] nsub, input logic synth,
+    input logic [NUM_RD_CLIENTS-1:0][ROB_PTR_W:0] free,
+    input logic [NUM_RD_CLIENTS-1:0][DESC_CNT_W-1:0] desc_free);
     logic [REQ_BEATS_W:0] first;
     first = (REQ_BEATS_W + 1)'(PIECE_BEATS) - (REQ_BEATS_W + 1)'(block_beat);
     if ((REQ_BEATS_W + 1)'(len) + 1'b1 < first) begin
@@ -231,19 +236,30 @@ module hv_mem_rd
     assign desc_next[c] = rob_desc_free[c] - DESC_CNT_W'(rob_desc_valid[c]);
   end
 
-  assign plain_start = plain_valid
-                    && can_start(plain.client, plain.addr[BLOCK_SHIFT-1:BEAT_SHIFT], plain.len,
-                                 '0, !plain.ok || stop_i[plain.ctx], free_next, desc_next);
-  assign ref_start   = ref_valid
-                    && can_start(ref_entry.client, ref_entry.addr[BLOCK_SHIFT-1:BEAT_SHIFT],
-                                 ref_entry.len, ref_nsub,
-                                 !ref_entry.ok || stop_i[ref_entry.ctx], free_next, desc_next);
+  assign plain_start = plain_valid && can_start(
+    plain.client,
+    plain.addr[BLOCK_SHIFT-1:BEAT_SHIFT],
+    plain.len,
+    '0,
+    !plain.ok || stop_i[plain.ctx],
+    free_next,
+    desc_next
+  );
+  assign ref_start = ref_valid && can_start(
+    ref_entry.client,
+    ref_entry.addr[BLOCK_SHIFT-1:BEAT_SHIFT],
+    ref_entry.len,
+    ref_nsub,
+    !ref_entry.ok || stop_i[ref_entry.ctx],
+    free_next,
+    desc_next
+  );
 
   // Alternate between the queues when both can start
-  assign load_ref   = ref_start && (!plain_start || prefer_ref_q);
-  assign load       = cur_free && (plain_start || ref_start);
+  assign load_ref = ref_start && (!plain_start || prefer_ref_q);
+  assign load = cur_free && (plain_start || ref_start);
   assign plain_take = load && !load_ref;
-  assign ref_take   = load && load_ref;
+  assign ref_take = load && load_ref;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -260,17 +276,17 @@ module hv_mem_rd
   assign room        = (BEAT_SHIFT + 1)'(PIECE_BEATS)
                      - (BEAT_SHIFT + 1)'(cur_q.addr[BLOCK_SHIFT-1:BEAT_SHIFT]);
   assign piece_beats = (cur_left_q < REQ_BEATS_W'(room)) ? (BEAT_SHIFT + 1)'(cur_left_q) : room;
-  assign need_piece  = !cur_synth_q && (cur_left_q != '0);
+  assign need_piece = !cur_synth_q && (cur_left_q != '0);
 
   assign step = cur_valid_q
              && (!cur_desc_q || rob_desc_ready[cur_q.client])
              && (!need_piece || ((rob_free[cur_q.client] >= (ROB_PTR_W + 1)'(piece_beats))
                                  && id_avail && ar_in_ready));
 
-  assign desc_more  = cur_desc_q && (cur_next_q != cur_nsub_q);
+  assign desc_more = cur_desc_q && (cur_next_q != cur_nsub_q);
   assign piece_more = need_piece && (cur_left_q != REQ_BEATS_W'(piece_beats));
-  assign finish     = step && !desc_more && !piece_more;
-  assign cur_free   = !cur_valid_q || finish;
+  assign finish = step && !desc_more && !piece_more;
+  assign cur_free = !cur_valid_q || finish;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -357,8 +373,7 @@ module hv_mem_rd
         id_tab_q[r_id_q].ptr <= r_entry.ptr + 1'b1;
       end
       if (step && need_piece) begin
-        id_tab_q[id_new] <= '{client: cur_q.client, ctx: cur_q.ctx,
-                              ptr: rob_base[cur_q.client]};
+        id_tab_q[id_new] <= '{client: cur_q.client, ctx: cur_q.ctx, ptr: rob_base[cur_q.client]};
       end
     end
   end
@@ -367,23 +382,26 @@ module hv_mem_rd
   // AR channel
   // ==========================================================================
 
-  assign ar_in = '{id: id_new, addr: cur_q.addr ^ swizzle(cur_q.pattern, glb_cfg_i.dram_map.bank_lo),
-                   len: AXI_LEN_W'(piece_beats - 1'b1)};
+  assign ar_in = '{
+      id: id_new,
+      addr: cur_q.addr ^ swizzle(cur_q.pattern, glb_cfg_i.dram_map.bank_lo),
+      len: AXI_LEN_W'(piece_beats - 1'b1)
+    };
 
   hv_fifo #(
-    .T     (ar_t),
-    .DEPTH (2)
+    .T    (ar_t),
+    .DEPTH(2)
   ) u_ar (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .flush_i     (1'b0),
-    .in_valid_i  (step && need_piece),
-    .in_ready_o  (ar_in_ready),
-    .in_data_i   (ar_in),
-    .out_valid_o (m_axi_arvalid_o),
-    .out_ready_i (m_axi_arready_i),
-    .out_data_o  (ar_out),
-    .count_o     ()
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .flush_i    (1'b0),
+    .in_valid_i (step && need_piece),
+    .in_ready_o (ar_in_ready),
+    .in_data_i  (ar_in),
+    .out_valid_o(m_axi_arvalid_o),
+    .out_ready_i(m_axi_arready_i),
+    .out_data_o (ar_out),
+    .count_o    ()
   );
 
   assign m_axi_arid_o   = AXI_ID_W'(ar_out.id);
@@ -423,26 +441,26 @@ module hv_mem_rd
     assign rob_wr[c] = r_valid_q && (r_entry.client == RD_CLI_W'(c));
 
     hv_mem_rob u_rob (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .stop_i       (stop_i),
-      .res_valid_i  (rob_res[c]),
-      .res_beats_i  (piece_beats),
-      .free_o       (rob_free[c]),
-      .base_o       (rob_base[c]),
-      .desc_valid_i (rob_desc_valid[c]),
-      .desc_ready_o (rob_desc_ready[c]),
-      .desc_free_o  (rob_desc_free[c]),
-      .desc_i       (desc),
-      .wr_valid_i   (rob_wr[c]),
-      .wr_ptr_i     (r_entry.ptr),
-      .wr_data_i    (r_data_q),
-      .wr_err_i     (r_err_q),
-      .rsp_valid_o  (rsp_valid_o[c]),
-      .rsp_ready_i  (rsp_ready_i[c]),
-      .rsp_o        (rsp_o[c]),
-      .done_o       (done_o[c]),
-      .done_ctx_o   (done_ctx_o[c])
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .stop_i      (stop_i),
+      .res_valid_i (rob_res[c]),
+      .res_beats_i (piece_beats),
+      .free_o      (rob_free[c]),
+      .base_o      (rob_base[c]),
+      .desc_valid_i(rob_desc_valid[c]),
+      .desc_ready_o(rob_desc_ready[c]),
+      .desc_free_o (rob_desc_free[c]),
+      .desc_i      (desc),
+      .wr_valid_i  (rob_wr[c]),
+      .wr_ptr_i    (r_entry.ptr),
+      .wr_data_i   (r_data_q),
+      .wr_err_i    (r_err_q),
+      .rsp_valid_o (rsp_valid_o[c]),
+      .rsp_ready_i (rsp_ready_i[c]),
+      .rsp_o       (rsp_o[c]),
+      .done_o      (done_o[c]),
+      .done_ctx_o  (done_ctx_o[c])
     );
   end
 
@@ -470,8 +488,9 @@ module hv_mem_rd
   `HV_ASSERT(a_r_id_range, !(m_axi_rvalid_i && rready_q) || ((m_axi_rid_i >> RD_ID_W) == '0))
   `HV_ASSERT(a_alloc_free, (id_alloc & ~id_free_q) == '0)
   `HV_ASSERT(a_no_alloc_release_clash, (id_alloc & id_release) == '0)
-  `HV_ASSERT(a_piece_block, !(step && need_piece)
-             || ((cur_q.addr[BLOCK_SHIFT-1:BEAT_SHIFT] + piece_beats) <= (BEAT_SHIFT + 1)'(PIECE_BEATS)))
+  `HV_ASSERT(
+    a_piece_block,
+    !(step && need_piece) || ((cur_q.addr[BLOCK_SHIFT-1:BEAT_SHIFT] + piece_beats) <= (BEAT_SHIFT + 1)'(PIECE_BEATS)))
   `HV_ASSERT(a_outstanding, $countones(~id_free_q) == int'(inflight_q))
   `HV_ASSERT(a_outstanding_max, int'(inflight_q) <= MAX_RD_OUT)
   `HV_ASSERT_HANDSHAKE(a_ar, m_axi_arvalid_o, m_axi_arready_i, ar_out)

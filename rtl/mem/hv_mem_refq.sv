@@ -8,63 +8,63 @@ module hv_mem_refq
   import hv_pkg::*;
   import hv_mem_pkg::*;
 (
-  input  logic                          clk_i,
-  input  logic                          rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-  input  glb_cfg_t                      glb_cfg_i,
+  input glb_cfg_t glb_cfg_i,
 
   // Checked reference fetches
-  input  logic                          in_valid_i,
-  output logic                          in_ready_o,
-  input  chk_req_t                      in_i,
-  input  logic [RD_CLI_W-1:0]           in_client_i,
+  input  logic                    in_valid_i,
+  output logic                    in_ready_o,
+  input  chk_req_t                in_i,
+  input  logic     [RD_CLI_W-1:0] in_client_i,
 
   // Entry picked for issue
-  output logic                          out_valid_o,
-  input  logic                          out_ready_i,
-  output rd_entry_t                     out_o,
-  output logic [MERGE_W-1:0]            out_nsub_o,
-  output rd_sub_t [MERGE_MAX-1:0]       out_sub_o,
+  output logic                      out_valid_o,
+  input  logic                      out_ready_i,
+  output rd_entry_t                 out_o,
+  output logic      [  MERGE_W-1:0] out_nsub_o,
+  output rd_sub_t   [MERGE_MAX-1:0] out_sub_o,
 
-  output logic [REFQ_W:0]               free_o
+  output logic [REFQ_W:0] free_o
 );
 
   localparam int unsigned SUM_W = REQ_BEATS_W + 1;
 
-  logic [REFQ_DEPTH-1:0]                valid_q;
-  rd_entry_t [REFQ_DEPTH-1:0]           entry_q;
-  logic [REFQ_DEPTH-1:0][AXI_ADDR_W:0]  end_q;
-  logic [REFQ_DEPTH-1:0][REQ_BEATS_W-1:0] beats_q;
-  logic [REFQ_DEPTH-1:0][MERGE_W-1:0]   nsub_q;
-  rd_sub_t [REFQ_DEPTH-1:0][MERGE_MAX-1:0] sub_q;
-  logic [REFQ_DEPTH-1:0][3:0]           bank_q;
-  logic [REFQ_DEPTH-1:0][ROW_KEY_W-1:0] row_q;
-  logic [REFQ_DEPTH-1:0][REFQ_DEPTH-1:0] older_q;
+  logic      [            REFQ_DEPTH-1:0]                  valid_q;
+  rd_entry_t [            REFQ_DEPTH-1:0]                  entry_q;
+  logic      [            REFQ_DEPTH-1:0][   AXI_ADDR_W:0] end_q;
+  logic      [            REFQ_DEPTH-1:0][REQ_BEATS_W-1:0] beats_q;
+  logic      [            REFQ_DEPTH-1:0][    MERGE_W-1:0] nsub_q;
+  rd_sub_t   [            REFQ_DEPTH-1:0][  MERGE_MAX-1:0] sub_q;
+  logic      [            REFQ_DEPTH-1:0][            3:0] bank_q;
+  logic      [            REFQ_DEPTH-1:0][  ROW_KEY_W-1:0] row_q;
+  logic      [            REFQ_DEPTH-1:0][ REFQ_DEPTH-1:0] older_q;
 
-  logic [REFQ_W-1:0]                    last_q;
-  logic                                 last_open_q;
-  logic [3:0]                           open_bank_q;
-  logic [ROW_KEY_W-1:0]                 open_row_q;
-  logic                                 open_valid_q;
-  logic [$clog2(BANK_HIT_MAX+1)-1:0]    hits_q;
+  logic      [                REFQ_W-1:0]                  last_q;
+  logic                                                    last_open_q;
+  logic      [                       3:0]                  open_bank_q;
+  logic      [             ROW_KEY_W-1:0]                  open_row_q;
+  logic                                                    open_valid_q;
+  logic      [$clog2(BANK_HIT_MAX+1)-1:0]                  hits_q;
 
-  logic [REFQ_DEPTH-1:0]                free_pick;
-  logic [REFQ_W-1:0]                    free_idx;
-  logic [REFQ_DEPTH-1:0]                hit;
-  logic [REFQ_DEPTH-1:0]                oldest_all;
-  logic [REFQ_DEPTH-1:0]                oldest_hit;
-  logic [REFQ_DEPTH-1:0]                pick;
-  logic [REFQ_W-1:0]                    pick_idx;
-  logic                                 take;
-  logic                                 take_hit;
+  logic      [            REFQ_DEPTH-1:0]                  free_pick;
+  logic      [                REFQ_W-1:0]                  free_idx;
+  logic      [            REFQ_DEPTH-1:0]                  hit;
+  logic      [            REFQ_DEPTH-1:0]                  oldest_all;
+  logic      [            REFQ_DEPTH-1:0]                  oldest_hit;
+  logic      [            REFQ_DEPTH-1:0]                  pick;
+  logic      [                REFQ_W-1:0]                  pick_idx;
+  logic                                                    take;
+  logic                                                    take_hit;
 
-  logic [3:0]                           bank_mask;
-  logic [AXI_ADDR_W-1:0]                in_final;
-  logic [3:0]                           in_bank;
-  logic [ROW_KEY_W-1:0]                 in_row;
-  logic [SUM_W-1:0]                     merged_span;
-  logic                                 merge;
-  logic                                 insert;
+  logic      [                       3:0]                  bank_mask;
+  logic      [            AXI_ADDR_W-1:0]                  in_final;
+  logic      [                       3:0]                  in_bank;
+  logic      [             ROW_KEY_W-1:0]                  in_row;
+  logic      [                 SUM_W-1:0]                  merged_span;
+  logic                                                    merge;
+  logic                                                    insert;
 
   // ==========================================================================
   // Bank and row of an arriving fetch
@@ -80,9 +80,7 @@ module hv_mem_refq
   // ==========================================================================
 
   function automatic logic [REFQ_DEPTH-1:0] oldest(
-    input logic [REFQ_DEPTH-1:0]                 set,
-    input logic [REFQ_DEPTH-1:0][REFQ_DEPTH-1:0] older
-  );
+    input logic [REFQ_DEPTH-1:0] set, input logic [REFQ_DEPTH-1:0][REFQ_DEPTH-1:0] older);
     logic [REFQ_DEPTH-1:0] result;
     result = '0;
     for (int unsigned i = 0; i < REFQ_DEPTH; i++) begin
@@ -94,8 +92,7 @@ module hv_mem_refq
   // older_q[i][j] is set when entry j is older than entry i
   always_comb begin
     for (int unsigned i = 0; i < REFQ_DEPTH; i++) begin
-      hit[i] = valid_q[i] && open_valid_q
-            && (bank_q[i] == open_bank_q) && (row_q[i] == open_row_q);
+      hit[i] = valid_q[i] && open_valid_q && (bank_q[i] == open_bank_q) && (row_q[i] == open_row_q);
     end
   end
 
@@ -123,8 +120,8 @@ module hv_mem_refq
   // Insert or merge
   // ==========================================================================
 
-  assign free_pick = ~valid_q & (valid_q + 1'b1);
-  assign free_o    = (REFQ_W + 1)'($countones(~valid_q));
+  assign free_pick   = ~valid_q & (valid_q + 1'b1);
+  assign free_o      = (REFQ_W + 1)'($countones(~valid_q));
 
   always_comb begin
     free_idx = '0;
@@ -150,7 +147,7 @@ module hv_mem_refq
               && (merged_span <= SUM_W'(PIECE_BEATS));
 
   assign in_ready_o = merge || (valid_q != '1);
-  assign insert     = in_valid_i && !merge && (valid_q != '1);
+  assign insert = in_valid_i && !merge && (valid_q != '1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -171,25 +168,31 @@ module hv_mem_refq
       end
 
       if (merge) begin
-        entry_q[last_q].len   <= AXI_LEN_W'(beats_q[last_q] + REQ_BEATS_W'(in_i.len));
-        end_q[last_q]         <= in_i.end_addr;
-        beats_q[last_q]       <= beats_q[last_q] + REQ_BEATS_W'(in_i.len) + 1'b1;
-        nsub_q[last_q]        <= nsub_q[last_q] + 1'b1;
-        sub_q[last_q][MERGE_W'(nsub_q[last_q] + 1'b1)] <= '{tag: in_i.tag, len: in_i.len};
+        entry_q[last_q].len <= AXI_LEN_W'(beats_q[last_q] + REQ_BEATS_W'(in_i.len));
+        end_q[last_q] <= in_i.end_addr;
+        beats_q[last_q] <= beats_q[last_q] + REQ_BEATS_W'(in_i.len) + 1'b1;
+        nsub_q[last_q] <= nsub_q[last_q] + 1'b1;
+        sub_q[last_q][MERGE_W'(nsub_q[last_q]+1'b1)] <= '{tag: in_i.tag, len: in_i.len};
       end else if (insert) begin
-        valid_q[free_idx]        <= 1'b1;
-        entry_q[free_idx]        <= '{client: in_client_i, ctx: in_i.ctx, pattern: in_i.pattern,
-                                      addr: in_i.addr, len: in_i.len, ok: in_i.ok,
-                                      tag: in_i.tag};
-        end_q[free_idx]          <= in_i.end_addr;
-        beats_q[free_idx]        <= REQ_BEATS_W'(in_i.len) + 1'b1;
-        nsub_q[free_idx]         <= '0;
-        sub_q[free_idx][0]       <= '{tag: in_i.tag, len: in_i.len};
-        bank_q[free_idx]         <= in_bank;
-        row_q[free_idx]          <= in_row;
+        valid_q[free_idx] <= 1'b1;
+        entry_q[free_idx] <= '{
+          client: in_client_i,
+          ctx: in_i.ctx,
+          pattern: in_i.pattern,
+          addr: in_i.addr,
+          len: in_i.len,
+          ok: in_i.ok,
+          tag: in_i.tag
+        };
+        end_q[free_idx] <= in_i.end_addr;
+        beats_q[free_idx] <= REQ_BEATS_W'(in_i.len) + 1'b1;
+        nsub_q[free_idx] <= '0;
+        sub_q[free_idx][0] <= '{tag: in_i.tag, len: in_i.len};
+        bank_q[free_idx] <= in_bank;
+        row_q[free_idx] <= in_row;
         for (int unsigned j = 0; j < REFQ_DEPTH; j++) begin
-          older_q[free_idx][j]   <= valid_q[j] && !(take && (pick_idx == REFQ_W'(j)));
-          older_q[j][free_idx]   <= 1'b0;
+          older_q[free_idx][j] <= valid_q[j] && !(take && (pick_idx == REFQ_W'(j)));
+          older_q[j][free_idx] <= 1'b0;
         end
       end
 

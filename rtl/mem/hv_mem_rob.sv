@@ -8,88 +8,88 @@ module hv_mem_rob
   import hv_pkg::*;
   import hv_mem_pkg::*;
 (
-  input  logic                    clk_i,
-  input  logic                    rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-  input  logic [NUM_CTX-1:0]      stop_i,
+  input logic [NUM_CTX-1:0] stop_i,
 
   // Beat space for one burst, taken at issue
-  input  logic                    res_valid_i,
-  input  logic [BEAT_SHIFT:0]     res_beats_i,
-  output logic [ROB_PTR_W:0]      free_o,
-  output logic [ROB_PTR_W-1:0]    base_o,
+  input  logic                 res_valid_i,
+  input  logic [ BEAT_SHIFT:0] res_beats_i,
+  output logic [  ROB_PTR_W:0] free_o,
+  output logic [ROB_PTR_W-1:0] base_o,
 
   // One descriptor per client request, in issue order
-  input  logic                    desc_valid_i,
-  output logic                    desc_ready_o,
-  output logic [DESC_CNT_W-1:0]   desc_free_o,
-  input  rob_desc_t               desc_i,
+  input  logic                       desc_valid_i,
+  output logic                       desc_ready_o,
+  output logic      [DESC_CNT_W-1:0] desc_free_o,
+  input  rob_desc_t                  desc_i,
 
   // Read data from the R channel
-  input  logic                    wr_valid_i,
-  input  logic [ROB_PTR_W-1:0]    wr_ptr_i,
-  input  logic [AXI_DATA_W-1:0]   wr_data_i,
-  input  logic                    wr_err_i,
+  input logic                  wr_valid_i,
+  input logic [ ROB_PTR_W-1:0] wr_ptr_i,
+  input logic [AXI_DATA_W-1:0] wr_data_i,
+  input logic                  wr_err_i,
 
   // Client response port
-  output logic                    rsp_valid_o,
-  input  logic                    rsp_ready_i,
-  output mem_rsp_t                rsp_o,
+  output logic     rsp_valid_o,
+  input  logic     rsp_ready_i,
+  output mem_rsp_t rsp_o,
 
   // Last beat of a request taken by the client
-  output logic                    done_o,
-  output logic [CTX_W-1:0]        done_ctx_o
+  output logic             done_o,
+  output logic [CTX_W-1:0] done_ctx_o
 );
 
   localparam int unsigned OUT_DEPTH = 4;
 
-  logic [DESC_CNT_W-1:0]   desc_count;
+  logic [DESC_CNT_W-1:0] desc_count;
   localparam int unsigned OUT_CNT_W = $clog2(OUT_DEPTH + 1);
 
-  logic [ROB_PTR_W:0]      free_q;
-  logic [ROB_PTR_W-1:0]    res_ptr_q;
-  logic [ROB_PTR_W-1:0]    rd_ptr_q;
-  logic [ROB_BEATS-1:0]    filled_q;
-  logic [AXI_LEN_W-1:0]    beat_q;
+  logic      [  ROB_PTR_W:0] free_q;
+  logic      [ROB_PTR_W-1:0] res_ptr_q;
+  logic      [ROB_PTR_W-1:0] rd_ptr_q;
+  logic      [ROB_BEATS-1:0] filled_q;
+  logic      [AXI_LEN_W-1:0] beat_q;
 
-  logic                    head_valid;
-  rob_desc_t               head;
-  logic                    head_pop;
-  logic                    fetch;
-  logic                    fetch_ram;
-  logic                    fetch_last;
+  logic                      head_valid;
+  rob_desc_t                 head;
+  logic                      head_pop;
+  logic                      fetch;
+  logic                      fetch_ram;
+  logic                      fetch_last;
 
-  logic                    pend_q;
-  logic                    pend_zero_q;
-  logic                    pend_synth_q;
-  logic                    pend_last_q;
-  logic [MEM_TAG_W-1:0]    pend_tag_q;
-  logic [CTX_W-1:0]        pend_ctx_q;
-  logic [AXI_DATA_W:0]     ram_rdata;
+  logic                      pend_q;
+  logic                      pend_zero_q;
+  logic                      pend_synth_q;
+  logic                      pend_last_q;
+  logic      [MEM_TAG_W-1:0] pend_tag_q;
+  logic      [    CTX_W-1:0] pend_ctx_q;
+  logic      [ AXI_DATA_W:0] ram_rdata;
 
-  rob_beat_t               out_in;
-  rob_beat_t               out_beat;
-  logic                    out_valid;
-  logic [OUT_CNT_W-1:0]    out_count;
+  rob_beat_t                 out_in;
+  rob_beat_t                 out_beat;
+  logic                      out_valid;
+  logic      [OUT_CNT_W-1:0] out_count;
 
   // ==========================================================================
   // Descriptors
   // ==========================================================================
 
   hv_fifo #(
-    .T     (rob_desc_t),
-    .DEPTH (ROB_DESCS)
+    .T    (rob_desc_t),
+    .DEPTH(ROB_DESCS)
   ) u_desc (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .flush_i     (1'b0),
-    .in_valid_i  (desc_valid_i),
-    .in_ready_o  (desc_ready_o),
-    .in_data_i   (desc_i),
-    .out_valid_o (head_valid),
-    .out_ready_i (head_pop),
-    .out_data_o  (head),
-    .count_o     (desc_count)
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .flush_i    (1'b0),
+    .in_valid_i (desc_valid_i),
+    .in_ready_o (desc_ready_o),
+    .in_data_i  (desc_i),
+    .out_valid_o(head_valid),
+    .out_ready_i(head_pop),
+    .out_data_o (head),
+    .count_o    (desc_count)
   );
 
   // ==========================================================================
@@ -97,20 +97,20 @@ module hv_mem_rob
   // ==========================================================================
 
   hv_ram_1r1w #(
-    .WIDTH (AXI_DATA_W + 1),
-    .DEPTH (ROB_BEATS)
+    .WIDTH(AXI_DATA_W + 1),
+    .DEPTH(ROB_BEATS)
   ) u_ram (
-    .clk_i   (clk_i),
-    .rst_ni  (rst_ni),
-    .we_i    (wr_valid_i),
-    .waddr_i (wr_ptr_i),
-    .wdata_i ({wr_err_i, wr_data_i}),
-    .re_i    (fetch_ram),
-    .raddr_i (rd_ptr_q),
-    .rdata_o (ram_rdata)
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .we_i   (wr_valid_i),
+    .waddr_i(wr_ptr_i),
+    .wdata_i({wr_err_i, wr_data_i}),
+    .re_i   (fetch_ram),
+    .raddr_i(rd_ptr_q),
+    .rdata_o(ram_rdata)
   );
 
-  assign free_o      = free_q;
+  assign free_o = free_q;
   assign desc_free_o = DESC_CNT_W'(ROB_DESCS) - desc_count;
   assign base_o = res_ptr_q;
 
@@ -123,9 +123,9 @@ module hv_mem_rob
                    && (head.synth || filled_q[rd_ptr_q])
                    && ((OUT_CNT_W + 1)'(out_count) + (OUT_CNT_W + 1)'(pend_q)
                        < (OUT_CNT_W + 1)'(OUT_DEPTH));
-  assign fetch_ram  = fetch && !head.synth;
+  assign fetch_ram = fetch && !head.synth;
   assign fetch_last = (beat_q == head.len);
-  assign head_pop   = fetch && fetch_last;
+  assign head_pop = fetch && fetch_last;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -195,19 +195,19 @@ module hv_mem_rob
   end
 
   hv_fifo #(
-    .T     (rob_beat_t),
-    .DEPTH (OUT_DEPTH)
+    .T    (rob_beat_t),
+    .DEPTH(OUT_DEPTH)
   ) u_out (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .flush_i     (1'b0),
-    .in_valid_i  (pend_q),
-    .in_ready_o  (),
-    .in_data_i   (out_in),
-    .out_valid_o (out_valid),
-    .out_ready_i (rsp_ready_i),
-    .out_data_o  (out_beat),
-    .count_o     (out_count)
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .flush_i    (1'b0),
+    .in_valid_i (pend_q),
+    .in_ready_o (),
+    .in_data_i  (out_in),
+    .out_valid_o(out_valid),
+    .out_ready_i(rsp_ready_i),
+    .out_data_o (out_beat),
+    .count_o    (out_count)
   );
 
   assign rsp_valid_o = out_valid;

@@ -8,47 +8,47 @@ module hv_mem_wr
   import hv_pkg::*;
   import hv_mem_pkg::*;
 (
-  input  logic                                 clk_i,
-  input  logic                                 rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-  input  ctx_cfg_t [NUM_CTX-1:0]               ctx_cfg_i,
-  input  glb_cfg_t                             glb_cfg_i,
-  input  logic [NUM_CTX-1:0]                   stop_i,
+  input ctx_cfg_t [NUM_CTX-1:0] ctx_cfg_i,
+  input glb_cfg_t               glb_cfg_i,
+  input logic     [NUM_CTX-1:0] stop_i,
 
   // Write clients
-  input  logic [NUM_WR_CLIENTS-1:0]            wreq_valid_i,
-  output logic [NUM_WR_CLIENTS-1:0]            wreq_ready_o,
-  input  mem_req_t [NUM_WR_CLIENTS-1:0]        wreq_i,
-  input  logic [NUM_WR_CLIENTS-1:0]            wdat_valid_i,
-  output logic [NUM_WR_CLIENTS-1:0]            wdat_ready_o,
-  input  mem_wdat_t [NUM_WR_CLIENTS-1:0]       wdat_i,
-  output logic [NUM_WR_CLIENTS-1:0]            wrsp_valid_o,
-  input  logic [NUM_WR_CLIENTS-1:0]            wrsp_ready_i,
-  output mem_wrsp_t [NUM_WR_CLIENTS-1:0]       wrsp_o,
+  input  logic      [NUM_WR_CLIENTS-1:0] wreq_valid_i,
+  output logic      [NUM_WR_CLIENTS-1:0] wreq_ready_o,
+  input  mem_req_t  [NUM_WR_CLIENTS-1:0] wreq_i,
+  input  logic      [NUM_WR_CLIENTS-1:0] wdat_valid_i,
+  output logic      [NUM_WR_CLIENTS-1:0] wdat_ready_o,
+  input  mem_wdat_t [NUM_WR_CLIENTS-1:0] wdat_i,
+  output logic      [NUM_WR_CLIENTS-1:0] wrsp_valid_o,
+  input  logic      [NUM_WR_CLIENTS-1:0] wrsp_ready_i,
+  output mem_wrsp_t [NUM_WR_CLIENTS-1:0] wrsp_o,
 
   // AXI4 write address, data and response
-  output logic [AXI_ID_W-1:0]                  m_axi_awid_o,
-  output logic [AXI_ADDR_W-1:0]                m_axi_awaddr_o,
-  output logic [AXI_LEN_W-1:0]                 m_axi_awlen_o,
-  output logic                                 m_axi_awvalid_o,
-  input  logic                                 m_axi_awready_i,
-  output logic [AXI_DATA_W-1:0]                m_axi_wdata_o,
-  output logic [AXI_STRB_W-1:0]                m_axi_wstrb_o,
-  output logic                                 m_axi_wlast_o,
-  output logic                                 m_axi_wvalid_o,
-  input  logic                                 m_axi_wready_i,
-  input  logic [AXI_ID_W-1:0]                  m_axi_bid_i,
-  input  logic [1:0]                           m_axi_bresp_i,
-  input  logic                                 m_axi_bvalid_i,
-  output logic                                 m_axi_bready_o,
+  output logic [  AXI_ID_W-1:0] m_axi_awid_o,
+  output logic [AXI_ADDR_W-1:0] m_axi_awaddr_o,
+  output logic [ AXI_LEN_W-1:0] m_axi_awlen_o,
+  output logic                  m_axi_awvalid_o,
+  input  logic                  m_axi_awready_i,
+  output logic [AXI_DATA_W-1:0] m_axi_wdata_o,
+  output logic [AXI_STRB_W-1:0] m_axi_wstrb_o,
+  output logic                  m_axi_wlast_o,
+  output logic                  m_axi_wvalid_o,
+  input  logic                  m_axi_wready_i,
+  input  logic [  AXI_ID_W-1:0] m_axi_bid_i,
+  input  logic [           1:0] m_axi_bresp_i,
+  input  logic                  m_axi_bvalid_i,
+  output logic                  m_axi_bready_o,
 
   // Completions and errors
   output logic [NUM_WR_CLIENTS-1:0]            done_o,
   output logic [NUM_WR_CLIENTS-1:0][CTX_W-1:0] done_ctx_o,
   output logic                                 viol_o,
-  output logic [CTX_W-1:0]                     viol_ctx_o,
+  output logic [         CTX_W-1:0]            viol_ctx_o,
   output logic                                 axi_err_o,
-  output logic [CTX_W-1:0]                     axi_err_ctx_o
+  output logic [         CTX_W-1:0]            axi_err_ctx_o
 );
 
   typedef struct packed {
@@ -66,89 +66,89 @@ module hv_mem_wr
   localparam int unsigned CNT_W = WDAT_CNT_W + 1;
 
   // Checked requests and completion rings
-  logic                                   chk_valid;
-  logic                                   chk_ready;
-  chk_req_t                               chk;
-  logic [WR_CLI_W-1:0]                    chk_client;
-  logic                                   push;
-  logic [PIECES_W-1:0]                    chk_pieces;
+  logic                                                           chk_valid;
+  logic                                                           chk_ready;
+  chk_req_t                                                       chk;
+  logic      [      WR_CLI_W-1:0]                                 chk_client;
+  logic                                                           push;
+  logic      [      PIECES_W-1:0]                                 chk_pieces;
 
-  logic [NUM_WR_CLIENTS-1:0][WCOMP_DEPTH-1:0]              comp_valid_q;
-  logic [NUM_WR_CLIENTS-1:0][WCOMP_DEPTH-1:0][MEM_TAG_W-1:0] comp_tag_q;
-  logic [NUM_WR_CLIENTS-1:0][WCOMP_DEPTH-1:0][CTX_W-1:0]   comp_ctx_q;
-  logic [NUM_WR_CLIENTS-1:0][WCOMP_DEPTH-1:0][PIECES_W-1:0] comp_left_q;
-  logic [NUM_WR_CLIENTS-1:0][WCOMP_DEPTH-1:0]              comp_err_q;
-  logic [NUM_WR_CLIENTS-1:0][WCOMP_W-1:0]                  comp_head_q;
-  logic [NUM_WR_CLIENTS-1:0][WCOMP_W-1:0]                  comp_tail_q;
+  logic      [NUM_WR_CLIENTS-1:0][WCOMP_DEPTH-1:0]                comp_valid_q;
+  logic      [NUM_WR_CLIENTS-1:0][WCOMP_DEPTH-1:0][MEM_TAG_W-1:0] comp_tag_q;
+  logic      [NUM_WR_CLIENTS-1:0][WCOMP_DEPTH-1:0][    CTX_W-1:0] comp_ctx_q;
+  logic      [NUM_WR_CLIENTS-1:0][WCOMP_DEPTH-1:0][ PIECES_W-1:0] comp_left_q;
+  logic      [NUM_WR_CLIENTS-1:0][WCOMP_DEPTH-1:0]                comp_err_q;
+  logic      [NUM_WR_CLIENTS-1:0][    WCOMP_W-1:0]                comp_head_q;
+  logic      [NUM_WR_CLIENTS-1:0][    WCOMP_W-1:0]                comp_tail_q;
 
   // Write queue and issue stage
-  logic                                   wq_valid;
-  logic                                   wq_take;
-  wr_entry_t                              wq_head;
-  logic                                   cur_valid_q;
-  wr_entry_t                              cur_q;
-  logic [REQ_BEATS_W-1:0]                 cur_left_q;
-  logic [BEAT_SHIFT:0]                    room;
-  logic [BEAT_SHIFT:0]                    piece_beats;
-  logic                                   drop;
-  logic                                   step;
-  logic                                   finish;
+  logic                                                           wq_valid;
+  logic                                                           wq_take;
+  wr_entry_t                                                      wq_head;
+  logic                                                           cur_valid_q;
+  wr_entry_t                                                      cur_q;
+  logic      [   REQ_BEATS_W-1:0]                                 cur_left_q;
+  logic      [      BEAT_SHIFT:0]                                 room;
+  logic      [      BEAT_SHIFT:0]                                 piece_beats;
+  logic                                                           drop;
+  logic                                                           step;
+  logic                                                           finish;
 
   // Data buffers
-  logic [NUM_WR_CLIENTS-1:0]              dat_in_ready;
-  logic [NUM_WR_CLIENTS-1:0]              dat_valid;
-  logic [NUM_WR_CLIENTS-1:0]              dat_pop;
-  mem_wdat_t [NUM_WR_CLIENTS-1:0]         dat_out;
-  logic [NUM_WR_CLIENTS-1:0][WDAT_CNT_W-1:0] dat_count;
-  logic [NUM_WR_CLIENTS-1:0][WDAT_CNT_W-1:0] claimed_q;
-  logic [NUM_WR_CLIENTS-1:0]              claim;
+  logic      [NUM_WR_CLIENTS-1:0]                                 dat_in_ready;
+  logic      [NUM_WR_CLIENTS-1:0]                                 dat_valid;
+  logic      [NUM_WR_CLIENTS-1:0]                                 dat_pop;
+  mem_wdat_t [NUM_WR_CLIENTS-1:0]                                 dat_out;
+  logic      [NUM_WR_CLIENTS-1:0][ WDAT_CNT_W-1:0]                dat_count;
+  logic      [NUM_WR_CLIENTS-1:0][ WDAT_CNT_W-1:0]                claimed_q;
+  logic      [NUM_WR_CLIENTS-1:0]                                 claim;
 
   // Write data order
-  logic                                   ord_in_ready;
-  wr_order_t                              ord_in;
-  logic                                   ord_valid;
-  wr_order_t                              ord;
-  logic                                   ord_beat;
-  logic                                   ord_last;
-  logic [BEAT_SHIFT-1:0]                  beat_q;
-  logic                                   w_in_ready;
-  w_t                                     w_out;
-  logic                                   drop_done;
+  logic                                                           ord_in_ready;
+  wr_order_t                                                      ord_in;
+  logic                                                           ord_valid;
+  wr_order_t                                                      ord;
+  logic                                                           ord_beat;
+  logic                                                           ord_last;
+  logic      [    BEAT_SHIFT-1:0]                                 beat_q;
+  logic                                                           w_in_ready;
+  w_t                                                             w_out;
+  logic                                                           drop_done;
 
   // ID pool and channels
-  logic [MAX_WR_OUT-1:0]                  id_free_q;
-  wr_id_t [MAX_WR_OUT-1:0]                id_tab_q;
-  logic [MAX_WR_OUT-1:0]                  id_pick;
-  logic [WR_ID_W-1:0]                     id_new;
-  logic                                   id_avail;
-  logic [MAX_WR_OUT-1:0]                  id_alloc;
-  logic [MAX_WR_OUT-1:0]                  id_release;
-  logic                                   aw_in_ready;
-  aw_t                                    aw_out;
-  logic                                   bready_q;
-  logic                                   b_valid_q;
-  logic [WR_ID_W-1:0]                     b_id_q;
-  logic                                   b_err_q;
-  wr_id_t                                 b_entry;
+  logic      [    MAX_WR_OUT-1:0]                                 id_free_q;
+  wr_id_t    [    MAX_WR_OUT-1:0]                                 id_tab_q;
+  logic      [    MAX_WR_OUT-1:0]                                 id_pick;
+  logic      [       WR_ID_W-1:0]                                 id_new;
+  logic                                                           id_avail;
+  logic      [    MAX_WR_OUT-1:0]                                 id_alloc;
+  logic      [    MAX_WR_OUT-1:0]                                 id_release;
+  logic                                                           aw_in_ready;
+  aw_t                                                            aw_out;
+  logic                                                           bready_q;
+  logic                                                           b_valid_q;
+  logic      [       WR_ID_W-1:0]                                 b_id_q;
+  logic                                                           b_err_q;
+  wr_id_t                                                         b_entry;
 
   // ==========================================================================
   // Arbitration and window check
   // ==========================================================================
 
   hv_mem_chk #(
-    .N (NUM_WR_CLIENTS)
+    .N(NUM_WR_CLIENTS)
   ) u_chk (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .ctx_cfg_i    (ctx_cfg_i),
-    .glb_cfg_i    (glb_cfg_i),
-    .req_valid_i  (wreq_valid_i & {NUM_WR_CLIENTS{bready_q}}),
-    .req_ready_o  (wreq_ready_o),
-    .req_i        (wreq_i),
-    .out_valid_o  (chk_valid),
-    .out_ready_i  (chk_ready),
-    .out_o        (chk),
-    .out_client_o (chk_client)
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .ctx_cfg_i   (ctx_cfg_i),
+    .glb_cfg_i   (glb_cfg_i),
+    .req_valid_i (wreq_valid_i & {NUM_WR_CLIENTS{bready_q}}),
+    .req_ready_o (wreq_ready_o),
+    .req_i       (wreq_i),
+    .out_valid_o (chk_valid),
+    .out_ready_i (chk_ready),
+    .out_o       (chk),
+    .out_client_o(chk_client)
   );
 
   // ==========================================================================
@@ -159,9 +159,9 @@ module hv_mem_wr
 
   assign chk_pieces = PIECES_W'(((REQ_BEATS_W + 1)'(chk.addr[BLOCK_SHIFT-1:BEAT_SHIFT])
                                  + (REQ_BEATS_W + 1)'(chk.len)) >> BEAT_SHIFT) + 1'b1;
-  assign chk_ready  = wq_in_ready && !comp_valid_q[chk_client][comp_tail_q[chk_client]];
-  assign push       = chk_valid && chk_ready;
-  assign viol_o     = push && !chk.ok;
+  assign chk_ready = wq_in_ready && !comp_valid_q[chk_client][comp_tail_q[chk_client]];
+  assign push = chk_valid && chk_ready;
+  assign viol_o = push && !chk.ok;
   assign viol_ctx_o = chk.ctx;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -204,10 +204,10 @@ module hv_mem_wr
   for (genvar c = 0; c < NUM_WR_CLIENTS; c++) begin : g_rsp
     assign wrsp_valid_o[c]   = comp_valid_q[c][comp_head_q[c]]
                             && (comp_left_q[c][comp_head_q[c]] == '0);
-    assign wrsp_o[c].tag     = comp_tag_q[c][comp_head_q[c]];
-    assign wrsp_o[c].err     = comp_err_q[c][comp_head_q[c]];
-    assign done_o[c]         = wrsp_valid_o[c] && wrsp_ready_i[c];
-    assign done_ctx_o[c]     = comp_ctx_q[c][comp_head_q[c]];
+    assign wrsp_o[c].tag = comp_tag_q[c][comp_head_q[c]];
+    assign wrsp_o[c].err = comp_err_q[c][comp_head_q[c]];
+    assign done_o[c] = wrsp_valid_o[c] && wrsp_ready_i[c];
+    assign done_ctx_o[c] = comp_ctx_q[c][comp_head_q[c]];
   end
 
   // ==========================================================================
@@ -215,20 +215,29 @@ module hv_mem_wr
   // ==========================================================================
 
   hv_fifo #(
-    .T     (wr_entry_t),
-    .DEPTH (WRQ_DEPTH)
+    .T    (wr_entry_t),
+    .DEPTH(WRQ_DEPTH)
   ) u_wq (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .flush_i     (1'b0),
-    .in_valid_i  (chk_valid && !comp_valid_q[chk_client][comp_tail_q[chk_client]]),
-    .in_ready_o  (wq_in_ready),
-    .in_data_i   ('{client: chk_client, ctx: chk.ctx, pattern: chk.pattern, addr: chk.addr,
-                    len: chk.len, ok: chk.ok, comp: comp_tail_q[chk_client]}),
-    .out_valid_o (wq_valid),
-    .out_ready_i (wq_take),
-    .out_data_o  (wq_head),
-    .count_o     ()
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .flush_i(1'b0),
+    .in_valid_i(chk_valid && !comp_valid_q[chk_client][comp_tail_q[chk_client]]),
+    .in_ready_o(wq_in_ready),
+    .in_data_i(
+    '{
+      client: chk_client,
+      ctx: chk.ctx,
+      pattern: chk.pattern,
+      addr: chk.addr,
+      len: chk.len,
+      ok: chk.ok,
+      comp: comp_tail_q[chk_client]
+    }
+    ),
+    .out_valid_o(wq_valid),
+    .out_ready_i(wq_take),
+    .out_data_o(wq_head),
+    .count_o()
   );
 
   // ==========================================================================
@@ -237,25 +246,25 @@ module hv_mem_wr
 
   for (genvar c = 0; c < NUM_WR_CLIENTS; c++) begin : g_dat
     hv_fifo #(
-      .T     (mem_wdat_t),
-      .DEPTH (WDAT_DEPTH)
+      .T    (mem_wdat_t),
+      .DEPTH(WDAT_DEPTH)
     ) u_dat (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .flush_i     (1'b0),
-      .in_valid_i  (wdat_valid_i[c] && bready_q),
-      .in_ready_o  (dat_in_ready[c]),
-      .in_data_i   (wdat_i[c]),
-      .out_valid_o (dat_valid[c]),
-      .out_ready_i (dat_pop[c]),
-      .out_data_o  (dat_out[c]),
-      .count_o     (dat_count[c])
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (wdat_valid_i[c] && bready_q),
+      .in_ready_o (dat_in_ready[c]),
+      .in_data_i  (wdat_i[c]),
+      .out_valid_o(dat_valid[c]),
+      .out_ready_i(dat_pop[c]),
+      .out_data_o (dat_out[c]),
+      .count_o    (dat_count[c])
     );
 
     // Ports stay closed until the cycle after reset ends
     assign wdat_ready_o[c] = dat_in_ready[c] && bready_q;
     assign claim[c]        = step && (cur_q.client == WR_CLI_W'(c));
-    assign dat_pop[c] = ord_beat && (ord.client == WR_CLI_W'(c));
+    assign dat_pop[c]      = ord_beat && (ord.client == WR_CLI_W'(c));
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -277,7 +286,7 @@ module hv_mem_wr
   assign room        = (BEAT_SHIFT + 1)'(PIECE_BEATS)
                      - (BEAT_SHIFT + 1)'(cur_q.addr[BLOCK_SHIFT-1:BEAT_SHIFT]);
   assign piece_beats = (cur_left_q < REQ_BEATS_W'(room)) ? (BEAT_SHIFT + 1)'(cur_left_q) : room;
-  assign drop        = !cur_q.ok || stop_i[cur_q.ctx];
+  assign drop = !cur_q.ok || stop_i[cur_q.ctx];
 
   assign step = cur_valid_q
              && (CNT_W'(dat_count[cur_q.client]) - CNT_W'(claimed_q[cur_q.client])
@@ -285,7 +294,7 @@ module hv_mem_wr
              && ord_in_ready
              && (drop || (id_avail && aw_in_ready));
 
-  assign finish  = step && (cur_left_q == REQ_BEATS_W'(piece_beats));
+  assign finish = step && (cur_left_q == REQ_BEATS_W'(piece_beats));
   assign wq_take = wq_valid && (!cur_valid_q || finish);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -304,23 +313,27 @@ module hv_mem_wr
     end
   end
 
-  assign ord_in = '{client: cur_q.client, comp: cur_q.comp,
-                    beats_m1: BEAT_SHIFT'(piece_beats - 1'b1), drop: drop};
+  assign ord_in = '{
+      client: cur_q.client,
+      comp: cur_q.comp,
+      beats_m1: BEAT_SHIFT'(piece_beats - 1'b1),
+      drop: drop
+    };
 
   hv_fifo #(
-    .T     (wr_order_t),
-    .DEPTH (WORD_DEPTH)
+    .T    (wr_order_t),
+    .DEPTH(WORD_DEPTH)
   ) u_ord (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .flush_i     (1'b0),
-    .in_valid_i  (step),
-    .in_ready_o  (ord_in_ready),
-    .in_data_i   (ord_in),
-    .out_valid_o (ord_valid),
-    .out_ready_i (ord_valid && ord_beat && ord_last),
-    .out_data_o  (ord),
-    .count_o     ()
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .flush_i    (1'b0),
+    .in_valid_i (step),
+    .in_ready_o (ord_in_ready),
+    .in_data_i  (ord_in),
+    .out_valid_o(ord_valid),
+    .out_ready_i(ord_valid && ord_beat && ord_last),
+    .out_data_o (ord),
+    .count_o    ()
   );
 
   // ==========================================================================
@@ -355,20 +368,25 @@ module hv_mem_wr
   end
 
   hv_fifo #(
-    .T     (aw_t),
-    .DEPTH (2)
+    .T    (aw_t),
+    .DEPTH(2)
   ) u_aw (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .flush_i     (1'b0),
-    .in_valid_i  (step && !drop),
-    .in_ready_o  (aw_in_ready),
-    .in_data_i   ('{id: id_new, addr: cur_q.addr ^ swizzle(cur_q.pattern, glb_cfg_i.dram_map.bank_lo),
-                    len: AXI_LEN_W'(piece_beats - 1'b1)}),
-    .out_valid_o (m_axi_awvalid_o),
-    .out_ready_i (m_axi_awready_i),
-    .out_data_o  (aw_out),
-    .count_o     ()
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .flush_i(1'b0),
+    .in_valid_i(step && !drop),
+    .in_ready_o(aw_in_ready),
+    .in_data_i(
+    '{
+      id: id_new,
+      addr: cur_q.addr ^ swizzle(cur_q.pattern, glb_cfg_i.dram_map.bank_lo),
+      len: AXI_LEN_W'(piece_beats - 1'b1)
+    }
+    ),
+    .out_valid_o(m_axi_awvalid_o),
+    .out_ready_i(m_axi_awready_i),
+    .out_data_o(aw_out),
+    .count_o()
   );
 
   assign m_axi_awid_o   = AXI_ID_W'(aw_out.id);
@@ -379,9 +397,9 @@ module hv_mem_wr
   // W channel: beats in AW order, dropped bursts drained at one beat a cycle
   // ==========================================================================
 
-  assign ord_beat  = ord_valid && (ord.drop || w_in_ready);
-  assign ord_last  = (beat_q == ord.beats_m1);
-  assign drop_done = ord_beat && ord_last && ord.drop;
+  assign ord_beat       = ord_valid && (ord.drop || w_in_ready);
+  assign ord_last       = (beat_q == ord.beats_m1);
+  assign drop_done      = ord_beat && ord_last && ord.drop;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -392,20 +410,19 @@ module hv_mem_wr
   end
 
   hv_fifo #(
-    .T     (w_t),
-    .DEPTH (2)
+    .T    (w_t),
+    .DEPTH(2)
   ) u_w (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .flush_i     (1'b0),
-    .in_valid_i  (ord_beat && !ord.drop),
-    .in_ready_o  (w_in_ready),
-    .in_data_i   ('{data: dat_out[ord.client].data, strb: dat_out[ord.client].strb,
-                    last: ord_last}),
-    .out_valid_o (m_axi_wvalid_o),
-    .out_ready_i (m_axi_wready_i),
-    .out_data_o  (w_out),
-    .count_o     ()
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .flush_i    (1'b0),
+    .in_valid_i (ord_beat && !ord.drop),
+    .in_ready_o (w_in_ready),
+    .in_data_i  ('{data: dat_out[ord.client].data, strb: dat_out[ord.client].strb, last: ord_last}),
+    .out_valid_o(m_axi_wvalid_o),
+    .out_ready_i(m_axi_wready_i),
+    .out_data_o (w_out),
+    .count_o    ()
   );
 
   assign m_axi_wdata_o = w_out.data;

@@ -7,104 +7,104 @@
 module hv_regs
   import hv_pkg::*;
 (
-  input  logic                                clk_i,
-  input  logic                                rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   // AXI4-Lite slave
-  input  logic [AXIL_ADDR_W-1:0]              s_axil_awaddr_i,
-  input  logic [2:0]                          s_axil_awprot_i,
-  input  logic                                s_axil_awvalid_i,
-  output logic                                s_axil_awready_o,
-  input  logic [AXIL_DATA_W-1:0]              s_axil_wdata_i,
-  input  logic [AXIL_DATA_W/8-1:0]            s_axil_wstrb_i,
-  input  logic                                s_axil_wvalid_i,
-  output logic                                s_axil_wready_o,
-  output logic [1:0]                          s_axil_bresp_o,
-  output logic                                s_axil_bvalid_o,
-  input  logic                                s_axil_bready_i,
-  input  logic [AXIL_ADDR_W-1:0]              s_axil_araddr_i,
-  input  logic [2:0]                          s_axil_arprot_i,
-  input  logic                                s_axil_arvalid_i,
-  output logic                                s_axil_arready_o,
-  output logic [AXIL_DATA_W-1:0]              s_axil_rdata_o,
-  output logic [1:0]                          s_axil_rresp_o,
-  output logic                                s_axil_rvalid_o,
-  input  logic                                s_axil_rready_i,
+  input  logic [  AXIL_ADDR_W-1:0] s_axil_awaddr_i,
+  input  logic [              2:0] s_axil_awprot_i,
+  input  logic                     s_axil_awvalid_i,
+  output logic                     s_axil_awready_o,
+  input  logic [  AXIL_DATA_W-1:0] s_axil_wdata_i,
+  input  logic [AXIL_DATA_W/8-1:0] s_axil_wstrb_i,
+  input  logic                     s_axil_wvalid_i,
+  output logic                     s_axil_wready_o,
+  output logic [              1:0] s_axil_bresp_o,
+  output logic                     s_axil_bvalid_o,
+  input  logic                     s_axil_bready_i,
+  input  logic [  AXIL_ADDR_W-1:0] s_axil_araddr_i,
+  input  logic [              2:0] s_axil_arprot_i,
+  input  logic                     s_axil_arvalid_i,
+  output logic                     s_axil_arready_o,
+  output logic [  AXIL_DATA_W-1:0] s_axil_rdata_o,
+  output logic [              1:0] s_axil_rresp_o,
+  output logic                     s_axil_rvalid_o,
+  input  logic                     s_axil_rready_i,
 
-  output logic                                irq_o,
+  output logic irq_o,
 
   // Configuration
-  output ctx_cfg_t [NUM_CTX-1:0]              ctx_cfg_o,
-  output glb_cfg_t                            glb_cfg_o,
-  output logic                                glb_enable_o,
-  output logic [NUM_CTX-1:0][15:0]            desc_pi_o,
-  output logic [NUM_CTX-1:0][15:0]            comp_ci_o,
-  output logic [NUM_CTX-1:0]                  halt_req_o,
-  output logic                                slot_rel_valid_o,
-  output logic [CTX_W-1:0]                    slot_rel_ctx_o,
-  output logic [SLOT_W-1:0]                   slot_rel_slot_o,
+  output ctx_cfg_t [NUM_CTX-1:0]       ctx_cfg_o,
+  output glb_cfg_t                     glb_cfg_o,
+  output logic                         glb_enable_o,
+  output logic     [NUM_CTX-1:0][15:0] desc_pi_o,
+  output logic     [NUM_CTX-1:0][15:0] comp_ci_o,
+  output logic     [NUM_CTX-1:0]       halt_req_o,
+  output logic                         slot_rel_valid_o,
+  output logic     [  CTX_W-1:0]       slot_rel_ctx_o,
+  output logic     [ SLOT_W-1:0]       slot_rel_slot_o,
 
   // Status and events from the scheduler
-  input  ctx_state_e [NUM_CTX-1:0]            ctx_state_i,
-  input  logic [NUM_CTX-1:0]                  job_running_i,
-  input  logic [NUM_CTX-1:0]                  backlogged_i,
-  input  logic [NUM_CTX-1:0][15:0]            desc_ci_i,
-  input  logic [NUM_CTX-1:0][15:0]            comp_pi_i,
-  input  logic [NUM_CTX-1:0]                  irq_set_i,
-  input  logic [NUM_CTX-1:0][ERR_W-1:0]       err_set_i,
-  input  logic                                stat_valid_i,
-  input  logic [CTX_W-1:0]                    stat_ctx_i,
-  input  logic [MBADDR_W:0]                   stat_mbs_i,
-  input  logic [MBADDR_W:0]                   stat_conceal_i,
-  input  logic [47:0]                         stat_cycles_i,
-  input  logic                                stat_error_i,
+  input ctx_state_e [NUM_CTX-1:0]            ctx_state_i,
+  input logic       [NUM_CTX-1:0]            job_running_i,
+  input logic       [NUM_CTX-1:0]            backlogged_i,
+  input logic       [NUM_CTX-1:0][     15:0] desc_ci_i,
+  input logic       [NUM_CTX-1:0][     15:0] comp_pi_i,
+  input logic       [NUM_CTX-1:0]            irq_set_i,
+  input logic       [NUM_CTX-1:0][ERR_W-1:0] err_set_i,
+  input logic                                stat_valid_i,
+  input logic       [  CTX_W-1:0]            stat_ctx_i,
+  input logic       [ MBADDR_W:0]            stat_mbs_i,
+  input logic       [ MBADDR_W:0]            stat_conceal_i,
+  input logic       [       47:0]            stat_cycles_i,
+  input logic                                stat_error_i,
 
   // Frame slots from the picture manager
-  input  logic [NUM_CTX-1:0]                  slot_free_i,
-  input  logic [NUM_CTX-1:0][NUM_SLOTS-1:0]   slot_held_i
+  input logic [NUM_CTX-1:0]                slot_free_i,
+  input logic [NUM_CTX-1:0][NUM_SLOTS-1:0] slot_held_i
 );
 
   // ==========================================================================
   // Reset values
   // ==========================================================================
 
-  localparam logic [7:0]  SWITCH_N_RESET = 8'd16;
-  localparam logic [19:0] QUANTUM_RESET  = 20'd2048;
-  localparam dram_map_t   DRAM_MAP_RESET = '{bank_lo: 5'd13, bank_w_m1: 2'd2, row_lo: 5'd16};
-  localparam logic [4:0]  BANK_LO_MIN    = 5'd8;
-  localparam int unsigned CTX_PAGES      = NUM_CTX;
-  localparam logic [7:0]  FIRST_PAGE     = CTX_PAGE_BASE[15:8];
+  localparam logic [7:0] SWITCH_N_RESET = 8'd16;
+  localparam logic [19:0] QUANTUM_RESET = 20'd2048;
+  localparam dram_map_t DRAM_MAP_RESET = '{bank_lo: 5'd13, bank_w_m1: 2'd2, row_lo: 5'd16};
+  localparam logic [4:0] BANK_LO_MIN = 5'd8;
+  localparam int unsigned CTX_PAGES = NUM_CTX;
+  localparam logic [7:0] FIRST_PAGE = CTX_PAGE_BASE[15:8];
 
   // ==========================================================================
   // Register state
   // ==========================================================================
 
-  logic                          ready_q;
-  logic                          bvalid_q;
-  logic                          rvalid_q;
-  logic [AXIL_DATA_W-1:0]        rdata_q;
+  logic                                   ready_q;
+  logic                                   bvalid_q;
+  logic                                   rvalid_q;
+  logic      [AXIL_DATA_W-1:0]            rdata_q;
 
-  logic                          glb_enable_q;
-  logic [7:0]                    switch_n_q;
-  logic [19:0]                   quantum_q;
-  dram_map_t                     dram_map_q;
-  logic [NUM_CTX-1:0]            irq_status_q;
-  logic [NUM_CTX-1:0]            irq_enable_q;
-  logic [63:0]                   cycles_q;
-  logic [31:0]                   snap_hi_q;
-  logic                          irq_q;
+  logic                                   glb_enable_q;
+  logic      [            7:0]            switch_n_q;
+  logic      [           19:0]            quantum_q;
+  dram_map_t                              dram_map_q;
+  logic      [    NUM_CTX-1:0]            irq_status_q;
+  logic      [    NUM_CTX-1:0]            irq_enable_q;
+  logic      [           63:0]            cycles_q;
+  logic      [           31:0]            snap_hi_q;
+  logic                                   irq_q;
 
-  ctx_cfg_t [NUM_CTX-1:0]        cfg_q;
-  logic [NUM_CTX-1:0]            enabling_q;
-  logic [NUM_CTX-1:0][15:0]      desc_pi_q;
-  logic [NUM_CTX-1:0][15:0]      comp_ci_q;
-  logic [NUM_CTX-1:0][ERR_W-1:0] error_q;
-  logic [NUM_CTX-1:0][31:0]      stat_jobs_q;
-  logic [NUM_CTX-1:0][31:0]      stat_mbs_q;
-  logic [NUM_CTX-1:0][31:0]      stat_conceal_q;
-  logic [NUM_CTX-1:0][63:0]      stat_cyc_q;
-  logic [NUM_CTX-1:0][31:0]      stat_cyc_hold_q;
-  logic [NUM_CTX-1:0][31:0]      stat_errors_q;
+  ctx_cfg_t  [    NUM_CTX-1:0]            cfg_q;
+  logic      [    NUM_CTX-1:0]            enabling_q;
+  logic      [    NUM_CTX-1:0][     15:0] desc_pi_q;
+  logic      [    NUM_CTX-1:0][     15:0] comp_ci_q;
+  logic      [    NUM_CTX-1:0][ERR_W-1:0] error_q;
+  logic      [    NUM_CTX-1:0][     31:0] stat_jobs_q;
+  logic      [    NUM_CTX-1:0][     31:0] stat_mbs_q;
+  logic      [    NUM_CTX-1:0][     31:0] stat_conceal_q;
+  logic      [    NUM_CTX-1:0][     63:0] stat_cyc_q;
+  logic      [    NUM_CTX-1:0][     31:0] stat_cyc_hold_q;
+  logic      [    NUM_CTX-1:0][     31:0] stat_errors_q;
 
   // ==========================================================================
   // AXI4-Lite handshakes
@@ -113,11 +113,11 @@ module hv_regs
   // Both channels of a write are taken in one cycle. A read is decoded in
   // the cycle after it is taken, so a read taken with a write returns the
   // value after that write.
-  logic                   wr_take;
-  logic                   wr_full;
-  logic                   rd_take;
-  logic                   rd_pend_q;
-  logic [AXIL_ADDR_W-1:0] rd_addr_q;
+  logic                                   wr_take;
+  logic                                   wr_full;
+  logic                                   rd_take;
+  logic                                   rd_pend_q;
+  logic      [AXIL_ADDR_W-1:0]            rd_addr_q;
 
   assign s_axil_awready_o = ready_q && !bvalid_q && s_axil_awvalid_i && s_axil_wvalid_i;
   assign s_axil_wready_o  = s_axil_awready_o;
@@ -170,8 +170,8 @@ module hv_regs
   } decode_t;
 
   function automatic decode_t decode(input logic [AXIL_ADDR_W-1:0] addr);
-    decode_t    dec;
-    logic [7:0] page;
+    decode_t       dec;
+    logic    [7:0] page;
     page         = addr[15:8] - FIRST_PAGE;
     // Registers sit in the first 256 bytes of the global page, and the
     // rest of it is unmapped rather than an alias of them
@@ -207,7 +207,7 @@ module hv_regs
   assign all_idle = &ctx_idle;
 
   // Frame-store base and slot stride against the bank pattern block
-  logic [PAGE_W-1:0]  block_mask;
+  logic [ PAGE_W-1:0] block_mask;
   logic [NUM_CTX-1:0] aligned;
 
   always_comb begin
@@ -249,7 +249,7 @@ module hv_regs
   logic enable_set;
   logic enable_refused;
 
-  assign enable_set     = ctx_wr && (wdec.ofs == CREG_CTRL) && wdata[0] && !cfg_q[wdec.ctx].enable;
+  assign enable_set = ctx_wr && (wdec.ofs == CREG_CTRL) && wdata[0] && !cfg_q[wdec.ctx].enable;
   assign enable_refused = enable_set && !(((ctx_state_i[wdec.ctx] == CTX_IDLE) ||
                                            (ctx_state_i[wdec.ctx] == CTX_HALTED)) &&
                                           aligned[wdec.ctx]);
@@ -279,9 +279,9 @@ module hv_regs
 
       if (glb_wr) begin
         unique case (wdec.ofs)
-          REG_CTRL[7:0]:     glb_enable_q <= wdata[0];
-          REG_SWITCH_N[7:0]: switch_n_q <= wdata[7:0];
-          REG_QUANTUM[7:0]:  quantum_q <= wdata[19:0];
+          REG_CTRL[7:0]:       glb_enable_q <= wdata[0];
+          REG_SWITCH_N[7:0]:   switch_n_q <= wdata[7:0];
+          REG_QUANTUM[7:0]:    quantum_q <= wdata[19:0];
           REG_DRAM_MAP[7:0]: begin
             if (all_idle && wdata[4:0] >= BANK_LO_MIN) begin
               dram_map_q.bank_lo   <= wdata[4:0];
@@ -290,7 +290,7 @@ module hv_regs
             end
           end
           REG_IRQ_ENABLE[7:0]: irq_enable_q <= wdata;
-          default: ;
+          default:             ;
         endcase
       end
 
@@ -351,8 +351,8 @@ module hv_regs
             cfg_q[wdec.ctx].cls    <= sched_class_e'(wdata[0]);
             cfg_q[wdec.ctx].weight <= wdata[7:4];
           end
-          CREG_DESC_PI: desc_pi_q[wdec.ctx] <= wdata[15:0];
-          CREG_COMP_CI: comp_ci_q[wdec.ctx] <= wdata[15:0];
+          CREG_DESC_PI:     desc_pi_q[wdec.ctx] <= wdata[15:0];
+          CREG_COMP_CI:     comp_ci_q[wdec.ctx] <= wdata[15:0];
           CREG_RINGS: begin
             cfg_q[wdec.ctx].desc_ring_log2 <= wdata[3:0];
             cfg_q[wdec.ctx].comp_ring_log2 <= wdata[11:8];
@@ -375,7 +375,7 @@ module hv_regs
         logic [ERR_W-1:0] set;
         clear = (ctx_wr && (wdec.ctx == CTX_W'(c)) && (wdec.ofs == CREG_ERROR)) ?
                 wdata[ERR_W-1:0] : '0;
-        set   = err_set_i[c];
+        set = err_set_i[c];
         if ((cfg_refused || enable_refused) && (wdec.ctx == CTX_W'(c))) begin
           set[ERR_CONFIG] = 1'b1;
         end
@@ -390,12 +390,12 @@ module hv_regs
 
   // Job records are registered on entry, so a job reported in the cycle of
   // a clearing read lands after the clear
-  logic                   stat_in_valid_q;
-  logic [CTX_W-1:0]       stat_in_ctx_q;
-  logic [MBADDR_W:0]      stat_in_mbs_q;
-  logic [MBADDR_W:0]      stat_in_conceal_q;
-  logic [47:0]            stat_in_cycles_q;
-  logic                   stat_in_error_q;
+  logic              stat_in_valid_q;
+  logic [ CTX_W-1:0] stat_in_ctx_q;
+  logic [MBADDR_W:0] stat_in_mbs_q;
+  logic [MBADDR_W:0] stat_in_conceal_q;
+  logic [      47:0] stat_in_cycles_q;
+  logic              stat_in_error_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -545,25 +545,31 @@ module hv_regs
     cfg       = cfg_q[rdec.ctx];
     ctx_rdata = '0;
     unique case (rdec.ofs)
-      CREG_CTRL:         ctx_rdata = 32'(cfg.enable);
-      CREG_STATUS:       ctx_rdata = {27'd0, slot_free_i[rdec.ctx], backlogged_i[rdec.ctx],
-                                      job_running_i[rdec.ctx], ctx_state_i[rdec.ctx]};
-      CREG_ERROR:        ctx_rdata = 32'(error_q[rdec.ctx]);
-      CREG_SCHED:        ctx_rdata = {24'd0, cfg.weight, 3'd0, cfg.cls};
-      CREG_DESC_PI:      ctx_rdata = 32'(desc_pi_q[rdec.ctx]);
-      CREG_DESC_CI:      ctx_rdata = 32'(desc_ci_i[rdec.ctx]);
-      CREG_COMP_PI:      ctx_rdata = 32'(comp_pi_i[rdec.ctx]);
-      CREG_COMP_CI:      ctx_rdata = 32'(comp_ci_q[rdec.ctx]);
-      CREG_RINGS:        ctx_rdata = {20'd0, cfg.comp_ring_log2, 4'd0, cfg.desc_ring_log2};
-      CREG_SLOTS:        ctx_rdata = 32'(cfg.slot_count);
-      CREG_SLOT_STRIDE:  ctx_rdata = 32'(cfg.slot_stride);
-      CREG_SLOT_HELD:    ctx_rdata = 32'(slot_held_i[rdec.ctx]);
-      CREG_STAT_JOBS:    ctx_rdata = stat_jobs_q[rdec.ctx];
-      CREG_STAT_MBS:     ctx_rdata = stat_mbs_q[rdec.ctx];
+      CREG_CTRL: ctx_rdata = 32'(cfg.enable);
+      CREG_STATUS:
+      ctx_rdata = {
+        27'd0,
+        slot_free_i[rdec.ctx],
+        backlogged_i[rdec.ctx],
+        job_running_i[rdec.ctx],
+        ctx_state_i[rdec.ctx]
+      };
+      CREG_ERROR: ctx_rdata = 32'(error_q[rdec.ctx]);
+      CREG_SCHED: ctx_rdata = {24'd0, cfg.weight, 3'd0, cfg.cls};
+      CREG_DESC_PI: ctx_rdata = 32'(desc_pi_q[rdec.ctx]);
+      CREG_DESC_CI: ctx_rdata = 32'(desc_ci_i[rdec.ctx]);
+      CREG_COMP_PI: ctx_rdata = 32'(comp_pi_i[rdec.ctx]);
+      CREG_COMP_CI: ctx_rdata = 32'(comp_ci_q[rdec.ctx]);
+      CREG_RINGS: ctx_rdata = {20'd0, cfg.comp_ring_log2, 4'd0, cfg.desc_ring_log2};
+      CREG_SLOTS: ctx_rdata = 32'(cfg.slot_count);
+      CREG_SLOT_STRIDE: ctx_rdata = 32'(cfg.slot_stride);
+      CREG_SLOT_HELD: ctx_rdata = 32'(slot_held_i[rdec.ctx]);
+      CREG_STAT_JOBS: ctx_rdata = stat_jobs_q[rdec.ctx];
+      CREG_STAT_MBS: ctx_rdata = stat_mbs_q[rdec.ctx];
       CREG_STAT_CONCEAL: ctx_rdata = stat_conceal_q[rdec.ctx];
-      CREG_STAT_CYC_LO:  ctx_rdata = stat_cyc_q[rdec.ctx][31:0];
-      CREG_STAT_CYC_HI:  ctx_rdata = stat_cyc_hold_q[rdec.ctx];
-      CREG_STAT_ERRORS:  ctx_rdata = stat_errors_q[rdec.ctx];
+      CREG_STAT_CYC_LO: ctx_rdata = stat_cyc_q[rdec.ctx][31:0];
+      CREG_STAT_CYC_HI: ctx_rdata = stat_cyc_hold_q[rdec.ctx];
+      CREG_STAT_ERRORS: ctx_rdata = stat_errors_q[rdec.ctx];
       default: begin
         if ((rdec.ofs >= CREG_WIN_BASE0) && (rdec.ofs < CREG_WIN_BASE0 + 8'(8 * NUM_WIN)) &&
             (rdec.ofs[1:0] == 2'b00)) begin
@@ -592,10 +598,10 @@ module hv_regs
   assign glb_enable_o = glb_enable_q;
 
   always_comb begin
-    glb_cfg_o                 = '0;
-    glb_cfg_o.switch_n        = switch_n_q;
-    glb_cfg_o.quantum         = quantum_q;
-    glb_cfg_o.dram_map        = dram_map_q;
+    glb_cfg_o          = '0;
+    glb_cfg_o.switch_n = switch_n_q;
+    glb_cfg_o.quantum  = quantum_q;
+    glb_cfg_o.dram_map = dram_map_q;
   end
 
   // Protection bits are accepted and not checked

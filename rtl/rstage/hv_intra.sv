@@ -8,40 +8,40 @@ module hv_intra
   import hv_pkg::*;
   import hv_rstage_pkg::*;
 (
-  input  logic                        clk_i,
-  input  logic                        rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   // Residual columns from hv_iqit
-  input  logic [1:0]                  res_valid_i,
-  input  res_col_t [1:0]              res_i,
+  input logic     [1:0] res_valid_i,
+  input res_col_t [1:0] res_i,
 
   // Macroblock job
-  input  logic                        job_valid_i,
-  output logic                        job_ready_o,
-  input  intra_job_t                  job_i,
-  output logic                        done_o,
+  input  logic       job_valid_i,
+  output logic       job_ready_o,
+  input  intra_job_t job_i,
+  output logic       done_o,
 
   // Inter prediction, 24 beats in the pixel beat order
-  input  logic                        inter_valid_i,
-  output logic                        inter_ready_o,
-  input  logic [AXI_DATA_W-1:0]       inter_pix_i,
+  input  logic                  inter_valid_i,
+  output logic                  inter_ready_o,
+  input  logic [AXI_DATA_W-1:0] inter_pix_i,
 
   // Bottom row for the above-row store, left state for save and restore
-  output logic [1:0][AXI_DATA_W-1:0]  bottom_o,
+  output logic  [1:0][AXI_DATA_W-1:0] bottom_o,
   output left_t                       left_o,
   input  logic                        left_load_i,
   input  left_t                       left_i,
 
   // Reconstructed pixels, one beat a read
-  input  logic [PIX_BEAT_W-1:0]       pix_beat_i,
-  output logic [AXI_DATA_W-1:0]       pix_data_o
+  input  logic [PIX_BEAT_W-1:0] pix_beat_i,
+  output logic [AXI_DATA_W-1:0] pix_data_o
 );
 
   localparam int unsigned PLANE_W = 20;
-  localparam int unsigned HSUM_W  = 16;
+  localparam int unsigned HSUM_W = 16;
 
   typedef logic signed [PLANE_W-1:0] plane_t;
-  typedef logic signed [HSUM_W-1:0]  hsum_t;
+  typedef logic signed [HSUM_W-1:0] hsum_t;
 
   typedef enum logic [3:0] {
     ST_IDLE,
@@ -69,76 +69,76 @@ module hv_intra
   // Declarations
   // ==========================================================================
 
-  state_e                              state_q;
-  intra_job_t                          job_q;
-  source_e                             source;
-  logic                                n8_q;
-  logic [3:0]                          blk_q;
-  logic [3:0]                          row_q;
+  state_e                                                  state_q;
+  intra_job_t                                              job_q;
+  source_e                                                 source;
+  logic                                                    n8_q;
+  logic       [      3:0]                                  blk_q;
+  logic       [      3:0]                                  row_q;
 
-  res_t [15:0][15:0]                   res_y_q;
-  res_t [1:0][7:0][7:0]                res_c_q;
-  logic [15:0][15:0][PIX_W-1:0]        pix_y_q;
-  logic [1:0][7:0][7:0][PIX_W-1:0]     pix_c_q;
-  left_t                               left_q;
+  res_t       [     15:0][     15:0]                       res_y_q;
+  res_t       [      1:0][      7:0][      7:0]            res_c_q;
+  logic       [     15:0][     15:0][PIX_W-1:0]            pix_y_q;
+  logic       [      1:0][      7:0][      7:0][PIX_W-1:0] pix_c_q;
+  left_t                                                   left_q;
 
-  logic [1:0]                          blk_row;
-  logic [1:0]                          blk_col;
-  logic [27:0][PIX_W-1:0]              above_line;
-  logic [15:0][PIX_W-1:0]              left_line;
-  logic [15:0][PIX_W-1:0]              gather_top;
-  logic [7:0][PIX_W-1:0]               gather_left;
-  logic [PIX_W-1:0]                    gather_corner;
-  logic                                gather_avail_top;
-  logic                                gather_avail_left;
-  logic                                gather_avail_corner;
-  logic                                gather_avail_right;
+  logic       [      1:0]                                  blk_row;
+  logic       [      1:0]                                  blk_col;
+  logic       [     27:0][PIX_W-1:0]                       above_line;
+  logic       [     15:0][PIX_W-1:0]                       left_line;
+  logic       [     15:0][PIX_W-1:0]                       gather_top;
+  logic       [      7:0][PIX_W-1:0]                       gather_left;
+  logic       [PIX_W-1:0]                                  gather_corner;
+  logic                                                    gather_avail_top;
+  logic                                                    gather_avail_left;
+  logic                                                    gather_avail_corner;
+  logic                                                    gather_avail_right;
 
-  logic [15:0][PIX_W-1:0]              ref_top_q;
-  logic [7:0][PIX_W-1:0]               ref_left_q;
-  logic [PIX_W-1:0]                    ref_corner_q;
-  logic                                ref_avail_top_q;
-  logic                                ref_avail_left_q;
-  logic                                ref_avail_corner_q;
-  logic [15:0][PIX_W-1:0]              filt_top;
-  logic [7:0][PIX_W-1:0]               filt_left;
-  logic [PIX_W-1:0]                    filt_corner;
-  logic [15:0][PIX_W-1:0]              filt_top_q;
-  logic [7:0][PIX_W-1:0]               filt_left_q;
-  logic [PIX_W-1:0]                    filt_corner_q;
-  logic [3:0]                          blk_mode;
-  logic [3:0][3:0][PIX_W-1:0]          pred4;
-  logic [7:0][7:0][PIX_W-1:0]          pred8;
-  logic [7:0][7:0][PIX_W-1:0]          pred_q;
-  res_t [7:0][15:0]                    res_band;
-  res_t [7:0][7:0]                     res_blk;
-  res_t [7:0][7:0]                     res_blk_q;
-  logic [7:0][7:0][PIX_W-1:0]          recon_blk;
-  logic [15:0][PIX_W-1:0]              luma_pred_row;
-  logic [15:0][PIX_W-1:0]              luma_recon_row;
-  res_t [15:0]                         luma_res_row;
-  res_t [1:0][7:0]                     chroma_res_row;
-  logic [1:0][7:0][PIX_W-1:0]          chroma_pred_row;
-  logic [1:0][7:0][PIX_W-1:0]          chroma_recon_row;
+  logic       [     15:0][PIX_W-1:0]                       ref_top_q;
+  logic       [      7:0][PIX_W-1:0]                       ref_left_q;
+  logic       [PIX_W-1:0]                                  ref_corner_q;
+  logic                                                    ref_avail_top_q;
+  logic                                                    ref_avail_left_q;
+  logic                                                    ref_avail_corner_q;
+  logic       [     15:0][PIX_W-1:0]                       filt_top;
+  logic       [      7:0][PIX_W-1:0]                       filt_left;
+  logic       [PIX_W-1:0]                                  filt_corner;
+  logic       [     15:0][PIX_W-1:0]                       filt_top_q;
+  logic       [      7:0][PIX_W-1:0]                       filt_left_q;
+  logic       [PIX_W-1:0]                                  filt_corner_q;
+  logic       [      3:0]                                  blk_mode;
+  logic       [      3:0][      3:0][PIX_W-1:0]            pred4;
+  logic       [      7:0][      7:0][PIX_W-1:0]            pred8;
+  logic       [      7:0][      7:0][PIX_W-1:0]            pred_q;
+  res_t       [      7:0][     15:0]                       res_band;
+  res_t       [      7:0][      7:0]                       res_blk;
+  res_t       [      7:0][      7:0]                       res_blk_q;
+  logic       [      7:0][      7:0][PIX_W-1:0]            recon_blk;
+  logic       [     15:0][PIX_W-1:0]                       luma_pred_row;
+  logic       [     15:0][PIX_W-1:0]                       luma_recon_row;
+  res_t       [     15:0]                                  luma_res_row;
+  res_t       [      1:0][      7:0]                       chroma_res_row;
+  logic       [      1:0][      7:0][PIX_W-1:0]            chroma_pred_row;
+  logic       [      1:0][      7:0][PIX_W-1:0]            chroma_recon_row;
 
-  hsum_t                               luma_h_q;
-  hsum_t                               luma_v_q;
-  logic [12:0]                         luma_sum_top_q;
-  logic [12:0]                         luma_sum_left_q;
-  plane_t                              luma_base_q;
-  plane_t                              luma_step_q;
-  plane_t [15:0]                       luma_bx_q;
-  logic [PIX_W-1:0]                    luma_dc_q;
-  hsum_t [1:0]                         chroma_h_q;
-  hsum_t [1:0]                         chroma_v_q;
-  logic [1:0][1:0][10:0]               chroma_sum_top_q;
-  logic [1:0][1:0][10:0]               chroma_sum_left_q;
-  plane_t [1:0]                        chroma_base_q;
-  plane_t [1:0]                        chroma_step_q;
-  plane_t [1:0][7:0]                   chroma_bx_q;
-  logic [1:0][3:0][PIX_W-1:0]          chroma_dc_q;
+  hsum_t                                                   luma_h_q;
+  hsum_t                                                   luma_v_q;
+  logic       [     12:0]                                  luma_sum_top_q;
+  logic       [     12:0]                                  luma_sum_left_q;
+  plane_t                                                  luma_base_q;
+  plane_t                                                  luma_step_q;
+  plane_t     [     15:0]                                  luma_bx_q;
+  logic       [PIX_W-1:0]                                  luma_dc_q;
+  hsum_t      [      1:0]                                  chroma_h_q;
+  hsum_t      [      1:0]                                  chroma_v_q;
+  logic       [      1:0][      1:0][     10:0]            chroma_sum_top_q;
+  logic       [      1:0][      1:0][     10:0]            chroma_sum_left_q;
+  plane_t     [      1:0]                                  chroma_base_q;
+  plane_t     [      1:0]                                  chroma_step_q;
+  plane_t     [      1:0][      7:0]                       chroma_bx_q;
+  logic       [      1:0][      3:0][PIX_W-1:0]            chroma_dc_q;
 
-  logic                                row_advance;
+  logic                                                    row_advance;
 
   // ==========================================================================
   // Residual store
@@ -204,11 +204,11 @@ module hv_intra
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q  <= ST_IDLE;
-      job_q    <= '0;
-      n8_q     <= 1'b0;
-      blk_q    <= '0;
-      row_q    <= '0;
+      state_q <= ST_IDLE;
+      job_q   <= '0;
+      n8_q    <= 1'b0;
+      blk_q   <= '0;
+      row_q   <= '0;
     end else begin
       case (state_q)
         ST_IDLE: begin
@@ -224,9 +224,9 @@ module hv_intra
             endcase
           end
         end
-        ST_BLK_GATHER: state_q <= n8_q ? ST_BLK_FILTER : ST_BLK_PRED;
-        ST_BLK_FILTER: state_q <= ST_BLK_PRED;
-        ST_BLK_PRED:   state_q <= ST_BLK_WRITE;
+        ST_BLK_GATHER:   state_q <= n8_q ? ST_BLK_FILTER : ST_BLK_PRED;
+        ST_BLK_FILTER:   state_q <= ST_BLK_PRED;
+        ST_BLK_PRED:     state_q <= ST_BLK_WRITE;
         ST_BLK_WRITE: begin
           blk_q <= blk_q + 1'b1;
           if (blk_q == (n8_q ? 4'd3 : 4'd15)) begin
@@ -235,8 +235,8 @@ module hv_intra
             state_q <= ST_BLK_GATHER;
           end
         end
-        ST_LUMA_SETUP: state_q <= ST_LUMA_PARAM;
-        ST_LUMA_PARAM: state_q <= ST_LUMA_ROWS;
+        ST_LUMA_SETUP:   state_q <= ST_LUMA_PARAM;
+        ST_LUMA_PARAM:   state_q <= ST_LUMA_ROWS;
         ST_LUMA_ROWS: begin
           if (row_advance) begin
             row_q <= row_q + 1'b1;
@@ -257,7 +257,7 @@ module hv_intra
             end
           end
         end
-        default: state_q <= ST_IDLE;
+        default:         state_q <= ST_IDLE;
       endcase
     end
   end
@@ -329,8 +329,8 @@ module hv_intra
     end
   end
 
-  assign gather_avail_top    = (blk_row == '0) ? job_q.nb_avail.b : 1'b1;
-  assign gather_avail_left   = (blk_col == '0) ? job_q.nb_avail.a : 1'b1;
+  assign gather_avail_top = (blk_row == '0) ? job_q.nb_avail.b : 1'b1;
+  assign gather_avail_left = (blk_col == '0) ? job_q.nb_avail.a : 1'b1;
   assign gather_avail_corner = (blk_col == '0 && blk_row == '0) ? job_q.nb_avail.d :
                                (blk_col == '0) ? job_q.nb_avail.a :
                                (blk_row == '0) ? job_q.nb_avail.b : 1'b1;
@@ -347,10 +347,10 @@ module hv_intra
       endcase
     end else begin
       case (blk_q)
-        4'd0, 4'd1, 4'd4:                   gather_avail_right = job_q.nb_avail.b;
-        4'd5:                               gather_avail_right = job_q.nb_avail.c;
-        4'd3, 4'd7, 4'd11, 4'd13, 4'd15:    gather_avail_right = 1'b0;
-        default:                            gather_avail_right = 1'b1;
+        4'd0, 4'd1, 4'd4:                gather_avail_right = job_q.nb_avail.b;
+        4'd5:                            gather_avail_right = job_q.nb_avail.c;
+        4'd3, 4'd7, 4'd11, 4'd13, 4'd15: gather_avail_right = 1'b0;
+        default:                         gather_avail_right = 1'b1;
       endcase
     end
   end
@@ -380,16 +380,16 @@ module hv_intra
     for (int y = 0; y < 8; y++) begin
       case (blk_row)
         2'd0:    res_band[y] = res_y_q[y];
-        2'd1:    res_band[y] = res_y_q[(y + 4) % 16];
-        2'd2:    res_band[y] = res_y_q[(y + 8) % 16];
-        default: res_band[y] = res_y_q[(y + 12) % 16];
+        2'd1:    res_band[y] = res_y_q[(y+4)%16];
+        2'd2:    res_band[y] = res_y_q[(y+8)%16];
+        default: res_band[y] = res_y_q[(y+12)%16];
       endcase
       for (int x = 0; x < 8; x++) begin
         case (blk_col)
           2'd0:    res_blk[y][x] = res_band[y][x];
-          2'd1:    res_blk[y][x] = res_band[y][(x + 4) % 16];
-          2'd2:    res_blk[y][x] = res_band[y][(x + 8) % 16];
-          default: res_blk[y][x] = res_band[y][(x + 12) % 16];
+          2'd1:    res_blk[y][x] = res_band[y][(x+4)%16];
+          2'd2:    res_blk[y][x] = res_band[y][(x+8)%16];
+          default: res_blk[y][x] = res_band[y][(x+12)%16];
         endcase
       end
     end
@@ -406,15 +406,15 @@ module hv_intra
   // ==========================================================================
 
   hv_intra_filter8 u_filter8 (
-    .top_i          (ref_top_q),
-    .left_i         (ref_left_q),
-    .corner_i       (ref_corner_q),
-    .avail_top_i    (ref_avail_top_q),
-    .avail_left_i   (ref_avail_left_q),
-    .avail_corner_i (ref_avail_corner_q),
-    .top_o          (filt_top),
-    .left_o         (filt_left),
-    .corner_o       (filt_corner)
+    .top_i         (ref_top_q),
+    .left_i        (ref_left_q),
+    .corner_i      (ref_corner_q),
+    .avail_top_i   (ref_avail_top_q),
+    .avail_left_i  (ref_avail_left_q),
+    .avail_corner_i(ref_avail_corner_q),
+    .top_o         (filt_top),
+    .left_o        (filt_left),
+    .corner_o      (filt_corner)
   );
 
   always_ff @(posedge clk_i) begin
@@ -428,27 +428,27 @@ module hv_intra
   assign blk_mode = n8_q ? job_q.intra_mode[{blk_q[1:0], 2'b00}] : job_q.intra_mode[blk_q];
 
   hv_intra_pred_nxn #(
-    .N (4)
+    .N(4)
   ) u_pred4 (
-    .top_i        (ref_top_q[7:0]),
-    .left_i       (ref_left_q[3:0]),
-    .corner_i     (ref_corner_q),
-    .avail_top_i  (ref_avail_top_q),
-    .avail_left_i (ref_avail_left_q),
-    .mode_i       (blk_mode),
-    .pred_o       (pred4)
+    .top_i       (ref_top_q[7:0]),
+    .left_i      (ref_left_q[3:0]),
+    .corner_i    (ref_corner_q),
+    .avail_top_i (ref_avail_top_q),
+    .avail_left_i(ref_avail_left_q),
+    .mode_i      (blk_mode),
+    .pred_o      (pred4)
   );
 
   hv_intra_pred_nxn #(
-    .N (8)
+    .N(8)
   ) u_pred8 (
-    .top_i        (filt_top_q),
-    .left_i       (filt_left_q),
-    .corner_i     (filt_corner_q),
-    .avail_top_i  (ref_avail_top_q),
-    .avail_left_i (ref_avail_left_q),
-    .mode_i       (blk_mode),
-    .pred_o       (pred8)
+    .top_i       (filt_top_q),
+    .left_i      (filt_left_q),
+    .corner_i    (filt_corner_q),
+    .avail_top_i (ref_avail_top_q),
+    .avail_left_i(ref_avail_left_q),
+    .mode_i      (blk_mode),
+    .pred_o      (pred8)
   );
 
   always_ff @(posedge clk_i) begin
@@ -491,10 +491,10 @@ module hv_intra
 
   always_ff @(posedge clk_i) begin
     if (state_q == ST_LUMA_SETUP) begin
-      hsum_t      h;
-      hsum_t      v;
-      logic [12:0] sum_top;
-      logic [12:0] sum_left;
+      hsum_t        h;
+      hsum_t        v;
+      logic  [12:0] sum_top;
+      logic  [12:0] sum_left;
       h        = '0;
       v        = '0;
       sum_top  = '0;
@@ -504,8 +504,8 @@ module hv_intra
         logic [PIX_W-1:0] left_low;
         top_low  = (i == 7) ? left_q.corner_luma : job_q.above.luma[6-i];
         left_low = (i == 7) ? left_q.corner_luma : left_q.luma[6-i];
-        h = h + HSUM_W'(i + 1) * (HSUM_W'(job_q.above.luma[8+i]) - HSUM_W'(top_low));
-        v = v + HSUM_W'(i + 1) * (HSUM_W'(left_q.luma[8+i]) - HSUM_W'(left_low));
+        h        = h + HSUM_W'(i + 1) * (HSUM_W'(job_q.above.luma[8+i]) - HSUM_W'(top_low));
+        v        = v + HSUM_W'(i + 1) * (HSUM_W'(left_q.luma[8+i]) - HSUM_W'(left_low));
       end
       for (int i = 0; i < 16; i++) begin
         sum_top  = sum_top + 13'(job_q.above.luma[i]);
@@ -536,11 +536,11 @@ module hv_intra
 
     if (state_q == ST_CHROMA_SETUP) begin
       for (int p = 0; p < 2; p++) begin
-        logic [7:0][PIX_W-1:0] top;
-        logic [7:0][PIX_W-1:0] left;
-        logic [PIX_W-1:0]      corner;
-        hsum_t                 h;
-        hsum_t                 v;
+        logic  [      7:0][PIX_W-1:0] top;
+        logic  [      7:0][PIX_W-1:0] left;
+        logic  [PIX_W-1:0]            corner;
+        hsum_t                        h;
+        hsum_t                        v;
         top    = (p == 1) ? job_q.above.cr : job_q.above.cb;
         left   = (p == 1) ? left_q.cr : left_q.cb;
         corner = (p == 1) ? left_q.corner_cr : left_q.corner_cb;
@@ -563,34 +563,40 @@ module hv_intra
 
     if (state_q == ST_CHROMA_PARAM) begin
       for (int p = 0; p < 2; p++) begin
-        logic [PIX_W-1:0] top_last;
-        logic [PIX_W-1:0] left_last;
-        plane_t a;
-        plane_t b;
-        plane_t c;
-        logic [12:0] top0;
-        logic [12:0] top1;
-        logic [12:0] left0;
-        logic [12:0] left1;
+        logic   [PIX_W-1:0] top_last;
+        logic   [PIX_W-1:0] left_last;
+        plane_t             a;
+        plane_t             b;
+        plane_t             c;
+        logic   [     12:0] top0;
+        logic   [     12:0] top1;
+        logic   [     12:0] left0;
+        logic   [     12:0] left1;
         top_last  = (p == 1) ? job_q.above.cr[7] : job_q.above.cb[7];
         left_last = (p == 1) ? left_q.cr[7] : left_q.cb[7];
-        a     = PLANE_W'(16) * (PLANE_W'(left_last) + PLANE_W'(top_last));
-        b     = round_gain(chroma_h_q[p], PLANE_W'(34));
-        c     = round_gain(chroma_v_q[p], PLANE_W'(34));
-        top0  = 13'(chroma_sum_top_q[p][0]);
-        top1  = 13'(chroma_sum_top_q[p][1]);
-        left0 = 13'(chroma_sum_left_q[p][0]);
-        left1 = 13'(chroma_sum_left_q[p][1]);
+        a         = PLANE_W'(16) * (PLANE_W'(left_last) + PLANE_W'(top_last));
+        b         = round_gain(chroma_h_q[p], PLANE_W'(34));
+        c         = round_gain(chroma_v_q[p], PLANE_W'(34));
+        top0      = 13'(chroma_sum_top_q[p][0]);
+        top1      = 13'(chroma_sum_top_q[p][1]);
+        left0     = 13'(chroma_sum_left_q[p][0]);
+        left1     = 13'(chroma_sum_left_q[p][1]);
         chroma_base_q[p] <= a + PLANE_W'(16) - PLANE_W'(3) * c;
         chroma_step_q[p] <= c;
         for (int x = 0; x < 8; x++) begin
           chroma_bx_q[p][x] <= b * PLANE_W'(x - 3);
         end
         chroma_dc_q[p][0] <= dc_of(job_q.nb_avail.b, job_q.nb_avail.a, top0, left0, 2);
-        chroma_dc_q[p][1] <= job_q.nb_avail.b ? dc_of(1'b1, 1'b0, top1, 13'd0, 2) :
-                                                dc_of(1'b0, job_q.nb_avail.a, 13'd0, left0, 2);
-        chroma_dc_q[p][2] <= job_q.nb_avail.a ? dc_of(1'b0, 1'b1, 13'd0, left1, 2) :
-                                                dc_of(job_q.nb_avail.b, 1'b0, top0, 13'd0, 2);
+        chroma_dc_q[p][1] <= job_q.nb_avail.b ? dc_of(
+          1'b1, 1'b0, top1, 13'd0, 2
+        ) : dc_of(
+          1'b0, job_q.nb_avail.a, 13'd0, left0, 2
+        );
+        chroma_dc_q[p][2] <= job_q.nb_avail.a ? dc_of(
+          1'b0, 1'b1, 13'd0, left1, 2
+        ) : dc_of(
+          job_q.nb_avail.b, 1'b0, top0, 13'd0, 2
+        );
         chroma_dc_q[p][3] <= dc_of(job_q.nb_avail.b, job_q.nb_avail.a, top1, left1, 2);
       end
     end else if (state_q == ST_CHROMA_ROWS && row_advance) begin
@@ -625,7 +631,7 @@ module hv_intra
       case (source)
         SRC_ZERO:  luma_pred_row[x] = '0;
         SRC_FILL:  luma_pred_row[x] = 8'd128;
-        SRC_INTER: luma_pred_row[x] = inter_pix_i[8*x +: 8];
+        SRC_INTER: luma_pred_row[x] = inter_pix_i[8*x+:8];
         default: begin
           case (job_q.i16_mode)
             2'd0:    luma_pred_row[x] = job_q.above.luma[x];
@@ -641,12 +647,13 @@ module hv_intra
         case (source)
           SRC_ZERO:  chroma_pred_row[p][x] = '0;
           SRC_FILL:  chroma_pred_row[p][x] = 8'd128;
-          SRC_INTER: chroma_pred_row[p][x] = inter_pix_i[64*p+8*x +: 8];
+          SRC_INTER: chroma_pred_row[p][x] = inter_pix_i[64*p+8*x+:8];
           default: begin
             case (job_q.chroma_mode)
-              2'd0:    chroma_pred_row[p][x] = chroma_dc_q[p][{row_q[2], x[2]}];
-              2'd1:    chroma_pred_row[p][x] = (p == 1) ? left_q.cr[row_q[2:0]] : left_q.cb[row_q[2:0]];
-              2'd2:    chroma_pred_row[p][x] = (p == 1) ? job_q.above.cr[x] : job_q.above.cb[x];
+              2'd0: chroma_pred_row[p][x] = chroma_dc_q[p][{row_q[2], x[2]}];
+              2'd1:
+              chroma_pred_row[p][x] = (p == 1) ? left_q.cr[row_q[2:0]] : left_q.cb[row_q[2:0]];
+              2'd2: chroma_pred_row[p][x] = (p == 1) ? job_q.above.cr[x] : job_q.above.cb[x];
               default: chroma_pred_row[p][x] = plane_pixel(chroma_base_q[p], chroma_bx_q[p][x]);
             endcase
           end
@@ -667,13 +674,13 @@ module hv_intra
       end
     end
     for (int x = 0; x < 16; x++) begin
-      luma_recon_row[x] = add_clip(luma_pred_row[x],
-                                   (job_q.mbc == MBC_CONCEAL) ? '0 : luma_res_row[x]);
+      luma_recon_row[x] =
+        add_clip(luma_pred_row[x], (job_q.mbc == MBC_CONCEAL) ? '0 : luma_res_row[x]);
     end
     for (int p = 0; p < 2; p++) begin
       for (int x = 0; x < 8; x++) begin
-        chroma_recon_row[p][x] = add_clip(chroma_pred_row[p][x],
-                                          (job_q.mbc == MBC_CONCEAL) ? '0 : chroma_res_row[p][x]);
+        chroma_recon_row[p][x] =
+          add_clip(chroma_pred_row[p][x], (job_q.mbc == MBC_CONCEAL) ? '0 : chroma_res_row[p][x]);
       end
     end
   end
@@ -728,7 +735,7 @@ module hv_intra
     end
   end
 
-  assign left_o = left_q;
+  assign left_o      = left_q;
 
   assign bottom_o[0] = pix_y_q[15];
   assign bottom_o[1] = {pix_c_q[1][7], pix_c_q[0][7]};

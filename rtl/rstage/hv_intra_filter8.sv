@@ -6,15 +6,15 @@ module hv_intra_filter8
   import hv_pkg::*;
   import hv_rstage_pkg::*;
 (
-  input  logic [15:0][PIX_W-1:0] top_i,
-  input  logic [7:0][PIX_W-1:0]  left_i,
-  input  logic [PIX_W-1:0]       corner_i,
-  input  logic                   avail_top_i,
-  input  logic                   avail_left_i,
-  input  logic                   avail_corner_i,
-  output logic [15:0][PIX_W-1:0] top_o,
-  output logic [7:0][PIX_W-1:0]  left_o,
-  output logic [PIX_W-1:0]       corner_o
+  input  logic [     15:0][PIX_W-1:0] top_i,
+  input  logic [      7:0][PIX_W-1:0] left_i,
+  input  logic [PIX_W-1:0]            corner_i,
+  input  logic                        avail_top_i,
+  input  logic                        avail_left_i,
+  input  logic                        avail_corner_i,
+  output logic [     15:0][PIX_W-1:0] top_o,
+  output logic [      7:0][PIX_W-1:0] left_o,
+  output logic [PIX_W-1:0]            corner_o
 );
 
   function automatic logic [PIX_W-1:0] tap3(input logic [PIX_W-1:0] a, input logic [PIX_W-1:0] b,
@@ -24,7 +24,8 @@ module hv_intra_filter8
 
   // Top row, the above-right half already substituted when missing
   always_comb begin
-    top_o[0] = avail_corner_i ? tap3(corner_i, top_i[0], top_i[1]) : tap3(top_i[0], top_i[0], top_i[1]);
+    top_o[0] = avail_corner_i ? tap3(corner_i, top_i[0], top_i[1]) :
+      tap3(top_i[0], top_i[0], top_i[1]);
     for (int x = 1; x < 15; x++) begin
       top_o[x] = tap3(top_i[x-1], top_i[x], top_i[x+1]);
     end
@@ -33,7 +34,8 @@ module hv_intra_filter8
 
   // Left column
   always_comb begin
-    left_o[0] = avail_corner_i ? tap3(corner_i, left_i[0], left_i[1]) : tap3(left_i[0], left_i[0], left_i[1]);
+    left_o[0] = avail_corner_i ? tap3(corner_i, left_i[0], left_i[1]) :
+      tap3(left_i[0], left_i[0], left_i[1]);
     for (int y = 1; y < 7; y++) begin
       left_o[y] = tap3(left_i[y-1], left_i[y], left_i[y+1]);
     end

@@ -8,28 +8,28 @@ module hv_intra_pred_nxn
 #(
   parameter int unsigned N = 4
 ) (
-  input  logic [2*N-1:0][PIX_W-1:0]     top_i,
-  input  logic [N-1:0][PIX_W-1:0]       left_i,
-  input  logic [PIX_W-1:0]              corner_i,
-  input  logic                          avail_top_i,
-  input  logic                          avail_left_i,
-  input  logic [3:0]                    mode_i,
-  output logic [N-1:0][N-1:0][PIX_W-1:0] pred_o
+  input  logic [  2*N-1:0][PIX_W-1:0]            top_i,
+  input  logic [    N-1:0][PIX_W-1:0]            left_i,
+  input  logic [PIX_W-1:0]                       corner_i,
+  input  logic                                   avail_top_i,
+  input  logic                                   avail_left_i,
+  input  logic [      3:0]                       mode_i,
+  output logic [    N-1:0][    N-1:0][PIX_W-1:0] pred_o
 );
 
   // Edge samples run from the bottom of the left column up to the corner and
   // along the top row, with the end samples repeated once on either side.
-  localparam int          C      = N + 1;
-  localparam int unsigned EDGE   = 3 * N + 3;
+  localparam int C = N + 1;
+  localparam int unsigned EDGE = 3 * N + 3;
   localparam int unsigned LOG2_N = $clog2(N);
-  localparam int unsigned SUM_W  = PIX_W + LOG2_N + 1;
+  localparam int unsigned SUM_W = PIX_W + LOG2_N + 1;
 
-  logic [EDGE-1:0][PIX_W-1:0] edge_px;
-  logic [EDGE-1:0][PIX_W-1:0] avg2;
-  logic [EDGE-1:0][PIX_W-1:0] avg3;
-  logic [SUM_W-1:0]           sum_top;
-  logic [SUM_W-1:0]           sum_left;
-  logic [PIX_W-1:0]           dc;
+  logic [ EDGE-1:0][PIX_W-1:0] edge_px;
+  logic [ EDGE-1:0][PIX_W-1:0] avg2;
+  logic [ EDGE-1:0][PIX_W-1:0] avg3;
+  logic [SUM_W-1:0]            sum_top;
+  logic [SUM_W-1:0]            sum_left;
+  logic [PIX_W-1:0]            dc;
 
   // ==========================================================================
   // Edge and its 2-tap and 3-tap filtered forms

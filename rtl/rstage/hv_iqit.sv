@@ -8,65 +8,65 @@ module hv_iqit
   import hv_pkg::*;
   import hv_rstage_pkg::*;
 (
-  input  logic                                         clk_i,
-  input  logic                                         rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   // Macroblock job for the head coefficient slot
-  input  logic                                         job_valid_i,
-  output logic                                         job_ready_o,
-  input  iq_job_t                                      job_i,
-  output logic                                         done_o,
+  input  logic    job_valid_i,
+  output logic    job_ready_o,
+  input  iq_job_t job_i,
+  output logic    done_o,
 
   // Drops the cached scaling lists
-  input  logic                                         sp_flush_i,
+  input logic sp_flush_i,
 
   // Slice parameter table
-  output logic                                         sp_rd_valid_o,
-  input  logic                                         sp_rd_ready_i,
-  output sp_rd_t                                       sp_rd_o,
-  input  logic                                         sp_rdata_valid_i,
-  input  logic [31:0]                                  sp_rdata_i,
+  output logic          sp_rd_valid_o,
+  input  logic          sp_rd_ready_i,
+  output sp_rd_t        sp_rd_o,
+  input  logic          sp_rdata_valid_i,
+  input  logic   [31:0] sp_rdata_i,
 
   // Coefficient buffer
-  input  logic                                         coef_rd_avail_i,
-  output logic                                         coef_rd_en_o,
-  output logic [COEF_RD_ADDR_W-1:0]                    coef_rd_addr_o,
-  input  logic signed [COEF_RD_LANES-1:0][LEVEL_W-1:0] coef_rd_data_i,
-  output logic                                         coef_release_o,
+  input  logic                                          coef_rd_avail_i,
+  output logic                                          coef_rd_en_o,
+  output logic        [COEF_RD_ADDR_W-1:0]              coef_rd_addr_o,
+  input  logic signed [ COEF_RD_LANES-1:0][LEVEL_W-1:0] coef_rd_data_i,
+  output logic                                          coef_release_o,
 
   // Residual columns
-  output logic [1:0]                                   res_valid_o,
-  output res_col_t [1:0]                               res_o
+  output logic     [1:0] res_valid_o,
+  output res_col_t [1:0] res_o
 );
 
   // ==========================================================================
   // Types and constants
   // ==========================================================================
 
-  localparam int unsigned LIST_WORDS  = 56;
-  localparam int unsigned LIST_W      = 6;
-  localparam int unsigned STEPS       = 48;
-  localparam int unsigned STEP_W      = 6;
-  localparam int unsigned PROD_W      = LEVEL_W + LS_W + 1;
-  localparam int unsigned ROW_W       = 8 * DEQ_W;
-  localparam int unsigned BANK_ROWS   = 2 * STEPS;
+  localparam int unsigned LIST_WORDS = 56;
+  localparam int unsigned LIST_W = 6;
+  localparam int unsigned STEPS = 48;
+  localparam int unsigned STEP_W = 6;
+  localparam int unsigned PROD_W = LEVEL_W + LS_W + 1;
+  localparam int unsigned ROW_W = 8 * DEQ_W;
+  localparam int unsigned BANK_ROWS = 2 * STEPS;
   localparam int unsigned BANK_ADDR_W = $clog2(BANK_ROWS);
-  localparam int unsigned LAG_W       = 6;
-  localparam int unsigned DQ_DEPTH    = 4;
-  localparam int unsigned DQ_CNT_W    = 3;
+  localparam int unsigned LAG_W = 6;
+  localparam int unsigned DQ_DEPTH = 4;
+  localparam int unsigned DQ_CNT_W = 3;
 
   // The transform pass of a macroblock starts this many cycles after its
   // first coefficient read: its rows are written 4 cycles after their read,
   // the chroma DC values are scaled by cycle 52 and read from cycle 53 of
   // the transform pass, and the luma DC values of Intra 16x16 are scaled by
   // cycle 24, their rows being read first
-  localparam int unsigned LAG_PCM     = 4;
-  localparam int unsigned LAG_CHROMA  = 21;
-  localparam int unsigned LAG_I16     = 24;
+  localparam int unsigned LAG_PCM = 4;
+  localparam int unsigned LAG_CHROMA = 21;
+  localparam int unsigned LAG_I16 = 24;
 
   // Residuals leave 14 cycles after their transform read, done one later
-  localparam int unsigned TX4_DELAY   = 8;
-  localparam int unsigned DONE_LAG    = 15;
+  localparam int unsigned TX4_DELAY = 8;
+  localparam int unsigned DONE_LAG = 15;
 
   typedef enum logic [1:0] {
     ST_IDLE,
@@ -81,129 +81,129 @@ module hv_iqit
   } item_kind_e;
 
   typedef struct packed {
-    item_kind_e        kind;
-    logic [BLK_W-1:0]  blk;
-    logic [2:0]        row;
-    logic [1:0]        plane;
-    logic              dc_sub;
-    logic              dc_capture;
-    logic              dc_last;
-    logic              bypass;
+    item_kind_e       kind;
+    logic [BLK_W-1:0] blk;
+    logic [2:0]       row;
+    logic [1:0]       plane;
+    logic             dc_sub;
+    logic             dc_capture;
+    logic             dc_last;
+    logic             bypass;
   } item_t;
 
   typedef struct packed {
-    logic              luma8;
-    logic              i16;
-    logic              pcm;
+    logic luma8;
+    logic i16;
+    logic pcm;
   } mb_mode_t;
 
   typedef logic signed [PROD_W-1:0] prod_t;
-  typedef logic signed [5:0]        shift_t;
+  typedef logic signed [5:0] shift_t;
 
   // ==========================================================================
   // Declarations
   // ==========================================================================
 
   // Job and list load
-  state_e                       state_q;
-  logic [SP_TAG_W-1:0]          job_tag_q;
-  logic                         intra_q;
-  mb_mode_t                     mode_q;
-  logic [2:0][3:0]              qdiv_q;
-  logic [2:0][2:0]              qmod_q;
-  logic                         lists_valid_q;
-  logic [SP_TAG_W-1:0]          lists_tag_q;
-  logic [LIST_WORDS-1:0][31:0]  lists_q;
-  logic [LIST_W-1:0]            load_issue_q;
-  logic [LIST_W-1:0]            load_recv_q;
-  logic                         load_flushed_q;
-  logic                         job_take;
-  logic                         lists_hit;
+  state_e                                               state_q;
+  logic        [   SP_TAG_W-1:0]                        job_tag_q;
+  logic                                                 intra_q;
+  mb_mode_t                                             mode_q;
+  logic        [            2:0][        3:0]           qdiv_q;
+  logic        [            2:0][        2:0]           qmod_q;
+  logic                                                 lists_valid_q;
+  logic        [   SP_TAG_W-1:0]                        lists_tag_q;
+  logic        [ LIST_WORDS-1:0][       31:0]           lists_q;
+  logic        [     LIST_W-1:0]                        load_issue_q;
+  logic        [     LIST_W-1:0]                        load_recv_q;
+  logic                                                 load_flushed_q;
+  logic                                                 job_take;
+  logic                                                 lists_hit;
 
   // Coefficient pass
-  logic [STEP_W-1:0]            step_q;
-  logic [STEP_W-1:0]            issue_addr;
-  logic                         a_bank_q;
-  item_t                        issue_item;
-  logic                         issue_ok;
-  logic                         issue_last;
-  logic [7:0][7:0]              issue_weight;
-  logic [7:0][5:0]              issue_norm;
-  shift_t                       issue_shift;
-  logic                         s1_valid_q;
-  item_t                        s1_item_q;
-  logic                         s1_bank_q;
-  logic [STEP_W-1:0]            s1_addr_q;
-  shift_t                       s1_shift_q;
-  logic [7:0][7:0]              s1_weight_q;
-  logic [7:0][5:0]              s1_norm_q;
-  logic                         s2_valid_q;
-  logic                         s2_bank_q;
-  logic                         s2_bypass_q;
-  logic [STEP_W-1:0]            s2_addr_q;
-  shift_t                       s2_shift_q;
-  logic signed [7:0][LEVEL_W-1:0] s2_level_q;
-  logic [7:0][LS_W-1:0]         s2_ls_q;
-  logic                         s3_valid_q;
-  logic                         s3_bank_q;
-  logic                         s3_bypass_q;
-  logic [STEP_W-1:0]            s3_addr_q;
-  shift_t                       s3_shift_q;
-  prod_t [7:0]                  s3_prod_q;
-  deq_t [7:0]                   s3_deq;
+  logic        [     STEP_W-1:0]                        step_q;
+  logic        [     STEP_W-1:0]                        issue_addr;
+  logic                                                 a_bank_q;
+  item_t                                                issue_item;
+  logic                                                 issue_ok;
+  logic                                                 issue_last;
+  logic        [            7:0][        7:0]           issue_weight;
+  logic        [            7:0][        5:0]           issue_norm;
+  shift_t                                               issue_shift;
+  logic                                                 s1_valid_q;
+  item_t                                                s1_item_q;
+  logic                                                 s1_bank_q;
+  logic        [     STEP_W-1:0]                        s1_addr_q;
+  shift_t                                               s1_shift_q;
+  logic        [            7:0][        7:0]           s1_weight_q;
+  logic        [            7:0][        5:0]           s1_norm_q;
+  logic                                                 s2_valid_q;
+  logic                                                 s2_bank_q;
+  logic                                                 s2_bypass_q;
+  logic        [     STEP_W-1:0]                        s2_addr_q;
+  shift_t                                               s2_shift_q;
+  logic signed [            7:0][LEVEL_W-1:0]           s2_level_q;
+  logic        [            7:0][   LS_W-1:0]           s2_ls_q;
+  logic                                                 s3_valid_q;
+  logic                                                 s3_bank_q;
+  logic                                                 s3_bypass_q;
+  logic        [     STEP_W-1:0]                        s3_addr_q;
+  shift_t                                               s3_shift_q;
+  prod_t       [            7:0]                        s3_prod_q;
+  deq_t        [            7:0]                        s3_deq;
 
   // Banks between the two passes
-  logic [1:0]                   bank_busy_q;
-  logic [1:0][LAG_W-1:0]        bank_age_q;
-  logic [1:0][LAG_W-1:0]        bank_lag_q;
-  logic [LAG_W-1:0]             lag;
-  mb_mode_t [1:0]               bank_mode_q;
-  logic [1:0][2:0][3:0]         bank_qdiv_q;
-  logic [1:0][2:0][LS_W-1:0]    bank_dc_ls_q;
-  logic [2:0][LS_W-1:0]         dc_ls;
-  logic                         ram_we;
-  logic [BANK_ADDR_W-1:0]       ram_waddr;
-  logic [ROW_W-1:0]             ram_wdata;
-  logic                         ram_re;
-  logic [BANK_ADDR_W-1:0]       ram_raddr;
-  logic [ROW_W-1:0]             ram_rdata;
+  logic        [            1:0]                        bank_busy_q;
+  logic        [            1:0][  LAG_W-1:0]           bank_age_q;
+  logic        [            1:0][  LAG_W-1:0]           bank_lag_q;
+  logic        [      LAG_W-1:0]                        lag;
+  mb_mode_t    [            1:0]                        bank_mode_q;
+  logic        [            1:0][        2:0][     3:0] bank_qdiv_q;
+  logic        [            1:0][        2:0][LS_W-1:0] bank_dc_ls_q;
+  logic        [            2:0][   LS_W-1:0]           dc_ls;
+  logic                                                 ram_we;
+  logic        [BANK_ADDR_W-1:0]                        ram_waddr;
+  logic        [      ROW_W-1:0]                        ram_wdata;
+  logic                                                 ram_re;
+  logic        [BANK_ADDR_W-1:0]                        ram_raddr;
+  logic        [      ROW_W-1:0]                        ram_rdata;
 
   // Transform pass
-  logic                         b_active_q;
-  logic                         b_bank_q;
-  logic [STEP_W-1:0]            b_step_q;
-  logic                         b_start;
-  item_t                        b_item;
-  logic                         b1_valid_q;
-  item_t                        b1_item_q;
-  logic                         b1_bank_q;
-  logic                         b2_valid_q;
-  item_t                        b2_item_q;
-  deq_t [7:0]                   b2_deq_q;
-  logic [DONE_LAG-1:0]          b_last_q;
+  logic                                                 b_active_q;
+  logic                                                 b_bank_q;
+  logic        [     STEP_W-1:0]                        b_step_q;
+  logic                                                 b_start;
+  item_t                                                b_item;
+  logic                                                 b1_valid_q;
+  item_t                                                b1_item_q;
+  logic                                                 b1_bank_q;
+  logic                                                 b2_valid_q;
+  item_t                                                b2_item_q;
+  deq_t        [            7:0]                        b2_deq_q;
+  logic        [   DONE_LAG-1:0]                        b_last_q;
 
   // DC transforms
-  deq_t [15:0]                  dc_luma;
-  logic                         dc_luma_ok;
-  logic                         dc_luma_bank;
-  deq_t [1:0][3:0]              dc_chroma;
-  logic                         dc_chroma_ok;
-  logic                         dc_chroma_bank;
+  deq_t        [           15:0]                        dc_luma;
+  logic                                                 dc_luma_ok;
+  logic                                                 dc_luma_bank;
+  deq_t        [            1:0][        3:0]           dc_chroma;
+  logic                                                 dc_chroma_ok;
+  logic                                                 dc_chroma_bank;
 
   // Completion order
-  logic [DQ_DEPTH-1:0]          dq_noop_q;
-  logic [DQ_CNT_W-1:0]          dq_count_q;
-  logic                         dq_push;
-  logic                         dq_push_noop;
-  logic                         dq_pop;
+  logic        [   DQ_DEPTH-1:0]                        dq_noop_q;
+  logic        [   DQ_CNT_W-1:0]                        dq_count_q;
+  logic                                                 dq_push;
+  logic                                                 dq_push_noop;
+  logic                                                 dq_pop;
 
   // Transforms
-  logic                         tx4_idle;
-  logic                         tx8_idle;
-  logic [1:0]                   tx4_res_valid;
-  logic [1:0]                   tx8_res_valid;
-  res_col_t [1:0]               tx4_res;
-  res_col_t [1:0]               tx8_res;
+  logic                                                 tx4_idle;
+  logic                                                 tx8_idle;
+  logic        [            1:0]                        tx4_res_valid;
+  logic        [            1:0]                        tx8_res_valid;
+  res_col_t    [            1:0]                        tx4_res;
+  res_col_t    [            1:0]                        tx8_res;
 
   // ==========================================================================
   // Scaling list lookups
@@ -214,13 +214,13 @@ module hv_iqit
   function automatic logic [7:0] weight4(input logic [2:0] list, input logic [3:0] pos);
     logic [LIST_W-1:0] word;
     word = LIST_W'(4 * list) + LIST_W'(pos[3:2]);
-    return lists_q[word][8*pos[1:0] +: 8];
+    return lists_q[word][8*pos[1:0]+:8];
   endfunction
 
   function automatic logic [7:0] weight8(input logic list, input logic [5:0] pos);
     logic [LIST_W-1:0] word;
     word = LIST_W'(24) + LIST_W'(16 * list) + LIST_W'(pos[5:2]);
-    return lists_q[word][8*pos[1:0] +: 8];
+    return lists_q[word][8*pos[1:0]+:8];
   endfunction
 
   function automatic logic [2:0] list4_of(input logic [1:0] plane, input logic intra);
@@ -283,8 +283,8 @@ module hv_iqit
   // next slot is read in the following cycle
   assign job_ready_o = ((state_q == ST_IDLE) || issue_last)
                     && (dq_count_q <= DQ_CNT_W'(DQ_DEPTH - 2));
-  assign job_take    = job_valid_i && job_ready_o;
-  assign lists_hit   = lists_valid_q && (lists_tag_q == job_i.sp_tag) && !sp_flush_i;
+  assign job_take = job_valid_i && job_ready_o;
+  assign lists_hit = lists_valid_q && (lists_tag_q == job_i.sp_tag) && !sp_flush_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -392,9 +392,9 @@ module hv_iqit
       logic [3:0] pos4;
       logic [5:0] pos8;
       logic [1:0] plane;
-      plane = issue_item.plane;
-      pos4  = 4'(8 * issue_item.row[0] + lane);
-      pos8  = 6'(8 * issue_item.row + lane);
+      plane              = issue_item.plane;
+      pos4               = 4'(8 * issue_item.row[0] + lane);
+      pos8               = 6'(8 * issue_item.row + lane);
       issue_weight[lane] = weight4(list4_of(plane, intra_q), pos4);
       issue_norm[lane]   = norm4(qmod_q[plane], pos4[2], pos4[0]);
       if (issue_item.kind == IT_AC8) begin
@@ -470,17 +470,17 @@ module hv_iqit
   assign ram_wdata = s3_deq;
 
   hv_ram_1r1w #(
-    .WIDTH (ROW_W),
-    .DEPTH (BANK_ROWS)
+    .WIDTH(ROW_W),
+    .DEPTH(BANK_ROWS)
   ) u_rows (
-    .clk_i   (clk_i),
-    .rst_ni  (rst_ni),
-    .we_i    (ram_we),
-    .waddr_i (ram_waddr),
-    .wdata_i (ram_wdata),
-    .re_i    (ram_re),
-    .raddr_i (ram_raddr),
-    .rdata_o (ram_rdata)
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .we_i   (ram_we),
+    .waddr_i(ram_waddr),
+    .wdata_i(ram_wdata),
+    .re_i   (ram_re),
+    .raddr_i(ram_raddr),
+    .rdata_o(ram_rdata)
   );
 
   // ==========================================================================
@@ -532,22 +532,22 @@ module hv_iqit
   // ==========================================================================
 
   hv_iqit_dc u_dc (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .cap_valid_i   (s1_valid_q && s1_item_q.dc_capture),
-    .cap_plane_i   (s1_item_q.plane),
-    .cap_blk_i     (s1_item_q.blk[3:0]),
-    .cap_last_i    (s1_item_q.dc_last),
-    .cap_bank_i    (s1_bank_q),
-    .cap_level_i   (coef_rd_data_i[0]),
-    .ls_i          (bank_dc_ls_q),
-    .qdiv_i        (bank_qdiv_q),
-    .luma_o        (dc_luma),
-    .luma_ok_o     (dc_luma_ok),
-    .luma_bank_o   (dc_luma_bank),
-    .chroma_o      (dc_chroma),
-    .chroma_ok_o   (dc_chroma_ok),
-    .chroma_bank_o (dc_chroma_bank)
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .cap_valid_i  (s1_valid_q && s1_item_q.dc_capture),
+    .cap_plane_i  (s1_item_q.plane),
+    .cap_blk_i    (s1_item_q.blk[3:0]),
+    .cap_last_i   (s1_item_q.dc_last),
+    .cap_bank_i   (s1_bank_q),
+    .cap_level_i  (coef_rd_data_i[0]),
+    .ls_i         (bank_dc_ls_q),
+    .qdiv_i       (bank_qdiv_q),
+    .luma_o       (dc_luma),
+    .luma_ok_o    (dc_luma_ok),
+    .luma_bank_o  (dc_luma_bank),
+    .chroma_o     (dc_chroma),
+    .chroma_ok_o  (dc_chroma_ok),
+    .chroma_bank_o(dc_chroma_bank)
   );
 
   // ==========================================================================
@@ -555,9 +555,9 @@ module hv_iqit
   // ==========================================================================
 
   assign b_start   = !b_active_q && bank_busy_q[b_bank_q] && (bank_age_q[b_bank_q] == bank_lag_q[b_bank_q]);
-  assign ram_re    = b_active_q;
+  assign ram_re = b_active_q;
   assign ram_raddr = b_bank_q ? BANK_ADDR_W'(STEPS + b_step_q) : BANK_ADDR_W'(b_step_q);
-  assign b_item    = item_of(b_step_q, bank_mode_q[b_bank_q]);
+  assign b_item = item_of(b_step_q, bank_mode_q[b_bank_q]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -599,7 +599,7 @@ module hv_iqit
         if (b1_item_q.plane == 2'd0) begin
           b2_deq_q[0] <= dc_luma[b1_item_q.blk[3:0]];
         end else begin
-          b2_deq_q[0] <= dc_chroma[b1_item_q.plane == 2'd2][b1_item_q.blk[1:0]];
+          b2_deq_q[0] <= dc_chroma[b1_item_q.plane==2'd2][b1_item_q.blk[1:0]];
         end
       end
     end
@@ -610,34 +610,34 @@ module hv_iqit
   // ==========================================================================
 
   hv_iqit_tx4 #(
-    .OUT_DELAY (TX4_DELAY)
+    .OUT_DELAY(TX4_DELAY)
   ) u_tx4 (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .in_valid_i  (b2_valid_q && b2_item_q.kind == IT_AC4),
-    .in_half_i   (b2_item_q.row[0]),
-    .in_blk_i    (b2_item_q.blk),
-    .in_bypass_i (b2_item_q.bypass),
-    .in_data_i   (b2_deq_q),
-    .idle_o      (tx4_idle),
-    .res_valid_o (tx4_res_valid),
-    .res_o       (tx4_res)
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .in_valid_i (b2_valid_q && b2_item_q.kind == IT_AC4),
+    .in_half_i  (b2_item_q.row[0]),
+    .in_blk_i   (b2_item_q.blk),
+    .in_bypass_i(b2_item_q.bypass),
+    .in_data_i  (b2_deq_q),
+    .idle_o     (tx4_idle),
+    .res_valid_o(tx4_res_valid),
+    .res_o      (tx4_res)
   );
 
   hv_iqit_tx8 u_tx8 (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .in_valid_i  (b2_valid_q && b2_item_q.kind == IT_AC8),
-    .in_blk8_i   (b2_item_q.blk[1:0]),
-    .in_row_i    (b2_item_q.row),
-    .in_data_i   (b2_deq_q),
-    .idle_o      (tx8_idle),
-    .res_valid_o (tx8_res_valid),
-    .res_o       (tx8_res)
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .in_valid_i (b2_valid_q && b2_item_q.kind == IT_AC8),
+    .in_blk8_i  (b2_item_q.blk[1:0]),
+    .in_row_i   (b2_item_q.row),
+    .in_data_i  (b2_deq_q),
+    .idle_o     (tx8_idle),
+    .res_valid_o(tx8_res_valid),
+    .res_o      (tx8_res)
   );
 
-  assign res_valid_o = tx4_res_valid | tx8_res_valid;
-  assign res_o       = (tx8_res_valid != '0) ? tx8_res : tx4_res;
+  assign res_valid_o  = tx4_res_valid | tx8_res_valid;
+  assign res_o        = (tx8_res_valid != '0) ? tx8_res : tx4_res;
 
   // ==========================================================================
   // Completion in job order
@@ -665,7 +665,7 @@ module hv_iqit
       end
       if (dq_push) begin
         noop[count[1:0]] = dq_push_noop;
-        count       = count + 1'b1;
+        count            = count + 1'b1;
       end
       dq_noop_q  <= noop;
       dq_count_q <= count;
@@ -689,10 +689,12 @@ module hv_iqit
   `HV_ASSERT(a_list_load_order, load_recv_q <= load_issue_q)
   `HV_ASSERT(a_done_queue_room, !dq_push || (dq_count_q != DQ_CNT_W'(DQ_DEPTH)) || dq_pop)
   `HV_ASSERT(a_done_in_order, !b_last_q[DONE_LAG-1] || ((dq_count_q != '0) && !dq_noop_q[0]))
-  `HV_ASSERT(a_luma_dc_ready, !(b1_valid_q && b1_item_q.dc_sub && b1_item_q.plane == 2'd0 && !b1_item_q.row[0])
-                              || (dc_luma_ok && dc_luma_bank == b1_bank_q))
-  `HV_ASSERT(a_chroma_dc_ready, !(b1_valid_q && b1_item_q.dc_sub && b1_item_q.plane != 2'd0 && !b1_item_q.row[0])
-                                || (dc_chroma_ok && dc_chroma_bank == b1_bank_q))
+  `HV_ASSERT(
+    a_luma_dc_ready,
+    !(b1_valid_q && b1_item_q.dc_sub && b1_item_q.plane == 2'd0 && !b1_item_q.row[0]) || (dc_luma_ok && dc_luma_bank == b1_bank_q))
+  `HV_ASSERT(
+    a_chroma_dc_ready,
+    !(b1_valid_q && b1_item_q.dc_sub && b1_item_q.plane != 2'd0 && !b1_item_q.row[0]) || (dc_chroma_ok && dc_chroma_bank == b1_bank_q))
   `HV_ASSERT(a_idle_transforms, !idle_all || (tx4_idle && tx8_idle))
   `HV_ASSERT_KNOWN(a_done_known, done_o)
 

@@ -8,60 +8,60 @@ module hv_iqit_dc
   import hv_pkg::*;
   import hv_rstage_pkg::*;
 (
-  input  logic                         clk_i,
-  input  logic                         rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   // DC levels as the coefficient rows are read
-  input  logic                         cap_valid_i,
-  input  logic [1:0]                   cap_plane_i,
-  input  logic [3:0]                   cap_blk_i,
-  input  logic                         cap_last_i,
-  input  logic                         cap_bank_i,
-  input  logic signed [LEVEL_W-1:0]    cap_level_i,
+  input logic                      cap_valid_i,
+  input logic        [        1:0] cap_plane_i,
+  input logic        [        3:0] cap_blk_i,
+  input logic                      cap_last_i,
+  input logic                      cap_bank_i,
+  input logic signed [LEVEL_W-1:0] cap_level_i,
 
   // Level scales and QP/6 of the macroblock in each bank
-  input  logic [1:0][2:0][LS_W-1:0]    ls_i,
-  input  logic [1:0][2:0][3:0]         qdiv_i,
+  input logic [1:0][2:0][LS_W-1:0] ls_i,
+  input logic [1:0][2:0][     3:0] qdiv_i,
 
   // Scaled DC values and the bank they belong to
-  output deq_t [15:0]                  luma_o,
-  output logic                         luma_ok_o,
-  output logic                         luma_bank_o,
-  output deq_t [1:0][3:0]              chroma_o,
-  output logic                         chroma_ok_o,
-  output logic                         chroma_bank_o
+  output deq_t [15:0]      luma_o,
+  output logic             luma_ok_o,
+  output logic             luma_bank_o,
+  output deq_t [ 1:0][3:0] chroma_o,
+  output logic             chroma_ok_o,
+  output logic             chroma_bank_o
 );
 
   localparam int unsigned PROD_W = LEVEL_W + LS_W + 1;
 
   typedef logic signed [PROD_W-1:0] prod_t;
 
-  logic [15:0][LEVEL_W-1:0]     luma_in_q;
-  logic [1:0][3:0][LEVEL_W-1:0] chroma_in_q;
-  logic                         dcl_go_q;
-  logic                         dcl_bank_q;
-  logic                         dcl_row_valid_q;
-  deq_t [3:0][3:0]              dcl_t_q;
-  logic                         dcl_col_valid_q;
-  deq_t [3:0][3:0]              dcl_f_q;
-  logic [2:0]                   dcl_scale_q;
-  logic                         dcl_prod_valid_q;
-  logic [1:0]                   dcl_prod_row_q;
-  prod_t [3:0]                  dcl_prod_q;
-  deq_t [15:0]                  luma_q;
-  logic                         luma_ok_q;
-  logic                         luma_bank_q;
-  logic                         dcc_go_q;
-  logic                         dcc_bank_q;
-  logic                         dcc_had_valid_q;
-  deq_t [1:0][3:0]              dcc_f_q;
-  logic [1:0]                   dcc_scale_q;
-  logic                         dcc_prod_valid_q;
-  logic                         dcc_prod_plane_q;
-  prod_t [3:0]                  dcc_prod_q;
-  deq_t [1:0][3:0]              chroma_q;
-  logic                         chroma_ok_q;
-  logic                         chroma_bank_q;
+  logic  [15:0][LEVEL_W-1:0]              luma_in_q;
+  logic  [ 1:0][        3:0][LEVEL_W-1:0] chroma_in_q;
+  logic                                   dcl_go_q;
+  logic                                   dcl_bank_q;
+  logic                                   dcl_row_valid_q;
+  deq_t  [ 3:0][        3:0]              dcl_t_q;
+  logic                                   dcl_col_valid_q;
+  deq_t  [ 3:0][        3:0]              dcl_f_q;
+  logic  [ 2:0]                           dcl_scale_q;
+  logic                                   dcl_prod_valid_q;
+  logic  [ 1:0]                           dcl_prod_row_q;
+  prod_t [ 3:0]                           dcl_prod_q;
+  deq_t  [15:0]                           luma_q;
+  logic                                   luma_ok_q;
+  logic                                   luma_bank_q;
+  logic                                   dcc_go_q;
+  logic                                   dcc_bank_q;
+  logic                                   dcc_had_valid_q;
+  deq_t  [ 1:0][        3:0]              dcc_f_q;
+  logic  [ 1:0]                           dcc_scale_q;
+  logic                                   dcc_prod_valid_q;
+  logic                                   dcc_prod_plane_q;
+  prod_t [ 3:0]                           dcc_prod_q;
+  deq_t  [ 1:0][        3:0]              chroma_q;
+  logic                                   chroma_ok_q;
+  logic                                   chroma_bank_q;
 
   // ==========================================================================
   // DC capture
@@ -72,7 +72,7 @@ module hv_iqit_dc
       if (cap_plane_i == 2'd0) begin
         luma_in_q[cap_blk_i] <= cap_level_i;
       end else begin
-        chroma_in_q[cap_plane_i == 2'd2][cap_blk_i[1:0]] <= cap_level_i;
+        chroma_in_q[cap_plane_i==2'd2][cap_blk_i[1:0]] <= cap_level_i;
       end
     end
   end
@@ -120,8 +120,8 @@ module hv_iqit_dc
       dcl_scale_q      <= '0;
       dcl_prod_valid_q <= 1'b0;
       dcl_prod_row_q   <= '0;
-      luma_ok_q     <= 1'b0;
-      luma_bank_q   <= 1'b0;
+      luma_ok_q        <= 1'b0;
+      luma_bank_q      <= 1'b0;
     end else begin
       dcl_row_valid_q  <= dcl_go_q;
       dcl_col_valid_q  <= dcl_row_valid_q;
@@ -149,7 +149,7 @@ module hv_iqit_dc
       deq_t [3:0][3:0] c;
       for (int r = 0; r < 4; r++) begin
         for (int col = 0; col < 4; col++) begin
-          c[r][col] = DEQ_W'($signed(luma_in_q[8*(r/2) + 4*(col/2) + 2*(r%2) + (col%2)]));
+          c[r][col] = DEQ_W'($signed(luma_in_q[8*(r/2)+4*(col/2)+2*(r%2)+(col%2)]));
         end
       end
       for (int r = 0; r < 4; r++) begin
@@ -192,8 +192,8 @@ module hv_iqit_dc
       dcc_scale_q      <= '0;
       dcc_prod_valid_q <= 1'b0;
       dcc_prod_plane_q <= 1'b0;
-      chroma_ok_q   <= 1'b0;
-      chroma_bank_q <= 1'b0;
+      chroma_ok_q      <= 1'b0;
+      chroma_bank_q    <= 1'b0;
     end else begin
       dcc_had_valid_q  <= dcc_go_q;
       dcc_prod_valid_q <= (dcc_scale_q != '0);
@@ -232,13 +232,13 @@ module hv_iqit_dc
       logic plane;
       plane = (dcc_scale_q == 2'd1);
       for (int i = 0; i < 4; i++) begin
-        dcc_prod_q[i] <= PROD_W'(dcc_f_q[plane][i]) * $signed({1'b0, ls_i[dcc_bank_q][1 + plane]});
+        dcc_prod_q[i] <= PROD_W'(dcc_f_q[plane][i]) * $signed({1'b0, ls_i[dcc_bank_q][1+plane]});
       end
     end
     if (dcc_prod_valid_q) begin
       for (int i = 0; i < 4; i++) begin
         chroma_q[dcc_prod_plane_q][i] <=
-            scale_chroma_dc(dcc_prod_q[i], qdiv_i[dcc_bank_q][1 + dcc_prod_plane_q]);
+          scale_chroma_dc(dcc_prod_q[i], qdiv_i[dcc_bank_q][1+dcc_prod_plane_q]);
       end
     end
   end
@@ -254,7 +254,8 @@ module hv_iqit_dc
   // Checks
   // ==========================================================================
 
-  `HV_ASSERT(a_luma_go_idle, !dcl_go_q || (dcl_scale_q == '0 && !dcl_row_valid_q && !dcl_col_valid_q))
+  `HV_ASSERT(a_luma_go_idle,
+             !dcl_go_q || (dcl_scale_q == '0 && !dcl_row_valid_q && !dcl_col_valid_q))
   `HV_ASSERT(a_chroma_go_idle, !dcc_go_q || (dcc_scale_q == '0 && !dcc_had_valid_q))
 
 endmodule

@@ -10,47 +10,47 @@ module hv_iqit_tx4
 #(
   parameter int unsigned OUT_DELAY = 0
 ) (
-  input  logic                clk_i,
-  input  logic                rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-  input  logic                in_valid_i,
-  input  logic                in_half_i,
-  input  logic [BLK_W-1:0]    in_blk_i,
-  input  logic                in_bypass_i,
-  input  deq_t [7:0]          in_data_i,
+  input logic             in_valid_i,
+  input logic             in_half_i,
+  input logic [BLK_W-1:0] in_blk_i,
+  input logic             in_bypass_i,
+  input deq_t [      7:0] in_data_i,
 
-  output logic                idle_o,
-  output logic [1:0]          res_valid_o,
-  output res_col_t [1:0]      res_o
+  output logic           idle_o,
+  output logic     [1:0] res_valid_o,
+  output res_col_t [1:0] res_o
 );
 
   typedef struct packed {
-    logic [BLK_W-1:0]         blk;
-    logic [1:0]               col;
-    logic                     bypass;
-    tx_t [3:0]                data;
+    logic [BLK_W-1:0] blk;
+    logic [1:0]       col;
+    logic             bypass;
+    tx_t [3:0]        data;
   } col_sum_t;
 
-  logic [1:0]                 full_q;
-  logic [1:0][BLK_W-1:0]      blk_q;
-  logic [1:0]                 bypass_q;
-  tx_t [1:0][3:0][3:0]        bank_q;
-  logic                       wr_bank_q;
-  logic                       rd_bank_q;
-  logic                       half_seen_q;
-  logic                       col_phase_q;
-  logic                       sum_valid_q;
-  col_sum_t [1:0]             sum_q;
-  logic                       out_valid_q;
-  res_col_t [1:0]             out_q;
-  tx_t [1:0][3:0]             row_out;
-  logic                       col_fire;
+  logic     [1:0]                 full_q;
+  logic     [1:0][BLK_W-1:0]      blk_q;
+  logic     [1:0]                 bypass_q;
+  tx_t      [1:0][      3:0][3:0] bank_q;
+  logic                           wr_bank_q;
+  logic                           rd_bank_q;
+  logic                           half_seen_q;
+  logic                           col_phase_q;
+  logic                           sum_valid_q;
+  col_sum_t [1:0]                 sum_q;
+  logic                           out_valid_q;
+  res_col_t [1:0]                 out_q;
+  tx_t      [1:0][      3:0]      row_out;
+  logic                           col_fire;
 
   function automatic tx_t [3:0] butterfly(input tx_t [3:0] d);
-    tx_t e0;
-    tx_t e1;
-    tx_t e2;
-    tx_t e3;
+    tx_t       e0;
+    tx_t       e1;
+    tx_t       e2;
+    tx_t       e3;
     tx_t [3:0] f;
     e0   = d[0] + d[2];
     e1   = d[0] - d[2];
@@ -169,7 +169,7 @@ module hv_iqit_tx4
     assign res_valid_o = {2{out_valid_q}};
     assign res_o       = out_q;
   end else begin : g_delay
-    logic [OUT_DELAY-1:0]          dly_valid_q;
+    logic     [OUT_DELAY-1:0]      dly_valid_q;
     res_col_t [OUT_DELAY-1:0][1:0] dly_q;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin

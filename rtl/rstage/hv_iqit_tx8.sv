@@ -8,46 +8,46 @@ module hv_iqit_tx8
   import hv_pkg::*;
   import hv_rstage_pkg::*;
 (
-  input  logic                clk_i,
-  input  logic                rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-  input  logic                in_valid_i,
-  input  logic [1:0]          in_blk8_i,
-  input  logic [2:0]          in_row_i,
-  input  deq_t [7:0]          in_data_i,
+  input logic       in_valid_i,
+  input logic [1:0] in_blk8_i,
+  input logic [2:0] in_row_i,
+  input deq_t [7:0] in_data_i,
 
-  output logic                idle_o,
-  output logic [1:0]          res_valid_o,
-  output res_col_t [1:0]      res_o
+  output logic           idle_o,
+  output logic     [1:0] res_valid_o,
+  output res_col_t [1:0] res_o
 );
 
-  logic [1:0]                 full_q;
-  logic [1:0][1:0]            blk8_q;
-  tx_t [1:0][7:0][7:0]        bank_q;
-  logic                       wr_bank_q;
-  logic                       rd_bank_q;
-  logic                       filling_q;
-  logic [2:0]                 col_q;
-  tx_t [7:0]                  row_in;
-  logic                       col_fire;
+  logic     [1:0]           full_q;
+  logic     [1:0][1:0]      blk8_q;
+  tx_t      [1:0][7:0][7:0] bank_q;
+  logic                     wr_bank_q;
+  logic                     rd_bank_q;
+  logic                     filling_q;
+  logic     [2:0]           col_q;
+  tx_t      [7:0]           row_in;
+  logic                     col_fire;
 
   // Row pass, two register stages
-  logic                       row_valid_q;
-  logic [1:0]                 row_blk8_q;
-  logic [2:0]                 row_index_q;
-  tx_t [7:0]                  row_half_q;
+  logic                     row_valid_q;
+  logic     [1:0]           row_blk8_q;
+  logic     [2:0]           row_index_q;
+  tx_t      [7:0]           row_half_q;
 
   // Column pass, two register stages and rounding
-  logic                       col_valid_q;
-  logic [1:0]                 col_blk8_q;
-  logic [2:0]                 col_index_q;
-  tx_t [7:0]                  col_half_q;
-  logic                       sum_valid_q;
-  logic [1:0]                 sum_blk8_q;
-  logic [2:0]                 sum_index_q;
-  tx_t [7:0]                  sum_q;
-  logic                       out_valid_q;
-  res_col_t [1:0]             out_q;
+  logic                     col_valid_q;
+  logic     [1:0]           col_blk8_q;
+  logic     [2:0]           col_index_q;
+  tx_t      [7:0]           col_half_q;
+  logic                     sum_valid_q;
+  logic     [1:0]           sum_blk8_q;
+  logic     [2:0]           sum_index_q;
+  tx_t      [7:0]           sum_q;
+  logic                     out_valid_q;
+  res_col_t [1:0]           out_q;
 
   // The butterfly is cut after its first adder layer to fit the cycle
   function automatic tx_t [7:0] butterfly_even(input tx_t [7:0] d);
@@ -191,7 +191,7 @@ module hv_iqit_tx8
   end
 
   assign res_valid_o = {2{out_valid_q}};
-  assign res_o       = out_q;
+  assign res_o = out_q;
   assign idle_o      = (full_q == '0) && !filling_q && !out_valid_q && !row_valid_q
                     && !col_valid_q && !sum_valid_q;
 

@@ -8,28 +8,28 @@ module hv_mc_front
   import hv_pkg::*;
   import hv_mc_pkg::*;
 (
-  input  logic                 clk_i,
-  input  logic                 rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-  input  logic [NUM_CTX-1:0]   drain_i,
-  output logic [NUM_CTX-1:0]   busy_o,
+  input  logic [NUM_CTX-1:0] drain_i,
+  output logic [NUM_CTX-1:0] busy_o,
 
   // Records
-  input  logic                 req_valid_i,
-  output logic                 req_ready_o,
-  input  mb_rec_t              req_i,
+  input  logic    req_valid_i,
+  output logic    req_ready_o,
+  input  mb_rec_t req_i,
 
   // Slice parameter table
-  output logic                 sp_rd_valid_o,
-  input  logic                 sp_rd_ready_i,
-  output sp_rd_t               sp_rd_o,
-  input  logic                 sp_rdata_valid_i,
-  input  logic [31:0]          sp_rdata_i,
+  output logic          sp_rd_valid_o,
+  input  logic          sp_rd_ready_i,
+  output sp_rd_t        sp_rd_o,
+  input  logic          sp_rdata_valid_i,
+  input  logic   [31:0] sp_rdata_i,
 
   // Windows to the cache
-  output logic                 win_valid_o,
-  input  logic                 win_ready_i,
-  output mc_win_t              win_o
+  output logic    win_valid_o,
+  input  logic    win_ready_i,
+  output mc_win_t win_o
 );
 
   // ==========================================================================
@@ -47,33 +47,33 @@ module hv_mc_front
 
   localparam int unsigned HDR_WORDS = 4;
   localparam int unsigned WGT_WORDS = 16;
-  localparam int unsigned SQ_W      = 18;
+  localparam int unsigned SQ_W = 18;
 
-  front_state_e                       state_q;
-  mb_rec_t                            rec_q;
-  logic                               copy_q;
-  logic                               beats_q;
-  logic [4:0]                         issue_q;
-  logic [4:0]                         resp_q;
-  logic [4:0]                         step_q;
-  sp_geom_t                           geom_q;
-  sp_wp_t                             wp_q;
-  logic [PAGE_W-1:0]                  slot_base_q;
-  logic [PAGE_W-1:0]                  stride_q;
-  logic [WGT_WORDS-1:0][31:0]         weight_q;
-  logic [AXI_ADDR_W-1:0]              plane_q;
+  front_state_e                        state_q;
+  mb_rec_t                             rec_q;
+  logic                                copy_q;
+  logic                                beats_q;
+  logic         [           4:0]       issue_q;
+  logic         [           4:0]       resp_q;
+  logic         [           4:0]       step_q;
+  sp_geom_t                            geom_q;
+  sp_wp_t                              wp_q;
+  logic         [    PAGE_W-1:0]       slot_base_q;
+  logic         [    PAGE_W-1:0]       stride_q;
+  logic         [ WGT_WORDS-1:0][31:0] weight_q;
+  logic         [AXI_ADDR_W-1:0]       plane_q;
 
-  logic                               accept;
-  logic                               needs_beats;
-  logic                               explicit_mode;
-  logic [31:0]                        used;
-  logic                               step_used;
-  logic                               step_last;
-  logic                               header_done;
-  logic                               weights_done;
-  logic [SP_WORD_W-1:0]               read_word;
-  logic                               issue_end;
-  logic [3:0]                         weight_index;
+  logic                                accept;
+  logic                                needs_beats;
+  logic                                explicit_mode;
+  logic         [          31:0]       used;
+  logic                                step_used;
+  logic                                step_last;
+  logic                                header_done;
+  logic                                weights_done;
+  logic         [ SP_WORD_W-1:0]       read_word;
+  logic                                issue_end;
+  logic         [           3:0]       weight_index;
 
   // ==========================================================================
   // Record intake
@@ -83,11 +83,11 @@ module hv_mc_front
     return (mbc == MBC_P) || (mbc == MBC_P_SKIP) || (mbc == MBC_B) || (mbc == MBC_B_SKIP);
   endfunction
 
-  assign needs_beats = (req_i.hdr.kind == REC_MB) &&
-                       (inter_class(req_i.mbc) ||
-                        (req_i.mbc == MBC_CONCEAL && !req_i.conceal_fill));
+  assign needs_beats = (req_i.hdr.kind == REC_MB) && (inter_class(
+    req_i.mbc
+  ) || (req_i.mbc == MBC_CONCEAL && !req_i.conceal_fill));
   assign req_ready_o = (state_q == FS_IDLE);
-  assign accept      = req_valid_i && req_ready_o;
+  assign accept = req_valid_i && req_ready_o;
 
   // Blocks and lists that form windows, bit 2*blk + list
   always_comb begin
@@ -103,8 +103,8 @@ module hv_mc_front
     end
   end
 
-  assign step_used = used[step_q];
-  assign step_last = ((used >> step_q) >> 1) == '0;
+  assign step_used     = used[step_q];
+  assign step_last     = ((used >> step_q) >> 1) == '0;
 
   // ==========================================================================
   // Slice parameter reads
@@ -118,9 +118,9 @@ module hv_mc_front
     logic [3:0] index;
     logic       list;
     logic [1:0] part;
-    index = 4'(issue_q - 5'(HDR_WORDS));
-    list  = index[3];
-    part  = index[2:1];
+    index     = 4'(issue_q - 5'(HDR_WORDS));
+    list      = index[3];
+    part      = index[2:1];
     read_word = '0;
     if (state_q == FS_HEADER) begin
       unique case (issue_q[1:0])
@@ -138,9 +138,9 @@ module hv_mc_front
   assign weight_index = 4'(resp_q - 5'(HDR_WORDS));
   assign issue_end = (state_q == FS_HEADER) ? (issue_q == 5'(HDR_WORDS)) :
                                               (issue_q == 5'(HDR_WORDS + WGT_WORDS));
-  assign sp_rd_valid_o  = ((state_q == FS_HEADER) || (state_q == FS_WEIGHTS)) && !issue_end;
-  assign sp_rd_o.entry  = rec_q.hdr.sp_tag;
-  assign sp_rd_o.word   = read_word;
+  assign sp_rd_valid_o = ((state_q == FS_HEADER) || (state_q == FS_WEIGHTS)) && !issue_end;
+  assign sp_rd_o.entry = rec_q.hdr.sp_tag;
+  assign sp_rd_o.word = read_word;
 
   // ==========================================================================
   // Sequencing
@@ -169,10 +169,10 @@ module hv_mc_front
         resp_q <= resp_q + 5'd1;
         if (state_q == FS_HEADER) begin
           unique case (resp_q[1:0])
-            2'd0:    geom_q      <= sp_geom_t'(sp_rdata_i);
+            2'd0:    geom_q <= sp_geom_t'(sp_rdata_i);
             2'd1:    slot_base_q <= sp_rdata_i[PAGE_W-1:0];
-            2'd2:    stride_q    <= sp_rdata_i[PAGE_W-1:0];
-            default: wp_q        <= sp_wp_t'(sp_rdata_i);
+            2'd2:    stride_q <= sp_rdata_i[PAGE_W-1:0];
+            default: wp_q <= sp_wp_t'(sp_rdata_i);
           endcase
         end else begin
           weight_q[weight_index] <= sp_rdata_i;
@@ -201,8 +201,7 @@ module hv_mc_front
             if (beats_q && explicit_mode) begin
               state_q <= FS_WEIGHTS;
             end else begin
-              state_q <= rec_q.hdr.first_in_pic ? FS_INVALIDATE :
-                         beats_q ? FS_WINDOWS : FS_IDLE;
+              state_q <= rec_q.hdr.first_in_pic ? FS_INVALIDATE : beats_q ? FS_WINDOWS : FS_IDLE;
             end
           end
         end
@@ -261,73 +260,73 @@ module hv_mc_front
   endfunction
 
   always_comb begin
-    logic [3:0]                  blk;
-    logic                        list;
-    logic [1:0]                  part;
-    mv_t                         mv;
-    logic [SLOT_W-1:0]           ref_slot;
-    logic signed [SQ_W-1:0]      bx;
-    logic signed [SQ_W-1:0]      by;
-    logic signed [SQ_W-1:0]      xq;
-    logic signed [SQ_W-1:0]      yq;
-    logic signed [COORD_W-1:0]   wx;
-    logic signed [COORD_W-1:0]   wy;
-    logic signed [COORD_W-1:0]   lc_base;
-    logic signed [COORD_W-1:0]   lr_base;
-    logic signed [COORD_W-1:0]   xc0;
-    logic signed [COORD_W-1:0]   yc0;
-    logic signed [COORD_W-1:0]   pos;
-    logic signed [COORD_W-1:0]   clamped;
-    logic signed [COORD_W-1:0]   rel;
-    logic signed [COORD_W-1:0]   max_x;
-    logic signed [COORD_W-1:0]   max_y;
-    logic signed [COORD_W-1:0]   max_cx;
-    logic signed [COORD_W-1:0]   max_lc;
-    logic signed [COORD_W-1:0]   max_lr;
-    logic [AXI_ADDR_W-1:0]       luma_base;
-    logic                        both;
-    sp_weight_a_t                weight_a;
-    sp_weight_b_t                weight_b;
+    logic         [           3:0] blk;
+    logic                          list;
+    logic         [           1:0] part;
+    mv_t                           mv;
+    logic         [    SLOT_W-1:0] ref_slot;
+    logic signed  [      SQ_W-1:0] bx;
+    logic signed  [      SQ_W-1:0] by;
+    logic signed  [      SQ_W-1:0] xq;
+    logic signed  [      SQ_W-1:0] yq;
+    logic signed  [   COORD_W-1:0] wx;
+    logic signed  [   COORD_W-1:0] wy;
+    logic signed  [   COORD_W-1:0] lc_base;
+    logic signed  [   COORD_W-1:0] lr_base;
+    logic signed  [   COORD_W-1:0] xc0;
+    logic signed  [   COORD_W-1:0] yc0;
+    logic signed  [   COORD_W-1:0] pos;
+    logic signed  [   COORD_W-1:0] clamped;
+    logic signed  [   COORD_W-1:0] rel;
+    logic signed  [   COORD_W-1:0] max_x;
+    logic signed  [   COORD_W-1:0] max_y;
+    logic signed  [   COORD_W-1:0] max_cx;
+    logic signed  [   COORD_W-1:0] max_lc;
+    logic signed  [   COORD_W-1:0] max_lr;
+    logic         [AXI_ADDR_W-1:0] luma_base;
+    logic                          both;
+    sp_weight_a_t                  weight_a;
+    sp_weight_b_t                  weight_b;
 
-    blk  = step_q[4:1];
-    list = step_q[0];
-    part = blk[3:2];
+    blk               = step_q[4:1];
+    list              = step_q[0];
+    part              = blk[3:2];
 
-    mv       = copy_q ? '0 : rec_q.mv[list][blk];
-    ref_slot = copy_q ? rec_q.ref_slot[0][0] : rec_q.ref_slot[list][part];
-    both     = !copy_q && rec_q.pred_flag[0][part] && rec_q.pred_flag[1][part];
+    mv                = copy_q ? '0 : rec_q.mv[list][blk];
+    ref_slot          = copy_q ? rec_q.ref_slot[0][0] : rec_q.ref_slot[list][part];
+    both              = !copy_q && rec_q.pred_flag[0][part] && rec_q.pred_flag[1][part];
 
     // Block origin in quarter samples
-    bx = SQ_W'({rec_q.hdr.mb_x, 4'd0}) + SQ_W'({blk[2], blk[0], 2'd0});
-    by = SQ_W'({rec_q.hdr.mb_y, 4'd0}) + SQ_W'({blk[3], blk[1], 2'd0});
-    xq = (bx <<< 2) + SQ_W'(mv.x);
-    yq = (by <<< 2) + SQ_W'(mv.y);
+    bx                = SQ_W'({rec_q.hdr.mb_x, 4'd0}) + SQ_W'({blk[2], blk[0], 2'd0});
+    by                = SQ_W'({rec_q.hdr.mb_y, 4'd0}) + SQ_W'({blk[3], blk[1], 2'd0});
+    xq                = (bx <<< 2) + SQ_W'(mv.x);
+    yq                = (by <<< 2) + SQ_W'(mv.y);
 
-    max_x  = COORD_W'({geom_q.width_mbs, 4'd0}) - 1;
-    max_y  = COORD_W'({geom_q.height_mbs, 4'd0}) - 1;
-    max_cx = COORD_W'({geom_q.width_mbs, 3'd0}) - 1;
-    max_lc = COORD_W'({geom_q.width_mbs, 1'b0}) - 1;
-    max_lr = COORD_W'({geom_q.height_mbs, 3'd0}) - 1;
+    max_x             = COORD_W'({geom_q.width_mbs, 4'd0}) - 1;
+    max_y             = COORD_W'({geom_q.height_mbs, 4'd0}) - 1;
+    max_cx            = COORD_W'({geom_q.width_mbs, 3'd0}) - 1;
+    max_lc            = COORD_W'({geom_q.width_mbs, 1'b0}) - 1;
+    max_lr            = COORD_W'({geom_q.height_mbs, 3'd0}) - 1;
 
-    wx      = COORD_W'(xq >>> 2) - 2;
-    wy      = COORD_W'(yq >>> 2) - 2;
-    lc_base = wx >>> 3;
-    lr_base = wy >>> 1;
-    xc0     = COORD_W'(xq >>> 3);
-    yc0     = COORD_W'(yq >>> 3);
+    wx                = COORD_W'(xq >>> 2) - 2;
+    wy                = COORD_W'(yq >>> 2) - 2;
+    lc_base           = wx >>> 3;
+    lr_base           = wy >>> 1;
+    xc0               = COORD_W'(xq >>> 3);
+    yc0               = COORD_W'(yq >>> 3);
 
-    win_o            = '0;
-    win_o.ctx        = rec_q.hdr.ctx;
-    win_o.slot       = ref_slot;
-    win_o.width_mbs  = geom_q.width_mbs;
-    win_o.frac_x     = xq[1:0];
-    win_o.frac_y     = yq[1:0];
-    win_o.cfrac_x    = xq[2:0];
-    win_o.cfrac_y    = yq[2:0];
-    win_o.blk        = blk;
-    win_o.bi_first   = both && !list;
-    win_o.bi_second  = both && list;
-    win_o.last       = step_last;
+    win_o             = '0;
+    win_o.ctx         = rec_q.hdr.ctx;
+    win_o.slot        = ref_slot;
+    win_o.width_mbs   = geom_q.width_mbs;
+    win_o.frac_x      = xq[1:0];
+    win_o.frac_y      = yq[1:0];
+    win_o.cfrac_x     = xq[2:0];
+    win_o.cfrac_y     = yq[2:0];
+    win_o.blk         = blk;
+    win_o.bi_first    = both && !list;
+    win_o.bi_second   = both && list;
+    win_o.last        = step_last;
 
     luma_base         = AXI_ADDR_W'(slot_base_q) + AXI_ADDR_W'(ref_slot) * AXI_ADDR_W'(stride_q);
     win_o.luma_base   = luma_base << PAGE_SHIFT;
@@ -340,39 +339,39 @@ module hv_mc_front
     win_o.col_new[0] = 1'b1;
     win_o.col_new[1] = (win_o.lcol[1] != win_o.lcol[0]);
     for (int r = 0; r < WIN_ROWS; r++) begin
-      win_o.lrow[r] = LROW_W'(clamp(lr_base + COORD_W'(r), max_lr));
-      win_o.row_new[r] = (r == 0) || (win_o.lrow[r] != win_o.lrow[(r == 0) ? 0 : r-1]);
+      win_o.lrow[r]    = LROW_W'(clamp(lr_base + COORD_W'(r), max_lr));
+      win_o.row_new[r] = (r == 0) || (win_o.lrow[r] != win_o.lrow[(r==0)?0 : r-1]);
     end
 
     // Sample positions inside the lines
     for (int k = 0; k < WIN_LUMA; k++) begin
-      pos     = wx + COORD_W'(k);
-      clamped = clamp(pos, max_x);
-      rel     = (pos >>> 3) - lc_base;
+      pos               = wx + COORD_W'(k);
+      clamped           = clamp(pos, max_x);
+      rel               = (pos >>> 3) - lc_base;
       win_o.luma_ci[k]  = rel[0];
       win_o.luma_off[k] = clamped[2:0];
 
-      pos     = wy + COORD_W'(k);
-      clamped = clamp(pos, max_y);
-      rel     = (pos >>> 1) - lr_base;
+      pos               = wy + COORD_W'(k);
+      clamped           = clamp(pos, max_y);
+      rel               = (pos >>> 1) - lr_base;
       win_o.luma_ri[k]  = rel[2:0];
       win_o.luma_sub[k] = clamped[0];
     end
     for (int k = 0; k < WIN_CHROMA; k++) begin
-      pos     = xc0 + COORD_W'(k);
-      clamped = clamp(pos, max_cx);
-      rel     = (pos >>> 2) - lc_base;
+      pos                 = xc0 + COORD_W'(k);
+      clamped             = clamp(pos, max_cx);
+      rel                 = (pos >>> 2) - lc_base;
       win_o.chroma_ci[k]  = rel[0];
       win_o.chroma_off[k] = clamped[1:0];
 
-      pos = yc0 + COORD_W'(k);
-      rel = pos - lr_base;
-      win_o.chroma_ri[k] = rel[2:0];
+      pos                 = yc0 + COORD_W'(k);
+      rel                 = pos - lr_base;
+      win_o.chroma_ri[k]  = rel[2:0];
     end
 
     // Weights
-    weight_a = sp_weight_a_t'(weight_q[{list, part, 1'b0}]);
-    weight_b = sp_weight_b_t'(weight_q[{list, part, 1'b1}]);
+    weight_a            = sp_weight_a_t'(weight_q[{list, part, 1'b0}]);
+    weight_b            = sp_weight_b_t'(weight_q[{list, part, 1'b1}]);
     win_o.wp.mode       = copy_q ? WP_DEFAULT : wp_q.mode;
     win_o.wp.luma_den   = wp_q.luma_log2_denom;
     win_o.wp.chroma_den = wp_q.chroma_log2_denom;

@@ -10,18 +10,18 @@ module hv_mc_out
 #(
   parameter int unsigned DEPTH = 8
 ) (
-  input  logic                   clk_i,
-  input  logic                   rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-  input  logic                   blk_valid_i,
-  input  mc_blk_t                blk_i,
-  output logic                   credit_o,
+  input  logic    blk_valid_i,
+  input  mc_blk_t blk_i,
+  output logic    credit_o,
 
-  output logic                   pred_valid_o,
-  input  logic                   pred_ready_i,
-  output logic [AXI_DATA_W-1:0]  pred_pix_o,
+  output logic                  pred_valid_o,
+  input  logic                  pred_ready_i,
+  output logic [AXI_DATA_W-1:0] pred_pix_o,
 
-  output logic [NUM_CTX-1:0]     busy_o
+  output logic [NUM_CTX-1:0] busy_o
 );
 
   // ==========================================================================
@@ -30,42 +30,42 @@ module hv_mc_out
 
   localparam int unsigned CNT_W = $clog2(DEPTH + 1);
 
-  logic                          fifo_ready;
-  logic                          fifo_valid;
-  mc_blk_t                       fifo_out;
-  logic                          take;
+  logic                                           fifo_ready;
+  logic                                           fifo_valid;
+  mc_blk_t                                        fifo_out;
+  logic                                           take;
 
   // Two macroblock buffers, one filling while the other streams
-  logic                          fill_q;
-  logic                          send_q;
-  logic [1:0]                    full_q;
-  logic [1:0]                    zero_q;
-  logic [1:0][CTX_W-1:0]         buf_ctx_q;
-  logic [PIX_BEAT_W-1:0]         beat_q;
-  logic [1:0][15:0][15:0][7:0]   luma_q;
-  logic [1:0][7:0][7:0][7:0]     cb_q;
-  logic [1:0][7:0][7:0][7:0]     cr_q;
-  logic [NUM_CTX-1:0][CNT_W-1:0] ctx_cnt_q;
-  logic                          sent;
+  logic                                           fill_q;
+  logic                                           send_q;
+  logic    [           1:0]                       full_q;
+  logic    [           1:0]                       zero_q;
+  logic    [           1:0][CTX_W-1:0]            buf_ctx_q;
+  logic    [PIX_BEAT_W-1:0]                       beat_q;
+  logic    [           1:0][     15:0][15:0][7:0] luma_q;
+  logic    [           1:0][      7:0][ 7:0][7:0] cb_q;
+  logic    [           1:0][      7:0][ 7:0][7:0] cr_q;
+  logic    [   NUM_CTX-1:0][CNT_W-1:0]            ctx_cnt_q;
+  logic                                           sent;
 
   // ==========================================================================
   // Block queue
   // ==========================================================================
 
   hv_fifo #(
-    .T     (mc_blk_t),
-    .DEPTH (DEPTH)
+    .T    (mc_blk_t),
+    .DEPTH(DEPTH)
   ) u_blocks (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .flush_i     (1'b0),
-    .in_valid_i  (blk_valid_i),
-    .in_ready_o  (fifo_ready),
-    .in_data_i   (blk_i),
-    .out_valid_o (fifo_valid),
-    .out_ready_i (take),
-    .out_data_o  (fifo_out),
-    .count_o     ()
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .flush_i    (1'b0),
+    .in_valid_i (blk_valid_i),
+    .in_ready_o (fifo_ready),
+    .in_data_i  (blk_i),
+    .out_valid_o(fifo_valid),
+    .out_ready_i(take),
+    .out_data_o (fifo_out),
+    .count_o    ()
   );
 
   assign take     = fifo_valid && !full_q[fill_q];
@@ -83,13 +83,13 @@ module hv_mc_out
       y = {fifo_out.blk[3], fifo_out.blk[1], 2'd0};
       for (int r = 0; r < 4; r++) begin
         for (int c = 0; c < 4; c++) begin
-          luma_q[fill_q][y + 4'(r)][x + 4'(c)] <= fifo_out.luma[4*r+c];
+          luma_q[fill_q][y+4'(r)][x+4'(c)] <= fifo_out.luma[4*r+c];
         end
       end
       for (int r = 0; r < 2; r++) begin
         for (int c = 0; c < 2; c++) begin
-          cb_q[fill_q][y[3:1] + 3'(r)][x[3:1] + 3'(c)] <= fifo_out.cb[2*r+c];
-          cr_q[fill_q][y[3:1] + 3'(r)][x[3:1] + 3'(c)] <= fifo_out.cr[2*r+c];
+          cb_q[fill_q][y[3:1]+3'(r)][x[3:1]+3'(c)] <= fifo_out.cb[2*r+c];
+          cr_q[fill_q][y[3:1]+3'(r)][x[3:1]+3'(c)] <= fifo_out.cr[2*r+c];
         end
       end
     end

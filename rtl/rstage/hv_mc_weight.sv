@@ -8,21 +8,21 @@ module hv_mc_weight
   import hv_pkg::*;
   import hv_mc_pkg::*;
 (
-  input  logic                   clk_i,
-  input  logic                   rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-  input  logic                   in_valid_i,
-  input  logic [15:0][7:0]       in_luma_i,
-  input  logic [3:0][7:0]        in_cb_i,
-  input  logic [3:0][7:0]        in_cr_i,
-  input  mc_side_t               in_side_i,
+  input logic                 in_valid_i,
+  input logic     [15:0][7:0] in_luma_i,
+  input logic     [ 3:0][7:0] in_cb_i,
+  input logic     [ 3:0][7:0] in_cr_i,
+  input mc_side_t             in_side_i,
 
   // First window of a bi-predicted block is absorbed here
-  output logic                   absorb_o,
+  output logic absorb_o,
 
-  output logic                   out_valid_o,
-  output mc_blk_t                out_o,
-  output logic [NUM_CTX-1:0]     busy_o
+  output logic                  out_valid_o,
+  output mc_blk_t               out_o,
+  output logic    [NUM_CTX-1:0] busy_o
 );
 
   // ==========================================================================
@@ -31,20 +31,20 @@ module hv_mc_weight
 
   localparam int unsigned SUM_W = 20;
 
-  logic                          hold_valid_q;
-  logic [15:0][7:0]              hold_luma_q;
-  logic [3:0][7:0]               hold_cb_q;
-  logic [3:0][7:0]               hold_cr_q;
-  mc_wp_t                        hold_wp_q;
-  logic [CTX_W-1:0]              hold_ctx_q;
+  logic                         hold_valid_q;
+  logic        [     15:0][7:0] hold_luma_q;
+  logic        [      3:0][7:0] hold_cb_q;
+  logic        [      3:0][7:0] hold_cr_q;
+  mc_wp_t                       hold_wp_q;
+  logic        [CTX_W-1:0]      hold_ctx_q;
 
-  logic                          s1_valid_q;
-  mc_side_t                      s1_side_q;
-  logic                          s1_bi_q;
-  logic signed [SUM_W-1:0]       s1_sum_q [24];
-  logic signed [SUM_W-1:0]       s1_offset_q [3];
+  logic                         s1_valid_q;
+  mc_side_t                     s1_side_q;
+  logic                         s1_bi_q;
+  logic signed [SUM_W-1:0]      s1_sum_q     [24];
+  logic signed [SUM_W-1:0]      s1_offset_q  [ 3];
 
-  logic                          finish;
+  logic                         finish;
 
   assign absorb_o = in_valid_i && in_side_i.bi_first;
   assign finish   = in_valid_i && !in_side_i.bi_first;
@@ -91,15 +91,15 @@ module hv_mc_weight
       logic [23:0][7:0] second;
       logic             bi;
       logic             weighted;
-      logic [2:0]       den;
+      logic [ 2:0]      den;
 
-      second = {in_cr_i, in_cb_i, in_luma_i};
-      first  = {hold_cr_q, hold_cb_q, hold_luma_q};
+      second   = {in_cr_i, in_cb_i, in_luma_i};
+      first    = {hold_cr_q, hold_cb_q, hold_luma_q};
       bi       = in_side_i.bi_second;
       weighted = (in_side_i.wp.mode != WP_DEFAULT);
 
       for (int k = 0; k < 24; k++) begin
-        int plane;
+        int                      plane;
         logic signed [SUM_W-1:0] first_pel;
         logic signed [SUM_W-1:0] second_pel;
         logic signed [SUM_W-1:0] first_w;
@@ -114,10 +114,10 @@ module hv_mc_weight
         if (!weighted) begin
           s1_sum_q[k] <= bi ? ((first_pel + second_pel) <<< 1) : (second_pel <<< 1);
         end else if (bi) begin
-          round       = signed'(SUM_W'(1) << den);
+          round = signed'(SUM_W'(1) << den);
           s1_sum_q[k] <= first_pel * first_w + second_pel * second_w + round;
         end else begin
-          round       = (den == 3'd0) ? '0 : signed'(SUM_W'(1) << (den - 3'd1));
+          round = (den == 3'd0) ? '0 : signed'(SUM_W'(1) << (den - 3'd1));
           s1_sum_q[k] <= second_pel * second_w + round;
         end
       end
@@ -130,8 +130,8 @@ module hv_mc_weight
         s1_offset_q[p] <= bi ? ((first_o + second_o + 1) >>> 1) : second_o;
       end
 
-      s1_bi_q    <= bi;
-      s1_side_q  <= in_side_i;
+      s1_bi_q   <= bi;
+      s1_side_q <= in_side_i;
     end
   end
 
@@ -151,8 +151,8 @@ module hv_mc_weight
     if (s1_valid_q) begin
       logic [23:0][7:0] pel;
       for (int k = 0; k < 24; k++) begin
-        int plane;
-        logic [2:0] den;
+        int                      plane;
+        logic        [      2:0] den;
         logic signed [SUM_W-1:0] value;
         plane = (k < 16) ? 0 : (k < 20) ? 1 : 2;
         den   = (plane == 0) ? s1_side_q.wp.luma_den : s1_side_q.wp.chroma_den;

@@ -8,74 +8,74 @@ module hv_rstage
   import hv_pkg::*;
   import hv_rstage_pkg::*;
 (
-  input  logic                                         clk_i,
-  input  logic                                         rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   // Context configuration and drain
-  input  ctx_cfg_t [NUM_CTX-1:0]                       ctx_cfg_i,
-  input  logic [NUM_CTX-1:0]                           drain_i,
-  output logic [NUM_CTX-1:0]                           busy_o,
+  input  ctx_cfg_t [NUM_CTX-1:0] ctx_cfg_i,
+  input  logic     [NUM_CTX-1:0] drain_i,
+  output logic     [NUM_CTX-1:0] busy_o,
 
   // Records from E
-  input  logic                                         mb_valid_i,
-  output logic                                         mb_ready_o,
-  input  mb_rec_t                                      mb_i,
+  input  logic    mb_valid_i,
+  output logic    mb_ready_o,
+  input  mb_rec_t mb_i,
 
   // Coefficient buffer read side
-  input  logic                                         coef_rd_avail_i,
-  output logic                                         coef_rd_en_o,
-  output logic [COEF_RD_ADDR_W-1:0]                    coef_rd_addr_o,
-  input  logic signed [COEF_RD_LANES-1:0][LEVEL_W-1:0] coef_rd_data_i,
-  output logic                                         coef_release_o,
+  input  logic                                          coef_rd_avail_i,
+  output logic                                          coef_rd_en_o,
+  output logic        [COEF_RD_ADDR_W-1:0]              coef_rd_addr_o,
+  input  logic signed [ COEF_RD_LANES-1:0][LEVEL_W-1:0] coef_rd_data_i,
+  output logic                                          coef_release_o,
 
   // Slice parameter table
-  output logic                                         sp_rd_valid_o,
-  input  logic                                         sp_rd_ready_i,
-  output sp_rd_t                                       sp_rd_o,
-  input  logic                                         sp_rdata_valid_i,
-  input  logic [31:0]                                  sp_rdata_i,
+  output logic          sp_rd_valid_o,
+  input  logic          sp_rd_ready_i,
+  output sp_rd_t        sp_rd_o,
+  input  logic          sp_rdata_valid_i,
+  input  logic   [31:0] sp_rdata_i,
 
   // Second slice parameter table port, for motion compensation
-  output logic                                         mc_sp_rd_valid_o,
-  input  logic                                         mc_sp_rd_ready_i,
-  output sp_rd_t                                       mc_sp_rd_o,
-  input  logic                                         mc_sp_rdata_valid_i,
-  input  logic [31:0]                                  mc_sp_rdata_i,
+  output logic          mc_sp_rd_valid_o,
+  input  logic          mc_sp_rd_ready_i,
+  output sp_rd_t        mc_sp_rd_o,
+  input  logic          mc_sp_rdata_valid_i,
+  input  logic   [31:0] mc_sp_rdata_i,
 
   // Memory read client RD_MC
-  output logic                                         mc_req_valid_o,
-  input  logic                                         mc_req_ready_i,
-  output mem_req_t                                     mc_req_o,
-  input  logic                                         mc_rsp_valid_i,
-  output logic                                         mc_rsp_ready_o,
-  input  mem_rsp_t                                     mc_rsp_i,
+  output logic     mc_req_valid_o,
+  input  logic     mc_req_ready_i,
+  output mem_req_t mc_req_o,
+  input  logic     mc_rsp_valid_i,
+  output logic     mc_rsp_ready_o,
+  input  mem_rsp_t mc_rsp_i,
 
   // Memory read client RD_INTRA
-  output logic                                         intra_req_valid_o,
-  input  logic                                         intra_req_ready_i,
-  output mem_req_t                                     intra_req_o,
-  input  logic                                         intra_rsp_valid_i,
-  output logic                                         intra_rsp_ready_o,
-  input  mem_rsp_t                                     intra_rsp_i,
+  output logic     intra_req_valid_o,
+  input  logic     intra_req_ready_i,
+  output mem_req_t intra_req_o,
+  input  logic     intra_rsp_valid_i,
+  output logic     intra_rsp_ready_o,
+  input  mem_rsp_t intra_rsp_i,
 
   // Memory write client WR_INTRA
-  output logic                                         intra_wreq_valid_o,
-  input  logic                                         intra_wreq_ready_i,
-  output mem_req_t                                     intra_wreq_o,
-  output logic                                         intra_wdat_valid_o,
-  input  logic                                         intra_wdat_ready_i,
-  output mem_wdat_t                                    intra_wdat_o,
-  input  logic                                         intra_wrsp_valid_i,
-  output logic                                         intra_wrsp_ready_o,
-  input  mem_wrsp_t                                    intra_wrsp_i,
+  output logic      intra_wreq_valid_o,
+  input  logic      intra_wreq_ready_i,
+  output mem_req_t  intra_wreq_o,
+  output logic      intra_wdat_valid_o,
+  input  logic      intra_wdat_ready_i,
+  output mem_wdat_t intra_wdat_o,
+  input  logic      intra_wrsp_valid_i,
+  output logic      intra_wrsp_ready_o,
+  input  mem_wrsp_t intra_wrsp_i,
 
   // Header and pixels to D
-  output logic                                         hdr_valid_o,
-  input  logic                                         hdr_ready_i,
-  output rd_hdr_t                                      hdr_o,
-  output logic                                         pix_valid_o,
-  input  logic                                         pix_ready_i,
-  output rd_pix_t                                      pix_o
+  output logic    hdr_valid_o,
+  input  logic    hdr_ready_i,
+  output rd_hdr_t hdr_o,
+  output logic    pix_valid_o,
+  input  logic    pix_ready_i,
+  output rd_pix_t pix_o
 );
 
   // ==========================================================================
@@ -83,20 +83,20 @@ module hv_rstage
   // ==========================================================================
 
   typedef struct packed {
-    rec_hdr_t          hdr;
-    mb_class_e         mbc;
-    logic [15:0][3:0]  intra_mode;
-    logic [1:0]        i16_mode;
-    logic [1:0]        chroma_mode;
-    nb_avail_t         nb_avail;
-    logic              t8x8;
-    logic [QP_W-1:0]   qp_y;
-    logic [QP_W-1:0]   qp_cb;
-    logic [QP_W-1:0]   qp_cr;
-    dbf_ctl_t          dbf;
-    logic              conceal_fill;
-    logic              noop;
-    logic              mc_beats;
+    rec_hdr_t         hdr;
+    mb_class_e        mbc;
+    logic [15:0][3:0] intra_mode;
+    logic [1:0]       i16_mode;
+    logic [1:0]       chroma_mode;
+    nb_avail_t        nb_avail;
+    logic             t8x8;
+    logic [QP_W-1:0]  qp_y;
+    logic [QP_W-1:0]  qp_cb;
+    logic [QP_W-1:0]  qp_cr;
+    dbf_ctl_t         dbf;
+    logic             conceal_fill;
+    logic             noop;
+    logic             mc_beats;
   } entry_t;
 
   typedef enum logic [3:0] {
@@ -115,10 +115,10 @@ module hv_rstage
   } head_state_e;
 
   typedef struct packed {
-    logic              valid;
-    logic [CTX_W-1:0]  ctx;
-    logic              save;
-    logic [MBX_W-1:0]  col;
+    logic             valid;
+    logic [CTX_W-1:0] ctx;
+    logic             save;
+    logic [MBX_W-1:0] col;
   } pending_t;
 
   localparam logic [MEM_TAG_W-1:0] RESTORE_TAG = 8'h80;
@@ -127,91 +127,91 @@ module hv_rstage
   // Declarations
   // ==========================================================================
 
-  logic [RQ_DEPTH-1:0]                 rq_valid_q;
-  entry_t [RQ_DEPTH-1:0]               rq_q;
-  logic [RQ_DEPTH-1:0]                 iq_done_q;
-  logic [RQ_DEPTH-1:0]                 iq_noop_q;
-  logic [RQ_DEPTH-1:0]                 rd_done_q;
-  logic [RQ_DEPTH-1:0][2:0]            rd_beat_q;
-  above_t [RQ_DEPTH-1:0]               above_q;
-  logic [RQ_IDX_W-1:0]                 head_q;
-  logic [RQ_IDX_W-1:0]                 tail_q;
-  logic [RQ_IDX_W-1:0]                 iq_ptr_q;
-  logic [RQ_IDX_W-1:0]                 rd_ptr_q;
-  logic                                run_q;
-  logic                                rq_full;
-  logic                                rq_push;
-  logic                                rq_pop;
-  entry_t                              push_entry;
-  entry_t                              head;
-  logic                                needs_mc;
-  logic                                mc_offered_q;
+  logic        [  RQ_DEPTH-1:0]                 rq_valid_q;
+  entry_t      [  RQ_DEPTH-1:0]                 rq_q;
+  logic        [  RQ_DEPTH-1:0]                 iq_done_q;
+  logic        [  RQ_DEPTH-1:0]                 iq_noop_q;
+  logic        [  RQ_DEPTH-1:0]                 rd_done_q;
+  logic        [  RQ_DEPTH-1:0][           2:0] rd_beat_q;
+  above_t      [  RQ_DEPTH-1:0]                 above_q;
+  logic        [  RQ_IDX_W-1:0]                 head_q;
+  logic        [  RQ_IDX_W-1:0]                 tail_q;
+  logic        [  RQ_IDX_W-1:0]                 iq_ptr_q;
+  logic        [  RQ_IDX_W-1:0]                 rd_ptr_q;
+  logic                                         run_q;
+  logic                                         rq_full;
+  logic                                         rq_push;
+  logic                                         rq_pop;
+  entry_t                                       push_entry;
+  entry_t                                       head;
+  logic                                         needs_mc;
+  logic                                         mc_offered_q;
 
-  logic                                mc_req_valid;
-  logic                                mc_req_ready;
-  logic                                mc_pred_valid;
-  logic                                mc_pred_ready;
-  logic [AXI_DATA_W-1:0]               mc_pred_pix;
+  logic                                         mc_req_valid;
+  logic                                         mc_req_ready;
+  logic                                         mc_pred_valid;
+  logic                                         mc_pred_ready;
+  logic        [AXI_DATA_W-1:0]                 mc_pred_pix;
 
-  logic                                iq_job_valid;
-  logic                                iq_job_ready;
-  iq_job_t                             iq_job;
-  logic                                iq_done;
-  logic                                iq_busy_q;
-  logic [RQ_IDX_W-1:0]                 iq_idx_q;
-  logic                                res_busy_q;
-  logic                                sp_flush;
-  logic [1:0]                          res_valid;
-  res_col_t [1:0]                      res;
+  logic                                         iq_job_valid;
+  logic                                         iq_job_ready;
+  iq_job_t                                      iq_job;
+  logic                                         iq_done;
+  logic                                         iq_busy_q;
+  logic        [  RQ_IDX_W-1:0]                 iq_idx_q;
+  logic                                         res_busy_q;
+  logic                                         sp_flush;
+  logic        [           1:0]                 res_valid;
+  res_col_t    [           1:0]                 res;
 
-  head_state_e                         hd_state_q;
-  logic                                marker_saves;
-  logic [CTX_W-1:0]                    holder_q;
-  logic [NUM_CTX-1:0]                  saved_q;
-  logic [255:0]                        restore_q;
-  logic [1:0]                          restore_beat_q;
-  logic                                restore_load;
-  logic [PIX_BEAT_W-1:0]               beat_q;
-  logic [PIX_BEAT_W-1:0]               skip_beat_q;
-  logic                                head_draining;
-  logic                                skip_pred;
-  logic                                intra_pred_ready;
+  head_state_e                                  hd_state_q;
+  logic                                         marker_saves;
+  logic        [     CTX_W-1:0]                 holder_q;
+  logic        [   NUM_CTX-1:0]                 saved_q;
+  logic        [         255:0]                 restore_q;
+  logic        [           1:0]                 restore_beat_q;
+  logic                                         restore_load;
+  logic        [PIX_BEAT_W-1:0]                 beat_q;
+  logic        [PIX_BEAT_W-1:0]                 skip_beat_q;
+  logic                                         head_draining;
+  logic                                         skip_pred;
+  logic                                         intra_pred_ready;
 
-  logic                                intra_job_valid;
-  logic                                intra_job_ready;
-  intra_job_t                          intra_job;
-  logic                                intra_done;
-  left_t                               intra_left;
-  logic [1:0][AXI_DATA_W-1:0]          intra_bottom;
-  logic [AXI_DATA_W-1:0]               intra_pix;
+  logic                                         intra_job_valid;
+  logic                                         intra_job_ready;
+  intra_job_t                                   intra_job;
+  logic                                         intra_done;
+  left_t                                        intra_left;
+  logic        [           1:0][AXI_DATA_W-1:0] intra_bottom;
+  logic        [AXI_DATA_W-1:0]                 intra_pix;
 
-  logic [CTX_W-1:0]                    rd_ctx;
-  logic [MBX_W-1:0]                    rd_x;
-  logic [MBY_W-1:0]                    rd_y;
-  logic                                rd_candidate;
-  logic                                rd_needed;
-  logic                                rd_blocked;
-  logic                                rd_issue;
-  logic                                restore_issue;
-  logic                                req_valid_q;
-  mem_req_t                            req_q;
-  mem_req_t                            req_next;
-  logic [AXI_ADDR_W-1:0]               rd_base;
-  logic [AXI_ADDR_W-1:0]               head_base;
+  logic        [     CTX_W-1:0]                 rd_ctx;
+  logic        [     MBX_W-1:0]                 rd_x;
+  logic        [     MBY_W-1:0]                 rd_y;
+  logic                                         rd_candidate;
+  logic                                         rd_needed;
+  logic                                         rd_blocked;
+  logic                                         rd_issue;
+  logic                                         restore_issue;
+  logic                                         req_valid_q;
+  mem_req_t                                     req_q;
+  mem_req_t                                     req_next;
+  logic        [AXI_ADDR_W-1:0]                 rd_base;
+  logic        [AXI_ADDR_W-1:0]                 head_base;
 
-  pending_t [WQ_DEPTH-1:0]             pend_q;
-  logic [WQ_IDX_W-1:0]                 pend_free_idx;
-  logic                                pend_free;
-  logic                                wr_start;
-  logic                                wr_active_q;
-  logic                                wr_req_done_q;
-  logic                                wr_dat_done_q;
-  logic                                pend_same;
-  logic [1:0]                          wr_beat_q;
-  logic [1:0]                          wr_last_beat_q;
-  logic [2:0][AXI_DATA_W-1:0]          wr_data_q;
-  mem_req_t                            wr_req_q;
-  logic [CTX_W-1:0]                    wr_ctx_q;
+  pending_t    [  WQ_DEPTH-1:0]                 pend_q;
+  logic        [  WQ_IDX_W-1:0]                 pend_free_idx;
+  logic                                         pend_free;
+  logic                                         wr_start;
+  logic                                         wr_active_q;
+  logic                                         wr_req_done_q;
+  logic                                         wr_dat_done_q;
+  logic                                         pend_same;
+  logic        [           1:0]                 wr_beat_q;
+  logic        [           1:0]                 wr_last_beat_q;
+  logic        [           2:0][AXI_DATA_W-1:0] wr_data_q;
+  mem_req_t                                     wr_req_q;
+  logic        [     CTX_W-1:0]                 wr_ctx_q;
 
   // ==========================================================================
   // Record queue
@@ -228,10 +228,11 @@ module hv_rstage
   // A request already offered stays offered when its context starts to
   // drain, as the handshake requires, and hv_mc turns it into a no-op.
   assign needs_mc = (mb_i.hdr.kind == REC_MB) && (mc_offered_q || !drain_i[mb_i.hdr.ctx]) &&
-                    (is_inter(mb_i.mbc) || (mb_i.mbc == MBC_CONCEAL && !mb_i.conceal_fill) ||
-                     mb_i.hdr.first_in_pic);
+                    (is_inter(
+    mb_i.mbc
+  ) || (mb_i.mbc == MBC_CONCEAL && !mb_i.conceal_fill) || mb_i.hdr.first_in_pic);
 
-  assign rq_full    = rq_valid_q[tail_q];
+  assign rq_full = rq_valid_q[tail_q];
   // Ready outputs stay low in reset and for its first cycle, so no port takes
   // a transfer while the logic behind it is in reset
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -244,8 +245,8 @@ module hv_rstage
     end
   end
 
-  assign mb_ready_o = run_q && !rq_full && (!needs_mc || mc_req_ready);
-  assign rq_push    = mb_valid_i && mb_ready_o;
+  assign mb_ready_o   = run_q && !rq_full && (!needs_mc || mc_req_ready);
+  assign rq_push      = mb_valid_i && mb_ready_o;
 
   assign mc_req_valid = mb_valid_i && run_q && !rq_full && needs_mc;
 
@@ -256,46 +257,46 @@ module hv_rstage
   logic [NUM_CTX-1:0] mc_busy;
 
   hv_mc u_mc (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_ni),
-    .drain_i          (drain_i),
-    .busy_o           (mc_busy),
-    .req_valid_i      (mc_req_valid),
-    .req_ready_o      (mc_req_ready),
-    .req_i            (mb_i),
-    .sp_rd_valid_o    (mc_sp_rd_valid_o),
-    .sp_rd_ready_i    (mc_sp_rd_ready_i),
-    .sp_rd_o          (mc_sp_rd_o),
-    .sp_rdata_valid_i (mc_sp_rdata_valid_i),
-    .sp_rdata_i       (mc_sp_rdata_i),
-    .mc_req_valid_o   (mc_req_valid_o),
-    .mc_req_ready_i   (mc_req_ready_i),
-    .mc_req_o         (mc_req_o),
-    .mc_rsp_valid_i   (mc_rsp_valid_i),
-    .mc_rsp_ready_o   (mc_rsp_ready_o),
-    .mc_rsp_i         (mc_rsp_i),
-    .pred_valid_o     (mc_pred_valid),
-    .pred_ready_i     (mc_pred_ready),
-    .pred_pix_o       (mc_pred_pix)
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .drain_i         (drain_i),
+    .busy_o          (mc_busy),
+    .req_valid_i     (mc_req_valid),
+    .req_ready_o     (mc_req_ready),
+    .req_i           (mb_i),
+    .sp_rd_valid_o   (mc_sp_rd_valid_o),
+    .sp_rd_ready_i   (mc_sp_rd_ready_i),
+    .sp_rd_o         (mc_sp_rd_o),
+    .sp_rdata_valid_i(mc_sp_rdata_valid_i),
+    .sp_rdata_i      (mc_sp_rdata_i),
+    .mc_req_valid_o  (mc_req_valid_o),
+    .mc_req_ready_i  (mc_req_ready_i),
+    .mc_req_o        (mc_req_o),
+    .mc_rsp_valid_i  (mc_rsp_valid_i),
+    .mc_rsp_ready_o  (mc_rsp_ready_o),
+    .mc_rsp_i        (mc_rsp_i),
+    .pred_valid_o    (mc_pred_valid),
+    .pred_ready_i    (mc_pred_ready),
+    .pred_pix_o      (mc_pred_pix)
   );
 
   always_comb begin
-    push_entry              = '0;
-    push_entry.hdr          = mb_i.hdr;
-    push_entry.mbc          = mb_i.mbc;
-    push_entry.intra_mode   = mb_i.intra_mode;
-    push_entry.i16_mode     = mb_i.i16_mode;
-    push_entry.chroma_mode  = mb_i.chroma_mode;
-    push_entry.nb_avail     = mb_i.nb_avail;
-    push_entry.t8x8         = mb_i.t8x8;
-    push_entry.qp_y         = mb_i.qp_y;
-    push_entry.qp_cb        = mb_i.qp_cb;
-    push_entry.qp_cr        = mb_i.qp_cr;
-    push_entry.dbf          = mb_i.dbf;
+    push_entry = '0;
+    push_entry.hdr = mb_i.hdr;
+    push_entry.mbc = mb_i.mbc;
+    push_entry.intra_mode = mb_i.intra_mode;
+    push_entry.i16_mode = mb_i.i16_mode;
+    push_entry.chroma_mode = mb_i.chroma_mode;
+    push_entry.nb_avail = mb_i.nb_avail;
+    push_entry.t8x8 = mb_i.t8x8;
+    push_entry.qp_y = mb_i.qp_y;
+    push_entry.qp_cb = mb_i.qp_cb;
+    push_entry.qp_cr = mb_i.qp_cr;
+    push_entry.dbf = mb_i.dbf;
     push_entry.conceal_fill = mb_i.conceal_fill;
-    push_entry.noop         = drain_i[mb_i.hdr.ctx];
-    push_entry.mc_beats     = needs_mc && (is_inter(mb_i.mbc) ||
-                                          (mb_i.mbc == MBC_CONCEAL && !mb_i.conceal_fill));
+    push_entry.noop = drain_i[mb_i.hdr.ctx];
+    push_entry.mc_beats = needs_mc &&
+      (is_inter(mb_i.mbc) || (mb_i.mbc == MBC_CONCEAL && !mb_i.conceal_fill));
   end
 
   assign head = rq_q[head_q];
@@ -329,7 +330,7 @@ module hv_rstage
 
   // One residual store, so the transform of a macroblock waits until the
   // previous one has been reconstructed.
-  assign iq_job_valid  = rq_valid_q[iq_ptr_q] && !iq_done_q[iq_ptr_q] && !iq_busy_q && !res_busy_q;
+  assign iq_job_valid = rq_valid_q[iq_ptr_q] && !iq_done_q[iq_ptr_q] && !iq_busy_q && !res_busy_q;
   always_comb begin
     iq_job        = '0;
     iq_job.noop   = rq_q[iq_ptr_q].noop || drain_i[rq_q[iq_ptr_q].hdr.ctx];
@@ -374,25 +375,25 @@ module hv_rstage
   end
 
   hv_iqit u_iqit (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_ni),
-    .job_valid_i      (iq_job_valid),
-    .job_ready_o      (iq_job_ready),
-    .job_i            (iq_job),
-    .done_o           (iq_done),
-    .sp_flush_i       (sp_flush),
-    .sp_rd_valid_o    (sp_rd_valid_o),
-    .sp_rd_ready_i    (sp_rd_ready_i),
-    .sp_rd_o          (sp_rd_o),
-    .sp_rdata_valid_i (sp_rdata_valid_i),
-    .sp_rdata_i       (sp_rdata_i),
-    .coef_rd_avail_i  (coef_rd_avail_i),
-    .coef_rd_en_o     (coef_rd_en_o),
-    .coef_rd_addr_o   (coef_rd_addr_o),
-    .coef_rd_data_i   (coef_rd_data_i),
-    .coef_release_o   (coef_release_o),
-    .res_valid_o      (res_valid),
-    .res_o            (res)
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .job_valid_i     (iq_job_valid),
+    .job_ready_o     (iq_job_ready),
+    .job_i           (iq_job),
+    .done_o          (iq_done),
+    .sp_flush_i      (sp_flush),
+    .sp_rd_valid_o   (sp_rd_valid_o),
+    .sp_rd_ready_i   (sp_rd_ready_i),
+    .sp_rd_o         (sp_rd_o),
+    .sp_rdata_valid_i(sp_rdata_valid_i),
+    .sp_rdata_i      (sp_rdata_i),
+    .coef_rd_avail_i (coef_rd_avail_i),
+    .coef_rd_en_o    (coef_rd_en_o),
+    .coef_rd_addr_o  (coef_rd_addr_o),
+    .coef_rd_data_i  (coef_rd_data_i),
+    .coef_release_o  (coef_release_o),
+    .res_valid_o     (res_valid),
+    .res_o           (res)
   );
 
   // ==========================================================================
@@ -411,8 +412,8 @@ module hv_rstage
     rd_candidate = rq_valid_q[rd_ptr_q] && !rd_done_q[rd_ptr_q] && (rd_beat_q[rd_ptr_q] == '0);
     rd_needed    = (rq_q[rd_ptr_q].hdr.kind == REC_MB) && !rq_q[rd_ptr_q].noop &&
                    !drain_i[rd_ctx] && (rd_y != '0);
-    rd_blocked   = 1'b0;
-    age          = rd_ptr_q - head_q;
+    rd_blocked = 1'b0;
+    age = rd_ptr_q - head_q;
     for (int i = 0; i < int'(RQ_DEPTH); i++) begin
       logic [RQ_IDX_W-1:0] rel;
       rel = RQ_IDX_W'(i) - head_q;
@@ -432,10 +433,11 @@ module hv_rstage
 
   // A request is held in a register until it is taken, so a drain or a
   // restore that turns up meanwhile cannot change it
-  assign restore_issue = (hd_state_q == HD_RESTORE_REQ) && !pend_save_hit(head.hdr.ctx) &&
-                         !req_valid_q;
-  assign rd_issue      = rd_candidate && rd_needed && !rd_blocked && !restore_issue && !req_valid_q;
-  assign head_base     = work_base(ctx_cfg_i[head.hdr.ctx].win[WIN_WORK].base);
+  assign restore_issue = (hd_state_q == HD_RESTORE_REQ) && !pend_save_hit(
+    head.hdr.ctx
+  ) && !req_valid_q;
+  assign rd_issue = rd_candidate && rd_needed && !rd_blocked && !restore_issue && !req_valid_q;
+  assign head_base = work_base(ctx_cfg_i[head.hdr.ctx].win[WIN_WORK].base);
 
   function automatic logic pend_save_hit(input logic [CTX_W-1:0] ctx);
     for (int i = 0; i < int'(WQ_DEPTH); i++) begin
@@ -455,12 +457,12 @@ module hv_rstage
       req_next.len  = AXI_LEN_W'(SAVE_BEATS - 1);
       req_next.tag  = RESTORE_TAG;
     end else begin
-      req_next.ctx  = rd_ctx;
+      req_next.ctx = rd_ctx;
       req_next.addr = rd_base + AXI_ADDR_W'(WK_ABOVE_R) +
                       AXI_ADDR_W'(WK_ABOVE_R_MB) * AXI_ADDR_W'(rd_x);
       req_next.len  = rq_q[rd_ptr_q].nb_avail.c ? AXI_LEN_W'(ABOVE_READ_BEATS - 1) :
                                                   AXI_LEN_W'(ABOVE_BEATS - 1);
-      req_next.tag  = MEM_TAG_W'(rd_ptr_q);
+      req_next.tag = MEM_TAG_W'(rd_ptr_q);
     end
   end
 
@@ -514,12 +516,12 @@ module hv_rstage
       logic [RQ_IDX_W-1:0] idx;
       idx = intra_rsp_i.tag[RQ_IDX_W-1:0];
       case (rd_beat_q[idx])
-        3'd1: above_q[idx].luma       <= intra_rsp_i.data;
+        3'd1:    above_q[idx].luma <= intra_rsp_i.data;
         3'd2: begin
           above_q[idx].cb <= intra_rsp_i.data[63:0];
           above_q[idx].cr <= intra_rsp_i.data[127:64];
         end
-        3'd5: above_q[idx].luma_right <= intra_rsp_i.data[63:0];
+        3'd5:    above_q[idx].luma_right <= intra_rsp_i.data[63:0];
         default: ;
       endcase
     end
@@ -541,7 +543,7 @@ module hv_rstage
   end
 
   assign intra_job_valid = (hd_state_q == HD_WAIT) && iq_done_q[head_q] && rd_done_q[head_q];
-  assign head_draining   = drain_i[head.hdr.ctx];
+  assign head_draining = drain_i[head.hdr.ctx];
   assign restore_load    = (hd_state_q == HD_RESTORE_WAIT) && intra_rsp_valid_i &&
                            intra_rsp_i.tag == RESTORE_TAG && intra_rsp_i.last && !head_draining;
 
@@ -672,8 +674,7 @@ module hv_rstage
     end
   end
 
-  assign mc_pred_ready = intra_pred_ready ||
-                         (skip_pred && (skip_beat_q != PIX_BEAT_W'(PIX_BEATS)));
+  assign mc_pred_ready = intra_pred_ready || (skip_pred && (skip_beat_q != PIX_BEAT_W'(PIX_BEATS)));
 
   always_ff @(posedge clk_i) begin
     if (hd_state_q == HD_RESTORE_WAIT && intra_rsp_valid_i && intra_rsp_i.tag == RESTORE_TAG) begin
@@ -692,23 +693,23 @@ module hv_rstage
   assign sp_flush = (hd_state_q == HD_MARKER) && hdr_ready_i;
 
   hv_intra u_intra (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .res_valid_i   (res_valid),
-    .res_i         (res),
-    .job_valid_i   (intra_job_valid),
-    .job_ready_o   (intra_job_ready),
-    .job_i         (intra_job),
-    .done_o        (intra_done),
-    .inter_valid_i (mc_pred_valid),
-    .inter_ready_o (intra_pred_ready),
-    .inter_pix_i   (mc_pred_pix),
-    .bottom_o      (intra_bottom),
-    .left_o        (intra_left),
-    .left_load_i   (restore_load),
-    .left_i        ({intra_rsp_i.data[23:0], restore_q[255:0]}),
-    .pix_beat_i    (beat_q),
-    .pix_data_o    (intra_pix)
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .res_valid_i  (res_valid),
+    .res_i        (res),
+    .job_valid_i  (intra_job_valid),
+    .job_ready_o  (intra_job_ready),
+    .job_i        (intra_job),
+    .done_o       (intra_done),
+    .inter_valid_i(mc_pred_valid),
+    .inter_ready_o(intra_pred_ready),
+    .inter_pix_i  (mc_pred_pix),
+    .bottom_o     (intra_bottom),
+    .left_o       (intra_left),
+    .left_load_i  (restore_load),
+    .left_i       ({intra_rsp_i.data[23:0], restore_q[255:0]}),
+    .pix_beat_i   (beat_q),
+    .pix_data_o   (intra_pix)
   );
 
   // ==========================================================================
@@ -792,7 +793,7 @@ module hv_rstage
         end else begin
           wr_req_q.addr  <= head_base + AXI_ADDR_W'(WK_ABOVE_R) +
                             AXI_ADDR_W'(WK_ABOVE_R_MB) * AXI_ADDR_W'(head.hdr.mb_x);
-          wr_req_q.len   <= AXI_LEN_W'(ABOVE_BEATS - 1);
+          wr_req_q.len <= AXI_LEN_W'(ABOVE_BEATS - 1);
           wr_last_beat_q <= 2'(ABOVE_BEATS - 1);
         end
       end else if (wr_active_q) begin
@@ -873,8 +874,9 @@ module hv_rstage
   `HV_ASSERT_HANDSHAKE(a_rd_req, intra_req_valid_o, intra_req_ready_i, intra_req_o)
   `HV_ASSERT_HANDSHAKE(a_wr_req, intra_wreq_valid_o, intra_wreq_ready_i, intra_wreq_o)
   `HV_ASSERT_HANDSHAKE(a_wr_dat, intra_wdat_valid_o, intra_wdat_ready_i, intra_wdat_o)
-  `HV_ASSERT(a_rsp_tag, !intra_rsp_valid_i || intra_rsp_i.tag == RESTORE_TAG ||
-             (int'(intra_rsp_i.tag) < RQ_DEPTH && rq_valid_q[intra_rsp_i.tag[RQ_IDX_W-1:0]]))
+  `HV_ASSERT(
+    a_rsp_tag,
+    !intra_rsp_valid_i || intra_rsp_i.tag == RESTORE_TAG || (int'(intra_rsp_i.tag) < RQ_DEPTH && rq_valid_q[intra_rsp_i.tag[RQ_IDX_W-1:0]]))
   `HV_ASSERT(a_wrsp_tag, !intra_wrsp_valid_i || pend_q[intra_wrsp_i.tag[WQ_IDX_W-1:0]].valid)
   `HV_ASSERT(a_pop_valid, !rq_pop || rq_valid_q[head_q])
   `HV_ASSERT(a_iq_in_order, !(iq_job_valid && iq_job_ready) || rq_valid_q[iq_ptr_q])

@@ -10,25 +10,25 @@ package hv_rstage_pkg;
   // Widths
   // ==========================================================================
 
-  localparam int unsigned RES_W       = 16;
-  localparam int unsigned DEQ_W       = 20;
-  localparam int unsigned TX_W        = 22;
-  localparam int unsigned LS_W        = 15;
-  localparam int unsigned PIX_W       = 8;
-  localparam int unsigned NUM_BLK     = 24;
-  localparam int unsigned BLK_W       = 5;
+  localparam int unsigned RES_W = 16;
+  localparam int unsigned DEQ_W = 20;
+  localparam int unsigned TX_W = 22;
+  localparam int unsigned LS_W = 15;
+  localparam int unsigned PIX_W = 8;
+  localparam int unsigned NUM_BLK = 24;
+  localparam int unsigned BLK_W = 5;
 
   typedef logic signed [RES_W-1:0] res_t;
   typedef logic signed [DEQ_W-1:0] deq_t;
-  typedef logic signed [TX_W-1:0]  tx_t;
+  typedef logic signed [TX_W-1:0] tx_t;
 
   // Record queue between the E-to-R buffer and reconstruction
-  localparam int unsigned RQ_DEPTH    = 4;
-  localparam int unsigned RQ_IDX_W    = 2;
+  localparam int unsigned RQ_DEPTH = 4;
+  localparam int unsigned RQ_IDX_W = 2;
 
   // Outstanding writes tracked for read-after-write ordering
-  localparam int unsigned WQ_DEPTH    = 4;
-  localparam int unsigned WQ_IDX_W    = 2;
+  localparam int unsigned WQ_DEPTH = 4;
+  localparam int unsigned WQ_IDX_W = 2;
 
   // ==========================================================================
   // Above-row and save records in the work window
@@ -36,57 +36,57 @@ package hv_rstage_pkg;
 
   // Each macroblock column holds the bottom luma row in beat 0 and the bottom
   // Cb and Cr rows in beat 1 (Cb in the low 64 bits).
-  localparam int unsigned ABOVE_BEATS      = 2;
+  localparam int unsigned ABOVE_BEATS = 2;
   localparam int unsigned ABOVE_READ_BEATS = 5;
-  localparam int unsigned SAVE_BEATS       = 3;
+  localparam int unsigned SAVE_BEATS = 3;
 
   // ==========================================================================
   // Records
   // ==========================================================================
 
   typedef struct packed {
-    logic                  noop;
-    mb_class_e             mbc;
-    logic                  t8x8;
-    logic [QP_W-1:0]       qp_y;
-    logic [QP_W-1:0]       qp_cb;
-    logic [QP_W-1:0]       qp_cr;
-    logic [SP_TAG_W-1:0]   sp_tag;
+    logic                noop;
+    mb_class_e           mbc;
+    logic                t8x8;
+    logic [QP_W-1:0]     qp_y;
+    logic [QP_W-1:0]     qp_cb;
+    logic [QP_W-1:0]     qp_cr;
+    logic [SP_TAG_W-1:0] sp_tag;
   } iq_job_t;
 
   // One column of four residuals of a 4x4 block (blocks 16 to 23 are chroma)
   typedef struct packed {
-    logic [BLK_W-1:0]                  blk;
-    logic [1:0]                        col;
-    res_t [3:0]                        data;
+    logic [BLK_W-1:0] blk;
+    logic [1:0]       col;
+    res_t [3:0]       data;
   } res_col_t;
 
   // Neighbour samples of the macroblock above and above right
   typedef struct packed {
-    logic [7:0][PIX_W-1:0]             luma_right;
-    logic [7:0][PIX_W-1:0]             cr;
-    logic [7:0][PIX_W-1:0]             cb;
-    logic [15:0][PIX_W-1:0]            luma;
+    logic [7:0][PIX_W-1:0]  luma_right;
+    logic [7:0][PIX_W-1:0]  cr;
+    logic [7:0][PIX_W-1:0]  cb;
+    logic [15:0][PIX_W-1:0] luma;
   } above_t;
 
   // Right column of the previous macroblock and its above-left corners
   typedef struct packed {
-    logic [PIX_W-1:0]                  corner_cr;
-    logic [PIX_W-1:0]                  corner_cb;
-    logic [PIX_W-1:0]                  corner_luma;
-    logic [7:0][PIX_W-1:0]             cr;
-    logic [7:0][PIX_W-1:0]             cb;
-    logic [15:0][PIX_W-1:0]            luma;
+    logic [PIX_W-1:0]       corner_cr;
+    logic [PIX_W-1:0]       corner_cb;
+    logic [PIX_W-1:0]       corner_luma;
+    logic [7:0][PIX_W-1:0]  cr;
+    logic [7:0][PIX_W-1:0]  cb;
+    logic [15:0][PIX_W-1:0] luma;
   } left_t;
 
   typedef struct packed {
-    mb_class_e                         mbc;
-    logic [15:0][3:0]                  intra_mode;
-    logic [1:0]                        i16_mode;
-    logic [1:0]                        chroma_mode;
-    nb_avail_t                         nb_avail;
-    logic                              conceal_fill;
-    above_t                            above;
+    mb_class_e        mbc;
+    logic [15:0][3:0] intra_mode;
+    logic [1:0]       i16_mode;
+    logic [1:0]       chroma_mode;
+    nb_avail_t        nb_avail;
+    logic             conceal_fill;
+    above_t           above;
   } intra_job_t;
 
   // ==========================================================================

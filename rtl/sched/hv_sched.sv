@@ -8,80 +8,80 @@ module hv_sched
   import hv_pkg::*;
   import hv_sched_pkg::*;
 (
-  input  logic                            clk_i,
-  input  logic                            rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   // Configuration and software indices from the register file
-  input  ctx_cfg_t [NUM_CTX-1:0]          ctx_cfg_i,
-  input  glb_cfg_t                        glb_cfg_i,
-  input  logic                            glb_enable_i,
-  input  logic [NUM_CTX-1:0][IDX_W-1:0]   desc_pi_i,
-  input  logic [NUM_CTX-1:0][IDX_W-1:0]   comp_ci_i,
-  input  logic [NUM_CTX-1:0]              halt_req_i,
+  input ctx_cfg_t [NUM_CTX-1:0]            ctx_cfg_i,
+  input glb_cfg_t                          glb_cfg_i,
+  input logic                              glb_enable_i,
+  input logic     [NUM_CTX-1:0][IDX_W-1:0] desc_pi_i,
+  input logic     [NUM_CTX-1:0][IDX_W-1:0] comp_ci_i,
+  input logic     [NUM_CTX-1:0]            halt_req_i,
 
   // Context status and events to the register file
-  output ctx_state_e [NUM_CTX-1:0]        ctx_state_o,
-  output logic [NUM_CTX-1:0]              job_running_o,
-  output logic [NUM_CTX-1:0]              backlogged_o,
-  output logic [NUM_CTX-1:0][IDX_W-1:0]   desc_ci_o,
-  output logic [NUM_CTX-1:0][IDX_W-1:0]   comp_pi_o,
-  output logic [NUM_CTX-1:0]              irq_set_o,
-  output logic [NUM_CTX-1:0][ERR_W-1:0]   err_set_o,
-  output logic                            stat_valid_o,
-  output logic [CTX_W-1:0]                stat_ctx_o,
-  output logic [MBADDR_W:0]               stat_mbs_o,
-  output logic [MBADDR_W:0]               stat_conceal_o,
-  output logic [CYC_W-1:0]                stat_cycles_o,
-  output logic                            stat_error_o,
+  output ctx_state_e [NUM_CTX-1:0]            ctx_state_o,
+  output logic       [NUM_CTX-1:0]            job_running_o,
+  output logic       [NUM_CTX-1:0]            backlogged_o,
+  output logic       [NUM_CTX-1:0][IDX_W-1:0] desc_ci_o,
+  output logic       [NUM_CTX-1:0][IDX_W-1:0] comp_pi_o,
+  output logic       [NUM_CTX-1:0]            irq_set_o,
+  output logic       [NUM_CTX-1:0][ERR_W-1:0] err_set_o,
+  output logic                                stat_valid_o,
+  output logic       [  CTX_W-1:0]            stat_ctx_o,
+  output logic       [ MBADDR_W:0]            stat_mbs_o,
+  output logic       [ MBADDR_W:0]            stat_conceal_o,
+  output logic       [  CYC_W-1:0]            stat_cycles_o,
+  output logic                                stat_error_o,
 
   // Drain and busy
-  output logic [NUM_CTX-1:0]              drain_o,
-  input  logic [NUM_CTX-1:0]              estage_busy_i,
-  input  logic [NUM_CTX-1:0]              rstage_busy_i,
-  input  logic [NUM_CTX-1:0]              dstage_busy_i,
-  input  logic [NUM_CTX-1:0]              mem_busy_i,
-  input  logic [NUM_CTX-1:0]              wr_pending_i,
-  input  logic                            mem_err_valid_i,
-  input  logic [CTX_W-1:0]                mem_err_ctx_i,
-  input  logic [ERR_W-1:0]                mem_err_code_i,
-  input  logic [NUM_CTX-1:0]              slot_free_i,
+  output logic [NUM_CTX-1:0] drain_o,
+  input  logic [NUM_CTX-1:0] estage_busy_i,
+  input  logic [NUM_CTX-1:0] rstage_busy_i,
+  input  logic [NUM_CTX-1:0] dstage_busy_i,
+  input  logic [NUM_CTX-1:0] mem_busy_i,
+  input  logic [NUM_CTX-1:0] wr_pending_i,
+  input  logic               mem_err_valid_i,
+  input  logic [  CTX_W-1:0] mem_err_ctx_i,
+  input  logic [  ERR_W-1:0] mem_err_code_i,
+  input  logic [NUM_CTX-1:0] slot_free_i,
 
   // E stage
-  output logic                            grant_valid_o,
-  input  logic                            grant_ready_i,
-  output grant_t                          grant_o,
-  input  logic                            sp_valid_i,
-  input  sp_req_t                         sp_i,
-  output logic                            sp_ack_o,
-  output logic                            sp_yield_o,
-  input  logic                            switched_i,
-  input  logic                            job_done_valid_i,
-  output logic                            job_done_ready_o,
-  input  job_done_t                       job_done_i,
-  output logic                            stop_o,
-  input  logic                            out_valid_i,
-  output logic                            out_ready_o,
-  input  out_rec_t                        out_i,
-  input  logic [CTX_W-1:0]                out_ctx_i,
+  output logic                  grant_valid_o,
+  input  logic                  grant_ready_i,
+  output grant_t                grant_o,
+  input  logic                  sp_valid_i,
+  input  sp_req_t               sp_i,
+  output logic                  sp_ack_o,
+  output logic                  sp_yield_o,
+  input  logic                  switched_i,
+  input  logic                  job_done_valid_i,
+  output logic                  job_done_ready_o,
+  input  job_done_t             job_done_i,
+  output logic                  stop_o,
+  input  logic                  out_valid_i,
+  output logic                  out_ready_o,
+  input  out_rec_t              out_i,
+  input  logic      [CTX_W-1:0] out_ctx_i,
 
   // Memory read client RD_SCHED
-  output logic                            desc_req_valid_o,
-  input  logic                            desc_req_ready_i,
-  output mem_req_t                        desc_req_o,
-  input  logic                            desc_rsp_valid_i,
-  output logic                            desc_rsp_ready_o,
-  input  mem_rsp_t                        desc_rsp_i,
+  output logic     desc_req_valid_o,
+  input  logic     desc_req_ready_i,
+  output mem_req_t desc_req_o,
+  input  logic     desc_rsp_valid_i,
+  output logic     desc_rsp_ready_o,
+  input  mem_rsp_t desc_rsp_i,
 
   // Memory write client WR_SCHED
-  output logic                            comp_wreq_valid_o,
-  input  logic                            comp_wreq_ready_i,
-  output mem_req_t                        comp_wreq_o,
-  output logic                            comp_wdat_valid_o,
-  input  logic                            comp_wdat_ready_i,
-  output mem_wdat_t                       comp_wdat_o,
-  input  logic                            comp_wrsp_valid_i,
-  output logic                            comp_wrsp_ready_o,
-  input  mem_wrsp_t                       comp_wrsp_i
+  output logic      comp_wreq_valid_o,
+  input  logic      comp_wreq_ready_i,
+  output mem_req_t  comp_wreq_o,
+  output logic      comp_wdat_valid_o,
+  input  logic      comp_wdat_ready_i,
+  output mem_wdat_t comp_wdat_o,
+  input  logic      comp_wrsp_valid_i,
+  output logic      comp_wrsp_ready_o,
+  input  mem_wrsp_t comp_wrsp_i
 );
 
   // Completion ring room needed to start a job
@@ -96,25 +96,25 @@ module hv_sched
   // ==========================================================================
 
   ctx_fsm_e [NUM_CTX-1:0]            cstate_q;
-  logic [NUM_CTX-1:0]                enable_q;
-  logic [NUM_CTX-1:0]                halt_final_q;
-  logic [NUM_CTX-1:0]                cut_halt_q;
-  logic [NUM_CTX-1:0][IDX_W-1:0]     job_idx_q;
-  logic [NUM_CTX-1:0][IDX_W-1:0]     desc_ci_q;
-  logic [NUM_CTX-1:0][IDX_W-1:0]     comp_pi_q;
-  logic [NUM_CTX-1:0]                desc_loaded_q;
-  logic [NUM_CTX-1:0]                job_active_q;
-  logic [NUM_CTX-1:0]                done_pending_q;
-  logic [NUM_CTX-1:0]                cut_q;
-  logic [NUM_CTX-1:0]                fired_q;
-  logic [NUM_CTX-1:0]                room_q;
-  logic [NUM_CTX-1:0][CYC_W-1:0]     job_cycles_q;
+  logic     [NUM_CTX-1:0]            enable_q;
+  logic     [NUM_CTX-1:0]            halt_final_q;
+  logic     [NUM_CTX-1:0]            cut_halt_q;
+  logic     [NUM_CTX-1:0][IDX_W-1:0] job_idx_q;
+  logic     [NUM_CTX-1:0][IDX_W-1:0] desc_ci_q;
+  logic     [NUM_CTX-1:0][IDX_W-1:0] comp_pi_q;
+  logic     [NUM_CTX-1:0]            desc_loaded_q;
+  logic     [NUM_CTX-1:0]            job_active_q;
+  logic     [NUM_CTX-1:0]            done_pending_q;
+  logic     [NUM_CTX-1:0]            cut_q;
+  logic     [NUM_CTX-1:0]            fired_q;
+  logic     [NUM_CTX-1:0]            room_q;
+  logic     [NUM_CTX-1:0][CYC_W-1:0] job_cycles_q;
 
   // E ownership
   e_fsm_e                            estate_q;
-  logic [CTX_W-1:0]                  hold_ctx_q;
+  logic     [  CTX_W-1:0]            hold_ctx_q;
   grant_t                            grant_q;
-  logic [31:0]                       budget_q;
+  logic     [       31:0]            budget_q;
   logic                              expired_q;
   logic                              sp_ack_q;
   logic                              sp_yield_q;
@@ -124,42 +124,42 @@ module hv_sched
   // Context sets
   // ==========================================================================
 
-  logic [NUM_CTX-1:0] active;
-  logic [NUM_CTX-1:0] ring_busy;
-  logic [NUM_CTX-1:0] backlogged;
-  logic [NUM_CTX-1:0] in_e;
-  logic [NUM_CTX-1:0] holding;
-  logic [NUM_CTX-1:0] startable;
-  logic [NUM_CTX-1:0] ready_now;
-  logic [NUM_CTX-1:0] runnable;
-  logic [NUM_CTX-1:0] pending;
-  logic [NUM_CTX-1:0] cand;
-  logic [NUM_CTX-1:0] want;
-  logic [NUM_CTX-1:0] runnable_q;
-  logic [NUM_CTX-1:0] cand_q;
-  logic [NUM_CTX-1:0] want_q;
-  logic [NUM_CTX-1:0] busy;
-  logic [NUM_CTX-1:0] fetching;
-  logic [NUM_CTX-1:0] desc_bad;
-  logic [NUM_CTX-1:0] enable_rise;
-  logic [NUM_CTX-1:0] enable_fall;
-  logic [NUM_CTX-1:0] fail_write;
-  logic [NUM_CTX-1:0] need_fetch;
-  logic               charge;
+  logic     [NUM_CTX-1:0]            active;
+  logic     [NUM_CTX-1:0]            ring_busy;
+  logic     [NUM_CTX-1:0]            backlogged;
+  logic     [NUM_CTX-1:0]            in_e;
+  logic     [NUM_CTX-1:0]            holding;
+  logic     [NUM_CTX-1:0]            startable;
+  logic     [NUM_CTX-1:0]            ready_now;
+  logic     [NUM_CTX-1:0]            runnable;
+  logic     [NUM_CTX-1:0]            pending;
+  logic     [NUM_CTX-1:0]            cand;
+  logic     [NUM_CTX-1:0]            want;
+  logic     [NUM_CTX-1:0]            runnable_q;
+  logic     [NUM_CTX-1:0]            cand_q;
+  logic     [NUM_CTX-1:0]            want_q;
+  logic     [NUM_CTX-1:0]            busy;
+  logic     [NUM_CTX-1:0]            fetching;
+  logic     [NUM_CTX-1:0]            desc_bad;
+  logic     [NUM_CTX-1:0]            enable_rise;
+  logic     [NUM_CTX-1:0]            enable_fall;
+  logic     [NUM_CTX-1:0]            fail_write;
+  logic     [NUM_CTX-1:0]            need_fetch;
+  logic                              charge;
 
   // Only the quantum is used here, switch intervals are counted in E
-  logic unused_glb;
+  logic                              unused_glb;
 
   assign unused_glb = ^{glb_cfg_i.switch_n_unused, glb_cfg_i.switch_n, glb_cfg_i.dram_map};
 
-  assign charge = (estate_q == ES_RUN) || (estate_q == ES_SAVE) || (estate_q == ES_END);
+  assign charge     = (estate_q == ES_RUN) || (estate_q == ES_SAVE) || (estate_q == ES_END);
 
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
-      active[c]     = (cstate_q[c] == CS_ACTIVE);
-      ring_busy[c]  = (desc_pi_i[c] != desc_ci_q[c]);
-      in_e[c]       = (estate_q != ES_FREE) && (hold_ctx_q == CTX_W'(c));
-      holding[c]    = charge && (hold_ctx_q == CTX_W'(c));
+      active[c]    = (cstate_q[c] == CS_ACTIVE);
+      ring_busy[c] = (desc_pi_i[c] != desc_ci_q[c]);
+      in_e[c]      = (estate_q != ES_FREE) && (hold_ctx_q == CTX_W'(c));
+      holding[c]   = charge && (hold_ctx_q == CTX_W'(c));
     end
   end
 
@@ -168,11 +168,11 @@ module hv_sched
                       {NUM_CTX{glb_enable_i}};
   assign ready_now  = (active & job_active_q & {NUM_CTX{glb_enable_i}}) |
                       (startable & desc_loaded_q & ~desc_bad);
-  assign runnable   = ready_now & ~in_e;
-  assign pending    = startable & ~desc_loaded_q & ~in_e;
-  assign cand       = runnable | pending;
-  assign want       = cand | (holding & job_active_q & active & {NUM_CTX{estate_q == ES_RUN}});
-  assign busy       = estage_busy_i | rstage_busy_i | dstage_busy_i | mem_busy_i | wr_pending_i;
+  assign runnable = ready_now & ~in_e;
+  assign pending = startable & ~desc_loaded_q & ~in_e;
+  assign cand = runnable | pending;
+  assign want = cand | (holding & job_active_q & active & {NUM_CTX{estate_q == ES_RUN}});
+  assign busy = estage_busy_i | rstage_busy_i | dstage_busy_i | mem_busy_i | wr_pending_i;
   assign need_fetch = active & ring_busy & ~desc_loaded_q & ~job_active_q & ~done_pending_q;
 
   // The arbiter sees the sets a cycle late, and a grant is checked against
@@ -214,17 +214,17 @@ module hv_sched
   // Arbiter
   // ==========================================================================
 
-  sched_dec_e              dec;
-  logic [CTX_W-1:0]        dec_ctx;
-  logic                    commit;
-  logic [NUM_CTX-1:0]      clear_deficit;
-  logic [NUM_CTX-1:0]      latency;
-  logic [NUM_CTX-1:0][3:0] weight;
-  logic                    sp_seen;
-  logic                    sp_holder;
-  logic                    can_continue;
-  logic                    hold_sp;
-  logic                    start_keep;
+  sched_dec_e                    dec;
+  logic       [  CTX_W-1:0]      dec_ctx;
+  logic                          commit;
+  logic       [NUM_CTX-1:0]      clear_deficit;
+  logic       [NUM_CTX-1:0]      latency;
+  logic       [NUM_CTX-1:0][3:0] weight;
+  logic                          sp_seen;
+  logic                          sp_holder;
+  logic                          can_continue;
+  logic                          hold_sp;
+  logic                          start_keep;
 
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
@@ -234,52 +234,52 @@ module hv_sched
     end
   end
 
-  assign sp_seen      = (estate_q == ES_RUN) && sp_valid_i && !sp_ack_q;
-  assign sp_holder    = (sp_i.ctx == hold_ctx_q);
+  assign sp_seen = (estate_q == ES_RUN) && sp_valid_i && !sp_ack_q;
+  assign sp_holder = (sp_i.ctx == hold_ctx_q);
   assign can_continue = sp_holder && (sp_i.kind != SP_JOB_END) && active[hold_ctx_q] &&
                         glb_enable_i && !expired_q;
-  assign hold_sp      = sp_seen && can_continue;
+  assign hold_sp = sp_seen && can_continue;
 
   // A latency-class job is not switched out between its NAL units before
   // its first macroblock, because parameter sets and SEI in front of the
   // first slice would otherwise end its preemption before any macroblock.
-  assign start_keep   = start_q && (sp_i.kind inside {SP_NAL, SP_BYTES});
+  assign start_keep = start_q && (sp_i.kind inside {SP_NAL, SP_BYTES});
 
   hv_sched_arb u_arb (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .quantum_i    (glb_cfg_i.quantum),
-    .weight_i     (weight),
-    .latency_i    (latency),
-    .clear_i      (clear_deficit),
-    .backlogged_i (backlogged),
-    .cand_i       (cand_q),
-    .runnable_i   (runnable_q),
-    .want_i       (want_q),
-    .charge_i     (charge),
-    .hold_ctx_i   (hold_ctx_q),
-    .hold_sp_i    (hold_sp),
-    .dec_o        (dec),
-    .dec_ctx_o    (dec_ctx),
-    .commit_i     (commit)
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .quantum_i   (glb_cfg_i.quantum),
+    .weight_i    (weight),
+    .latency_i   (latency),
+    .clear_i     (clear_deficit),
+    .backlogged_i(backlogged),
+    .cand_i      (cand_q),
+    .runnable_i  (runnable_q),
+    .want_i      (want_q),
+    .charge_i    (charge),
+    .hold_ctx_i  (hold_ctx_q),
+    .hold_sp_i   (hold_sp),
+    .dec_o       (dec),
+    .dec_ctx_o   (dec_ctx),
+    .commit_i    (commit)
   );
 
   // ==========================================================================
   // Descriptor fetch
   // ==========================================================================
 
-  logic                           load_valid;
-  logic [CTX_W-1:0]               load_ctx;
-  logic                           load_err;
-  logic                           e_read;
-  logic                           tag_rd;
-  logic [CTX_W-1:0]               tag_ctx;
-  job_desc_t                      rd_desc;
-  logic [NUM_CTX-1:0][PAGE_W-1:0] desc_base;
-  logic [NUM_CTX-1:0][PAGE_W-1:0] comp_base;
-  logic [NUM_CTX-1:0][3:0]        desc_log2;
-  logic [NUM_CTX-1:0][3:0]        comp_log2;
-  win_cfg_t [NUM_CTX-1:0]         bs_win;
+  logic                                load_valid;
+  logic      [  CTX_W-1:0]             load_ctx;
+  logic                                load_err;
+  logic                                e_read;
+  logic                                tag_rd;
+  logic      [  CTX_W-1:0]             tag_ctx;
+  job_desc_t                           rd_desc;
+  logic      [NUM_CTX-1:0][PAGE_W-1:0] desc_base;
+  logic      [NUM_CTX-1:0][PAGE_W-1:0] comp_base;
+  logic      [NUM_CTX-1:0][       3:0] desc_log2;
+  logic      [NUM_CTX-1:0][       3:0] comp_log2;
+  win_cfg_t  [NUM_CTX-1:0]             bs_win;
 
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
@@ -294,41 +294,41 @@ module hv_sched
   assign e_read = (estate_q == ES_FREE) && (dec == DEC_GRANT);
 
   hv_sched_fetch u_fetch (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_ni),
-    .need_i           (need_fetch),
-    .ring_base_i      (desc_base),
-    .ring_log2_i      (desc_log2),
-    .desc_ci_i        (desc_ci_q),
-    .bs_win_i         (bs_win),
-    .fetching_o       (fetching),
-    .bad_o            (desc_bad),
-    .load_valid_o     (load_valid),
-    .load_ctx_o       (load_ctx),
-    .load_err_o       (load_err),
-    .rd_en_i          (e_read || tag_rd),
-    .rd_ctx_i         (e_read ? dec_ctx : tag_ctx),
-    .rd_desc_o        (rd_desc),
-    .desc_req_valid_o (desc_req_valid_o),
-    .desc_req_ready_i (desc_req_ready_i),
-    .desc_req_o       (desc_req_o),
-    .desc_rsp_valid_i (desc_rsp_valid_i),
-    .desc_rsp_ready_o (desc_rsp_ready_o),
-    .desc_rsp_i       (desc_rsp_i)
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .need_i          (need_fetch),
+    .ring_base_i     (desc_base),
+    .ring_log2_i     (desc_log2),
+    .desc_ci_i       (desc_ci_q),
+    .bs_win_i        (bs_win),
+    .fetching_o      (fetching),
+    .bad_o           (desc_bad),
+    .load_valid_o    (load_valid),
+    .load_ctx_o      (load_ctx),
+    .load_err_o      (load_err),
+    .rd_en_i         (e_read || tag_rd),
+    .rd_ctx_i        (e_read ? dec_ctx : tag_ctx),
+    .rd_desc_o       (rd_desc),
+    .desc_req_valid_o(desc_req_valid_o),
+    .desc_req_ready_i(desc_req_ready_i),
+    .desc_req_o      (desc_req_o),
+    .desc_rsp_valid_i(desc_rsp_valid_i),
+    .desc_rsp_ready_o(desc_rsp_ready_o),
+    .desc_rsp_i      (desc_rsp_i)
   );
 
   // ==========================================================================
   // Completion writer
   // ==========================================================================
 
-  logic [NUM_CTX-1:0] writable;
-  logic               comp_active;
-  logic [CTX_W-1:0]   comp_ctx;
-  logic               comp_done;
-  comp_done_t         comp_info;
-  logic               sum_we;
-  logic [CTX_W-1:0]   sum_ctx;
-  job_sum_t           sum;
+  logic       [NUM_CTX-1:0] writable;
+  logic                     comp_active;
+  logic       [  CTX_W-1:0] comp_ctx;
+  logic                     comp_done;
+  comp_done_t               comp_info;
+  logic                     sum_we;
+  logic       [  CTX_W-1:0] sum_ctx;
+  job_sum_t                 sum;
 
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
@@ -338,38 +338,38 @@ module hv_sched
   end
 
   hv_sched_comp u_comp (
-    .clk_i             (clk_i),
-    .rst_ni            (rst_ni),
-    .out_valid_i       (out_valid_i),
-    .out_ready_o       (out_ready_o),
-    .out_i             (out_i),
-    .out_ctx_i         (out_ctx_i),
-    .sum_we_i          (sum_we),
-    .sum_ctx_i         (sum_ctx),
-    .sum_i             (sum),
-    .eligible_i        (writable),
-    .ring_base_i       (comp_base),
-    .ring_log2_i       (comp_log2),
-    .comp_pi_i         (comp_pi_q),
-    .job_idx_i         (job_idx_q),
-    .job_cycles_i      (job_cycles_q),
-    .tag_rd_o          (tag_rd),
-    .tag_ctx_o         (tag_ctx),
-    .tag_gnt_i         (!e_read),
-    .tag_i             (rd_desc.tag),
-    .active_o          (comp_active),
-    .active_ctx_o      (comp_ctx),
-    .done_o            (comp_done),
-    .done_info_o       (comp_info),
-    .comp_wreq_valid_o (comp_wreq_valid_o),
-    .comp_wreq_ready_i (comp_wreq_ready_i),
-    .comp_wreq_o       (comp_wreq_o),
-    .comp_wdat_valid_o (comp_wdat_valid_o),
-    .comp_wdat_ready_i (comp_wdat_ready_i),
-    .comp_wdat_o       (comp_wdat_o),
-    .comp_wrsp_valid_i (comp_wrsp_valid_i),
-    .comp_wrsp_ready_o (comp_wrsp_ready_o),
-    .comp_wrsp_i       (comp_wrsp_i)
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .out_valid_i      (out_valid_i),
+    .out_ready_o      (out_ready_o),
+    .out_i            (out_i),
+    .out_ctx_i        (out_ctx_i),
+    .sum_we_i         (sum_we),
+    .sum_ctx_i        (sum_ctx),
+    .sum_i            (sum),
+    .eligible_i       (writable),
+    .ring_base_i      (comp_base),
+    .ring_log2_i      (comp_log2),
+    .comp_pi_i        (comp_pi_q),
+    .job_idx_i        (job_idx_q),
+    .job_cycles_i     (job_cycles_q),
+    .tag_rd_o         (tag_rd),
+    .tag_ctx_o        (tag_ctx),
+    .tag_gnt_i        (!e_read),
+    .tag_i            (rd_desc.tag),
+    .active_o         (comp_active),
+    .active_ctx_o     (comp_ctx),
+    .done_o           (comp_done),
+    .done_info_o      (comp_info),
+    .comp_wreq_valid_o(comp_wreq_valid_o),
+    .comp_wreq_ready_i(comp_wreq_ready_i),
+    .comp_wreq_o      (comp_wreq_o),
+    .comp_wdat_valid_o(comp_wdat_valid_o),
+    .comp_wdat_ready_i(comp_wdat_ready_i),
+    .comp_wdat_o      (comp_wdat_o),
+    .comp_wrsp_valid_i(comp_wrsp_valid_i),
+    .comp_wrsp_ready_o(comp_wrsp_ready_o),
+    .comp_wrsp_i      (comp_wrsp_i)
   );
 
   // ==========================================================================
@@ -382,11 +382,10 @@ module hv_sched
   logic grant_take;
 
   assign job_done_ready_o = 1'b1;
-  assign done_take        = job_done_valid_i;
-  assign done_holder      = done_take && charge && (job_done_i.ctx == hold_ctx_q);
-  assign release_e        = done_holder ||
-                            (switched_i && ((estate_q == ES_SAVE) || (estate_q == ES_END)));
-  assign grant_take       = grant_valid_o && grant_ready_i;
+  assign done_take = job_done_valid_i;
+  assign done_holder = done_take && charge && (job_done_i.ctx == hold_ctx_q);
+  assign release_e = done_holder || (switched_i && ((estate_q == ES_SAVE) || (estate_q == ES_END)));
+  assign grant_take = grant_valid_o && grant_ready_i;
 
   always_comb begin
     commit = 1'b0;
@@ -416,13 +415,13 @@ module hv_sched
           end
         end
         ES_LOAD: begin
-          grant_q.ctx     <= hold_ctx_q;
-          grant_q.resume  <= job_active_q[hold_ctx_q];
+          grant_q.ctx <= hold_ctx_q;
+          grant_q.resume <= job_active_q[hold_ctx_q];
           grant_q.new_job <= !job_active_q[hold_ctx_q];
-          grant_q.desc    <= rd_desc;
+          grant_q.desc <= rd_desc;
           grant_q.job_seq <= job_active_q[hold_ctx_q] ? job_idx_q[hold_ctx_q] :
                                                         desc_ci_q[hold_ctx_q];
-          estate_q        <= ready_now[hold_ctx_q] ? ES_GRANT : ES_FREE;
+          estate_q <= ready_now[hold_ctx_q] ? ES_GRANT : ES_FREE;
         end
         ES_GRANT: begin
           if (grant_take) begin
@@ -525,8 +524,8 @@ module hv_sched
   logic [NUM_CTX-1:0] halt_done_q;
   logic [NUM_CTX-1:0] win_err_q;
   logic [NUM_CTX-1:0] axi_err_q;
-  logic [CTX_W:0]     cut_pick;
-  logic [CTX_W:0]     fail_pick;
+  logic [    CTX_W:0] cut_pick;
+  logic [    CTX_W:0] fail_pick;
 
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
@@ -545,7 +544,7 @@ module hv_sched
                       ~done_pending_q & ~in_e & room_q;
 
   // Job summaries: E first, then a job cut by a drain, then a failed start
-  assign cut_pick  = lowest_set(drained & job_active_q);
+  assign cut_pick = lowest_set(drained & job_active_q);
   assign fail_pick = lowest_set(fail_ready);
 
   always_comb begin
@@ -563,12 +562,12 @@ module hv_sched
     sum_ctx = job_done_i.ctx;
     sum     = '0;
     if (done_take) begin
-      sum_we            = 1'b1;
+      sum_we = 1'b1;
       sum.status        = cut_q[job_done_i.ctx] ?
                           (cut_halt_q[job_done_i.ctx] ? JOB_HALTED : JOB_ABORTED) :
                           job_done_i.result.status;
-      sum.errors        = job_done_i.result.errors;
-      sum.mbs_decoded   = job_done_i.result.mbs_decoded;
+      sum.errors = job_done_i.result.errors;
+      sum.mbs_decoded = job_done_i.result.mbs_decoded;
       sum.mbs_concealed = job_done_i.result.mbs_concealed;
       if (fired_q[job_done_i.ctx]) begin
         sum.errors[ERR_TIMEOUT] = 1'b1;

@@ -8,28 +8,28 @@ module hv_sched_arb
   import hv_pkg::*;
   import hv_sched_pkg::*;
 (
-  input  logic                         clk_i,
-  input  logic                         rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-  input  logic [19:0]                  quantum_i,
-  input  logic [NUM_CTX-1:0][3:0]      weight_i,
-  input  logic [NUM_CTX-1:0]           latency_i,
-  input  logic [NUM_CTX-1:0]           clear_i,
-  input  logic [NUM_CTX-1:0]           backlogged_i,
+  input logic [       19:0]      quantum_i,
+  input logic [NUM_CTX-1:0][3:0] weight_i,
+  input logic [NUM_CTX-1:0]      latency_i,
+  input logic [NUM_CTX-1:0]      clear_i,
+  input logic [NUM_CTX-1:0]      backlogged_i,
 
   // Contexts waiting for E, those of them ready now, and the scan set
-  input  logic [NUM_CTX-1:0]           cand_i,
-  input  logic [NUM_CTX-1:0]           runnable_i,
-  input  logic [NUM_CTX-1:0]           want_i,
+  input logic [NUM_CTX-1:0] cand_i,
+  input logic [NUM_CTX-1:0] runnable_i,
+  input logic [NUM_CTX-1:0] want_i,
 
   // Holder, charged every cycle it holds E
-  input  logic                         charge_i,
-  input  logic [CTX_W-1:0]             hold_ctx_i,
-  input  logic                         hold_sp_i,
+  input logic             charge_i,
+  input logic [CTX_W-1:0] hold_ctx_i,
+  input logic             hold_sp_i,
 
-  output sched_dec_e                   dec_o,
-  output logic [CTX_W-1:0]             dec_ctx_o,
-  input  logic                         commit_i
+  output sched_dec_e             dec_o,
+  output logic       [CTX_W-1:0] dec_ctx_o,
+  input  logic                   commit_i
 );
 
   // ==========================================================================
@@ -37,7 +37,7 @@ module hv_sched_arb
   // ==========================================================================
 
   localparam int unsigned FRESH_PER_TURN = NUM_CTX;
-  localparam int unsigned FRESH_W        = $clog2(FRESH_PER_TURN + 1);
+  localparam int unsigned FRESH_W = $clog2(FRESH_PER_TURN + 1);
 
   // Bound on grants to other contexts while a context waits runnable with
   // a positive deficit. The scan reaches it within two rounds (2N turns).
@@ -63,25 +63,25 @@ module hv_sched_arb
     PICK_NEXT    = 3'd4
   } pick_kind_e;
 
-  logic signed [DEF_W-1:0] deficit_q [NUM_CTX];
-  logic [NUM_CTX-1:0]      def_pos;
-  logic [NUM_CTX-1:0]      lat_used_q;
-  logic [NUM_CTX-1:0]      fresh_q;
-  logic [NUM_CTX-1:0]      backlogged_q;
-  logic [NUM_CTX-1:0]      owed_q;
-  logic                    fresh_block_q;
-  logic [FRESH_W-1:0]      fresh_count_q;
-  logic [CTX_W-1:0]        lat_ptr_q;
-  logic [CTX_W-1:0]        turn_q;
-  logic                    turn_valid_q;
-  logic [CTX_W-1:0]        next_q;
-  logic                    next_valid_q;
+  logic signed [  DEF_W-1:0] deficit_q     [NUM_CTX];
+  logic        [NUM_CTX-1:0] def_pos;
+  logic        [NUM_CTX-1:0] lat_used_q;
+  logic        [NUM_CTX-1:0] fresh_q;
+  logic        [NUM_CTX-1:0] backlogged_q;
+  logic        [NUM_CTX-1:0] owed_q;
+  logic                      fresh_block_q;
+  logic        [FRESH_W-1:0] fresh_count_q;
+  logic        [  CTX_W-1:0] lat_ptr_q;
+  logic        [  CTX_W-1:0] turn_q;
+  logic                      turn_valid_q;
+  logic        [  CTX_W-1:0] next_q;
+  logic                      next_valid_q;
 
-  scan_phase_e             phase_q;
-  logic [CTX_W-1:0]        scan_ptr_q;
-  logic [CTX_W-1:0]        scan_ctx_q;
-  logic [WQ_W-1:0]         scan_wq_q;
-  logic [WQ_W-1:0]         scan_wq_m1_q;
+  scan_phase_e               phase_q;
+  logic        [  CTX_W-1:0] scan_ptr_q;
+  logic        [  CTX_W-1:0] scan_ctx_q;
+  logic        [   WQ_W-1:0] scan_wq_q;
+  logic        [   WQ_W-1:0] scan_wq_m1_q;
 
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
@@ -115,31 +115,31 @@ module hv_sched_arb
   // Decision
   // ==========================================================================
 
-  logic [NUM_CTX-1:0] hold_mask;
-  logic [NUM_CTX-1:0] others;
-  logic               normal_waiting;
-  logic               fresh_ok;
-  logic [NUM_CTX-1:0] credit_ok;
-  logic [NUM_CTX-1:0] fresh_grant_ok;
-  logic [NUM_CTX-1:0] lat_contend;
-  logic [CTX_W:0]     lat_pick;
-  logic               hold_def_pos;
-  logic [NUM_CTX-1:0] owed_contend;
-  logic [CTX_W:0]     owed_pick;
-  pick_kind_e         pick_kind;
-  logic [CTX_W-1:0]   pick_ctx;
+  logic       [NUM_CTX-1:0] hold_mask;
+  logic       [NUM_CTX-1:0] others;
+  logic                     normal_waiting;
+  logic                     fresh_ok;
+  logic       [NUM_CTX-1:0] credit_ok;
+  logic       [NUM_CTX-1:0] fresh_grant_ok;
+  logic       [NUM_CTX-1:0] lat_contend;
+  logic       [    CTX_W:0] lat_pick;
+  logic                     hold_def_pos;
+  logic       [NUM_CTX-1:0] owed_contend;
+  logic       [    CTX_W:0] owed_pick;
+  pick_kind_e               pick_kind;
+  logic       [  CTX_W-1:0] pick_ctx;
 
-  assign hold_mask      = hold_sp_i ? (NUM_CTX'(1) << hold_ctx_i) : '0;
-  assign others         = cand_i & ~hold_mask;
+  assign hold_mask = hold_sp_i ? (NUM_CTX'(1) << hold_ctx_i) : '0;
+  assign others = cand_i & ~hold_mask;
   assign normal_waiting = |(others & ~latency_i);
-  assign fresh_ok       = !fresh_block_q || !normal_waiting;
-  assign credit_ok      = def_pos & ~lat_used_q;
+  assign fresh_ok = !fresh_block_q || !normal_waiting;
+  assign credit_ok = def_pos & ~lat_used_q;
   assign fresh_grant_ok = fresh_q & {NUM_CTX{fresh_ok && (fresh_count_q < FRESH_W'(FRESH_PER_TURN))}};
-  assign lat_contend    = others & latency_i & (credit_ok | fresh_grant_ok);
-  assign lat_pick       = pick_from(lat_contend, lat_ptr_q + 1'b1);
-  assign hold_def_pos   = def_pos[hold_ctx_i];
-  assign owed_contend   = others & owed_q & def_pos;
-  assign owed_pick      = pick_from(owed_contend, turn_q + 1'b1);
+  assign lat_contend = others & latency_i & (credit_ok | fresh_grant_ok);
+  assign lat_pick = pick_from(lat_contend, lat_ptr_q + 1'b1);
+  assign hold_def_pos = def_pos[hold_ctx_i];
+  assign owed_contend = others & owed_q & def_pos;
+  assign owed_pick = pick_from(owed_contend, turn_q + 1'b1);
 
   // A latency contender takes E first, then a holder with credit keeps it,
   // then the preempted turn returns, then a context passed over with credit,
@@ -189,25 +189,25 @@ module hv_sched_arb
   // Scan for the next context of the round
   // ==========================================================================
 
-  logic [CTX_W:0]      find;
-  logic [WQ_W-1:0]     wq_calc;
-  logic [3:0]          scan_weight;
-  logic                scan_upd;
-  logic                next_lost;
-  logic                turn_stall;
+  logic [ CTX_W:0] find;
+  logic [WQ_W-1:0] wq_calc;
+  logic [     3:0] scan_weight;
+  logic            scan_upd;
+  logic            next_lost;
+  logic            turn_stall;
 
   // Backlogged contexts that cannot run yet are scanned too, so that they
   // are credited for the round instead of being passed over.
-  assign find        = pick_from(want_i | backlogged_i, scan_ptr_q);
+  assign find = pick_from(want_i | backlogged_i, scan_ptr_q);
 
   // The scan waits at the context whose turn it is while that context still
   // has credit. Replenishing it early would clip its credit at the cap.
   assign turn_stall  = turn_valid_q && (find[CTX_W-1:0] == turn_q) && def_pos[turn_q] &&
                        want_i[turn_q];
   assign scan_weight = (weight_i[scan_ctx_q] == '0) ? 4'd1 : weight_i[scan_ctx_q];
-  assign wq_calc     = WQ_W'(scan_weight) * WQ_W'(quantum_i);
-  assign scan_upd    = (phase_q == PH_UPD);
-  assign next_lost   = next_valid_q && !want_i[next_q];
+  assign wq_calc = WQ_W'(scan_weight) * WQ_W'(quantum_i);
+  assign scan_upd = (phase_q == PH_UPD);
+  assign next_lost = next_valid_q && !want_i[next_q];
 
   // Credit is capped at one quantum times weight, and the sum passes the cap
   // exactly when the deficit was positive, so the sign picks the result.
@@ -401,7 +401,8 @@ module hv_sched_arb
 
   `HV_ASSERT(a_commit_decided, !commit_i || (dec_o == DEC_GRANT) || (dec_o == DEC_CONTINUE))
   `HV_ASSERT(a_grant_runnable, !commit_grant || runnable_i[pick_ctx])
-  `HV_ASSERT(a_cap, !scan_upd || ($signed({upd_val[DEF_W-1], upd_val}) <= $signed({1'b0, DEF_W'(scan_wq_q)})))
+  `HV_ASSERT(a_cap, !scan_upd || ($signed({upd_val[DEF_W-1], upd_val}) <= $signed
+             ({1'b0, DEF_W'(scan_wq_q)})))
 
 `ifndef SYNTHESIS
   // Grants to others while a context waits runnable with credit

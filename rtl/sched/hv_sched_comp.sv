@@ -8,49 +8,49 @@ module hv_sched_comp
   import hv_pkg::*;
   import hv_sched_pkg::*;
 (
-  input  logic                           clk_i,
-  input  logic                           rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   // Output records of running jobs
-  input  logic                           out_valid_i,
-  output logic                           out_ready_o,
-  input  out_rec_t                       out_i,
-  input  logic [CTX_W-1:0]               out_ctx_i,
+  input  logic                 out_valid_i,
+  output logic                 out_ready_o,
+  input  out_rec_t             out_i,
+  input  logic     [CTX_W-1:0] out_ctx_i,
 
   // Job summaries, one per context
-  input  logic                           sum_we_i,
-  input  logic [CTX_W-1:0]               sum_ctx_i,
-  input  job_sum_t                       sum_i,
+  input logic                 sum_we_i,
+  input logic     [CTX_W-1:0] sum_ctx_i,
+  input job_sum_t             sum_i,
 
   // Contexts whose records may be written, and what goes in them
-  input  logic [NUM_CTX-1:0]             eligible_i,
-  input  logic [NUM_CTX-1:0][PAGE_W-1:0] ring_base_i,
-  input  logic [NUM_CTX-1:0][3:0]        ring_log2_i,
-  input  logic [NUM_CTX-1:0][IDX_W-1:0]  comp_pi_i,
-  input  logic [NUM_CTX-1:0][IDX_W-1:0]  job_idx_i,
-  input  logic [NUM_CTX-1:0][CYC_W-1:0]  job_cycles_i,
+  input logic [NUM_CTX-1:0]             eligible_i,
+  input logic [NUM_CTX-1:0][PAGE_W-1:0] ring_base_i,
+  input logic [NUM_CTX-1:0][       3:0] ring_log2_i,
+  input logic [NUM_CTX-1:0][ IDX_W-1:0] comp_pi_i,
+  input logic [NUM_CTX-1:0][ IDX_W-1:0] job_idx_i,
+  input logic [NUM_CTX-1:0][ CYC_W-1:0] job_cycles_i,
 
   // Tag of the job from the descriptor store
-  output logic                           tag_rd_o,
-  output logic [CTX_W-1:0]               tag_ctx_o,
-  input  logic                           tag_gnt_i,
-  input  logic [31:0]                    tag_i,
+  output logic             tag_rd_o,
+  output logic [CTX_W-1:0] tag_ctx_o,
+  input  logic             tag_gnt_i,
+  input  logic [     31:0] tag_i,
 
-  output logic                           active_o,
-  output logic [CTX_W-1:0]               active_ctx_o,
-  output logic                           done_o,
-  output comp_done_t                     done_info_o,
+  output logic                   active_o,
+  output logic       [CTX_W-1:0] active_ctx_o,
+  output logic                   done_o,
+  output comp_done_t             done_info_o,
 
   // Memory write client
-  output logic                           comp_wreq_valid_o,
-  input  logic                           comp_wreq_ready_i,
-  output mem_req_t                       comp_wreq_o,
-  output logic                           comp_wdat_valid_o,
-  input  logic                           comp_wdat_ready_i,
-  output mem_wdat_t                      comp_wdat_o,
-  input  logic                           comp_wrsp_valid_i,
-  output logic                           comp_wrsp_ready_o,
-  input  mem_wrsp_t                      comp_wrsp_i
+  output logic      comp_wreq_valid_o,
+  input  logic      comp_wreq_ready_i,
+  output mem_req_t  comp_wreq_o,
+  output logic      comp_wdat_valid_o,
+  input  logic      comp_wdat_ready_i,
+  output mem_wdat_t comp_wdat_o,
+  input  logic      comp_wrsp_valid_i,
+  output logic      comp_wrsp_ready_o,
+  input  mem_wrsp_t comp_wrsp_i
 );
 
   localparam int unsigned OUTST_W = 6;
@@ -59,16 +59,16 @@ module hv_sched_comp
   // Output record queues
   // ==========================================================================
 
-  logic [NUM_CTX-1:0][OUT_CNT_W-1:0] out_count_q;
-  logic                              out_take;
-  logic [OUT_ADDR_W-1:0]             out_waddr;
-  logic                              wr_active_q;
-  logic [CTX_W-1:0]                  wr_ctx_q;
-  logic                              finish;
+  logic [   NUM_CTX-1:0][OUT_CNT_W-1:0] out_count_q;
+  logic                                 out_take;
+  logic [OUT_ADDR_W-1:0]                out_waddr;
+  logic                                 wr_active_q;
+  logic [     CTX_W-1:0]                wr_ctx_q;
+  logic                                 finish;
 
   assign out_ready_o = (out_count_q[out_ctx_i] != OUT_CNT_W'(MAX_OUT_PER_JOB)) &&
                        !(wr_active_q && (wr_ctx_q == out_ctx_i));
-  assign out_take    = out_valid_i && out_ready_o;
+  assign out_take = out_valid_i && out_ready_o;
   assign out_waddr   = OUT_ADDR_W'(out_ctx_i) * OUT_ADDR_W'(MAX_OUT_PER_JOB) +
                        OUT_ADDR_W'(out_count_q[out_ctx_i]);
 
@@ -89,50 +89,50 @@ module hv_sched_comp
   // Writer state
   // ==========================================================================
 
-  wr_fsm_e               state_q;
-  logic [OUT_CNT_W-1:0]  out_total_q;
-  logic [OUT_CNT_W-1:0]  idx_q;
-  logic                  capture_q;
-  logic                  req_sent_q;
-  logic [1:0]            beat_q;
-  logic [255:0]          rec_q;
-  logic [OUTST_W-1:0]    outst_q;
-  logic [PAGE_W-1:0]     base_q;
-  logic [IDX_W-1:0]      mask_q;
-  logic [IDX_W-1:0]      pi_q;
+  wr_fsm_e                 state_q;
+  logic    [OUT_CNT_W-1:0] out_total_q;
+  logic    [OUT_CNT_W-1:0] idx_q;
+  logic                    capture_q;
+  logic                    req_sent_q;
+  logic    [          1:0] beat_q;
+  logic    [        255:0] rec_q;
+  logic    [  OUTST_W-1:0] outst_q;
+  logic    [   PAGE_W-1:0] base_q;
+  logic    [    IDX_W-1:0] mask_q;
+  logic    [    IDX_W-1:0] pi_q;
 
-  logic [CTX_W-1:0]      pick_ctx;
-  logic                  pick_valid;
-  logic                  start;
-  logic                  is_job_rec;
-  logic                  read_go;
-  logic                  req_take;
-  logic                  dat_take;
-  logic                  rsp_take;
-  logic                  rec_done;
+  logic    [    CTX_W-1:0] pick_ctx;
+  logic                    pick_valid;
+  logic                    start;
+  logic                    is_job_rec;
+  logic                    read_go;
+  logic                    req_take;
+  logic                    dat_take;
+  logic                    rsp_take;
+  logic                    rec_done;
 
-  assign start      = (state_q == WS_IDLE) && pick_valid;
+  assign start = (state_q == WS_IDLE) && pick_valid;
   assign is_job_rec = (idx_q == out_total_q);
-  assign read_go    = (state_q == WS_READ) && (!is_job_rec || tag_gnt_i);
-  assign req_take   = comp_wreq_valid_o && comp_wreq_ready_i;
-  assign dat_take   = comp_wdat_valid_o && comp_wdat_ready_i;
-  assign rsp_take   = comp_wrsp_valid_i && comp_wrsp_ready_o;
+  assign read_go = (state_q == WS_READ) && (!is_job_rec || tag_gnt_i);
+  assign req_take = comp_wreq_valid_o && comp_wreq_ready_i;
+  assign dat_take = comp_wdat_valid_o && comp_wdat_ready_i;
+  assign rsp_take = comp_wrsp_valid_i && comp_wrsp_ready_o;
   assign rec_done   = (state_q == WS_SEND) && !capture_q && req_sent_q &&
                       ((beat_q == 2'd2) || ((beat_q == 2'd1) && dat_take));
-  assign finish     = (state_q == WS_WAIT) && (outst_q == '0);
+  assign finish = (state_q == WS_WAIT) && (outst_q == '0);
 
   logic [NUM_CTX-1:0] pick_onehot;
 
   hv_rr_arb #(
-    .N (NUM_CTX)
+    .N(NUM_CTX)
   ) u_pick (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .req_i       (eligible_i),
-    .advance_i   (start),
-    .gnt_o       (pick_onehot),
-    .gnt_idx_o   (pick_ctx),
-    .gnt_valid_o (pick_valid)
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .req_i      (eligible_i),
+    .advance_i  (start),
+    .gnt_o      (pick_onehot),
+    .gnt_idx_o  (pick_ctx),
+    .gnt_valid_o(pick_valid)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -206,38 +206,37 @@ module hv_sched_comp
   job_sum_t sum_rdata;
 
   hv_ram_1r1w #(
-    .WIDTH ($bits(out_rec_t)),
-    .DEPTH (OUT_DEPTH)
+    .WIDTH($bits(out_rec_t)),
+    .DEPTH(OUT_DEPTH)
   ) u_out_ram (
-    .clk_i   (clk_i),
-    .rst_ni  (rst_ni),
-    .we_i    (out_take),
-    .waddr_i (out_waddr),
-    .wdata_i (out_i),
-    .re_i    (read_go && !is_job_rec),
-    .raddr_i (OUT_ADDR_W'(wr_ctx_q) * OUT_ADDR_W'(MAX_OUT_PER_JOB) + OUT_ADDR_W'(idx_q)),
-    .rdata_o (out_rdata)
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .we_i   (out_take),
+    .waddr_i(out_waddr),
+    .wdata_i(out_i),
+    .re_i   (read_go && !is_job_rec),
+    .raddr_i(OUT_ADDR_W'(wr_ctx_q) * OUT_ADDR_W'(MAX_OUT_PER_JOB) + OUT_ADDR_W'(idx_q)),
+    .rdata_o(out_rdata)
   );
 
   hv_ram_1r1w #(
-    .WIDTH ($bits(job_sum_t)),
-    .DEPTH (NUM_CTX)
+    .WIDTH($bits(job_sum_t)),
+    .DEPTH(NUM_CTX)
   ) u_sum_ram (
-    .clk_i   (clk_i),
-    .rst_ni  (rst_ni),
-    .we_i    (sum_we_i),
-    .waddr_i (sum_ctx_i),
-    .wdata_i (sum_i),
-    .re_i    (read_go && is_job_rec),
-    .raddr_i (wr_ctx_q),
-    .rdata_o (sum_rdata)
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .we_i   (sum_we_i),
+    .waddr_i(sum_ctx_i),
+    .wdata_i(sum_i),
+    .re_i   (read_go && is_job_rec),
+    .raddr_i(wr_ctx_q),
+    .rdata_o(sum_rdata)
   );
 
   always_ff @(posedge clk_i) begin
     if (capture_q) begin
-      rec_q <= is_job_rec ?
-               pack_job_rec(sum_rdata, tag_i, job_cycles_i[wr_ctx_q], job_idx_i[wr_ctx_q]) :
-               pack_out_rec(out_rdata);
+      rec_q <= is_job_rec ? pack_job_rec(sum_rdata, tag_i, job_cycles_i[wr_ctx_q],
+                                         job_idx_i[wr_ctx_q]) : pack_out_rec(out_rdata);
     end
   end
 
@@ -275,7 +274,9 @@ module hv_sched_comp
     if (!rst_ni) begin
       outst_q <= '0;
     end else begin
-      case ({req_take, rsp_take})
+      case ({
+        req_take, rsp_take
+      })
         2'b10:   outst_q <= outst_q + 1'b1;
         2'b01:   outst_q <= outst_q - 1'b1;
         default: outst_q <= outst_q;
@@ -287,7 +288,7 @@ module hv_sched_comp
   // Completion report
   // ==========================================================================
 
-  logic [ERR_W-1:0]  errors_q;
+  logic [ ERR_W-1:0] errors_q;
   logic [MBADDR_W:0] mbs_q;
   logic [MBADDR_W:0] concealed_q;
   logic              rsp_err_q;
@@ -314,12 +315,12 @@ module hv_sched_comp
 
   // A record write refused by the memory unit shows as an AXI error
   always_comb begin
-    done_info_o               = '0;
-    done_info_o.records       = (OUT_CNT_W + 1)'(out_total_q) + 1'b1;
-    done_info_o.errors        = errors_q;
+    done_info_o                 = '0;
+    done_info_o.records         = (OUT_CNT_W + 1)'(out_total_q) + 1'b1;
+    done_info_o.errors          = errors_q;
     done_info_o.errors[ERR_AXI] = errors_q[ERR_AXI] || rsp_err_q;
-    done_info_o.mbs_decoded   = mbs_q;
-    done_info_o.mbs_concealed = concealed_q;
+    done_info_o.mbs_decoded     = mbs_q;
+    done_info_o.mbs_concealed   = concealed_q;
   end
 
   assign done_o = finish;

@@ -8,55 +8,55 @@ module hv_sched_fetch
   import hv_pkg::*;
   import hv_sched_pkg::*;
 (
-  input  logic                          clk_i,
-  input  logic                          rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-  input  logic [NUM_CTX-1:0]            need_i,
-  input  logic [NUM_CTX-1:0][PAGE_W-1:0] ring_base_i,
-  input  logic [NUM_CTX-1:0][3:0]       ring_log2_i,
-  input  logic [NUM_CTX-1:0][IDX_W-1:0] desc_ci_i,
-  input  win_cfg_t [NUM_CTX-1:0]        bs_win_i,
-  output logic [NUM_CTX-1:0]            fetching_o,
-  output logic [NUM_CTX-1:0]            bad_o,
+  input  logic     [NUM_CTX-1:0]             need_i,
+  input  logic     [NUM_CTX-1:0][PAGE_W-1:0] ring_base_i,
+  input  logic     [NUM_CTX-1:0][       3:0] ring_log2_i,
+  input  logic     [NUM_CTX-1:0][ IDX_W-1:0] desc_ci_i,
+  input  win_cfg_t [NUM_CTX-1:0]             bs_win_i,
+  output logic     [NUM_CTX-1:0]             fetching_o,
+  output logic     [NUM_CTX-1:0]             bad_o,
 
-  output logic                          load_valid_o,
-  output logic [CTX_W-1:0]              load_ctx_o,
-  output logic                          load_err_o,
+  output logic             load_valid_o,
+  output logic [CTX_W-1:0] load_ctx_o,
+  output logic             load_err_o,
 
   // Descriptor store read, data one cycle after the enable
-  input  logic                          rd_en_i,
-  input  logic [CTX_W-1:0]              rd_ctx_i,
-  output job_desc_t                     rd_desc_o,
+  input  logic                  rd_en_i,
+  input  logic      [CTX_W-1:0] rd_ctx_i,
+  output job_desc_t             rd_desc_o,
 
   // Memory read client
-  output logic                          desc_req_valid_o,
-  input  logic                          desc_req_ready_i,
-  output mem_req_t                      desc_req_o,
-  input  logic                          desc_rsp_valid_i,
-  output logic                          desc_rsp_ready_o,
-  input  mem_rsp_t                      desc_rsp_i
+  output logic     desc_req_valid_o,
+  input  logic     desc_req_ready_i,
+  output mem_req_t desc_req_o,
+  input  logic     desc_rsp_valid_i,
+  output logic     desc_rsp_ready_o,
+  input  mem_rsp_t desc_rsp_i
 );
 
   localparam int unsigned OUTST_W = $clog2(MAX_FETCH + 1);
 
-  logic [NUM_CTX-1:0] fetching_q;
-  logic [NUM_CTX-1:0] beat_err_q;
-  logic [OUTST_W-1:0] outst_q;
-  logic               pick_valid_q;
-  logic [CTX_W-1:0]   pick_ctx_q;
-  logic               req_valid_q;
-  mem_req_t           req_q;
+  logic     [NUM_CTX-1:0] fetching_q;
+  logic     [NUM_CTX-1:0] beat_err_q;
+  logic     [OUTST_W-1:0] outst_q;
+  logic                   pick_valid_q;
+  logic     [  CTX_W-1:0] pick_ctx_q;
+  logic                   req_valid_q;
+  mem_req_t               req_q;
 
   // ==========================================================================
   // Request
   // ==========================================================================
 
-  logic [NUM_CTX-1:0] pick_req;
-  logic [CTX_W-1:0]   pick_ctx;
-  logic               pick_valid;
-  logic               issue;
-  logic               req_done;
-  logic               rsp_last;
+  logic     [NUM_CTX-1:0] pick_req;
+  logic     [  CTX_W-1:0] pick_ctx;
+  logic                   pick_valid;
+  logic                   issue;
+  logic                   req_done;
+  logic                   rsp_last;
 
   assign pick_req = need_i & ~fetching_q;
   assign issue    = pick_valid && !pick_valid_q && !req_valid_q && (outst_q < OUTST_W'(MAX_FETCH));
@@ -66,20 +66,19 @@ module hv_sched_fetch
   logic [NUM_CTX-1:0] pick_onehot;
 
   hv_rr_arb #(
-    .N (NUM_CTX)
+    .N(NUM_CTX)
   ) u_pick (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .req_i       (pick_req),
-    .advance_i   (issue),
-    .gnt_o       (pick_onehot),
-    .gnt_idx_o   (pick_ctx),
-    .gnt_valid_o (pick_valid)
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .req_i      (pick_req),
+    .advance_i  (issue),
+    .gnt_o      (pick_onehot),
+    .gnt_idx_o  (pick_ctx),
+    .gnt_valid_o(pick_valid)
   );
 
-  function automatic logic [AXI_ADDR_W-1:0] entry_addr(input logic [PAGE_W-1:0] base,
-                                                       input logic [3:0] log2,
-                                                       input logic [IDX_W-1:0] index);
+  function automatic logic [AXI_ADDR_W-1:0] entry_addr(
+    input logic [PAGE_W-1:0] base, input logic [3:0] log2, input logic [IDX_W-1:0] index);
     logic [IDX_W-1:0] mask;
     mask = IDX_W'((32'd1 << log2) - 1);
     return {base, 12'd0} + AXI_ADDR_W'({index & mask, 5'd0});
@@ -99,13 +98,14 @@ module hv_sched_fetch
       end
       if (pick_valid_q) begin
         req_valid_q <= 1'b1;
-        req_q       <= '0;
-        req_q.ctx   <= pick_ctx_q;
-        req_q.win   <= WIN_DESC;
-        req_q.addr  <= entry_addr(ring_base_i[pick_ctx_q], ring_log2_i[pick_ctx_q],
-                                  desc_ci_i[pick_ctx_q]);
-        req_q.len   <= AXI_LEN_W'(1);
-        req_q.tag   <= MEM_TAG_W'(pick_ctx_q);
+        req_q <= '0;
+        req_q.ctx <= pick_ctx_q;
+        req_q.win <= WIN_DESC;
+        req_q.addr <= entry_addr(
+          ring_base_i[pick_ctx_q], ring_log2_i[pick_ctx_q], desc_ci_i[pick_ctx_q]
+        );
+        req_q.len <= AXI_LEN_W'(1);
+        req_q.tag <= MEM_TAG_W'(pick_ctx_q);
       end else if (req_done) begin
         req_valid_q <= 1'b0;
       end
@@ -141,7 +141,9 @@ module hv_sched_fetch
       if (load_valid_o) begin
         fetching_q[load_ctx_o] <= 1'b0;
       end
-      case ({issue, load_valid_o})
+      case ({
+        issue, load_valid_o
+      })
         2'b10:   outst_q <= outst_q + 1'b1;
         2'b01:   outst_q <= outst_q - 1'b1;
         default: outst_q <= outst_q;
@@ -168,17 +170,17 @@ module hv_sched_fetch
   // ==========================================================================
 
   logic                  range_valid_q;
-  logic [CTX_W-1:0]      range_ctx_q;
+  logic [     CTX_W-1:0] range_ctx_q;
   logic [AXI_ADDR_W-1:0] range_addr_q;
-  logic [31:0]           range_len_q;
+  logic [          31:0] range_len_q;
   logic                  bound_valid_q;
-  logic [CTX_W-1:0]      bound_ctx_q;
-  logic [AXI_ADDR_W:0]   start_q;
-  logic [AXI_ADDR_W:0]   end_q;
-  logic [AXI_ADDR_W:0]   win_lo_q;
-  logic [AXI_ADDR_W:0]   win_hi_q;
-  logic [NUM_CTX-1:0]    bad_q;
-  logic [AXI_ADDR_W:0]   win_lo;
+  logic [     CTX_W-1:0] bound_ctx_q;
+  logic [  AXI_ADDR_W:0] start_q;
+  logic [  AXI_ADDR_W:0] end_q;
+  logic [  AXI_ADDR_W:0] win_lo_q;
+  logic [  AXI_ADDR_W:0] win_hi_q;
+  logic [   NUM_CTX-1:0] bad_q;
+  logic [  AXI_ADDR_W:0] win_lo;
 
   assign win_lo = (AXI_ADDR_W + 1)'({bs_win_i[range_ctx_q].base, 12'd0});
 
@@ -228,31 +230,31 @@ module hv_sched_fetch
   logic [127:0] rd_hi;
 
   hv_ram_1r1w #(
-    .WIDTH (128),
-    .DEPTH (NUM_CTX)
+    .WIDTH(128),
+    .DEPTH(NUM_CTX)
   ) u_desc_lo (
-    .clk_i   (clk_i),
-    .rst_ni  (rst_ni),
-    .we_i    (desc_rsp_valid_i && !desc_rsp_i.last),
-    .waddr_i (rsp_ctx),
-    .wdata_i (desc_rsp_i.data),
-    .re_i    (rd_en_i),
-    .raddr_i (rd_ctx_i),
-    .rdata_o (rd_lo)
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .we_i   (desc_rsp_valid_i && !desc_rsp_i.last),
+    .waddr_i(rsp_ctx),
+    .wdata_i(desc_rsp_i.data),
+    .re_i   (rd_en_i),
+    .raddr_i(rd_ctx_i),
+    .rdata_o(rd_lo)
   );
 
   hv_ram_1r1w #(
-    .WIDTH (128),
-    .DEPTH (NUM_CTX)
+    .WIDTH(128),
+    .DEPTH(NUM_CTX)
   ) u_desc_hi (
-    .clk_i   (clk_i),
-    .rst_ni  (rst_ni),
-    .we_i    (rsp_last),
-    .waddr_i (rsp_ctx),
-    .wdata_i (desc_rsp_i.data),
-    .re_i    (rd_en_i),
-    .raddr_i (rd_ctx_i),
-    .rdata_o (rd_hi)
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .we_i   (rsp_last),
+    .waddr_i(rsp_ctx),
+    .wdata_i(desc_rsp_i.data),
+    .re_i   (rd_en_i),
+    .raddr_i(rd_ctx_i),
+    .rdata_o(rd_hi)
   );
 
   assign rd_desc_o = unpack_desc({rd_hi, rd_lo});

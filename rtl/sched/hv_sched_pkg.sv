@@ -10,14 +10,14 @@ package hv_sched_pkg;
   // Sizes
   // ==========================================================================
 
-  localparam int unsigned IDX_W       = 16;
-  localparam int unsigned DEF_W       = 32;
-  localparam int unsigned CYC_W       = 48;
-  localparam int unsigned WQ_W        = 24;
-  localparam int unsigned OUT_CNT_W   = 5;
-  localparam int unsigned OUT_DEPTH   = NUM_CTX * MAX_OUT_PER_JOB;
-  localparam int unsigned OUT_ADDR_W  = $clog2(OUT_DEPTH);
-  localparam int unsigned MAX_FETCH   = 4;
+  localparam int unsigned IDX_W = 16;
+  localparam int unsigned DEF_W = 32;
+  localparam int unsigned CYC_W = 48;
+  localparam int unsigned WQ_W = 24;
+  localparam int unsigned OUT_CNT_W = 5;
+  localparam int unsigned OUT_DEPTH = NUM_CTX * MAX_OUT_PER_JOB;
+  localparam int unsigned OUT_ADDR_W = $clog2(OUT_DEPTH);
+  localparam int unsigned MAX_FETCH = 4;
 
   // ==========================================================================
   // States
@@ -62,7 +62,7 @@ package hv_sched_pkg;
   function automatic logic [CTX_W:0] lowest_set(input logic [NUM_CTX-1:0] req);
     logic [NUM_CTX-1:0] below;
     logic [NUM_CTX-1:0] first;
-    logic [CTX_W-1:0]   index;
+    logic [  CTX_W-1:0] index;
     below = req;
     for (int step = 1; step < NUM_CTX; step = step * 2) begin
       below = below | (below << step);
@@ -93,15 +93,15 @@ package hv_sched_pkg;
 
   // Completion of a job's records, reported to the context table
   typedef struct packed {
-    logic [OUT_CNT_W:0]   records;
-    logic [ERR_W-1:0]     errors;
-    logic [MBADDR_W:0]    mbs_decoded;
-    logic [MBADDR_W:0]    mbs_concealed;
+    logic [OUT_CNT_W:0] records;
+    logic [ERR_W-1:0]   errors;
+    logic [MBADDR_W:0]  mbs_decoded;
+    logic [MBADDR_W:0]  mbs_concealed;
   } comp_done_t;
 
   function automatic job_desc_t unpack_desc(input logic [255:0] raw);
-    logic [7:0][31:0] word;
-    job_desc_t        desc;
+    logic      [7:0][31:0] word;
+    job_desc_t             desc;
     word             = raw;
     desc.addr        = {word[1][7:0], word[0]};
     desc.length      = word[2];

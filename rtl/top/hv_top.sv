@@ -7,79 +7,79 @@
 module hv_top
   import hv_pkg::*;
 (
-  input  logic                    clk_i,
-  input  logic                    rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   // AXI4 master: write address
-  output logic [AXI_ID_W-1:0]     m_axi_awid_o,
-  output logic [AXI_ADDR_W-1:0]   m_axi_awaddr_o,
-  output logic [AXI_LEN_W-1:0]    m_axi_awlen_o,
-  output logic [2:0]              m_axi_awsize_o,
-  output logic [1:0]              m_axi_awburst_o,
-  output logic                    m_axi_awlock_o,
-  output logic [3:0]              m_axi_awcache_o,
-  output logic [2:0]              m_axi_awprot_o,
-  output logic [3:0]              m_axi_awqos_o,
-  output logic                    m_axi_awvalid_o,
-  input  logic                    m_axi_awready_i,
+  output logic [  AXI_ID_W-1:0] m_axi_awid_o,
+  output logic [AXI_ADDR_W-1:0] m_axi_awaddr_o,
+  output logic [ AXI_LEN_W-1:0] m_axi_awlen_o,
+  output logic [           2:0] m_axi_awsize_o,
+  output logic [           1:0] m_axi_awburst_o,
+  output logic                  m_axi_awlock_o,
+  output logic [           3:0] m_axi_awcache_o,
+  output logic [           2:0] m_axi_awprot_o,
+  output logic [           3:0] m_axi_awqos_o,
+  output logic                  m_axi_awvalid_o,
+  input  logic                  m_axi_awready_i,
 
   // AXI4 master: write data
-  output logic [AXI_DATA_W-1:0]   m_axi_wdata_o,
-  output logic [AXI_STRB_W-1:0]   m_axi_wstrb_o,
-  output logic                    m_axi_wlast_o,
-  output logic                    m_axi_wvalid_o,
-  input  logic                    m_axi_wready_i,
+  output logic [AXI_DATA_W-1:0] m_axi_wdata_o,
+  output logic [AXI_STRB_W-1:0] m_axi_wstrb_o,
+  output logic                  m_axi_wlast_o,
+  output logic                  m_axi_wvalid_o,
+  input  logic                  m_axi_wready_i,
 
   // AXI4 master: write response
-  input  logic [AXI_ID_W-1:0]     m_axi_bid_i,
-  input  logic [1:0]              m_axi_bresp_i,
-  input  logic                    m_axi_bvalid_i,
-  output logic                    m_axi_bready_o,
+  input  logic [AXI_ID_W-1:0] m_axi_bid_i,
+  input  logic [         1:0] m_axi_bresp_i,
+  input  logic                m_axi_bvalid_i,
+  output logic                m_axi_bready_o,
 
   // AXI4 master: read address
-  output logic [AXI_ID_W-1:0]     m_axi_arid_o,
-  output logic [AXI_ADDR_W-1:0]   m_axi_araddr_o,
-  output logic [AXI_LEN_W-1:0]    m_axi_arlen_o,
-  output logic [2:0]              m_axi_arsize_o,
-  output logic [1:0]              m_axi_arburst_o,
-  output logic                    m_axi_arlock_o,
-  output logic [3:0]              m_axi_arcache_o,
-  output logic [2:0]              m_axi_arprot_o,
-  output logic [3:0]              m_axi_arqos_o,
-  output logic                    m_axi_arvalid_o,
-  input  logic                    m_axi_arready_i,
+  output logic [  AXI_ID_W-1:0] m_axi_arid_o,
+  output logic [AXI_ADDR_W-1:0] m_axi_araddr_o,
+  output logic [ AXI_LEN_W-1:0] m_axi_arlen_o,
+  output logic [           2:0] m_axi_arsize_o,
+  output logic [           1:0] m_axi_arburst_o,
+  output logic                  m_axi_arlock_o,
+  output logic [           3:0] m_axi_arcache_o,
+  output logic [           2:0] m_axi_arprot_o,
+  output logic [           3:0] m_axi_arqos_o,
+  output logic                  m_axi_arvalid_o,
+  input  logic                  m_axi_arready_i,
 
   // AXI4 master: read data
-  input  logic [AXI_ID_W-1:0]     m_axi_rid_i,
-  input  logic [AXI_DATA_W-1:0]   m_axi_rdata_i,
-  input  logic [1:0]              m_axi_rresp_i,
-  input  logic                    m_axi_rlast_i,
-  input  logic                    m_axi_rvalid_i,
-  output logic                    m_axi_rready_o,
+  input  logic [  AXI_ID_W-1:0] m_axi_rid_i,
+  input  logic [AXI_DATA_W-1:0] m_axi_rdata_i,
+  input  logic [           1:0] m_axi_rresp_i,
+  input  logic                  m_axi_rlast_i,
+  input  logic                  m_axi_rvalid_i,
+  output logic                  m_axi_rready_o,
 
   // AXI4-Lite slave
-  input  logic [AXIL_ADDR_W-1:0]  s_axil_awaddr_i,
-  input  logic [2:0]              s_axil_awprot_i,
-  input  logic                    s_axil_awvalid_i,
-  output logic                    s_axil_awready_o,
-  input  logic [AXIL_DATA_W-1:0]  s_axil_wdata_i,
+  input  logic [  AXIL_ADDR_W-1:0] s_axil_awaddr_i,
+  input  logic [              2:0] s_axil_awprot_i,
+  input  logic                     s_axil_awvalid_i,
+  output logic                     s_axil_awready_o,
+  input  logic [  AXIL_DATA_W-1:0] s_axil_wdata_i,
   input  logic [AXIL_DATA_W/8-1:0] s_axil_wstrb_i,
-  input  logic                    s_axil_wvalid_i,
-  output logic                    s_axil_wready_o,
-  output logic [1:0]              s_axil_bresp_o,
-  output logic                    s_axil_bvalid_o,
-  input  logic                    s_axil_bready_i,
-  input  logic [AXIL_ADDR_W-1:0]  s_axil_araddr_i,
-  input  logic [2:0]              s_axil_arprot_i,
-  input  logic                    s_axil_arvalid_i,
-  output logic                    s_axil_arready_o,
-  output logic [AXIL_DATA_W-1:0]  s_axil_rdata_o,
-  output logic [1:0]              s_axil_rresp_o,
-  output logic                    s_axil_rvalid_o,
-  input  logic                    s_axil_rready_i,
+  input  logic                     s_axil_wvalid_i,
+  output logic                     s_axil_wready_o,
+  output logic [              1:0] s_axil_bresp_o,
+  output logic                     s_axil_bvalid_o,
+  input  logic                     s_axil_bready_i,
+  input  logic [  AXIL_ADDR_W-1:0] s_axil_araddr_i,
+  input  logic [              2:0] s_axil_arprot_i,
+  input  logic                     s_axil_arvalid_i,
+  output logic                     s_axil_arready_o,
+  output logic [  AXIL_DATA_W-1:0] s_axil_rdata_o,
+  output logic [              1:0] s_axil_rresp_o,
+  output logic                     s_axil_rvalid_o,
+  input  logic                     s_axil_rready_i,
 
   // Interrupt
-  output logic                    irq_o
+  output logic irq_o
 );
 
 
@@ -90,9 +90,9 @@ module hv_top
   logic rst_n;
 
   hv_rst_sync u_rst_sync (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .rst_no (rst_n)
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .rst_no(rst_n)
   );
 
 
@@ -100,190 +100,190 @@ module hv_top
   // Memory clients
   // ==========================================================================
 
-  logic [NUM_RD_CLIENTS-1:0]      rd_req_valid;
-  logic [NUM_RD_CLIENTS-1:0]      rd_req_ready;
-  mem_req_t [NUM_RD_CLIENTS-1:0]  rd_req;
-  logic [NUM_RD_CLIENTS-1:0]      rd_rsp_valid;
-  logic [NUM_RD_CLIENTS-1:0]      rd_rsp_ready;
-  mem_rsp_t [NUM_RD_CLIENTS-1:0]  rd_rsp;
-  logic [NUM_WR_CLIENTS-1:0]      wreq_valid;
-  logic [NUM_WR_CLIENTS-1:0]      wreq_ready;
-  mem_req_t [NUM_WR_CLIENTS-1:0]  wreq;
-  logic [NUM_WR_CLIENTS-1:0]      wdat_valid;
-  logic [NUM_WR_CLIENTS-1:0]      wdat_ready;
-  mem_wdat_t [NUM_WR_CLIENTS-1:0] wdat;
-  logic [NUM_WR_CLIENTS-1:0]      wrsp_valid;
-  logic [NUM_WR_CLIENTS-1:0]      wrsp_ready;
-  mem_wrsp_t [NUM_WR_CLIENTS-1:0] wrsp;
+  logic       [NUM_RD_CLIENTS-1:0]                rd_req_valid;
+  logic       [NUM_RD_CLIENTS-1:0]                rd_req_ready;
+  mem_req_t   [NUM_RD_CLIENTS-1:0]                rd_req;
+  logic       [NUM_RD_CLIENTS-1:0]                rd_rsp_valid;
+  logic       [NUM_RD_CLIENTS-1:0]                rd_rsp_ready;
+  mem_rsp_t   [NUM_RD_CLIENTS-1:0]                rd_rsp;
+  logic       [NUM_WR_CLIENTS-1:0]                wreq_valid;
+  logic       [NUM_WR_CLIENTS-1:0]                wreq_ready;
+  mem_req_t   [NUM_WR_CLIENTS-1:0]                wreq;
+  logic       [NUM_WR_CLIENTS-1:0]                wdat_valid;
+  logic       [NUM_WR_CLIENTS-1:0]                wdat_ready;
+  mem_wdat_t  [NUM_WR_CLIENTS-1:0]                wdat;
+  logic       [NUM_WR_CLIENTS-1:0]                wrsp_valid;
+  logic       [NUM_WR_CLIENTS-1:0]                wrsp_ready;
+  mem_wrsp_t  [NUM_WR_CLIENTS-1:0]                wrsp;
 
   // ==========================================================================
   // Configuration, scheduling and status
   // ==========================================================================
 
-  ctx_cfg_t [NUM_CTX-1:0]          ctx_cfg;
-  glb_cfg_t                        glb_cfg;
-  logic                            glb_enable;
-  logic [NUM_CTX-1:0][15:0]        desc_pi;
-  logic [NUM_CTX-1:0][15:0]        comp_ci;
-  logic [NUM_CTX-1:0]              halt_req;
-  logic                            slot_rel_valid;
-  logic [CTX_W-1:0]                slot_rel_ctx;
-  logic [SLOT_W-1:0]               slot_rel_slot;
-  ctx_state_e [NUM_CTX-1:0]        ctx_state;
-  logic [NUM_CTX-1:0]              job_running;
-  logic [NUM_CTX-1:0]              backlogged;
-  logic [NUM_CTX-1:0][15:0]        desc_ci;
-  logic [NUM_CTX-1:0][15:0]        comp_pi;
-  logic [NUM_CTX-1:0]              irq_set;
-  logic [NUM_CTX-1:0][ERR_W-1:0]   err_set;
-  logic                            stat_valid;
-  logic [CTX_W-1:0]                stat_ctx;
-  logic [MBADDR_W:0]               stat_mbs;
-  logic [MBADDR_W:0]               stat_conceal;
-  logic [47:0]                     stat_cycles;
-  logic                            stat_error;
-  logic [NUM_CTX-1:0]              slot_free;
-  logic [NUM_CTX-1:0][NUM_SLOTS-1:0] slot_held;
-  logic [NUM_CTX-1:0]              drain;
-  logic [NUM_CTX-1:0]              estage_busy;
-  logic [NUM_CTX-1:0]              rstage_busy;
-  logic [NUM_CTX-1:0]              dstage_busy;
-  logic [NUM_CTX-1:0]              mem_busy;
-  logic [NUM_CTX-1:0]              wr_pending;
-  logic                            mem_err_valid;
-  logic [CTX_W-1:0]                mem_err_ctx;
-  logic [ERR_W-1:0]                mem_err_code;
+  ctx_cfg_t   [       NUM_CTX-1:0]                ctx_cfg;
+  glb_cfg_t                                       glb_cfg;
+  logic                                           glb_enable;
+  logic       [       NUM_CTX-1:0][         15:0] desc_pi;
+  logic       [       NUM_CTX-1:0][         15:0] comp_ci;
+  logic       [       NUM_CTX-1:0]                halt_req;
+  logic                                           slot_rel_valid;
+  logic       [         CTX_W-1:0]                slot_rel_ctx;
+  logic       [        SLOT_W-1:0]                slot_rel_slot;
+  ctx_state_e [       NUM_CTX-1:0]                ctx_state;
+  logic       [       NUM_CTX-1:0]                job_running;
+  logic       [       NUM_CTX-1:0]                backlogged;
+  logic       [       NUM_CTX-1:0][         15:0] desc_ci;
+  logic       [       NUM_CTX-1:0][         15:0] comp_pi;
+  logic       [       NUM_CTX-1:0]                irq_set;
+  logic       [       NUM_CTX-1:0][    ERR_W-1:0] err_set;
+  logic                                           stat_valid;
+  logic       [         CTX_W-1:0]                stat_ctx;
+  logic       [        MBADDR_W:0]                stat_mbs;
+  logic       [        MBADDR_W:0]                stat_conceal;
+  logic       [              47:0]                stat_cycles;
+  logic                                           stat_error;
+  logic       [       NUM_CTX-1:0]                slot_free;
+  logic       [       NUM_CTX-1:0][NUM_SLOTS-1:0] slot_held;
+  logic       [       NUM_CTX-1:0]                drain;
+  logic       [       NUM_CTX-1:0]                estage_busy;
+  logic       [       NUM_CTX-1:0]                rstage_busy;
+  logic       [       NUM_CTX-1:0]                dstage_busy;
+  logic       [       NUM_CTX-1:0]                mem_busy;
+  logic       [       NUM_CTX-1:0]                wr_pending;
+  logic                                           mem_err_valid;
+  logic       [         CTX_W-1:0]                mem_err_ctx;
+  logic       [         ERR_W-1:0]                mem_err_code;
 
   // Scheduler to E stage
-  logic                            grant_valid;
-  logic                            grant_ready;
-  grant_t                          grant;
-  logic                            sp_valid;
-  sp_req_t                         sp_req;
-  logic                            sp_ack;
-  logic                            sp_yield;
-  logic                            switched;
-  logic                            job_done_valid;
-  logic                            job_done_ready;
-  job_done_t                       job_done;
-  logic                            stop;
-  logic                            out_valid;
-  logic                            out_ready;
-  out_rec_t                        out_rec;
-  logic [CTX_W-1:0]                out_ctx;
+  logic                                           grant_valid;
+  logic                                           grant_ready;
+  grant_t                                         grant;
+  logic                                           sp_valid;
+  sp_req_t                                        sp_req;
+  logic                                           sp_ack;
+  logic                                           sp_yield;
+  logic                                           switched;
+  logic                                           job_done_valid;
+  logic                                           job_done_ready;
+  job_done_t                                      job_done;
+  logic                                           stop;
+  logic                                           out_valid;
+  logic                                           out_ready;
+  out_rec_t                                       out_rec;
+  logic       [         CTX_W-1:0]                out_ctx;
 
   hv_regs u_regs (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_n),
-    .s_axil_awaddr_i  (s_axil_awaddr_i),
-    .s_axil_awprot_i  (s_axil_awprot_i),
-    .s_axil_awvalid_i (s_axil_awvalid_i),
-    .s_axil_awready_o (s_axil_awready_o),
-    .s_axil_wdata_i   (s_axil_wdata_i),
-    .s_axil_wstrb_i   (s_axil_wstrb_i),
-    .s_axil_wvalid_i  (s_axil_wvalid_i),
-    .s_axil_wready_o  (s_axil_wready_o),
-    .s_axil_bresp_o   (s_axil_bresp_o),
-    .s_axil_bvalid_o  (s_axil_bvalid_o),
-    .s_axil_bready_i  (s_axil_bready_i),
-    .s_axil_araddr_i  (s_axil_araddr_i),
-    .s_axil_arprot_i  (s_axil_arprot_i),
-    .s_axil_arvalid_i (s_axil_arvalid_i),
-    .s_axil_arready_o (s_axil_arready_o),
-    .s_axil_rdata_o   (s_axil_rdata_o),
-    .s_axil_rresp_o   (s_axil_rresp_o),
-    .s_axil_rvalid_o  (s_axil_rvalid_o),
-    .s_axil_rready_i  (s_axil_rready_i),
-    .irq_o            (irq_o),
-    .ctx_cfg_o        (ctx_cfg),
-    .glb_cfg_o        (glb_cfg),
-    .glb_enable_o     (glb_enable),
-    .desc_pi_o        (desc_pi),
-    .comp_ci_o        (comp_ci),
-    .halt_req_o       (halt_req),
-    .slot_rel_valid_o (slot_rel_valid),
-    .slot_rel_ctx_o   (slot_rel_ctx),
-    .slot_rel_slot_o  (slot_rel_slot),
-    .ctx_state_i      (ctx_state),
-    .job_running_i    (job_running),
-    .backlogged_i     (backlogged),
-    .desc_ci_i        (desc_ci),
-    .comp_pi_i        (comp_pi),
-    .irq_set_i        (irq_set),
-    .err_set_i        (err_set),
-    .stat_valid_i     (stat_valid),
-    .stat_ctx_i       (stat_ctx),
-    .stat_mbs_i       (stat_mbs),
-    .stat_conceal_i   (stat_conceal),
-    .stat_cycles_i    (stat_cycles),
-    .stat_error_i     (stat_error),
-    .slot_free_i      (slot_free),
-    .slot_held_i      (slot_held)
+    .clk_i           (clk_i),
+    .rst_ni          (rst_n),
+    .s_axil_awaddr_i (s_axil_awaddr_i),
+    .s_axil_awprot_i (s_axil_awprot_i),
+    .s_axil_awvalid_i(s_axil_awvalid_i),
+    .s_axil_awready_o(s_axil_awready_o),
+    .s_axil_wdata_i  (s_axil_wdata_i),
+    .s_axil_wstrb_i  (s_axil_wstrb_i),
+    .s_axil_wvalid_i (s_axil_wvalid_i),
+    .s_axil_wready_o (s_axil_wready_o),
+    .s_axil_bresp_o  (s_axil_bresp_o),
+    .s_axil_bvalid_o (s_axil_bvalid_o),
+    .s_axil_bready_i (s_axil_bready_i),
+    .s_axil_araddr_i (s_axil_araddr_i),
+    .s_axil_arprot_i (s_axil_arprot_i),
+    .s_axil_arvalid_i(s_axil_arvalid_i),
+    .s_axil_arready_o(s_axil_arready_o),
+    .s_axil_rdata_o  (s_axil_rdata_o),
+    .s_axil_rresp_o  (s_axil_rresp_o),
+    .s_axil_rvalid_o (s_axil_rvalid_o),
+    .s_axil_rready_i (s_axil_rready_i),
+    .irq_o           (irq_o),
+    .ctx_cfg_o       (ctx_cfg),
+    .glb_cfg_o       (glb_cfg),
+    .glb_enable_o    (glb_enable),
+    .desc_pi_o       (desc_pi),
+    .comp_ci_o       (comp_ci),
+    .halt_req_o      (halt_req),
+    .slot_rel_valid_o(slot_rel_valid),
+    .slot_rel_ctx_o  (slot_rel_ctx),
+    .slot_rel_slot_o (slot_rel_slot),
+    .ctx_state_i     (ctx_state),
+    .job_running_i   (job_running),
+    .backlogged_i    (backlogged),
+    .desc_ci_i       (desc_ci),
+    .comp_pi_i       (comp_pi),
+    .irq_set_i       (irq_set),
+    .err_set_i       (err_set),
+    .stat_valid_i    (stat_valid),
+    .stat_ctx_i      (stat_ctx),
+    .stat_mbs_i      (stat_mbs),
+    .stat_conceal_i  (stat_conceal),
+    .stat_cycles_i   (stat_cycles),
+    .stat_error_i    (stat_error),
+    .slot_free_i     (slot_free),
+    .slot_held_i     (slot_held)
   );
 
   hv_sched u_sched (
-    .clk_i             (clk_i),
-    .rst_ni            (rst_n),
-    .ctx_cfg_i         (ctx_cfg),
-    .glb_cfg_i         (glb_cfg),
-    .glb_enable_i      (glb_enable),
-    .desc_pi_i         (desc_pi),
-    .comp_ci_i         (comp_ci),
-    .halt_req_i        (halt_req),
-    .ctx_state_o       (ctx_state),
-    .job_running_o     (job_running),
-    .backlogged_o      (backlogged),
-    .desc_ci_o         (desc_ci),
-    .comp_pi_o         (comp_pi),
-    .irq_set_o         (irq_set),
-    .err_set_o         (err_set),
-    .stat_valid_o      (stat_valid),
-    .stat_ctx_o        (stat_ctx),
-    .stat_mbs_o        (stat_mbs),
-    .stat_conceal_o    (stat_conceal),
-    .stat_cycles_o     (stat_cycles),
-    .stat_error_o      (stat_error),
-    .drain_o           (drain),
-    .estage_busy_i     (estage_busy),
-    .rstage_busy_i     (rstage_busy),
-    .dstage_busy_i     (dstage_busy),
-    .mem_busy_i        (mem_busy),
-    .wr_pending_i      (wr_pending),
-    .mem_err_valid_i   (mem_err_valid),
-    .mem_err_ctx_i     (mem_err_ctx),
-    .mem_err_code_i    (mem_err_code),
-    .slot_free_i       (slot_free),
-    .grant_valid_o     (grant_valid),
-    .grant_ready_i     (grant_ready),
-    .grant_o           (grant),
-    .sp_valid_i        (sp_valid),
-    .sp_i              (sp_req),
-    .sp_ack_o          (sp_ack),
-    .sp_yield_o        (sp_yield),
-    .switched_i        (switched),
-    .job_done_valid_i  (job_done_valid),
-    .job_done_ready_o  (job_done_ready),
-    .job_done_i        (job_done),
-    .stop_o            (stop),
-    .out_valid_i       (out_valid),
-    .out_ready_o       (out_ready),
-    .out_i             (out_rec),
-    .out_ctx_i         (out_ctx),
-    .desc_req_valid_o  (rd_req_valid[RD_SCHED]),
-    .desc_req_ready_i  (rd_req_ready[RD_SCHED]),
-    .desc_req_o        (rd_req[RD_SCHED]),
-    .desc_rsp_valid_i  (rd_rsp_valid[RD_SCHED]),
-    .desc_rsp_ready_o  (rd_rsp_ready[RD_SCHED]),
-    .desc_rsp_i        (rd_rsp[RD_SCHED]),
-    .comp_wreq_valid_o (wreq_valid[WR_SCHED]),
-    .comp_wreq_ready_i (wreq_ready[WR_SCHED]),
-    .comp_wreq_o       (wreq[WR_SCHED]),
-    .comp_wdat_valid_o (wdat_valid[WR_SCHED]),
-    .comp_wdat_ready_i (wdat_ready[WR_SCHED]),
-    .comp_wdat_o       (wdat[WR_SCHED]),
-    .comp_wrsp_valid_i (wrsp_valid[WR_SCHED]),
-    .comp_wrsp_ready_o (wrsp_ready[WR_SCHED]),
-    .comp_wrsp_i       (wrsp[WR_SCHED])
+    .clk_i            (clk_i),
+    .rst_ni           (rst_n),
+    .ctx_cfg_i        (ctx_cfg),
+    .glb_cfg_i        (glb_cfg),
+    .glb_enable_i     (glb_enable),
+    .desc_pi_i        (desc_pi),
+    .comp_ci_i        (comp_ci),
+    .halt_req_i       (halt_req),
+    .ctx_state_o      (ctx_state),
+    .job_running_o    (job_running),
+    .backlogged_o     (backlogged),
+    .desc_ci_o        (desc_ci),
+    .comp_pi_o        (comp_pi),
+    .irq_set_o        (irq_set),
+    .err_set_o        (err_set),
+    .stat_valid_o     (stat_valid),
+    .stat_ctx_o       (stat_ctx),
+    .stat_mbs_o       (stat_mbs),
+    .stat_conceal_o   (stat_conceal),
+    .stat_cycles_o    (stat_cycles),
+    .stat_error_o     (stat_error),
+    .drain_o          (drain),
+    .estage_busy_i    (estage_busy),
+    .rstage_busy_i    (rstage_busy),
+    .dstage_busy_i    (dstage_busy),
+    .mem_busy_i       (mem_busy),
+    .wr_pending_i     (wr_pending),
+    .mem_err_valid_i  (mem_err_valid),
+    .mem_err_ctx_i    (mem_err_ctx),
+    .mem_err_code_i   (mem_err_code),
+    .slot_free_i      (slot_free),
+    .grant_valid_o    (grant_valid),
+    .grant_ready_i    (grant_ready),
+    .grant_o          (grant),
+    .sp_valid_i       (sp_valid),
+    .sp_i             (sp_req),
+    .sp_ack_o         (sp_ack),
+    .sp_yield_o       (sp_yield),
+    .switched_i       (switched),
+    .job_done_valid_i (job_done_valid),
+    .job_done_ready_o (job_done_ready),
+    .job_done_i       (job_done),
+    .stop_o           (stop),
+    .out_valid_i      (out_valid),
+    .out_ready_o      (out_ready),
+    .out_i            (out_rec),
+    .out_ctx_i        (out_ctx),
+    .desc_req_valid_o (rd_req_valid[RD_SCHED]),
+    .desc_req_ready_i (rd_req_ready[RD_SCHED]),
+    .desc_req_o       (rd_req[RD_SCHED]),
+    .desc_rsp_valid_i (rd_rsp_valid[RD_SCHED]),
+    .desc_rsp_ready_o (rd_rsp_ready[RD_SCHED]),
+    .desc_rsp_i       (rd_rsp[RD_SCHED]),
+    .comp_wreq_valid_o(wreq_valid[WR_SCHED]),
+    .comp_wreq_ready_i(wreq_ready[WR_SCHED]),
+    .comp_wreq_o      (wreq[WR_SCHED]),
+    .comp_wdat_valid_o(wdat_valid[WR_SCHED]),
+    .comp_wdat_ready_i(wdat_ready[WR_SCHED]),
+    .comp_wdat_o      (wdat[WR_SCHED]),
+    .comp_wrsp_valid_i(wrsp_valid[WR_SCHED]),
+    .comp_wrsp_ready_o(wrsp_ready[WR_SCHED]),
+    .comp_wrsp_i      (wrsp[WR_SCHED])
   );
 
   // ==========================================================================
@@ -291,163 +291,163 @@ module hv_top
   // ==========================================================================
 
   hv_mem u_mem (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_n),
-    .ctx_cfg_i       (ctx_cfg),
-    .glb_cfg_i       (glb_cfg),
-    .drain_i         (drain),
-    .rd_req_valid_i  (rd_req_valid),
-    .rd_req_ready_o  (rd_req_ready),
-    .rd_req_i        (rd_req),
-    .rd_rsp_valid_o  (rd_rsp_valid),
-    .rd_rsp_ready_i  (rd_rsp_ready),
-    .rd_rsp_o        (rd_rsp),
-    .wreq_valid_i    (wreq_valid),
-    .wreq_ready_o    (wreq_ready),
-    .wreq_i          (wreq),
-    .wdat_valid_i    (wdat_valid),
-    .wdat_ready_o    (wdat_ready),
-    .wdat_i          (wdat),
-    .wrsp_valid_o    (wrsp_valid),
-    .wrsp_ready_i    (wrsp_ready),
-    .wrsp_o          (wrsp),
-    .busy_o          (mem_busy),
-    .wr_pending_o    (wr_pending),
-    .err_valid_o     (mem_err_valid),
-    .err_ctx_o       (mem_err_ctx),
-    .err_code_o      (mem_err_code),
-    .m_axi_awid_o    (m_axi_awid_o),
-    .m_axi_awaddr_o  (m_axi_awaddr_o),
-    .m_axi_awlen_o   (m_axi_awlen_o),
-    .m_axi_awsize_o  (m_axi_awsize_o),
-    .m_axi_awburst_o (m_axi_awburst_o),
-    .m_axi_awlock_o  (m_axi_awlock_o),
-    .m_axi_awcache_o (m_axi_awcache_o),
-    .m_axi_awprot_o  (m_axi_awprot_o),
-    .m_axi_awqos_o   (m_axi_awqos_o),
-    .m_axi_awvalid_o (m_axi_awvalid_o),
-    .m_axi_awready_i (m_axi_awready_i),
-    .m_axi_wdata_o   (m_axi_wdata_o),
-    .m_axi_wstrb_o   (m_axi_wstrb_o),
-    .m_axi_wlast_o   (m_axi_wlast_o),
-    .m_axi_wvalid_o  (m_axi_wvalid_o),
-    .m_axi_wready_i  (m_axi_wready_i),
-    .m_axi_bid_i     (m_axi_bid_i),
-    .m_axi_bresp_i   (m_axi_bresp_i),
-    .m_axi_bvalid_i  (m_axi_bvalid_i),
-    .m_axi_bready_o  (m_axi_bready_o),
-    .m_axi_arid_o    (m_axi_arid_o),
-    .m_axi_araddr_o  (m_axi_araddr_o),
-    .m_axi_arlen_o   (m_axi_arlen_o),
-    .m_axi_arsize_o  (m_axi_arsize_o),
-    .m_axi_arburst_o (m_axi_arburst_o),
-    .m_axi_arlock_o  (m_axi_arlock_o),
-    .m_axi_arcache_o (m_axi_arcache_o),
-    .m_axi_arprot_o  (m_axi_arprot_o),
-    .m_axi_arqos_o   (m_axi_arqos_o),
-    .m_axi_arvalid_o (m_axi_arvalid_o),
-    .m_axi_arready_i (m_axi_arready_i),
-    .m_axi_rid_i     (m_axi_rid_i),
-    .m_axi_rdata_i   (m_axi_rdata_i),
-    .m_axi_rresp_i   (m_axi_rresp_i),
-    .m_axi_rlast_i   (m_axi_rlast_i),
-    .m_axi_rvalid_i  (m_axi_rvalid_i),
-    .m_axi_rready_o  (m_axi_rready_o)
+    .clk_i          (clk_i),
+    .rst_ni         (rst_n),
+    .ctx_cfg_i      (ctx_cfg),
+    .glb_cfg_i      (glb_cfg),
+    .drain_i        (drain),
+    .rd_req_valid_i (rd_req_valid),
+    .rd_req_ready_o (rd_req_ready),
+    .rd_req_i       (rd_req),
+    .rd_rsp_valid_o (rd_rsp_valid),
+    .rd_rsp_ready_i (rd_rsp_ready),
+    .rd_rsp_o       (rd_rsp),
+    .wreq_valid_i   (wreq_valid),
+    .wreq_ready_o   (wreq_ready),
+    .wreq_i         (wreq),
+    .wdat_valid_i   (wdat_valid),
+    .wdat_ready_o   (wdat_ready),
+    .wdat_i         (wdat),
+    .wrsp_valid_o   (wrsp_valid),
+    .wrsp_ready_i   (wrsp_ready),
+    .wrsp_o         (wrsp),
+    .busy_o         (mem_busy),
+    .wr_pending_o   (wr_pending),
+    .err_valid_o    (mem_err_valid),
+    .err_ctx_o      (mem_err_ctx),
+    .err_code_o     (mem_err_code),
+    .m_axi_awid_o   (m_axi_awid_o),
+    .m_axi_awaddr_o (m_axi_awaddr_o),
+    .m_axi_awlen_o  (m_axi_awlen_o),
+    .m_axi_awsize_o (m_axi_awsize_o),
+    .m_axi_awburst_o(m_axi_awburst_o),
+    .m_axi_awlock_o (m_axi_awlock_o),
+    .m_axi_awcache_o(m_axi_awcache_o),
+    .m_axi_awprot_o (m_axi_awprot_o),
+    .m_axi_awqos_o  (m_axi_awqos_o),
+    .m_axi_awvalid_o(m_axi_awvalid_o),
+    .m_axi_awready_i(m_axi_awready_i),
+    .m_axi_wdata_o  (m_axi_wdata_o),
+    .m_axi_wstrb_o  (m_axi_wstrb_o),
+    .m_axi_wlast_o  (m_axi_wlast_o),
+    .m_axi_wvalid_o (m_axi_wvalid_o),
+    .m_axi_wready_i (m_axi_wready_i),
+    .m_axi_bid_i    (m_axi_bid_i),
+    .m_axi_bresp_i  (m_axi_bresp_i),
+    .m_axi_bvalid_i (m_axi_bvalid_i),
+    .m_axi_bready_o (m_axi_bready_o),
+    .m_axi_arid_o   (m_axi_arid_o),
+    .m_axi_araddr_o (m_axi_araddr_o),
+    .m_axi_arlen_o  (m_axi_arlen_o),
+    .m_axi_arsize_o (m_axi_arsize_o),
+    .m_axi_arburst_o(m_axi_arburst_o),
+    .m_axi_arlock_o (m_axi_arlock_o),
+    .m_axi_arcache_o(m_axi_arcache_o),
+    .m_axi_arprot_o (m_axi_arprot_o),
+    .m_axi_arqos_o  (m_axi_arqos_o),
+    .m_axi_arvalid_o(m_axi_arvalid_o),
+    .m_axi_arready_i(m_axi_arready_i),
+    .m_axi_rid_i    (m_axi_rid_i),
+    .m_axi_rdata_i  (m_axi_rdata_i),
+    .m_axi_rresp_i  (m_axi_rresp_i),
+    .m_axi_rlast_i  (m_axi_rlast_i),
+    .m_axi_rvalid_i (m_axi_rvalid_i),
+    .m_axi_rready_o (m_axi_rready_o)
   );
 
   // ==========================================================================
   // Slice parameter table, coefficient buffer, E-to-R records
   // ==========================================================================
 
-  localparam int unsigned SP_RD_R  = 0;
-  localparam int unsigned SP_RD_D  = 1;
+  localparam int unsigned SP_RD_R = 0;
+  localparam int unsigned SP_RD_D = 1;
   localparam int unsigned SP_RD_MC = 2;
-  localparam int unsigned SP_RD_E  = 3;
-  localparam int unsigned SP_RD_N  = 4;
+  localparam int unsigned SP_RD_E = 3;
+  localparam int unsigned SP_RD_N = 4;
   localparam int unsigned SP_FREE_E = 0;
   localparam int unsigned SP_FREE_D = 1;
 
-  logic                           sp_alloc_req;
-  logic                           sp_alloc_gnt;
-  logic [SP_TAG_W-1:0]            sp_alloc_tag;
-  logic [1:0]                     sp_free_valid;
-  logic [1:0][SP_TAG_W-1:0]       sp_free_tag;
-  logic                           sp_wr_valid;
-  sp_wr_t                         sp_wr;
-  logic [SP_RD_N-1:0]             sp_rd_valid;
-  logic [SP_RD_N-1:0]             sp_rd_ready;
-  sp_rd_t [SP_RD_N-1:0]           sp_rd;
-  logic [SP_RD_N-1:0]             sp_rdata_valid;
-  logic [31:0]                    sp_rdata;
+  logic                                sp_alloc_req;
+  logic                                sp_alloc_gnt;
+  logic   [SP_TAG_W-1:0]               sp_alloc_tag;
+  logic   [         1:0]               sp_free_valid;
+  logic   [         1:0][SP_TAG_W-1:0] sp_free_tag;
+  logic                                sp_wr_valid;
+  sp_wr_t                              sp_wr;
+  logic   [ SP_RD_N-1:0]               sp_rd_valid;
+  logic   [ SP_RD_N-1:0]               sp_rd_ready;
+  sp_rd_t [ SP_RD_N-1:0]               sp_rd;
+  logic   [ SP_RD_N-1:0]               sp_rdata_valid;
+  logic   [        31:0]               sp_rdata;
 
   hv_sptab #(
-    .NUM_RD   (SP_RD_N),
-    .NUM_FREE (2)
+    .NUM_RD  (SP_RD_N),
+    .NUM_FREE(2)
   ) u_sptab (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_n),
-    .alloc_req_i   (sp_alloc_req),
-    .alloc_gnt_o   (sp_alloc_gnt),
-    .alloc_tag_o   (sp_alloc_tag),
-    .free_valid_i  (sp_free_valid),
-    .free_tag_i    (sp_free_tag),
-    .wr_valid_i    (sp_wr_valid),
-    .wr_i          (sp_wr),
-    .rd_valid_i    (sp_rd_valid),
-    .rd_ready_o    (sp_rd_ready),
-    .rd_i          (sp_rd),
-    .rdata_valid_o (sp_rdata_valid),
-    .rdata_o       (sp_rdata),
-    .busy_o        ()
+    .clk_i        (clk_i),
+    .rst_ni       (rst_n),
+    .alloc_req_i  (sp_alloc_req),
+    .alloc_gnt_o  (sp_alloc_gnt),
+    .alloc_tag_o  (sp_alloc_tag),
+    .free_valid_i (sp_free_valid),
+    .free_tag_i   (sp_free_tag),
+    .wr_valid_i   (sp_wr_valid),
+    .wr_i         (sp_wr),
+    .rd_valid_i   (sp_rd_valid),
+    .rd_ready_o   (sp_rd_ready),
+    .rd_i         (sp_rd),
+    .rdata_valid_o(sp_rdata_valid),
+    .rdata_o      (sp_rdata),
+    .busy_o       ()
   );
 
-  logic                           coef_wr_ready;
-  logic                           coef_wr_valid;
-  coef_wr_t                       coef_wr;
-  logic                           coef_commit;
-  logic                           coef_discard;
-  logic                           coef_rd_avail;
-  logic                           coef_rd_en;
-  logic [COEF_RD_ADDR_W-1:0]      coef_rd_addr;
-  logic signed [COEF_RD_LANES-1:0][LEVEL_W-1:0] coef_rd_data;
-  logic                           coef_release;
+  logic                                          coef_wr_ready;
+  logic                                          coef_wr_valid;
+  coef_wr_t                                      coef_wr;
+  logic                                          coef_commit;
+  logic                                          coef_discard;
+  logic                                          coef_rd_avail;
+  logic                                          coef_rd_en;
+  logic        [COEF_RD_ADDR_W-1:0]              coef_rd_addr;
+  logic signed [ COEF_RD_LANES-1:0][LEVEL_W-1:0] coef_rd_data;
+  logic                                          coef_release;
 
   hv_coefbuf u_coefbuf (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_n),
-    .wr_ready_o (coef_wr_ready),
-    .wr_valid_i (coef_wr_valid),
-    .wr_i       (coef_wr),
-    .commit_i   (coef_commit),
-    .discard_i  (coef_discard),
-    .rd_avail_o (coef_rd_avail),
-    .rd_en_i    (coef_rd_en),
-    .rd_addr_i  (coef_rd_addr),
-    .rd_data_o  (coef_rd_data),
-    .release_i  (coef_release)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_n),
+    .wr_ready_o(coef_wr_ready),
+    .wr_valid_i(coef_wr_valid),
+    .wr_i      (coef_wr),
+    .commit_i  (coef_commit),
+    .discard_i (coef_discard),
+    .rd_avail_o(coef_rd_avail),
+    .rd_en_i   (coef_rd_en),
+    .rd_addr_i (coef_rd_addr),
+    .rd_data_o (coef_rd_data),
+    .release_i (coef_release)
   );
 
-  logic                           e_mb_valid;
-  logic                           e_mb_ready;
-  mb_rec_t                        e_mb;
-  logic                           r_mb_valid;
-  logic                           r_mb_ready;
-  mb_rec_t                        r_mb;
+  logic    e_mb_valid;
+  logic    e_mb_ready;
+  mb_rec_t e_mb;
+  logic    r_mb_valid;
+  logic    r_mb_ready;
+  mb_rec_t r_mb;
 
   hv_fifo #(
-    .T     (mb_rec_t),
-    .DEPTH (E2R_DEPTH)
+    .T    (mb_rec_t),
+    .DEPTH(E2R_DEPTH)
   ) u_e2r (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_n),
-    .flush_i     (1'b0),
-    .in_valid_i  (e_mb_valid),
-    .in_ready_o  (e_mb_ready),
-    .in_data_i   (e_mb),
-    .out_valid_o (r_mb_valid),
-    .out_ready_i (r_mb_ready),
-    .out_data_o  (r_mb),
-    .count_o     ()
+    .clk_i      (clk_i),
+    .rst_ni     (rst_n),
+    .flush_i    (1'b0),
+    .in_valid_i (e_mb_valid),
+    .in_ready_o (e_mb_ready),
+    .in_data_i  (e_mb),
+    .out_valid_o(r_mb_valid),
+    .out_ready_i(r_mb_ready),
+    .out_data_o (r_mb),
+    .count_o    ()
   );
 
   // ==========================================================================
@@ -455,113 +455,113 @@ module hv_top
   // ==========================================================================
 
   hv_estage u_estage (
-    .clk_i             (clk_i),
-    .rst_ni            (rst_n),
-    .ctx_cfg_i         (ctx_cfg),
-    .glb_cfg_i         (glb_cfg),
-    .drain_i           (drain),
-    .grant_valid_i     (grant_valid),
-    .grant_ready_o     (grant_ready),
-    .grant_i           (grant),
-    .sp_valid_o        (sp_valid),
-    .sp_o              (sp_req),
-    .sp_ack_i          (sp_ack),
-    .sp_yield_i        (sp_yield),
-    .switched_o        (switched),
-    .job_done_valid_o  (job_done_valid),
-    .job_done_ready_i  (job_done_ready),
-    .job_done_o        (job_done),
-    .stop_i            (stop),
-    .out_valid_o       (out_valid),
-    .out_ready_i       (out_ready),
-    .out_o             (out_rec),
-    .out_ctx_o         (out_ctx),
-    .slot_rel_valid_i  (slot_rel_valid),
-    .slot_rel_ctx_i    (slot_rel_ctx),
-    .slot_rel_slot_i   (slot_rel_slot),
-    .slot_free_o       (slot_free),
-    .slot_held_o       (slot_held),
-    .spt_alloc_req_o   (sp_alloc_req),
-    .spt_alloc_gnt_i   (sp_alloc_gnt),
-    .spt_alloc_tag_i   (sp_alloc_tag),
-    .spt_wr_valid_o    (sp_wr_valid),
-    .spt_wr_o          (sp_wr),
-    .spt_free_valid_o  (sp_free_valid[SP_FREE_E]),
-    .spt_free_tag_o    (sp_free_tag[SP_FREE_E]),
-    .spt_rd_valid_o    (sp_rd_valid[SP_RD_E]),
-    .spt_rd_ready_i    (sp_rd_ready[SP_RD_E]),
-    .spt_rd_o          (sp_rd[SP_RD_E]),
-    .spt_rdata_valid_i (sp_rdata_valid[SP_RD_E]),
-    .spt_rdata_i       (sp_rdata),
-    .coef_wr_valid_o   (coef_wr_valid),
-    .coef_wr_ready_i   (coef_wr_ready),
-    .coef_wr_o         (coef_wr),
-    .coef_commit_o     (coef_commit),
-    .coef_discard_o    (coef_discard),
-    .mb_valid_o        (e_mb_valid),
-    .mb_ready_i        (e_mb_ready),
-    .mb_o              (e_mb),
-    .bsfe_req_valid_o  (rd_req_valid[RD_BSFE]),
-    .bsfe_req_ready_i  (rd_req_ready[RD_BSFE]),
-    .bsfe_req_o        (rd_req[RD_BSFE]),
-    .bsfe_rsp_valid_i  (rd_rsp_valid[RD_BSFE]),
-    .bsfe_rsp_ready_o  (rd_rsp_ready[RD_BSFE]),
-    .bsfe_rsp_i        (rd_rsp[RD_BSFE]),
-    .bsfe_wreq_valid_o (wreq_valid[WR_BSFE]),
-    .bsfe_wreq_ready_i (wreq_ready[WR_BSFE]),
-    .bsfe_wreq_o       (wreq[WR_BSFE]),
-    .bsfe_wdat_valid_o (wdat_valid[WR_BSFE]),
-    .bsfe_wdat_ready_i (wdat_ready[WR_BSFE]),
-    .bsfe_wdat_o       (wdat[WR_BSFE]),
-    .bsfe_wrsp_valid_i (wrsp_valid[WR_BSFE]),
-    .bsfe_wrsp_ready_o (wrsp_ready[WR_BSFE]),
-    .bsfe_wrsp_i       (wrsp[WR_BSFE]),
-    .pm_req_valid_o    (rd_req_valid[RD_PICMGR]),
-    .pm_req_ready_i    (rd_req_ready[RD_PICMGR]),
-    .pm_req_o          (rd_req[RD_PICMGR]),
-    .pm_rsp_valid_i    (rd_rsp_valid[RD_PICMGR]),
-    .pm_rsp_ready_o    (rd_rsp_ready[RD_PICMGR]),
-    .pm_rsp_i          (rd_rsp[RD_PICMGR]),
-    .pm_wreq_valid_o   (wreq_valid[WR_PICMGR]),
-    .pm_wreq_ready_i   (wreq_ready[WR_PICMGR]),
-    .pm_wreq_o         (wreq[WR_PICMGR]),
-    .pm_wdat_valid_o   (wdat_valid[WR_PICMGR]),
-    .pm_wdat_ready_i   (wdat_ready[WR_PICMGR]),
-    .pm_wdat_o         (wdat[WR_PICMGR]),
-    .pm_wrsp_valid_i   (wrsp_valid[WR_PICMGR]),
-    .pm_wrsp_ready_o   (wrsp_ready[WR_PICMGR]),
-    .pm_wrsp_i         (wrsp[WR_PICMGR]),
-    .esv_req_valid_o   (rd_req_valid[RD_ESAVE]),
-    .esv_req_ready_i   (rd_req_ready[RD_ESAVE]),
-    .esv_req_o         (rd_req[RD_ESAVE]),
-    .esv_rsp_valid_i   (rd_rsp_valid[RD_ESAVE]),
-    .esv_rsp_ready_o   (rd_rsp_ready[RD_ESAVE]),
-    .esv_rsp_i         (rd_rsp[RD_ESAVE]),
-    .esv_wreq_valid_o  (wreq_valid[WR_ESAVE]),
-    .esv_wreq_ready_i  (wreq_ready[WR_ESAVE]),
-    .esv_wreq_o        (wreq[WR_ESAVE]),
-    .esv_wdat_valid_o  (wdat_valid[WR_ESAVE]),
-    .esv_wdat_ready_i  (wdat_ready[WR_ESAVE]),
-    .esv_wdat_o        (wdat[WR_ESAVE]),
-    .esv_wrsp_valid_i  (wrsp_valid[WR_ESAVE]),
-    .esv_wrsp_ready_o  (wrsp_ready[WR_ESAVE]),
-    .esv_wrsp_i        (wrsp[WR_ESAVE]),
-    .mvp_req_valid_o   (rd_req_valid[RD_MVP]),
-    .mvp_req_ready_i   (rd_req_ready[RD_MVP]),
-    .mvp_req_o         (rd_req[RD_MVP]),
-    .mvp_rsp_valid_i   (rd_rsp_valid[RD_MVP]),
-    .mvp_rsp_ready_o   (rd_rsp_ready[RD_MVP]),
-    .mvp_rsp_i         (rd_rsp[RD_MVP]),
-    .mvp_wreq_valid_o  (wreq_valid[WR_MVP]),
-    .mvp_wreq_ready_i  (wreq_ready[WR_MVP]),
-    .mvp_wreq_o        (wreq[WR_MVP]),
-    .mvp_wdat_valid_o  (wdat_valid[WR_MVP]),
-    .mvp_wdat_ready_i  (wdat_ready[WR_MVP]),
-    .mvp_wdat_o        (wdat[WR_MVP]),
-    .mvp_wrsp_valid_i  (wrsp_valid[WR_MVP]),
-    .mvp_wrsp_ready_o  (wrsp_ready[WR_MVP]),
-    .mvp_wrsp_i        (wrsp[WR_MVP]),
-    .busy_o            (estage_busy)
+    .clk_i            (clk_i),
+    .rst_ni           (rst_n),
+    .ctx_cfg_i        (ctx_cfg),
+    .glb_cfg_i        (glb_cfg),
+    .drain_i          (drain),
+    .grant_valid_i    (grant_valid),
+    .grant_ready_o    (grant_ready),
+    .grant_i          (grant),
+    .sp_valid_o       (sp_valid),
+    .sp_o             (sp_req),
+    .sp_ack_i         (sp_ack),
+    .sp_yield_i       (sp_yield),
+    .switched_o       (switched),
+    .job_done_valid_o (job_done_valid),
+    .job_done_ready_i (job_done_ready),
+    .job_done_o       (job_done),
+    .stop_i           (stop),
+    .out_valid_o      (out_valid),
+    .out_ready_i      (out_ready),
+    .out_o            (out_rec),
+    .out_ctx_o        (out_ctx),
+    .slot_rel_valid_i (slot_rel_valid),
+    .slot_rel_ctx_i   (slot_rel_ctx),
+    .slot_rel_slot_i  (slot_rel_slot),
+    .slot_free_o      (slot_free),
+    .slot_held_o      (slot_held),
+    .spt_alloc_req_o  (sp_alloc_req),
+    .spt_alloc_gnt_i  (sp_alloc_gnt),
+    .spt_alloc_tag_i  (sp_alloc_tag),
+    .spt_wr_valid_o   (sp_wr_valid),
+    .spt_wr_o         (sp_wr),
+    .spt_free_valid_o (sp_free_valid[SP_FREE_E]),
+    .spt_free_tag_o   (sp_free_tag[SP_FREE_E]),
+    .spt_rd_valid_o   (sp_rd_valid[SP_RD_E]),
+    .spt_rd_ready_i   (sp_rd_ready[SP_RD_E]),
+    .spt_rd_o         (sp_rd[SP_RD_E]),
+    .spt_rdata_valid_i(sp_rdata_valid[SP_RD_E]),
+    .spt_rdata_i      (sp_rdata),
+    .coef_wr_valid_o  (coef_wr_valid),
+    .coef_wr_ready_i  (coef_wr_ready),
+    .coef_wr_o        (coef_wr),
+    .coef_commit_o    (coef_commit),
+    .coef_discard_o   (coef_discard),
+    .mb_valid_o       (e_mb_valid),
+    .mb_ready_i       (e_mb_ready),
+    .mb_o             (e_mb),
+    .bsfe_req_valid_o (rd_req_valid[RD_BSFE]),
+    .bsfe_req_ready_i (rd_req_ready[RD_BSFE]),
+    .bsfe_req_o       (rd_req[RD_BSFE]),
+    .bsfe_rsp_valid_i (rd_rsp_valid[RD_BSFE]),
+    .bsfe_rsp_ready_o (rd_rsp_ready[RD_BSFE]),
+    .bsfe_rsp_i       (rd_rsp[RD_BSFE]),
+    .bsfe_wreq_valid_o(wreq_valid[WR_BSFE]),
+    .bsfe_wreq_ready_i(wreq_ready[WR_BSFE]),
+    .bsfe_wreq_o      (wreq[WR_BSFE]),
+    .bsfe_wdat_valid_o(wdat_valid[WR_BSFE]),
+    .bsfe_wdat_ready_i(wdat_ready[WR_BSFE]),
+    .bsfe_wdat_o      (wdat[WR_BSFE]),
+    .bsfe_wrsp_valid_i(wrsp_valid[WR_BSFE]),
+    .bsfe_wrsp_ready_o(wrsp_ready[WR_BSFE]),
+    .bsfe_wrsp_i      (wrsp[WR_BSFE]),
+    .pm_req_valid_o   (rd_req_valid[RD_PICMGR]),
+    .pm_req_ready_i   (rd_req_ready[RD_PICMGR]),
+    .pm_req_o         (rd_req[RD_PICMGR]),
+    .pm_rsp_valid_i   (rd_rsp_valid[RD_PICMGR]),
+    .pm_rsp_ready_o   (rd_rsp_ready[RD_PICMGR]),
+    .pm_rsp_i         (rd_rsp[RD_PICMGR]),
+    .pm_wreq_valid_o  (wreq_valid[WR_PICMGR]),
+    .pm_wreq_ready_i  (wreq_ready[WR_PICMGR]),
+    .pm_wreq_o        (wreq[WR_PICMGR]),
+    .pm_wdat_valid_o  (wdat_valid[WR_PICMGR]),
+    .pm_wdat_ready_i  (wdat_ready[WR_PICMGR]),
+    .pm_wdat_o        (wdat[WR_PICMGR]),
+    .pm_wrsp_valid_i  (wrsp_valid[WR_PICMGR]),
+    .pm_wrsp_ready_o  (wrsp_ready[WR_PICMGR]),
+    .pm_wrsp_i        (wrsp[WR_PICMGR]),
+    .esv_req_valid_o  (rd_req_valid[RD_ESAVE]),
+    .esv_req_ready_i  (rd_req_ready[RD_ESAVE]),
+    .esv_req_o        (rd_req[RD_ESAVE]),
+    .esv_rsp_valid_i  (rd_rsp_valid[RD_ESAVE]),
+    .esv_rsp_ready_o  (rd_rsp_ready[RD_ESAVE]),
+    .esv_rsp_i        (rd_rsp[RD_ESAVE]),
+    .esv_wreq_valid_o (wreq_valid[WR_ESAVE]),
+    .esv_wreq_ready_i (wreq_ready[WR_ESAVE]),
+    .esv_wreq_o       (wreq[WR_ESAVE]),
+    .esv_wdat_valid_o (wdat_valid[WR_ESAVE]),
+    .esv_wdat_ready_i (wdat_ready[WR_ESAVE]),
+    .esv_wdat_o       (wdat[WR_ESAVE]),
+    .esv_wrsp_valid_i (wrsp_valid[WR_ESAVE]),
+    .esv_wrsp_ready_o (wrsp_ready[WR_ESAVE]),
+    .esv_wrsp_i       (wrsp[WR_ESAVE]),
+    .mvp_req_valid_o  (rd_req_valid[RD_MVP]),
+    .mvp_req_ready_i  (rd_req_ready[RD_MVP]),
+    .mvp_req_o        (rd_req[RD_MVP]),
+    .mvp_rsp_valid_i  (rd_rsp_valid[RD_MVP]),
+    .mvp_rsp_ready_o  (rd_rsp_ready[RD_MVP]),
+    .mvp_rsp_i        (rd_rsp[RD_MVP]),
+    .mvp_wreq_valid_o (wreq_valid[WR_MVP]),
+    .mvp_wreq_ready_i (wreq_ready[WR_MVP]),
+    .mvp_wreq_o       (wreq[WR_MVP]),
+    .mvp_wdat_valid_o (wdat_valid[WR_MVP]),
+    .mvp_wdat_ready_i (wdat_ready[WR_MVP]),
+    .mvp_wdat_o       (wdat[WR_MVP]),
+    .mvp_wrsp_valid_i (wrsp_valid[WR_MVP]),
+    .mvp_wrsp_ready_o (wrsp_ready[WR_MVP]),
+    .mvp_wrsp_i       (wrsp[WR_MVP]),
+    .busy_o           (estage_busy)
   );
 
   // ==========================================================================
@@ -633,39 +633,39 @@ module hv_top
   // ==========================================================================
 
   hv_dbf u_dbf (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_n),
-    .ctx_cfg_i        (ctx_cfg),
-    .drain_i          (drain),
-    .hdr_valid_i      (rd_hdr_valid),
-    .hdr_ready_o      (rd_hdr_ready),
-    .hdr_i            (rd_hdr),
-    .pix_valid_i      (rd_pix_valid),
-    .pix_ready_o      (rd_pix_ready),
-    .pix_i            (rd_pix),
-    .sp_rd_valid_o    (sp_rd_valid[SP_RD_D]),
-    .sp_rd_ready_i    (sp_rd_ready[SP_RD_D]),
-    .sp_rd_o          (sp_rd[SP_RD_D]),
-    .sp_rdata_valid_i (sp_rdata_valid[SP_RD_D]),
-    .sp_rdata_i       (sp_rdata),
-    .sp_free_valid_o  (sp_free_valid[SP_FREE_D]),
-    .sp_free_tag_o    (sp_free_tag[SP_FREE_D]),
-    .dbf_req_valid_o  (rd_req_valid[RD_DBF]),
-    .dbf_req_ready_i  (rd_req_ready[RD_DBF]),
-    .dbf_req_o        (rd_req[RD_DBF]),
-    .dbf_rsp_valid_i  (rd_rsp_valid[RD_DBF]),
-    .dbf_rsp_ready_o  (rd_rsp_ready[RD_DBF]),
-    .dbf_rsp_i        (rd_rsp[RD_DBF]),
-    .dbf_wreq_valid_o (wreq_valid[WR_DBF]),
-    .dbf_wreq_ready_i (wreq_ready[WR_DBF]),
-    .dbf_wreq_o       (wreq[WR_DBF]),
-    .dbf_wdat_valid_o (wdat_valid[WR_DBF]),
-    .dbf_wdat_ready_i (wdat_ready[WR_DBF]),
-    .dbf_wdat_o       (wdat[WR_DBF]),
-    .dbf_wrsp_valid_i (wrsp_valid[WR_DBF]),
-    .dbf_wrsp_ready_o (wrsp_ready[WR_DBF]),
-    .dbf_wrsp_i       (wrsp[WR_DBF]),
-    .busy_o           (dstage_busy)
+    .clk_i           (clk_i),
+    .rst_ni          (rst_n),
+    .ctx_cfg_i       (ctx_cfg),
+    .drain_i         (drain),
+    .hdr_valid_i     (rd_hdr_valid),
+    .hdr_ready_o     (rd_hdr_ready),
+    .hdr_i           (rd_hdr),
+    .pix_valid_i     (rd_pix_valid),
+    .pix_ready_o     (rd_pix_ready),
+    .pix_i           (rd_pix),
+    .sp_rd_valid_o   (sp_rd_valid[SP_RD_D]),
+    .sp_rd_ready_i   (sp_rd_ready[SP_RD_D]),
+    .sp_rd_o         (sp_rd[SP_RD_D]),
+    .sp_rdata_valid_i(sp_rdata_valid[SP_RD_D]),
+    .sp_rdata_i      (sp_rdata),
+    .sp_free_valid_o (sp_free_valid[SP_FREE_D]),
+    .sp_free_tag_o   (sp_free_tag[SP_FREE_D]),
+    .dbf_req_valid_o (rd_req_valid[RD_DBF]),
+    .dbf_req_ready_i (rd_req_ready[RD_DBF]),
+    .dbf_req_o       (rd_req[RD_DBF]),
+    .dbf_rsp_valid_i (rd_rsp_valid[RD_DBF]),
+    .dbf_rsp_ready_o (rd_rsp_ready[RD_DBF]),
+    .dbf_rsp_i       (rd_rsp[RD_DBF]),
+    .dbf_wreq_valid_o(wreq_valid[WR_DBF]),
+    .dbf_wreq_ready_i(wreq_ready[WR_DBF]),
+    .dbf_wreq_o      (wreq[WR_DBF]),
+    .dbf_wdat_valid_o(wdat_valid[WR_DBF]),
+    .dbf_wdat_ready_i(wdat_ready[WR_DBF]),
+    .dbf_wdat_o      (wdat[WR_DBF]),
+    .dbf_wrsp_valid_i(wrsp_valid[WR_DBF]),
+    .dbf_wrsp_ready_o(wrsp_ready[WR_DBF]),
+    .dbf_wrsp_i      (wrsp[WR_DBF]),
+    .busy_o          (dstage_busy)
   );
 
   // ==========================================================================
