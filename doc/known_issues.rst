@@ -47,12 +47,13 @@ Test                                    Reason
 ``bsfe/rate_dense_cavlc``               CAVLC slice data passes the emulation-prevention filter
                                         about one byte in three cycles, at 2.67 bits a cycle
                                         against the 16 of the target (section 4)
-``top/stats``                           Every count matches the job records and clears on read,
-                                        but no read lands in the cycle of a job completion. The
-                                        bench aims its reads at the distance from the last
-                                        completion-ring write response that it measures on the
-                                        first job, and the registered job records of ``hv_regs``
-                                        moved that cycle
+``top/mc_pair_b``                       ``b_pyramid`` in context 5 next to ``b_temporal`` in context
+                                        21, with a switch at every switch point: picture 4 of
+                                        context 5 (output 3, slot 4) differs in 421 samples. The
+                                        test passed after the picture-end and above-record fixes
+                                        of this version and fails since the owed-credit rule of
+                                        the scheduler and the resume-tag fix were merged, which
+                                        change the switch timing. The cause was not traced
 ``top/mc_pair_qcif``                    ``cabac_p_qcif`` in context 0 next to the first five
                                         pictures of ``b_pyramid_qcif`` in context 1, with a switch
                                         at every switch point: pictures 2 and 3 of context 0
@@ -308,7 +309,10 @@ Testbenches and flow
   and ``hv_iqit`` and ``hv_intra`` have no output handshake, so they are
   never counted as blocked.
 - ``top/stats`` checks STAT_CYC_HI's holding register only with a high
-  word of 0. ``top/regs_busy`` places a configuration write inside a drain
+  word of 0. It aims its reads at the completion cycle by a distance that
+  it measures on the first job, so whether a read lands in that cycle
+  depends on the design's timing. It landed on this version and missed on
+  an earlier one of the same landing. ``top/regs_busy`` places a configuration write inside a drain
   only when the drain lasts long enough for a STATUS read and a write.
 - The concealment streams damage pictures of one slice, so a damaged
   slice followed by another slice of the same picture is not tested at
