@@ -348,6 +348,12 @@ package hv_pkg;
     MBC_CONCEAL = 4'd8
   } mb_class_e;
 
+  // Macroblocks whose prediction comes from motion compensation
+  function automatic logic mc_predicted(input mb_class_e mbc, input logic conceal_fill);
+    return (mbc == MBC_P) || (mbc == MBC_P_SKIP) || (mbc == MBC_B) || (mbc == MBC_B_SKIP) ||
+      ((mbc == MBC_CONCEAL) && !conceal_fill);
+  endfunction
+
   typedef enum logic [1:0] {
     PART_16X16 = 2'd0,
     PART_16X8  = 2'd1,

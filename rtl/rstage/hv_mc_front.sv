@@ -79,15 +79,9 @@ module hv_mc_front
   // Record intake
   // ==========================================================================
 
-  function automatic logic inter_class(input mb_class_e mbc);
-    return (mbc == MBC_P) || (mbc == MBC_P_SKIP) || (mbc == MBC_B) || (mbc == MBC_B_SKIP);
-  endfunction
-
-  assign needs_beats = (req_i.hdr.kind == REC_MB) && (inter_class(
-    req_i.mbc
-  ) || (req_i.mbc == MBC_CONCEAL && !req_i.conceal_fill));
+  assign needs_beats = (req_i.hdr.kind == REC_MB) && mc_predicted(req_i.mbc, req_i.conceal_fill);
   assign req_ready_o = (state_q == FS_IDLE);
-  assign accept = req_valid_i && req_ready_o;
+  assign accept      = req_valid_i && req_ready_o;
 
   // Blocks and lists that form windows, bit 2*blk + list
   always_comb begin

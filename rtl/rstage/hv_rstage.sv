@@ -145,6 +145,7 @@ module hv_rstage
   entry_t                                       push_entry;
   entry_t                                       head;
   logic                                         needs_mc;
+  logic                                         mc_pred_mb;
   logic                                         mc_offered_q;
 
   logic                                         mc_req_valid;
@@ -227,10 +228,9 @@ module hv_rstage
   // cached lines of the slot that the picture overwrites.
   // A request already offered stays offered when its context starts to
   // drain, as the handshake requires, and hv_mc turns it into a no-op.
+  assign mc_pred_mb = mc_predicted(mb_i.mbc, mb_i.conceal_fill);
   assign needs_mc = (mb_i.hdr.kind == REC_MB) && (mc_offered_q || !drain_i[mb_i.hdr.ctx]) &&
-                    (is_inter(
-    mb_i.mbc
-  ) || (mb_i.mbc == MBC_CONCEAL && !mb_i.conceal_fill) || mb_i.hdr.first_in_pic);
+                    (mc_pred_mb || mb_i.hdr.first_in_pic);
 
   assign rq_full = rq_valid_q[tail_q];
   // Ready outputs stay low in reset and for its first cycle, so no port takes
@@ -281,22 +281,21 @@ module hv_rstage
   );
 
   always_comb begin
-    push_entry = '0;
-    push_entry.hdr = mb_i.hdr;
-    push_entry.mbc = mb_i.mbc;
-    push_entry.intra_mode = mb_i.intra_mode;
-    push_entry.i16_mode = mb_i.i16_mode;
-    push_entry.chroma_mode = mb_i.chroma_mode;
-    push_entry.nb_avail = mb_i.nb_avail;
-    push_entry.t8x8 = mb_i.t8x8;
-    push_entry.qp_y = mb_i.qp_y;
-    push_entry.qp_cb = mb_i.qp_cb;
-    push_entry.qp_cr = mb_i.qp_cr;
-    push_entry.dbf = mb_i.dbf;
+    push_entry              = '0;
+    push_entry.hdr          = mb_i.hdr;
+    push_entry.mbc          = mb_i.mbc;
+    push_entry.intra_mode   = mb_i.intra_mode;
+    push_entry.i16_mode     = mb_i.i16_mode;
+    push_entry.chroma_mode  = mb_i.chroma_mode;
+    push_entry.nb_avail     = mb_i.nb_avail;
+    push_entry.t8x8         = mb_i.t8x8;
+    push_entry.qp_y         = mb_i.qp_y;
+    push_entry.qp_cb        = mb_i.qp_cb;
+    push_entry.qp_cr        = mb_i.qp_cr;
+    push_entry.dbf          = mb_i.dbf;
     push_entry.conceal_fill = mb_i.conceal_fill;
-    push_entry.noop = drain_i[mb_i.hdr.ctx];
-    push_entry.mc_beats = needs_mc &&
-      (is_inter(mb_i.mbc) || (mb_i.mbc == MBC_CONCEAL && !mb_i.conceal_fill));
+    push_entry.noop         = drain_i[mb_i.hdr.ctx];
+    push_entry.mc_beats     = needs_mc && mc_pred_mb;
   end
 
   assign head = rq_q[head_q];

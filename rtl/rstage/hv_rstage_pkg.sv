@@ -176,8 +176,4 @@ package hv_rstage_pkg;
     return (mbc == MBC_I4X4) || (mbc == MBC_I8X8) || (mbc == MBC_I16X16) || (mbc == MBC_IPCM);
   endfunction
 
-  function automatic logic is_inter(input mb_class_e mbc);
-    return (mbc == MBC_P) || (mbc == MBC_P_SKIP) || (mbc == MBC_B) || (mbc == MBC_B_SKIP);
-  endfunction
-
 endpackage
