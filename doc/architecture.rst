@@ -102,8 +102,8 @@ The buffers between stages are listed in the following table.
 ========================  =========  ==========================================
 Buffer                    Depth      Contents
 ========================  =========  ==========================================
-E to R                    4 records  Macroblock records and markers
-Coefficient buffer        4 slots    384 coefficients of 16 bits per slot
+E to R                    8 records  Macroblock records and markers
+Coefficient buffer        8 slots    384 coefficients of 16 bits per slot
 R to D                    2 records  ``rd_hdr_t`` and 24 pixel beats per record
 Slice parameter table     8 entries  512 words of 32 bits per entry
 ========================  =========  ==========================================
@@ -112,7 +112,8 @@ The coefficient buffer is written one coefficient a cycle by the CABAD or
 CAVLC at raster positions, and read eight coefficients a cycle by R.
 Coefficients not written in a macroblock read as zero, so E writes only
 nonzero levels. A slot is committed with the macroblock record and released
-by R.
+by R. Eight slots let E run a few macroblocks ahead of R and D, so that E
+does not wait on their ordinary variation.
 
 The slice parameter table holds what R and D need per slice and is too
 large to carry per macroblock: picture geometry, crop, weights, scaling

@@ -45,16 +45,16 @@ package hv_pkg;
   // Buffers between stages
   // ==========================================================================
 
-  localparam int unsigned E2R_DEPTH = 4;
+  localparam int unsigned E2R_DEPTH = 8;
   localparam int unsigned R2D_DEPTH = 2;
   localparam int unsigned SP_ENTRIES = 8;
   localparam int unsigned SP_TAG_W = 3;
   localparam int unsigned SP_WORDS = 512;
   localparam int unsigned SP_WORD_W = 9;
 
-  // Coefficient buffer: 4 slots of 384 coefficients, read 8 at a time
+  // Coefficient buffer: 8 slots of 384 coefficients, read 8 at a time
   localparam int unsigned COEF_SLOTS = E2R_DEPTH;
-  localparam int unsigned COEF_SLOT_W = 2;
+  localparam int unsigned COEF_SLOT_W = 3;
   localparam int unsigned COEF_PER_MB = 384;
   localparam int unsigned COEF_IDX_W = 9;
   localparam int unsigned COEF_RD_LANES = 8;
