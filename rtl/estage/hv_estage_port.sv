@@ -72,16 +72,21 @@ module hv_estage_port
   // After a quit, a write that has not reached the memory port is taken
   // here and dropped, so a unit in the middle of its save ends at once. A
   // request already shown to the memory port must stay until it is taken,
-  // and a burst already taken sends every beat.
-  logic wreq_shown_q;
-  logic burst_open_q;
-  logic wreq_pass;
-  logic wdat_pass;
-  logic wreq_take;
-  logic wdat_take;
+  // and its beats pass with it. The memory unit takes beats ahead of their
+  // request, so the beats still owed are counted rather than flagged per
+  // burst, and a beat passes after a quit while any are owed or while a
+  // shown request waits.
+  localparam int unsigned OWED_W = AXI_LEN_W + 3;
+
+  logic                     wreq_shown_q;
+  logic signed [OWED_W-1:0] beats_owed_q;
+  logic                     wreq_pass;
+  logic                     wdat_pass;
+  logic                     wreq_take;
+  logic                     wdat_take;
 
   assign wreq_pass         = !quit_i || wreq_shown_q;
-  assign wdat_pass         = !quit_i || burst_open_q;
+  assign wdat_pass         = !quit_i || wreq_shown_q || (beats_owed_q > 0);
 
   assign esv_wreq_valid_o  = u_wreq_valid_i[unit_i] && wreq_pass;
   assign esv_wreq_o        = u_wreq_i[unit_i];
@@ -96,14 +101,12 @@ module hv_estage_port
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wreq_shown_q <= 1'b0;
-      burst_open_q <= 1'b0;
+      beats_owed_q <= '0;
     end else begin
       wreq_shown_q <= esv_wreq_valid_o && !esv_wreq_ready_i;
-      if (wreq_take) begin
-        burst_open_q <= 1'b1;
-      end else if (wdat_take && esv_wdat_o.last) begin
-        burst_open_q <= 1'b0;
-      end
+      beats_owed_q <= beats_owed_q
+                    + (wreq_take ? OWED_W'(esv_wreq_o.len) + OWED_W'(1) : '0)
+                    - OWED_W'(wdat_take);
     end
   end
 
