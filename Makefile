@@ -9,7 +9,7 @@ VLT        := rtl/lint/verilator.vlt
 JOBS       ?= $(shell nproc)
 export TMPDIR ?= /tmp
 
-.PHONY: all lint lint-format test elab model mutants perf synth synth-ram synth-top sta-top clean
+.PHONY: all lint lint-format test regress elab model mutants perf synth synth-ram synth-top sta-top clean
 
 all: lint test elab
 
@@ -34,6 +34,10 @@ lint-%:
 
 test:
 	python3 dv/run_tests.py --jobs $(JOBS)
+
+# Every test, with those of the [regress] sections of dv/*/tests.txt
+regress:
+	python3 dv/run_tests.py --regress --jobs $(JOBS)
 
 # Each unit elaborates on its own, in parallel
 elab:

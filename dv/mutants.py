@@ -199,12 +199,14 @@ def read_waivers():
     return waived
 
 
-def run(jobs, only=""):
+def run(jobs, only="", test=""):
     units = read_units()
     waived = read_waivers()
     rows = [r for r in read_table() if units.get(r["unit"], {}).get("enabled")]
     if only:
         rows = [r for r in rows if r["id"] in only.split(",")]
+    if test:
+        rows = [dict(r, test=test) for r in rows]
     if not rows:
         print("mutants: no unit has its share enabled yet, none run")
         return 0
@@ -234,11 +236,13 @@ def main():
     p_run = sub.add_parser("run")
     p_run.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     p_run.add_argument("--only", default="", help="comma-separated row ids")
+    p_run.add_argument("--test", default="",
+                       help="run the rows against this test in place of their own")
     opts = parser.parse_args()
     if opts.cmd == "draw":
         draw(opts.unit, opts.seed, opts.control, opts.count)
         return 0
-    return run(opts.jobs, opts.only)
+    return run(opts.jobs, opts.only, opts.test)
 
 
 if __name__ == "__main__":

@@ -4,17 +4,21 @@
 # =============================================================================
 """Each testbench folder dv/NAME holds build.f (Verilator arguments and files,
 paths from the repository root), top module tb_NAME and tests.txt, one test a
-line: a name, then plusargs, or 'py' and a script with its arguments. A test
+line: a name, then plusargs, or 'py' and a script with its arguments. Tests
+after a line '[regress]' run only with --regress (make regress). A test
 passes when it exits 0 and prints 'RESULT: N passed, 0 failed' with N above 0.
 dv/xfail.txt lists known failing tests as 'NAME/TEST reason'; they are run and
 reported, and do not fail the run."""
 
 import argparse
-import concurrent.futures as cf
+import itertools
 import os
+import queue
 import re
+import shutil
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
@@ -27,7 +31,7 @@ VERILATOR_FLAGS = [
 ]
 
 
-def load_tests(bench_filter):
+def load_tests(bench_filter, regress=False):
     benches = []
     for name in sorted(os.listdir(os.path.join(ROOT, "dv"))):
         folder = os.path.join(ROOT, "dv", name)
@@ -37,10 +41,13 @@ def load_tests(bench_filter):
         if bench_filter and name not in bench_filter:
             continue
         tests = []
+        in_regress = False
         with open(spec) as handle:
             for line in handle:
                 line = line.split("#", 1)[0].strip()
-                if line:
+                if line == "[regress]":
+                    in_regress = True
+                elif line and (regress or not in_regress):
                     fields = line.split()
                     tests.append((fields[0], fields[1:]))
         benches.append((name, tests))
@@ -70,6 +77,10 @@ def build(name, build_root, rtl_root, jobs):
         "-f", f"dv/{name}/build.f", "--top-module", f"tb_{name}",
         "-Mdir", mdir, "-o", f"tb_{name}", f"-j", str(jobs)]
     env = dict(os.environ, HV_RTL=rtl_root)
+    # Mutant builds share the object cache of the unchanged files
+    if shutil.which("ccache"):
+        env.update(OBJCACHE="ccache", CCACHE_NOHASHDIR="1",
+                   CCACHE_DIR=env.get("CCACHE_DIR", os.path.join(ROOT, "build", "ccache")))
     log = os.path.join(mdir, "build.log")
     with open(log, "w") as out:
         proc = subprocess.run(cmd, cwd=rtl_root, stdout=out,
@@ -111,12 +122,14 @@ def main():
     parser.add_argument("--rtl", default=ROOT,
                         help="tree to build from, used by the mutant flow")
     parser.add_argument("--only", default="", help="run one test, BENCH/TEST")
+    parser.add_argument("--regress", action="store_true",
+                        help="also run the tests of the [regress] sections")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--timeout", type=int, default=3000)
     opts = parser.parse_args()
 
-    benches = load_tests(opts.benches)
+    benches = load_tests(opts.benches, opts.regress or bool(opts.only))
     if opts.only:
         bench, _, test = opts.only.partition("/")
         benches = [(b, [t for t in ts if t[0] == test]) for b, ts in benches if b == bench]
@@ -127,49 +140,74 @@ def main():
         return 1
 
     failed, passed, expected = [], 0, []
-    built = {}
-    with cf.ThreadPoolExecutor(max_workers=max(1, opts.jobs // 2)) as pool:
-        build_jobs = max(2, opts.jobs // len(benches))
-        futs = {pool.submit(build, b, opts.build, opts.rtl, build_jobs): b
-                for b, _ in benches}
-        for fut in cf.as_completed(futs):
-            built[futs[fut]] = fut.result()
+    lock = threading.Lock()
+    work = queue.PriorityQueue()
+    order = itertools.count()
 
-    runs = []
-    for bench, tests in benches:
-        ok, log = built[bench]
-        if not ok:
-            for test, _ in tests:
-                key = f"{bench}/{test}"
-                print(f"FAIL  {key}: build failed, see {log}")
-                (expected if key in xfail else failed).append(key)
-            continue
-        runs += [(bench, t, a) for t, a in tests]
-
-    # The top-level tests are the longest, so they start first, and among
-    # them those with the largest cycle watchdog
+    # Builds go first, the top-level bench before the others, and each
+    # bench's tests are queued when its build is done. The top-level tests
+    # are the longest, so they run first, those with the largest cycle
+    # watchdog ahead.
     def watchdog(args):
         found = [int(a.split("=", 1)[1]) for a in args if a.startswith("+watchdog=")]
         return found[0] if found else 0
 
-    runs.sort(key=lambda run: (run[0] != "top", -watchdog(run[2])))
+    def test_rank(bench, args):
+        return (1, bench != "top", -watchdog(args))
 
-    with cf.ThreadPoolExecutor(max_workers=opts.jobs) as pool:
-        futs = [pool.submit(run_one, b, t, a, opts.build, opts.rtl, opts.seed,
-                            opts.timeout) for b, t, a in runs]
-        for fut in cf.as_completed(futs):
-            bench, test, ok, detail, secs = fut.result()
-            key = f"{bench}/{test}"
-            if ok:
-                passed += 1
-                tag = "XPASS" if key in xfail else "PASS "
-            elif key in xfail:
-                expected.append(key)
-                tag = "XFAIL"
+    for bench, tests in benches:
+        work.put(((0, bench != "top", 0), next(order), "build", (bench, tests)))
+    remaining = [len(benches) + sum(len(t) for _, t in benches)]
+
+    def report(key, ok, detail, secs):
+        nonlocal passed
+        if ok:
+            passed += 1
+            tag = "XPASS" if key in xfail else "PASS "
+        elif key in xfail:
+            expected.append(key)
+            tag = "XFAIL"
+        else:
+            failed.append(key)
+            tag = "FAIL "
+        print(f"{tag} {key}: {detail} ({secs:.0f} s)", flush=True)
+
+    def worker():
+        while True:
+            with lock:
+                if remaining[0] == 0:
+                    return
+            try:
+                _, _, kind, item = work.get(timeout=1)
+            except queue.Empty:
+                continue
+            if kind == "build":
+                bench, tests = item
+                ok, log = build(bench, opts.build, opts.rtl,
+                                max(2, opts.jobs // 2) if bench == "top" else 2)
+                with lock:
+                    remaining[0] -= 1
+                    if not ok:
+                        for test, _ in tests:
+                            report(f"{bench}/{test}", False, f"build failed, see {log}", 0)
+                            remaining[0] -= 1
+                    else:
+                        for test, args in tests:
+                            work.put((test_rank(bench, args), next(order), "test",
+                                      (bench, test, args)))
             else:
-                failed.append(key)
-                tag = "FAIL "
-            print(f"{tag} {key}: {detail} ({secs:.0f} s)", flush=True)
+                bench, test, args = item
+                result = run_one(bench, test, args, opts.build, opts.rtl, opts.seed,
+                                 opts.timeout)
+                with lock:
+                    report(f"{result[0]}/{result[1]}", *result[2:])
+                    remaining[0] -= 1
+
+    threads = [threading.Thread(target=worker) for _ in range(max(1, opts.jobs))]
+    for thread in threads:
+        thread.start()
+    for thread in threads:
+        thread.join()
 
     for key in expected:
         print(f"known issue: {key}: {xfail.get(key, '')}")
