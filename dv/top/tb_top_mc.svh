@@ -222,7 +222,13 @@
   // Report
   // ==========================================================================
 
+  // The requirements' limit on MC read traffic applies to the B-pyramid
+  // streams, whose tests name it with +traffic_max
   function automatic void mc_report();
+    real traffic_max;
+    bit  traffic_checked;
+    if (!$value$plusargs("traffic_max=%f", traffic_max)) traffic_max = 0.0;
+    traffic_checked = 0;
     foreach (mc_runs[ctx]) begin
       hv_stream_run run;
       longint       uncached;
@@ -252,7 +258,14 @@
                real'(mc_read_bytes[ctx]) / real'(uncached), ctx, run.stream.name,
                mc_read_bytes[ctx], uncached, pictures, inter_mbs,
                real'(mc_busy_cycles[ctx]) / real'(inter_mbs));
+      if (traffic_max > 0.0) begin
+        tb_check(real'(mc_read_bytes[ctx]) <= traffic_max * real'(uncached),
+                 $sformatf("MC read traffic of ctx %0d above %0.2f of an uncached fetch", ctx,
+                           traffic_max));
+        traffic_checked = 1;
+      end
     end
+    if (traffic_max > 0.0) tb_check(traffic_checked, "MC read traffic was not measured");
   endfunction
 
   // ==========================================================================
