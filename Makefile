@@ -4,7 +4,8 @@
 
 SHELL      := /bin/bash
 TOP        ?= hv_top
-UNITS      := $(basename $(notdir $(wildcard rtl/hv_*.f)))
+# hv_top first, because its lint and elaboration take longest
+UNITS      := hv_top $(filter-out hv_top,$(basename $(notdir $(wildcard rtl/hv_*.f))))
 VLT        := rtl/lint/verilator.vlt
 JOBS       ?= $(shell nproc)
 export TMPDIR ?= /tmp
