@@ -368,7 +368,11 @@ context's picture with equal slot and POC whose first slice
 starts at macroblock 4. The gap is concealed as the model
 conceals it and the held picture of the first context stays
 unchanged
-Preemption on a row that starts mid-slice right after an I_PCM     planned
-macroblock
-Temporal direct with an intra co-located block                     planned
+Preemption on a row that starts mid-slice right after an I_PCM     top/pcm_row_preempt
+macroblock. Every row of the first picture of ``pcm_cabac`` and
+``pcm_cavlc`` ends on an I_PCM macroblock, and three contexts
+switch at row ends only
+Temporal direct with an intra co-located block: pictures 2 and 3   top/b_temporal
+of ``b_temporal`` are B_Skip pictures whose RefPicList1[0] is an
+intra picture
 =================================================================  =======================
