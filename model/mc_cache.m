@@ -1,5 +1,5 @@
 -- ============================================================================
--- mc_cache.m : cycle model of the hv_mc window lookup and lock
+-- mc_cache.m : cycle model of the hv_mc window lookup and line hold
 -- ============================================================================
 
 -- ============================================================================
@@ -13,19 +13,29 @@ const
   NUM_LINE    : 2;
   WQ_DEPTH    : 2;
   NUM_VER     : 2;
+  NUM_FILL    : 3;
+
+  -- Window sequence numbers wrap at the smallest count that still tells
+  -- every queued window apart. The model keeps them relative to the
+  -- window in the select, which is always number 0.
+  NUM_SEQ     : 3;
 
   -- Design rules, each true in the design cut. The fault cuts of mc_run.sh
   -- clear them and expect the matching counterexample.
   CTX_IN_TAG   : true;
   WAIT_FILLS   : true;
-  INV_PENDING  : true;
+  ENTRY_BLOCK  : true;
   LOCK_INVALID : true;
-  FILL_LOCK    : true;
+  SEQ_HOLD     : true;
+  EARLY_HOLD   : true;
+  DRAIN_WAIT   : true;
   FWD_SELECT   : true;
   FWD_READ     : true;
 
-  -- Cut switch: contexts are disabled, drained and enabled again
+  -- Cut switches: contexts are disabled, drained and enabled again, and
+  -- pictures start with the invalidation of their slot
   DRAINS       : true;
+  PICTURES     : true;
 
 type
   ctx_t   : scalarset(NUM_CTX);
@@ -33,8 +43,9 @@ type
   way_t   : scalarset(NUM_WAY);
   line_t  : scalarset(NUM_LINE);
   ver_t   : 0..NUM_VER-1;
-  lock_t  : 0..2*WQ_DEPTH+2;
+  seq_t   : 0..NUM_SEQ-1;
   wq_n_t  : 0..WQ_DEPTH;
+  fill_n_t: 0..NUM_FILL;
   nlin_t  : 1..2;
   pos_t   : 0..1;
 
@@ -50,21 +61,30 @@ type
     err  : boolean;
   end;
 
-  way_rec_t : record
+  -- One way of the tag RAM word. The sequence number of the last window
+  -- that touched the line stays after the line is invalid.
+  tag_t : record
     valid : boolean;
-    pend  : boolean;
-    lock  : lock_t;
-    fver  : ver_t;
+    seq   : seq_t;
     ctx   : ctx_t;
     slot  : slot_t;
     line  : line_t;
-    data  : data_t;
+  end;
+
+  word_t : array [way_t] of tag_t;
+
+  -- Fill table entry, in request order
+  fill_t : record
+    way  : way_t;
+    data : data_t;
+    done : boolean;
   end;
 
   -- A window has one line in each half. Both lines fall in one bank, so
   -- the halves are looked up in consecutive beats, as the two lines of one
   -- bank are in the design. K_INV is the slot invalidation of the first
-  -- record of a picture.
+  -- record of a picture. wait counts the fill table entries, from the
+  -- oldest, that must retire before the window is read.
   win_t : record
     kind  : kind_t;
     ctx   : ctx_t;
@@ -75,19 +95,10 @@ type
     way   : array [pos_t] of way_t;
     held  : array [pos_t] of boolean;
     noop  : boolean;
+    wait  : fill_n_t;
   end;
 
   hits_t : array [way_t] of boolean;
-
-  -- Tag of one way as the tag RAM holds it, kept after the line is invalid
-  rtag_t : record
-    ctx  : ctx_t;
-    slot : slot_t;
-    line : line_t;
-  end;
-
-  rtags_t : array [way_t] of rtag_t;
-  wrote_t : array [way_t] of boolean;
 
 -- ============================================================================
 -- State
@@ -97,41 +108,43 @@ var
   ctx_state : array [ctx_t] of ctx_state_t;
   dram_ver  : array [ctx_t] of array [slot_t] of ver_t;
   inv_wait  : array [ctx_t] of array [slot_t] of boolean;
+  sweep_req : array [ctx_t] of boolean;
 
   -- One set of one bank: every line of the model collides here
-  way       : array [way_t] of way_rec_t;
+  ram       : word_t;
+  data      : array [way_t] of data_t;
 
-  -- Tag RAM of the set, written only at allocation
-  ram       : rtags_t;
-  ram_ok    : wrote_t;
+  -- Fills in flight, oldest first
+  fills     : array [0..NUM_FILL-1] of fill_t;
+  fill_n    : fill_n_t;
 
   -- Tag read: one half of t_win
   t_on      : boolean;
   t_half    : pos_t;
   t_win     : win_t;
 
-  -- Compare: one half of c_win with the tags that its read returned
+  -- Compare: one half of c_win with the word that its read returned
   c_on      : boolean;
   c_half    : pos_t;
   c_win     : win_t;
-  c_tag     : rtags_t;
-  c_ok      : wrote_t;
+  c_word    : word_t;
 
   -- Tag write of the last cycle, which the read of that cycle missed
   wr_on     : boolean;
-  wr_way    : way_t;
+  wr_word   : word_t;
 
-  -- Way select: one half of s_win with its registered compare
+  -- Way select: one half of s_win with its registered compare and word
   s_on      : boolean;
   s_half    : pos_t;
   s_hit     : hits_t;
+  s_word    : word_t;
   s_win     : win_t;
 
-  -- Early half of a window, locked, while its late half is read
+  -- Early half of a window while its late half is read
   e_on      : boolean;
   e_win     : win_t;
 
-  -- Locked windows waiting for interpolation, oldest first
+  -- Looked-up windows waiting for interpolation, oldest first
   wq        : array [0..WQ_DEPTH-1] of win_t;
   wq_n      : wq_n_t;
 
@@ -145,13 +158,28 @@ begin
   return v + 1;
 end;
 
--- The valid flags are flip-flops and current, the tags come from the read
-function compare(x : win_t; h : pos_t; t : rtags_t; ok : wrote_t) : hits_t;
+function seq_dist(a : seq_t; b : seq_t) : seq_t;
+begin
+  return (a + NUM_SEQ - b) % NUM_SEQ;
+end;
+
+function head_seq() : seq_t;
+begin
+  return (NUM_SEQ - wq_n) % NUM_SEQ;
+end;
+
+function prev_seq(s : seq_t) : seq_t;
+begin
+  if s = 0 then return NUM_SEQ - 1; endif;
+  return s - 1;
+end;
+
+function compare(x : win_t; h : pos_t; t : word_t) : hits_t;
 var r : hits_t;
 begin
   for w : way_t do
     r[w] := false;
-    if x.kind = K_WIN & way[w].valid & ok[w] then
+    if x.kind = K_WIN & t[w].valid then
       r[w] := t[w].slot = x.slot & t[w].line = x.line[h] &
               (!CTX_IN_TAG | t[w].ctx = x.ctx);
     endif;
@@ -159,49 +187,56 @@ begin
   return r;
 end;
 
-function fills_busy() : boolean;
+function fill_pending(w : way_t) : boolean;
 begin
-  for w : way_t do
-    if way[w].pend then return true; endif;
+  for i : 0..NUM_FILL-1 do
+    if i < fill_n then
+      if !fills[i].done & fills[i].way = w then return true; endif;
+    endif;
   endfor;
   return false;
 end;
 
-function held_by(x : win_t; w : way_t) : 0..2;
-var n : 0..2;
+function fills_busy() : boolean;
 begin
-  n := 0;
-  if x.kind = K_WIN then
-    for p : pos_t do
-      if p < x.n then
-        if x.held[p] & x.way[p] = w then n := n + 1; endif;
-      endif;
-    endfor;
-  endif;
-  return n;
+  for i : 0..NUM_FILL-1 do
+    if i < fill_n then
+      if !fills[i].done then return true; endif;
+    endif;
+  endfor;
+  return false;
 end;
 
-function locks_held(w : way_t) : 0..2*WQ_DEPTH+2;
-var n : 0..2*WQ_DEPTH+2;
+-- The late beat of the window in the select holds the way of its early
+-- beat through a register, not through the sequence number
+function early_hold(w : way_t) : boolean;
 begin
-  n := 0;
-  for i : 0..WQ_DEPTH-1 do
-    if i < wq_n then n := n + held_by(wq[i], w); endif;
-  endfor;
-  if s_on then n := n + held_by(s_win, w); endif;
-  if e_on then n := n + held_by(e_win, w); endif;
-  return n;
+  if s_on then
+    if s_win.kind = K_WIN & s_half = 1 then
+      return s_win.held[0] & s_win.way[0] = w;
+    endif;
+  endif;
+  return false;
+end;
+
+-- A line is held while a queued window touched it last. Without
+-- EARLY_HOLD the range takes the window in the select as well.
+function held(t : tag_t; w : way_t) : boolean;
+var head : seq_t;
+begin
+  if !SEQ_HOLD then return early_hold(w); endif;
+  head := head_seq();
+  if !EARLY_HOLD then
+    return seq_dist(t.seq, head) <= wq_n;
+  endif;
+  if seq_dist(t.seq, head) < wq_n then return true; endif;
+  return early_hold(w);
 end;
 
 function victim_ok(w : way_t) : boolean;
 begin
-  if !FILL_LOCK then
-    return !way[w].pend;
-  endif;
-  if LOCK_INVALID then
-    return way[w].lock = 0 & !way[w].pend;
-  endif;
-  return !way[w].valid | (way[w].lock = 0 & !way[w].pend);
+  if !LOCK_INVALID & !s_word[w].valid then return true; endif;
+  return !held(s_word[w], w);
 end;
 
 function ctx_busy(c : ctx_t) : boolean;
@@ -213,34 +248,81 @@ begin
   for i : 0..WQ_DEPTH-1 do
     if i < wq_n & wq[i].ctx = c then return true; endif;
   endfor;
-  for w : way_t do
-    if way[w].pend & way[w].ctx = c then return true; endif;
+  for i : 0..NUM_FILL-1 do
+    if i < fill_n then
+      if !fills[i].done & fills[i].data.ctx = c then return true; endif;
+    endif;
   endfor;
   return false;
 end;
 
--- A line that a registered hit in the select names keeps its pixels,
--- because the select locks it in the next cycle
-function named_by_hit(w : way_t) : boolean;
+function inv_inside() : boolean;
 begin
-  if s_on then
-    if s_win.kind = K_WIN then return s_hit[w]; endif;
+  if t_on & t_win.kind = K_INV then return true; endif;
+  if c_on & c_win.kind = K_INV then return true; endif;
+  if s_on & s_win.kind = K_INV then return true; endif;
+  return false;
+end;
+
+function sweep_pending() : boolean;
+begin
+  for c : ctx_t do
+    if sweep_req[c] then return true; endif;
+  endfor;
+  return false;
+end;
+
+function window_holds(x : win_t; w : way_t) : boolean;
+begin
+  if x.kind = K_WIN then
+    for p : pos_t do
+      if p < x.n then
+        if x.held[p] & x.way[p] = w then return true; endif;
+      endif;
+    endfor;
   endif;
   return false;
 end;
 
-procedure clear_way(w : way_t);
+function data_needed(w : way_t) : boolean;
 begin
-  way[w].valid := false;
-  if way[w].lock = 0 & !way[w].pend & !named_by_hit(w) then
-    ram_ok[w] := false;
-    undefine ram[w];
-    undefine way[w].ctx;
-    undefine way[w].slot;
-    undefine way[w].line;
-    undefine way[w].data;
-    undefine way[w].fver;
+  if ram[w].valid | fill_pending(w) then return true; endif;
+  if s_on then
+    if window_holds(s_win, w) then return true; endif;
   endif;
+  if e_on then
+    if window_holds(e_win, w) then return true; endif;
+  endif;
+  for i : 0..WQ_DEPTH-1 do
+    if i < wq_n then
+      if window_holds(wq[i], w) then return true; endif;
+    endif;
+  endfor;
+  return false;
+end;
+
+-- Fields that nothing reads any more are forgotten, so that equal
+-- designs meet in one state
+procedure tidy();
+begin
+  for w : way_t do
+    if !ram[w].valid then
+      undefine ram[w].ctx;
+      undefine ram[w].slot;
+      undefine ram[w].line;
+    endif;
+    if !data_needed(w) then
+      undefine data[w];
+    endif;
+  endfor;
+end;
+
+procedure clear_tag(w : way_t);
+begin
+  ram[w].valid := false;
+  undefine ram[w].ctx;
+  undefine ram[w].slot;
+  undefine ram[w].line;
 end;
 
 procedure wq_push(x : win_t);
@@ -248,6 +330,17 @@ begin
   assert wq_n < WQ_DEPTH "window queue overflow";
   wq[wq_n] := x;
   wq_n := wq_n + 1;
+end;
+
+-- Once a window is queued the next one takes the select, so every stored
+-- number moves down by one
+procedure rotate_seqs();
+begin
+  for w : way_t do
+    ram[w].seq := prev_seq(ram[w].seq);
+    if c_on then c_word[w].seq := prev_seq(c_word[w].seq); endif;
+    if s_on then s_word[w].seq := prev_seq(s_word[w].seq); endif;
+  endfor;
 end;
 
 procedure wq_pop();
@@ -259,18 +352,34 @@ begin
   wq_n := wq_n - 1;
 end;
 
-procedure unlock(w : way_t);
+-- Returned fills leave the table in request order, and every queued
+-- window then waits for one entry less
+procedure fill_retire();
 begin
-  assert way[w].lock > 0 "unlock of an unlocked line";
-  way[w].lock := way[w].lock - 1;
-  if !way[w].valid & way[w].lock = 0 & !way[w].pend then
-    clear_way(w);
-  endif;
+  while fill_n > 0 & fills[0].done do
+    for i : 0..NUM_FILL-1 do
+      if i + 1 < fill_n then fills[i] := fills[i + 1]; endif;
+    endfor;
+    undefine fills[fill_n - 1];
+    fill_n := fill_n - 1;
+    for i : 0..WQ_DEPTH-1 do
+      if i < wq_n then
+        if wq[i].wait > 0 then wq[i].wait := wq[i].wait - 1; endif;
+      endif;
+    endfor;
+  endwhile;
 end;
 
 -- ============================================================================
 -- Record stream
 -- ============================================================================
+
+function may_enter(c : ctx_t; s : slot_t) : boolean;
+begin
+  if t_on | ctx_state[c] != C_ACTIVE | inv_wait[c][s] then return false; endif;
+  if ENTRY_BLOCK & (inv_inside() | sweep_pending()) then return false; endif;
+  return true;
+end;
 
 procedure new_window(c : ctx_t; s : slot_t; n : nlin_t; l0 : line_t; l1 : line_t);
 begin
@@ -291,18 +400,19 @@ begin
   t_win.held[0]  := false;
   t_win.held[1]  := false;
   t_win.noop     := false;
+  undefine t_win.wait;
 end;
 
 ruleset c : ctx_t; s : slot_t; l0 : line_t; l1 : line_t do
   rule "window of one line"
-    !t_on & ctx_state[c] = C_ACTIVE & !inv_wait[c][s] & l0 = l1
+    may_enter(c, s) & l0 = l1
   ==>
   begin
     new_window(c, s, 1, l0, l1);
   end;
 
   rule "window of two lines"
-    !t_on & ctx_state[c] = C_ACTIVE & !inv_wait[c][s] & l0 != l1
+    may_enter(c, s) & l0 != l1
   ==>
   begin
     new_window(c, s, 2, l0, l1);
@@ -312,21 +422,22 @@ end;
 -- First macroblock record of a picture that is decoded into slot s
 ruleset c : ctx_t; s : slot_t do
   rule "picture start"
-    !t_on & ctx_state[c] = C_ACTIVE & !inv_wait[c][s]
+    PICTURES & may_enter(c, s)
   ==>
   begin
-    t_on        := true;
-    t_half      := 0;
+    t_on       := true;
+    t_half     := 0;
     t_win.kind := K_INV;
     t_win.ctx  := c;
     t_win.slot := s;
-    undefine t_win.ver;
     t_win.n    := 1;
-    undefine t_win.line;
-    undefine t_win.way;
     t_win.held[0] := false;
     t_win.held[1] := false;
     t_win.noop := false;
+    undefine t_win.ver;
+    undefine t_win.line;
+    undefine t_win.way;
+    undefine t_win.wait;
     inv_wait[c][s] := true;
   end;
 end;
@@ -339,7 +450,8 @@ end;
 -- covered. The tag read returns the RAM as it was before this cycle's
 -- write. The compare of the next cycle takes the write of the read cycle
 -- from a register and the write of its own cycle from the select, and the
--- select acts on the compare registered in the cycle before.
+-- select acts on the compare registered in the cycle before. Every beat
+-- that is not a no-op writes the whole word of its set.
 ruleset v : way_t do
   rule "lookup cycle"
     (t_on | c_on | s_on | wr_on)
@@ -348,24 +460,21 @@ ruleset v : way_t do
       last    : boolean;
       hit     : boolean;
       wrote   : boolean;
-      ww      : way_t;
       hw      : way_t;
       nhit    : 0..NUM_WAY;
       x       : win_t;
       h       : pos_t;
-      old     : rtags_t;
-      old_ok  : wrote_t;
-      view    : rtags_t;
-      view_ok : wrote_t;
+      old     : word_t;
+      view    : word_t;
       fresh   : boolean;
+      pushed  : boolean;
   begin
-    fresh := false;
+    fresh  := false;
+    pushed := false;
     go    := true;
     last  := false;
     wrote := false;
-    old    := ram;
-    old_ok := ram_ok;
-    undefine ww;
+    old   := ram;
 
     -- Way select
     if s_on then
@@ -377,11 +486,12 @@ ruleset v : way_t do
         if WAIT_FILLS & fills_busy() then
           go := false;
         else
+          -- The sweep of the slot's lines, with the stages behind it empty
           for w : way_t do
-            if way[w].valid & way[w].slot = x.slot &
-               (!CTX_IN_TAG | way[w].ctx = x.ctx) &
-               (INV_PENDING | !way[w].pend) then
-              clear_way(w);
+            if ram[w].valid then
+              if ram[w].slot = x.slot & (!CTX_IN_TAG | ram[w].ctx = x.ctx) then
+                clear_tag(w);
+              endif;
             endif;
           endfor;
           -- From here on the frame writer may overwrite the slot
@@ -390,7 +500,7 @@ ruleset v : way_t do
         endif;
 
       elsif ctx_state[x.ctx] != C_ACTIVE then
-        -- A draining context locks nothing more
+        -- A draining context touches no line
         x.noop := true;
         if last & wq_n = WQ_DEPTH then go := false; endif;
 
@@ -408,28 +518,32 @@ ruleset v : way_t do
         assert nhit <= 1 "tag match in two ways";
 
         if go & hit then
-          assert way[hw].ctx = x.ctx "hit crosses contexts";
-          way[hw].lock := way[hw].lock + 1;
-          x.way[h]  := hw;
-          x.held[h] := true;
+          assert s_word[hw].ctx = x.ctx "hit crosses contexts";
+          ram          := s_word;
+          ram[hw].seq  := 0;
+          wrote        := true;
+          x.way[h]     := hw;
+          x.held[h]    := true;
         elsif go then
           if !victim_ok(v) then
             go := false;
           else
-            way[v].valid := true;
-            way[v].pend  := true;
-            way[v].lock  := way[v].lock + 1;
-            way[v].ctx   := x.ctx;
-            way[v].slot  := x.slot;
-            way[v].line  := x.line[h];
-            way[v].fver  := dram_ver[x.ctx][x.slot];
-            undefine way[v].data;
+            assert fill_n < NUM_FILL "fill table overflow";
+            ram          := s_word;
+            ram[v].valid := true;
+            ram[v].seq   := 0;
             ram[v].ctx   := x.ctx;
             ram[v].slot  := x.slot;
             ram[v].line  := x.line[h];
-            ram_ok[v]    := true;
             wrote        := true;
-            ww           := v;
+            fills[fill_n].way       := v;
+            fills[fill_n].data.ctx  := x.ctx;
+            fills[fill_n].data.slot := x.slot;
+            fills[fill_n].data.line := x.line[h];
+            fills[fill_n].data.ver  := dram_ver[x.ctx][x.slot];
+            fills[fill_n].data.err  := false;
+            fills[fill_n].done      := false;
+            fill_n := fill_n + 1;
             x.way[h]  := v;
             x.held[h] := true;
           endif;
@@ -440,19 +554,15 @@ ruleset v : way_t do
     -- Compare with the writes that the read missed. Cleared, FWD_READ
     -- drops the registered write and FWD_SELECT the select's own.
     if c_on then
-      view    := c_tag;
-      view_ok := c_ok;
+      view := c_word;
       if FWD_READ & wr_on then
-        view[wr_way]    := ram[wr_way];
-        view_ok[wr_way] := true;
+        view := wr_word;
       endif;
       if FWD_SELECT & wrote then
-        view[ww]    := ram[ww];
-        view_ok[ww] := true;
+        view := ram;
       endif;
     else
       undefine view;
-      undefine view_ok;
     endif;
 
     -- A stall holds the select and the stages behind it
@@ -462,8 +572,13 @@ ruleset v : way_t do
         undefine s_win;
         undefine s_half;
         undefine s_hit;
+        undefine s_word;
         if last then
-          if x.kind = K_WIN then wq_push(x); endif;
+          if x.kind = K_WIN then
+            x.wait := fill_n;
+            wq_push(x);
+            pushed := true;
+          endif;
         else
           e_on  := true;
           e_win := x;
@@ -479,21 +594,20 @@ ruleset v : way_t do
           undefine e_win;
         endif;
         s_half := c_half;
-        s_hit  := compare(c_win, c_half, view, view_ok);
+        s_hit  := compare(c_win, c_half, view);
+        s_word := view;
         s_on   := true;
         c_on   := false;
         undefine c_win;
         undefine c_half;
-        undefine c_tag;
-        undefine c_ok;
+        undefine c_word;
       endif;
 
       if t_on then
         c_on   := true;
         c_win  := t_win;
         c_half := t_half;
-        c_tag  := old;
-        c_ok   := old_ok;
+        c_word := old;
         fresh  := true;
         if t_half = 0 & t_win.kind = K_WIN & t_win.n = 2 then
           t_half := 1;
@@ -504,15 +618,13 @@ ruleset v : way_t do
         endif;
       endif;
     elsif c_on then
-      c_tag := view;
-      c_ok  := view_ok;
+      c_word := view;
     elsif t_on then
       -- An empty compare stage takes the next read behind a stalled select
       c_on   := true;
       c_win  := t_win;
       c_half := t_half;
-      c_tag  := old;
-      c_ok   := old_ok;
+      c_word := old;
       fresh  := true;
       if t_half = 0 & t_win.kind = K_WIN & t_win.n = 2 then
         t_half := 1;
@@ -523,13 +635,16 @@ ruleset v : way_t do
       endif;
     endif;
 
+    if pushed then rotate_seqs(); endif;
+
     -- Only a read of this cycle can miss this cycle's write
     wr_on := wrote & fresh;
     if wr_on then
-      wr_way := ww;
+      wr_word := ram;
     else
-      undefine wr_way;
+      undefine wr_word;
     endif;
+    tidy();
   end;
 end;
 
@@ -537,39 +652,27 @@ end;
 -- Fill return, any order
 -- ============================================================================
 
--- A pending way keeps its tag fields until its fill returns, so they name
--- the pixels in flight
-ruleset w : way_t do
+ruleset i : 0..NUM_FILL-1 do
   rule "fill return"
-    way[w].pend
+    i < fill_n & !fills[i].done
   ==>
   begin
-    way[w].data.ctx  := way[w].ctx;
-    way[w].data.slot := way[w].slot;
-    way[w].data.line := way[w].line;
-    way[w].data.ver  := way[w].fver;
-    way[w].data.err  := ctx_state[way[w].ctx] != C_ACTIVE;
-    way[w].pend := false;
-    undefine way[w].fver;
-    if !way[w].valid & way[w].lock = 0 then
-      clear_way(w);
-    endif;
+    data[fills[i].way]     := fills[i].data;
+    data[fills[i].way].err := ctx_state[fills[i].data.ctx] != C_ACTIVE;
+    fills[i].done := true;
+    fill_retire();
+    tidy();
   end;
 end;
 
 -- ============================================================================
--- Interpolation read and unlock
+-- Interpolation read
 -- ============================================================================
 
 function window_ready(x : win_t) : boolean;
 begin
-  if x.noop | ctx_state[x.ctx] != C_ACTIVE then return true; endif;
-  for p : pos_t do
-    if p < x.n then
-      if way[x.way[p]].pend then return false; endif;
-    endif;
-  endfor;
-  return true;
+  if !DRAIN_WAIT & (x.noop | ctx_state[x.ctx] != C_ACTIVE) then return true; endif;
+  return x.wait = 0;
 end;
 
 rule "interpolate"
@@ -581,24 +684,20 @@ begin
   if !x.noop & ctx_state[x.ctx] = C_ACTIVE then
     for p : pos_t do
       if p < x.n then
-        assert !way[x.way[p]].data.err "window reads zeros of a drained read";
-        assert way[x.way[p]].data.ctx = x.ctx "window reads another context";
-        assert way[x.way[p]].data.slot = x.slot &
-               way[x.way[p]].data.line = x.line[p] "window reads another line";
-        assert way[x.way[p]].data.ver = x.ver "window reads another picture";
+        assert !data[x.way[p]].err "window reads zeros of a drained read";
+        assert data[x.way[p]].ctx = x.ctx "window reads another context";
+        assert data[x.way[p]].slot = x.slot &
+               data[x.way[p]].line = x.line[p] "window reads another line";
+        assert data[x.way[p]].ver = x.ver "window reads another picture";
       endif;
     endfor;
   endif;
-  for p : pos_t do
-    if p < x.n then
-      if x.held[p] then unlock(x.way[p]); endif;
-    endif;
-  endfor;
   wq_pop();
+  tidy();
 end;
 
 -- ============================================================================
--- Context enable, disable and drain
+-- Context enable, disable, drain and sweep
 -- ============================================================================
 
 ruleset c : ctx_t do
@@ -609,17 +708,30 @@ ruleset c : ctx_t do
     ctx_state[c] := C_DRAIN;
   end;
 
+  -- The clear of a drained context asks for a sweep of its lines
   rule "drained"
     ctx_state[c] = C_DRAIN & !ctx_busy(c)
   ==>
   begin
-    -- The invalidation key does not hold the context, so every line goes
+    sweep_req[c] := true;
+    ctx_state[c] := C_IDLE;
+  end;
+
+  -- The sweep waits until the lookup is empty, because it writes words
+  -- that a beat in the pipeline may hold
+  rule "sweep"
+    sweep_req[c] & (!ENTRY_BLOCK | (!t_on & !c_on & !s_on & !e_on))
+  ==>
+  begin
     for w : way_t do
-      if way[w].valid then
-        clear_way(w);
+      if ram[w].valid then
+        if !CTX_IN_TAG | ram[w].ctx = c then
+          clear_tag(w);
+        endif;
       endif;
     endfor;
-    ctx_state[c] := C_IDLE;
+    sweep_req[c] := false;
+    tidy();
   end;
 
   -- A new tenant brings new pictures into every slot
@@ -642,40 +754,37 @@ startstate
 begin
   for c : ctx_t do
     ctx_state[c] := C_ACTIVE;
+    sweep_req[c] := false;
     for s : slot_t do
       dram_ver[c][s] := 0;
       inv_wait[c][s] := false;
     endfor;
   endfor;
   for w : way_t do
-    way[w].valid := false;
-    way[w].pend  := false;
-    way[w].lock  := 0;
-    undefine way[w].ctx;
-    undefine way[w].slot;
-    undefine way[w].line;
-    undefine way[w].data;
-    undefine way[w].fver;
+    ram[w].valid := false;
+    ram[w].seq   := 0;
+    undefine ram[w].ctx;
+    undefine ram[w].slot;
+    undefine ram[w].line;
+    undefine data[w];
   endfor;
-  for w : way_t do
-    ram_ok[w] := false;
-    undefine ram[w];
-  endfor;
+  undefine fills;
+  fill_n := 0;
   t_on := false;
   undefine t_half;
   undefine t_win;
   c_on := false;
   undefine c_half;
   undefine c_win;
-  undefine c_tag;
-  undefine c_ok;
+  undefine c_word;
   wr_on := false;
-  undefine wr_way;
+  undefine wr_word;
   e_on := false;
   undefine e_win;
   s_on := false;
   undefine s_half;
   undefine s_hit;
+  undefine s_word;
   undefine s_win;
   undefine wq;
   wq_n := 0;
@@ -688,20 +797,27 @@ end;
 -- Order: a line that can still be hit holds its slot's current picture
 invariant "no stale line after invalidation"
   forall w : way_t do
-    (way[w].valid & !way[w].pend & !way[w].data.err &
-     ctx_state[way[w].ctx] = C_ACTIVE)
-    -> way[w].data.ver = dram_ver[way[w].ctx][way[w].slot]
+    (ram[w].valid & !fill_pending(w) & ctx_state[ram[w].ctx] = C_ACTIVE &
+     !sweep_req[ram[w].ctx])
+    -> (data[w].err | data[w].ver = dram_ver[ram[w].ctx][ram[w].slot])
   end;
 
 invariant "one way per tag"
   forall w0 : way_t do forall w1 : way_t do
-    (w0 != w1 & way[w0].valid & way[w1].valid)
-    -> !(way[w0].slot = way[w1].slot & way[w0].line = way[w1].line &
-         (!CTX_IN_TAG | way[w0].ctx = way[w1].ctx))
+    (w0 != w1 & ram[w0].valid & ram[w1].valid)
+    -> !(ram[w0].slot = ram[w1].slot & ram[w0].line = ram[w1].line &
+         (!CTX_IN_TAG | ram[w0].ctx = ram[w1].ctx))
   end end;
 
-invariant "lock count matches held lines"
-  forall w : way_t do way[w].lock = locks_held(w) end;
+-- A line with a fill in flight is held by the window that asked for it
+invariant "fill target held"
+  forall i : 0..NUM_FILL-1 do
+    (i < fill_n & !fills[i].done) ->
+    (early_hold(fills[i].way) |
+     seq_dist(ram[fills[i].way].seq, head_seq()) < wq_n |
+     (e_on & window_holds(e_win, fills[i].way)) |
+     (s_on & window_holds(s_win, fills[i].way)))
+  end;
 
 -- Deadlock: the window in way select with nothing ahead of it always fits
 invariant "oldest window fits"
