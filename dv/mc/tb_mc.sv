@@ -623,13 +623,14 @@ module tb_mc #(
   int want_inv_wait = 0;
   int want_inv_locked = 0;
 
+  // Held lines are counted as the sweep of an invalidation clears them
   always @(posedge clk) begin
-    if (rst_n && dut.u_cache.u_tags.sel_valid_q && dut.u_cache.u_tags.sel_inv) begin
-      if (!dut.u_cache.u_tags.sel_done) begin
+    if (rst_n) begin
+      if (dut.u_cache.u_tags.sel_valid_q && dut.u_cache.u_tags.sel_inv &&
+          !dut.u_cache.u_tags.fill_idle_i) begin
         inv_waits++;
-      end else begin
-        inv_locked += $countones(dut.u_cache.u_tags.inv_locked);
       end
+      inv_locked += $countones(dut.u_cache.u_tags.inv_locked);
     end
   end
 
@@ -725,7 +726,7 @@ module tb_mc #(
     if (drain_ctx >= 0) begin
       $display("drained context %0d, %0d of its predictions not checked", drain_ctx, skipped);
     end
-    $display("invalidation cycles waiting for fills %0d, locked lines invalidated %0d",
+    $display("invalidation cycles waiting for fills %0d, held lines invalidated %0d",
              inv_waits, inv_locked);
     if ((want_inv_wait != 0 && inv_waits == 0) || (want_inv_locked != 0 && inv_locked == 0)) begin
       $display("ERROR: the directed cache case was not reached");

@@ -52,36 +52,38 @@ module hv_mc_cache
   localparam int unsigned CNT_W = $clog2(WQ_DEPTH + 1);
 
   // Window queue
-  logic                                     wq_push;
-  logic                                     wq_in_ready;
-  mc_queue_t                                wq_in;
-  logic                                     wq_out_valid;
-  logic                                     wq_pop;
-  mc_queue_t                                wq_out;
+  logic                                      wq_push;
+  logic                                      wq_in_ready;
+  mc_queue_t                                 wq_in;
+  logic                                      wq_out_valid;
+  logic                                      wq_pop;
+  mc_queue_t                                 wq_out;
 
   // Head block
-  mc_blk_lines_t                            head_lines;
-  logic          [MC_BANKS-1:0]             head_pending;
-  logic          [MC_BANKS-1:0]             head_touch;
-  logic          [MC_BANKS-1:0][ADDR_W-1:0] head_addr;
+  mc_blk_lines_t                             head_lines;
+  logic                                      head_wait;
+  logic          [ MC_BANKS-1:0]             head_touch;
+  logic          [ MC_BANKS-1:0][ADDR_W-1:0] head_addr;
 
   // Misses and fills
-  logic                                     miss_push;
-  logic                                     miss_in_ready;
-  mc_miss_t                                 miss_in;
-  logic                                     fill_idle;
-  logic          [ NUM_CTX-1:0]             fill_busy;
-  logic          [       127:0]             luma_wdata;
-  logic          [MC_BANKS-1:0]             luma_we;
-  logic          [MC_BANKS-1:0]             chroma_we;
-  logic          [MC_BANKS-1:0][ADDR_W-1:0] luma_waddr;
-  logic          [MC_BANKS-1:0][ADDR_W-1:0] chroma_waddr;
-  logic          [MC_BANKS-1:0][      63:0] chroma_wdata;
+  logic                                      miss_push;
+  logic                                      miss_in_ready;
+  mc_miss_t                                  miss_in;
+  logic                                      fill_idle;
+  logic          [MC_MARK_W-1:0]             fill_done;
+  logic          [MC_MARK_W-1:0]             mark_gap;
+  logic          [  NUM_CTX-1:0]             fill_busy;
+  logic          [        127:0]             luma_wdata;
+  logic          [ MC_BANKS-1:0]             luma_we;
+  logic          [ MC_BANKS-1:0]             chroma_we;
+  logic          [ MC_BANKS-1:0][ADDR_W-1:0] luma_waddr;
+  logic          [ MC_BANKS-1:0][ADDR_W-1:0] chroma_waddr;
+  logic          [ MC_BANKS-1:0][      63:0] chroma_wdata;
 
   // Busy
-  logic          [ NUM_CTX-1:0]             tags_busy;
-  logic          [ NUM_CTX-1:0]             read_busy;
-  logic          [ NUM_CTX-1:0][ CNT_W-1:0] ctx_cnt_q;
+  logic          [  NUM_CTX-1:0]             tags_busy;
+  logic          [  NUM_CTX-1:0]             read_busy;
+  logic          [  NUM_CTX-1:0][ CNT_W-1:0] ctx_cnt_q;
 
   // ==========================================================================
   // Lookup
@@ -90,32 +92,30 @@ module hv_mc_cache
   hv_mc_cache_tags #(
     .SETS(SETS)
   ) u_tags (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .drain_i       (drain_i),
-    .clear_i       (clear_i),
-    .busy_o        (tags_busy),
-    .win_valid_i   (win_valid_i),
-    .win_ready_o   (win_ready_o),
-    .win_i         (win_i),
-    .wq_valid_o    (wq_push),
-    .wq_ready_i    (wq_in_ready),
-    .wq_o          (wq_in),
-    .miss_valid_o  (miss_push),
-    .miss_ready_i  (miss_in_ready),
-    .miss_o        (miss_in),
-    .fill_idle_i   (fill_idle),
-    .luma_we_i     (luma_we),
-    .luma_waddr_i  (luma_waddr),
-    .chroma_we_i   (chroma_we),
-    .chroma_waddr_i(chroma_waddr),
-    .head_valid_i  (wq_out_valid),
-    .head_i        (wq_out),
-    .head_pop_i    (wq_pop),
-    .head_lines_i  (head_lines),
-    .head_pending_o(head_pending),
-    .head_touch_o  (head_touch),
-    .head_addr_o   (head_addr)
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .drain_i         (drain_i),
+    .clear_i         (clear_i),
+    .busy_o          (tags_busy),
+    .win_valid_i     (win_valid_i),
+    .win_ready_o     (win_ready_o),
+    .win_i           (win_i),
+    .wq_valid_o      (wq_push),
+    .wq_ready_i      (wq_in_ready),
+    .wq_o            (wq_in),
+    .miss_valid_o    (miss_push),
+    .miss_ready_i    (miss_in_ready),
+    .miss_o          (miss_in),
+    .fill_idle_i     (fill_idle),
+    .head_valid_i    (wq_out_valid),
+    .head_ctx_i      (wq_out.win.ctx),
+    .head_slot_i     (wq_out.win.slot),
+    .head_way_early_i(wq_out.way_early),
+    .head_way_late_i (wq_out.way_late),
+    .head_pop_i      (wq_pop),
+    .head_lines_i    (head_lines),
+    .head_touch_o    (head_touch),
+    .head_addr_o     (head_addr)
   );
 
   // ==========================================================================
@@ -158,9 +158,16 @@ module hv_mc_cache
     .chroma_we_o    (chroma_we),
     .chroma_waddr_o (chroma_waddr),
     .chroma_wdata_o (chroma_wdata),
+    .done_o         (fill_done),
     .idle_o         (fill_idle),
     .busy_o         (fill_busy)
   );
+
+  // The head window waits until every miss beat up to its mark is back.
+  // This covers its own misses and the fills of lines that it hit while
+  // they were still in flight.
+  assign mark_gap  = wq_out.mark - fill_done;
+  assign head_wait = (mark_gap != '0) && !mark_gap[MC_MARK_W-1];
 
   // ==========================================================================
   // Data banks and gather
@@ -179,7 +186,7 @@ module hv_mc_cache
     .head_noop_i   (wq_out.noop),
     .head_pop_o    (wq_pop),
     .head_lines_o  (head_lines),
-    .head_pending_i(head_pending),
+    .head_wait_i   (head_wait),
     .head_touch_i  (head_touch),
     .head_addr_i   (head_addr),
     .luma_we_i     (luma_we),

@@ -24,7 +24,7 @@ module hv_mc_cache_read
   input  logic                                     head_noop_i,
   output logic                                     head_pop_o,
   output mc_blk_lines_t                            head_lines_o,
-  input  logic          [MC_BANKS-1:0]             head_pending_i,
+  input  logic                                     head_wait_i,
   input  logic          [MC_BANKS-1:0]             head_touch_i,
   input  logic          [MC_BANKS-1:0][ADDR_W-1:0] head_addr_i,
 
@@ -88,8 +88,9 @@ module hv_mc_cache_read
 
   assign head_lines_o = block_lines(head_win_i, ox_q, oy_q);
   assign head_last = (ox_q == ~(2'b11 << head_win_i.wlog)) && (oy_q == ~(2'b11 << head_win_i.hlog));
-  assign rd_issue = head_valid_i && (credit_q != '0) &&
-                    ((head_pending_i == '0) || drain_i[head_win_i.ctx]);
+  // A window of a draining context waits for its fills as well, because a
+  // line with a fill in flight is only held while its window is queued
+  assign rd_issue = head_valid_i && (credit_q != '0) && !head_wait_i;
   assign head_pop_o = rd_issue && head_last;
 
   for (genvar b = 0; b < MC_BANKS; b++) begin : g_bank

@@ -1,5 +1,5 @@
 // ============================================================================
-// hv_mc_cache_tags.sv : reference cache tag lookup, way select and locks
+// hv_mc_cache_tags.sv : reference cache tag lookup, way select and sweep
 // ============================================================================
 
 `include "hv_assert.svh"
@@ -34,18 +34,14 @@ module hv_mc_cache_tags
   output mc_miss_t miss_o,
   input  logic     fill_idle_i,
 
-  // Fill writes clear the pending flags
-  input logic [MC_BANKS-1:0]             luma_we_i,
-  input logic [MC_BANKS-1:0][ADDR_W-1:0] luma_waddr_i,
-  input logic [MC_BANKS-1:0]             chroma_we_i,
-  input logic [MC_BANKS-1:0][ADDR_W-1:0] chroma_waddr_i,
-
   // Head of the window queue and its current block
   input  logic                                     head_valid_i,
-  input  mc_queue_t                                head_i,
+  input  logic          [   CTX_W-1:0]             head_ctx_i,
+  input  logic          [  SLOT_W-1:0]             head_slot_i,
+  input  logic          [MC_BANKS-1:0]             head_way_early_i,
+  input  logic          [MC_BANKS-1:0]             head_way_late_i,
   input  logic                                     head_pop_i,
   input  mc_blk_lines_t                            head_lines_i,
-  output logic          [MC_BANKS-1:0]             head_pending_o,
   output logic          [MC_BANKS-1:0]             head_touch_o,
   output logic          [MC_BANKS-1:0][ADDR_W-1:0] head_addr_o
 );
@@ -64,13 +60,13 @@ module hv_mc_cache_tags
   // Line of a block that falls in one bank
   typedef struct packed {
     logic       touch;
-    logic       in_window;
     logic       late;
     logic       col;
     logic [2:0] row;
   } block_line_t;
 
   localparam int unsigned SET_W = $clog2(SETS);
+  localparam int unsigned QCNT_W = $clog2(WQ_DEPTH + 1);
 
   // Read stage
   logic                                       lk_valid_q;
@@ -78,6 +74,7 @@ module hv_mc_cache_tags
   mc_win_t                                    lk_q;
   logic                                       lk_advance;
   logic                                       lk_last;
+  logic                                       entry_block;
 
   // Compare stage
   logic                                       cmp_valid_q;
@@ -101,12 +98,9 @@ module hv_mc_cache_tags
   logic        [ MC_BANKS-1:0]                victim_way;
   logic        [ MC_BANKS-1:0]                victim_ok;
   logic        [ MC_BANKS-1:0]                way_now;
-  logic        [ MC_BANKS-1:0]                inv_locked;
-  logic        [ MC_BANKS-1:0]                alloc_bank;
-  logic        [ MC_BANKS-1:0][    SET_W-1:0] alloc_set;
-  mc_tag_set_t [ MC_BANKS-1:0]                alloc_tags;
-  logic        [ MC_BANKS-1:0]                early_way_q;
-  logic                                       early_lock_q;
+  logic        [ MC_BANKS-1:0]                tag_write;
+  logic        [ MC_BANKS-1:0][    SET_W-1:0] sel_set;
+  mc_tag_set_t [ MC_BANKS-1:0]                write_tags;
   logic                                       sel_last;
   logic                                       sel_done;
   logic                                       beat_done;
@@ -114,19 +108,51 @@ module hv_mc_cache_tags
   logic                                       sel_inv;
   logic                                       sel_fits;
   logic                                       sel_any_miss;
-  logic                                       inv_done;
   logic        [ WIN_COLS-1:0][BEAT_ROWS-1:0] sel_miss;
   logic        [ WIN_COLS-1:0][BEAT_ROWS-1:0] sel_way;
   logic        [BEAT_ROWS-1:0][   LROW_W-1:0] sel_rows;
+
+  // Early beat of the window in the select, which the late beat must not
+  // take as a victim
+  logic                                       early_noop_q;
+  logic        [ MC_BANKS-1:0]                early_touch_q;
+  logic        [ MC_BANKS-1:0]                early_way_q;
+  logic        [ MC_BANKS-1:0][    SET_W-1:0] early_set_q;
+
+  // Window sequence numbers and miss beat marks
+  logic        [ MC_SEQ_W-1:0]                tail_seq_q;
+  logic        [ MC_SEQ_W-1:0]                head_seq_q;
+  logic        [   QCNT_W-1:0]                queued_q;
+  logic        [MC_MARK_W-1:0]                miss_mark_q;
+  logic                                       wq_push;
+  logic                                       miss_push;
 
   // Tag writes of the last cycle, which the RAM read of that cycle missed
   logic        [ MC_BANKS-1:0]                wr_bank_q;
   logic        [ MC_BANKS-1:0][    SET_W-1:0] wr_set_q;
   mc_tag_set_t [ MC_BANKS-1:0]                wr_tags_q;
 
-  // Drained contexts
-  logic                                       flush;
+  // Sweep of the sets for a slot invalidation or drained contexts
   logic        [  NUM_CTX-1:0]                clear_q;
+  logic        [  NUM_CTX-1:0]                clear_pend_q;
+  logic                                       sweep_read_q;
+  logic                                       sweep_write_q;
+  logic        [    SET_W-1:0]                sweep_set_q;
+  logic        [    SET_W-1:0]                sweep_wset_q;
+  logic                                       sweep_drain_q;
+  logic        [    CTX_W-1:0]                sweep_ctx_q;
+  logic        [   SLOT_W-1:0]                sweep_slot_q;
+  logic        [  NUM_CTX-1:0]                sweep_mask_q;
+  logic                                       sweep_busy;
+  logic                                       sweep_end;
+  logic                                       inv_start;
+  logic                                       drain_start;
+  logic                                       inv_done;
+  logic        [ MC_BANKS-1:0]                inv_locked;
+
+  if (SETS < MC_SETS) begin : g_sets_check
+    $error("hv_mc_cache_tags: the tag needs at least MC_SETS sets");
+  end
 
   // ==========================================================================
   // Helpers
@@ -138,14 +164,24 @@ module hv_mc_cache_tags
     return SET_W'(set_index(SET_W, ctx, slot, col, row));
   endfunction
 
+  // Line bits that the set index holds are left out of the tag
   function automatic mc_tag_t tag_of(input logic [CTX_W-1:0] ctx, input logic [SLOT_W-1:0] slot,
                                      input logic [LCOL_W-1:0] col, input logic [LROW_W-1:0] row);
     mc_tag_t tag;
     tag.ctx  = ctx;
     tag.slot = slot;
-    tag.col  = TCOL_W'(col >> 3);
-    tag.row  = TROW_W'(row >> 3);
+    tag.col  = TCOL_W'(col >> (3 + (SET_W + 1) / 2));
+    tag.row  = TROW_W'(row >> (3 + SET_W / 2));
     return tag;
+  endfunction
+
+  // A line is held while a queued window touched it last
+  function automatic logic queue_holds(input logic [MC_SEQ_W-1:0] seq,
+                                       input logic [MC_SEQ_W-1:0] head,
+                                       input logic [QCNT_W-1:0] queued);
+    logic [MC_SEQ_W-1:0] offset;
+    offset = seq - head;
+    return (offset < MC_SEQ_W'(queued));
   endfunction
 
   // A beat of a window has at most one line in any bank. The early beat
@@ -181,30 +217,23 @@ module hv_mc_cache_tags
     block_line_t line;
     logic        col_found;
     logic        row_found;
-    logic        col_inside;
-    logic        row_inside;
-    col_found  = 1'b0;
-    row_found  = 1'b0;
-    col_inside = 1'b0;
-    row_inside = 1'b0;
-    line       = '0;
+    col_found = 1'b0;
+    row_found = 1'b0;
+    line      = '0;
     for (int c = 0; c < BLK_COLS; c++) begin
       if (bl.lcol[c][2:0] == bank[2:0]) begin
-        col_found  = 1'b1;
-        col_inside = col_inside || bl.col_in[c];
-        line.col   = c[0];
+        col_found = 1'b1;
+        line.col  = c[0];
       end
     end
     for (int r = 0; r < BLK_ROWS; r++) begin
       if (bl.lrow[r][2:0] == bank[5:3]) begin
-        row_found  = 1'b1;
-        row_inside = row_inside || bl.row_in[r];
-        line.late  = line.late || bl.row_late[r];
-        line.row   = 3'(r);
+        row_found = 1'b1;
+        line.late = line.late || bl.row_late[r];
+        line.row  = 3'(r);
       end
     end
-    line.touch     = col_found && row_found;
-    line.in_window = line.touch && col_inside && row_inside;
+    line.touch = col_found && row_found;
     return line;
   endfunction
 
@@ -212,11 +241,18 @@ module hv_mc_cache_tags
   // Read stage
   // ==========================================================================
 
+  // No record enters behind an invalidation or a pending sweep, because
+  // the sweep rewrites words that a beat in the pipeline would hold
+  assign entry_block = (clear_pend_q != '0) || sweep_busy ||
+                       (lk_valid_q && lk_q.kind == WK_INVALIDATE) ||
+                       (cmp_valid_q && cmp_q.kind == WK_INVALIDATE) ||
+                       (sel_valid_q && sel_q.kind == WK_INVALIDATE);
+
   // The tag RAM of every bank is read here. The stage holds a window for
   // its early and late beat.
-  assign lk_advance  = lk_valid_q && (!cmp_valid_q || cmp_advance);
-  assign lk_last     = lk_late_q || (lk_q.kind != WK_WINDOW) || !lk_q.two_beats;
-  assign win_ready_o = !lk_valid_q || (lk_advance && lk_last);
+  assign lk_advance = lk_valid_q && (!cmp_valid_q || cmp_advance);
+  assign lk_last = lk_late_q || (lk_q.kind != WK_WINDOW) || !lk_q.two_beats;
+  assign win_ready_o = (!lk_valid_q || (lk_advance && lk_last)) && !entry_block;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -226,7 +262,8 @@ module hv_mc_cache_tags
       lk_valid_q <= win_valid_i;
       lk_late_q  <= 1'b0;
     end else if (lk_advance) begin
-      lk_late_q <= 1'b1;
+      lk_valid_q <= !lk_last;
+      lk_late_q  <= 1'b1;
     end
   end
 
@@ -240,9 +277,7 @@ module hv_mc_cache_tags
   // Compare stage
   // ==========================================================================
 
-  // An invalidation clears many sets at once and is not forwarded, so the
-  // beat behind it waits one cycle and compares again.
-  assign cmp_advance = cmp_valid_q && (!sel_valid_q || sel_done) && !inv_done;
+  assign cmp_advance = cmp_valid_q && (!sel_valid_q || sel_done);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -294,7 +329,7 @@ module hv_mc_cache_tags
   end
 
   // ==========================================================================
-  // Way select, victim and lock
+  // Way select and victim
   // ==========================================================================
 
   assign sel_inv  = (sel_q.kind == WK_INVALIDATE);
@@ -334,12 +369,13 @@ module hv_mc_cache_tags
     end
   end
 
-  // The invalidation waits for every earlier fill, issued or not
+  // The invalidation ends with its sweep, which waits for every earlier
+  // fill, issued or not
   always_comb begin
     sel_done = 1'b0;
     if (sel_valid_q) begin
       if (sel_inv) begin
-        sel_done = fill_idle_i;
+        sel_done = inv_done;
       end else if (sel_noop) begin
         sel_done = !sel_last || wq_ready_i;
       end else begin
@@ -348,35 +384,62 @@ module hv_mc_cache_tags
     end
   end
 
-  assign inv_done   = sel_valid_q && sel_inv && sel_done;
   assign beat_done  = sel_valid_q && !sel_inv && sel_done;
   assign wq_valid_o = beat_done && sel_last;
+  assign wq_push    = wq_valid_o && wq_ready_i;
+  assign miss_push  = miss_valid_o && miss_ready_i;
 
-  // Ways and locks of the early beat wait here for the late beat
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      early_way_q  <= '0;
-      early_lock_q <= 1'b0;
+      early_noop_q  <= 1'b0;
+      early_touch_q <= '0;
+      early_way_q   <= '0;
     end else if (beat_done && !sel_last) begin
-      early_way_q  <= way_now;
-      early_lock_q <= !sel_noop;
+      early_noop_q  <= sel_noop;
+      early_touch_q <= sel_noop ? '0 : sel_touch;
+      early_way_q   <= way_now;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (beat_done && !sel_last) begin
+      early_set_q <= sel_set;
+    end
+  end
+
+  // Both beats of a window carry the sequence number of the window, and
+  // the queued windows hold the numbers from the head up
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tail_seq_q  <= '0;
+      head_seq_q  <= '0;
+      queued_q    <= '0;
+      miss_mark_q <= '0;
+    end else begin
+      if (wq_push) begin
+        tail_seq_q <= tail_seq_q + MC_SEQ_W'(1);
+      end
+      if (head_pop_i) begin
+        head_seq_q <= head_seq_q + MC_SEQ_W'(1);
+      end
+      queued_q <= queued_q + QCNT_W'(wq_push) - QCNT_W'(head_pop_i);
+      if (miss_push) begin
+        miss_mark_q <= miss_mark_q + MC_MARK_W'(1);
+      end
     end
   end
 
   always_comb begin
-    wq_o.win = sel_q;
+    wq_o.win  = sel_q;
+    wq_o.mark = miss_mark_q + MC_MARK_W'(miss_push);
     if (sel_late_q) begin
-      wq_o.noop       = sel_noop || !early_lock_q;
-      wq_o.lock_early = early_lock_q;
-      wq_o.lock_late  = !sel_noop;
-      wq_o.way_early  = early_way_q;
-      wq_o.way_late   = way_now;
+      wq_o.noop      = sel_noop || early_noop_q;
+      wq_o.way_early = early_way_q;
+      wq_o.way_late  = way_now;
     end else begin
-      wq_o.noop       = sel_noop;
-      wq_o.lock_early = !sel_noop;
-      wq_o.lock_late  = 1'b0;
-      wq_o.way_early  = way_now;
-      wq_o.way_late   = '0;
+      wq_o.noop      = sel_noop;
+      wq_o.way_early = way_now;
+      wq_o.way_late  = '0;
     end
   end
 
@@ -391,8 +454,13 @@ module hv_mc_cache_tags
   assign miss_o.miss        = sel_miss;
   assign miss_o.way         = sel_way;
 
-  // A drained context loses its lines once, when its clear rises. The key
-  // does not name the context, so every line of the cache is invalidated.
+  // ==========================================================================
+  // Sweep
+  // ==========================================================================
+
+  // A drained context loses its lines once, when its clear rises. Its
+  // sweep starts when the lookup is empty, and an invalidation sweeps from
+  // the select once the fill issuer is idle.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       clear_q <= '0;
@@ -401,50 +469,69 @@ module hv_mc_cache_tags
     end
   end
 
-  assign flush = (clear_i & ~clear_q) != '0;
+  assign sweep_busy = sweep_read_q || sweep_write_q;
+  assign inv_start = sel_valid_q && sel_inv && fill_idle_i && !sweep_busy;
+  assign drain_start = (clear_pend_q != '0) && !lk_valid_q && !cmp_valid_q && !sel_valid_q &&
+                       !sweep_busy;
+  assign sweep_end = sweep_write_q && (sweep_wset_q == SET_W'(SETS - 1));
+  assign inv_done = sweep_end && !sweep_drain_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clear_pend_q  <= '0;
+      sweep_read_q  <= 1'b0;
+      sweep_write_q <= 1'b0;
+      sweep_set_q   <= '0;
+      sweep_wset_q  <= '0;
+      sweep_drain_q <= 1'b0;
+      sweep_ctx_q   <= '0;
+      sweep_slot_q  <= '0;
+      sweep_mask_q  <= '0;
+    end else begin
+      clear_pend_q <= (drain_start ? '0 : clear_pend_q) | (clear_i & ~clear_q);
+      if (inv_start || drain_start) begin
+        sweep_read_q  <= 1'b1;
+        sweep_set_q   <= '0;
+        sweep_drain_q <= drain_start;
+        sweep_ctx_q   <= sel_q.ctx;
+        sweep_slot_q  <= sel_q.slot;
+        sweep_mask_q  <= clear_pend_q;
+      end else if (sweep_read_q) begin
+        sweep_set_q <= sweep_set_q + SET_W'(1);
+        if (sweep_set_q == SET_W'(SETS - 1)) begin
+          sweep_read_q <= 1'b0;
+        end
+      end
+      sweep_write_q <= sweep_read_q;
+      sweep_wset_q  <= sweep_set_q;
+    end
+  end
 
   // ==========================================================================
-  // Banks: tag RAM, compare, victim and line state
+  // Banks: tag RAM, compare and victim
   // ==========================================================================
 
   for (genvar b = 0; b < MC_BANKS; b++) begin : g_bank
-    bank_line_t                                             lk_line;
-    bank_line_t                                             cmp_line;
-    bank_line_t                                             sel_line;
-    bank_line_t                                             early_line;
-    bank_line_t                                             late_line;
-    block_line_t                                            head_line;
-    logic        [   SET_W-1:0]                             lk_set;
-    logic        [   SET_W-1:0]                             cmp_set;
-    logic        [   SET_W-1:0]                             sel_set;
-    logic        [   SET_W-1:0]                             early_set;
-    logic        [   SET_W-1:0]                             late_set;
-    logic        [   SET_W-1:0]                             head_set;
-    mc_tag_t                                                cmp_tag;
-    mc_tag_t                                                sel_tag;
-    mc_tag_set_t                                            tag_rdata;
-    mc_tag_set_t                                            stored;
-    logic        [ MC_WAYS-1:0]                             live;
-    logic        [ MC_WAYS-1:0]                             match;
-    logic        [ MC_WAYS-1:0]                             free;
-    logic                                                   lru;
-    logic                                                   head_way;
-    logic                                                   lock_inc;
-    logic                                                   unlock_early;
-    logic                                                   unlock_late;
-    logic                                                   allocate;
-    logic        [MC_KEY_W-1:0]                             sel_key;
+    bank_line_t                 lk_line;
+    bank_line_t                 cmp_line;
+    bank_line_t                 sel_line;
+    block_line_t                head_line;
+    logic        [   SET_W-1:0] lk_set;
+    logic        [   SET_W-1:0] cmp_set;
+    logic        [   SET_W-1:0] head_set;
+    mc_tag_t                    cmp_tag;
+    mc_tag_t                    sel_tag;
+    mc_tag_set_t                tag_rdata;
+    mc_tag_set_t                stored;
+    mc_tag_set_t                swept;
+    mc_tag_set_t                ram_wdata;
+    logic        [ MC_WAYS-1:0] match;
+    logic        [ MC_WAYS-1:0] free;
+    logic        [MC_SEQ_W-1:0] seq_gap;
+    logic                       older;
+    logic        [ MC_WAYS-1:0] locked_cleared;
 
-    // Line state in flip-flops: valid, key, pending fills, locks and LRU
-    logic        [    SETS-1:0][MC_WAYS-1:0]                valid_q;
-    logic        [    SETS-1:0][MC_WAYS-1:0][ MC_KEY_W-1:0] key_q;
-    logic        [    SETS-1:0][MC_WAYS-1:0]                pend_luma_q;
-    logic        [    SETS-1:0][MC_WAYS-1:0]                pend_chroma_q;
-    logic        [    SETS-1:0][MC_WAYS-1:0][MC_LOCK_W-1:0] lock_q;
-    logic        [    SETS-1:0]                             lru_q;
-    logic        [    SETS-1:0][MC_WAYS-1:0]                inv_match;
-
-    // Tag RAM read
+    // Tag RAM, shared by the lookup and the sweep
     assign lk_line = line_in_bank(lk_q, lk_late_q, MC_BANK_W'(b));
     assign lk_set  = set_of(lk_q.ctx, lk_q.slot, lk_q.lcol[lk_line.col], lk_q.lrow[lk_line.row]);
 
@@ -454,13 +541,33 @@ module hv_mc_cache_tags
     ) u_tag (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .we_i   (allocate),
-      .waddr_i(sel_set),
-      .wdata_i(alloc_tags[b]),
-      .re_i   (lk_advance && lk_line.touch),
-      .raddr_i(lk_set),
+      .we_i   (tag_write[b] || sweep_write_q),
+      .waddr_i(sweep_write_q ? sweep_wset_q : sel_set[b]),
+      .wdata_i(ram_wdata),
+      .re_i   (sweep_read_q || (lk_advance && lk_line.touch)),
+      .raddr_i(sweep_read_q ? sweep_set_q : lk_set),
       .rdata_o(tag_rdata)
     );
+
+    assign ram_wdata = sweep_write_q ? swept : write_tags[b];
+
+    // The sweep clears the valid bit of matching lines and keeps their
+    // sequence numbers
+    always_comb begin
+      swept          = tag_rdata;
+      locked_cleared = '0;
+      for (int w = 0; w < MC_WAYS; w++) begin
+        if (tag_rdata[w].valid &&
+            (sweep_drain_q ? sweep_mask_q[tag_rdata[w].tag.ctx] :
+                             (tag_rdata[w].tag.ctx == sweep_ctx_q &&
+                              tag_rdata[w].tag.slot == sweep_slot_q))) begin
+          swept[w].valid    = 1'b0;
+          locked_cleared[w] = queue_holds(tag_rdata[w].seq, head_seq_q, queued_q);
+        end
+      end
+    end
+
+    assign inv_locked[b] = sweep_write_q && !sweep_drain_q && (locked_cleared != '0);
 
     // Compare with the writes that the RAM read has not seen
     assign cmp_line = line_in_bank(cmp_q, cmp_late_q, MC_BANK_W'(b));
@@ -476,193 +583,102 @@ module hv_mc_cache_tags
       if (wr_bank_q[b] && wr_set_q[b] == cmp_set) begin
         stored = wr_tags_q[b];
       end
-      if (alloc_bank[b] && alloc_set[b] == cmp_set) begin
-        stored = alloc_tags[b];
+      if (tag_write[b] && sel_set[b] == cmp_set) begin
+        stored = write_tags[b];
       end
     end
 
     for (genvar w = 0; w < MC_WAYS; w++) begin : g_way
-      assign live[w]  = valid_q[cmp_set][w] ||
-                        (alloc_bank[b] && alloc_set[b] == cmp_set && way_now[b] == w[0]);
-      assign match[w] = live[w] && (stored[w] == cmp_tag);
+      assign match[w] = stored[w].valid && (stored[w].tag == cmp_tag);
     end
 
     assign cmp_tags[b] = stored;
     assign cmp_hit[b] = cmp_line.touch && (match != '0);
     assign cmp_hit_way[b] = match[1];
 
-    // Victim from the live lock and pending flags of the set
+    // Victim: an invalid way first, then the way touched longer ago, and
+    // never a way that a queued window or the early beat holds
     assign sel_line = line_in_bank(sel_q, sel_late_q, MC_BANK_W'(b));
-    assign sel_set = set_of(
+    assign sel_set[b] = set_of(
       sel_q.ctx, sel_q.slot, sel_q.lcol[sel_line.col], sel_q.lrow[sel_line.row]
     );
     assign sel_tag = tag_of(
       sel_q.ctx, sel_q.slot, sel_q.lcol[sel_line.col], sel_q.lrow[sel_line.row]
     );
-    assign lru = lru_q[sel_set];
     assign sel_touch[b] = sel_line.touch;
 
     for (genvar w = 0; w < MC_WAYS; w++) begin : g_free
-      assign free[w] = (lock_q[sel_set][w] == '0) && !pend_luma_q[sel_set][w] &&
-                       !pend_chroma_q[sel_set][w];
+      assign free[w] = !queue_holds(
+        sel_tags_q[b][w].seq, head_seq_q, queued_q
+      ) &&
+        !(sel_late_q && early_touch_q[b] && early_set_q[b] == sel_set[b] && early_way_q[b] == w[0]);
     end
+
+    assign seq_gap = sel_tags_q[b][1].seq - sel_tags_q[b][0].seq;
+    assign older   = seq_gap[MC_SEQ_W-1];
 
     always_comb begin
       victim_ok[b] = 1'b1;
       if (!sel_line.touch) begin
         victim_way[b] = 1'b0;
-      end else if (free[0] && !valid_q[sel_set][0]) begin
+      end else if (free[0] && !sel_tags_q[b][0].valid) begin
         victim_way[b] = 1'b0;
-      end else if (free[1] && !valid_q[sel_set][1]) begin
+      end else if (free[1] && !sel_tags_q[b][1].valid) begin
         victim_way[b] = 1'b1;
-      end else if (free[!lru]) begin
-        victim_way[b] = !lru;
-      end else if (free[lru]) begin
-        victim_way[b] = lru;
+      end else if (free[older]) begin
+        victim_way[b] = older;
+      end else if (free[!older]) begin
+        victim_way[b] = !older;
       end else begin
         victim_way[b] = 1'b0;
         victim_ok[b]  = 1'b0;
       end
     end
 
-    assign way_now[b]    = sel_hit_q[b] ? sel_way_q[b] : victim_way[b];
+    assign way_now[b]   = sel_hit_q[b] ? sel_way_q[b] : victim_way[b];
 
-    // Tag write of an allocation, both ways of the set at once
-    assign lock_inc      = beat_done && !sel_noop && sel_line.touch;
-    assign allocate      = lock_inc && !sel_hit_q[b];
-    assign alloc_bank[b] = allocate;
-    assign alloc_set[b]  = sel_set;
-    assign sel_key       = key_of(sel_q.ctx, sel_q.slot);
+    // Every beat writes the word of its set: the tag of a miss and the
+    // sequence number of the window
+    assign tag_write[b] = beat_done && !sel_noop && sel_line.touch;
 
     always_comb begin
-      alloc_tags[b]             = sel_tags_q[b];
-      alloc_tags[b][way_now[b]] = sel_tag;
+      write_tags[b]                   = sel_tags_q[b];
+      write_tags[b][way_now[b]].valid = 1'b1;
+      write_tags[b][way_now[b]].seq   = tail_seq_q;
+      write_tags[b][way_now[b]].tag   = sel_tag;
     end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         wr_bank_q[b] <= 1'b0;
       end else begin
-        wr_bank_q[b] <= allocate;
+        wr_bank_q[b] <= tag_write[b];
       end
     end
 
     always_ff @(posedge clk_i) begin
-      if (allocate) begin
-        wr_set_q[b]  <= sel_set;
-        wr_tags_q[b] <= alloc_tags[b];
+      if (tag_write[b]) begin
+        wr_set_q[b]  <= sel_set[b];
+        wr_tags_q[b] <= write_tags[b];
       end
     end
-
-    // Both beats of the head window unlock when its last block is read
-    assign early_line = line_in_bank(head_i.win, 1'b0, MC_BANK_W'(b));
-    assign late_line = line_in_bank(head_i.win, 1'b1, MC_BANK_W'(b));
-    assign early_set = set_of(
-      head_i.win.ctx,
-      head_i.win.slot,
-      head_i.win.lcol[early_line.col],
-      head_i.win.lrow[early_line.row]
-    );
-    assign late_set = set_of(
-      head_i.win.ctx,
-      head_i.win.slot,
-      head_i.win.lcol[late_line.col],
-      head_i.win.lrow[late_line.row]
-    );
-    assign unlock_early = head_pop_i && head_i.lock_early && early_line.touch;
-    assign unlock_late = head_pop_i && head_i.lock_late && late_line.touch;
 
     // Line of the head block in this bank
     assign head_line = block_in_bank(head_lines_i, MC_BANK_W'(b));
     assign head_set = set_of(
-      head_i.win.ctx,
-      head_i.win.slot,
-      head_lines_i.lcol[head_line.col],
-      head_lines_i.lrow[head_line.row]
+      head_ctx_i, head_slot_i, head_lines_i.lcol[head_line.col], head_lines_i.lrow[head_line.row]
     );
-    assign head_way = head_line.late ? head_i.way_late[b] : head_i.way_early[b];
-    assign head_pending_o[b] = !head_i.noop && head_line.in_window &&
-                               (pend_luma_q[head_set][head_way] ||
-                                pend_chroma_q[head_set][head_way]);
     assign head_touch_o[b] = head_line.touch;
-    assign head_addr_o[b] = {head_set, head_way};
-
-    // Slot invalidation
-    for (genvar t = 0; t < SETS; t++) begin : g_set
-      for (genvar w = 0; w < MC_WAYS; w++) begin : g_way
-        assign inv_match[t][w] = valid_q[t][w] && (key_q[t][w] == sel_key);
-      end
-    end
-
-    always_comb begin
-      inv_locked[b] = 1'b0;
-      for (int t = 0; t < SETS; t++) begin
-        for (int w = 0; w < MC_WAYS; w++) begin
-          if (inv_match[t][w] && lock_q[t][w] != '0) begin
-            inv_locked[b] = 1'b1;
-          end
-        end
-      end
-    end
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        valid_q       <= '0;
-        key_q         <= '0;
-        pend_luma_q   <= '0;
-        pend_chroma_q <= '0;
-        lock_q        <= '0;
-        lru_q         <= '0;
-      end else begin
-        // Lock at lookup, unlock after the last block read
-        for (int t = 0; t < SETS; t++) begin
-          for (int w = 0; w < MC_WAYS; w++) begin
-            lock_q[t][w] <= lock_q[t][w] +
-              MC_LOCK_W'(lock_inc && sel_set == SET_W'(t) && way_now[b] == w[0]) -
-              MC_LOCK_W'(unlock_early && early_set == SET_W'(t) && head_i.way_early[b] == w[0]) -
-              MC_LOCK_W'(unlock_late && late_set == SET_W'(t) && head_i.way_late[b] == w[0]);
-          end
-        end
-
-        // Allocate at lookup
-        if (lock_inc) begin
-          lru_q[sel_set] <= way_now[b];
-        end
-        if (allocate) begin
-          valid_q[sel_set][way_now[b]]       <= 1'b1;
-          key_q[sel_set][way_now[b]]         <= sel_key;
-          pend_luma_q[sel_set][way_now[b]]   <= 1'b1;
-          pend_chroma_q[sel_set][way_now[b]] <= 1'b1;
-        end
-
-        // Fill writes clear the pending flags
-        if (luma_we_i[b]) begin
-          pend_luma_q[luma_waddr_i[b][ADDR_W-1:1]][luma_waddr_i[b][0]] <= 1'b0;
-        end
-        if (chroma_we_i[b]) begin
-          pend_chroma_q[chroma_waddr_i[b][ADDR_W-1:1]][chroma_waddr_i[b][0]] <= 1'b0;
-        end
-
-        // Slot invalidation and drained contexts; locks and pending fills stay
-        for (int t = 0; t < SETS; t++) begin
-          for (int w = 0; w < MC_WAYS; w++) begin
-            if ((inv_done && inv_match[t][w]) || flush) begin
-              valid_q[t][w] <= 1'b0;
-            end
-          end
-        end
-      end
-    end
+    assign head_addr_o[b] = {head_set, head_line.late ? head_way_late_i[b] : head_way_early_i[b]};
 
     // A registered hit still names its line when the beat is selected
     `HV_ASSERT(a_hit_current,
                !(sel_valid_q && !sel_inv && !sel_noop && sel_hit_q[b]) ||
-               (sel_tags_q[b][sel_way_q[b]] == sel_tag))
+               (sel_tags_q[b][sel_way_q[b]].valid &&
+                sel_tags_q[b][sel_way_q[b]].tag == sel_tag))
 
-    // The two beats of a window never lock one way twice
-    `HV_ASSERT(a_unlock_distinct,
-               !(unlock_early && unlock_late && early_set == late_set) ||
-               (head_i.way_early[b] != head_i.way_late[b]))
+    // The sweep owns both RAM ports
+    `HV_ASSERT(a_sweep_alone, !(sweep_busy && (tag_write[b] || lk_advance)))
   end
 
   // ==========================================================================
@@ -684,14 +700,17 @@ module hv_mc_cache_tags
 
   `HV_ASSERT(a_oldest_fits,
              !(sel_valid_q && !sel_inv && !sel_noop && !head_valid_i && fill_idle_i && !sel_fits))
+  `HV_ASSERT(a_queue_count, queued_q <= QCNT_W'(WQ_DEPTH))
+  `HV_ASSERT(a_queue_empty, (queued_q == '0) == (head_seq_q == tail_seq_q))
+  `HV_ASSERT(a_no_pop_empty, !head_pop_i || head_valid_i)
   `HV_ASSERT_KNOWN(a_lk_valid_known, lk_valid_q)
   `HV_ASSERT_KNOWN(a_cmp_valid_known, cmp_valid_q)
   `HV_ASSERT_KNOWN(a_sel_valid_known, sel_valid_q)
   `HV_COVER(c_lookup_stall, sel_valid_q && !sel_inv && !sel_noop && !sel_fits)
   `HV_COVER(c_two_beats, beat_done && sel_late_q)
-  `HV_COVER(c_invalidate_wait, sel_valid_q && sel_inv && !sel_done)
-  `HV_COVER(c_invalidate_locked, inv_done && inv_locked != '0)
-  `HV_COVER(c_compare_held, cmp_valid_q && !cmp_advance && inv_done)
-  `HV_COVER(c_compare_forward, cmp_valid_q && (alloc_bank & wr_bank_q) != '0)
+  `HV_COVER(c_invalidate_wait, sel_valid_q && sel_inv && !fill_idle_i)
+  `HV_COVER(c_invalidate_locked, inv_locked != '0)
+  `HV_COVER(c_drain_sweep, drain_start)
+  `HV_COVER(c_compare_forward, cmp_valid_q && (tag_write & wr_bank_q) != '0)
 
 endmodule

@@ -35,6 +35,9 @@ module hv_mc_fill
   output logic [MC_BANKS-1:0][ADDR_W-1:0] chroma_waddr_o,
   output logic [MC_BANKS-1:0][      63:0] chroma_wdata_o,
 
+  // Miss beats finished in order, every fill of each returned
+  output logic [MC_MARK_W-1:0] done_o,
+
   output logic               idle_o,
   output logic [NUM_CTX-1:0] busy_o
 );
@@ -53,10 +56,15 @@ module hv_mc_fill
   mc_miss_t                               miss_out;
   logic     [             3:0]            issue_step_q;
   logic                                   fill_free_any;
-  logic     [  FILL_IDX_W-1:0]            fill_free_idx;
+  logic     [  FILL_IDX_W-1:0]            fill_alloc_q;
+  logic     [  FILL_IDX_W-1:0]            fill_retire_q;
+  logic                                   retire_now;
   logic     [FILL_ENTRIES-1:0]            fill_busy_q;
+  logic     [FILL_ENTRIES-1:0]            fill_back_q;
+  logic     [FILL_ENTRIES-1:0]            fill_last_q;
   mc_fill_t [FILL_ENTRIES-1:0]            fill_q;
   logic     [FILL_ENTRIES-1:0][      2:0] fill_beat_q;
+  logic     [   MC_MARK_W-1:0]            done_q;
   logic                                   issue_now;
   logic     [       STEPS-1:0]            step_pending;
   logic     [             3:0]            cur_step;
@@ -194,19 +202,13 @@ module hv_mc_fill
     step_req.swz = 1'b1;
     step_req.slot = miss_out.slot;
     step_req.ref_fetch = 1'b1;
-    step_req.tag = MEM_TAG_W'(fill_free_idx);
+    step_req.tag = MEM_TAG_W'(fill_alloc_q);
   end
 
-  always_comb begin
-    fill_free_any = 1'b0;
-    fill_free_idx = '0;
-    for (int e = FILL_ENTRIES - 1; e >= 0; e--) begin
-      if (!fill_busy_q[e]) begin
-        fill_free_any = 1'b1;
-        fill_free_idx = FILL_IDX_W'(e);
-      end
-    end
-  end
+  // The fill table is a ring in request order. Entries return in any
+  // order and retire in order, so a window can wait for a count of beats.
+  assign fill_free_any = !fill_busy_q[fill_alloc_q];
+  assign retire_now = fill_busy_q[fill_retire_q] && fill_back_q[fill_retire_q];
 
   // Requests leave from a register, so a waiting request never changes
   assign issue_now = miss_valid && (step_pending != '0) && fill_free_any &&
@@ -285,24 +287,43 @@ module hv_mc_fill
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fill_busy_q <= '0;
-      fill_q      <= '0;
-      fill_beat_q <= '0;
+      fill_busy_q   <= '0;
+      fill_back_q   <= '0;
+      fill_last_q   <= '0;
+      fill_q        <= '0;
+      fill_beat_q   <= '0;
+      fill_alloc_q  <= '0;
+      fill_retire_q <= '0;
+      done_q        <= '0;
     end else begin
       if (mem_rsp_valid_i) begin
         fill_beat_q[mem_rsp_i.tag[FILL_IDX_W-1:0]] <=
           fill_beat_q[mem_rsp_i.tag[FILL_IDX_W-1:0]] + 3'd1;
         if (mem_rsp_i.last) begin
-          fill_busy_q[mem_rsp_i.tag[FILL_IDX_W-1:0]] <= 1'b0;
+          fill_back_q[mem_rsp_i.tag[FILL_IDX_W-1:0]] <= 1'b1;
         end
       end
+
+      if (retire_now) begin
+        fill_busy_q[fill_retire_q] <= 1'b0;
+        fill_retire_q              <= fill_retire_q + FILL_IDX_W'(1);
+        if (fill_last_q[fill_retire_q]) begin
+          done_q <= done_q + MC_MARK_W'(1);
+        end
+      end
+
       if (issue_now) begin
-        fill_busy_q[fill_free_idx] <= 1'b1;
-        fill_q[fill_free_idx]      <= step_fill;
-        fill_beat_q[fill_free_idx] <= '0;
+        fill_busy_q[fill_alloc_q] <= 1'b1;
+        fill_back_q[fill_alloc_q] <= 1'b0;
+        fill_last_q[fill_alloc_q] <= !step_more;
+        fill_q[fill_alloc_q]      <= step_fill;
+        fill_beat_q[fill_alloc_q] <= '0;
+        fill_alloc_q              <= fill_alloc_q + FILL_IDX_W'(1);
       end
     end
   end
+
+  assign done_o       = done_q;
 
   assign luma_wdata_o = mem_rsp_i.data;
 
@@ -328,7 +349,7 @@ module hv_mc_fill
       busy_o[c] = (miss_cnt_q[c] != '0);
     end
     for (int e = 0; e < FILL_ENTRIES; e++) begin
-      if (fill_busy_q[e]) begin
+      if (fill_busy_q[e] && !fill_back_q[e]) begin
         busy_o[fill_q[e].ctx] = 1'b1;
       end
     end
@@ -339,7 +360,10 @@ module hv_mc_fill
   // ==========================================================================
 
   `HV_ASSERT_HANDSHAKE(a_mem_req, mem_req_valid_o, mem_req_ready_i, mem_req_o)
-  `HV_ASSERT(a_rsp_to_busy_fill, !mem_rsp_valid_i || fill_busy_q[mem_rsp_i.tag[FILL_IDX_W-1:0]])
+  `HV_ASSERT(
+    a_rsp_to_busy_fill,
+    !mem_rsp_valid_i || (fill_busy_q[mem_rsp_i.tag[FILL_IDX_W-1:0]] && !fill_back_q[mem_rsp_i.tag[FILL_IDX_W-1:0]]))
+  `HV_ASSERT(a_miss_has_step, !miss_valid || (step_pending != '0) || (issue_step_q != '0))
   `HV_ASSERT(a_miss_pushed_ready, !miss_valid_i || miss_ready_o)
 
 endmodule

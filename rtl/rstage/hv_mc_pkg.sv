@@ -14,14 +14,21 @@ package hv_mc_pkg;
   localparam int unsigned MC_BANK_W = 6;
   localparam int unsigned MC_WAYS = 2;
   localparam int unsigned MC_SETS = 128;
-  localparam int unsigned MC_LOCK_W = 7;
-  localparam int unsigned MC_KEY_W = SLOT_W;
+  localparam int unsigned MC_SET_W = 7;
+
+  // Window sequence numbers and miss beat marks wrap. Each is at least
+  // twice the count that can be in flight.
+  localparam int unsigned MC_SEQ_W = 14;
+  localparam int unsigned MC_MARK_W = 9;
 
   // Line coordinates: a line is 8 luma pixels wide and 2 luma rows high
   localparam int unsigned LCOL_W = MBX_W + 1;
   localparam int unsigned LROW_W = MBY_W + 3;
-  localparam int unsigned TCOL_W = LCOL_W - 3;
-  localparam int unsigned TROW_W = LROW_W - 3;
+
+  // The tag keeps only the line bits above those that the set index holds,
+  // so a cache needs at least MC_SETS sets
+  localparam int unsigned TCOL_W = LCOL_W - 3 - (MC_SET_W + 1) / 2;
+  localparam int unsigned TROW_W = LROW_W - 3 - MC_SET_W / 2;
 
   // Partition window: up to four line columns by eleven line rows, looked
   // up in two beats of at most eight line rows
@@ -55,8 +62,16 @@ package hv_mc_pkg;
     logic [TROW_W-1:0] row;
   } mc_tag_t;
 
-  // Tags of both ways of one set, as stored in the tag RAM of a bank
-  typedef mc_tag_t [MC_WAYS-1:0] mc_tag_set_t;
+  // One way of a tag RAM word. The sequence number is that of the last
+  // window that touched the line, and it stays when the line is invalid.
+  typedef struct packed {
+    logic                valid;
+    logic [MC_SEQ_W-1:0] seq;
+    mc_tag_t             tag;
+  } mc_tag_way_t;
+
+  // Both ways of one set, as stored in the tag RAM of a bank
+  typedef mc_tag_way_t [MC_WAYS-1:0] mc_tag_set_t;
 
   typedef struct packed {
     logic signed [8:0] w;
@@ -107,14 +122,14 @@ package hv_mc_pkg;
     mc_wp_t                          wp;
   } mc_win_t;
 
-  // Looked-up window waiting in the window queue, with the ways it locked
+  // Looked-up window waiting in the window queue. It is read once the
+  // fill issuer has finished every miss beat up to its mark.
   typedef struct packed {
-    mc_win_t             win;
-    logic                noop;
-    logic                lock_early;
-    logic                lock_late;
-    logic [MC_BANKS-1:0] way_early;
-    logic [MC_BANKS-1:0] way_late;
+    mc_win_t              win;
+    logic                 noop;
+    logic [MC_MARK_W-1:0] mark;
+    logic [MC_BANKS-1:0]  way_early;
+    logic [MC_BANKS-1:0]  way_late;
   } mc_queue_t;
 
   // Lines and sample positions of one 4x4 block inside its window
@@ -209,14 +224,6 @@ package hv_mc_pkg;
       set[i] = ((i % 2 == 0) ? col[3+i/2] : row[3+i/2]) ^ ((index < SLOT_W) ? key[index] : 1'b0);
     end
     return set;
-  endfunction
-
-  // Invalidation key kept beside the tag RAM. Within one context it names
-  // the slot exactly, and a key shared by two contexts only invalidates
-  // more lines than needed.
-  function automatic logic [MC_KEY_W-1:0] key_of(input logic [CTX_W-1:0] ctx,
-                                                 input logic [SLOT_W-1:0] slot);
-    return slot ^ MC_KEY_W'(ctx);
   endfunction
 
   function automatic logic signed [COORD_W-1:0] clamp(input logic signed [COORD_W-1:0] value,
