@@ -241,16 +241,16 @@ a B picture tend to fall in different DRAM banks.
 ----------------
 
 The MC cache has 64 banks of 2 ways, and the number of sets per bank is
-the parameter ``SETS`` of ``hv_mc`` (128 by default). A line holds an 8x2
-luma unit and its 4x1 Cb and Cr pixels under one tag. The bank index is
-the low three bits of the line column and line row, so a bank covers 64x16
-luma pixels. The set index takes the next bits of the line column and line
-row in turn, XORed with the context ID and frame slot, so that the
-references of a small picture spread over every set. A tag holds the
-context ID, the frame slot and the line coordinates above the bank bits,
-so a hit never crosses contexts. The invalidation of a reused frame slot
-travels with the first macroblock record of the new picture and takes
-effect after every earlier fill has returned.
+the parameter ``SETS`` of ``hv_mc`` (128 by default, and never fewer). A
+line holds an 8x2 luma unit and its 4x1 Cb and Cr pixels under one tag.
+The bank index is the low three bits of the line column and line row, so
+a bank covers 64x16 luma pixels. The set index takes the next bits of the
+line column and line row in turn, XORed with the context ID and frame
+slot, so that the references of a small picture spread over every set. A
+tag holds the context ID, the frame slot and the line bits above those of
+the set index, so a hit never crosses contexts. The invalidation of a
+reused frame slot travels with the first macroblock record of the new
+picture and takes effect after every earlier fill has returned.
 
 6.2 Windows
 -----------
@@ -293,100 +293,127 @@ A window is looked up in one or two beats. The early beat takes the first
 at most one line in any bank. A beat passes three stages of one cycle
 each:
 
-1. Read. Every bank that the beat touches reads both tags of its set from
+1. Read. Every bank that the beat touches reads the word of its set from
    its own tag RAM.
-2. Compare. The bank compares the two tags with the beat's line, gated by
-   the valid flags, and the result is registered.
-3. Select. Each bank picks its own victim from its live lock and pending
-   flags and writes the set back with the new tag in the victim's way,
-   and the lines of the beat are locked.
+2. Compare. The bank compares the two tags of the word with the beat's
+   line, gated by their valid bits, and the result is registered.
+3. Select. Each bank picks its own victim and writes the word back with
+   the beat's tag in the chosen way and the window's sequence number.
+
+The word of a set holds, for each way, the valid bit, the tag and the
+sequence number of the last window that touched the line. Every window
+takes the next sequence number when it enters the window queue. A line
+is held, and is never a victim, while its number lies between the head
+of the window queue and the last queued window. The late beat of a
+window also keeps the way that its early beat took in the same set, from
+a register and not from the number, because after a wrap an old line can
+carry the number of the window in the select. A held line is never lost
+this way, and an old line that a wrap makes look held only costs a stall
+until the queue drains. Among free ways the select takes an invalid one
+first and then the one with the older number.
 
 The tag RAM returns a set as it was before the write of the read cycle.
-The compare therefore takes a set from a register of the last cycle's tag
-write, or from the write of the select in the same cycle, when the set
-matches. A beat that waits in the compare keeps its corrected tags in a
-register, because the RAM output is current only in the cycle after the
-read. Every compare path stays inside its bank. Beats follow each other
-every cycle, so a window that meets no stall of section 6.4 is looked up
-and locked in at most two cycles. The RAM read costs one cycle of latency
-per window and 9,216 bits of tag registers (three 48-bit sets per bank),
-and no throughput. Only a slot invalidation holds the compare for one
-cycle.
+The compare therefore takes the word from a register of the last cycle's
+tag write, or from the write of the select in the same cycle, when the
+set matches. A beat that waits in the compare keeps its corrected word in
+a register, because the RAM output is current only in the cycle after
+the read. Every compare path stays inside its bank. Beats follow each
+other every cycle, so a window that meets no stall of section 6.4 is
+looked up in at most two cycles.
 
-Up to 64 looked-up windows wait for their fills in the window queue. The
-misses of a beat leave as one burst per line column, macroblock row and
-plane, one burst a cycle, with up to 64 bursts in flight.
+Up to 64 looked-up windows wait in the window queue. The misses of a
+beat leave as one burst per line column, macroblock row and plane, one
+burst a cycle, with up to 64 bursts in flight. The fill table is a ring
+in request order. Bursts return in any order and leave the ring in
+order, and the fill issuer counts the miss beats whose bursts have all
+returned. A window records the count of miss beats pushed up to its own
+last beat, and interpolation reads it once the issuer's count has reached
+that mark. This covers its own misses and every line that it hit while
+the line's fill was still in flight, and a line with a fill in flight is
+therefore always held by a queued window.
 
 Interpolation reads one 4x4 block of the head window a cycle, which is 2
-line columns by 5 line rows holding 9x9 luma and 3x3 chroma samples. A
-block waits only for the fills of its own lines. The lines are registered
-after the bank read and the samples are picked a cycle later, so no path
-crosses the bank multiplexers and the sample multiplexers together. The
-lines of a window are unlocked when its last block is read. The weight
-stage holds the list-0 prediction of every block of a partition until
-its list-1 block arrives, and the prediction of a macroblock is collected
-in one of two buffers while the other sends its beats to R.
+line columns by 5 line rows holding 9x9 luma and 3x3 chroma samples. The
+lines are registered after the bank read and the samples are picked a
+cycle later, so no path crosses the bank multiplexers and the sample
+multiplexers together. The weight stage holds the list-0 prediction of
+every block of a partition until its list-1 block arrives, and the
+prediction of a macroblock is collected in one of two buffers while the
+other sends its beats to R.
 
-6.4 Lookup and Lock Rules
+A slot invalidation and the lines of a drained context are removed by a
+sweep through the sets. The sweep reads one set of all 64 banks a cycle
+and writes it back in the next cycle with the valid bit of every matching
+line cleared, so it takes ``SETS`` + 1 cycles and owns both ports of the
+tag RAM. A slot invalidation sweeps the lines of its context and slot
+from the select, once the fill issuer is idle. The clear of a drained
+context is noted when it rises, and the sweep of every noted context
+starts when the lookup is empty. No record enters the lookup while an
+invalidation is inside it or a sweep is noted or running, because the
+sweep rewrites words that a beat in the pipeline would hold.
+
+6.4 Lookup and Hold Rules
 -------------------------
 
 The Murphi model (``make model``) checks the lookup of section 6.3 cycle
-by cycle, with the two lines of one bank as the two beats of a window.
-Each rule that is cleared in a fault cut of the model gives the
-counterexample named in the following table.
+by cycle, with the two lines of one bank as the two beats of a window and
+sequence numbers that wrap at the smallest count that tells the queued
+windows apart. Each rule that is cleared in a fault cut of the model gives
+the counterexample named in the following table.
 
 ===========================================  ================================================
 Rule                                         Counterexample without it
 ===========================================  ================================================
-The tag write of the way select is           Two back-to-back windows that share a missing
+The word write of the way select is          Two back-to-back windows that share a missing
 forwarded to the registered compare of       line both miss, and the line is allocated in
-every beat behind it, up to the select       both ways. Across contexts with equal slot and
-                                             line, a window hits a way that the other
-                                             context has just taken and reads its pixels
-The tag write of the read cycle is taken     A beat reads its set in the cycle in which the
+every beat behind it, up to the select       both ways
+The word write of the read cycle is taken    A beat reads its set in the cycle in which the
 from a register into the compare             beat ahead allocates its line, misses, and the
                                              line is allocated in both ways
-A victim is a way with no lock and no fill   A slot invalidation clears a line that a queued
-pending, valid or not                        window still holds, the next miss takes the way
-                                             and the queued window reads another context
-A line stays locked from its allocation      The second beat of a window evicts the line that
-until its window is read, also after its     its first beat filled
-fill has returned
+No record enters behind an invalidation,     A beat of the new picture hits a line of the
+or while a sweep is noted or running         old picture, or writes its old word back over
+                                             the sweep
+A victim is a way that is not held, valid    A slot invalidation clears a line that a queued
+or not                                       window still needs, and another context's miss
+                                             takes the way
+A line is held while a queued window         A later miss evicts a line that a queued window
+touched it last                              has still to read
+The late beat holds its early beat's way     An old line whose number has wrapped onto the
+through a register                           select's looks held, and the late beat finds no
+                                             victim with the queue empty (deadlock)
+A window of a draining context waits for     The window leaves the queue with a fill in
+its fills                                    flight, and another context takes the way
+                                             before the fill writes it
 The tag holds the context ID                 Two contexts with equal slot and line hit each
                                              other's lines at once
-A slot invalidation waits for the fills in   A fill that returns after the invalidation
-flight, or clears pending lines too          leaves the old picture valid
 ===========================================  ================================================
 
 The way select stalls in three cases only: no victim is free, the window
-queue is full at the last beat of a window, or a slot invalidation meets
-a fill in flight. The lock of an early beat is kept while the late beat
-stalls. This cannot deadlock, because a window never needs more than two
-lines of one set, so with no window queued and no fill in flight the
+queue is full at the last beat of a window, or a slot invalidation waits
+for fills and sweeps. The early beat's way stays held while the late
+beat stalls. This cannot deadlock, because a window never needs more than
+two lines of one set, so with no window queued and no fill in flight the
 window in the select always finds a way. A hit on a line that waits for
-its fill locks it and waits, so the line is fetched once. A beat of a
-draining context locks nothing, and the locks that its window holds are
-released when its last block reaches interpolation.
+its fill keeps the line held and waits, so the line is fetched once. A
+beat of a draining context touches no line.
 
-A slot invalidation clears every line whose key matches the key of its
-context and slot. The key of a line is its slot XOR its context ID (5
-bits), kept in flip-flops beside the valid flag, so that the clear takes
-one cycle. Within one context it names the slot exactly. Two contexts can
-share a key, and the invalidation of one then clears lines of the other,
-which costs fills and never data. A drained context clears every line of
-the cache once, when its clear rises, for the same reason. A line that a
-compare has hit before such a clear keeps its pixels until the select
-locks it in the next cycle, because only the select allocates.
+The slot invalidation waits for every fill in flight before it sweeps.
+The sweep clears pending lines as well, and a late fill then writes only
+the data of an invalid line, so the wait is an ordering rule and not
+needed for data (the model passes without it). A drained context clears
+only its own lines, because the tag holds the context ID.
 
 6.5 Size
 --------
 
-The default of 128 sets holds 16,384 lines. The sizes of three settings of
-``SETS`` are given in the following table, with the read traffic as a
-share of an uncached fetch of every partition window. The bench column
-was printed by ``mc/b_pyramid``. The two replay columns were printed by
-``dv/mc/mc_traffic.py``, which replays the model dumps of the 64x64 and
-1280x128 B pyramids through a model of the cache without lookahead.
+The default of 128 sets holds 16,384 lines. The read traffic of three
+sizes is given in the following table as a share of an uncached fetch of
+every partition window. The bench column was printed by ``mc/b_pyramid``
+with the cache of its time, and the 16 and 64 set rows predate the tag of
+section 6.1, which needs at least 128 sets. The two replay columns were
+printed by ``dv/mc/mc_traffic.py``, which replays the model dumps of the
+64x64 and 1280x128 B pyramids through a model of the cache without
+lookahead.
 
 ======  ======  =========  =====================  =======  ========  ========
 SETS    Lines   Data bits  Data RAM of one bank   Bench    Replay    Replay
@@ -400,26 +427,36 @@ SETS    Lines   Data bits  Data RAM of one bank   Bench    Replay    Replay
 The data of a bank sits behind two ``hv_ram_1r1w`` wrappers, one for luma
 (128 bits) and one for chroma (64 bits). At 128 sets the luma array is
 256x128 and maps to four ``fakeregfile_128x64`` macros, and the chroma
-array is 256x64 and maps to two, so the data takes 384 macros. The tags
-of a bank sit behind one more ``hv_ram_1r1w`` of 48 bits, the two 24-bit
-tags of a set (context 5, slot 5, line column 6 and line row 8). At 128
-sets it holds 6,144 bits and maps to one ``fakeregfile_128x64``, so the
-cache uses 448 macros and 3,538,944 bits of RAM. At 64 sets a tag array
-holds 3,072 bits and is built of flip-flops inside its wrapper.
+array is 256x64 and maps to two, so the data takes 384 macros. The tag
+RAM of a bank is one more ``hv_ram_1r1w`` of 128 words of 64 bits, laid
+out as in the following table.
 
-The state that changes every cycle stays in flip-flops of each bank,
-given in the following table for 128 sets.
+==============  ======  ================================================
+Field           Bits    Content
+==============  ======  ================================================
+Valid           1       Line may be hit
+Sequence        14      Number of the last window that touched the line
+Context         5       Context ID
+Slot            5       Frame slot
+Line column     2       Line column bits 8 and 7
+Line row        5       Line row bits 10 to 6
+==============  ======  ================================================
 
-==================  ===============  ============  ==============
-State               Bits per line    One bank      Whole cache
-==================  ===============  ============  ==============
-Valid flag          1                256           16,384
-Invalidation key    5                1,280         81,920
-Pending fills       2                512           32,768
-Lock count          7                1,792         114,688
-LRU flag            1 per set        128           8,192
-Total                                3,968         253,952
-==================  ===============  ============  ==============
+Each way takes 32 bits and the word holds both ways. The tag RAM of a
+bank maps to one ``fakeregfile_128x64``, so the cache uses 448 macros
+and 3,670,016 bits of RAM (3,145,728 of data and 524,288 of tags). The
+window queue adds 64 entries of 587 bits in ten ``fakeregfile_64x64``
+macros. No state of a line is kept in flip-flops. The flip-flops of the
+cache are sized by the work in flight, as given in the following table.
+
+======================================  ============  ==============
+Flip-flops                              One bank      Whole cache
+======================================  ============  ==============
+Compare, select and write-back words    192           12,288
+Sets, hits and early beat               19            1,216
+Fill table, 64 entries of 53 bits                     3,392
+Sequence numbers, marks and sweep                     188
+======================================  ============  ==============
 
 The figure of the requirements is MEASURE mc traffic, which counts the
 uncached fetch in 16-byte beats of the tiled slot. The replay and the

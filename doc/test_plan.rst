@@ -240,6 +240,11 @@ as a new slice in a freed entry would, and the next picture
 predicted from that slot
 B-pyramid vectors at a fixed fill latency of 150 cycles, with the   mc/b_pyramid_lat150
 cycles between predictions printed
+A slot reused while fills of 300 to 500 cycles are in flight and   mc/inv_behind
+a second context decodes alongside (the bench fails unless
+an invalidation waited for fills and its sweep cleared a held line)
+A context drained while its windows wait for fills of 300 to 500    mc/drain_long
+cycles, the other context going on
 =================================================================  =======================
 
 2.4 Top level
