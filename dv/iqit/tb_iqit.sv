@@ -74,6 +74,7 @@ module tb_iqit;
   logic                                         done;
   logic [1:0]                                   res_valid;
   res_col_t [1:0]                               res;
+  logic                                         res_bank;
 
   hv_coefbuf u_coefbuf (
     .clk_i      (clk),
@@ -130,7 +131,8 @@ module tb_iqit;
     .coef_rd_data_i   (cb_rd_data),
     .coef_release_o   (cb_release),
     .res_valid_o      (res_valid),
-    .res_o            (res)
+    .res_o            (res),
+    .res_bank_o       (res_bank)
   );
 
   // ==========================================================================
@@ -335,6 +337,9 @@ module tb_iqit;
   bit  doubled = 1'b0;
   int  sets [$][384];
   bit  set_doubled [$];
+  bit  expect_bank = 1'b0;
+  bit  bank_wrong = 1'b0;
+  bit  set_bank_wrong [$];
 
   function automatic int cycle_now();
     return int'($time / 3);
@@ -377,6 +382,7 @@ module tb_iqit;
             pos = 256+64*q+8*(4*(k/2)+r)+4*(k%2)+c;
           end
           if (seen[pos]) doubled = 1'b1;
+          if (res_bank != expect_bank) bank_wrong = 1'b1;
           seen[pos] = 1'b1;
           got[pos]  = value;
         end
@@ -384,13 +390,17 @@ module tb_iqit;
         if (columns == 96) begin
           sets.push_back(got);
           set_doubled.push_back(doubled);
+          set_bank_wrong.push_back(bank_wrong);
           foreach (seen[i]) seen[i] = 1'b0;
-          columns = 0;
-          doubled = 1'b0;
+          columns     = 0;
+          doubled     = 1'b0;
+          bank_wrong  = 1'b0;
+          expect_bank = !expect_bank;
         end
       end
     end
     if (dut_rst_n && done) complete();
+    if (dut_reset) expect_bank = 1'b0;
   end
 
   function automatic void complete();
@@ -423,6 +433,11 @@ module tb_iqit;
     values = sets.pop_front();
     if (set_doubled.pop_front()) begin
       $display("ERROR: job %0d has a residual column written twice", n);
+      errors++;
+    end
+    // Macroblocks with residuals alternate between the two store banks
+    if (set_bank_wrong.pop_front()) begin
+      $display("ERROR: job %0d has residual columns outside its store bank", n);
       errors++;
     end
     bad = 0;

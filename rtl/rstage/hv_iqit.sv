@@ -34,9 +34,10 @@ module hv_iqit
   input  logic signed [ COEF_RD_LANES-1:0][LEVEL_W-1:0] coef_rd_data_i,
   output logic                                          coef_release_o,
 
-  // Residual columns
+  // Residual columns and the store bank of their macroblock
   output logic     [1:0] res_valid_o,
-  output res_col_t [1:0] res_o
+  output res_col_t [1:0] res_o,
+  output logic           res_bank_o
 );
 
   // ==========================================================================
@@ -173,6 +174,8 @@ module hv_iqit
   logic                                                 b_bank_q;
   logic        [     STEP_W-1:0]                        b_step_q;
   logic                                                 b_start;
+  logic                                                 b_last_step;
+  logic                                                 b_next;
   item_t                                                b_item;
   logic                                                 b1_valid_q;
   item_t                                                b1_item_q;
@@ -181,6 +184,7 @@ module hv_iqit
   item_t                                                b2_item_q;
   deq_t        [            7:0]                        b2_deq_q;
   logic        [   DONE_LAG-1:0]                        b_last_q;
+  logic                                                 res_bank_q;
 
   // DC transforms
   deq_t        [           15:0]                        dc_luma;
@@ -508,7 +512,7 @@ module hv_iqit
           bank_age_q[b] <= bank_age_q[b] + 1'b1;
         end
       end
-      if (b_active_q && b_step_q == STEP_W'(STEPS - 1)) begin
+      if (b_last_step) begin
         bank_busy_q[b_bank_q] <= 1'b0;
       end
       if (issue_ok && step_q == '0) begin
@@ -554,7 +558,13 @@ module hv_iqit
   // Transform pass: rows back from the bank, DC substitution
   // ==========================================================================
 
-  assign b_start   = !b_active_q && bank_busy_q[b_bank_q] && (bank_age_q[b_bank_q] == bank_lag_q[b_bank_q]);
+  // The next pass starts in the cycle after the last read of the one before,
+  // so the passes keep the 48-cycle interval of the reads and the DC values of
+  // a macroblock are not replaced before its own pass has read them
+  assign b_last_step = b_active_q && (b_step_q == STEP_W'(STEPS - 1));
+  assign b_next = b_active_q ? !b_bank_q : b_bank_q;
+  assign b_start     = (!b_active_q || b_last_step) && bank_busy_q[b_next] &&
+                       (bank_age_q[b_next] == bank_lag_q[b_next]);
   assign ram_re = b_active_q;
   assign ram_raddr = b_bank_q ? BANK_ADDR_W'(STEPS + b_step_q) : BANK_ADDR_W'(b_step_q);
   assign b_item = item_of(b_step_q, bank_mode_q[b_bank_q]);
@@ -571,16 +581,17 @@ module hv_iqit
       if (b_start) begin
         b_active_q <= 1'b1;
         b_step_q   <= '0;
+        b_bank_q   <= b_next;
       end else if (b_active_q) begin
         b_step_q <= b_step_q + 1'b1;
-        if (b_step_q == STEP_W'(STEPS - 1)) begin
+        if (b_last_step) begin
           b_active_q <= 1'b0;
           b_bank_q   <= !b_bank_q;
         end
       end
       b1_valid_q  <= b_active_q;
       b2_valid_q  <= b1_valid_q;
-      b_last_q[0] <= b_active_q && (b_step_q == STEP_W'(STEPS - 1));
+      b_last_q[0] <= b_last_step;
       for (int s = 1; s < int'(DONE_LAG); s++) begin
         b_last_q[s] <= b_last_q[s-1];
       end
@@ -636,8 +647,21 @@ module hv_iqit
     .res_o      (tx8_res)
   );
 
-  assign res_valid_o  = tx4_res_valid | tx8_res_valid;
-  assign res_o        = (tx8_res_valid != '0) ? tx8_res : tx4_res;
+  assign res_valid_o = tx4_res_valid | tx8_res_valid;
+  assign res_o       = (tx8_res_valid != '0) ? tx8_res : tx4_res;
+
+  // Macroblocks that produce residuals alternate between the two banks of the
+  // residual store. The bank turns after the last column of each one, because
+  // the next one's first column can come in the following cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      res_bank_q <= 1'b0;
+    end else if (b_last_q[DONE_LAG-2]) begin
+      res_bank_q <= !res_bank_q;
+    end
+  end
+
+  assign res_bank_o   = res_bank_q;
 
   // ==========================================================================
   // Completion in job order
@@ -696,6 +720,7 @@ module hv_iqit
     a_chroma_dc_ready,
     !(b1_valid_q && b1_item_q.dc_sub && b1_item_q.plane != 2'd0 && !b1_item_q.row[0]) || (dc_chroma_ok && dc_chroma_bank == b1_bank_q))
   `HV_ASSERT(a_idle_transforms, !idle_all || (tx4_idle && tx8_idle))
+  `HV_ASSERT(a_last_column, !b_last_q[DONE_LAG-2] || (res_valid_o != '0))
   `HV_ASSERT_KNOWN(a_done_known, done_o)
 
 endmodule
