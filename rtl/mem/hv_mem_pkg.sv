@@ -41,7 +41,7 @@ package hv_mem_pkg;
   localparam int unsigned WRQ_DEPTH = 8;
   localparam int unsigned WDAT_DEPTH = PIECE_BEATS;
   localparam int unsigned WDAT_CNT_W = $clog2(WDAT_DEPTH + 1);
-  localparam int unsigned WCOMP_DEPTH = 4;
+  localparam int unsigned WCOMP_DEPTH = MAX_WR_OUT;
   localparam int unsigned WCOMP_W = $clog2(WCOMP_DEPTH);
   localparam int unsigned PIECES_W = 5;
   localparam int unsigned WORD_DEPTH = 8;
