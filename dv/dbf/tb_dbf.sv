@@ -45,6 +45,14 @@ module tb_dbf;
     end
   end
 
+  // Cycles in each sequencer state with +profile
+  bit          profile;
+  longint      state_cycles[32];
+
+  always @(posedge clk) begin
+    if (rst_n) state_cycles[int'(u_dut.state)]++;
+  end
+
   function automatic void check(bit ok, string what);
     if (ok) begin
       passed++;
@@ -272,6 +280,9 @@ module tb_dbf;
   byte unsigned dram[longint unsigned];
   int          latency_max;
   int          ready_pct;
+  bit          latency_fixed;
+  int          wr_limit;
+  int          wr_open = 0;
 
   typedef struct {
     mem_req_t req;
@@ -287,17 +298,26 @@ module tb_dbf;
   int       tag_of_slice[int];
   int       expected_free[$];
 
+  function automatic longint response_delay();
+    return latency_fixed ? longint'(latency_max) : longint'($urandom_range(latency_max, 4));
+  endfunction
+
+  // Write requests not yet answered, against the memory unit's limit
+  always @(posedge clk) begin
+    wr_open <= wr_open + int'(rst_n && wreq_valid && wreq_ready) - int'(wrsp_valid);
+  end
+
   always @(posedge clk) begin
     req_ready   <= ($urandom_range(99) < ready_pct);
-    wreq_ready  <= ($urandom_range(99) < ready_pct) && !wr_active;
+    wreq_ready  <= ($urandom_range(99) < ready_pct) && !wr_active && (wr_open < wr_limit);
     wdat_ready  <= ($urandom_range(99) < ready_pct);
     sp_rd_ready <= ($urandom_range(99) < 70);
   end
 
   // Reads
   always @(posedge clk) begin
-    if (req_valid && req_ready) begin
-      rd_q.push_back('{req: req, due: longint'(cycle) + $urandom_range(latency_max, 4)});
+    if (rst_n && req_valid && req_ready) begin
+      rd_q.push_back('{req: req, due: longint'(cycle) + response_delay()});
     end
     rsp_valid <= 1'b0;
     if (rsp_valid && !rsp_ready) begin
@@ -324,7 +344,7 @@ module tb_dbf;
 
   // Writes
   always @(posedge clk) begin
-    if (wreq_valid && wreq_ready) begin
+    if (rst_n && wreq_valid && wreq_ready) begin
       wr_cur    = wreq;
       wr_beat   = 0;
       wr_active = 1'b1;
@@ -333,7 +353,7 @@ module tb_dbf;
           : (wreq.win == WIN_OUTPUT) ? (nv12_on != 0 && wreq.addr >= NV12_BASE)
           : (wreq.win == WIN_WORK && wreq.addr >= WORK_BASE && wreq.addr < FRAME_BASE), "write window");
     end
-    if (wdat_valid && wdat_ready) begin
+    if (rst_n && wdat_valid && wdat_ready) begin
       check(wr_active, "write data without request");
       if (trace) $display("TRACE %0d: work write %h beat %0d data %h", cycle, wr_cur.addr, wr_beat, wdat.data);
       for (int b = 0; b < 16; b++) begin
@@ -341,7 +361,7 @@ module tb_dbf;
       end
       check(wdat.last == (wr_beat == int'(wr_cur.len)), "write last flag");
       if (wr_beat == int'(wr_cur.len)) begin
-        wr_q.push_back('{req: wr_cur, due: longint'(cycle) + $urandom_range(latency_max, 4)});
+        wr_q.push_back('{req: wr_cur, due: longint'(cycle) + response_delay()});
         wr_active = 1'b0;
       end
       wr_beat++;
@@ -596,9 +616,12 @@ module tb_dbf;
     if (!$value$plusargs("switch=%d", switch_every)) switch_every = 0;
     if (!$value$plusargs("latency=%d", latency_max)) latency_max = 160;
     if (!$value$plusargs("ready=%d", ready_pct)) ready_pct = 70;
+    if (!$value$plusargs("outstanding=%d", wr_limit)) wr_limit = MAX_WR_OUT;
+    latency_fixed = $test$plusargs("fixed");
     if (!$value$plusargs("nv12=%d", nv12_on)) nv12_on = 0;
     if (!$value$plusargs("cut=%d", cut_after)) cut_after = 0;
     trace = $test$plusargs("trace");
+    profile = $test$plusargs("profile");
 
     cycle     = 0;
     passed    = 0;
@@ -665,6 +688,11 @@ module tb_dbf;
     repeat (50) @(posedge clk);
     $display("NOTE: %0d cycles for %0d macroblocks, %0d cycles a macroblock", cycle - start, mb_count,
              (cycle - start) / mb_count);
+    if (profile) begin
+      for (int s = 0; s < 32; s++) begin
+        if (state_cycles[s] != 0) $display("PROFILE state %0d: %0d cycles", s, state_cycles[s]);
+      end
+    end
     for (int p = 0; p < pictures && cut_after == 0; p++) begin
       if (pic_slot.exists(p)) check_picture(p);
       if (pic_slot.exists(p) && nv12_on != 0) check_nv12(p);

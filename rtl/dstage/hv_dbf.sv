@@ -91,107 +91,107 @@ module hv_dbf
   // Above-row prefetch for the next record
   // ==========================================================================
 
-  logic                                       pf_req;
-  logic                                       pf_inflight;
-  logic                                       pf_match;
-  logic       [     CTX_W-1:0]                pf_ctx;
-  logic       [     MBX_W-1:0]                pf_x;
-  logic       [           7:0][   127:0]      pf_buf;
-  logic       [   NUM_CTX-1:0]                pf_busy;
-  logic                                       ahead_hit;
-  logic                                       main_reading;
+  logic                                        pf_req;
+  logic                                        pf_inflight;
+  logic                                        pf_match;
+  logic       [      CTX_W-1:0]                pf_ctx;
+  logic       [      MBX_W-1:0]                pf_x;
+  logic       [            7:0][   127:0]      pf_buf;
+  logic       [    NUM_CTX-1:0]                pf_busy;
+  logic                                        main_reading;
+  dbf_col_t   [  PEND_COLS-1:0]                pend_cols;
+  dbf_col_t   [ABOVE_SLOTS-1:0]                wb_flight;
+  dbf_col_t                                    wb_job;
+  dbf_col_t                                    bg_flush_col;
+  dbf_col_t                                    bg_row_col;
+  logic                                        capture;
 
   // ==========================================================================
   // State
   // ==========================================================================
 
-  dbf_state_e                                 state;
-  logic       [           4:0]                beat;
-  logic       [           2:0]                geo_word;
-  nv12_cfg_t                                  nv_cfg;
-  logic                                       nv_late;
-  logic                                       nv_full;
-  logic       [     MBX_W-1:0]                nv_x;
-  logic       [     MBY_W-1:0]                nv_y;
-  logic                                       nv_cap_start;
-  logic                                       nv_emit_start;
-  logic                                       nv_emit_late;
-  logic                                       nv_idle;
-  logic                                       nv_conflict;
-  logic                                       nv_early_due;
-  logic                                       nv_late_due;
-  logic                                       nv_early_open;
-  logic                                       nv_late_open;
-  logic                                       nv_drop;
-  logic       [           5:0]                nv_line_sel;
-  logic       [         127:0]                nv_line_data;
-  logic                                       nv_wreq_valid;
-  mem_req_t                                   nv_wreq;
-  logic                                       nv_wdat_valid;
-  mem_wdat_t                                  nv_wdat;
-  logic                                       wb_wreq_valid;
-  mem_req_t                                   wb_wreq;
-  logic                                       wb_wdat_valid;
-  mem_wdat_t                                  wb_wdat;
-  dbf_geo_t                                   geo;
-  logic                                       geo_valid;
-  logic       [  SP_TAG_W-1:0]                geo_tag;
-  logic       [     CTX_W-1:0]                geo_ctx;
+  dbf_state_e                                  state;
+  logic       [            4:0]                beat;
+  logic       [            2:0]                geo_word;
+  nv12_cfg_t                                   nv_cfg;
+  logic                                        nv_late;
+  logic                                        nv_full;
+  logic       [      MBX_W-1:0]                nv_x;
+  logic       [      MBY_W-1:0]                nv_y;
+  logic                                        nv_cap_start;
+  logic                                        nv_emit_start;
+  logic                                        nv_emit_late;
+  logic                                        nv_idle;
+  logic                                        nv_conflict;
+  logic                                        nv_early_due;
+  logic                                        nv_late_due;
+  logic                                        nv_early_open;
+  logic                                        nv_late_open;
+  logic                                        nv_drop;
+  logic       [            5:0]                nv_line_sel;
+  logic       [          127:0]                nv_line_data;
+  logic                                        nv_wreq_valid;
+  mem_req_t                                    nv_wreq;
+  logic                                        nv_wdat_valid;
+  mem_wdat_t                                   nv_wdat;
+  logic                                        wb_wreq_valid;
+  mem_req_t                                    wb_wreq;
+  logic                                        wb_wdat_valid;
+  mem_wdat_t                                   wb_wdat;
+  dbf_geo_t                                    geo;
+  logic                                        geo_valid;
+  logic       [   SP_TAG_W-1:0]                geo_tag;
+  logic       [      CTX_W-1:0]                geo_ctx;
 
   // Held left macroblock and the macroblock above
-  dbf_held_t                                  held;
-  logic       [           2:0][QP_W-1:0]      above_qp;
-  logic                                       dispatch;
+  dbf_held_t                                   held;
+  logic       [            2:0][QP_W-1:0]      above_qp;
+  logic                                        dispatch;
 
   // Filter
-  logic                                       filter_start;
-  logic                                       filter_done;
-  logic                                       b_valid;
-  dbf_step_t                                  b_step;
-  logic       [           3:0][     2:0][7:0] b_p;
-  logic       [           3:0][     2:0][7:0] b_q;
+  logic                                        filter_start;
+  logic                                        filter_done;
+  logic                                        b_valid;
+  dbf_step_t                                   b_step;
+  logic       [            3:0][     2:0][7:0] b_p;
+  logic       [            3:0][     2:0][7:0] b_q;
 
   // Writer
-  logic                                       wb_start;
-  wb_mode_e                                   wb_mode;
-  logic       [     CTX_W-1:0]                wb_ctx;
-  dbf_geo_t                                   wb_geo;
-  logic       [     MBX_W-1:0]                wb_x;
-  logic       [     MBY_W-1:0]                wb_y;
-  logic       [         127:0]                wb_meta;
-  logic                                       wb_idle;
-  wb_kind_e                                   wb_kind;
-  logic       [           4:0]                wb_beat;
-  logic       [         127:0]                wb_data;
-  logic                                       above_hit;
-  logic       [   NUM_CTX-1:0]                wr_busy;
-  logic                                       bg_mode;
-  logic                                       bg_launch;
-  logic                                       bg_busy;
-  logic       [     CTX_W-1:0]                bg_busy_ctx;
-  logic                                       bg_parked;
-  logic                                       bg_query_hit;
-  logic                                       bg_ahead_hit;
-  logic                                       above_busy;
-  logic                                       ahead_busy;
-  logic                                       wb_start_main;
-  logic       [   NUM_CTX-1:0]                save_pend;
+  logic                                        wb_start;
+  wb_mode_e                                    wb_mode;
+  logic       [      CTX_W-1:0]                wb_ctx;
+  dbf_geo_t                                    wb_geo;
+  logic       [      MBX_W-1:0]                wb_x;
+  logic       [      MBY_W-1:0]                wb_y;
+  logic       [          127:0]                wb_meta;
+  logic                                        wb_idle;
+  wb_kind_e                                    wb_kind;
+  logic       [            4:0]                wb_beat;
+  logic       [          127:0]                wb_data;
+  logic       [    NUM_CTX-1:0]                wr_busy;
+  logic                                        bg_mode;
+  logic                                        bg_launch;
+  logic                                        bg_busy;
+  logic       [      CTX_W-1:0]                bg_busy_ctx;
+  logic                                        bg_parked;
+  logic                                        wb_start_main;
+  logic       [    NUM_CTX-1:0]                save_pend;
 
   // Store access
-  logic                                       load_valid;
-  load_sel_e                                  load_sel;
-  logic                                       shift;
-  dbf_step_t                                  issue_step;
-  logic       [           3:0][     3:0][7:0] rd_p;
-  logic       [           3:0][     3:0][7:0] rd_q;
+  logic                                        load_valid;
+  load_sel_e                                   load_sel;
+  logic                                        shift;
+  dbf_step_t                                   issue_step;
+  logic       [            3:0][     3:0][7:0] rd_p;
+  logic       [            3:0][     3:0][7:0] rd_q;
 
   // Head fields
-  logic       [     CTX_W-1:0]                ctx;
-  logic       [     MBX_W-1:0]                mb_x;
-  logic       [     MBY_W-1:0]                mb_y;
-  logic                                       left_is_pending;
-  logic                                       last_col;
-  logic       [AXI_ADDR_W-1:0]                work_base;
+  logic       [      CTX_W-1:0]                ctx;
+  logic       [      MBX_W-1:0]                mb_x;
+  logic       [      MBY_W-1:0]                mb_y;
+  logic                                        left_is_pending;
+  logic                                        last_col;
+  logic       [ AXI_ADDR_W-1:0]                work_base;
 
   assign ctx       = head.hdr.ctx;
   assign mb_x      = head.hdr.mb_x;
@@ -231,7 +231,8 @@ module hv_dbf
   );
 
   logic unused_fields;
-  assign unused_fields = ^{dbf_rsp_i.tag, dbf_rsp_i.last, dbf_rsp_i.err, pq_data.last, next_hdr};
+  assign unused_fields = ^{dbf_rsp_i.tag, dbf_rsp_i.last, dbf_rsp_i.err, pq_data.last, next_valid,
+                           next_hdr};
 
   // ==========================================================================
   // Pixel store and writer
@@ -289,12 +290,8 @@ module hv_dbf
     .wrsp_i      (dbf_wrsp_i),
     .ext_fire_i  (nv_wreq_valid && dbf_wreq_ready_i),
     .ext_ctx_i   (nv_cfg.ctx),
-    .query_ctx_i (ctx),
-    .query_col_i (mb_x),
-    .query_hit_o (above_hit),
-    .ahead_ctx_i (next_hdr.hdr.ctx),
-    .ahead_col_i (next_hdr.hdr.mb_x),
-    .ahead_hit_o (ahead_hit),
+    .flight_o    (wb_flight),
+    .job_o       (wb_job),
     .wr_busy_o   (wr_busy),
     .save_pend_o (save_pend)
   );
@@ -376,75 +373,69 @@ module hv_dbf
     .bg_parked_o    (bg_parked),
     .bg_busy_o      (bg_busy),
     .bg_busy_ctx_o  (bg_busy_ctx),
-    .ahead_ctx_i    (next_hdr.hdr.ctx),
-    .ahead_col_i    (next_hdr.hdr.mb_x),
-    .bg_query_hit_o (bg_query_hit),
-    .bg_ahead_hit_o (bg_ahead_hit)
+    .bg_flush_col_o (bg_flush_col),
+    .bg_row_col_o   (bg_row_col)
   );
-
-  assign above_busy = above_hit || bg_query_hit;
-  assign ahead_busy = ahead_hit || bg_ahead_hit;
 
   // ==========================================================================
   // Memory reads, slice parameters
   // ==========================================================================
 
   always_comb begin
-    dbf_req_o     = '0;
-    dbf_req_o.ctx = ctx;
-    dbf_req_o.win = WIN_WORK;
+    dbf_req_o      = '0;
+    dbf_req_o.ctx  = ctx;
+    dbf_req_o.win  = WIN_WORK;
+    dbf_req_o.addr = work_base + AXI_ADDR_W'(WK_SAVE_D);
+    dbf_req_o.len  = AXI_LEN_W'(24);
     if (pf_req) begin
       dbf_req_o.ctx = pf_ctx;
       dbf_req_o.addr = {ctx_cfg_i[pf_ctx].win[WIN_WORK].base, 12'd0} + AXI_ADDR_W'(WK_ABOVE_D)
                      + AXI_ADDR_W'({pf_x, 7'd0});
       dbf_req_o.len = AXI_LEN_W'(7);
-    end else if (state == ST_RESTORE_REQ) begin
-      dbf_req_o.addr = work_base + AXI_ADDR_W'(WK_SAVE_D);
-      dbf_req_o.len  = AXI_LEN_W'(24);
-    end else begin
-      dbf_req_o.addr = work_base + AXI_ADDR_W'(WK_ABOVE_D) + AXI_ADDR_W'({mb_x, 7'd0});
-      dbf_req_o.len  = AXI_LEN_W'(7);
     end
   end
 
-  // The next record's lines above are read while the current one is filtered
-  assign main_reading = (state == ST_RESTORE_REQ) || (state == ST_RESTORE)
-                     || (state == ST_ABOVE_REQ) || (state == ST_ABOVE);
+  // Above-row records are read ahead or taken from the ones written lately
+  assign main_reading = (state == ST_RESTORE_REQ) || (state == ST_RESTORE);
+  assign pend_cols[0] = '{valid: held.valid, ctx: held.ctx, col: held.x};
+  assign pend_cols[1] = bg_flush_col;
+  assign pend_cols[2] = bg_row_col;
+  assign pend_cols[3] = wb_job;
+  assign capture      = wb_wdat_valid && dbf_wdat_ready_i && (wb_kind == WB_ABOVE);
 
   hv_dbf_prefetch u_prefetch (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
-    .next_valid_i  (next_valid),
-    .next_hdr_i    (next_hdr.hdr),
-    .head_i        (head.hdr),
-    .head_valid_i  (hq_valid),
-    .idle_i        (state == ST_IDLE),
     .drain_i       (drain_i),
+    .head_i        (head.hdr),
+    .demand_i      (state == ST_ABOVE_REQ),
+    .advance_i     (state == ST_SHIFT),
+    .geo_i         (geo),
     .main_reading_i(main_reading),
-    .ahead_hit_i   (ahead_busy),
-    .pend_valid_i  (held.valid),
-    .pend_ctx_i    (held.ctx),
-    .pend_x_i      (held.x),
-    .copy_done_i   (state == ST_ABOVE_COPY),
-    .req_ready_i   (dbf_req_ready_i),
-    .rsp_valid_i   (dbf_rsp_valid_i),
-    .rsp_data_i    (dbf_rsp_i.data),
+    .pend_cols_i   (pend_cols),
+    .flight_cols_i (wb_flight),
+    .capture_i     (capture),
+    .capture_beat_i(wb_beat[2:0]),
+    .capture_ctx_i (wb_job.ctx),
+    .capture_col_i (wb_job.col),
+    .capture_data_i(wb_wdat.data),
     .req_o         (pf_req),
-    .inflight_o    (pf_inflight),
-    .match_o       (pf_match),
+    .req_ready_i   (dbf_req_ready_i),
     .ctx_o         (pf_ctx),
     .x_o           (pf_x),
+    .rsp_valid_i   (dbf_rsp_valid_i),
+    .rsp_data_i    (dbf_rsp_i.data),
+    .inflight_o    (pf_inflight),
+    .match_o       (pf_match),
     .buf_o         (pf_buf),
     .busy_o        (pf_busy)
   );
 
-  assign dbf_req_valid_o = pf_req
-                        || (state == ST_RESTORE_REQ && !save_pend[ctx] && !pf_inflight)
-                        || (state == ST_ABOVE_REQ && !above_busy && !pf_inflight && !pf_match);
-  assign dbf_rsp_ready_o = pf_inflight || (state == ST_RESTORE) || (state == ST_ABOVE);
+  assign dbf_req_valid_o = pf_req || (state == ST_RESTORE_REQ && !save_pend[ctx] && !pf_inflight);
+  assign dbf_rsp_ready_o = pf_inflight || (state == ST_RESTORE);
 
-  assign sp_rd_valid_o = (state == ST_GEO_REQ);
-  assign sp_rd_o.entry = head.hdr.sp_tag;
+  assign sp_rd_valid_o   = (state == ST_GEO_REQ);
+  assign sp_rd_o.entry   = head.hdr.sp_tag;
 
   hv_dbf_geo u_geo (
     .clk_i           (clk_i),
@@ -467,21 +458,15 @@ module hv_dbf
   );
 
   assign load_valid = ((state == ST_LOAD) && pq_valid)
-                   || ((state == ST_RESTORE || state == ST_ABOVE) && dbf_rsp_valid_i && !pf_inflight);
-  always_comb begin
-    unique case (state)
-      ST_RESTORE: load_sel = LD_RESTORE;
-      ST_ABOVE:   load_sel = LD_ABOVE;
-      default:    load_sel = LD_PIX;
-    endcase
-  end
+                   || ((state == ST_RESTORE) && dbf_rsp_valid_i && !pf_inflight);
+  assign load_sel = (state == ST_RESTORE) ? LD_RESTORE : LD_PIX;
 
-  assign pq_pop          = ((state == ST_LOAD) || (state == ST_DROP)) && pq_valid;
-  assign shift           = (state == ST_SHIFT);
-  assign hq_pop          = (state == ST_POP);
+  assign pq_pop = ((state == ST_LOAD) || (state == ST_DROP)) && pq_valid;
+  assign shift = (state == ST_SHIFT);
+  assign hq_pop = (state == ST_POP);
 
   assign sp_free_valid_o = dispatch && (head.hdr.kind == REC_END);
-  assign sp_free_tag_o   = head.hdr.sp_tag;
+  assign sp_free_tag_o = head.hdr.sp_tag;
 
   // ==========================================================================
   // Sequencer

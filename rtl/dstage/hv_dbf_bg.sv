@@ -38,15 +38,10 @@ module hv_dbf_bg
   output logic                 parked_o,
 
   // Above-row columns not yet written
-  input  logic [CTX_W-1:0] query_ctx_i,
-  input  logic [MBX_W-1:0] query_col_i,
-  output logic             query_hit_o,
-  input  logic [CTX_W-1:0] ahead_ctx_i,
-  input  logic [MBX_W-1:0] ahead_col_i,
-  output logic             ahead_hit_o,
-
-  output logic             busy_o,
-  output logic [CTX_W-1:0] busy_ctx_o
+  output dbf_col_t             flush_col_o,
+  output dbf_col_t             row_col_o,
+  output logic                 busy_o,
+  output logic     [CTX_W-1:0] busy_ctx_o
 );
 
   typedef enum logic [2:0] {
@@ -193,19 +188,14 @@ module hv_dbf_bg
   end
 
   // The parked selection holds while the writer reads the job's beats
-  assign parked_o = (state_q == BG_FLUSH) || (state_q == BG_LATE) || parked_q;
+  assign parked_o    = (state_q == BG_FLUSH) || (state_q == BG_LATE) || parked_q;
 
   // ==========================================================================
   // Columns whose above-row beats are still to be written
   // ==========================================================================
 
-  function automatic logic hit(input logic [CTX_W-1:0] ctx, input logic [MBX_W-1:0] col);
-    return (state_q != BG_IDLE) && (ctx == ctx_q)
-        && ((flush_q && (col == left_x_q)) || (row_q && (col == cur_x_q)));
-  endfunction
-
-  assign query_hit_o = hit(query_ctx_i, query_col_i);
-  assign ahead_hit_o = hit(ahead_ctx_i, ahead_col_i);
+  assign flush_col_o = '{valid: (state_q != BG_IDLE) && flush_q, ctx: ctx_q, col: left_x_q};
+  assign row_col_o   = '{valid: (state_q != BG_IDLE) && row_q, ctx: ctx_q, col: cur_x_q};
   assign busy_o      = (state_q != BG_IDLE);
   assign busy_ctx_o  = ctx_q;
 

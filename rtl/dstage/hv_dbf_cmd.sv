@@ -50,15 +50,13 @@ module hv_dbf_cmd
   output logic     [    127:0] wb_meta_o,
 
   // Background write-out
-  output logic             bg_mode_o,
-  output logic             bg_launch_o,
-  output logic             bg_parked_o,
-  output logic             bg_busy_o,
-  output logic [CTX_W-1:0] bg_busy_ctx_o,
-  input  logic [CTX_W-1:0] ahead_ctx_i,
-  input  logic [MBX_W-1:0] ahead_col_i,
-  output logic             bg_query_hit_o,
-  output logic             bg_ahead_hit_o
+  output logic                 bg_mode_o,
+  output logic                 bg_launch_o,
+  output logic                 bg_parked_o,
+  output logic                 bg_busy_o,
+  output logic     [CTX_W-1:0] bg_busy_ctx_o,
+  output dbf_col_t             bg_flush_col_o,
+  output dbf_col_t             bg_row_col_o
 );
 
   logic                 bg_start;
@@ -194,12 +192,8 @@ module hv_dbf_cmd
     .y_o        (bg_wb_y),
     .meta_o     (bg_wb_meta),
     .parked_o   (bg_parked_o),
-    .query_ctx_i(ctx_i),
-    .query_col_i(mb_x_i),
-    .query_hit_o(bg_query_hit_o),
-    .ahead_ctx_i(ahead_ctx_i),
-    .ahead_col_i(ahead_col_i),
-    .ahead_hit_o(bg_ahead_hit_o),
+    .flush_col_o(bg_flush_col_o),
+    .row_col_o  (bg_row_col_o),
     .busy_o     (bg_busy_o),
     .busy_ctx_o (bg_busy_ctx_o)
   );

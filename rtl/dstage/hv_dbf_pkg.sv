@@ -234,7 +234,6 @@ package hv_dbf_pkg;
 
   typedef enum logic [1:0] {
     LD_PIX     = 2'd0,
-    LD_ABOVE   = 2'd1,
     LD_RESTORE = 2'd2
   } load_sel_e;
 
@@ -300,7 +299,6 @@ package hv_dbf_pkg;
     ST_RESTORE_REQ = 5'd4,
     ST_RESTORE     = 5'd5,
     ST_ABOVE_REQ   = 5'd6,
-    ST_ABOVE       = 5'd7,
     ST_LOAD        = 5'd8,
     ST_FILTER_PREP = 5'd9,
     ST_FILTER      = 5'd10,
@@ -320,6 +318,23 @@ package hv_dbf_pkg;
     ST_ABOVE_COPY  = 5'd24,
     ST_END_FLUSH   = 5'd25
   } dbf_state_e;
+
+  // ==========================================================================
+  // Above-row records
+  // ==========================================================================
+
+  // Written records kept on chip, records read ahead, and the columns whose
+  // writes are pending or not yet answered
+  localparam int unsigned RING_SLOTS = 8;
+  localparam int unsigned AHEAD_SLOTS = 4;
+  localparam int unsigned ABOVE_SLOTS = 4;
+  localparam int unsigned PEND_COLS = 4;
+
+  typedef struct packed {
+    logic                     valid;
+    logic [hv_pkg::CTX_W-1:0] ctx;
+    logic [hv_pkg::MBX_W-1:0] col;
+  } dbf_col_t;
 
   // Left macroblock held until its right neighbour has filtered it
   typedef struct packed {

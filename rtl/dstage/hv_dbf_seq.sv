@@ -302,15 +302,12 @@ module hv_dbf_seq
 
         // Lines above
         ST_ABOVE_REQ: begin
-          if (draining && !req_valid_i) begin
+          if (draining) begin
             beat_q  <= '0;
             state_q <= ST_DROP;
           end else if (pf_match_i) begin
             beat_q  <= '0;
             state_q <= ST_ABOVE_COPY;
-          end else if (!pf_req_i && req_valid_i && req_ready_i) begin
-            beat_q  <= '0;
-            state_q <= ST_ABOVE;
           end
         end
 
@@ -322,21 +319,6 @@ module hv_dbf_seq
           beat_q        <= '0;
           state_q       <= ST_LOAD;
         end
-        ST_ABOVE: begin
-          if (rsp_valid_i && !pf_inflight_i) begin
-            beat_q <= beat_q + 1'b1;
-            if (beat_q == 5'd6) begin
-              above_qp_y_q  <= rsp_data_i[QP_W-1:0];
-              above_qp_cb_q <= rsp_data_i[8+:QP_W];
-              above_qp_cr_q <= rsp_data_i[16+:QP_W];
-            end
-            if (beat_q == 5'd7) begin
-              beat_q  <= '0;
-              state_q <= ST_LOAD;
-            end
-          end
-        end
-
         // Pixels of the current macroblock
         ST_LOAD: begin
           if (pq_valid_i) begin

@@ -207,19 +207,6 @@ module hv_dbf_store
             end
           end
         end
-        LD_ABOVE: begin
-          for (int beat = 0; beat < 4; beat++) begin
-            if (load_beat_i == 5'(beat)) begin
-              luma_d[beat][31:16] = load_data_i;
-            end
-          end
-          for (int p = 0; p < PLANES; p++) begin
-            if (load_beat_i == 5'(4 + p)) begin
-              chroma_d[p][0][15:8] = load_data_i[63:0];
-              chroma_d[p][1][15:8] = load_data_i[127:64];
-            end
-          end
-        end
         LD_RESTORE: begin
           for (int beat = 0; beat < 16; beat++) begin
             if (load_beat_i == 5'(beat)) begin

@@ -39,19 +39,14 @@ module hv_dbf_wb
   input  mem_wrsp_t wrsp_i,
 
   // Bookkeeping, including the NV12 writes that share the client
-  input  logic               ext_fire_i,
-  input  logic [  CTX_W-1:0] ext_ctx_i,
-  input  logic [  CTX_W-1:0] query_ctx_i,
-  input  logic [  MBX_W-1:0] query_col_i,
-  output logic               query_hit_o,
-  input  logic [  CTX_W-1:0] ahead_ctx_i,
-  input  logic [  MBX_W-1:0] ahead_col_i,
-  output logic               ahead_hit_o,
-  output logic [NUM_CTX-1:0] wr_busy_o,
-  output logic [NUM_CTX-1:0] save_pend_o
+  input  logic                       ext_fire_i,
+  input  logic     [      CTX_W-1:0] ext_ctx_i,
+  output dbf_col_t [ABOVE_SLOTS-1:0] flight_o,
+  output dbf_col_t                   job_o,
+  output logic     [    NUM_CTX-1:0] wr_busy_o,
+  output logic     [    NUM_CTX-1:0] save_pend_o
 );
 
-  localparam int unsigned ABOVE_SLOTS = 4;
   localparam logic [1:0] TAG_FRAME = 2'd0;
   localparam logic [1:0] TAG_ABOVE = 2'd1;
   localparam logic [1:0] TAG_SAVE = 2'd2;
@@ -63,39 +58,33 @@ module hv_dbf_wb
     W_DATA  = 2'd3
   } wstate_e;
 
-  typedef struct packed {
-    logic             valid;
-    logic [CTX_W-1:0] ctx;
-    logic [MBX_W-1:0] col;
-  } above_slot_t;
-
-  wstate_e                            state_q;
-  wb_mode_e                           mode_q;
-  wb_kind_e                           kind_q;
-  logic        [            4:0]      beat_q;
-  logic        [      CTX_W-1:0]      ctx_q;
-  dbf_geo_t                           geo_q;
-  logic        [      MBX_W-1:0]      mb_x_q;
-  logic        [ AXI_ADDR_W-1:0]      work_base_q;
-  logic        [          127:0]      meta_q;
-  logic        [   MBADDR_W-1:0]      mb_index_q;
-  logic        [ AXI_ADDR_W-1:0]      luma_base_q;
-  logic        [ AXI_ADDR_W-1:0]      chroma_base_q;
-  above_slot_t [ABOVE_SLOTS-1:0]      above_q;
-  logic        [            1:0]      above_free_idx;
-  logic                               above_free;
-  logic                               above_sel_q;
-  logic        [            1:0]      above_idx_q;
-  logic        [    NUM_CTX-1:0][5:0] wr_count_q;
-  logic        [    NUM_CTX-1:0]      save_pend_q;
-  logic        [            4:0]      last_beat;
-  logic                               last_kind;
-  wb_kind_e                           next_kind;
-  logic                               wreq_fire;
-  logic                               wdat_fire;
-  logic                               wrsp_fire;
-  logic        [      CTX_W-1:0]      rsp_ctx;
-  logic                               meta_beat;
+  wstate_e                         state_q;
+  wb_mode_e                        mode_q;
+  wb_kind_e                        kind_q;
+  logic     [            4:0]      beat_q;
+  logic     [      CTX_W-1:0]      ctx_q;
+  dbf_geo_t                        geo_q;
+  logic     [      MBX_W-1:0]      mb_x_q;
+  logic     [ AXI_ADDR_W-1:0]      work_base_q;
+  logic     [          127:0]      meta_q;
+  logic     [   MBADDR_W-1:0]      mb_index_q;
+  logic     [ AXI_ADDR_W-1:0]      luma_base_q;
+  logic     [ AXI_ADDR_W-1:0]      chroma_base_q;
+  dbf_col_t [ABOVE_SLOTS-1:0]      above_q;
+  logic     [            1:0]      above_free_idx;
+  logic                            above_free;
+  logic                            above_sel_q;
+  logic     [            1:0]      above_idx_q;
+  logic     [    NUM_CTX-1:0][5:0] wr_count_q;
+  logic     [    NUM_CTX-1:0]      save_pend_q;
+  logic     [            4:0]      last_beat;
+  logic                            last_kind;
+  wb_kind_e                        next_kind;
+  logic                            wreq_fire;
+  logic                            wdat_fire;
+  logic                            wrsp_fire;
+  logic     [      CTX_W-1:0]      rsp_ctx;
+  logic                            meta_beat;
 
   // ==========================================================================
   // Burst sequence of each mode
@@ -270,18 +259,9 @@ module hv_dbf_wb
     end
   end
 
-  always_comb begin
-    query_hit_o = 1'b0;
-    ahead_hit_o = 1'b0;
-    for (int i = 0; i < ABOVE_SLOTS; i++) begin
-      if (above_q[i].valid && (above_q[i].ctx == query_ctx_i) && (above_q[i].col == query_col_i)) begin
-        query_hit_o = 1'b1;
-      end
-      if (above_q[i].valid && (above_q[i].ctx == ahead_ctx_i) && (above_q[i].col == ahead_col_i)) begin
-        ahead_hit_o = 1'b1;
-      end
-    end
-  end
+  // Above-row writes not yet answered, and the column of the job under way
+  assign flight_o = above_q;
+  assign job_o = '{valid: (state_q != W_IDLE), ctx: ctx_q, col: mb_x_q};
 
   assign wrsp_ready_o = 1'b1;
   assign wrsp_fire = wrsp_valid_i;
