@@ -610,6 +610,8 @@ module tb_dbf;
     int    last_pic;
     int    mb_count;
     longint start;
+    longint taken_cycles;
+    int    budget;
 
     if (!$value$plusargs("stream=%s", prefix)) $fatal(1, "+stream= missing");
     if (!$value$plusargs("pictures=%d", pictures)) pictures = 2;
@@ -618,6 +620,7 @@ module tb_dbf;
     if (!$value$plusargs("ready=%d", ready_pct)) ready_pct = 70;
     if (!$value$plusargs("outstanding=%d", wr_limit)) wr_limit = MAX_WR_OUT;
     latency_fixed = $test$plusargs("fixed");
+    if (!$value$plusargs("budget=%d", budget)) budget = 0;
     if (!$value$plusargs("nv12=%d", nv12_on)) nv12_on = 0;
     if (!$value$plusargs("cut=%d", cut_after)) cut_after = 0;
     trace = $test$plusargs("trace");
@@ -682,12 +685,19 @@ module tb_dbf;
     end
     send_marker(REC_END, tag);
 
-    // Drain and compare
+    // Throughput to the last record taken, then drain and compare
+    while (hdr_valid || u_dut.hq_valid) @(posedge clk);
+    taken_cycles = longint'(cycle) - start;
     while (busy != '0 || hdr_valid) @(posedge clk);
     if (cut_after != 0) check_cut(mbs[cut_after - 1]);
     repeat (50) @(posedge clk);
     $display("NOTE: %0d cycles for %0d macroblocks, %0d cycles a macroblock", cycle - start, mb_count,
              (cycle - start) / mb_count);
+    $display("NOTE: %0d cycles a macroblock to the last record taken", taken_cycles / mb_count);
+    if (budget != 0) begin
+      check(taken_cycles <= longint'(budget) * mb_count,
+            $sformatf("%0d cycles a macroblock against the budget of %0d", taken_cycles / mb_count, budget));
+    end
     if (profile) begin
       for (int s = 0; s < 32; s++) begin
         if (state_cycles[s] != 0) $display("PROFILE state %0d: %0d cycles", s, state_cycles[s]);
