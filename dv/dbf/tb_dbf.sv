@@ -320,7 +320,7 @@ module tb_dbf;
       rd_q.push_back('{req: req, due: longint'(cycle) + response_delay()});
     end
     rsp_valid <= 1'b0;
-    if (rsp_valid && !rsp_ready) begin
+    if (rst_n && rsp_valid && !rsp_ready) begin
       rsp_valid <= 1'b1;
     end else if (rd_q.size() != 0 && rd_q[0].due <= longint'(cycle) && $urandom_range(3) != 0) begin
       for (int b = 0; b < 16; b++) begin

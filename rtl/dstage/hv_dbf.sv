@@ -119,6 +119,10 @@ module hv_dbf
   logic       [      MBX_W-1:0]                nv_x;
   logic       [      MBY_W-1:0]                nv_y;
   logic                                        nv_cap_start;
+  logic                                        nv_cap_late;
+  logic                                        nv_cap_full;
+  logic       [      MBX_W-1:0]                nv_cap_x;
+  logic       [      MBY_W-1:0]                nv_cap_y;
   logic                                        nv_emit_start;
   logic                                        nv_emit_late;
   logic                                        nv_idle;
@@ -169,9 +173,9 @@ module hv_dbf
   logic       [            4:0]                wb_beat;
   logic       [          127:0]                wb_data;
   logic       [    NUM_CTX-1:0]                wr_busy;
-  logic                                        bg_mode;
   logic                                        bg_launch;
   logic                                        bg_busy;
+  logic                                        bg_hold;
   logic       [      CTX_W-1:0]                bg_busy_ctx;
   logic                                        bg_parked;
   logic                                        wb_start_main;
@@ -301,10 +305,10 @@ module hv_dbf
     .rst_ni        (rst_ni),
     .cfg_i         (nv_cfg),
     .cap_start_i   (nv_cap_start),
-    .cap_late_i    (nv_late),
-    .cap_full_i    (nv_full),
-    .cap_x_i       (nv_x),
-    .cap_y_i       (nv_y),
+    .cap_late_i    (nv_cap_late),
+    .cap_full_i    (nv_cap_full),
+    .cap_x_i       (nv_cap_x),
+    .cap_y_i       (nv_cap_y),
     .line_sel_o    (nv_line_sel),
     .line_data_i   (nv_line_data),
     .cap_conflict_o(nv_conflict),
@@ -324,7 +328,7 @@ module hv_dbf
     .wdat_o        (nv_wdat)
   );
 
-  // The tile writer and the NV12 copy never run at the same time
+  // The tile writer and the NV12 emission never run at the same time
   assign dbf_wreq_valid_o = wb_wreq_valid || nv_wreq_valid;
   assign dbf_wreq_o       = nv_wreq_valid ? nv_wreq : wb_wreq;
   assign dbf_wdat_valid_o = wb_wdat_valid || nv_wdat_valid;
@@ -349,6 +353,9 @@ module hv_dbf
     .nv_enable_i    (nv_cfg.enable),
     .nv_ctx_i       (nv_cfg.ctx),
     .nv_late_i      (nv_late),
+    .nv_full_i      (nv_full),
+    .nv_x_i         (nv_x),
+    .nv_y_i         (nv_y),
     .nv_idle_i      (nv_idle),
     .nv_conflict_i  (nv_conflict),
     .nv_early_due_i (nv_early_due),
@@ -359,6 +366,10 @@ module hv_dbf
     .nv_emit_start_o(nv_emit_start),
     .nv_emit_late_o (nv_emit_late),
     .nv_drop_o      (nv_drop),
+    .nv_cap_late_o  (nv_cap_late),
+    .nv_cap_full_o  (nv_cap_full),
+    .nv_cap_x_o     (nv_cap_x),
+    .nv_cap_y_o     (nv_cap_y),
     .wb_idle_i      (wb_idle),
     .wb_start_o     (wb_start),
     .wb_start_main_o(wb_start_main),
@@ -368,10 +379,10 @@ module hv_dbf
     .wb_x_o         (wb_x),
     .wb_y_o         (wb_y),
     .wb_meta_o      (wb_meta),
-    .bg_mode_o      (bg_mode),
     .bg_launch_o    (bg_launch),
     .bg_parked_o    (bg_parked),
     .bg_busy_o      (bg_busy),
+    .bg_hold_o      (bg_hold),
     .bg_busy_ctx_o  (bg_busy_ctx),
     .bg_flush_col_o (bg_flush_col),
     .bg_row_col_o   (bg_row_col)
@@ -498,8 +509,8 @@ module hv_dbf
     .filter_done_i    (filter_done),
     .wb_start_i       (wb_start_main),
     .wb_idle_i        (wb_idle),
-    .bg_mode_i        (bg_mode),
     .bg_busy_i        (bg_busy),
+    .bg_hold_i        (bg_hold),
     .nv_enable_i      (nv_cfg.enable),
     .nv_ctx_i         (nv_cfg.ctx),
     .nv_idle_i        (nv_idle),

@@ -1,5 +1,5 @@
 // ============================================================================
-// hv_dbf_bg.sv : background write-out of a parked macroblock
+// hv_dbf_bg.sv : background write-out and NV12 capture of a parked macroblock
 // ============================================================================
 
 `include "hv_assert.svh"
@@ -10,6 +10,8 @@ module hv_dbf_bg
 (
   input logic clk_i,
   input logic rst_ni,
+
+  input logic [NUM_CTX-1:0] drain_i,
 
   // Launch at the shift: which writes follow, and their macroblocks
   input logic                           launch_i,
@@ -38,6 +40,22 @@ module hv_dbf_bg
   output logic                 parked_o,
 
   // Above-row columns not yet written
+  // NV12 capture and emission after each write-out
+  input  logic             nv_enable_i,
+  input  logic [CTX_W-1:0] nv_ctx_i,
+  input  logic             nv_idle_i,
+  input  logic             nv_conflict_i,
+  input  logic             nv_early_due_i,
+  input  logic             nv_late_due_i,
+  output logic             nv_active_o,
+  output logic             nv_hold_o,
+  output logic             nv_cap_start_o,
+  output logic             nv_emit_start_o,
+  output logic             nv_late_o,
+  output logic             nv_full_o,
+  output logic [MBX_W-1:0] nv_x_o,
+  output logic [MBY_W-1:0] nv_y_o,
+
   output dbf_col_t             flush_col_o,
   output dbf_col_t             row_col_o,
   output logic                 busy_o,
@@ -49,7 +67,9 @@ module hv_dbf_bg
     BG_FLUSH,
     BG_LATE,
     BG_ROW,
-    BG_DRAIN
+    BG_DRAIN,
+    BG_NV_CAP,
+    BG_NV_POST
   } bg_state_e;
 
   bg_state_e                       state_q;
@@ -68,13 +88,26 @@ module hv_dbf_bg
   dbf_geo_t                        cur_geo_q;
   bg_state_e                       after_flush;
   bg_state_e                       after_late;
+  bg_state_e                       nv_next_q;
+  logic                            nv_on_q;
+  logic                            nv_late_q;
+  logic                            nv_full_q;
+  logic      [MBX_W-1:0]           nv_x_q;
+  logic      [MBY_W-1:0]           nv_y_q;
+  logic                            nv_skip;
+  logic                            nv_due;
 
   // ==========================================================================
   // Job order: parked left macroblock, late lines above, row-end flush
   // ==========================================================================
 
+  // Each write-out is followed by the NV12 capture of the same lines, which
+  // runs beside the writer. An emission and the next write-out share the
+  // write client, so each waits for the other to finish.
   assign after_late  = row_q ? BG_ROW : BG_DRAIN;
   assign after_flush = late_q ? BG_LATE : after_late;
+  assign nv_skip     = !nv_on_q || drain_i[nv_ctx_i];
+  assign nv_due      = nv_late_q ? nv_late_due_i : nv_early_due_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -92,6 +125,12 @@ module hv_dbf_bg
       cur_y_q    <= '0;
       cur_qp_q   <= '0;
       cur_geo_q  <= '0;
+      nv_next_q  <= BG_IDLE;
+      nv_on_q    <= 1'b0;
+      nv_late_q  <= 1'b0;
+      nv_full_q  <= 1'b0;
+      nv_x_q     <= '0;
+      nv_y_q     <= '0;
     end else begin
       unique case (state_q)
         BG_IDLE: begin
@@ -108,6 +147,7 @@ module hv_dbf_bg
             cur_y_q    <= cur_y_i;
             cur_qp_q   <= cur_qp_i;
             cur_geo_q  <= cur_geo_i;
+            nv_on_q    <= nv_enable_i;
             if (flush_i) begin
               state_q <= BG_FLUSH;
             end else if (late_i) begin
@@ -119,24 +159,52 @@ module hv_dbf_bg
         end
         BG_FLUSH: begin
           if (start_o) begin
-            parked_q <= 1'b1;
-            state_q  <= after_flush;
+            parked_q  <= 1'b1;
+            nv_next_q <= after_flush;
+            nv_late_q <= 1'b0;
+            nv_full_q <= (left_y_q == left_geo_q.height - 1'b1);
+            nv_x_q    <= left_x_q;
+            nv_y_q    <= left_y_q;
+            state_q   <= nv_on_q ? BG_NV_CAP : after_flush;
           end
         end
         BG_LATE: begin
           if (start_o) begin
-            parked_q <= 1'b1;
-            state_q  <= after_late;
+            parked_q  <= 1'b1;
+            nv_next_q <= after_late;
+            nv_late_q <= 1'b1;
+            nv_full_q <= 1'b0;
+            nv_x_q    <= cur_x_q;
+            nv_y_q    <= cur_y_q - 1'b1;
+            state_q   <= nv_on_q ? BG_NV_CAP : after_late;
           end
         end
         BG_ROW: begin
           if (start_o) begin
-            parked_q <= 1'b0;
-            state_q  <= BG_DRAIN;
+            parked_q  <= 1'b0;
+            nv_next_q <= BG_DRAIN;
+            nv_late_q <= 1'b0;
+            nv_full_q <= (cur_y_q == cur_geo_q.height - 1'b1);
+            nv_x_q    <= cur_x_q;
+            nv_y_q    <= cur_y_q;
+            state_q   <= nv_on_q ? BG_NV_CAP : BG_DRAIN;
+          end
+        end
+        // A strip that the capture does not continue goes out first
+        BG_NV_CAP: begin
+          if (nv_skip) begin
+            state_q <= nv_next_q;
+          end else if (nv_cap_start_o) begin
+            state_q <= BG_NV_POST;
+          end
+        end
+        BG_NV_POST: begin
+          if (nv_skip || (nv_idle_i && !nv_due)) begin
+            state_q <= nv_next_q;
           end
         end
         default: begin
-          if (wb_idle_i) begin
+          if (wb_idle_i && nv_idle_i) begin
             flush_q  <= 1'b0;
             late_q   <= 1'b0;
             row_q    <= 1'b0;
@@ -153,7 +221,8 @@ module hv_dbf_bg
   // ==========================================================================
 
   always_comb begin
-    start_o = wb_idle_i && ((state_q == BG_FLUSH) || (state_q == BG_LATE) || (state_q == BG_ROW));
+    start_o = wb_idle_i && nv_idle_i
+           && ((state_q == BG_FLUSH) || (state_q == BG_LATE) || (state_q == BG_ROW));
     mode_o = WM_FLUSH_EARLY;
     ctx_o = ctx_q;
     geo_o = left_geo_q;
@@ -187,17 +256,32 @@ module hv_dbf_bg
     endcase
   end
 
-  // The parked selection holds while the writer reads the job's beats
-  assign parked_o    = (state_q == BG_FLUSH) || (state_q == BG_LATE) || parked_q;
+  // ==========================================================================
+  // NV12 strobes
+  // ==========================================================================
+
+  assign nv_active_o = (state_q == BG_NV_CAP) || (state_q == BG_NV_POST);
+  assign nv_hold_o = (state_q != BG_IDLE) && nv_on_q;
+  assign nv_cap_start_o = (state_q == BG_NV_CAP) && !nv_skip && nv_idle_i && !nv_conflict_i;
+  assign nv_emit_start_o = !nv_skip && nv_idle_i && wb_idle_i
+                        && (((state_q == BG_NV_CAP) && nv_conflict_i)
+                            || ((state_q == BG_NV_POST) && nv_due));
+  assign nv_late_o = nv_late_q;
+  assign nv_full_o = nv_full_q;
+  assign nv_x_o = nv_x_q;
+  assign nv_y_o = nv_y_q;
+
+  // The parked selection holds while the writer and the capture read
+  assign parked_o = (state_q == BG_FLUSH) || (state_q == BG_LATE) || parked_q;
 
   // ==========================================================================
   // Columns whose above-row beats are still to be written
   // ==========================================================================
 
   assign flush_col_o = '{valid: (state_q != BG_IDLE) && flush_q, ctx: ctx_q, col: left_x_q};
-  assign row_col_o   = '{valid: (state_q != BG_IDLE) && row_q, ctx: ctx_q, col: cur_x_q};
-  assign busy_o      = (state_q != BG_IDLE);
-  assign busy_ctx_o  = ctx_q;
+  assign row_col_o = '{valid: (state_q != BG_IDLE) && row_q, ctx: ctx_q, col: cur_x_q};
+  assign busy_o = (state_q != BG_IDLE);
+  assign busy_ctx_o = ctx_q;
 
   // ==========================================================================
   // Checks

@@ -27,6 +27,9 @@ module hv_dbf_cmd
   input  logic             nv_enable_i,
   input  logic [CTX_W-1:0] nv_ctx_i,
   input  logic             nv_late_i,
+  input  logic             nv_full_i,
+  input  logic [MBX_W-1:0] nv_x_i,
+  input  logic [MBY_W-1:0] nv_y_i,
   input  logic             nv_idle_i,
   input  logic             nv_conflict_i,
   input  logic             nv_early_due_i,
@@ -37,6 +40,10 @@ module hv_dbf_cmd
   output logic             nv_emit_start_o,
   output logic             nv_emit_late_o,
   output logic             nv_drop_o,
+  output logic             nv_cap_late_o,
+  output logic             nv_cap_full_o,
+  output logic [MBX_W-1:0] nv_cap_x_o,
+  output logic [MBY_W-1:0] nv_cap_y_o,
 
   // Tile writer command
   input  logic                 wb_idle_i,
@@ -50,10 +57,10 @@ module hv_dbf_cmd
   output logic     [    127:0] wb_meta_o,
 
   // Background write-out
-  output logic                 bg_mode_o,
   output logic                 bg_launch_o,
   output logic                 bg_parked_o,
   output logic                 bg_busy_o,
+  output logic                 bg_hold_o,
   output logic     [CTX_W-1:0] bg_busy_ctx_o,
   output dbf_col_t             bg_flush_col_o,
   output dbf_col_t             bg_row_col_o
@@ -66,7 +73,13 @@ module hv_dbf_cmd
   logic     [MBX_W-1:0] bg_wb_x;
   logic     [MBY_W-1:0] bg_wb_y;
   logic     [    127:0] bg_wb_meta;
-  logic                 bg_mode_left;
+  logic                 bg_nv_active;
+  logic                 bg_nv_cap_start;
+  logic                 bg_nv_emit_start;
+  logic                 bg_nv_late;
+  logic                 bg_nv_full;
+  logic     [MBX_W-1:0] bg_nv_x;
+  logic     [MBY_W-1:0] bg_nv_y;
 
   // ==========================================================================
   // NV12 capture, emission and flush
@@ -95,6 +108,19 @@ module hv_dbf_cmd
       default: begin
       end
     endcase
+    nv_cap_late_o = nv_late_i;
+    nv_cap_full_o = nv_full_i;
+    nv_cap_x_o    = nv_x_i;
+    nv_cap_y_o    = nv_y_i;
+    if (bg_nv_active) begin
+      nv_cap_start_o  = bg_nv_cap_start;
+      nv_emit_start_o = bg_nv_emit_start;
+      nv_emit_late_o  = bg_nv_late;
+      nv_cap_late_o   = bg_nv_late;
+      nv_cap_full_o   = bg_nv_full;
+      nv_cap_x_o      = bg_nv_x;
+      nv_cap_y_o      = bg_nv_y;
+    end
   end
 
   // ==========================================================================
@@ -123,18 +149,9 @@ module hv_dbf_cmd
       wb_meta_o[32+:QP_W]  = held_i.qp_cr;
     end
     unique case (state_i)
-      ST_FLUSH_OTHER, ST_WB_LEFT, ST_WB_ROW_END, ST_END_FLUSH: begin
-        wb_start_main_o = wb_idle_i && held_i.valid && !bg_busy_o && !bg_mode_left
-                       && !drain_i[held_i.ctx];
-        wb_mode_o = (held_i.y == held_i.geo.height - 1'b1) ? WM_FLUSH_FULL : WM_FLUSH_EARLY;
-      end
-      ST_WB_LATE: begin
-        wb_start_main_o = wb_idle_i && !bg_busy_o && !drain_i[ctx_i];
-        wb_mode_o       = WM_LATE;
-        wb_ctx_o        = ctx_i;
-        wb_geo_o        = geo_i;
-        wb_x_o          = mb_x_i;
-        wb_y_o          = mb_y_i - 1'b1;
+      ST_FLUSH_OTHER, ST_END_FLUSH: begin
+        wb_start_main_o = wb_idle_i && held_i.valid && !bg_busy_o && !drain_i[held_i.ctx];
+        wb_mode_o       = (held_i.y == held_i.geo.height - 1'b1) ? WM_FLUSH_FULL : WM_FLUSH_EARLY;
       end
       ST_SAVE: begin
         wb_start_main_o = wb_idle_i && held_i.valid && !bg_busy_o && !drain_i[held_i.ctx];
@@ -159,43 +176,55 @@ module hv_dbf_cmd
   // Background write-out
   // ==========================================================================
 
-  // Without the NV12 copy the left macroblock and the lines above are parked
-  // at the shift and written while the next macroblock is loaded and
-  // filtered. The NV12 capture reads the held macroblock, so with the copy
-  // enabled the writes stay in line with the sequencer.
-  assign bg_mode_o    = !nv_enable_i;
-  assign bg_mode_left = bg_mode_o && (state_i == ST_WB_LEFT);
-  assign bg_launch_o  = (state_i == ST_SHIFT) && bg_mode_o;
+  // The left macroblock and the lines above are parked at the shift, then
+  // written and captured for the NV12 copy while the next macroblock is
+  // loaded and filtered
+  assign bg_launch_o = (state_i == ST_SHIFT);
 
   hv_dbf_bg u_bg (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .launch_i   (bg_launch_o),
-    .flush_i    (held_i.valid),
-    .late_i     (mb_y_i != '0),
-    .row_end_i  (last_col_i),
-    .ctx_i      (ctx_i),
-    .left_x_i   (held_i.x),
-    .left_y_i   (held_i.y),
-    .left_qp_i  ({held_i.qp_cr, held_i.qp_cb, held_i.qp_y}),
-    .left_geo_i (held_i.geo),
-    .cur_x_i    (mb_x_i),
-    .cur_y_i    (mb_y_i),
-    .cur_qp_i   (cur_qp_i),
-    .cur_geo_i  (geo_i),
-    .wb_idle_i  (wb_idle_i),
-    .start_o    (bg_start),
-    .mode_o     (bg_wb_mode),
-    .ctx_o      (bg_wb_ctx),
-    .geo_o      (bg_wb_geo),
-    .x_o        (bg_wb_x),
-    .y_o        (bg_wb_y),
-    .meta_o     (bg_wb_meta),
-    .parked_o   (bg_parked_o),
-    .flush_col_o(bg_flush_col_o),
-    .row_col_o  (bg_row_col_o),
-    .busy_o     (bg_busy_o),
-    .busy_ctx_o (bg_busy_ctx_o)
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .drain_i        (drain_i),
+    .launch_i       (bg_launch_o),
+    .flush_i        (held_i.valid),
+    .late_i         (mb_y_i != '0),
+    .row_end_i      (last_col_i),
+    .ctx_i          (ctx_i),
+    .left_x_i       (held_i.x),
+    .left_y_i       (held_i.y),
+    .left_qp_i      ({held_i.qp_cr, held_i.qp_cb, held_i.qp_y}),
+    .left_geo_i     (held_i.geo),
+    .cur_x_i        (mb_x_i),
+    .cur_y_i        (mb_y_i),
+    .cur_qp_i       (cur_qp_i),
+    .cur_geo_i      (geo_i),
+    .wb_idle_i      (wb_idle_i),
+    .start_o        (bg_start),
+    .mode_o         (bg_wb_mode),
+    .ctx_o          (bg_wb_ctx),
+    .geo_o          (bg_wb_geo),
+    .x_o            (bg_wb_x),
+    .y_o            (bg_wb_y),
+    .meta_o         (bg_wb_meta),
+    .parked_o       (bg_parked_o),
+    .nv_enable_i    (nv_enable_i),
+    .nv_ctx_i       (nv_ctx_i),
+    .nv_idle_i      (nv_idle_i),
+    .nv_conflict_i  (nv_conflict_i),
+    .nv_early_due_i (nv_early_due_i),
+    .nv_late_due_i  (nv_late_due_i),
+    .nv_active_o    (bg_nv_active),
+    .nv_hold_o      (bg_hold_o),
+    .nv_cap_start_o (bg_nv_cap_start),
+    .nv_emit_start_o(bg_nv_emit_start),
+    .nv_late_o      (bg_nv_late),
+    .nv_full_o      (bg_nv_full),
+    .nv_x_o         (bg_nv_x),
+    .nv_y_o         (bg_nv_y),
+    .flush_col_o    (bg_flush_col_o),
+    .row_col_o      (bg_row_col_o),
+    .busy_o         (bg_busy_o),
+    .busy_ctx_o     (bg_busy_ctx_o)
   );
 
   logic unused_fields;

@@ -42,8 +42,8 @@ module hv_dbf_seq
   input logic             filter_done_i,
   input logic             wb_start_i,
   input logic             wb_idle_i,
-  input logic             bg_mode_i,
   input logic             bg_busy_i,
+  input logic             bg_hold_i,
   input logic             nv_enable_i,
   input logic [CTX_W-1:0] nv_ctx_i,
   input logic             nv_idle_i,
@@ -102,6 +102,7 @@ module hv_dbf_seq
   logic                     left_is_pending;
   logic                     pend_stale;
   logic                     pend_drop;
+  logic                     hold_for_bg;
 
   assign ctx = head_i.hdr.ctx;
   assign mb_x = head_i.hdr.mb_x;
@@ -117,7 +118,12 @@ module hv_dbf_seq
   // A held macroblock of a draining context is dropped before the head is
   // looked at, so the head waits a cycle
   assign pend_drop = pend_valid_q && drain_i[pend_ctx_q];
-  assign dispatch_o = (state_q == ST_IDLE) && hq_valid_i && !pend_drop;
+  // A marker or a new slice waits for a background write-out with NV12
+  // steps, because the strips and settings must not change under it
+  assign hold_for_bg = (head_i.hdr.kind != REC_MB) || !geo_valid_i
+                    || (geo_tag_i != head_i.hdr.sp_tag) || (geo_ctx_i != ctx);
+  assign dispatch_o = (state_q == ST_IDLE) && hq_valid_i && !pend_drop
+                   && !(bg_hold_i && hold_for_bg);
 
   // ==========================================================================
   // Sequencer
@@ -154,7 +160,7 @@ module hv_dbf_seq
         ST_IDLE: begin
           if (pend_drop) begin
             pend_valid_q <= 1'b0;
-          end else if (hq_valid_i) begin
+          end else if (hq_valid_i && !(bg_hold_i && hold_for_bg)) begin
             unique case (head_i.hdr.kind)
               // Open NV12 strips go out at a slice end as well, because the
               // job may end there and its record must follow their writes
@@ -341,50 +347,22 @@ module hv_dbf_seq
           end
         end
 
-        // Left macroblock is final apart from its bottom lines
+        // Left macroblock is final apart from its bottom lines, and the
+        // background write-out of the one before has started
         ST_WB_LEFT: begin
           if (draining) begin
             if (pend_ctx_q == ctx) begin
               pend_valid_q <= 1'b0;
             end
             state_q <= ST_POP;
-          end else if (bg_mode_i) begin
-            if (!bg_busy_i) begin
-              state_q <= ST_SHIFT;
-            end
-          end else if (!pend_valid_q) begin
-            state_q <= (mb_y != '0) ? ST_WB_LATE : ST_SHIFT;
-          end else if (wb_start_i) begin
-            pend_valid_q <= 1'b0;
-            after_wb_q   <= ST_NV_CAP;
-            nv_late_q    <= 1'b0;
-            nv_full_q    <= (pend_y_q == pend_geo_q.height - 1'b1);
-            nv_x_q       <= pend_x_q;
-            nv_y_q       <= pend_y_q;
-            nv_phase_q   <= '0;
-            nv_ret_q     <= (mb_y != '0) ? ST_WB_LATE : ST_SHIFT;
-            state_q      <= ST_WAIT_WB;
+          end else if (!bg_busy_i) begin
+            state_q <= ST_SHIFT;
           end
         end
 
-        // Bottom lines of the macroblock above are final
-        ST_WB_LATE: begin
-          if (draining) begin
-            state_q <= ST_POP;
-          end else if (wb_start_i) begin
-            after_wb_q <= ST_NV_CAP;
-            nv_late_q  <= 1'b1;
-            nv_full_q  <= 1'b0;
-            nv_x_q     <= mb_x;
-            nv_y_q     <= mb_y - 1'b1;
-            nv_phase_q <= '0;
-            nv_ret_q   <= ST_SHIFT;
-            state_q    <= ST_WAIT_WB;
-          end
-        end
-
+        // The background write-out takes the held and the row-end flush
         ST_SHIFT: begin
-          pend_valid_q   <= 1'b1;
+          pend_valid_q   <= !last_col_i;
           pend_ctx_q     <= ctx;
           pend_x_q       <= mb_x;
           pend_y_q       <= mb_y;
@@ -393,30 +371,7 @@ module hv_dbf_seq
           pend_qp_cr_q   <= head_i.qp_cr;
           pend_geo_q     <= geo_i;
           pend_written_q <= 1'b0;
-          state_q        <= last_col_i ? ST_WB_ROW_END : ST_POP;
-          // The background write-out takes the row-end flush as well
-          if (bg_mode_i && last_col_i) begin
-            pend_valid_q <= 1'b0;
-            state_q      <= ST_POP;
-          end
-        end
-
-        // Nothing follows on the right at a row end
-        ST_WB_ROW_END: begin
-          if (drain_i[pend_ctx_q]) begin
-            pend_valid_q <= 1'b0;
-            state_q      <= ST_POP;
-          end else if (wb_start_i) begin
-            pend_valid_q <= 1'b0;
-            after_wb_q   <= ST_NV_CAP;
-            nv_late_q    <= 1'b0;
-            nv_full_q    <= (pend_y_q == pend_geo_q.height - 1'b1);
-            nv_x_q       <= pend_x_q;
-            nv_y_q       <= pend_y_q;
-            nv_phase_q   <= '0;
-            nv_ret_q     <= ST_POP;
-            state_q      <= ST_WAIT_WB;
-          end
+          state_q        <= ST_POP;
         end
 
         // NV12 capture of final lines, emission of a complete strip

@@ -410,12 +410,13 @@ module hv_dbf_store
   // NV12 lines
   // ==========================================================================
 
-  // Held macroblock lines and chroma pairs, or the current lines above
+  // Held macroblock lines and chroma pairs, or the current lines above,
+  // as the writer sees them
   function automatic logic [127:0] chroma_pairs(input int row, input int col);
     logic [127:0] pairs;
     for (int x = 0; x < 8; x++) begin
-      pairs[16*x+:8]   = chroma[0][row][col+x];
-      pairs[16*x+8+:8] = chroma[1][row][col+x];
+      pairs[16*x+:8]   = wb_chroma[0][row][col+x];
+      pairs[16*x+8+:8] = wb_chroma[1][row][col+x];
     end
     return pairs;
   endfunction
@@ -424,7 +425,7 @@ module hv_dbf_store
     line_data_o = '0;
     for (int line = 0; line < 16; line++) begin
       if (line_sel_i == 6'(line)) begin
-        line_data_o = luma[4+line][15:0];
+        line_data_o = wb_luma[4+line][15:0];
       end
     end
     for (int line = 16; line < 24; line++) begin
@@ -434,7 +435,7 @@ module hv_dbf_store
     end
     for (int line = 0; line < 4; line++) begin
       if (line_sel_i == 6'(32 + line)) begin
-        line_data_o = luma[line][31:16];
+        line_data_o = wb_luma[line][31:16];
       end
     end
     for (int line = 4; line < 14; line++) begin
