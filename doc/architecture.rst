@@ -228,6 +228,13 @@ reads are grouped by DRAM bank before issue and contiguous misses of one
 plane are merged into one burst. Bursts are split at 4 KB boundaries. The
 window check runs on the final address.
 
+Each write client has a completion ring with one entry per request, and
+its write responses are returned in request order. The ring has 16
+entries, as many as the AXI write ID pool, so one client can keep every
+write ID busy. A request is taken only while its client's ring has a free
+entry. A burst is issued only when all its data beats are held, so a
+client that holds back data stalls only the writes queued behind it.
+
 Reference frames are tiled column by column inside each macroblock, so the
 eight luma units of an 8-pixel column are one 128-byte run and a window's
 misses in one column merge into two bursts, one per plane. Different frame
@@ -504,6 +511,37 @@ records pass through DRAM, and the last four records written also fill the
 read ring of ``hv_mvp`` directly, because in a narrow picture the record
 above-right is written just before it is needed.
 
+D reads the above-row record of a macroblock (the bottom lines of the
+macroblock above and its QPs, eight beats) from the work window. The
+records of the next four positions in raster order are read ahead into
+four slots, and the last eight records that D wrote are kept in a ring,
+from which a slot is filled in eight cycles without a memory read. In a
+picture up to eight macroblocks wide the record is therefore taken on
+chip, because its own write may still wait for its response. A slot is
+filled only when no write of its column is pending, and it is read from
+memory only after the write response of the column (Harpswell-VDEC
+Interface Specification, section 8.1, rule O1). A write
+of a column marks a slot of that column as old, also while it fills.
+
+At the shift the left macroblock and the late lines above are parked,
+and a background write-out writes them while the next macroblock is
+loaded and filtered. With the NV12 copy enabled it also captures their
+NV12 lines from the parked copy and emits the strips that are due. An
+emission and a write-out share the write client, so each waits for the
+other. A slice end, a switch or a new slice waits until a write-out with
+NV12 steps has finished, because the strips and their settings must not
+change under it.
+
+The unit bench prints the cycles a macroblock up to the last record
+taken, with every response held to 150 cycles and 16 writes in flight.
+``dbf/budget_qcif``, ``dbf/budget_b`` and ``dbf/budget_cavlc`` printed
+89, 85 and 91 cycles against the budget of 96. At 400 cycles
+``dbf/latency400_qcif`` printed 214, because 16 writes in flight then
+carry only nine bursts in about 225 cycles. With the NV12 copy the
+captures, emissions and write-outs of a macroblock still follow one
+another, and ``dbf/budget_nv12`` printed 193 cycles, which fails the
+budget (426 at 400 cycles in ``dbf/latency400_nv12``).
+
 The on-chip memories are listed in the following table.
 
 =========================  ==========================================
@@ -517,4 +555,6 @@ Reference cache tags       64 x 128 sets x 48 bits
 Reference cache state      253,952 bits, flip-flops
 Bitstream buffer           1 KB
 Deblocking pixel store     10,752 bits, flip-flops at fixed positions
+Deblocking above-row ring  64 x 128 bits
+Deblocking read-ahead      4 x 1,024 bits, flip-flops
 =========================  ==========================================

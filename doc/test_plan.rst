@@ -223,6 +223,9 @@ NV12 copy of a cropped picture                                     dbf/nv12
 NV12 copy with a left crop of 22 pixels                            dbf/nv12_crop
 Job cut in mid-row with 400-cycle write responses: every write     dbf/end_mid_row
 answered and the held macroblock written once D reads as idle
+Cycles a macroblock against the budget of 96 with 150-cycle        dbf/budget_*
+responses and 16 writes in flight, with and without the NV12 copy
+The same with 400-cycle responses, printed without a target        dbf/latency400_*
 Motion compensation against the model, motion vectors far          mc/mv_far
 outside all four corners
 Reference-cache aliasing across a context switch                   mc/two_ctx_alias
