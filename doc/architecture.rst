@@ -233,7 +233,8 @@ its write responses are returned in request order. The ring has 16
 entries, as many as the AXI write ID pool, so one client can keep every
 write ID busy. A request is taken only while its client's ring has a free
 entry. A burst is issued only when all its data beats are held, so a
-client that holds back data stalls only the writes queued behind it.
+client that holds back data stalls the write queue behind it, and never
+a read.
 
 Reference frames are tiled column by column inside each macroblock, so the
 eight luma units of an 8-pixel column are one 128-byte run and a window's
