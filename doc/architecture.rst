@@ -499,6 +499,9 @@ decoder, and hands the block to a coefficient writer that writes one
 coefficient a cycle while the next block is parsed. It decodes two
 run_before codes a cycle and stops reading runs once no zeros are left. An
 intra prediction mode is set in the cycle its last element completes.
+Entropy above-row records pass through DRAM, and the last four records
+written also fill the read ring of ``hv_mvp`` directly, because in a
+narrow picture the record above-right is written just before it is needed.
 
 The syntax decoder requests the next residual block, and in CABAC slices
 the next intra 4x4 or 8x8 prediction mode, while the element before it is
@@ -532,10 +535,7 @@ Queued residual block or CABAC intra mode     1
 Residual block or intra mode not queued       2
 Other CABAC element                           2
 CABAC mvd or mb_qp_delta                      3
-============================================  ============== Entropy above-row
-records pass through DRAM, and the last four records written also fill the
-read ring of ``hv_mvp`` directly, because in a narrow picture the record
-above-right is written just before it is needed.
+============================================  ==============
 
 The on-chip memories are listed in the following table.
 
