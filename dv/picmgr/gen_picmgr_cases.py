@@ -5,7 +5,9 @@
 """Writes dv/tests/cases/picmgr/NAME.txt for the picture-manager testbench.
 Expected POCs, slots, lists and output events come from the Python model of
 dv/model (PocState, Dpb and the decoder's slot allocation), driven with
-slice headers made here."""
+slice headers made here. A line FILL N STEP stands for N copies of the job
+after it, whose job number and delta_pic_order_cnt[0] grow by 1 and STEP;
+the bench checks only their errors and slot releases."""
 
 import os
 import sys
@@ -185,6 +187,18 @@ class Case:
             dec.dpb.flush(self.job_index)
         self.lines.append("END")
         self.job_index += 1
+
+    def fill(self, count, step, make):
+        """Runs count jobs of make(k) through the model and writes one."""
+        first = len(self.lines)
+        for k in range(count):
+            self.job([make(k * step)])
+            if k == 0:
+                template = [line for line in self.lines[first:]
+                            if line.split()[0] in ("JOB", "REQ", "CMD", "END")]
+        del self.lines[first:]
+        self.lines.append("FILL %d %d" % (count, step))
+        self.lines.extend(template)
 
     def finish(self, hdr):
         dec = self.dec
@@ -411,10 +425,24 @@ def case_manyslots():
     return c
 
 
+def case_age_wrap():
+    """Two long-term frames stay while 65,600 non-reference pictures are
+    stored behind them, and the newer one stays the concealment source."""
+    c = Case("age_wrap")
+    sps = Sps(poc_type=1, offset_for_ref_frame=[4], offset_non_ref=-1, max_num_ref_frames=2,
+              dpb_dec=3, log2_max_frame_num=4)
+    c.job([Hdr(sps, idr=1, nal_ref_idc=3, long_term_reference=1)])
+    c.job([Hdr(sps, frame_num=1, num_ref_l0=1, adaptive_marking=1, mmco=[(4, 0, 2), (6, 0, 1)])])
+    c.fill(65600, 2, lambda d: Hdr(sps, frame_num=2, nal_ref_idc=0, delta_poc=[d, 0], num_ref_l0=2))
+    c.job([Hdr(sps, frame_num=2, nal_ref_idc=0, delta_poc=[2 * 65600, 0], num_ref_l0=2)])
+    c.job([Hdr(sps, frame_num=2, nal_ref_idc=0, delta_poc=[2 * 65601, 0], num_ref_l0=1)], eos=True)
+    return c
+
+
 def main():
     for case in (case_poc0(), case_poc1(), case_poc1c(), case_poc2(), case_gap(), case_gap_b0(),
                  case_gap_b2(), case_longterm(), case_bframes(), case_overflow(), case_limits(),
-                 case_manyslots()):
+                 case_manyslots(), case_age_wrap()):
         case.write()
     return 0
 

@@ -26,6 +26,7 @@ module tb_picmgr;
   bit     hostile;
   int     run_errs;
   longint cycles;
+  longint watchdog;
 
   // ==========================================================================
   // Design under test
@@ -259,6 +260,8 @@ module tb_picmgr;
     int       errs;
     int       fail;
     int       any_errs;
+    int       fill;
+    int       fill_step;
   endclass
 
   task automatic load_case(string name, ref job_c jobs [$], output bit is_hostile);
@@ -266,7 +269,11 @@ module tb_picmgr;
     string line;
     string key;
     job_c  j;
+    int    fill;
+    int    fill_step;
     is_hostile = 1'b0;
+    fill       = 0;
+    fill_step  = 0;
     fd = $fopen({"dv/tests/cases/picmgr/", name, ".txt"}, "r");
     if (fd == 0) begin
       tb_fail({"case file missing: ", name});
@@ -279,9 +286,14 @@ module tb_picmgr;
       void'($sscanf(line, "%s", key));
       if (key == "HOSTILE") begin
         is_hostile = 1'b1;
+      end else if (key == "FILL") begin
+        void'($sscanf(line, "%s %d %d", key, fill, fill_step));
       end else if (key == "JOB") begin
         j = new();
         void'($sscanf(line, "%s %d %d %h %d", key, j.job, j.eos, j.errs, j.fail));
+        j.fill      = fill;
+        j.fill_step = fill_step;
+        fill        = 0;
       end else if (key == "REQ") begin
         ref_cmd_t none [$];
         j.reqs.push_back(parse_req(line));
@@ -335,6 +347,9 @@ module tb_picmgr;
     if (!$value$plusargs("second=%s", second)) begin
       second = "";
     end
+    if (!$value$plusargs("watchdog=%d", watchdog)) begin
+      watchdog = WATCHDOG;
+    end
     ctx_cfg = '0;
     for (int c = 0; c < NUM_CTX; c++) begin
       ctx_cfg[c].win[WIN_WORK].base = PAGE_W'((WORK_ADDR >> 12) + 64 * c);
@@ -373,7 +388,11 @@ module tb_picmgr;
       if (jobs_a.size() != 0) begin
         job_c j;
         j = jobs_a.pop_front();
-        run_job(j, CTX);
+        if (j.fill != 0) begin
+          run_fill(j, CTX);
+        end else begin
+          run_job(j, CTX);
+        end
         want_errs |= j.any_errs;
         jobs_run++;
       end
@@ -396,6 +415,28 @@ module tb_picmgr;
     tb_report();
     $finish;
   end
+
+  // A fill job stands for a run of pictures that differ only in job number
+  // and delta_pic_order_cnt[0]. Only its errors and slot releases are checked.
+  task automatic run_fill(job_c j, int ctx);
+    job_c one;
+    for (int n = 0; n < j.fill; n++) begin
+      one           = new();
+      one.reqs      = j.reqs;
+      one.cmds      = j.cmds;
+      one.exp_lines = j.exp_lines[0:0];
+      one.job       = j.job + n;
+      one.eos       = 0;
+      one.errs      = 0;
+      one.fail      = 0;
+      one.fill      = j.fill;
+      foreach (one.reqs[r]) begin
+        one.reqs[r].slice.tag        = one.reqs[r].slice.tag + 32'(n);
+        one.reqs[r].slice.delta_poc0 = one.reqs[r].slice.delta_poc0 + n * j.fill_step;
+      end
+      run_job(one, ctx);
+    end
+  endtask
 
   task automatic run_job(job_c j, int ctx);
     pm_req_t    reqs [$];
@@ -527,7 +568,7 @@ module tb_picmgr;
         end
         k++;
       end
-      if (!hostile) begin
+      if (!hostile && j.fill == 0) begin
         tb_check(k == outs_seen.size(), $sformatf("job %0d: %0d outputs, expected %0d", job,
                                                  outs_seen.size(), k));
       end
@@ -564,7 +605,7 @@ module tb_picmgr;
     forever begin
       @(posedge clk_i);
       cycles++;
-      if (cycles > WATCHDOG) begin
+      if (cycles > watchdog) begin
         tb_fail("watchdog expired");
         tb_report();
         $finish;

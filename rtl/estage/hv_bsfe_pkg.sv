@@ -424,8 +424,8 @@ package hv_bsfe_pkg;
     logic               nonexisting;
     logic               damaged;
     logic [31:0]        tag;
-    // Stores since this one, saturating, so the newest reference has the
-    // smallest age
+    // Rank among the stored frames, distinct and below DPB_MAX, so the
+    // newest reference has the smallest age
     logic [15:0]        age;
   } dpb_ent_t;
 

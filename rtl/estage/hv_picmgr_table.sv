@@ -51,8 +51,30 @@ module hv_picmgr_table
   // Write path
   // ==========================================================================
 
+  // Ages of the stored frames are distinct and below DPB_MAX. An insertion
+  // moves up only the frames whose age and every smaller one are taken, so
+  // the first free age absorbs the shift. Frames that leave the DPB never
+  // let the ages of the others grow past the count of stored frames, so the
+  // order of any two frames is kept however many pictures are stored.
+  localparam int unsigned AGE_W = $clog2(DPB_MAX);
+
+  logic [DPB_MAX-1:0] age_taken;
+  logic [DPB_MAX-1:0] age_run;
+
+  always_comb begin
+    age_taken = '0;
+    for (int e = 0; e < DPB_MAX; e++) begin
+      if (ent_q[e].valid) begin
+        age_taken[ent_q[e].age[AGE_W-1:0]] = 1'b1;
+      end
+    end
+    for (int a = 0; a < DPB_MAX; a++) begin
+      age_run[a] = &(age_taken | ~((DPB_MAX)'((1 << (a + 1)) - 1)));
+    end
+  end
+
   // Order below matters only for the requests of one cycle. An insertion
-  // ages every stored frame and then overwrites the free entry, and a
+  // ages the stored frames and then overwrites the free entry, and a
   // marking command gives make_long priority over unmark.
   always_comb begin
     for (int e = 0; e < DPB_ENTRIES; e++) begin
@@ -60,7 +82,7 @@ module hv_picmgr_table
 
       // Stored frames
       if (e < DPB_MAX) begin
-        if (wr_i.insert && ent_q[e].valid && ent_q[e].age != '1) begin
+        if (wr_i.insert && ent_q[e].valid && age_run[ent_q[e].age[AGE_W-1:0]]) begin
           ent_d[e].age = ent_q[e].age + 1'b1;
         end
         if (wr_i.make_long[e]) begin
@@ -141,5 +163,26 @@ module hv_picmgr_table
 
   `HV_ASSERT(a_one_whole_write, !(wr_i.clear && wr_i.put))
   `HV_ASSERT(a_insert_free, !wr_i.insert || wr_i.free_idx < ENT_W'(DPB_MAX))
+
+  // Stored ages are distinct and below DPB_MAX whenever a frame is stored.
+  // They are checked only then, because an image load writes the entries
+  // one beat at a time over those of the context before.
+  logic age_ok;
+
+  always_comb begin
+    age_ok = 1'b1;
+    for (int e = 0; e < DPB_MAX; e++) begin
+      if (ent_q[e].valid && ent_q[e].age >= 16'(DPB_MAX)) begin
+        age_ok = 1'b0;
+      end
+      for (int f = e + 1; f < DPB_MAX; f++) begin
+        if (ent_q[e].valid && ent_q[f].valid && ent_q[e].age == ent_q[f].age) begin
+          age_ok = 1'b0;
+        end
+      end
+    end
+  end
+
+  `HV_ASSERT(a_age_rank, !wr_i.insert || age_ok)
 
 endmodule
