@@ -128,6 +128,8 @@ module hv_picmgr_seq
   logic                    mmco5_d;
   logic                    scanned_q;
   logic                    scanned_d;
+  logic                    store_after_q;
+  logic                    store_after_d;
   out_rec_t                out_q;
   out_rec_t                out_d;
 
@@ -160,6 +162,7 @@ module hv_picmgr_seq
     fail_d          = fail_q;
     mmco5_d         = mmco5_q;
     scanned_d       = scanned_q;
+    store_after_d   = store_after_q;
     out_d           = out_q;
     gap_step        = 1'b0;
     scan_start      = 1'b0;
@@ -185,9 +188,10 @@ module hv_picmgr_seq
     unique case (state_q)
       M_IDLE: begin
         if (pm_valid_i && pm_ready_o) begin
-          req_d    = pm_i;
-          errors_d = '0;
-          fail_d   = 1'b0;
+          req_d         = pm_i;
+          errors_d      = '0;
+          store_after_d = 1'b0;
+          fail_d        = 1'b0;
           if (image_hit_i) begin
             state_d = M_DISPATCH;
           end else begin
@@ -389,8 +393,12 @@ module hv_picmgr_seq
         end
       end
 
+      // The first slice is answered before its picture record is stored,
+      // so the front end sets up the slice during the store. The next
+      // request waits for the store and its write response.
       M_RECENT: begin
-        state_d = req_q.first ? M_STORE_REQ : M_RSP;
+        store_after_d = req_q.first;
+        state_d       = M_RSP;
       end
 
       // ====================================================================
@@ -641,12 +649,12 @@ module hv_picmgr_seq
       end
       M_STORE_DATA: begin
         if (store_done_i) begin
-          state_d = M_RSP;
+          state_d = store_after_q ? M_IDLE : M_RSP;
         end
       end
 
       M_RSP: begin
-        state_d = M_IDLE;
+        state_d = store_after_q ? M_STORE_REQ : M_IDLE;
       end
 
       default: begin
@@ -657,27 +665,29 @@ module hv_picmgr_seq
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q      <= M_IDLE;
-      after_scan_q <= M_IDLE;
-      after_out_q  <= M_IDLE;
-      req_q        <= '0;
-      st_q         <= '0;
-      errors_q     <= '0;
-      fail_q       <= 1'b0;
-      mmco5_q      <= 1'b0;
-      scanned_q    <= 1'b0;
-      out_q        <= '0;
+      state_q       <= M_IDLE;
+      after_scan_q  <= M_IDLE;
+      after_out_q   <= M_IDLE;
+      req_q         <= '0;
+      st_q          <= '0;
+      errors_q      <= '0;
+      fail_q        <= 1'b0;
+      mmco5_q       <= 1'b0;
+      scanned_q     <= 1'b0;
+      store_after_q <= 1'b0;
+      out_q         <= '0;
     end else begin
-      state_q      <= state_d;
-      after_scan_q <= after_scan_d;
-      after_out_q  <= after_out_d;
-      req_q        <= req_d;
-      st_q         <= st_d;
-      errors_q     <= errors_d;
-      fail_q       <= fail_d;
-      mmco5_q      <= mmco5_d;
-      scanned_q    <= scanned_d;
-      out_q        <= out_d;
+      state_q       <= state_d;
+      after_scan_q  <= after_scan_d;
+      after_out_q   <= after_out_d;
+      req_q         <= req_d;
+      st_q          <= st_d;
+      errors_q      <= errors_d;
+      fail_q        <= fail_d;
+      mmco5_q       <= mmco5_d;
+      scanned_q     <= scanned_d;
+      store_after_q <= store_after_d;
+      out_q         <= out_d;
     end
   end
 
