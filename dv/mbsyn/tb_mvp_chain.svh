@@ -4,6 +4,7 @@
 
   logic       ref_valid;
   ref_entry_t ref_entry;
+  slice_hdr_t ref_hdr = '0;
   logic       mb_valid;
   logic       mb_ready;
   mb_rec_t    mb_rec;
@@ -59,6 +60,7 @@
     .pic_start_i         (pic_start),
     .ref_valid_i         (ref_valid),
     .ref_i               (ref_entry),
+    .ref_hdr_i           (ref_hdr),
     .hold_i              (1'b0),
     .above_start_valid_i (above_start_valid),
     .above_start_i       (above_start),
@@ -143,6 +145,7 @@
     foreach (ref_lines[i]) begin
       if (ref_lines[i].pic == pic && ref_lines[i].slice == slice_no) begin
         @(negedge clk_i);
+        ref_hdr             = slices[slice_index].hdr;
         ref_valid           = 1'b1;
         ref_entry           = '0;
         ref_entry.list      = 1'b0;

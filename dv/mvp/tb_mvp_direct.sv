@@ -29,6 +29,7 @@ module tb_mvp_direct;
   logic         pic_start;
   logic         ref_valid;
   ref_entry_t   ref_entry;
+  slice_hdr_t   ref_hdr;
   logic         above_start_valid;
   above_start_t above_start;
   logic         above_valid;
@@ -88,6 +89,7 @@ module tb_mvp_direct;
     .pic_start_i         (pic_start),
     .ref_valid_i         (ref_valid),
     .ref_i               (ref_entry),
+    .ref_hdr_i           (ref_hdr),
     .hold_i              (hold),
     .above_start_valid_i (above_start_valid),
     .above_start_i       (above_start),
@@ -676,6 +678,7 @@ module tb_mvp_direct;
     int recent;
     recent = recent_ref(slices[s].pic);
     @(negedge clk_i);
+    ref_hdr          = slices[s].hdr;
     ref_valid        = 1'b1;
     ref_entry        = '0;
     ref_entry.recent = 1'b1;
@@ -801,6 +804,7 @@ module tb_mvp_direct;
   // macroblock of a slice, after the window of that macroblock was taken,
   // as the syntax decoder takes it before it meets the switch point
   int switch_every;
+  int early;
   int switch_count;
 
   task automatic start_above(int addr);
@@ -956,6 +960,7 @@ module tb_mvp_direct;
     if (!$value$plusargs("conceal=%d", conceal_every)) conceal_every = 0;
     if (!$value$plusargs("ahead=%d", ahead)) ahead = 2;
     if (!$value$plusargs("switch=%d", switch_every)) switch_every = 0;
+    if (!$value$plusargs("early=%d", early)) early = 0;
     void'($urandom(seed));
     load_slices();
     load_mbs();
@@ -964,7 +969,7 @@ module tb_mvp_direct;
     col_cycles = 0; col_waits = 0; switch_count = 0; window_checks = 0;
     hold = 1'b0; save_req = 1'b0; restore_req = 1'b0;
     syn_valid = 1'b0; syn = '0; syn_above = '0; syn_hdr = '0; pic_start = 1'b0;
-    ref_valid = 1'b0; ref_entry = '0; above_start_valid = 1'b0; above_start = '0;
+    ref_valid = 1'b0; ref_entry = '0; ref_hdr = '0; above_start_valid = 1'b0; above_start = '0;
     above_ready = 1'b0;
     repeat (5) @(posedge clk_i);
     rst_ni = 1'b1;
@@ -978,7 +983,15 @@ module tb_mvp_direct;
       tag_pic[slices[s].hdr.sp_tag] = slices[s].pic;
       // Records of the previous slice leave before its tag is reused
       while (busy || mb_valid) @(negedge clk_i);
-      send_refs(s);
+      // With early set, the lists of the next slice follow those of this
+      // slice before its first macroblock, as when the front end parses the
+      // next slice header ahead of the MVP
+      if (early == 0) begin
+        send_refs(s);
+      end else begin
+        if (s == 0) send_refs(s);
+        if (s + 1 < n_slices) send_refs(s + 1);
+      end
       if (s == 0 || slices[s - 1].pic != slices[s].pic) begin
         @(negedge clk_i);
         pic_start = 1'b1;

@@ -486,6 +486,7 @@ module hv_estage
     .pic_start_i        (pic_start),
     .ref_valid_i        (ref_valid),
     .ref_i              (ref_entry),
+    .ref_hdr_i          (slice_hdr),
     .hold_i             (e_restoring),
     .above_start_valid_i(above_start_valid),
     .above_start_i      (above_start),

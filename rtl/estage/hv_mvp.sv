@@ -30,6 +30,7 @@ module hv_mvp
   // Reference list entries of the next slice
   input logic       ref_valid_i,
   input ref_entry_t ref_i,
+  input slice_hdr_t ref_hdr_i,
 
   // Above neighbours for the syntax decoder, held while E restores
   input  logic         hold_i,
@@ -341,6 +342,9 @@ module hv_mvp
   logic       [           1:0][ 3:0]               direct_pf;
   logic       [           1:0][ 3:0][REFIDX_W-1:0] direct_ref;
   logic                                            cl_load;
+  logic       [    SLOT_W-1:0]                     cl_slot;
+  logic                                            next_valid;
+  logic       [    SLOT_W-1:0]                     next_slot;
   logic       [  MBADDR_W-1:0]                     cl_mb;
   logic       [AXI_ADDR_W-1:0]                     cl_addr;
   col_state_e                                      cl_state;
@@ -381,6 +385,12 @@ module hv_mvp
     .cl_load_o    (cl_load),
     .cl_mb_o      (cl_mb),
     .cl_addr_o    (cl_addr),
+    .cl_slot_o    (cl_slot),
+    .next_valid_i (next_valid),
+    .next_mb_i    (ref_hdr_i.first_mb),
+    .next_slot_i  (next_slot),
+    .next_width_i (ref_hdr_i.width_mbs),
+    .next_height_i(ref_hdr_i.height_mbs),
     .cl_state_i   (cl_state),
     .cl_data_i    (cl_data)
   );
@@ -414,7 +424,7 @@ module hv_mvp
     .cl_load_i        (cl_load),
     .cl_mb_i          (cl_mb),
     .cl_addr_i        (cl_addr),
-    .cl_slot_i        (active_q[1][0].slot),
+    .cl_slot_i        (cl_slot),
     .cl_state_o       (cl_state),
     .cl_data_o        (cl_data),
     .set_issued_i     (set_issued),
@@ -540,8 +550,10 @@ module hv_mvp
   hv_mvp_lists u_lists (
     .clk_i             (clk_i),
     .rst_ni            (rst_ni),
+    .ctx_i             (ctx_i),
     .ref_valid_i       (ref_valid_i),
     .ref_i             (ref_i),
+    .ref_hdr_i         (ref_hdr_i),
     .take_i            (take),
     .take_tag_i        (syn_i.hdr.sp_tag),
     .take_hdr_i        (syn_hdr_i),
@@ -553,7 +565,9 @@ module hv_mvp
     .tag_o             (active_tag_q),
     .set_o             (active_set_q),
     .recent_o          (active_recent_q),
-    .recent_slot_o     (active_recent_slot_q)
+    .recent_slot_o     (active_recent_slot_q),
+    .next_valid_o      (next_valid),
+    .next_slot_o       (next_slot)
   );
 
 

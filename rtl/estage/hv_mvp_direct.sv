@@ -26,6 +26,13 @@ module hv_mvp_direct
   input logic                take_b_i,
   input logic [MBADDR_W-1:0] take_mb_i,
 
+  // Staged B slice, read ahead from its first macroblock
+  input logic                next_valid_i,
+  input logic [MBADDR_W-1:0] next_mb_i,
+  input logic [  SLOT_W-1:0] next_slot_i,
+  input logic [     MBX_W:0] next_width_i,
+  input logic [   MBY_W-1:0] next_height_i,
+
   // Direct prediction of the current macroblock
   input  logic                                    start_i,
   input  logic [MBADDR_W-1:0]                     mb_i,
@@ -46,6 +53,7 @@ module hv_mvp_direct
   output logic                        cl_load_o,
   output logic       [  MBADDR_W-1:0] cl_mb_o,
   output logic       [AXI_ADDR_W-1:0] cl_addr_o,
+  output logic       [    SLOT_W-1:0] cl_slot_o,
   input  col_state_e                  cl_state_i,
   input  col_mb_t                     cl_data_i
 );
@@ -77,11 +85,13 @@ module hv_mvp_direct
   logic                           pf_load;
   logic    [  MBADDR_W-1:0]       pf_mb;
   logic    [AXI_ADDR_W-1:0]       pf_addr;
+  logic    [    SLOT_W-1:0]       pf_slot;
 
   assign own_load  = (phase_q == DP_WAIT);
   assign cl_load_o = own_load || pf_load;
   assign cl_mb_o   = own_load ? mb_i : pf_mb;
   assign cl_addr_o = own_load ? col_addr_q : pf_addr;
+  assign cl_slot_o = own_load ? col_ref_i.slot : pf_slot;
 
   hv_mvp_ahead u_ahead (
     .clk_i        (clk_i),
@@ -94,10 +104,16 @@ module hv_mvp_direct
     .frame_base_i (frame_base_i),
     .slot_stride_i(slot_stride_i),
     .pic_mbs_i    (pic_mbs_i),
+    .next_valid_i (next_valid_i),
+    .next_mb_i    (next_mb_i),
+    .next_slot_i  (next_slot_i),
+    .next_width_i (next_width_i),
+    .next_height_i(next_height_i),
     .busy_i       (own_load),
     .load_o       (pf_load),
     .load_mb_o    (pf_mb),
-    .load_addr_o  (pf_addr)
+    .load_addr_o  (pf_addr),
+    .load_slot_o  (pf_slot)
   );
 
   // ==========================================================================

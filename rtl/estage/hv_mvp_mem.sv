@@ -85,7 +85,11 @@ module hv_mvp_mem
   output logic work_idle_o
 );
 
-  localparam int unsigned RING = 4;
+  // The ring reads up to five macroblocks ahead of the window, which covers
+  // the tail of the DRAM latency at 300 cycles a macroblock
+  localparam int unsigned RING = 8;
+  localparam int unsigned RING_W = $clog2(RING);
+  localparam int unsigned FWD = 4;
   localparam int unsigned PEND = 4;
   localparam int unsigned REC_BEATS = 4;
   localparam int unsigned COL_BEATS = 8;
@@ -144,10 +148,10 @@ module hv_mvp_mem
   logic     [    RING-1:0][REC_BEATS*AXI_DATA_W-1:0] slot_data_q;
   saddr_t                                            rd_next_q;
   logic     [   MBX_W-1:0]                           rd_x_q;
-  logic     [         2:0]                           rd_inflight_q;
+  logic     [    RING_W:0]                           rd_inflight_q;
 
   saddr_t                                            horizon;
-  logic     [         1:0]                           rd_slot;
+  logic     [  RING_W-1:0]                           rd_slot;
   logic                                              rd_write_ok;
   logic                                              rd_allowed;
   logic                                              rd_fire;
@@ -158,7 +162,7 @@ module hv_mvp_mem
   logic                                              req_valid_q;
   mem_req_t                                          req_q;
   logic                                              rsp_fire;
-  logic     [         1:0]                           rsp_slot;
+  logic     [  RING_W-1:0]                           rsp_slot;
 
   logic     [MBADDR_W-1:0]                           issued;
   logic     [    PEND-1:0]                           pend_valid;
@@ -191,7 +195,7 @@ module hv_mvp_mem
 
   // Oldest record the current macroblock needs (its above-left)
   assign horizon = cur_addr_q - saddr_t'(width_q) - saddr_t'(1);
-  assign rd_slot = rd_next_q[1:0];
+  assign rd_slot = rd_next_q[RING_W-1:0];
 
   // A pending write blocks every read of its column, because the record of
   // the row below, or of the picture before, lands at the same address
@@ -212,7 +216,7 @@ module hv_mvp_mem
   assign rd_fire = rd_allowed;
   assign fwd_fill = ring_ok && (fwd_hit || keep_hit);
   assign rsp_fire = mv_rsp_valid_i && !mv_rsp_i.tag[6];
-  assign rsp_slot = mv_rsp_i.tag[1:0];
+  assign rsp_slot = mv_rsp_i.tag[RING_W-1:0];
 
   // Reads are claimed in the ring when they are latched, then held until taken
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -254,13 +258,16 @@ module hv_mvp_mem
   // The last records written are kept by address modulo 4 and fill the ring
   // without a read. In a narrow picture the record above-right is written
   // just before it is needed, and its write and read would both wait on DRAM.
-  logic   [RING-1:0]                           fwd_valid_q;
-  saddr_t [RING-1:0]                           fwd_tag_q;
-  logic   [RING-1:0][REC_BEATS*AXI_DATA_W-1:0] fwd_data_q;
+  logic   [FWD-1:0]                           fwd_valid_q;
+  saddr_t [FWD-1:0]                           fwd_tag_q;
+  logic   [FWD-1:0][REC_BEATS*AXI_DATA_W-1:0] fwd_data_q;
+  logic   [    1:0]                           fwd_slot;
+
+  assign fwd_slot = rd_next_q[1:0];
 
   // A hit also needs the write of this picture, so an entry left from the
   // picture before is never taken
-  assign fwd_hit = fwd_valid_q[rd_slot] && (fwd_tag_q[rd_slot] == rd_next_q)
+  assign fwd_hit = fwd_valid_q[fwd_slot] && (fwd_tag_q[fwd_slot] == rd_next_q)
                 && (rd_next_q < saddr_t'(issued));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -308,8 +315,8 @@ module hv_mvp_mem
 
   assign keep_mine = keep_valid_q && (keep_ctx_q == ctx_i);
   assign keep_hit = keep_mine && (keep_addr_q == rd_next_q);
-  assign horizon_held = slot_valid_q[horizon[1:0]] && !slot_busy_q[horizon[1:0]]
-                     && (slot_tag_q[horizon[1:0]] == horizon);
+  assign horizon_held = slot_valid_q[horizon[RING_W-1:0]] && !slot_busy_q[horizon[RING_W-1:0]]
+                     && (slot_tag_q[horizon[RING_W-1:0]] == horizon);
 
   always_comb begin
     keep_o      = '0;
@@ -322,8 +329,9 @@ module hv_mvp_mem
     end else if (running_q && cur_y_q != '0 && cur_x_q != '0) begin
       if (horizon_held) begin
         keep_o.valid = 1'b1;
-        keep_o.rec   = edge_t'(slot_data_q[horizon[1:0]][$bits(edge_t)-1:0]);
-        keep_o.l1    = list_edge_t'(slot_data_q[horizon[1:0]][$bits(edge_t)+:$bits(list_edge_t)]);
+        keep_o.rec = edge_t'(slot_data_q[horizon[RING_W-1:0]][$bits(edge_t)-1:0]);
+        keep_o.l1 =
+          list_edge_t'(slot_data_q[horizon[RING_W-1:0]][$bits(edge_t)+:$bits(list_edge_t)]);
       end else if (keep_mine && keep_addr_q == horizon) begin
         keep_o = keep_q;
       end
@@ -365,8 +373,8 @@ module hv_mvp_mem
 
   function automatic logic present(input saddr_t addr, input logic [RING-1:0] valid,
                                    input saddr_t [RING-1:0] tags, input logic [RING-1:0] busy);
-    logic [1:0] slot;
-    slot = addr[1:0];
+    logic [RING_W-1:0] slot;
+    slot = addr[RING_W-1:0];
     return valid[slot] && !busy[slot] && tags[slot] == addr;
   endfunction
 
@@ -388,11 +396,11 @@ module hv_mvp_mem
         (!need_d || present(addr_b - 1, slot_valid_q, slot_tag_q, slot_busy_q)) &&
         (!need_c || present(addr_b + 1, slot_valid_q, slot_tag_q, slot_busy_q));
       win_o.b_valid = 1'b1;
-      win_o.b = edge_t'(slot_data_q[addr_b[1:0]][$bits(edge_t)-1:0]);
+      win_o.b = edge_t'(slot_data_q[addr_b[RING_W-1:0]][$bits(edge_t)-1:0]);
       win_o.d_valid = need_d;
-      win_o.d = edge_t'(slot_data_q[2'(addr_b[1:0]-2'd1)][$bits(edge_t)-1:0]);
+      win_o.d = edge_t'(slot_data_q[RING_W'(addr_b[RING_W-1:0]-1'b1)][$bits(edge_t)-1:0]);
       win_o.c_valid = need_c;
-      win_o.c = edge_t'(slot_data_q[2'(addr_b[1:0]+2'd1)][$bits(edge_t)-1:0]);
+      win_o.c = edge_t'(slot_data_q[RING_W'(addr_b[RING_W-1:0]+1'b1)][$bits(edge_t)-1:0]);
     end
   end
 
@@ -418,12 +426,12 @@ module hv_mvp_mem
   always_comb begin
     l1_win = '0;
     if (cur_y_q != '0) begin
-      l1_win.b = l1_part(slot_data_q[addr_b[1:0]]);
+      l1_win.b = l1_part(slot_data_q[addr_b[RING_W-1:0]]);
       if (need_d) begin
-        l1_win.d = l1_part(slot_data_q[2'(addr_b[1:0]-2'd1)]);
+        l1_win.d = l1_part(slot_data_q[RING_W'(addr_b[RING_W-1:0]-1'b1)]);
       end
       if (need_c) begin
-        l1_win.c = l1_part(slot_data_q[2'(addr_b[1:0]+2'd1)]);
+        l1_win.c = l1_part(slot_data_q[RING_W'(addr_b[RING_W-1:0]+1'b1)]);
       end
     end
   end
@@ -621,7 +629,7 @@ module hv_mvp_mem
     end
     if (fwd_fill) begin
       slot_data_q[rd_slot] <= keep_hit ? (REC_BEATS*AXI_DATA_W)'({keep_q.l1, keep_q.rec})
-                                       : fwd_data_q[rd_slot];
+                                       : fwd_data_q[fwd_slot];
     end
   end
 
@@ -679,7 +687,7 @@ module hv_mvp_mem
 
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_rsp;
-  assign unused_rsp = ^{mv_rsp_i.err, mv_rsp_i.tag[7], mv_rsp_i.tag[5:2]};
+  assign unused_rsp = ^{mv_rsp_i.err, mv_rsp_i.tag[7], mv_rsp_i.tag[5:RING_W]};
   /* verilator lint_on UNUSEDSIGNAL */
 
   `HV_ASSERT_HANDSHAKE(a_rd_req, mv_req_valid_o, mv_req_ready_i, mv_req_o)
@@ -687,7 +695,7 @@ module hv_mvp_mem
   `HV_ASSERT(a_fill_slot, !(fwd_fill && rsp_fire) || rsp_slot != rd_slot)
   `HV_ASSERT(a_rec_fits, $bits(edge_t) + $bits(list_edge_t) <= REC_BEATS * AXI_DATA_W)
   `HV_ASSERT(a_col_rsp, !ce_rsp || ce_state_q[ce_rsp_index] == CE_FLIGHT)
-  `HV_ASSERT(a_inflight_max, rd_inflight_q <= 3'(RING))
+  `HV_ASSERT(a_inflight_max, rd_inflight_q <= (RING_W + 1)'(RING))
   `HV_ASSERT(a_start_once, !(start_valid_i && start_pend_q))
 
 endmodule
