@@ -518,3 +518,90 @@ Reference cache state      253,952 bits, flip-flops
 Bitstream buffer           1 KB
 Deblocking pixel store     10,752 bits, flip-flops at fixed positions
 =========================  ==========================================
+
+9. Motion-Vector Prediction
+===========================
+
+``hv_mvp`` takes each macroblock record from the syntax decoder, predicts
+the motion of every partition, derives direct prediction and the boundary
+strengths, and writes the above-row record and the co-located motion of
+the macroblock. Above-row records pass through the work window and
+co-located motion through the frame slot of the picture, and
+``hv_mvp_mem`` reads both back ahead of the macroblock that needs them.
+
+9.1 Above Records
+-----------------
+
+The read ring holds eight above records of 512 bits, placed by
+macroblock address modulo 8. While the syntax decoder works on one
+macroblock the ring reads up to the above-right record of the macroblock
+five places later, so at 300 cycles a macroblock each read is issued
+more than 1,200 cycles before it is needed. The DRAM model answers in 75
+to 225 cycles after the memory unit's queues. A read of a column whose
+last record write has no response yet waits for that response (rule O1 of
+the Harpswell-VDEC Interface Specification, section 8.1). A record not yet
+written is not read, and the last four records written fill the ring
+without a read.
+
+9.2 Co-located Motion
+---------------------
+
+Co-located motion is kept in four entries of one macroblock each, placed
+by macroblock address modulo 4. When a macroblock of a B slice is taken,
+the motion of the next two macroblocks is read. The first macroblock of a
+B slice is read as soon as the picture manager has sent the slice's
+lists, which is before the front end writes the slice parameters and the
+syntax decoder starts the slice. An entry in flight is never replaced, so
+its data stays its own.
+
+9.3 Reference Lists
+-------------------
+
+The picture manager sends the lists of a slice while the front end holds
+its header, and the front end can parse the next slice header before the
+first macroblock of the current slice reaches the MVP. The entries of each
+slice are therefore staged in a set of their own, named by the context
+and the slice parameter entry that the front end allocated for the slice.
+The first macroblock of a slice, or the first with a new entry, takes the
+staged set of its entry into the active lists. A take that finds no set
+keeps the active lists, which is the case for the first decoded
+macroblock of a picture that started concealed.
+
+Two sets are staged. A third slice cannot be staged while the first
+macroblock of the oldest is still to come, because the front end parses a
+slice header only after the syntax decoder has finished the slice before
+it, and the syntax decoder holds that slice's first record until the MVP
+takes it (reasoned from ``hv_mbsyn_seq``, not tested). A new set replaces a taken set first, and otherwise the older
+set, which then belongs to a slice that never reached the MVP (a stopped
+job).
+
+The state of ``hv_mvp`` is listed in the following table.
+
+=========================  ==========================================
+State                      Size
+=========================  ==========================================
+Above read ring            8 x 512 bits, flip-flops
+Recent above records       4 x 512 bits, flip-flops
+Co-located entries         4 macroblocks, flip-flops
+Staged list sets           2 x 64 entries of 38 bits, flip-flops
+Active lists               64 entries of 38 bits, flip-flops
+=========================  ==========================================
+
+10. Picture Manager
+===================
+
+``hv_picmgr`` keeps the DPB of the context that E works on in a table of
+16 stored frames and the current picture, and each context's table,
+decoding state and marking commands in an image in its work window. The
+image is read when the context changes and written at every picture start
+and end. The first slice of a picture is answered after its lists are
+sent and before its picture record is written, so the front end sets up
+the slice during the store. The next request waits for the store and its
+write response.
+
+The concealment source of a slice is the newest reference frame still
+marked. Every stored frame carries an age, its rank among the stored
+frames. When a frame is stored, an age is incremented only if it and
+every smaller age are taken, so the first free age takes up the shift.
+Ages therefore stay distinct and below 16, and the order of two frames is
+kept however many pictures a context decodes.

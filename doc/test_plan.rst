@@ -146,6 +146,8 @@ References filling every slot end within budget (S1)               picmgr/overfl
 Bumping at picture end with no free slot before the grant (S2)     picmgr/poc0, sched/slot_wait
 Concealment source with the lists of every slice: the newest       picmgr/*
 reference frame still marked, or none
+The newer of two long-term frames stays the concealment source     picmgr/age_wrap
+after 65,600 non-reference pictures are stored behind them
 CAVLC tables, level escapes, total_zeros, run_before, chroma DC    cavlc/tables
 Blocks cut short by the end of their NAL unit, answered as a       cavlc/cut
 truncation when they run past it
@@ -178,6 +180,9 @@ P_Skip beside an intra neighbour and beside one with reference     mvp/pskip_nb
 index 1 and zero motion
 Copy source of concealed macroblocks: RefPicList0[0], the DPB's    mvp/conceal_l0
 most recent reference or a fill (also mvp/conceal_dpb)
+Lists of the next slice sent before the first macroblock of the    mvp/early_b_pyramid,
+slice before it, each slice predicted from its own lists, also     early_conceal
+with concealed macroblocks
 Neighbour records of the window after a save and resume before     mvp/resume_cabac_p,
 every macroblock (every third in resume_mv_far), with the window   resume_b_pyramid,
 of the resumed macroblock taken before the switch and the stream   resume_mv_far
