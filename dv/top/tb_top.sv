@@ -435,7 +435,9 @@ module tb_top;
       if (jobs[i] != 0) runs[i].job_count = jobs[i];
       runs[i].setup(model.map());
     end
+    profile_clear();
     regs.write(REG_CTRL, 32'h1);
+    profile_on = $test$plusargs("profile");
 
     // One after another with +serial, which keeps the engine from switching
     if ($test$plusargs("serial")) begin
@@ -447,12 +449,14 @@ module tb_top;
         runs[2].run();
       join
     end
+    profile_on = 0;
     macroblocks = 0;
     for (int i = 0; i < 3; i++) begin
       runs[i].report();
       macroblocks += runs[i].mbs_total;
     end
     traffic_report(macroblocks);
+    if ($test$plusargs("profile")) profile_summary("multi", macroblocks);
   endtask
 
   // A context whose output window cannot hold its NV12 copy halts, the other decodes
