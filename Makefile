@@ -33,7 +33,15 @@ lint-%:
 	@slang -q -Irtl/include -f rtl/$*.f --top $*
 
 test:
-	python3 dv/run_tests.py --jobs $(JOBS)
+	python3 dv/run_tests.py --jobs $(JOBS) --coverage
+
+# Line, branch and cover-point figures of the last test run. The tests run
+# first only when no bench folder holds coverage data.
+.PHONY: coverage
+
+coverage:
+	@ls build/test/*/*.cov.dat > /dev/null 2>&1 || $(MAKE) --no-print-directory test
+	python3 dv/coverage.py --build build/test --out build/coverage
 
 # Each unit elaborates on its own, in parallel
 elab:

@@ -26,6 +26,11 @@ VERILATOR_FLAGS = [
     "-Irtl/include", "rtl/lint/verilator.vlt",
 ]
 
+# Line, branch and cover-point data of the RTL, one file per test
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "dv/cover/coverage.vlt"]
+COVERAGE_FILE = "{test}.cov.dat"
+coverage = False
+
 
 def load_tests(bench_filter):
     benches = []
@@ -66,7 +71,7 @@ def build(name, build_root, rtl_root, jobs):
         return True, ""
     mdir = os.path.join(build_root, name)
     os.makedirs(mdir, exist_ok=True)
-    cmd = ["verilator"] + VERILATOR_FLAGS + [
+    cmd = ["verilator"] + VERILATOR_FLAGS + (COVERAGE_FLAGS if coverage else []) + [
         "-f", f"dv/{name}/build.f", "--top-module", f"tb_{name}",
         "-Mdir", mdir, "-o", f"tb_{name}", f"-j", str(jobs)]
     env = dict(os.environ, HV_RTL=rtl_root)
@@ -87,6 +92,11 @@ def run_one(name, test, args, build_root, rtl_root, seed, timeout):
         cmd = [os.path.join(mdir, f"tb_{name}"),
                "+verilator+rand+reset+2", f"+verilator+seed+{seed}",
                f"+seed={seed}"] + args
+        if coverage:
+            data = os.path.join(mdir, COVERAGE_FILE.format(test=test))
+            if os.path.exists(data):
+                os.remove(data)
+            cmd.append(f"+verilator+coverage+file+{data}")
     start = time.time()
     try:
         with open(log, "w") as out:
@@ -114,7 +124,11 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--timeout", type=int, default=3000)
+    parser.add_argument("--coverage", action="store_true",
+                        help="build with line and branch coverage, a data file per test")
     opts = parser.parse_args()
+    global coverage
+    coverage = opts.coverage
 
     benches = load_tests(opts.benches)
     if opts.only:
