@@ -372,3 +372,102 @@ Preemption on a row that starts mid-slice right after an I_PCM     planned
 macroblock
 Temporal direct with an intra co-located block                     planned
 =================================================================  =======================
+
+3. Coverage
+===========
+
+3.1 Measurement
+---------------
+
+``make test`` builds every testbench with Verilator line and user coverage
+(``--coverage-line --coverage-user``), and each test writes its own data file
+``TEST.cov.dat`` into its bench folder. Testbench code is left out of the
+line data by ``dv/cover/coverage.vlt``. ``make coverage`` merges the data
+files of the last test run with ``verilator_coverage --write`` and prints
+the figures per unit and for the whole block, so the tests are never run a
+second time. It runs ``make test`` first only when no bench folder holds
+coverage data. A data file older than the binary of its bench is left out.
+The tests that run a Python script (``dv/model_check`` and the tests of
+``dv/mvp`` that build ``tb_mvp_direct``) are not instrumented.
+
+Each RTL file is counted in the smallest unit build of ``rtl/hv_*.f`` that
+lists it. The files of ``rtl/common.f`` form the group *common*, counted
+over every instance in every bench, and ``hv_estage``, ``hv_rstage`` and
+``hv_top`` count only their own files. A point hit in any instance by any
+test is hit.
+
+The two figures are defined as follows:
+
+- *Lines* are the source lines that Verilator's line points list. A line
+  point is a block of statements, such as the body of an always block or
+  one arm of an if or a case, and a line is hit when a point that lists it
+  was hit.
+- *Branches* are the outcomes of every decision: each arm of an if with an
+  else (also the else-if arms), each case item including the default, and
+  the taken and not-taken outcome of an if without an else and of every
+  ``?:`` operator.
+
+The target is 90 percent of the lines and of the branches of every unit and
+of the whole block. ``make coverage`` fails on a figure below the target, on
+a cover point of section 3.2 that was never hit, on a test that ran without
+leaving data and on a bench built without coverage. A miss listed in
+``dv/cover/misses.txt`` with its figure and reason is reported and does not
+fail, unless the measured figure falls below the listed one. Points that
+cannot be hit are excluded in ``dv/cover/exclusions.txt``, each by its file
+and the text of its first line, with the reason, and an exclusion that
+matches no point fails the target.
+
+3.2 Cover points
+----------------
+
+The cover points of the cases that are conditions inside the design are
+cover properties in one bind module a unit in ``dv/cover``, which the unit
+benches and the top-level bench compile through ``dv/cover/cover.f``. They
+are listed in the following table.
+
+=================================  ==========================================  ========================
+Cover point                        Condition                                   Bench
+=================================  ==========================================  ========================
+cp_regs_config_refused             Configuration write refused while the       sched/config,
+                                   context is not idle                         top/regs_all
+cp_regs_enable_refused             Enable refused for a misaligned base or a   sched/config,
+                                   context that is not idle                    top/reg_smoke
+cp_sched_budget_in_save            Stop from a budget that runs out while E    sched/watchdog_save
+                                   saves the holder
+cp_sched_ring_full                 Job waiting with no completion ring room    sched/comp_full
+cp_mem_write_queue_full            Write request waiting at a full write       mem/random
+                                   queue
+cp_mem_drain_reads                 Drain of a context with reads in flight     mem/drain
+cp_mem_drain_writes                Drain of a context with writes in flight    mem/drain
+cp_bsfe_zero_words                 Prevention byte removed while the rest of   bsfe/real_cabac_zero_words
+                                   a slice NAL unit is skipped, as in
+                                   cabac_zero_words
+cp_bsfe_byte_switch_point          Switch point inside skipped NAL data        bsfe/filler
+cp_picmgr_gap_wrap                 frame_num gap across the frame_num wrap     picmgr/gap_b0, gap_b2
+cp_picmgr_gap_beyond_dpb           frame_num gap longer than the DPB           picmgr/gap_b0, gap_b2
+cp_mbsyn_pcm_row_switch            Row ending in I_PCM, a yield, and the next  planned
+                                   row of the same slice resumed
+cp_cavlc_level_escape              level_prefix of 16 or more                  cavlc/tables
+cp_cavlc_truncated                 Block answered as a truncation              cavlc/cut
+cp_mvp_temporal_intra_col          Temporal direct with an intra co-located    mvp/b_temporal
+                                   block
+cp_estage_stop_in_save             Stop while a unit saves                     estage/stop_phases
+cp_estage_save_held_end            Save while the syntax decoder holds a       estage/abandon_held
+                                   slice end
+cp_iqit_job_after_reset            Job taken within two cycles of reset        iqit/reset_early
+cp_mc_corner_above_left            Window wholly above and left of the         mc/mv_far
+                                   picture
+cp_mc_corner_above_right           Window wholly above and right of the        mc/mv_far
+                                   picture
+cp_mc_corner_below_left            Window wholly below and left of the         mc/mv_far
+                                   picture
+cp_mc_corner_below_right           Window wholly below and right of the        mc/mv_far
+                                   picture
+cp_mc_alias_hit                    Cache hit in a set whose other way holds    mc/two_ctx_alias
+                                   the same line of another context with the
+                                   same invalidation key
+cp_mc_drain_fills                  Drain of a context with cache fills in      top/drain_sweep_p
+                                   flight
+cp_dbf_flush_other                 Held macroblock of one context written      dbf/switch
+                                   before the head of another
+=================================  ==========================================  ========================

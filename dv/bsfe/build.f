@@ -18,3 +18,4 @@ dv/common/hv_axil_if.sv
 dv/common/hv_tb_pkg.sv
 dv/bsfe/tb_bsfe_mem.sv
 dv/bsfe/tb_bsfe.sv
+-f dv/cover/cover.f

@@ -1,2 +1,3 @@
 -f rtl/hv_cabad.f
 dv/cabad/tb_cabad.sv
+-f dv/cover/cover.f

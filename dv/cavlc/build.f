@@ -1,2 +1,3 @@
 -f rtl/hv_cavlc.f
 dv/cavlc/tb_cavlc.sv
+-f dv/cover/cover.f

@@ -2,3 +2,4 @@
 dv/bsfe/tb_bsfe_mem.sv
 dv/estage/tb_estage.sv
 +incdir+dv/estage
+-f dv/cover/cover.f

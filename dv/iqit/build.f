@@ -2,3 +2,4 @@
 dv/rstage/tb_recon_ref_pkg.sv
 dv/common/hv_rbench_pkg.sv
 dv/iqit/tb_iqit.sv
+-f dv/cover/cover.f

@@ -1,3 +1,4 @@
 -f rtl/hv_mbsyn.f
 dv/mbsyn/tb_mbsyn.sv
 +incdir+dv/estage
+-f dv/cover/cover.f

@@ -1,2 +1,3 @@
 -f rtl/hv_mc.f
 dv/mc/tb_mc.sv
+-f dv/cover/cover.f

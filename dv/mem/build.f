@@ -7,3 +7,4 @@ dv/mem/tb_mem_pkg.sv
 dv/mem/tb_mem_rd_client.sv
 dv/mem/tb_mem_wr_client.sv
 dv/mem/tb_mem.sv
+-f dv/cover/cover.f

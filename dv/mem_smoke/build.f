@@ -2,3 +2,4 @@
 -f rtl/hv_mem.f
 dv/mem_smoke/tb_mem_smoke_slave.sv
 dv/mem_smoke/tb_mem_smoke.sv
+-f dv/cover/cover.f

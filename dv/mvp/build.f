@@ -20,3 +20,4 @@ rtl/estage/hv_mvp_out.sv
 rtl/estage/hv_mvp.sv
 dv/mbsyn/tb_mbsyn.sv
 +incdir+dv/estage
+-f dv/cover/cover.f

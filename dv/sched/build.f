@@ -8,3 +8,4 @@ dv/sched/tb_sched_pkg.sv
 dv/sched/tb_sched_estage.sv
 dv/sched/tb_sched_mem.sv
 dv/sched/tb_sched.sv
+-f dv/cover/cover.f

@@ -7,3 +7,4 @@ dv/common/hv_axi_dram.sv
 dv/top/tb_top_pkg.sv
 dv/top/tb_top.sv
 dv/mc/hv_mc_monitor.sv
+-f dv/cover/cover.f
