@@ -447,7 +447,7 @@ cp_picmgr_gap_wrap                 frame_num gap across the frame_num wrap     p
 cp_picmgr_gap_beyond_dpb           frame_num gap longer than the DPB           picmgr/gap_b0, gap_b2
 cp_mbsyn_pcm_row_switch            Row ending in I_PCM, a yield, and the next  planned
                                    row of the same slice resumed
-cp_cavlc_level_escape              level_prefix of 16 or more                  cavlc/tables
+cp_cavlc_level_escape              level_prefix of 16 or more                  cavlc/escapes
 cp_cavlc_truncated                 Block answered as a truncation              cavlc/cut
 cp_mvp_temporal_intra_col          Temporal direct with an intra co-located    mvp/b_temporal
                                    block
