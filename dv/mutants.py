@@ -7,7 +7,9 @@ append rows to dv/mutants/mutants.tsv. Rows already in the table stay.
 run: apply every row of an enabled unit (dv/mutants/units.txt) to a copy of
 the tree and run its catching test. A mutant is killed when the test fails
 inside the simulator, including by its cycle watchdog; a build error or a
-wall-clock time-out is no kill and counts as a failure of this run."""
+wall-clock time-out is no kill and counts as a failure of this run. The
+mutants build with the coverage flags of make test, so that the object cache
+holds every file that the mutant leaves unchanged."""
 
 import argparse
 import concurrent.futures as cf
@@ -170,7 +172,8 @@ def run_one(row, jobs_per):
         proc = subprocess.run(
             [sys.executable, os.path.join(ROOT, "dv", "run_tests.py"), bench,
              "--rtl", work, "--build", os.path.join(work, "build"),
-             "--only", row["test"], "--jobs", str(jobs_per), "--timeout", "600"],
+             "--only", row["test"], "--jobs", str(jobs_per), "--timeout", "600",
+             "--coverage"],
             capture_output=True, text=True)
         out = proc.stdout
         if "no tests found" in out:
