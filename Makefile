@@ -1,5 +1,5 @@
 # ============================================================================
-# Makefile : lint, test, elab, model and mutant targets
+# Makefile : lint, test, elab, model, formal and mutant targets
 # ============================================================================
 
 SHELL      := /bin/bash
@@ -9,7 +9,7 @@ VLT        := rtl/lint/verilator.vlt
 JOBS       ?= $(shell nproc)
 export TMPDIR ?= /tmp
 
-.PHONY: all lint lint-format test elab model mutants perf synth synth-ram synth-top sta-top clean
+.PHONY: all lint lint-format test elab model mutants formal perf synth synth-ram synth-top sta-top clean
 
 all: lint test elab
 
@@ -50,6 +50,49 @@ model:
 
 mutants:
 	python3 dv/mutants.py run --jobs $(JOBS)
+
+# Formal proofs, one folder each under formal/, and the CABAD equivalence.
+# The proofs run in parallel, and a failed, undecided or timed-out proof
+# fails the target. Package constants are reduced to the proof sizes in a
+# generated copy of each package under build/formal.
+FORMAL_RUNS    := fifo.flop fifo.ram coefbuf r2d sptab sched mem
+FORMAL_TIMEOUT ?= 290
+FORMAL_PKGS    := build/formal/hv_pkg.sv build/formal/hv_sched_pkg.sv
+FORMAL_SIZES   := NUM_CTX=2 CTX_W=1 SP_ENTRIES=2 SP_TAG_W=1 E2R_DEPTH=2 COEF_SLOT_W=1 \
+                  COEF_PER_MB=16 COEF_IDX_W=4 COEF_RD_ADDR_W=1 PIX_BEATS=2 AXI_ADDR_W=16
+FORMAL_SCHED   := DEF_W=8 WQ_W=6
+
+formal:
+	@rm -rf build/formal
+	$(MAKE) --no-print-directory -O -j$(JOBS) formal-cabad $(addprefix formal-,$(FORMAL_RUNS))
+
+build/formal/hv_pkg.sv: rtl/pkg/hv_pkg.sv formal/common/shrink_pkg.py
+	@mkdir -p build/formal
+	python3 formal/common/shrink_pkg.py $< $@ $(FORMAL_SIZES)
+
+build/formal/hv_sched_pkg.sv: rtl/sched/hv_sched_pkg.sv formal/common/shrink_pkg.py
+	@mkdir -p build/formal
+	python3 formal/common/shrink_pkg.py $< $@ $(FORMAL_SCHED)
+
+formal-cabad:
+	@mkdir -p build/formal
+	@cd formal/cabad && timeout $(FORMAL_TIMEOUT) eqy -f -j $(JOBS) -d ../../build/formal/cabad \
+	  hv_cabad_dual.eqy > ../../build/formal/cabad.log 2>&1 \
+	  || { tail -5 build/formal/cabad.log 2>/dev/null; echo "formal: cabad FAIL"; exit 1; }
+	@echo "formal: cabad PASS (eqy, combinational equivalence)"
+
+# A run is FOLDER or FOLDER.TASK, with FOLDER/hv_*.sby the proof
+formal-%: $(FORMAL_PKGS)
+	@dir=$(firstword $(subst ., ,$*)); task=$(word 2,$(subst ., ,$*)); \
+	sby=$$(ls formal/$$dir/*.sby); \
+	cd formal/$$dir && timeout $(FORMAL_TIMEOUT) sby -f -d ../../build/formal/$* \
+	  $$(basename $$sby) $$task > ../../build/formal/$*.log 2>&1; code=$$?; cd ../..; \
+	engine=$$(sed -n '/^\[engines\]/{n;p}' $$sby); \
+	depth=$$(sed -n 's/^depth \([0-9]*\)/\1/p' $$sby); \
+	if grep -q '^mode bmc' $$sby; then kind="bounded to depth $$depth"; else kind="unbounded"; fi; \
+	if [ $$code -eq 0 ]; then echo "formal: $* PASS ($$engine, $$kind)"; \
+	else grep -h "summary\|DONE" build/formal/$*.log | tail -4; \
+	  echo "formal: $* FAIL ($$engine, $$kind, exit $$code)"; exit 1; fi
 
 # Conforming-set throughput, stage profile and scheduling runs, outside CI
 PERF_JOBS ?= 3

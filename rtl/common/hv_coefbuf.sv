@@ -70,12 +70,14 @@ module hv_coefbuf
     end
   end
 
-  // Written flags make unwritten coefficients read as zero
+  // Written flags make unwritten coefficients read as zero. While every
+  // slot is committed the write slot is the head slot, so a discard then is
+  // ignored to keep the head's flags.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       written_q <= '0;
     end else begin
-      if (discard_i) begin
+      if (discard_i && wr_ready_o) begin
         written_q[wr_slot_q] <= '0;
       end else if (wr_fire) begin
         written_q[wr_slot_q][wr_i.idx] <= 1'b1;
