@@ -8,3 +8,4 @@ dv/sched/tb_sched_pkg.sv
 dv/sched/tb_sched_estage.sv
 dv/sched/tb_sched_mem.sv
 dv/sched/tb_sched.sv
+formal/sched/hv_sched_arb_sva.sv
