@@ -18,7 +18,7 @@ R1     CABAC P slice, row ends on a macroblock with      High      Save record h
        mb_qp_delta used the wrong context                          state
 R2     Resume re-parsed the first slice as a new         High      In-progress picture record written at       top/slot_wait
        picture and allocated another slot                          picture start, restored on resume
-R3     Eight timed-out slices leaked every slice         High      Allocate after header acceptance, every     bsfe/stop_basic, bsfe/drain_basic, dbf/streams_cavlc (every entry freed), top/contain_* (damaged streams next to clean ones); the formal property is not written
+R3     Eight timed-out slices leaked every slice         High      Allocate after header acceptance, every     bsfe/stop_basic, bsfe/drain_basic, dbf/streams_cavlc (every entry freed), top/contain_* (damaged streams next to clean ones), formal sptab (a held entry is free within 5 cycles of its grant when its holder frees it within 4)
        parameter entry, so all contexts stalled                    slice exit sends REC_END, E frees an
                                                                    entry that tagged no record
 R4     Halt with fills outstanding discarded them and    High      Halt and disable are drains with an         mem/drain, sched/halt_disable, rstage/drain, top/halt_reenable, top/disable_reenable
@@ -26,10 +26,10 @@ R4     Halt with fills outstanding discarded them and    High      Halt and disa
        in D checked them against new windows
 R5     Four references in four slots: no slot for the    High      SPS accepted only with slots at least the   picmgr/limits
        next picture, never scheduled                               DPB size plus one
-R6     Bank XOR moved slot 1's start into slot 0 and     High      XOR on the offset, base and stride aligned  sched/config (refusal), mem/random (XOR per burst inside the window)
+R6     Bank XOR moved slot 1's start into slot 0 and     High      XOR on the offset, base and stride aligned  sched/config (refusal), mem/random (XOR per burst inside the window), formal mem (a burst is accepted only inside its own context's window)
        the last slot past the window                               to the pattern block, check on the final
                                                                    address
-R7     Latency job after a job that ended in debt        Medium    Idle-to-backlogged latency context may      sched/latency_debt, sched/latency_pair
+R7     Latency job after a job that ended in debt        Medium    Idle-to-backlogged latency context may      sched/latency_debt, sched/latency_pair, formal sched (bounded wait with the latency class and debt rules)
        waited a whole round                                        preempt once, latency contexts share by
                                                                    round robin
 R8     Switching only at row ends put a weight-1         Medium    Switch points every SWITCH_N macroblocks    sched/fairness (E-stage model)

@@ -372,3 +372,119 @@ Preemption on a row that starts mid-slice right after an I_PCM     planned
 macroblock
 Temporal direct with an intra co-located block                     planned
 =================================================================  =======================
+
+3. Formal proofs
+================
+
+``make formal`` runs the SymbiYosys proofs in ``formal/`` in parallel,
+together with the eqy equivalence of the two-bin CABAD datapath
+(``formal/cabad``). A proof that fails, ends undecided or runs past 290 s
+fails the target, and each proof prints one line with its engine and
+whether it is unbounded or bounded to a stated depth. Each proof drives its
+unit from a harness (``formal/*/hv_*_formal.sv``) that holds reset in the
+first cycle, keeps the inputs to the unit's contract and holds the
+auxiliary state of the property. Package constants are reduced in copies
+of ``hv_pkg`` and ``hv_sched_pkg`` that ``formal/common/shrink_pkg.py``
+writes to ``build/formal``, and a module parameter is set directly where
+the unit has one.
+
+Each property is also written as concurrent SVA in a bind module
+(``formal/*/hv_*_sva.sv``). The fifo, coefbuf and sched benches compile
+their twins through ``build.f`` and pass every test with them. The twins
+of the R-to-D buffer, slice parameter table, window check and cache lookup
+elaborate in Verilator but are not yet bound into the top, mem and mc
+benches, because those benches have not been run with them.
+
+The proofs are listed in the following table.
+
+==========================================  ====================  ========================  =============  =============  ====================
+Property                                    Module                Size                      Engine         Depth          SVA twin (bench)
+==========================================  ====================  ========================  =============  =============  ====================
+Ready exactly while not full, valid         ``hv_fifo``,          2 entries of 8 bits       abc pdr        unbounded      ``hv_fifo_sva``
+exactly while not empty, every word         flop build                                                                    (fifo)
+leaves once and in order
+The same                                    ``hv_fifo``,          4 entries of 1,025 bits   abc pdr        unbounded      ``hv_fifo_sva``
+                                            RAM build                                                                     (fifo)
+Room exactly while a slot is free, data     ``hv_coefbuf``        2 slots of 16             abc pdr        unbounded      ``hv_coefbuf_sva``
+exactly while a slot is committed, a                              coefficients                                            (coefbuf)
+coefficient reads back from its own slot
+at the head as written, or as zero
+Header queue ready and valid exactly by     ``hv_dbf_inq``        2 records, 4 pixel        abc pdr        unbounded      ``hv_dbf_inq_sva``
+occupancy, head and next record in order,   (R-to-D buffer)       beats, 2 contexts                                       not bound
+pixel queue ready and valid by occupancy,
+a context reported queued exactly while
+it has a record inside
+A grant names a free entry, the busy        ``hv_sptab``          2 entries, 2 free         abc pdr        unbounded      ``hv_sptab_sva``
+flags follow the holders, a request is                            ports, holders that                                     not bound
+granted while an entry is free, and every                         free within 4 cycles
+entry is free within 5 cycles of its
+grant
+A context that waits runnable with credit   ``hv_sched_arb``      2 contexts, quantum       abc pdr        unbounded      ``hv_sched_arb_sva``
+sees at most 4N\ :sup:`2` + 8N grants to                          1 to 3, 8-bit deficits                                  (sched)
+others (32 at N = 2), and only a runnable
+context is granted
+Requests leave the check once, in order,    ``hv_mem_chk``        2 clients, 2 contexts,    abc pdr        unbounded      ``hv_mem_chk_sva``
+with their client and context, an                                 16-bit addresses                                        not bound
+accepted burst lies inside the window of
+its own context, an unswizzled burst
+inside it is never refused, one request
+is taken a cycle and one is taken while
+the check is empty
+Every line that a looked-up window locks    ``hv_mc_cache_tags``  2 sets, 2 contexts,       smtbmc yices   7              ``hv_mc_tags_sva``
+was last filled for the window's own                              2 slots, fixed line                                     not bound
+context, slot and position                                        positions
+Two-bin datapath equals two single-bin      ``hv_cabad_dual``     every legal input         eqy            combinational  none
+steps
+==========================================  ====================  ========================  =============  =============  ====================
+
+The reduced sizes are enough for the following reasons. The queues never
+look at their data, so the low bits of a word stand for every bit lane, and
+two entries, two slots and two contexts are the smallest sizes at which a
+push meets the pop of the last entry and two contexts share a queue. The
+RAM build of ``hv_fifo`` needs at least 4,097 bits of storage, so it is
+proved at 4 entries, which also puts two words in the RAM behind the
+two-entry output stage. The coefficient buffer is proved with 16
+coefficients a slot, which still gives two read groups a slot. The arbiter
+is proved with 8-bit deficits and quanta of 1 to 3 cycles, so that a
+deficit reaches its cap, goes negative and saturates within the reach of
+the engine. The bound counts grants and depends only on the sign of each
+deficit and on the cap. The window check is proved at 16-bit addresses,
+which keeps 4 KB pages, the 16-byte beats and pattern blocks of up to
+64 KB, and its compare works on whole addresses at any width.
+
+Each harness constrains only what the unit's users guarantee: the writer
+and reader contracts of the coefficient buffer (a commit only with room or
+a release, a release and a read only with a committed slot), a pop of the
+R-to-D header queue only when a record is there, frees of held slice
+parameter entries only, and aligned requests with the bank pattern above
+the burst for the window check. The arbiter harness models the E stage and
+the context sets as ``hv_sched`` forms them. The cache harness keeps the
+window queue of ``hv_mc_cache`` in front of the lookup, so that lines are
+unlocked only when their window leaves the queue.
+
+The cache proof is bounded to depth 7, which reaches a miss, the
+allocation of its lines and hits on them from both contexts, with the
+forwarding of a tag write to the next lookup. Each unbounded proof took
+between 1 and 61 s on its own and the CABAD equivalence 125 s. On a shared machine
+at a load average above 40 the whole target took 9 minutes of wall time
+and several runs passed the 290 s limit, so the five-minute figure holds
+only on an idle machine. The cache proof was checked to depth 7 inside a
+longer run that was stopped at its eighth step, and has not yet passed as
+a run of its own.
+
+Two properties are not proved here. The AXI side of ``hv_mem`` (the read
+and write ID pools and the response routing) is covered only by the
+simulation checks of ``mem/random`` and the DRAM model of the top-level
+bench. The bound on the life of a slice parameter entry is proved for the
+table alone, given holders that free their entries within 4 cycles. That
+every slice exit frees its entry is covered by simulation (design review
+finding R3).
+
+The proof of ``hv_coefbuf`` found that a discard while every slot was
+committed cleared the written flags of the head slot, because the write
+slot is then the head slot. In the trace, the E stage commits a macroblock
+with a coefficient at index 11 into slot 0, commits and discards an empty
+macroblock into slot 1, and then discards once more with both slots full
+(as ``hv_mbsyn`` does on a stop while it waits for room). The head
+macroblock then read as zeros. The buffer now ignores a discard while it is
+full.
