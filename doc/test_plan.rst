@@ -389,11 +389,11 @@ writes to ``build/formal``, and a module parameter is set directly where
 the unit has one.
 
 Each property is also written as concurrent SVA in a bind module
-(``formal/*/hv_*_sva.sv``). The fifo, coefbuf and sched benches compile
-their twins through ``build.f`` and pass every test with them. The twins
-of the R-to-D buffer, slice parameter table, window check and cache lookup
-elaborate in Verilator but are not yet bound into the top, mem and mc
-benches, because those benches have not been run with them.
+(``formal/*/hv_*_sva.sv``). The fifo, coefbuf, sched and mem benches
+compile their twins through ``build.f`` and pass every test with them. The
+twins of the R-to-D buffer, slice parameter table and cache lookup
+elaborate in Verilator but are not yet bound into the top and mc benches,
+because those benches have not been run with them.
 
 The proofs are listed in the following table.
 
@@ -424,7 +424,7 @@ sees at most 4N\ :sup:`2` + 8N grants to                          1 to 3, 8-bit 
 others (32 at N = 2), and only a runnable
 context is granted
 Requests leave the check once, in order,    ``hv_mem_chk``        2 clients, 2 contexts,    abc pdr        unbounded      ``hv_mem_chk_sva``
-with their client and context, an                                 16-bit addresses                                        not bound
+with their client and context, an                                 16-bit addresses                                        (mem)
 accepted burst lies inside the window of
 its own context, an unswizzled burst
 inside it is never refused, one request

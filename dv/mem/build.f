@@ -7,3 +7,4 @@ dv/mem/tb_mem_pkg.sv
 dv/mem/tb_mem_rd_client.sv
 dv/mem/tb_mem_wr_client.sv
 dv/mem/tb_mem.sv
+formal/mem/hv_mem_chk_sva.sv
