@@ -468,9 +468,9 @@ forwarding of a tag write to the next lookup. Each unbounded proof took
 between 1 and 61 s on its own and the CABAD equivalence 125 s. On a shared machine
 at a load average above 40 the whole target took 9 minutes of wall time
 and several runs passed the 290 s limit, so the five-minute figure holds
-only on an idle machine. The cache proof was checked to depth 7 inside a
-longer run that was stopped at its eighth step, and has not yet passed as
-a run of its own.
+only on an idle machine. The cache proof passed at depth 7 in 119 s of
+process time and 16 minutes of wall time on the loaded machine, so it is
+the run most likely to pass the limit.
 
 Two properties are not proved here. The AXI side of ``hv_mem`` (the read
 and write ID pools and the response routing) is covered only by the
