@@ -8,3 +8,4 @@ dv/mem/tb_mem_rd_client.sv
 dv/mem/tb_mem_wr_client.sv
 dv/mem/tb_mem.sv
 -f dv/cover/cover.f
+formal/mem/hv_mem_chk_sva.sv

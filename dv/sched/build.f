@@ -9,3 +9,4 @@ dv/sched/tb_sched_estage.sv
 dv/sched/tb_sched_mem.sv
 dv/sched/tb_sched.sv
 -f dv/cover/cover.f
+formal/sched/hv_sched_arb_sva.sv
