@@ -549,6 +549,10 @@ the check is empty
 Every line that a looked-up window locks    ``hv_mc_cache_tags``  2 sets, 2 contexts,       smtbmc yices   7              ``hv_mc_tags_sva``
 was last filled for the window's own                              2 slots, fixed line                                     not bound
 context, slot and position                                        positions
+Once every save write and beat has left     ``hv_estage_port``    one unit, bursts of 1     smtbmc yices   12             none
+the unit, the memory port holds exactly                           or 2 beats, at most two
+the beats of the requests it took, also                           bursts open, a quit at
+across a quit                                                     any cycle
 Two-bin datapath equals two single-bin      ``hv_cabad_dual``     every legal input         eqy            combinational  none
 steps
 ==========================================  ====================  ========================  =============  =============  ====================
@@ -595,6 +599,14 @@ bench. The bound on the life of a slice parameter entry is proved for the
 table alone, given holders that free their entries within 4 cycles. That
 every slice exit frees its entry is covered by simulation (design review
 finding R3).
+
+The save port proof assumes what the E units do: a burst's beats are
+offered from the cycle after its request is first shown. It failed at step
+4 on the port as it was, which passed a beat after a quit only once the
+request of its burst had been taken, so a beat offered in the cycle the
+request was taken was dropped. The E units offer their beats one cycle
+after the request handshake, so the case was not reachable in the block,
+and the port now counts the beats owed instead of relying on that order.
 
 The proof of ``hv_coefbuf`` found that a discard while every slot was
 committed cleared the written flags of the head slot, because the write
