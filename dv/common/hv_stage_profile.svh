@@ -206,17 +206,6 @@ int              watch_ctx = -1;
 longint unsigned watch_first_mb;
 bit              watch_seen;
 
-// Picture start in steps, by whether the grant changed the context: grant to
-// the picture manager request of the first slice, to its response, to the
-// slice handed to the syntax decoder, to the first macroblock out of E
-localparam int START_STEPS = 4;
-int              last_grant_ctx = -1;
-bit              start_switch   [NUM_CTX];
-longint unsigned start_step_at  [NUM_CTX][START_STEPS];
-int unsigned     start_step     [NUM_CTX];
-longint unsigned start_sum      [2][START_STEPS];
-longint unsigned start_count    [2];
-
 wire     e_out_fire  = u_dut.u_estage.mb_valid_o && u_dut.u_estage.mb_ready_i;
 wire     grant_fire  = u_dut.u_estage.grant_valid_i && u_dut.u_estage.grant_ready_o;
 wire     done_fire   = u_dut.u_estage.job_done_valid_o && u_dut.u_estage.job_done_ready_i;
@@ -225,36 +214,11 @@ grant_t  grant_now;
 assign e_out     = u_dut.u_estage.mb_o;
 assign grant_now = u_dut.u_estage.grant_i;
 
-wire pm_first_fire = u_dut.u_estage.u_bsfe.pm_valid_o && u_dut.u_estage.u_bsfe.pm_ready_i
-                  && u_dut.u_estage.u_bsfe.pm_o.kind == hv_bsfe_pkg::PM_SLICE && u_dut.u_estage.u_bsfe.pm_o.first;
-wire pm_rsp_fire   = u_dut.u_estage.u_picmgr.pm_rsp_valid_o;
-wire slice_fire    = u_dut.u_estage.u_bsfe.slice_valid_o && u_dut.u_estage.u_bsfe.slice_ready_i;
-
 always @(posedge clk) begin
   if (rst_n) begin
     if (grant_fire && grant_now.new_job) begin
-      grant_cycle[grant_now.ctx]  = `HV_PROFILE_NOW;
-      pic_open[grant_now.ctx]     = 1;
-      start_switch[grant_now.ctx] = last_grant_ctx >= 0 && last_grant_ctx != int'(grant_now.ctx);
-      start_step[grant_now.ctx]   = 0;
-    end
-    if (grant_fire) begin
-      last_grant_ctx = int'(grant_now.ctx);
-    end
-
-    // Steps of the granted context's open picture, each taken once
-    if (last_grant_ctx >= 0 && pic_open[last_grant_ctx]) begin
-      automatic int c = last_grant_ctx;
-      if (start_step[c] == 0 && pm_first_fire) begin
-        start_step_at[c][0] = `HV_PROFILE_NOW;
-        start_step[c]       = 1;
-      end else if (start_step[c] == 1 && pm_rsp_fire) begin
-        start_step_at[c][1] = `HV_PROFILE_NOW;
-        start_step[c]       = 2;
-      end else if (start_step[c] == 2 && slice_fire) begin
-        start_step_at[c][2] = `HV_PROFILE_NOW;
-        start_step[c]       = 3;
-      end
+      grant_cycle[grant_now.ctx] = `HV_PROFILE_NOW;
+      pic_open[grant_now.ctx]    = 1;
     end
 
     if (e_out_fire && e_out.hdr.kind == REC_MB) begin
@@ -265,15 +229,6 @@ always @(posedge clk) begin
         if (pic_open[c] && profile_on) begin
           pic_start_sum += `HV_PROFILE_NOW - grant_cycle[c];
           pic_start_count++;
-          if (start_step[c] == 3) begin
-            automatic int k = int'(start_switch[c]);
-            start_step_at[c][3] = `HV_PROFILE_NOW;
-            start_sum[k][0] += start_step_at[c][0] - grant_cycle[c];
-            for (int t = 1; t < START_STEPS; t++) begin
-              start_sum[k][t] += start_step_at[c][t] - start_step_at[c][t-1];
-            end
-            start_count[k]++;
-          end
         end
         pic_open[c] = 0;
       end else if (last_mb_seen[c] && profile_on) begin
@@ -337,17 +292,6 @@ function automatic void profile_summary(string label, longint unsigned macrobloc
   if (pic_start_count != 0) begin
     $display("MEASURE profile %s picture start, grant to first macroblock out of E: %0d cycles over %0d pictures",
              label, pic_start_sum / pic_start_count, pic_start_count);
-  end
-  for (int k = 0; k < 2; k++) begin
-    if (start_count[k] != 0) begin
-      $display({"MEASURE profile %s picture start %s a context switch: %0d cycles over %0d pictures, ",
-                "grant to first slice request %0d, picture manager %0d, slice setup %0d, ",
-                "first macroblock %0d"},
-               label, k ? "after" : "without",
-               (start_sum[k][0] + start_sum[k][1] + start_sum[k][2] + start_sum[k][3]) / start_count[k],
-               start_count[k], start_sum[k][0] / start_count[k], start_sum[k][1] / start_count[k],
-               start_sum[k][2] / start_count[k], start_sum[k][3] / start_count[k]);
-    end
   end
   if (pic_end_count != 0) begin
     $display("MEASURE profile %s picture end, last macroblock out of E to job end: %0d cycles over %0d pictures",
