@@ -80,7 +80,7 @@ def build(name, build_root, rtl_root, jobs):
     os.makedirs(mdir, exist_ok=True)
     cmd = ["verilator"] + VERILATOR_FLAGS + (COVERAGE_FLAGS if coverage else []) + [
         "-f", f"dv/{name}/build.f", "--top-module", f"tb_{name}",
-        "-Mdir", mdir, "-o", f"tb_{name}", f"-j", str(jobs)]
+        "-Mdir", mdir, "-o", f"tb_{name}", "-j", str(jobs), "--output-groups", "0"]
     env = dict(os.environ, HV_RTL=rtl_root)
     # Mutant builds share the object cache of the unchanged files
     if shutil.which("ccache"):
