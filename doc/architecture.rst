@@ -455,8 +455,12 @@ section 8.1, rule O3).
 8. Budgets
 ==========
 
-Throughput must average at most 300 cycles per macroblock. The design
-budget of each unit is given in the following table.
+Throughput must average at most 300 cycles per macroblock over the
+conforming set of the Harpswell-VDEC Test Plan, section 3, with the DRAM
+model at a latency of 150 cycles. The average is the set's total decode
+cycles, each stream decoded alone from its doorbell to its last output
+record, divided by its total macroblocks. The design budget of each unit
+is given in the following table.
 
 =====================  ================================================
 Unit                   Budget per macroblock

@@ -368,7 +368,63 @@ context's picture with equal slot and POC whose first slice
 starts at macroblock 4. The gap is concealed as the model
 conceals it and the held picture of the first context stays
 unchanged
+I, P and B pictures 4096 pixels wide and three macroblock rows     top/wide_cavlc,
+tall, and 2304 lines tall and three macroblock columns wide, in    top/wide_cabac,
+CAVLC and CABAC, bit-exact against ffmpeg's decode                 top/tall_cavlc,
+                                                                   top/tall_cabac
 Preemption on a row that starts mid-slice right after an I_PCM     planned
 macroblock
 Temporal direct with an intra co-located block                     planned
 =================================================================  =======================
+
+3. Conforming Set
+=================
+
+The throughput target is measured on the conforming set, which is every
+stream of ``dv/tests/cases`` that ffmpeg encoded and that is neither damaged
+nor hostile. The streams are written by ``dv/gen/make_streams.py``, apart
+from ``b_pyramid_wide``, which is written by ``dv/gen/make_wide_stream.py``.
+The streams written by the model's bitstream writer, the concealment and
+slice streams and the top-level hostile streams are left out. Every stream
+is decoded alone through ``hv_top`` with the DRAM model at a mean latency of
+150 cycles, from its doorbell to its last output record, and every picture
+must match ffmpeg's decode in display order. The average is the total of
+those cycles over the set divided by its total macroblocks.
+
+The streams of the set are listed in the following table.
+
+====================================================  ===========  ========  =======================
+Streams                                               Size         Pictures  Content
+====================================================  ===========  ========  =======================
+``cavlc_i``, ``cabac_i``, ``cavlc_i8x8``,             64x64        2         Intra, both entropy
+``cabac_i8x8``                                                               modes, 4x4 and 8x8
+``cavlc_p``, ``cabac_p``                              64x64        6         P, three references
+``cavlc_p_qcif``, ``cabac_p_qcif``                    176x144      4         P, four references
+``cqm_jvt``, ``cqm_custom``                           64x64        3         Scaling lists
+``qp0``, ``qp51``                                     64x64        3         Extreme QP
+``weighted``                                          64x64        6         Explicit weights
+``slices``, ``slices_cabac``                          64x64        3         Several slices
+``constrained``                                       64x64        5         Constrained intra
+``cropped``                                           70x46        3         Cropping
+``b_spatial``, ``b_temporal``, ``b_pyramid``          64x64        8 to 9    B, direct modes
+``b_pyramid_qcif``                                    176x144      7         B pyramid
+``b_pyramid_wide``                                    1280x128     4         B pyramid
+``wide_cavlc``, ``wide_cabac``                        4096x48      5         I, P and B at the
+                                                                             width limit
+``tall_cavlc``, ``tall_cabac``                        48x2304      5         I, P and B at the
+                                                                             height limit
+``hd_cavlc_i``                                        1920x1080    2         Intra
+``hd_cabac``                                          1920x1080    3         I, P and B
+``uhd_cavlc``                                         4096x2160    3         I, P and B
+``max_cabac``                                         4096x2304    2         I and P at both limits
+====================================================  ===========  ========  =======================
+
+``make perf`` decodes the whole set, and ``dv/perf/run_perf.py --short``
+leaves out the streams of 1920x1080 and larger. The run prints the cycles
+and bits per macroblock of every stream, the average and the stage profile,
+and it fails when a stream is not bit-exact or the average is above 300
+cycles per macroblock. An average taken without the long streams is printed
+as such and also fails. The expected output of the streams of 1920x1080 and
+larger is ffmpeg's per-frame MD5. The four streams at the size limits keep
+ffmpeg's decode as well and are decoded in CI as ``top/wide_*`` and
+``top/tall_*``.
