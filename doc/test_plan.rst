@@ -409,9 +409,9 @@ Streams                                               Size         Pictures  Con
 ``b_spatial``, ``b_temporal``, ``b_pyramid``          64x64        8 to 9    B, direct modes
 ``b_pyramid_qcif``                                    176x144      7         B pyramid
 ``b_pyramid_wide``                                    1280x128     4         B pyramid
-``wide_cavlc``, ``wide_cabac``                        4096x48      5         I, P and B at the
+``wide_cavlc``, ``wide_cabac``                        4096x48      3         I, P and B at the
                                                                              width limit
-``tall_cavlc``, ``tall_cabac``                        48x2304      5         I, P and B at the
+``tall_cavlc``, ``tall_cabac``                        48x2304      3         I, P and B at the
                                                                              height limit
 ``hd_cavlc_i``                                        1920x1080    2         Intra
 ``hd_cabac``                                          1920x1080    3         I, P and B

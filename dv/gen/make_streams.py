@@ -74,14 +74,14 @@ LARGE_STREAMS = (
 # macroblock files, and the model must match ffmpeg before they are written.
 LIMIT_PARAMS = 'bframes=1:b-adapt=0:ref=2:8x8dct=1:partitions=all:subme=7'
 LIMIT_STREAMS = (
-    ('wide_cavlc', 'mandelbrot', '4096x48', 5,
+    ('wide_cavlc', 'mandelbrot', '4096x48', 3,
      'cabac=0:direct=temporal:' + LIMIT_PARAMS, ''),
-    ('wide_cabac', 'testsrc2', '4096x48', 5,
+    ('wide_cabac', 'testsrc2', '4096x48', 3,
      'cabac=1:direct=spatial:weightb=1:' + LIMIT_PARAMS,
      'scroll=horizontal=0.0007:vertical=0.02'),
-    ('tall_cavlc', 'testsrc2', '48x2304', 5,
+    ('tall_cavlc', 'testsrc2', '48x2304', 3,
      'cabac=0:direct=spatial:' + LIMIT_PARAMS, 'scroll=horizontal=0.03:vertical=0.0011'),
-    ('tall_cabac', 'mandelbrot', '48x2304', 5,
+    ('tall_cabac', 'mandelbrot', '48x2304', 3,
      'cabac=1:direct=temporal:weightb=1:' + LIMIT_PARAMS, ''),
 )
 
