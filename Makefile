@@ -51,11 +51,13 @@ model:
 mutants:
 	python3 dv/mutants.py run --jobs $(JOBS)
 
-# Conforming-set throughput, stage profile and scheduling runs, outside CI
+# Conforming-set throughput, stage profile and scheduling runs, outside CI.
+# PERF_ARGS=--short leaves out the streams of 1920x1080 and larger.
 PERF_JOBS ?= 3
+PERF_ARGS ?=
 
 perf:
-	python3 dv/perf/run_perf.py --jobs $(PERF_JOBS)
+	python3 dv/perf/run_perf.py --jobs $(PERF_JOBS) $(PERF_ARGS)
 
 # Synthesis to ASAP7 at the slow corner and setup timing at 333 MHz, outside
 # CI. The design is synthesized hierarchically: each unit on its own, then

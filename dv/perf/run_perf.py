@@ -2,16 +2,19 @@
 # =============================================================================
 # run_perf.py : conforming-set throughput and scheduling runs
 # =============================================================================
-"""Decodes the ffmpeg-made streams through hv_top in tb_perf and prints the
-cycles per macroblock, the stage profile, the fixed costs, the CABAD bin
-rate, the fairness shares and the latency-class start. Decoded pictures are
-compared with ffmpeg's decode by per-frame MD5. A run that gives no figures
-fails. A missed throughput or bin-rate target is printed and does not fail.
+"""Decodes the conforming set through hv_top in tb_perf, each stream alone,
+and prints the cycles and bits per macroblock of every stream, the average
+over the set, the stage profile, the fixed costs, the CABAD bin rate, the
+fairness shares and the latency-class start, then one summary table.
+Decoded pictures are compared with ffmpeg's decode by per-frame MD5. The run
+fails on a stream that is not bit-exact, a run that gives no figures and an
+average above 300 cycles per macroblock.
 
-Usage: run_perf.py [--jobs N] [--only [NAME ...]] [--runs [RUN ...]]
+Usage: run_perf.py [--jobs N] [--short] [--only [NAME ...]] [--runs [RUN ...]]
 
---only with no name decodes no stream, --runs with no name runs no
-scheduling run. make perf runs everything.
+--short leaves out the long streams (1920x1080 and larger). --only with no
+name decodes no stream, --runs with no name runs no scheduling run. make
+perf runs everything.
 """
 
 import argparse
@@ -30,6 +33,7 @@ sys.path.insert(0, os.path.join(ROOT, "dv", "gen"))
 sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
 
 import make_streams  # noqa: E402
+import make_wide_stream  # noqa: E402
 import run_tests  # noqa: E402
 from hvmodel.bitstream import NalUnit, BitReader, split_nal_units  # noqa: E402
 from hvmodel.params import Sps  # noqa: E402
@@ -39,8 +43,10 @@ TARGET_BINS_PER_CYCLE = 1.5
 FAIR_TOLERANCE = 0.05
 SEED = 1
 
-# Streams decoded only up to their first access units, with the reason
-FIRST_JOBS = {"qp0": 1}
+# The CABAD bin rate is taken on the residual-heavy intra picture of qp0,
+# decoded in a run of its own
+BINS_STREAM = "qp0"
+BINS_JOBS = 1
 
 PERF_RE = re.compile(r"^PERF (\w+) (.*)$", re.M)
 RESULT_RE = run_tests.RESULT_RE
@@ -50,8 +56,14 @@ RESULT_RE = run_tests.RESULT_RE
 # Streams and plans
 # -----------------------------------------------------------------------------
 
-def conforming_candidates():
-    return [s[0] for s in make_streams.STREAMS] + [s[0] for s in make_streams.LARGE_STREAMS]
+def conforming_set(short=False):
+    """Every ffmpeg-made stream of the test set that is neither damaged nor hostile."""
+    long_streams = make_streams.LARGE_STREAMS + make_streams.MAX_STREAMS
+    names = [s[0] for s in make_streams.STREAMS + make_streams.LIMIT_STREAMS]
+    names.append(make_wide_stream.NAME)
+    if not short:
+        names += [s[0] for s in long_streams]
+    return names
 
 
 def access_units(data):
@@ -165,11 +177,11 @@ def fields(words):
     return out
 
 
-def decode_stream(bench, folder, name):
-    jobs = FIRST_JOBS.get(name, 0)
+def decode_stream(bench, folder, name, jobs=0):
     plan, md5, frame_bytes, geometry = write_plan(name, folder, jobs)
-    out = os.path.join(folder, f"{name}.out.yuv")
-    log = os.path.join(folder, f"{name}.log")
+    label = name if not jobs else f"{name}.first{jobs}"
+    out = os.path.join(folder, f"{label}.out.yuv")
+    log = os.path.join(folder, f"{label}.log")
     if os.path.exists(out) and not (REUSE and os.path.isfile(log)):
         os.remove(out)
     ok, lines = run_bench(bench, ["+test=decode", f"+plan={plan}", f"+out={out}"], log)
@@ -183,6 +195,9 @@ def decode_stream(bench, folder, name):
                                 f"{last['cycles'] / max(last['mbs'], 1):.1f} cycles each)")
         return result
     result["stream"] = fields(lines["stream"][0][1:])
+    with open(plan) as handle:
+        bytes_in = sum(int(line.split()[2]) for line in handle if line.startswith("au "))
+    result["stream"]["bits"] = 8 * bytes_in
     got, pictures = [], b""
     if os.path.isfile(out):
         with open(out, "rb") as handle:
@@ -261,9 +276,12 @@ def print_profile(results):
             units[unit][1] += values["starved"]
             units[unit][2] += values["blocked"]
     print(f"  {'unit':<12}{'busy/MB':>10}{'starved/MB':>12}{'blocked/MB':>12}")
+    per_mb = {}
     for unit in order:
         busy, starved, blocked = (v / max(mbs, 1) for v in units[unit])
+        per_mb[unit] = (busy, starved, blocked)
         print(f"  {unit:<12}{busy:>10.1f}{starved:>12.1f}{blocked:>12.1f}")
+    return per_mb
 
 
 def print_fixed(results, slices_only=False):
@@ -322,42 +340,62 @@ def count_bins(name, jobs):
     return counter[0]
 
 
-def report_streams(results, xfail):
-    problems = []
+def report_streams(results, xfail, left_out):
+    """Per-stream table, set average and profile; problems and summary rows."""
+    problems, rows = [], []
     good = [r for r in results if "error" not in r and r["bench_ok"] and r["md5_ok"]]
-    print("\nPer stream (cycles from the first doorbell to the last job record):")
-    print(f"  {'stream':<18}{'MBs':>8}{'cycles':>12}{'cycles/MB':>11}{'charged/MB':>12}  result")
+    print("\nPer stream, decoded alone, cycles from the doorbell to the last output record:")
+    print(f"  {'stream':<18}{'MBs':>8}{'cycles':>12}{'cycles/MB':>11}{'bits/MB':>10}"
+          f"{'charged/MB':>12}  result")
     for r in results:
         key = f"perf/{r['name']}"
         if "error" in r:
-            print(f"  {r['name']:<18}{'-':>8}{'-':>12}{'-':>11}{'-':>12}  ERROR {r['error']}, "
-                  f"see {os.path.relpath(r['log'], ROOT)}")
+            print(f"  {r['name']:<18}{'-':>8}{'-':>12}{'-':>11}{'-':>10}{'-':>12}  "
+                  f"ERROR {r['error']}, see {os.path.relpath(r['log'], ROOT)}")
             problems.append(f"{key}: {r['error']}")
             continue
         s = r["stream"]
-        per_mb = s["cycles"] / s["mbs"] if s["mbs"] else float("nan")
-        charged = s["charged"] / s["mbs"] if s["mbs"] else float("nan")
-        conforming = r in good
-        state = "bit-exact" if conforming else (
+        mbs = max(s["mbs"], 1)
+        state = "bit-exact" if r in good else (
             f"FAIL ({r['md5_note']}, bench checks {'pass' if r['bench_ok'] else 'fail'})")
-        if not conforming:
+        if r not in good:
             state += " (known)" if key in xfail else ""
             if key not in xfail:
                 problems.append(f"{key}: not bit-exact")
-        print(f"  {r['name']:<18}{s['mbs']:>8}{s['cycles']:>12}{per_mb:>11.1f}{charged:>12.1f}  "
-              f"{state}")
+        print(f"  {r['name']:<18}{s['mbs']:>8}{s['cycles']:>12}{s['cycles'] / mbs:>11.1f}"
+              f"{s['bits'] / mbs:>10.1f}{s['charged'] / mbs:>12.1f}  {state}")
     if not good:
-        problems.append("no stream of the conforming set decoded bit-exact")
-        return problems
+        problems.append("perf/average: no stream of the conforming set decoded bit-exact")
+        return problems, rows
+
+    # Total cycles over total macroblocks, bit-exact streams only
     mbs = sum(r["stream"]["mbs"] for r in good)
     cycles = sum(r["stream"]["cycles"] for r in good)
-    mean = sum(r["stream"]["cycles"] / r["stream"]["mbs"] for r in good) / len(good)
-    print(f"\nConforming set: {len(good)} streams, {mbs} macroblocks")
-    print(f"  cycles per macroblock over the set: {cycles / mbs:.1f} "
-          f"(mean of the stream figures {mean:.1f}), target at most {TARGET_CYCLES_PER_MB}: "
-          f"{'met' if cycles / mbs <= TARGET_CYCLES_PER_MB else 'MISSED'}")
+    average = cycles / mbs
+    per_stream = [r["stream"]["cycles"] / r["stream"]["mbs"] for r in good]
+    whole = not left_out and len(good) == len(results)
+    scope = (f"{len(good)} streams" if whole else
+             f"{len(good)} of {len(results)} decoded streams"
+             + (f", {left_out}" if left_out else ""))
+    met = average <= TARGET_CYCLES_PER_MB
+    print(f"\nConforming set: {scope}, {mbs} macroblocks, {cycles} cycles")
+    print(f"  average cycles per macroblock: {average:.1f}, target at most "
+          f"{TARGET_CYCLES_PER_MB}: {'met' if met else 'MISSED'}")
+    if not met:
+        problems.append(f"perf/average: {average:.1f} cycles per macroblock, target at most "
+                        f"{TARGET_CYCLES_PER_MB}")
+    if not whole:
+        problems.append(f"perf/average: taken over {scope}, not the whole conforming set")
+    rows.append((f"Cycles per macroblock through `hv_top`, conforming set ({scope})",
+                 f"{average:.0f} ({min(per_stream):.0f} to {max(per_stream):.0f} per stream)",
+                 f"at most {TARGET_CYCLES_PER_MB}", "`make perf`"))
+
     print("\nStage profile over the conforming set, cycles per macroblock:")
-    print_profile(good)
+    profile = print_profile(good)
+    stages = ", ".join(f"{unit} {profile[unit][0]:.0f}" for unit in ("E", "R", "D")
+                       if unit in profile)
+    rows.append(("Busy cycles per macroblock of E, R and D, conforming set", stages, "none",
+                 "`make perf`"))
     print("\nFixed cycles over the conforming set:")
     print_fixed(good)
     sliced = [r for r in results if "error" not in r and r not in good and
@@ -367,14 +405,17 @@ def report_streams(results, xfail):
         if len(good) > 1:
             print(f"\nStage profile of {r['name']}, cycles per macroblock:")
             print_profile([r])
-    return problems
+    return problems, rows
 
 
 def report_bins(result):
+    """Problems and the summary row of the CABAD bin rate."""
+    if "error" in result:
+        return [f"perf/bins_{BINS_STREAM}: {result['error']}"], []
     cabad = fields(result["lines"]["cabad"][0]) if "cabad" in result["lines"] else {}
     if not cabad or not cabad.get("element_cycles"):
-        return ["perf/bins_qp0: no CABAD element cycles in the log"]
-    bins = count_bins(result["name"], FIRST_JOBS.get(result["name"], 1))
+        return [f"perf/bins_{BINS_STREAM}: no CABAD element cycles in the log"], []
+    bins = count_bins(result["name"], BINS_JOBS)
     rate = bins / cabad["element_cycles"]
     print(f"\nCABAD on {result['name']} (first picture, intra): {bins} bins (model), "
           f"{cabad['element_cycles']} cycles with an element open, "
@@ -382,7 +423,11 @@ def report_bins(result):
           f"{cabad['requests']} requests, {cabad['responses']} responses")
     print(f"  bins per cycle: {rate:.3f}, target at least {TARGET_BINS_PER_CYCLE}: "
           f"{'met' if rate >= TARGET_BINS_PER_CYCLE else 'MISSED'}")
-    return []
+    row = (f"CABAD bins per cycle with an element open, {BINS_STREAM} first picture through "
+           f"`hv_top`", f"{rate:.2f}", f"at least {TARGET_BINS_PER_CYCLE}", "`make perf`")
+    if rate < TARGET_BINS_PER_CYCLE:
+        return [f"perf/bins_{BINS_STREAM}: {rate:.3f} bins per cycle"], [row]
+    return [], [row]
 
 
 def run_fair(bench, folder, xfail, switch_n=None):
@@ -400,7 +445,7 @@ def run_fair(bench, folder, xfail, switch_n=None):
             f"{label}:"]
     if "fair" not in lines:
         text.append(f"  ERROR no figures, see {os.path.relpath(log, ROOT)}")
-        return "\n".join(text) + "\n", [f"perf/{name}: no figures"]
+        return "\n".join(text) + "\n", [f"perf/{name}: no figures"], []
     rows = [fields(w) for w in lines["fair"] if w[0] == "ctx"]
     total = sum(r["charged"] for r in rows)
     worst = 0.0
@@ -416,7 +461,10 @@ def run_fair(bench, folder, xfail, switch_n=None):
     text.append(f"  worst share error {100 * worst:.1f}%, limit {100 * FAIR_TOLERANCE:.0f}%, "
                 f"bench checks {'pass' if ok else 'fail'}: {'PASS' if passed else 'FAIL'}")
     problems = [] if passed or f"perf/{name}" in xfail else [f"perf/{name}: failed"]
-    return "\n".join(text) + "\n", problems
+    row = (f"Fairness through `hv_top`, worst share error of 4:2:1:1 over 1 million cycles, "
+           f"{label}", f"{100 * worst:.1f}%", f"within {100 * FAIR_TOLERANCE:.0f}%",
+           f"`make perf` ({name})")
+    return "\n".join(text) + "\n", problems, [row]
 
 
 def run_latency(bench, folder, xfail, switch_n):
@@ -433,13 +481,16 @@ def run_latency(bench, folder, xfail, switch_n):
     text = [f"\nLatency-class start, {label}, doorbell to first macroblock record out of E:"]
     if "latency" not in lines:
         text.append(f"  ERROR no figures, see {os.path.relpath(log, ROOT)}")
-        return "\n".join(text) + "\n", [f"perf/{name}: no figures"]
+        return "\n".join(text) + "\n", [f"perf/{name}: no figures"], []
     f = fields(lines["latency"][0])
     text.append(f"  {f['start']} cycles; preempted stream hd_cavlc_i rows: longest "
                 f"{f['row_longest']}, mean {f['row_mean']} over {f['rows']}; bound {f['bound']} "
                 f"(longest row plus 3,000): {'PASS' if ok else 'FAIL'}")
     problems = [] if ok or f"perf/{name}" in xfail else [f"perf/{name}: failed"]
-    return "\n".join(text) + "\n", problems
+    row = (f"Latency-class start through `hv_top`, 1920x1080 intra stream preempted, {label}",
+           f"{f['start']:,} cycles", f"longest row plus 3,000 ({f['bound']:,})",
+           f"`make perf` ({name})")
+    return "\n".join(text) + "\n", problems, [row]
 
 
 # Scheduling runs by name: the run and its SWITCH_N, None for the reset value
@@ -459,6 +510,8 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--jobs", type=int, default=3)
     parser.add_argument("--only", nargs="*", default=None, help="streams to decode")
+    parser.add_argument("--short", action="store_true",
+                        help="leave out the streams of 1920x1080 and larger")
     parser.add_argument("--bench", help="tb_perf binary, built when not given")
     parser.add_argument("--out", default=os.path.join(ROOT, "build", "perf"))
     parser.add_argument("--runs", nargs="*", default=list(SCHED_RUNS), choices=list(SCHED_RUNS),
@@ -486,29 +539,45 @@ def main():
         return 1
     xfail = run_tests.load_xfail()
 
-    names = conforming_candidates() if opts.only is None else opts.only
+    names = conforming_set(opts.short) if opts.only is None else opts.only
+    left_out = ("streams chosen with --only" if opts.only is not None else
+                "long streams left out" if opts.short else "")
     print(f"DRAM model: mean latency 150 cycles (75 to 225), 70% ready on every channel; "
           f"seed {SEED}")
 
-    # The two largest first, then the rest smallest first, then the scheduling runs
-    order = sorted(names, key=lambda n: -os.path.getsize(os.path.join(CASES, n + ".h264")))
-    order = order[:2] + order[:1:-1]
+    # The longest first, so that they overlap the rest, then the scheduling runs
+    def macroblocks(name):
+        with open(os.path.join(CASES, name + ".h264"), "rb") as handle:
+            data = handle.read()
+        sps = first_sps(data)
+        return sps.width_mbs * sps.height_mbs * len(access_units(data))
+
+    order = sorted(names, key=macroblocks, reverse=True)
+    bins_run = BINS_STREAM in names
     with cf.ThreadPoolExecutor(max_workers=opts.jobs) as pool:
         futures = {n: pool.submit(decode_stream, bench, folder, n) for n in order}
+        bins = pool.submit(decode_stream, bench, folder, BINS_STREAM, BINS_JOBS) if bins_run else None
         sched = [pool.submit(SCHED_RUNS[r][0], bench, folder, xfail, SCHED_RUNS[r][1])
                  for r in opts.runs]
         results = [futures[n].result() for n in names]
 
-    problems = report_streams(results, xfail) if names else []
-    qp0 = next((r for r in results if r["name"] == "qp0" and "error" not in r), None)
-    if qp0 is not None:
-        problems += report_bins(qp0)
-    elif "qp0" in names:
-        problems.append("perf/bins_qp0: the qp0 run gave no figures")
+    problems, summary = report_streams(results, xfail, left_out) if names else ([], [])
+    if bins is not None:
+        found, rows = report_bins(bins.result())
+        problems += found
+        summary += rows
     for future in sched:
-        text, found = future.result()
+        text, found, rows = future.result()
         print(text, end="")
         problems += found
+        summary += rows
+
+    # One table in the README's layout
+    print("\nSummary:\n")
+    print("| Figure | Measured | Target | Printed by |")
+    print("|---|---|---|---|")
+    for row in summary:
+        print("| " + " | ".join(row) + " |")
 
     print()
     for line in problems:

@@ -275,8 +275,9 @@ module tb_perf;
                                              stream.name, run.nv12_errors));
     $display("PERF stream %s jobs %0d of %0d mbs %0d cycles %0d charged %0d outputs %0d stalled %0d",
              stream.name, run.jobs_ended, run.job_count, run.mbs_total,
-             run.end_cycle - run.doorbell_cycle, run.charged_total, run.outputs_seen,
-             run.stalled);
+             (run.last_output_cycle > run.doorbell_cycle) ?
+                 run.last_output_cycle - run.doorbell_cycle : 0,
+             run.charged_total, run.outputs_seen, run.stalled);
     profile_report(stream.name, run.mbs_total);
     fixed_report();
     $display("PERF cabad requests %0d responses %0d element_cycles %0d init_cycles %0d",

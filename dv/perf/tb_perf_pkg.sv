@@ -140,6 +140,7 @@ package tb_perf_pkg;
     longint unsigned    doorbell_cycle;
     longint unsigned    start_cycle;
     longint unsigned    end_cycle;
+    longint unsigned    last_output_cycle;
     longint unsigned    mbs_total;
     longint unsigned    charged_total;
     int                 out_handle;
@@ -379,6 +380,7 @@ package tb_perf_pkg;
       slot = int'(words[0][12:8]);
       job  = int'(words[4][15:0]);
       outputs_seen++;
+      last_output_cycle = perf_cycle;
       tb_check(slot < slot_count && words[4] == job_tag(job) && job < jobs_posted, $sformatf(
                "context %0d %s: output record slot %0d tag %08h", ctx, stream.name, slot,
                words[4]));
