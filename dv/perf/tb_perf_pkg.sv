@@ -6,7 +6,6 @@ package tb_perf_pkg;
 
   import hv_pkg::*;
   import hv_tb_pkg::*;
-  import hv_harness_pkg::*;
 
   // Clock count, and the last cycle a macroblock record left E
   longint unsigned perf_cycle    = 0;
@@ -34,6 +33,24 @@ package tb_perf_pkg;
 
     function int mbs_per_picture();
       return width_mbs * height_mbs;
+    endfunction
+
+    function bit read_bytes();
+      int handle;
+      int value;
+      handle = $fopen(path, "rb");
+      if (handle == 0) begin
+        tb_fail($sformatf("cannot open %s", path));
+        return 0;
+      end
+      data.delete();
+      value = $fgetc(handle);
+      while (value >= 0) begin
+        data.push_back(byte'(value));
+        value = $fgetc(handle);
+      end
+      $fclose(handle);
+      return 1;
     endfunction
 
     // Lines: name, stream, geometry, frames, then one au line per job
@@ -75,7 +92,7 @@ package tb_perf_pkg;
         tb_fail($sformatf("plan %s: no geometry or no access unit", plan));
         return 0;
       end
-      return read_file(path, data);
+      return read_bytes();
     endfunction
 
   endclass
@@ -174,7 +191,14 @@ package tb_perf_pkg;
       drv.set_window(WIN_FRAME, region + 64'h4000_0000, longint'(slot_count) * slot_stride);
       drv.configure(4, 6, slot_count, slot_stride, latency, weight);
 
-      write_bitstream(dram, drv.win_base[WIN_BITSTREAM], stream.data);
+      for (int unsigned offset = 0; offset < stream.data.size(); offset += 16) begin
+        logic [AXI_DATA_W-1:0] beat;
+        beat = '0;
+        for (int b = 0; b < 16; b++) begin
+          if (offset + b < stream.data.size()) beat[8*b+:8] = stream.data[offset+b];
+        end
+        dram.write_beat(AXI_ADDR_W'(drv.win_base[WIN_BITSTREAM] + offset), beat);
+      end
       drv.enable_ctx();
     endtask
 
@@ -288,32 +312,60 @@ package tb_perf_pkg;
     // Output pictures
     // ------------------------------------------------------------------------
 
+    function byte unsigned read_byte(longint unsigned addr);
+      logic [AXI_DATA_W-1:0] beat;
+      beat = dram.read_beat(AXI_ADDR_W'(addr));
+      return beat[8*addr[3:0]+:8];
+    endfunction
+
+    // Byte offset of a sample in the tiled slot, before the bank pattern
+    function longint unsigned tile_offset(int plane, int x, int y);
+      longint unsigned n;
+      longint unsigned mb;
+      int              xx;
+      int              yy;
+      n = stream.mbs_per_picture();
+      if (plane == 0) begin
+        mb = (y / 16) * stream.width_mbs + x / 16;
+        xx = x % 16;
+        yy = y % 16;
+        return 256 * mb + 16 * (8 * (xx / 8) + yy / 2) + 8 * (yy % 2) + xx % 8;
+      end
+      mb = (y / 8) * stream.width_mbs + x / 8;
+      xx = x % 8;
+      yy = y % 8;
+      return 256 * n + 128 * mb + 8 * (8 * (xx / 4) + yy) + 2 * (xx % 4) + (plane - 1);
+    endfunction
+
     // Cropped I420 from the slot, with the NV12 copy checked against it
     function void dump_picture(int slot, int job);
-      picture_place_t place;
-      int             widths [3];
-      int             heights[3];
-      dram_map_t      map;
-      place = '{
-          width_mbs: stream.width_mbs,
-          height_mbs: stream.height_mbs,
-          crop_x: stream.crop_x,
-          crop_y: stream.crop_y,
-          crop_h: stream.crop_h,
-          slot: slot,
-          slot_base: drv.win_base[WIN_FRAME] + longint'(slot) * slot_stride,
-          nv12_base: nv12_addr(job),
-          nv12_stride: nv12_stride
-      };
-      widths = '{stream.crop_w, stream.crop_w / 2, stream.crop_w / 2};
-      heights = '{stream.crop_h, stream.crop_h / 2, stream.crop_h / 2};
-      map = regs.model.map();
+      longint unsigned slot_base;
+      longint unsigned nv12_base;
+      int              widths [3];
+      int              heights[3];
+      dram_map_t       map;
+      slot_base = drv.win_base[WIN_FRAME] + longint'(slot) * slot_stride;
+      nv12_base = nv12_addr(job);
+      widths    = '{stream.crop_w, stream.crop_w / 2, stream.crop_w / 2};
+      heights   = '{stream.crop_h, stream.crop_h / 2, stream.crop_h / 2};
+      map       = regs.model.map();
       for (int plane = 0; plane < 3; plane++) begin
         for (int y = 0; y < heights[plane]; y++) begin
           for (int x = 0; x < widths[plane]; x++) begin
             byte unsigned tiled;
             byte unsigned linear;
-            picture_sample(dram, map, place, plane, x, y, tiled, linear);
+            int           px;
+            int           py;
+            px    = x + ((plane == 0) ? stream.crop_x : stream.crop_x / 2);
+            py    = y + ((plane == 0) ? stream.crop_y : stream.crop_y / 2);
+            tiled = read_byte(swizzle(AXI_ADDR_W'(slot_base + tile_offset(plane, px, py)),
+                                      SLOT_W'(slot), map));
+            if (plane == 0) begin
+              linear = read_byte(nv12_base + longint'(y) * nv12_stride + x);
+            end else begin
+              linear = read_byte(nv12_base + longint'(nv12_stride) * stream.crop_h +
+                                 longint'(y) * nv12_stride + 2 * x + plane - 1);
+            end
             if (linear != tiled) nv12_errors++;
             if (out_handle != 0) $fwrite(out_handle, "%c", tiled);
           end

@@ -3,7 +3,6 @@
 +incdir+dv/top
 dv/common/hv_axil_if.sv
 dv/common/hv_tb_pkg.sv
-dv/common/hv_harness_pkg.sv
 dv/common/hv_axi_dram.sv
 dv/top/tb_top_pkg.sv
 dv/top/tb_top.sv

@@ -6,7 +6,6 @@ package tb_top_pkg;
 
   import hv_pkg::*;
   import hv_tb_pkg::*;
-  import hv_harness_pkg::*;
 
   localparam string CASE_DIR = "dv/tests/cases";
 
@@ -56,6 +55,24 @@ package tb_top_pkg;
     // ------------------------------------------------------------------------
     // File loading
     // ------------------------------------------------------------------------
+
+    function bit read_binary(string path, ref byte unsigned bytes[$]);
+      int handle;
+      int value;
+      handle = $fopen(path, "rb");
+      if (handle == 0) begin
+        tb_fail($sformatf("cannot open %s", path));
+        return 0;
+      end
+      bytes.delete();
+      value = $fgetc(handle);
+      while (value >= 0) begin
+        bytes.push_back(byte'(value));
+        value = $fgetc(handle);
+      end
+      $fclose(handle);
+      return 1;
+    endfunction
 
     function bit read_slice_file(string path);
       int    handle;
@@ -177,8 +194,8 @@ package tb_top_pkg;
     endfunction
 
     function bit load();
-      if (!read_file($sformatf("%s/%s.h264", CASE_DIR, name), data)) return 0;
-      if (!read_file($sformatf("%s/%s.yuv", CASE_DIR, name), yuv)) return 0;
+      if (!read_binary($sformatf("%s/%s.h264", CASE_DIR, name), data)) return 0;
+      if (!read_binary($sformatf("%s/%s.yuv", CASE_DIR, name), yuv)) return 0;
       if (!read_slice_file($sformatf("%s/%s.slice.txt", CASE_DIR, name))) return 0;
       split_units();
       tb_check(au_offset.size() == job_status.size(), $sformatf(
@@ -324,7 +341,15 @@ package tb_top_pkg;
       drv.set_window(WIN_FRAME, region + 64'h0800_0000, frame_size);
       drv.configure(4, 6, slot_count, slot_stride, latency, weight);
 
-      write_bitstream(dram, drv.win_base[WIN_BITSTREAM], stream.data);
+      // Bitstream, with the tail of the last beat zeroed
+      for (int unsigned offset = 0; offset < stream.data.size(); offset += 16) begin
+        logic [AXI_DATA_W-1:0] beat;
+        beat = '0;
+        for (int b = 0; b < 16; b++) begin
+          if (offset + b < stream.data.size()) beat[8*b+:8] = stream.data[offset+b];
+        end
+        dram.write_beat(AXI_ADDR_W'(drv.win_base[WIN_BITSTREAM] + offset), beat);
+      end
 
       regs.write(REG_IRQ_ENABLE, 32'hFFFF_FFFF);
       drv.enable_ctx();
@@ -585,44 +610,71 @@ package tb_top_pkg;
     // Output records and pixels
     // ------------------------------------------------------------------------
 
+    function byte unsigned read_byte(longint unsigned addr);
+      logic [AXI_DATA_W-1:0] beat;
+      beat = dram.read_beat(AXI_ADDR_W'(addr));
+      return beat[8*addr[3:0]+:8];
+    endfunction
+
+    // Byte address of a sample in the tiled slot, before the bank pattern
+    function longint unsigned tile_offset(int plane, int x, int y);
+      int n;
+      int mb;
+      int xx;
+      int yy;
+      n = stream.width_mbs * stream.height_mbs;
+      if (plane == 0) begin
+        mb = (y / 16) * stream.width_mbs + x / 16;
+        xx = x % 16;
+        yy = y % 16;
+        return 256 * mb + 16 * (8 * (xx / 8) + yy / 2) + 8 * (yy % 2) + xx % 8;
+      end
+      mb = (y / 8) * stream.width_mbs + x / 8;
+      xx = x % 8;
+      yy = y % 8;
+      return 256 * n + 128 * mb + 8 * (8 * (xx / 4) + yy) + 2 * (xx % 4) + (plane - 1);
+    endfunction
+
     function int compare_picture(int frame, int slot, int job, string label);
-      int             errors;
-      int             note_limit;
-      picture_place_t place;
-      int             widths[3];
-      int             heights[3];
-      errors = 0;
+      int              errors;
+      int              note_limit;
+      longint unsigned slot_base;
+      longint unsigned nv12_base;
+      int              widths[3];
+      int              heights[3];
+      errors     = 0;
       if (!$value$plusargs("diff_notes=%d", note_limit)) note_limit = 4;
-      place = '{
-          width_mbs: stream.width_mbs,
-          height_mbs: stream.height_mbs,
-          crop_x: stream.crop_x,
-          crop_y: stream.crop_y,
-          crop_h: stream.crop_h,
-          slot: slot,
-          slot_base: drv.win_base[WIN_FRAME] + longint'(slot) * slot_stride,
-          nv12_base: nv12_addr(job),
-          nv12_stride: nv12_stride
-      };
-      widths = '{stream.crop_w, stream.crop_w / 2, stream.crop_w / 2};
-      heights = '{stream.crop_h, stream.crop_h / 2, stream.crop_h / 2};
+      slot_base  = drv.win_base[WIN_FRAME] + longint'(slot) * slot_stride;
+      nv12_base  = nv12_addr(job);
+      widths     = '{stream.crop_w, stream.crop_w / 2, stream.crop_w / 2};
+      heights    = '{stream.crop_h, stream.crop_h / 2, stream.crop_h / 2};
 
       for (int plane = 0; plane < 3; plane++) begin
         for (int y = 0; y < heights[plane]; y++) begin
           for (int x = 0; x < widths[plane]; x++) begin
-            byte unsigned expected;
-            byte unsigned tiled;
-            byte unsigned linear;
-            int           px;
-            int           py;
+            byte unsigned    expected;
+            byte unsigned    tiled;
+            byte unsigned    linear;
+            longint unsigned addr;
+            int              px;
+            int              py;
             expected = stream.ref_sample(frame, plane, x, y);
-            picture_sample(dram, drv.regs.model.map(), place, plane, x, y, tiled, linear);
-            if (!nv12_enable) linear = expected;
+            px       = x + ((plane == 0) ? stream.crop_x : stream.crop_x / 2);
+            py       = y + ((plane == 0) ? stream.crop_y : stream.crop_y / 2);
+            addr     = swizzle(AXI_ADDR_W'(slot_base + tile_offset(plane, px, py)), SLOT_W'(slot),
+                               drv.regs.model.map());
+            tiled    = read_byte(addr);
+            if (!nv12_enable) begin
+              linear = expected;
+            end else if (plane == 0) begin
+              linear = read_byte(nv12_base + longint'(y) * nv12_stride + x);
+            end else begin
+              linear = read_byte(nv12_base + longint'(nv12_stride) * stream.crop_h +
+                                 longint'(y) * nv12_stride + 2 * x + plane - 1);
+            end
             if (tiled != expected || linear != expected) begin
               errors++;
               if (errors <= note_limit) begin
-                px = x + ((plane == 0) ? stream.crop_x : stream.crop_x / 2);
-                py = y + ((plane == 0) ? stream.crop_y : stream.crop_y / 2);
                 tb_note($sformatf(
                         "context %0d %s: plane %0d (%0d,%0d) mb %0d expected %02h, slot %02h, NV12 %02h",
                         ctx, label, plane, x, y,
