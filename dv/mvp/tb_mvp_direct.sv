@@ -7,6 +7,7 @@
 module tb_mvp_direct;
   import hv_pkg::*;
   import hv_mbsyn_pkg::*;
+  import hv_dump_pkg::*;
 
   localparam int unsigned WATCHDOG   = 2_000_000;
   localparam longint      FRAME_BASE = 64'h80_0000;
@@ -140,11 +141,7 @@ module tb_mvp_direct;
   // Dumps
   // ==========================================================================
 
-  typedef struct {
-    int         pic;
-    int         number;
-    slice_hdr_t hdr;
-  } slice_t;
+  typedef dump_slice_t slice_t;
 
   typedef struct {
     int pic;
@@ -156,29 +153,7 @@ module tb_mvp_direct;
     int long_term;
   } ref_line_t;
 
-  typedef struct {
-    int    pic;
-    int    addr;
-    int    slice;
-    string mbc;
-    string part;
-    string sub[4];
-    int    t8x8;
-    int    cbf;
-    int    direct16;
-    int    direct8;
-    int    pf[2][4];
-    int    ri[2][4];
-    int    rs[2][4];
-    int    mvx[2][16];
-    int    mvy[2][16];
-    int    mvdx[2][16];
-    int    mvdy[2][16];
-    int    impl[4];
-    int    dbf[3];
-    int    bs_v[16];
-    int    bs_h[16];
-  } mbref_t;
+  typedef dump_mb_t mbref_t;
 
   typedef struct {
     int pic;
@@ -196,40 +171,11 @@ module tb_mvp_direct;
   int        height_mbs;
   string     case_name;
 
-  function automatic int slice_type_of(string name);
-    if (name == "SLICE_P") return 0;
-    if (name == "SLICE_B") return 1;
-    return 2;
-  endfunction
-
-  function automatic int wp_of(string name);
-    if (name == "WP_EXPLICIT") return 1;
-    if (name == "WP_IMPLICIT") return 2;
-    return 0;
-  endfunction
-
   task automatic fail_load(string what);
     $display("ERROR: %s", what);
     $display("RESULT: 0 passed, 1 failed");
     $finish;
   endtask
-
-  function automatic void parse_ints(string line, int skip, ref int values[$]);
-    int pos;
-    int start;
-    int index;
-    values.delete();
-    pos   = 0;
-    index = 0;
-    while (pos < line.len()) begin
-      while (pos < line.len() && (line[pos] == " " || line[pos] == "\n")) pos++;
-      if (pos >= line.len()) break;
-      start = pos;
-      while (pos < line.len() && line[pos] != " " && line[pos] != "\n") pos++;
-      if (index >= skip) values.push_back(line.substr(start, pos - 1).atoi());
-      index++;
-    end
-  endfunction
 
   task automatic load_slices();
     int    fd;
@@ -246,38 +192,9 @@ module tb_mvp_direct;
       void'($sscanf(line, "%s", key));
       if (key == "SLICE") begin
         slice_t s;
-        void'($sscanf(line, "%s %d %d %d %s %d %d %d %d %d %d %d %d %d %d %d %d %d %d %s %d %d %d %d %d %d %d %d",
-                      key, pic, sl, first_mb, st, idr, nri, fnum, w, h, cabac, cidc, qp, cqo, cqo2,
-                      t8, ci, ds, d8, wp, nr0, nr1, dbf, ao, bo, sid, slot, poc));
-        s.pic                      = pic;
-        s.number                   = sl;
-        s.hdr                      = '0;
-        s.hdr.ctx                  = 5'd3;
-        s.hdr.sp_tag               = 3'(slices.size());
-        s.hdr.first_mb             = MBADDR_W'(first_mb);
-        s.hdr.slice_type           = slice_type_e'(slice_type_of(st));
-        s.hdr.idr                  = idr[0];
-        s.hdr.nal_ref_idc          = 2'(nri);
-        s.hdr.frame_num            = 16'(fnum);
-        s.hdr.width_mbs            = (MBX_W+1)'(w);
-        s.hdr.height_mbs           = MBY_W'(h);
-        s.hdr.cabac                = cabac[0];
-        s.hdr.slice_qp             = QP_W'(qp);
-        s.hdr.t8x8_mode            = t8[0];
-        s.hdr.constrained_intra    = ci[0];
-        s.hdr.direct_spatial       = ds[0];
-        s.hdr.direct_8x8_inference = d8[0];
-        s.hdr.wp_mode              = wp_mode_e'(wp_of(wp));
-        s.hdr.num_ref_l0           = 6'(nr0);
-        s.hdr.num_ref_l1           = 6'(nr1);
-        s.hdr.dbf_idc              = 2'(dbf);
-        s.hdr.alpha_off            = 5'(ao);
-        s.hdr.beta_off             = 5'(bo);
-        s.hdr.slice_id             = 8'(sid);
-        s.hdr.cur_slot             = SLOT_W'(slot);
-        s.hdr.cur_poc              = POC_W'(poc);
-        width_mbs                  = w;
-        height_mbs                 = h;
+        s          = parse_slice(line, slices.size());
+        width_mbs  = s.width_mbs;
+        height_mbs = s.height_mbs;
         slices.push_back(s);
       end else if (key == "REF") begin
         ref_line_t r;
@@ -299,65 +216,8 @@ module tb_mvp_direct;
   endtask
 
   task automatic load_mbs();
-    int    fd;
-    string line;
-    string key;
-    int    pic, addr, lst;
-    int    values[$];
-    fd = $fopen($sformatf("dv/tests/cases/%s.mb.txt", case_name), "r");
-    if (fd == 0) fail_load("no macroblock file");
-    while ($fgets(line, fd)) begin
-      if (line.len() < 2 || line[0] == "#") continue;
-      void'($sscanf(line, "%s %d %d %d", key, pic, addr, lst));
-      if (key == "MB") begin
-        mbref_t r;
-        int     x, y, sl, t8, qy, qcb, qcr, i16, cm, nba, cbf, conceal, d16, d8;
-        string  mbc, part, s0, s1, s2, s3;
-        void'($sscanf(line, "%s %d %d %d %d %d %s %s %s %s %s %s %d %d %d %d %d %d %h %h %d %d %h",
-                      key, pic, addr, x, y, sl, mbc, part, s0, s1, s2, s3, t8, qy, qcb, qcr,
-                      i16, cm, nba, cbf, conceal, d16, d8));
-        r          = '{default: 0, mbc: "", part: "", sub: '{default: ""}};
-        r.pic      = pic;
-        r.addr     = addr;
-        r.slice    = sl;
-        r.mbc      = mbc;
-        r.part     = part;
-        r.sub      = '{s0, s1, s2, s3};
-        r.t8x8     = t8;
-        r.cbf      = cbf;
-        r.direct16 = d16;
-        r.direct8  = d8;
-        mbrefs[pic * 65536 + addr] = r;
-      end else if (key == "MOT") begin
-        parse_ints(line, 4, values);
-        for (int k = 0; k < 4; k++) begin
-          mbrefs[pic * 65536 + addr].pf[lst][k] = values[k];
-          mbrefs[pic * 65536 + addr].ri[lst][k] = values[4 + k];
-          mbrefs[pic * 65536 + addr].rs[lst][k] = values[8 + k];
-        end
-        for (int b = 0; b < 16; b++) begin
-          mbrefs[pic * 65536 + addr].mvx[lst][b] = values[12 + 2 * b];
-          mbrefs[pic * 65536 + addr].mvy[lst][b] = values[13 + 2 * b];
-        end
-      end else if (key == "MVD") begin
-        parse_ints(line, 4, values);
-        for (int b = 0; b < 16; b++) begin
-          mbrefs[pic * 65536 + addr].mvdx[lst][b] = values[2 * b];
-          mbrefs[pic * 65536 + addr].mvdy[lst][b] = values[2 * b + 1];
-        end
-      end else if (key == "IMPL") begin
-        parse_ints(line, 3, values);
-        for (int k = 0; k < 4; k++) mbrefs[pic * 65536 + addr].impl[k] = values[k];
-      end else if (key == "DBF") begin
-        parse_ints(line, 3, values);
-        for (int i = 0; i < 3; i++) mbrefs[pic * 65536 + addr].dbf[i] = values[i];
-        for (int i = 0; i < 16; i++) begin
-          mbrefs[pic * 65536 + addr].bs_v[i] = values[5 + i];
-          mbrefs[pic * 65536 + addr].bs_h[i] = values[21 + i];
-        end
-      end
-    end
-    $fclose(fd);
+    int max_pic;
+    if (!read_mbs(case_name, mbrefs, max_pic)) fail_load("no macroblock file");
   endtask
 
   // ==========================================================================
