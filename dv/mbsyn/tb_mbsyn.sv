@@ -11,7 +11,6 @@ module tb_mbsyn;
 `endif
   import hv_pkg::*;
   import hv_mbsyn_pkg::*;
-  import hv_dump_pkg::*;
 
   localparam int unsigned WATCHDOG = 1_000_000;
 
@@ -178,7 +177,11 @@ module tb_mbsyn;
   // Dump records
   // ==========================================================================
 
-  typedef dump_slice_t slice_t;
+  typedef struct {
+    int         pic;
+    int         number;
+    slice_hdr_t hdr;
+  } slice_t;
 
   typedef struct {
     string kind;
@@ -237,6 +240,18 @@ module tb_mbsyn;
   int      max_pics;
   int      seed;
 
+  function automatic int enum_slice_type(string name);
+    if (name == "SLICE_P") return 0;
+    if (name == "SLICE_B") return 1;
+    return 2;
+  endfunction
+
+  function automatic int enum_wp(string name);
+    if (name == "WP_EXPLICIT") return 1;
+    if (name == "WP_IMPLICIT") return 2;
+    return 0;
+  endfunction
+
   task automatic fail_load(string what);
     $display("ERROR: %s", what);
     $display("RESULT: 0 passed, 1 failed");
@@ -244,7 +259,56 @@ module tb_mbsyn;
   endtask
 
   task automatic load_slices();
-    if (!read_slices(case_name, slices)) fail_load("no slice file");
+    int    fd;
+    string line;
+    string key;
+    int    pic, sl, first_mb, idr, nri, fnum, w, h, cabac, cidc, qp, cqo, cqo2, t8;
+    int    ci, ds, d8, nr0, nr1, dbf, ao, bo, sid, slot, poc;
+    string st;
+    string wp;
+    fd = $fopen($sformatf("dv/tests/cases/%s.slice.txt", case_name), "r");
+    if (fd == 0) fail_load("no slice file");
+    while ($fgets(line, fd)) begin
+      if (line.len() < 6 || line.substr(0, 4) != "SLICE") continue;
+      void'($sscanf(line, "%s %d %d %d %s %d %d %d %d %d %d %d %d %d %d %d %d %d %d %s %d %d %d %d %d %d %d %d",
+                    key, pic, sl, first_mb, st, idr, nri, fnum, w, h, cabac, cidc, qp, cqo, cqo2,
+                    t8, ci, ds, d8, wp, nr0, nr1, dbf, ao, bo, sid, slot, poc));
+      begin
+        slice_t s;
+        s.pic                      = pic;
+        s.number                   = sl;
+        s.hdr                      = '0;
+        s.hdr.ctx                  = 5'd3;
+        s.hdr.sp_tag               = 3'(slices.size());
+        s.hdr.first_mb             = MBADDR_W'(first_mb);
+        s.hdr.slice_type           = slice_type_e'(enum_slice_type(st));
+        s.hdr.idr                  = idr[0];
+        s.hdr.nal_ref_idc          = 2'(nri);
+        s.hdr.frame_num            = 16'(fnum);
+        s.hdr.width_mbs            = (MBX_W+1)'(w);
+        s.hdr.height_mbs           = MBY_W'(h);
+        s.hdr.cabac                = cabac[0];
+        s.hdr.cabac_init_idc       = 2'(cidc);
+        s.hdr.slice_qp             = QP_W'(qp);
+        s.hdr.chroma_qp_ofs        = 5'(cqo);
+        s.hdr.chroma_qp_ofs2       = 5'(cqo2);
+        s.hdr.t8x8_mode            = t8[0];
+        s.hdr.constrained_intra    = ci[0];
+        s.hdr.direct_spatial       = ds[0];
+        s.hdr.direct_8x8_inference = d8[0];
+        s.hdr.wp_mode              = wp_mode_e'(enum_wp(wp));
+        s.hdr.num_ref_l0           = 6'(nr0);
+        s.hdr.num_ref_l1           = 6'(nr1);
+        s.hdr.dbf_idc              = 2'(dbf);
+        s.hdr.alpha_off            = 5'(ao);
+        s.hdr.beta_off             = 5'(bo);
+        s.hdr.slice_id             = 8'(sid);
+        s.hdr.cur_slot             = SLOT_W'(slot);
+        s.hdr.cur_poc              = POC_W'(poc);
+        slices.push_back(s);
+      end
+    end
+    $fclose(fd);
   endtask
 
   task automatic load_elems();
@@ -287,43 +351,90 @@ module tb_mbsyn;
     $fclose(fd);
   endtask
 
-  task automatic load_mbs();
-    dump_mb_t found[int];
-    int       max_pic;
-    if (!read_mbs(case_name, found, max_pic)) fail_load("no macroblock file");
-    foreach (found[key]) begin
-      mbref_t r;
-      r.pic         = found[key].pic;
-      r.mb          = found[key].addr;
-      r.mbc         = found[key].mbc;
-      r.part        = found[key].part;
-      r.sub         = found[key].sub;
-      r.t8x8        = found[key].t8x8;
-      r.qp_y        = found[key].qp_y;
-      r.qp_cb       = found[key].qp_cb;
-      r.qp_cr       = found[key].qp_cr;
-      r.i16_mode    = found[key].i16_mode;
-      r.chroma_mode = found[key].chroma_mode;
-      r.nb_avail    = found[key].nb_avail;
-      r.cbf         = found[key].cbf;
-      r.mode        = found[key].mode;
-      r.ri          = found[key].ri[0];
-      r.pf          = found[key].pf[0];
-      r.rs          = found[key].rs[0];
-      r.ri1         = found[key].ri[1];
-      r.pf1         = found[key].pf[1];
-      r.direct16    = found[key].direct16;
-      r.direct8     = found[key].direct8;
-      r.mvdx        = found[key].mvdx;
-      r.mvdy        = found[key].mvdy;
-      r.mvx         = found[key].mvx[0];
-      r.mvy         = found[key].mvy[0];
-      r.nz          = found[key].nz;
-      r.dbf         = found[key].dbf;
-      r.bs_v        = found[key].bs_v;
-      r.bs_h        = found[key].bs_h;
-      mbrefs[key]   = r;
+  function automatic int parse_ints(string line, int skip, ref int values[$]);
+    int    pos;
+    int    start;
+    int    index;
+    values.delete();
+    pos   = 0;
+    index = 0;
+    while (pos < line.len()) begin
+      while (pos < line.len() && (line[pos] == " " || line[pos] == "\n")) pos++;
+      if (pos >= line.len()) break;
+      start = pos;
+      while (pos < line.len() && line[pos] != " " && line[pos] != "\n") pos++;
+      if (index >= skip) begin
+        values.push_back(line.substr(start, pos - 1).atoi());
+      end
+      index++;
     end
+    return values.size();
+  endfunction
+
+  task automatic load_mbs();
+    int    fd;
+    string line;
+    string key;
+    int    pic, mb, x, y, sl;
+    int    values[$];
+    fd = $fopen($sformatf("dv/tests/cases/%s.mb.txt", case_name), "r");
+    if (fd == 0) fail_load("no macroblock file");
+    while ($fgets(line, fd)) begin
+      if (line.len() < 2 || line[0] == "#") continue;
+      void'($sscanf(line, "%s %d %d", key, pic, mb));
+      if (key == "MB") begin
+        mbref_t r;
+        string  mbc, part, s0, s1, s2, s3;
+        int     t8, qy, qcb, qcr, i16, cm, nba, cbf, cf, d16, d8;
+        void'($sscanf(line, "%s %d %d %d %d %d %s %s %s %s %s %s %d %d %d %d %d %d %h %h %d %d %h",
+                      key, pic, mb, x, y, sl, mbc, part, s0, s1, s2, s3, t8, qy, qcb, qcr,
+                      i16, cm, nba, cbf, cf, d16, d8));
+        r.direct16 = d16; r.direct8 = d8;
+        r.pic = pic; r.mb = mb; r.mbc = mbc; r.part = part;
+        r.sub[0] = s0; r.sub[1] = s1; r.sub[2] = s2; r.sub[3] = s3;
+        r.t8x8 = t8; r.qp_y = qy; r.qp_cb = qcb; r.qp_cr = qcr; r.i16_mode = i16;
+        r.chroma_mode = cm; r.nb_avail = nba; r.cbf = cbf;
+        mbrefs[pic * 65536 + mb] = r;
+      end else if (key == "MODE") begin
+        void'(parse_ints(line, 3, values));
+        for (int i = 0; i < 16; i++) mbrefs[pic * 65536 + mb].mode[i] = values[i];
+      end else if (key == "MOT") begin
+        void'(parse_ints(line, 3, values));
+        if (values[0] == 0) begin
+          for (int i = 0; i < 4; i++) begin
+            mbrefs[pic * 65536 + mb].pf[i] = values[1 + i];
+            mbrefs[pic * 65536 + mb].ri[i] = values[5 + i];
+            mbrefs[pic * 65536 + mb].rs[i] = values[9 + i];
+          end
+          for (int i = 0; i < 16; i++) begin
+            mbrefs[pic * 65536 + mb].mvx[i] = values[13 + 2 * i];
+            mbrefs[pic * 65536 + mb].mvy[i] = values[14 + 2 * i];
+          end
+        end else begin
+          for (int i = 0; i < 4; i++) begin
+            mbrefs[pic * 65536 + mb].pf1[i] = values[1 + i];
+            mbrefs[pic * 65536 + mb].ri1[i] = values[5 + i];
+          end
+        end
+      end else if (key == "MVD") begin
+        void'(parse_ints(line, 3, values));
+        for (int i = 0; i < 16; i++) begin
+          mbrefs[pic * 65536 + mb].mvdx[values[0]][i] = values[1 + 2 * i];
+          mbrefs[pic * 65536 + mb].mvdy[values[0]][i] = values[2 + 2 * i];
+        end
+      end else if (key == "NZ") begin
+        void'(parse_ints(line, 3, values));
+        for (int i = 0; i < 16; i++) mbrefs[pic * 65536 + mb].nz[i] = values[i];
+      end else if (key == "DBF") begin
+        void'(parse_ints(line, 3, values));
+        for (int i = 0; i < 5; i++) mbrefs[pic * 65536 + mb].dbf[i] = values[i];
+        for (int i = 0; i < 16; i++) begin
+          mbrefs[pic * 65536 + mb].bs_v[i] = values[5 + i];
+          mbrefs[pic * 65536 + mb].bs_h[i] = values[21 + i];
+        end
+      end
+    end
+    $fclose(fd);
   endtask
 
   task automatic load_pcm();

@@ -18,6 +18,5 @@ rtl/estage/hv_mvp_weight.sv
 rtl/estage/hv_mvp_direct.sv
 rtl/estage/hv_mvp_out.sv
 rtl/estage/hv_mvp.sv
-dv/common/hv_dump_pkg.sv
 dv/mbsyn/tb_mbsyn.sv
 +incdir+dv/estage
