@@ -7,6 +7,7 @@
 module tb_estage;
   import hv_pkg::*;
   import tb_bsfe_mem_pkg::*;
+  import hv_dump_pkg::*;
 
   localparam longint      BS_ADDR      = 64'h0_1000_0000;
   localparam longint      WORK_ADDR    = 64'h0_2000_0000;
@@ -329,68 +330,33 @@ module tb_estage;
   int     coefs[int][$];
   int     max_pic;
 
-  function automatic void parse_ints(string line, int skip, ref int values[$]);
-    int pos;
-    int start;
-    int index;
-    values.delete();
-    pos   = 0;
-    index = 0;
-    while (pos < line.len()) begin
-      while (pos < line.len() && (line[pos] == " " || line[pos] == "\n")) pos++;
-      if (pos >= line.len()) break;
-      start = pos;
-      while (pos < line.len() && line[pos] != " " && line[pos] != "\n") pos++;
-      if (index >= skip) values.push_back(line.substr(start, pos - 1).atoi());
-      index++;
-    end
-  endfunction
-
   task automatic load_model();
-    int    fd;
-    string line;
-    string key;
-    string kind;
-    int    pic, mb, x, y, sl;
-    int    values[$];
-    int    cur_pic;
-    max_pic = -1;
-    fd = $fopen($sformatf("dv/tests/cases/%s.mb.txt", case_name), "r");
-    while ($fgets(line, fd)) begin
-      if (line.len() < 2 || line[0] == "#") continue;
-      void'($sscanf(line, "%s %d %d", key, pic, mb));
-      if (pic > max_pic) max_pic = pic;
-      if (key == "MB") begin
-        mbref_t r;
-        string  mbc, part, s0, s1, s2, s3;
-        int     t8, qy, qcb, qcr, i16, cm, nba, cbf, cf;
-        void'($sscanf(line, "%s %d %d %d %d %d %s %s %s %s %s %s %d %d %d %d %d %d %h %h %d",
-                      key, pic, mb, x, y, sl, mbc, part, s0, s1, s2, s3, t8, qy, qcb, qcr,
-                      i16, cm, nba, cbf, cf));
-        r.mbc = mbc; r.qp_y = qy; r.qp_cb = qcb; r.qp_cr = qcr; r.t8x8 = t8; r.cbf = cbf;
-        mbrefs[pic * 65536 + mb] = r;
-      end else if (key == "MOT") begin
-        parse_ints(line, 3, values);
-        if (values[0] == 0) begin
-          for (int i = 0; i < 4; i++) begin
-            mbrefs[pic * 65536 + mb].pf[i] = values[1 + i];
-            mbrefs[pic * 65536 + mb].rs[i] = values[9 + i];
-          end
-          for (int i = 0; i < 16; i++) begin
-            mbrefs[pic * 65536 + mb].mvx[i] = values[13 + 2 * i];
-            mbrefs[pic * 65536 + mb].mvy[i] = values[14 + 2 * i];
-          end
-        end
-      end else if (key == "DBF") begin
-        parse_ints(line, 3, values);
-        for (int i = 0; i < 3; i++) mbrefs[pic * 65536 + mb].dbf[i] = values[i];
-        for (int i = 0; i < 16; i++) begin
-          mbrefs[pic * 65536 + mb].bs_v[i] = values[5 + i];
-          mbrefs[pic * 65536 + mb].bs_h[i] = values[21 + i];
-        end
-      end
+    int       fd;
+    string    line;
+    string    key;
+    string    kind;
+    int       pic, mb;
+    int       values[$];
+    int       cur_pic;
+    dump_mb_t found[int];
+    void'(read_mbs(case_name, found, max_pic));
+    foreach (found[key]) begin
+      mbref_t r;
+      r.mbc       = found[key].mbc;
+      r.qp_y      = found[key].qp_y;
+      r.qp_cb     = found[key].qp_cb;
+      r.qp_cr     = found[key].qp_cr;
+      r.t8x8      = found[key].t8x8;
+      r.cbf       = found[key].cbf;
+      r.pf        = found[key].pf[0];
+      r.rs        = found[key].rs[0];
+      r.mvx       = found[key].mvx[0];
+      r.mvy       = found[key].mvy[0];
+      r.dbf       = '{found[key].dbf[0], found[key].dbf[1], found[key].dbf[2]};
+      r.bs_v      = found[key].bs_v;
+      r.bs_h      = found[key].bs_h;
+      mbrefs[key] = r;
     end
-    $fclose(fd);
 
     // Coefficients as the residual decoders write them
     fd = $fopen($sformatf("dv/tests/cases/%s.se.txt", case_name), "r");
@@ -401,7 +367,7 @@ module tb_estage;
       if (key == "SLICE") begin
         void'($sscanf(line, "%s %d", key, cur_pic));
       end else if (key == "CV") begin
-        parse_ints(line, 10, values);
+        void'(parse_ints(line, 10, values));
         void'($sscanf(line, "%s %d", key, mb));
         for (int i = 0; i + 1 < values.size(); i += 2) begin
           coefs[cur_pic * 65536 + mb].push_back(values[i] * 65536 + (values[i+1] & 32'hFFFF));
@@ -409,7 +375,7 @@ module tb_estage;
       end else if (key == "SE") begin
         void'($sscanf(line, "%s %d %s", key, mb, kind));
         if (kind == "SE_RESIDUAL") begin
-          parse_ints(line, 10, values);
+          void'(parse_ints(line, 10, values));
           for (int i = 0; i + 1 < values.size(); i += 2) begin
             coefs[cur_pic * 65536 + mb].push_back(values[i] * 65536 + (values[i+1] & 32'hFFFF));
           end
@@ -424,7 +390,7 @@ module tb_estage;
       if (line.len() < 4 || line.substr(0, 3) != "REC ") continue;
       void'($sscanf(line, "%s %d %d", key, pic, mb));
       if (mbrefs.exists(pic * 65536 + mb) && mbrefs[pic * 65536 + mb].mbc == "MBC_IPCM") begin
-        parse_ints(line, 3, values);
+        void'(parse_ints(line, 3, values));
         coefs[pic * 65536 + mb].delete();
         for (int yy = 0; yy < 16; yy++) begin
           for (int xx = 0; xx < 16; xx++) begin
