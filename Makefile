@@ -107,11 +107,13 @@ formal-%: $(FORMAL_PKGS)
 	else grep -h "summary\|DONE" build/formal/$*.log | tail -4; \
 	  echo "formal: $* FAIL ($$engine, $$kind, exit $$code)"; exit 1; fi
 
-# Conforming-set throughput, stage profile and scheduling runs, outside CI
+# Conforming-set throughput, stage profile and scheduling runs, outside CI.
+# PERF_ARGS=--short leaves out the streams of 1920x1080 and larger.
 PERF_JOBS ?= 3
+PERF_ARGS ?=
 
 perf:
-	python3 dv/perf/run_perf.py --jobs $(PERF_JOBS)
+	python3 dv/perf/run_perf.py --jobs $(PERF_JOBS) $(PERF_ARGS)
 
 # Synthesis to ASAP7 at the slow corner and setup timing at 333 MHz, outside
 # CI. The design is synthesized hierarchically: each unit on its own, then
