@@ -482,7 +482,7 @@ The two figures are defined as follows:
 
 The target is 90 percent of the lines and of the branches of every unit and
 of the whole block. ``make coverage`` fails on a figure below the target, on
-a cover point of section 3.2 that was never hit, on a test that ran without
+a cover point of section 4.2 that was never hit, on a test that ran without
 leaving data and on a bench built without coverage. A miss listed in
 ``dv/cover/misses.txt`` with its figure and reason is reported and does not
 fail, unless the measured figure falls below the listed one. Points that
