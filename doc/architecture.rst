@@ -358,8 +358,11 @@ sweep rewrites words that a beat in the pipeline would hold.
 The Murphi model (``make model``) checks the lookup of section 6.3 cycle
 by cycle, with the two lines of one bank as the two beats of a window and
 sequence numbers that wrap at the smallest count that tells the queued
-windows apart. Each rule that is cleared in a fault cut of the model gives
-the counterexample named in the following table.
+windows apart. To stay within five minutes a cut, the design cut with
+drains has a window queue of one, one-line windows and no slot
+invalidation, and the design cut with two-line windows, a queue of two
+and invalidations has no drains. Each rule that is cleared in a fault
+cut of the model gives the counterexample named in the following table.
 
 ===========================================  ================================================
 Rule                                         Counterexample without it
@@ -399,9 +402,10 @@ beat of a draining context touches no line.
 
 The slot invalidation waits for every fill in flight before it sweeps.
 The sweep clears pending lines as well, and a late fill then writes only
-the data of an invalid line, so the wait is an ordering rule and not
-needed for data (the model passes without it). A drained context clears
-only its own lines, because the tag holds the context ID.
+the data of an invalid line, so the wait is kept as an ordering rule. The
+model found no error without it in the states that it reached within
+five minutes, which does not prove the wait unneeded. A drained context
+clears only its own lines, because the tag holds the context ID.
 
 6.5 Size
 --------

@@ -32,10 +32,12 @@ const
   FWD_SELECT   : true;
   FWD_READ     : true;
 
-  -- Cut switches: contexts are disabled, drained and enabled again, and
-  -- pictures start with the invalidation of their slot
+  -- Cut switches: contexts are disabled, drained and enabled again,
+  -- pictures start with the invalidation of their slot, and windows hold
+  -- two lines of one bank
   DRAINS       : true;
   PICTURES     : true;
+  TWO_LINES    : true;
 
 type
   ctx_t   : scalarset(NUM_CTX);
@@ -412,7 +414,7 @@ ruleset c : ctx_t; s : slot_t; l0 : line_t; l1 : line_t do
   end;
 
   rule "window of two lines"
-    may_enter(c, s) & l0 != l1
+    TWO_LINES & may_enter(c, s) & l0 != l1
   ==>
   begin
     new_window(c, s, 2, l0, l1);
@@ -807,6 +809,12 @@ invariant "one way per tag"
     (w0 != w1 & ram[w0].valid & ram[w1].valid)
     -> !(ram[w0].slot = ram[w1].slot & ram[w0].line = ram[w1].line &
          (!CTX_IN_TAG | ram[w0].ctx = ram[w1].ctx))
+  end end;
+
+-- A way with a fill in flight is never taken again before the fill is back
+invariant "one fill per way"
+  forall i : 0..NUM_FILL-1 do forall j : 0..NUM_FILL-1 do
+    (i < j & j < fill_n) -> !(!fills[i].done & !fills[j].done & fills[i].way = fills[j].way)
   end end;
 
 -- A line with a fill in flight is held by the window that asked for it

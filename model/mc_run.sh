@@ -42,14 +42,12 @@ check_pass() {
   fi
 }
 
-# Drains run only with a window queue of one and without pictures,
-# because with either the cut runs past five minutes
+# Drains run only with a window queue of one, one-line windows and no
+# pictures, because otherwise the cut runs past five minutes
 run_cut mc_design DRAINS=false
 check_pass mc_design
-run_cut mc_design_drains WQ_DEPTH=1 NUM_SEQ=2 PICTURES=false
+run_cut mc_design_drains WQ_DEPTH=1 NUM_SEQ=2 PICTURES=false TWO_LINES=false
 check_pass mc_design_drains
-run_cut mc_no_fill_wait WAIT_FILLS=false DRAINS=false
-check_pass mc_no_fill_wait
 
 # ============================================================================
 # Fault cuts: each must find its counterexample
@@ -73,21 +71,21 @@ run_cut mc_no_entry_block ENTRY_BLOCK=false
 check_fault mc_no_entry_block "window reads another [a-z]+|no stale line"
 
 run_cut mc_no_lock_invalid LOCK_INVALID=false
-check_fault mc_no_lock_invalid "window reads another [a-z]+|fill target held"
+check_fault mc_no_lock_invalid "window reads another [a-z]+|fill target held|one fill per way"
 
 run_cut mc_no_seq_hold SEQ_HOLD=false
-check_fault mc_no_seq_hold "window reads another [a-z]+|fill target held"
+check_fault mc_no_seq_hold "window reads another [a-z]+|fill target held|one fill per way"
 
 run_cut mc_no_early_hold EARLY_HOLD=false
 check_fault mc_no_early_hold "oldest window fits|deadlock"
 
 run_cut mc_no_drain_wait DRAIN_WAIT=false
-check_fault mc_no_drain_wait "window reads another [a-z]+|fill target held"
+check_fault mc_no_drain_wait "window reads another [a-z]+|fill target held|one fill per way"
 
 run_cut mc_no_forward FWD_SELECT=false
-check_fault mc_no_forward "tag match in two ways|one way per tag|window reads another [a-z]+|hit crosses contexts"
+check_fault mc_no_forward "tag match in two ways|one way per tag|window reads another [a-z]+|hit crosses contexts|fill target held|one fill per way"
 
 run_cut mc_no_read_forward FWD_READ=false
-check_fault mc_no_read_forward "tag match in two ways|one way per tag|window reads another [a-z]+|hit crosses contexts"
+check_fault mc_no_read_forward "tag match in two ways|one way per tag|window reads another [a-z]+|hit crosses contexts|fill target held|one fill per way"
 
 exit $status
