@@ -68,7 +68,7 @@ mutants:
 # The proofs run in parallel, and a failed, undecided or timed-out proof
 # fails the target. Package constants are reduced to the proof sizes in a
 # generated copy of each package under build/formal.
-FORMAL_RUNS    := fifo.flop fifo.ram coefbuf r2d sptab sched mem mc estage_port
+FORMAL_RUNS    := fifo.flop fifo.ram coefbuf r2d sptab sched mem estage_port
 FORMAL_TIMEOUT ?= 290
 FORMAL_PKGS    := build/formal/hv_pkg.sv build/formal/hv_sched_pkg.sv
 FORMAL_SIZES   := NUM_CTX=2 CTX_W=1 SP_ENTRIES=2 SP_TAG_W=1 E2R_DEPTH=2 COEF_SLOT_W=1 \

@@ -563,9 +563,9 @@ the unit has one.
 Each property is also written as concurrent SVA in a bind module
 (``formal/*/hv_*_sva.sv``). The fifo, coefbuf, sched and mem benches
 compile their twins through ``build.f`` and pass every test with them. The
-twins of the R-to-D buffer, slice parameter table and cache lookup
-elaborate in Verilator but are not yet bound into the top and mc benches,
-because those benches have not been run with them.
+twins of the R-to-D buffer and the slice parameter table elaborate in
+Verilator but are not yet bound into the top bench, because it has not
+been run with them.
 
 The proofs are listed in the following table.
 
@@ -602,9 +602,6 @@ its own context, an unswizzled burst
 inside it is never refused, one request
 is taken a cycle and one is taken while
 the check is empty
-Every line that a looked-up window locks    ``hv_mc_cache_tags``  2 sets, 2 contexts,       smtbmc yices   7              ``hv_mc_tags_sva``
-was last filled for the window's own                              2 slots, fixed line                                     not bound
-context, slot and position                                        positions
 Once every save write and beat has left     ``hv_estage_port``    one unit, bursts of 1     smtbmc yices   12             none
 the unit, the memory port holds exactly                           or 2 beats, at most two
 the beats of the requests it took, also                           bursts open, a quit at
@@ -634,23 +631,21 @@ a release, a release and a read only with a committed slot), a pop of the
 R-to-D header queue only when a record is there, frees of held slice
 parameter entries only, and aligned requests with the bank pattern above
 the burst for the window check. The arbiter harness models the E stage and
-the context sets as ``hv_sched`` forms them. The cache harness keeps the
-window queue of ``hv_mc_cache`` in front of the lookup, so that lines are
-unlocked only when their window leaves the queue.
+the context sets as ``hv_sched`` forms them.
 
-The cache proof is bounded to depth 7, which reaches a miss, the
-allocation of its lines and hits on them from both contexts, with the
-forwarding of a tag write to the next lookup. Each unbounded proof took
-between 1 and 61 s on its own and the CABAD equivalence 125 s. On a shared machine
-at a load average above 40 the whole target took 9 minutes of wall time
-and several runs passed the 290 s limit, so the five-minute figure holds
-only on an idle machine. The cache proof passed at depth 7 in 119 s of
-process time and 16 minutes of wall time on the loaded machine, so it is
-the run most likely to pass the limit.
+Each unbounded proof took between 1 and 61 s on its own and the CABAD
+equivalence 125 s. On a shared machine at a load average above 40 the whole
+target took 9 minutes of wall time and several runs passed the 290 s limit,
+so the five-minute figure holds only on an idle machine.
 
-Two properties are not proved here. The AXI side of ``hv_mem`` (the read
-and write ID pools and the response routing) is covered only by the
-simulation checks of ``mem/random`` and the DRAM model of the top-level
+Three properties are not proved here. That a cache hit never crosses
+contexts is not proved, because the proof written for the tag store of
+the previous version does not apply to the tag RAM words and sweeps of
+this one. It is checked by the Murphi model of the cache pipeline
+(``mc_no_ctx_tag`` finds the crossing when the context is left out of the
+tag) and by ``mc/two_ctx_alias`` and ``top/mc_alias_sw1``. The AXI side
+of ``hv_mem`` (the read and write ID pools and the response routing) is
+covered only by the simulation checks of ``mem/random`` and the DRAM model of the top-level
 bench. The bound on the life of a slice parameter entry is proved for the
 table alone, given holders that free their entries within 4 cycles. That
 every slice exit frees its entry is covered by simulation (design review

@@ -149,23 +149,37 @@ those changes and the splits of `hv_picmgr`, `hv_estage`, `hv_mbsyn` and
 The test command is:
 
 ```
-make lint test elab mutants
+make lint test elab coverage formal mutants
 ```
 
 `make lint` checks the Verible format of every RTL file against
 `rtl/lint/verible.flags` and runs Verilator -Wall and slang on every build
-in `rtl/*.f`,
-`make elab` runs Yosys on each and fails on latches, combinational loops,
-undriven or multiply driven nets, `make test` builds and runs every testbench
-listed in `dv/*/tests.txt` with Verilator, and `make mutants` runs the mutants
-of the units whose share is enabled in `dv/mutants/units.txt`. `make model`
-runs the Murphi models (Debian package rumur), outside CI. `make synth`,
-also outside CI, synthesizes the design hierarchically with Yosys to the
-ASAP7 cells of the slow corner and the platform's register-file macros.
-Each unit is synthesized and timed on its own, `hv_top` is synthesized with
-the units as black boxes, and OpenSTA times the linked netlists together at
-333 MHz ([syn/README.md](syn/README.md)). It needs the OpenROAD flow scripts
-in `FLOW_HOME`.
+in `rtl/*.f`. `make elab` runs Yosys on each build and fails on latches,
+combinational loops, undriven or multiply driven nets. `make test` builds
+every testbench with Verilator line and user coverage and runs the CI set
+of `dv/*/tests.txt`, and `make coverage` merges the coverage data of that
+run and checks it per unit against 90% of lines and branches and against
+the cover points of the test plan. `make formal` runs the SymbiYosys proofs
+of `formal/` and the eqy equivalence of the CABAD datapath, and `make
+mutants` runs every mutant of `dv/mutants/mutants.tsv` against its catching
+test. The runner uses the cores that `nproc` gives, and `ccache`, when it is
+installed, keeps the objects of the test builds for the mutant builds.
+
+The CI set holds every test of the unit benches and the top-level tests
+above the `[regress]` line of `dv/top/tests.txt`, at least one for each
+feature and design review row of the test plan. `make regress` runs every
+test, with the longer top-level runs, the further seeds, streams and
+variants below that line and the size-limit streams. It was last run in
+full before the changes of this version, and on this version only in part
+(see [doc/known_issues.rst](doc/known_issues.rst)).
+
+`make model` runs the Murphi models (Debian package rumur), outside CI.
+`make synth`, also outside CI, synthesizes the design hierarchically with
+Yosys to the ASAP7 cells of the slow corner and the platform's
+register-file macros. Each unit is synthesized and timed on its own,
+`hv_top` is synthesized with the units as black boxes, and OpenSTA times
+the linked netlists together at 333 MHz ([syn/README.md](syn/README.md)).
+It needs the OpenROAD flow scripts in `FLOW_HOME`.
 `make perf`, outside CI, runs the conforming set and the scheduling runs
 through `hv_top`. Verilator 5, slang, Verible and Yosys with read_slang
 must be on the path. The test streams in
