@@ -69,6 +69,21 @@ def unit_map():
 # Data
 # =============================================================================
 
+def plain_benches():
+    """Benches built without coverage on purpose, each with its reason"""
+    names = {}
+    path = os.path.join(ROOT, "dv", "cover", "plain.txt")
+    if os.path.isfile(path):
+        for line in open(path):
+            if line.strip() and not line.startswith("#"):
+                bench, _, reason = line.strip().partition(" ")
+                names[bench] = reason
+    return names
+
+
+PLAIN = plain_benches()
+
+
 def script_tests(bench):
     """Tests of a bench that run a Python script rather than its binary"""
     names = set()
@@ -93,6 +108,8 @@ def find_data(build_root, xfail):
         built = os.path.getmtime(binary)
         instrumented = any("VM_COVERAGE = 1" in open(mk, errors="replace").read()
                            for mk in glob.glob(os.path.join(mdir, "*_classes.mk")))
+        if bench in PLAIN:
+            continue
         scripts = script_tests(bench)
         for log in sorted(glob.glob(os.path.join(mdir, "*.log"))):
             test = os.path.basename(log)[:-4]
@@ -290,6 +307,8 @@ def main():
     if not shutil.which("verilator_coverage"):
         print("coverage: verilator_coverage is not on the path")
         return 1
+    for bench, reason in sorted(PLAIN.items()):
+        print(f"coverage: {bench} built without coverage: {reason}")
     data, stale, missing, plain = find_data(opts.build, load_xfail())
     failures = []
     if plain:

@@ -36,6 +36,18 @@ COVERAGE_FILE = "{test}.cov.dat"
 coverage = False
 
 
+def plain_benches():
+    """Benches that dv/cover/plain.txt keeps out of the coverage build"""
+    path = os.path.join(ROOT, "dv", "cover", "plain.txt")
+    names = set()
+    if os.path.isfile(path):
+        for line in open(path):
+            fields = line.split("#", 1)[0].split()
+            if fields:
+                names.add(fields[0])
+    return names
+
+
 def load_tests(bench_filter, regress=False):
     benches = []
     for name in sorted(os.listdir(os.path.join(ROOT, "dv"))):
@@ -78,7 +90,8 @@ def build(name, build_root, rtl_root, jobs):
         return True, ""
     mdir = os.path.join(build_root, name)
     os.makedirs(mdir, exist_ok=True)
-    cmd = ["verilator"] + VERILATOR_FLAGS + (COVERAGE_FLAGS if coverage else []) + [
+    instrument = coverage and name not in plain_benches()
+    cmd = ["verilator"] + VERILATOR_FLAGS + (COVERAGE_FLAGS if instrument else []) + [
         "-f", f"dv/{name}/build.f", "--top-module", f"tb_{name}",
         "-Mdir", mdir, "-o", f"tb_{name}", "-j", str(jobs), "--output-groups", "0"]
     env = dict(os.environ, HV_RTL=rtl_root)
