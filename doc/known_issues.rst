@@ -11,26 +11,23 @@ are built only in part.
 ==========================================  ==================================================
 Feature                                     State
 ==========================================  ==================================================
-Motion compensation at its budget           ``hv_mc`` looks up and locks one window per
-                                            prediction partition and list in at most two
-                                            cycles, but interpolates one 4x4 block of a
-                                            window a cycle instead of four luma rows, so a
-                                            bi-predicted 16x16 macroblock takes 32
-                                            interpolation cycles. The tags are in a RAM
-                                            of each bank, and the valid, key, pending,
-                                            lock and LRU state stays in flip-flops
-                                            (253,952 bits at the default of 128 sets)
-coverage, formal and pnr targets            Not written. The only proof run is the eqy
-                                            equivalence of the two-bin CABAD datapath
-                                            (``formal/cabad``)
+Motion compensation at its budget           ``hv_mc`` looks up one window per prediction
+                                            partition and list in at most two cycles, but
+                                            interpolates one 4x4 block of a window a cycle
+                                            instead of four luma rows, so a bi-predicted
+                                            16x16 macroblock takes 32 interpolation cycles
+pnr target                                  Not written
+Proof that a cache hit never crosses        The proof of the previous tag store does not
+contexts                                    apply to the tag RAM words and sweeps of this
+                                            version and was removed. The property is
+                                            checked by the Murphi model and by simulation
 Whole-design synthesis                      ``make synth`` is hierarchical.
-                                            ``make synth-hv_mc`` did not finish within
-                                            2,400 s in two runs of this version on a loaded
-                                            machine. Both stopped in the coarse
-                                            synthesis (resource sharing and the
-                                            optimization after it), before the array
-                                            check, so the whole-design timing holds a
-                                            port-only stub for it
+                                            ``make synth-hv_mc SYN_TIMEOUT=2400`` timed out
+                                            again on the reworked cache, in the resource
+                                            sharing pass, on a machine at a load average
+                                            near 60, so the whole-design timing still holds
+                                            a port-only stub for it. No cell, flip-flop or
+                                            slack figure of the reworked cache exists
 ==========================================  ==================================================
 
 2. Failing Tests
@@ -44,19 +41,29 @@ Test                                    Reason
 ======================================  ===========================================================
 ``top/midrow_end``                      Three contexts whose jobs are cut by budgets of 10,000,
                                         11,500 and 13,000 charged cycles, with write responses 400
-                                        cycles late, pass their budgets by 831, 134 and 543
-                                        charged cycles (contexts 8, 9 and 10), against the bound
-                                        of 100 (section 3). In the run of the save fix alone
-                                        (1,158, 3,913 and 166 over) the budgets of contexts 8
-                                        and 9 ran out while E restored them, and a stop during a
-                                        restore waits for its end (section 4). Context 10 is
-                                        never switched out. The causes were not traced again on
-                                        this version
+                                        cycles late. On this version contexts 8 and 9 pass their
+                                        budgets by 490 and 2,540 charged cycles against the bound
+                                        of 100 (section 3), and context 10 stays within its
+                                        budget. The earlier traces put the overshoot in stops
+                                        that wait for a restore to end (section 4). The causes
+                                        were not traced again on this version
 ``perf/fair``, ``perf/fair_sw0``        Share errors of 4:2:1:1 over 1 million cycles (section 3)
 ``perf/hd_cabac``, ``perf/uhd_cavlc``   Not run on this version, because they take about 40
                                         minutes and 3 hours. Their last run matched on their I
                                         pictures only
+``dbf/budget_nv12``                     193 cycles a macroblock with the NV12 copy at 150-cycle
+                                        write responses, against the budget of 96, because the
+                                        NV12 captures and emissions follow one another in the
+                                        background write-out and an emission takes two cycles a
+                                        beat
 ======================================  ===========================================================
+
+The size-limit tests ``top/wide_cavlc``, ``top/wide_cabac``,
+``top/tall_cavlc`` and ``top/tall_cabac`` are in the regress set and were
+not run to their end on this version. Their streams decode bit-exact in
+the ``estage`` and ``dbf`` benches from the model's dumps, and
+``top/tall_cavlc`` matched the model in every record, prediction and sample
+of its first 93 macroblocks before it was stopped.
 
 3. Missed Budgets and Targets
 =============================
@@ -79,15 +86,17 @@ through hv_top                                               (MEASURE mc line in
 ``hv_mc`` busy cycles per inter          64 (bi-predicted    445.6 to 689.8 through hv_top,   ``top/*`` MEASURE mc
 macroblock through hv_top                16x16)              where R takes the prediction
                                                              beats at its own pace
-``hv_dbf`` cycles per macroblock         96                  111 to 134 (226 at 400-cycle     ``dbf/streams_*``,
-                                                             latency, 244 with NV12)          ``dbf/nv12``
+``hv_dbf`` cycles per macroblock         96                  193 with the NV12 copy at        ``dbf/budget_nv12``,
+with the NV12 copy                                           150-cycle responses (85 to 91    ``dbf/budget_*``,
+                                                             without it), 214 and 426 at      ``dbf/latency400_*``
+                                                             400-cycle responses
 Fairness 4:2:1:1 through hv_top          within 5 percent    5.5 percent at SWITCH_N 16 and   ``perf/fair``,
                                                              35.0 at SWITCH_N 0 over 1        ``perf/fair_sw0``
                                                              million cycles
 Setup slack at 333 MHz, slow corner      at least 0          whole design -1,004 ps           ``make synth``
                                                              (32,343 failing endpoints),
                                                              ``hv_mc`` as a stub
-Budget overshoot of a timed-out job      at most 100         up to 831 charged cycles         ``top/midrow_end``
+Budget overshoot of a timed-out job      at most 100         up to 2,540 charged cycles       ``top/midrow_end``
                                          charged cycles      with slow write responses
 =======================================  ==================  ===============================  ==========================
 
@@ -146,9 +155,12 @@ The latency runs met their bound of 83,416 cycles with 10,873 at SWITCH_N
 
 ``hv_iqit`` meets its 48-cycle budget as a repeat interval: the
 ``iqit/*`` tests print 48 cycles between the first coefficient reads of
-back-to-back macroblocks for every class. A macroblock takes 70 to 91
-cycles from its first read to ``done``, and ``hv_rstage`` offers the next
-job only after ``done``, so the R stage does not gain the overlap yet.
+back-to-back macroblocks for every class, and 84 to 87 cycles from a
+macroblock's first read to ``done``. ``hv_rstage`` now offers the next
+transform while the macroblock before it is still transformed or rebuilt,
+and ``hv_mc_out`` collects up to four predicted macroblocks. The R-stage
+cycles of this version through ``hv_top`` were not profiled, and the
+rstage bench was run only as part of the CI set.
 
 4. Weaknesses
 =============
@@ -174,7 +186,15 @@ Entropy stage and scheduling
   about one cycle for every four raw bytes.
 - A coded CAVLC block costs three cycles beyond its codes, and a CABAD
   element about two beyond its bins for the request and the registered
-  response.
+  response. A version of the syntax decoder that queues the next residual
+  block and intra mode behind the element in decode took ``estage/cabac_i``
+  from 552.6 to 448.6 busy cycles a macroblock and ``estage/cavlc_i`` from
+  242.4 to 224.0, and passed the cabad, cavlc, mbsyn and estage benches,
+  but failed at the top level: ``top/corrupt``, ``top/contain_*`` and
+  ``top/slice_damage_cabac_cut`` stop on the assertion ``a_res_clear_idle``
+  of ``hv_mbsyn_res`` after an error or a stop, and in
+  ``top/halt_reenable`` a clean CABAC job ended concealed with TRUNCATED.
+  It is not in this version, and the cause was not traced.
 - A CAVLC element or residual block that runs past the end of a cut NAL
   unit is now answered as TRUNCATED and its macroblock is concealed, as
   the model does (``cavlc/cut``, ``top/conceal_p_truncated_res``). A code
@@ -216,15 +236,17 @@ Entropy stage and scheduling
   switch in mid-slice spends at least 256 cycles saving it and 256
   restoring it, which has not been measured against the 600-cycle switch
   budget of the architecture.
-- ``hv_mvp`` takes the reference lists staged by the picture manager at
-  the first macroblock of a slice, so entries of the next slice that
-  arrive before it would be taken for the current slice. No test sends
-  them that early. ``hv_mvp`` reads the co-located motion of the next two
-  macroblocks of a B slice ahead, and the first direct macroblock of each
-  slice waits for a whole read (``mvp/b_pyramid_qcif`` prints the wait).
-- ``hv_mvp_mem`` keeps the last four above records (2,048 bits) in
-  flip-flops, and its read ring reads only one record ahead, which hides
-  150 cycles of DRAM latency only while a macroblock takes longer.
+- ``hv_mvp`` stages the lists of two slices, each tagged by context and
+  slice parameter entry (``mvp/early_*`` sends the next slice's lists
+  before the first macroblock of the slice before it). A third pending
+  slice would replace the older set that was not taken yet. This is
+  reasoned not to happen from ``hv_mbsyn_seq`` and is not tested. The
+  first co-located read of a B slice is issued when its lists arrive, and
+  the co-located wait of ``mvp/b_pyramid_qcif`` fell from 9,120 to 3,898
+  cycles over 225 macroblocks.
+- The read ring of ``hv_mvp_mem`` holds eight above records (4,096 bits
+  of flip-flops) and reads up to five macroblocks ahead. Its effect at 300
+  cycles a macroblock was not measured through ``hv_top``.
 - On a resume ``hv_mvp_mem`` starts the above reads of the syntax
   decoder's stream only once its own save record has been read, because
   the kept above-left record must be in place first. The reads no longer
@@ -245,9 +267,6 @@ Entropy stage and scheduling
   POC 0 with POC type 1, where the model derives their POC as clause
   8.2.5.2 of the H.264 Recommendation requires. No test has a gap before
   a B slice with POC type 1.
-- ``hv_picmgr`` orders references by a 16-bit age that saturates at
-  65,535 stored pictures, after which the lower entry index is sent as the
-  concealment source.
 - The interface specification names no copy source for macroblocks in
   front of the first slice of a picture. The model uses the DPB's most
   recent reference there, and so does ``hv_mvp`` for every macroblock
@@ -301,12 +320,6 @@ Entropy stage and scheduling
   point inside a row is answered with SLVERR, and the job record has
   status 4 with ERROR bit 9 alone and the context halts. Only the first
   save write after one yield of one context was tested.
-- After a quit, ``hv_estage_port`` passes a save write request that was
-  already shown to the memory port, but passes its data beats only once
-  the request has been taken. A first beat offered in the cycle in which
-  such a request is taken is dropped, and the memory unit would then wait
-  for a beat that never comes. No test reaches this case (reasoned from
-  ``hv_estage_port``, not fixed).
 - A context that is enabled starts with an empty DPB even when its work
   window still holds a valid image, because software may rewrite that
   window while the context is disabled (Harpswell-VDEC Interface
@@ -348,16 +361,26 @@ Reconstruction, deblocking and memory
   bytes equal an uncached fetch of every window, which the older
   MEASURE mc line prints as 1.000. The QCIF streams also read some lines
   twice in one picture, and the evictions behind it were not traced.
-- The lookup model of the reference cache holds one frame slot, so the
-  slot part of the tag is not checked there. Its design cuts leave drains
-  out, because with them the three-stage lookup ran past five minutes
-  (over 3.2 million states with a window queue of one and one-line
-  windows). Drains are checked only by the fault cuts, which stop at
-  their first counterexample.
-- A drained context invalidates every line of the reference cache once,
-  and a slot invalidation clears the lines of every context that shares
-  its 5-bit key (slot XOR context ID). Both cost other contexts fills and
-  never data. What they cost with several contexts was not measured.
+- The Murphi design cuts of the reference cache leave out drains
+  together with pictures, two-line windows or a queue of two
+  (``model/mc_run.sh``). A cut without the wait of an invalidation for the
+  fills in flight ran past five minutes (3.6 million states, no error) and
+  was taken out, so that point is checked only by ``mc/inv_behind``. Six
+  fault cuts last ran before the check that one fill targets each way was
+  added. The model runs were made cut by cut on a loaded machine, and
+  ``make model`` was not run as one target on this version.
+- Window numbers of 14 bits wrap after 16,384 windows. No unit test
+  reaches a wrap, and ``top/b_pyramid_wide``, which does, was not run on
+  this version. The assertion ``a_oldest_fits`` checks that the oldest
+  window always finds its ways.
+- A slot invalidation and a drained context are removed by a sweep of
+  ``SETS`` + 1 cycles over all banks, and no record enters the cache while
+  one is pending, so every picture start of an inter picture costs the
+  sweep. MC busy cycles per inter macroblock through ``hv_top`` went from
+  445.6 to 511.3 on ``top/mc_pair_b`` with the rework, and the unit bench
+  averages reach 60.1 cycles between macroblocks (``mc/first_intra_free``).
+  ``hv_mc`` needs at least 128 sets, because the tag leaves out the bits
+  of the set index.
 - Two MC traffic figures are printed through ``hv_top``. MEASURE mc
   traffic counts the uncached fetch in 16-byte beats of the tiled slot,
   from the model's partitions and vectors, against the RD_MC requests
@@ -462,8 +485,18 @@ Testbenches and flow
 - ``dv/perf/tb_perf.sv`` and ``tb_perf_pkg.sv`` repeat the harness of
   ``dv/top/tb_top.sv`` and ``tb_top_pkg.sv`` instead of sharing it, and
   only the stage profile is shared (``dv/common/hv_stage_profile.svh``).
-  ``dv/mvp/tb_mvp_direct.sv`` repeats dump-reading code of the mbsyn and
-  estage benches.
+  A shared harness was written but not merged, because the top bench
+  could not be built and compared before and after in time.
+  ``tb_estage`` and ``tb_mvp_direct`` read the model's dumps through
+  ``dv/common/hv_dump_pkg.sv``, and ``tb_mbsyn`` still has its own reader.
+- ``tb_mvp_direct`` (a slot stride of 16 pages) and ``tb_mc`` (64
+  macroblocks) hold only small pictures, so the size-limit streams give
+  false failures there (291 on ``wide_cavlc`` in ``tb_mvp_direct``, where
+  the slots overlap).
+- The ``estage`` bench is built without coverage (``dv/cover/plain.txt``),
+  because 12 of its tests report records that name a free slice parameter
+  entry when it is built with line and user coverage, and none without.
+  The cause was not found.
 - ``.ci/run`` took 40 minutes on a fresh clone on an 8-core machine in
   the previous version, far above the ten-minute aim, mostly because every
   mutant rebuilds its testbench. CI now builds ``hv_top`` once, for the
