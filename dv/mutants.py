@@ -151,7 +151,7 @@ def draw(unit, seed, control_count=None, count=None):
 def run_one(row, jobs_per):
     work = tempfile.mkdtemp(prefix="hv_mutant_")
     try:
-        for item in ("rtl", "dv"):
+        for item in ("rtl", "dv", "formal"):
             shutil.copytree(os.path.join(ROOT, item), os.path.join(work, item),
                             ignore=shutil.ignore_patterns("build", "__pycache__"))
         path = os.path.join(work, row["file"])
