@@ -156,11 +156,14 @@ The latency runs met their bound of 83,416 cycles with 10,873 at SWITCH_N
 ``hv_iqit`` meets its 48-cycle budget as a repeat interval: the
 ``iqit/*`` tests print 48 cycles between the first coefficient reads of
 back-to-back macroblocks for every class, and 84 to 87 cycles from a
-macroblock's first read to ``done``. ``hv_rstage`` now offers the next
-transform while the macroblock before it is still transformed or rebuilt,
-and ``hv_mc_out`` collects up to four predicted macroblocks. The R-stage
-cycles of this version through ``hv_top`` were not profiled, and the
-rstage bench was run only as part of the CI set.
+macroblock's first read to ``done``. ``hv_rstage`` offers the next job
+only after ``done``, so the R stage does not gain the overlap. A version
+of the R stage that transformed the next macroblock while the one before
+was rebuilt, with two residual banks and an output copy of the pixel
+store in ``hv_intra`` and four prediction buffers in ``hv_mc_out``, passed
+the CI set, but ``make elab-hv_intra`` ran for over ten minutes against
+six seconds before it (the banks and the copy are 15,360 bits of
+flip-flops), so it is not in this version.
 
 4. Weaknesses
 =============

@@ -44,8 +44,8 @@ for bit) or against a reference written from the specification.
 | `hv_cavlc`, `hv_mbsyn` | Every I, P and B macroblock type and sub-macroblock type in both entropy modes, I_PCM, skip runs, errors, concealment of gaps, slice tails and picture tails, CAVLC coefficient writes overlapped with the next block |
 | `hv_mvp` | P and B motion-vector prediction, spatial and temporal direct, implicit weights, boundary strengths with both lists, co-located motion read ahead from the lists of each slice, concealment source, reference lists staged per slice, above records read up to five macroblocks ahead |
 | `hv_estage` | The six E units wired together, with save and restore of every unit and of the slice parameter entry at a switch, and a save abandoned when a stop or drain meets it |
-| `hv_iqit`, `hv_intra`, `hv_rstage` | Dequantization and transforms at 48 cycles a macroblock back to back, every intra mode, reconstruction of intra, inter, I_PCM and concealed macroblocks, the transform of the next macroblock overlapped with the reconstruction and output of the ones before |
-| `hv_mc` | Reference cache of 128 sets whose line state (valid bit, context and slot tag, number of the last window) is in one tag RAM word per bank and set, lines held by window numbers, sweeps for slot invalidations and drains, 64 fills in flight, 6-tap and bilinear interpolation of one 4x4 block a cycle, default, explicit and implicit weights, copy concealment, four predicted macroblocks buffered; Murphi model of the cache pipeline (`make model`) |
+| `hv_iqit`, `hv_intra`, `hv_rstage` | Dequantization and transforms at 48 cycles a macroblock back to back, every intra mode, reconstruction of intra, inter, I_PCM and concealed macroblocks |
+| `hv_mc` | Reference cache of 128 sets whose line state (valid bit, context and slot tag, number of the last window) is in one tag RAM word per bank and set, lines held by window numbers, sweeps for slot invalidations and drains, 64 fills in flight, 6-tap and bilinear interpolation of one 4x4 block a cycle, default, explicit and implicit weights, copy concealment; Murphi model of the cache pipeline (`make model`) |
 | `hv_dbf` | Deblocking of every edge with BS 1 to 4, tiled frame write-back in the background with up to 16 bursts in flight, above records read four macroblocks ahead, NV12 copy over 4-macroblock strips with any even crop |
 
 `hv_top` instantiates every unit above. I, P and B streams decode through
