@@ -360,7 +360,8 @@ module hv_rstage
     .coef_rd_data_i  (coef_rd_data_i),
     .coef_release_o  (coef_release_o),
     .res_valid_o     (res_valid),
-    .res_o           (res)
+    .res_o           (res),
+    .res_bank_o      ()
   );
 
   // ==========================================================================
