@@ -500,7 +500,9 @@ Testbenches and flow
   because 12 of its tests report records that name a free slice parameter
   entry when it is built with line and user coverage, and none without.
   The cause was not found.
-- ``.ci/run`` took 40 minutes on a fresh clone on an 8-core machine in
-  the previous version, far above the ten-minute aim, mostly because every
-  mutant rebuilds its testbench. CI now builds ``hv_top`` once, for the
-  top bench.
+- ``.ci/run`` took 23 minutes on a fresh clone with an empty HOME on an
+  8-core machine that ran other work at the same time, with 140 minutes of
+  user time, so a 2-core machine is expected to need a little over an
+  hour. The test set took 15 minutes of it, the elaboration 4 (``hv_top``
+  alone) and the mutants 6. ``make regress`` was not run in full on this
+  version, and the size-limit tests were not run to their end.

@@ -94,14 +94,14 @@ The following figures were printed by the named tests and make targets.
 | Latency-class start through `hv_top`, 1920x1080 intra stream preempted | 10,873 cycles (SWITCH_N 16), 49,712 (SWITCH_N 0) | longest row plus 3,000 (83,416) | `perf/latency`, `perf/latency_sw0` |
 | Latency-class start through `hv_top` behind a 4 MB filler NAL | 3,131 cycles | filler switch interval plus 3,000 (4,597) | `top/filler_latency` |
 | The same, doorbell 9 cycles after a filler switch point | 3,816 cycles | filler switch interval plus 3,000 (4,635) | `top/filler_latency_after` |
-| Cycles per macroblock through `hv_top`, each 64x64 stream decoded alone, picture starts included | 350 (`cavlc_p`) to 739 (`cabac_i`), 442 on `cavlc_i`, 401 on `cabac_p`, 456 on `b_pyramid` | at most 300 over the conforming set (`make perf`, not run on this version) | `top/*` (MEASURE ctx) |
-| E charged cycles per macroblock through `hv_top`, 64x64 streams | 178 (`cavlc_p`) to 640 (`cabac_i`) | none | `top/*` (MEASURE ctx) |
+| Cycles per macroblock through `hv_top`, each 64x64 stream decoded alone, picture starts included | 343 (`cavlc_p`) to 739 (`cabac_i`), 442 on `cavlc_i`, 404 on `cabac_p`, 462 on `b_pyramid` | at most 300 over the conforming set (`make perf`, not run on this version) | `top/*` (MEASURE ctx) |
+| E charged cycles per macroblock through `hv_top`, 64x64 streams | 185 (`cavlc_p`) to 643 (`cabac_i`) | none | `top/*` (MEASURE ctx) |
 | Syntax decoder busy cycles per macroblock, E-stage bench, 64x64 intra | 262 (CAVLC), 552 (CABAC) | none | `estage/cavlc_i`, `estage/cabac_i` |
 | IQ/IT cycles per macroblock, back to back, every class | 48 | 48 (unit budget) | `iqit/*` |
 | Deblocking cycles per macroblock, 150-cycle write responses, 16 writes in flight | 85 to 91, 193 with the NV12 copy | 96 (unit budget) | `dbf/budget_*` |
 | The same with 400-cycle write responses | 214, 426 with the NV12 copy | none | `dbf/latency400_*` |
 | MC cycles between macroblocks of one picture in the unit bench | 33.0 to 60.1 on average, 24 to 34 least (`busy_serial` and `busy_lone` excluded) | 64 for a bi-predicted 16x16 (unit budget) | `mc/*` |
-| MC busy cycles per inter macroblock through `hv_top` | 142.7 (`mv_far_cavlc`) to 208.7 (`mc_traffic_b_pyramid`) | none | `top/*` (MEASURE mc traffic) |
+| MC busy cycles per inter macroblock through `hv_top` | 175.6 (`mv_far_cavlc`) to 220.0 (`mc_traffic_b_pyramid`) | none | `top/*` (MEASURE mc traffic) |
 | MC read bytes against an uncached fetch of every partition window, B pyramid 64x64 through `hv_top` | 0.460 | at most 0.60 | `top/mc_traffic_b_pyramid` |
 | The same, B pyramid 1280x128 | 0.593 on the previous cache, not run on this version | at most 0.60 | `top/b_pyramid_wide` (regress) |
 | The same, other P and B streams | 0.338 on `b_explicit`, 0.062 with `mv_far_*` | at most 0.60 | `top/*` (MEASURE mc traffic) |
