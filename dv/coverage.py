@@ -18,6 +18,8 @@ import subprocess
 import sys
 from collections import defaultdict
 
+from run_tests import plain_benches
+
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TARGET = 90.0
 DATA_SUFFIX = ".cov.dat"
@@ -68,18 +70,6 @@ def unit_map():
 # =============================================================================
 # Data
 # =============================================================================
-
-def plain_benches():
-    """Benches built without coverage on purpose, each with its reason"""
-    names = {}
-    path = os.path.join(ROOT, "dv", "cover", "plain.txt")
-    if os.path.isfile(path):
-        for line in open(path):
-            if line.strip() and not line.startswith("#"):
-                bench, _, reason = line.strip().partition(" ")
-                names[bench] = reason
-    return names
-
 
 PLAIN = plain_benches()
 

@@ -37,14 +37,16 @@ coverage = False
 
 
 def plain_benches():
-    """Benches that dv/cover/plain.txt keeps out of the coverage build"""
+    """Benches that dv/cover/plain.txt keeps out of the coverage build, each
+    with its reason"""
     path = os.path.join(ROOT, "dv", "cover", "plain.txt")
-    names = set()
+    names = {}
     if os.path.isfile(path):
         for line in open(path):
-            fields = line.split("#", 1)[0].split()
-            if fields:
-                names.add(fields[0])
+            line = line.strip()
+            if line and not line.startswith("#"):
+                bench, _, reason = line.partition(" ")
+                names[bench] = reason
     return names
 
 
