@@ -18,7 +18,7 @@ import subprocess
 import sys
 from collections import defaultdict
 
-from run_tests import plain_benches
+from run_tests import load_xfail, plain_benches
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TARGET = 90.0
@@ -116,17 +116,6 @@ def find_data(build_root, xfail):
             if os.path.getmtime(path) < built:
                 stale += 1
     return data, stale, missing, plain
-
-
-def load_xfail():
-    keys = set()
-    path = os.path.join(ROOT, "dv", "xfail.txt")
-    if os.path.isfile(path):
-        for line in open(path):
-            line = line.strip()
-            if line and not line.startswith("#"):
-                keys.add(line.split()[0])
-    return keys
 
 
 def parse_points(path):
