@@ -152,6 +152,10 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--timeout", type=int, default=3000)
+    parser.add_argument("--build-only", action="store_true",
+                        help="build the benches and run no test")
+    parser.add_argument("--no-build", action="store_true",
+                        help="run the tests on the benches built before")
     parser.add_argument("--coverage", action="store_true",
                         help="build with line and branch coverage, a data file per test")
     opts = parser.parse_args()
@@ -202,6 +206,7 @@ def main():
         print(f"{tag} {key}: {detail} ({secs:.0f} s)", flush=True)
 
     def worker():
+        nonlocal passed
         while True:
             with lock:
                 if remaining[0] == 0:
@@ -212,11 +217,21 @@ def main():
                 continue
             if kind == "build":
                 bench, tests = item
-                ok, log = build(bench, opts.build, opts.rtl,
-                                max(2, opts.jobs // 2) if bench == "top" else 2)
+                if opts.no_build:
+                    ok, log = True, ""
+                else:
+                    ok, log = build(bench, opts.build, opts.rtl,
+                                    max(2, opts.jobs // 2) if bench == "top" else 2)
                 with lock:
                     remaining[0] -= 1
-                    if not ok:
+                    if opts.build_only:
+                        remaining[0] -= len(tests)
+                        if ok:
+                            passed += 1
+                        else:
+                            failed.append(bench)
+                        print(f"{'BUILT' if ok else 'FAIL '} {bench}: {log}", flush=True)
+                    elif not ok:
                         for test, _ in tests:
                             report(f"{bench}/{test}", False, f"build failed, see {log}", 0)
                             remaining[0] -= 1
