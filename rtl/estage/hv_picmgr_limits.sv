@@ -134,9 +134,9 @@ module hv_picmgr_limits
 
   assign crop_x_o = 13'({sps_i.crop_left, 1'b0});
   assign crop_y_o = sps_i.frame_mbs_only ? 13'({sps_i.crop_top, 1'b0}) : 13'({sps_i.crop_top, 2'b0});
-  assign crop_w_o = 13'({sps_i.width_mbs_m1 + 8'd1, 4'b0})
+  assign crop_w_o = 13'({9'(sps_i.width_mbs_m1) + 9'd1, 4'b0})
                   - 13'({sps_i.crop_left + sps_i.crop_right, 1'b0});
-  assign crop_h_o = 13'({sps_i.height_mbs_m1 + 8'd1, 4'b0})
+  assign crop_h_o = 13'({9'(sps_i.height_mbs_m1) + 9'd1, 4'b0})
                   - (sps_i.frame_mbs_only ? 13'({sps_i.crop_top + sps_i.crop_bottom, 1'b0})
                                           : 13'({sps_i.crop_top + sps_i.crop_bottom, 2'b0}));
 
