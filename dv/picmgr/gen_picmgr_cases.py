@@ -341,6 +341,29 @@ def case_gap_b2():
     return c
 
 
+def case_gap_b1():
+    """Gaps before B pictures with POC type 1: each non-existing frame takes
+    the POC of a reference frame with zero deltas from the offset cycle, so
+    it enters the B lists by that POC. The third gap wraps frame_num."""
+    c = Case("gap_b1")
+    sps = Sps(poc_type=1, offset_for_ref_frame=[5, 2, 9], offset_non_ref=-3,
+              offset_top_to_bottom=-1, max_num_ref_frames=4, dpb_dec=5, gaps_allowed=1,
+              log2_max_frame_num=4)
+    c.job([Hdr(sps, idr=1, nal_ref_idc=3)])
+    c.job([Hdr(sps, frame_num=1, num_ref_l0=1)])
+    c.job([Hdr(sps, frame_num=2, num_ref_l0=2, delta_poc=[1, 0])])
+    c.job([Hdr(sps, slice_type=SLICE_B, frame_num=5, delta_poc=[-20, 1],
+               num_ref_l0=4, num_ref_l1=4)])
+    c.job([Hdr(sps, frame_num=6, num_ref_l0=4)])
+    c.job([Hdr(sps, slice_type=SLICE_B, nal_ref_idc=0, frame_num=14, delta_poc=[-12, 0],
+               num_ref_l0=4, num_ref_l1=4)])
+    c.job([Hdr(sps, frame_num=14, num_ref_l0=4)])
+    c.job([Hdr(sps, slice_type=SLICE_B, frame_num=2, delta_poc=[-6, 0],
+               num_ref_l0=4, num_ref_l1=4)])
+    c.job([Hdr(sps, frame_num=3, nal_ref_idc=0, num_ref_l0=3)], eos=True)
+    return c
+
+
 def case_longterm():
     c = Case("longterm")
     sps = Sps(poc_type=0, log2_max_poc_lsb=8, max_num_ref_frames=4, dpb_dec=5,
@@ -441,7 +464,7 @@ def case_age_wrap():
 
 def main():
     for case in (case_poc0(), case_poc1(), case_poc1c(), case_poc2(), case_gap(), case_gap_b0(),
-                 case_gap_b2(), case_longterm(), case_bframes(), case_overflow(), case_limits(),
+                 case_gap_b2(), case_gap_b1(), case_longterm(), case_bframes(), case_overflow(), case_limits(),
                  case_manyslots(), case_age_wrap()):
         case.write()
     return 0

@@ -126,6 +126,7 @@ module hv_picmgr
   logic        [          12:0] crop_y;
   logic        [          12:0] crop_w;
   logic        [          12:0] crop_h;
+  logic                         poc_phase;
   logic                         poc_enter;
   logic                         poc_started_q;
   logic                         poc_done;
@@ -437,6 +438,8 @@ module hv_picmgr
     .poc_type_i          (sps.poc_type),
     .prev_frame_num_i    (st_q.prev_frame_num),
     .prev_offset_i       (st_q.prev_offset),
+    .frame_top_i         (poc_top),
+    .frame_bottom_i      (poc_bottom),
     .gap_o               (gap),
     .frame_num_o         (gap_frame_num),
     .left_o              (gap_left),
@@ -447,21 +450,27 @@ module hv_picmgr
   // Picture order count
   // ==========================================================================
 
+  // The unit runs once for the picture and once for each non-existing frame
+  // of a gap with POC type 1
+  assign poc_phase = (state_q == M_POC) || (state_q == M_GAP_POC);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       poc_started_q <= 1'b0;
     end else begin
-      poc_started_q <= (state_q == M_POC);
+      poc_started_q <= poc_phase;
     end
   end
 
-  assign poc_enter = (state_q == M_POC) && !poc_started_q;
+  assign poc_enter = poc_phase && !poc_started_q;
 
   hv_picmgr_poc u_poc (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
     .start_i         (poc_enter),
     .sl_i            (sl),
+    .gap_i           (state_q == M_GAP_POC),
+    .gap_frame_num_i (gap_frame_num),
     .prev_msb_i      (st_q.prev_msb),
     .prev_lsb_i      (st_q.prev_lsb),
     .prev_frame_num_i(st_q.prev_frame_num),
@@ -473,15 +482,15 @@ module hv_picmgr
     .bottom_o        (poc_bottom),
     .work_base_i     (work_base),
     .req_valid_o     (poc_req_valid),
-    .req_ready_i     (wk_req_ready_i && state_q == M_POC),
+    .req_ready_i     (wk_req_ready_i && poc_phase),
     .req_o           (poc_req),
-    .rsp_valid_i     (wk_rsp_valid_i && state_q == M_POC),
+    .rsp_valid_i     (wk_rsp_valid_i && poc_phase),
     .rsp_i           (wk_rsp_i)
   );
 
-  assign wk_req_valid_o  = load_req_valid || (state_q == M_POC && poc_req_valid);
-  assign wk_req_o        = (state_q == M_POC) ? poc_req : load_req;
-  assign wk_rsp_ready_o  = (state_q == M_LOAD_DATA) || (state_q == M_POC);
+  assign wk_req_valid_o  = load_req_valid || (poc_phase && poc_req_valid);
+  assign wk_req_o        = poc_phase ? poc_req : load_req;
+  assign wk_rsp_ready_o  = (state_q == M_LOAD_DATA) || poc_phase;
   assign wk_wrsp_ready_o = 1'b1;
 
   assign cmd_ready_o     = (state_q == M_CMD) && !(!emit_list && cmd_i.kind == RCMD_RPLM_L1);

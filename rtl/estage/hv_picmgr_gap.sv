@@ -24,6 +24,10 @@ module hv_picmgr_gap
   input logic [15:0] prev_frame_num_i,
   input logic [31:0] prev_offset_i,
 
+  // POC type 1: top and bottom POC of the frame from the POC unit
+  input logic signed [31:0] frame_top_i,
+  input logic signed [31:0] frame_bottom_i,
+
   output logic               gap_o,
   output logic        [15:0] frame_num_o,
   output logic        [ 5:0] left_o,
@@ -57,8 +61,9 @@ module hv_picmgr_gap
 
   // With POC type 2 an inserted frame takes the POC of a reference frame.
   // The inserted frames and the current picture have consecutive absolute
-  // frame numbers, so each POC is two above the last one. POC type 1 is not
-  // built and gives 0.
+  // frame numbers, so each POC is two above the last one. With POC type 1
+  // the POC unit derives each inserted frame in turn, and type 0 gives 0,
+  // which keeps the frames out of the B lists.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cur_abs_q <= '0;
@@ -68,7 +73,13 @@ module hv_picmgr_gap
     end
   end
 
-  assign poc_o = (poc_type_i == 2'd2) ? $signed(poc_q) : 32'sd0;
+  always_comb begin
+    unique case (poc_type_i)
+      2'd1:    poc_o = (frame_top_i < frame_bottom_i) ? frame_top_i : frame_bottom_i;
+      2'd2:    poc_o = $signed(poc_q);
+      default: poc_o = 32'sd0;
+    endcase
+  end
 
   // ==========================================================================
   // Count

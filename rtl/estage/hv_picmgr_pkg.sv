@@ -15,6 +15,7 @@ package hv_picmgr_pkg;
     M_ACT,
     M_DPB_SIZE,
     M_GAP,
+    M_GAP_POC,
     M_GAP_SLIDE,
     M_GAP_STORE,
     M_POC,

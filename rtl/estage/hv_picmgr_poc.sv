@@ -11,8 +11,14 @@ module hv_picmgr_poc
   input logic clk_i,
   input logic rst_ni,
 
-  input  logic               start_i,
-  input  pm_slice_t          sl_i,
+  input logic      start_i,
+  input pm_slice_t sl_i,
+
+  // A non-existing frame of a frame_num gap is a reference frame with zero
+  // deltas (H.264 Recommendation, clause 8.2.5.2)
+  input logic        gap_i,
+  input logic [15:0] gap_frame_num_i,
+
   input  logic signed [31:0] prev_msb_i,
   input  logic        [15:0] prev_lsb_i,
   input  logic        [15:0] prev_frame_num_i,
@@ -54,11 +60,27 @@ module hv_picmgr_poc
   logic signed [31:0] top_q;
   logic signed [31:0] bottom_q;
 
+  logic               gap_q;
+  logic               gap;
+  logic               idr;
+  logic               non_ref;
+  logic        [15:0] frame_num;
+  logic signed [31:0] delta_poc0;
+  logic signed [31:0] delta_poc1;
+
   sps_rec_t           sps;
   logic        [16:0] max_frame_num;
 
   assign sps           = sl_i.sps;
   assign max_frame_num = 17'd1 << sps.log2_max_frame_num;
+
+  // Slice fields or those of a non-existing frame
+  assign gap           = (state_q == P_IDLE) ? gap_i : gap_q;
+  assign idr           = sl_i.idr && !gap;
+  assign non_ref       = (sl_i.nal_ref_idc == 2'd0) && !gap;
+  assign frame_num     = gap ? gap_frame_num_i : sl_i.frame_num;
+  assign delta_poc0    = gap ? 32'sd0 : sl_i.delta_poc0;
+  assign delta_poc1    = gap ? 32'sd0 : sl_i.delta_poc1;
 
   // ==========================================================================
   // Sequence
@@ -67,6 +89,7 @@ module hv_picmgr_poc
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q   <= P_IDLE;
+      gap_q     <= 1'b0;
       mul_a_q   <= '0;
       mul_b_q   <= '0;
       mul_acc_q <= '0;
@@ -85,9 +108,10 @@ module hv_picmgr_poc
             logic signed [31:0] lsb_max;
             logic signed [31:0] msb;
             logic        [31:0] offset;
+            gap_q <= gap_i;
             lsb_max = 32'sd1 <<< sps.log2_max_poc_lsb;
-            offset  = sl_i.idr ? 32'd0
-                    : (prev_frame_num_i > sl_i.frame_num) ? prev_offset_i + 32'(max_frame_num)
+            offset  = idr ? 32'd0
+                    : (prev_frame_num_i > frame_num) ? prev_offset_i + 32'(max_frame_num)
                     : prev_offset_i;
             offset_q <= offset;
             state_q  <= P_DONE;
@@ -95,8 +119,8 @@ module hv_picmgr_poc
               2'd0: begin
                 logic signed [31:0] prev_msb;
                 logic signed [31:0] prev_lsb;
-                prev_msb = sl_i.idr ? 32'sd0 : prev_msb_i;
-                prev_lsb = sl_i.idr ? 32'sd0 : $signed({16'b0, prev_lsb_i});
+                prev_msb = idr ? 32'sd0 : prev_msb_i;
+                prev_lsb = idr ? 32'sd0 : $signed({16'b0, prev_lsb_i});
                 if ($signed(
                     {16'b0, sl_i.poc_lsb}
                   ) < prev_lsb && prev_lsb - $signed(
@@ -118,8 +142,8 @@ module hv_picmgr_poc
               end
               2'd1: begin
                 logic [31:0] abs_num;
-                abs_num = (sps.poc_cycle_len != '0) ? offset + 32'(sl_i.frame_num) : 32'd0;
-                if (sl_i.nal_ref_idc == 2'd0 && abs_num != '0) begin
+                abs_num = (sps.poc_cycle_len != '0) ? offset + 32'(frame_num) : 32'd0;
+                if (non_ref && abs_num != '0) begin
                   abs_num = abs_num - 32'd1;
                 end
                 // One cycle entry needs no table: the product is the sum
@@ -134,9 +158,8 @@ module hv_picmgr_poc
               end
               default: begin
                 logic signed [31:0] temp;
-                temp = sl_i.idr ? 32'sd0 : (sl_i.nal_ref_idc == 2'd0) ?
-                  $signed((offset + 32'(sl_i.frame_num)) << 1) - 32'sd1 :
-                  $signed((offset + 32'(sl_i.frame_num)) << 1);
+                temp = idr ? 32'sd0 : (non_ref) ? $signed((offset + 32'(frame_num)) << 1) - 32'sd1 :
+                  $signed((offset + 32'(frame_num)) << 1);
                 top_q    <= temp;
                 bottom_q <= temp;
               end
@@ -181,9 +204,9 @@ module hv_picmgr_poc
           if (step_q == 6'd32) begin
             logic signed [31:0] expected;
             expected = $signed(mul_acc_q) + $signed(prefix_q) +
-              ((sl_i.nal_ref_idc == 2'd0) ? sps.offset_non_ref : 32'sd0);
-            top_q    <= expected + sl_i.delta_poc0;
-            bottom_q <= expected + sl_i.delta_poc0 + sps.offset_top_bottom + sl_i.delta_poc1;
+              ((non_ref) ? sps.offset_non_ref : 32'sd0);
+            top_q    <= expected + delta_poc0;
+            bottom_q <= expected + delta_poc0 + sps.offset_top_bottom + delta_poc1;
             state_q  <= P_DONE;
           end
         end

@@ -264,7 +264,12 @@ module hv_picmgr_seq
 
       // Non-existing frames
       M_GAP: begin
-        state_d = M_GAP_SLIDE;
+        state_d = (st_q.cur_poc_type == 2'd1) ? M_GAP_POC : M_GAP_SLIDE;
+      end
+      M_GAP_POC: begin
+        if (poc_done_i) begin
+          state_d = M_GAP_SLIDE;
+        end
       end
       M_GAP_SLIDE: begin
         tab_wr.put                 = 1'b1;
@@ -603,8 +608,14 @@ module hv_picmgr_seq
 
             state_d       = M_EOS;
             if (gap_left_i != '0) begin
-              gap_step                = 1'b1;
-              state_d                 = (gap_left_i == 6'd1) ? M_POC : M_GAP_SLIDE;
+              gap_step = 1'b1;
+              if (gap_left_i == 6'd1) begin
+                state_d = M_POC;
+              end else if (st_q.cur_poc_type == 2'd1) begin
+                state_d = M_GAP_POC;
+              end else begin
+                state_d = M_GAP_SLIDE;
+              end
               st_d.prev_ref_frame_num = gap_frame_num_i;
             end
           end
