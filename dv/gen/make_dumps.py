@@ -23,7 +23,8 @@ MB_LIMIT = 20
 # mv_far_cavlc, so it gets none past its first picture.
 FULL = {'mv_far_cavlc': 6, 'mv_far_cabac': 1, 'b_explicit': 4, 'errors_cavlc': 2,
         'errors_cabac': 2, 'b_pyramid_qcif': 0, 'b_long_term': 0,
-        'pskip_nb': 3, 'b_edges': 0, 'b_syntax': 3, 'b_syntax_cabac': 3}
+        'pskip_nb': 3, 'b_edges': 0, 'b_syntax': 3, 'b_syntax_cabac': 3,
+        'conceal_slices': 0}
 
 
 def dump(stream):

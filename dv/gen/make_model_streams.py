@@ -356,6 +356,34 @@ def cabac_error_stream():
     return bytes(writer.out)
 
 
+def conceal_slices_stream():
+    # Concealed macroblocks behind a slice whose RefPicList0[0] differs from
+    # that of the next slice: a slice that fails at its first macroblock, a
+    # missing slice between two slices, and a picture whose first slice fails
+    # at its first macroblock. A list modification puts the older reference
+    # first.
+    writer = StreamWriter(WIDTH, HEIGHT, cabac=False, poc_type=2, num_ref_frames=2,
+                          max_dec_frame_buffering=2)
+    writer.sps()
+    writer.pps(init_qp=44)
+    older = [(0, 1)]
+    writer.slice(picture(2, 0, 0, pcm_picture(80), idr=True))
+    writer.slice(picture(0, 1, 0, mixed(81, '0P00P00P0000P000')))
+    failed = picture(0, 2, 0, mixed(82, '0P1001') + [('bad_mb_type',)]
+                     + mixed(82, '1P10P0110P'), num_ref=2)
+    writer.slice(failed, 0, 6)
+    writer.slice(dict(failed, rplm=older), 6, 11)
+    writer.slice(failed, 11, 16)
+    missing = picture(0, 3, 0, mixed(83, '10P01s1001P0s10P'), num_ref=2)
+    writer.slice(missing, 0, 6)
+    writer.slice(dict(missing, rplm=older), 10, 16)
+    late = picture(0, 4, 0, [('bad_mb_type',)] + mixed(84, '110P01s0P10010P'), num_ref=2)
+    writer.slice(dict(late, rplm=older), 0, 6)
+    writer.slice(late, 6, 16)
+    writer.slice(picture(0, 5, 0, mixed(85, '0P0s10P01s0P0010'), num_ref=2))
+    return bytes(writer.out)
+
+
 def sps_limit_stream():
     # A job whose SPS is wider than 4096 pixels fails, and the DPB it leaves
     # serves the next picture unchanged
@@ -391,6 +419,7 @@ STREAMS = (
     ('errors_cavlc', error_stream, False),
     ('errors_cabac', cabac_error_stream, False),
     ('errors_sps', sps_limit_stream, False),
+    ('conceal_slices', conceal_slices_stream, False),
 )
 
 

@@ -273,10 +273,12 @@ module tb_mvp_direct;
     return SUB_8X8;
   endfunction
 
-  // Expected copy source of a concealed macroblock: RefPicList0[0], else the
-  // most recently decoded reference picture still in the DPB, else a fill
+  // Expected copy source of a concealed macroblock: RefPicList0[0] of the
+  // slice of the last decoded macroblock of its picture, else the most
+  // recently decoded reference picture still in the DPB, else a fill
   int conceal_every;
   int expect_slot[int];
+  int last_decoded[int];
 
   function automatic int recent_ref(int pic);
     int best;
@@ -292,7 +294,10 @@ module tb_mvp_direct;
     return best;
   endfunction
 
-  function automatic int conceal_source(int s);
+  function automatic int conceal_source(int pic);
+    int s;
+    if (!last_decoded.exists(pic)) return recent_ref(pic);
+    s = last_decoded[pic];
     foreach (ref_lines[i]) begin
       if (ref_lines[i].pic == slices[s].pic && ref_lines[i].slice == slices[s].number
           && ref_lines[i].list == 0 && ref_lines[i].idx == 0 && slices[s].hdr.slice_type != SLICE_I) begin
@@ -572,6 +577,7 @@ module tb_mvp_direct;
     rec.hdr.mb_x           = MBX_W'(r.addr % width_mbs);
     rec.hdr.mb_y           = MBY_W'(r.addr / width_mbs);
     rec.hdr.first_in_slice = (r.addr == int'(slices[s].hdr.first_mb));
+    rec.hdr.first_in_pic   = (r.addr == 0);
     rec.slice_id           = 8'(r.slice);
     if (force_conceal) begin
       rec.mbc = MBC_CONCEAL;
@@ -639,10 +645,13 @@ module tb_mvp_direct;
           mbref_t r;
           key = slices[s].pic * 65536 + addrs[i];
           r   = mbrefs[key];
-          force_conceal = conceal_every > 0 && (addrs[i] % conceal_every) == conceal_every - 1;
+          force_conceal = conceal_every > 0 && (addrs[i] % conceal_every) == conceal_every - 1
+                       || r.mbc == "MBC_CONCEAL";
           if (force_conceal) begin
             forced[key]      = 1;
-            expect_slot[key] = conceal_source(s);
+            expect_slot[key] = conceal_source(slices[s].pic);
+          end else begin
+            last_decoded[slices[s].pic] = s;
           end
           while (windows.size() == 0) @(negedge clk_i);
           repeat ($urandom_range(3)) @(negedge clk_i);
@@ -690,7 +699,7 @@ module tb_mvp_direct;
   // and the vectors of its bottom row
   int window_checks;
 
-  task automatic check_edge(string what, mvp_edge_t edge_rec, int pic, int addr);
+  task automatic check_edge(string what, mvp_edge_t edge_rec, int pic, int addr, int slice);
     mbref_t r;
     bit     inter;
     bit     avail;
@@ -698,6 +707,7 @@ module tb_mvp_direct;
     key = pic * 65536 + addr;
     if (!mbrefs.exists(key)) return;
     r     = mbrefs[key];
+    if (r.slice != slice) return;
     avail = (r.mbc != "MBC_CONCEAL");
     inter = avail && !is_intra(class_of(r.mbc));
     window_checks++;
@@ -725,18 +735,25 @@ module tb_mvp_direct;
     end
   endtask
 
+  // A neighbour of another slice is not available to the macroblock, and
+  // when a slice starts inside a row its above-left column may already hold
+  // the record of the macroblock on its left, so such neighbours and
+  // concealed macroblocks are not checked
   task automatic check_window(above_win_t win, int s, int addr);
     int pic;
     int x;
+    int slice;
     pic = slices[s].pic;
     x   = addr % width_mbs;
     if (conceal_every > 0 || addr < width_mbs) return;
+    if (mbrefs[pic * 65536 + addr].mbc == "MBC_CONCEAL") return;
+    slice = mbrefs[pic * 65536 + addr].slice;
     check(win.b_valid && win.d_valid == (x > 0) && win.c_valid == (x + 1 < width_mbs),
           $sformatf("pic %0d mb %0d: window valid d %0d b %0d c %0d", pic, addr, win.d_valid,
                     win.b_valid, win.c_valid));
-    check_edge("above", win.b.mvp, pic, addr - width_mbs);
-    if (x > 0) check_edge("above-left", win.d.mvp, pic, addr - width_mbs - 1);
-    if (x + 1 < width_mbs) check_edge("above-right", win.c.mvp, pic, addr - width_mbs + 1);
+    check_edge("above", win.b.mvp, pic, addr - width_mbs, slice);
+    if (x > 0) check_edge("above-left", win.d.mvp, pic, addr - width_mbs - 1, slice);
+    if (x + 1 < width_mbs) check_edge("above-right", win.c.mvp, pic, addr - width_mbs + 1, slice);
   endtask
 
   // E restores the syntax decoder before the MVP, so the stream restarts
@@ -772,10 +789,13 @@ module tb_mvp_direct;
       above_win_t win;
       key = slices[s].pic * 65536 + addrs[i];
       r   = mbrefs[key];
-      force_conceal = conceal_every > 0 && (addrs[i] % conceal_every) == conceal_every - 1;
+      force_conceal = conceal_every > 0 && (addrs[i] % conceal_every) == conceal_every - 1
+                   || r.mbc == "MBC_CONCEAL";
       if (force_conceal) begin
         forced[key]      = 1;
-        expect_slot[key] = conceal_source(s);
+        expect_slot[key] = conceal_source(slices[s].pic);
+      end else begin
+        last_decoded[slices[s].pic] = s;
       end
       take_window(win);
       if (i > 0 && i % switch_every == 0) begin

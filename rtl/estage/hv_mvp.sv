@@ -115,17 +115,21 @@ module hv_mvp
   logic                     take;
   logic                     take_conceal;
   logic                     pic_fresh_q;
-  logic                     use_list0;
+  logic                     decoded;
+  logic                     source_q;
+  logic      [  SLOT_W-1:0] source_slot_q;
+  logic                     use_source;
   logic                     conceal_copy;
   logic      [  SLOT_W-1:0] conceal_slot;
 
-  // Concealed macroblocks copy from RefPicList0[0], else the DPB's most recent
-  // reference. Those in front of the first decoded macroblock of their picture
-  // take the most recent reference as the model does, because no slice
-  // precedes them in that picture.
-  assign use_list0    = active_q[0][0].valid && !pic_fresh_q;
-  assign conceal_copy = use_list0 || active_recent_q;
-  assign conceal_slot = use_list0 ? active_q[0][0].slot : active_recent_slot_q;
+  // Concealed macroblocks copy from RefPicList0[0] of the slice of the last
+  // decoded macroblock before them, else from the DPB's most recent
+  // reference. Those in front of the first decoded macroblock of their
+  // picture take the most recent reference as the model does, because no
+  // slice precedes them in that picture.
+  assign use_source   = source_q && !pic_fresh_q;
+  assign conceal_copy = use_source || active_recent_q;
+  assign conceal_slot = use_source ? source_slot_q : active_recent_slot_q;
 
   // ==========================================================================
   // State
@@ -474,6 +478,9 @@ module hv_mvp
   assign save_now.left_l1 = left_l1_q;
   assign save_now.recent = active_recent_q;
   assign save_now.recent_slot = active_recent_slot_q;
+  assign save_now.fresh = pic_fresh_q;
+  assign save_now.source = source_q;
+  assign save_now.source_slot = source_slot_q;
   assign save_now.refs = active_q;
   assign save_now.next_addr = next_addr_q;
   assign save_now.tag = active_tag_q;
@@ -535,13 +542,14 @@ module hv_mvp
                                    (syn_i.hdr.kind == REC_MB && syn_i.hdr.first_in_slice) ||
                                    (take_conceal && syn_i.hdr.first_in_pic));
 
-  // No macroblock of the picture decoded yet. A restore clears it, so
-  // concealed records after a resume fall back to RefPicList0[0].
+  assign decoded = accept && (syn_i.hdr.kind == REC_MB) && !take_conceal;
+
+  // No macroblock of the picture decoded yet, kept over a switch
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pic_fresh_q <= 1'b0;
     end else if (restore_done_o) begin
-      pic_fresh_q <= 1'b0;
+      pic_fresh_q <= save_back.fresh;
     end else if (accept && syn_i.hdr.kind == REC_MB) begin
       pic_fresh_q <= take_conceal && (syn_i.hdr.first_in_pic || pic_fresh_q);
     end
@@ -557,6 +565,7 @@ module hv_mvp
     .take_i            (take),
     .take_tag_i        (syn_i.hdr.sp_tag),
     .take_hdr_i        (syn_hdr_i),
+    .decoded_i         (decoded),
     .restore_i         (restore_done_o),
     .restore_data_i    (save_back),
     .resume_tag_valid_i(resume_tag_valid_i),
@@ -566,6 +575,8 @@ module hv_mvp
     .set_o             (active_set_q),
     .recent_o          (active_recent_q),
     .recent_slot_o     (active_recent_slot_q),
+    .source_o          (source_q),
+    .source_slot_o     (source_slot_q),
     .next_valid_o      (next_valid),
     .next_slot_o       (next_slot)
   );

@@ -27,6 +27,9 @@ module hv_mvp_lists
   input slice_hdr_t                take_hdr_i,
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Accepted macroblock that was decoded, not concealed
+  input logic decoded_i,
+
   // Lists of a resumed slice
   input logic                     restore_i,
   /* verilator lint_off UNUSEDSIGNAL */
@@ -40,6 +43,8 @@ module hv_mvp_lists
   output logic                     set_o,
   output logic                     recent_o,
   output logic      [  SLOT_W-1:0] recent_slot_o,
+  output logic                     source_o,
+  output logic      [  SLOT_W-1:0] source_slot_o,
 
   // A staged B slice with its co-located picture, at the end of its lists
   output logic              next_valid_o,
@@ -210,10 +215,59 @@ module hv_mvp_lists
   end
 
   // ==========================================================================
+  // Concealment source
+  // ==========================================================================
+
+  // RefPicList0[0] of the slice of the last decoded macroblock, which the
+  // records concealed after it copy even when they carry a later tag
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      source_o      <= 1'b0;
+      source_slot_o <= '0;
+    end else begin
+      if (decoded_i) begin
+        source_o      <= take_i ? take_used[0][0].valid : active_o[0][0].valid;
+        source_slot_o <= take_i ? take_used[0][0].slot : active_o[0][0].slot;
+      end else if (restore_i) begin
+        source_o      <= restore_data_i.source;
+        source_slot_o <= restore_data_i.source_slot;
+      end
+    end
+  end
+
+  // ==========================================================================
   // Assertions
   // ==========================================================================
 
+`ifndef SYNTHESIS
+  // Slices whose staged set was replaced before it was taken. The front end
+  // parses a slice header only after the syntax decoder has finished the
+  // slice before it, so a replaced set must belong to a slice that never
+  // reaches the MVP, such as the next slice of a stopped job.
+  logic [NUM_CTX-1:0][(1 << SP_TAG_W)-1:0] lost_q;
+  logic                                    replace;
+
+  assign replace = ref_valid_i && !fill_any && set_valid_q[put_set] && !set_taken_q[put_set];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lost_q <= '0;
+    end else begin
+      if (replace) begin
+        lost_q[set_ctx_q[put_set]][set_tag_q[put_set]] <= 1'b1;
+      end
+      if (ref_valid_i && !fill_any) begin
+        lost_q[ctx_i][ref_hdr_i.sp_tag] <= 1'b0;
+      end
+    end
+  end
+
+  `HV_ASSERT(a_no_lost_set, !(take_i && lost_q[ctx_i][take_tag_i]))
+`endif
+
+
   `HV_ASSERT(a_take_restore, !(take_i && restore_i))
+  `HV_ASSERT(a_decoded_restore, !(decoded_i && restore_i))
   `HV_ASSERT(a_one_fill, $onehot0(fill_hit))
   `HV_ASSERT(a_one_take, $onehot0(take_hit))
 
