@@ -241,6 +241,8 @@ module tb_bsfe;
     .ctx_cfg_i        (ctx_cfg),
     .glb_cfg_i        (glb_cfg),
     .drain_i          (drain),
+    .grant_valid_i    (1'b0),
+    .grant_ctx_i      ('0),
     .pm_valid_i       (pm_valid && real_mode),
     .pm_ready_o       (pm_ready_real),
     .pm_i             (pm),

@@ -63,6 +63,8 @@ module tb_picmgr;
   mem_wdat_t                           wdat;
   mem_wrsp_t                           wrsp;
   logic [NUM_CTX-1:0]                  busy;
+  logic                                grant_valid;
+  logic [CTX_W-1:0]                    grant_ctx;
 
   hv_picmgr dut (
     .clk_i            (clk_i),
@@ -70,6 +72,8 @@ module tb_picmgr;
     .ctx_cfg_i        (ctx_cfg),
     .glb_cfg_i        (glb_cfg),
     .drain_i          (drain),
+    .grant_valid_i    (grant_valid),
+    .grant_ctx_i      (grant_ctx),
     .pm_valid_i       (pm_valid),
     .pm_ready_o       (pm_ready),
     .pm_i             (pm),
@@ -366,6 +370,8 @@ module tb_picmgr;
     drain     = '0;
     pm_valid  = 1'b0;
     pm        = '0;
+    grant_valid = 1'b0;
+    grant_ctx   = '0;
     rel_valid = 1'b0;
     rel_ctx   = '0;
     rel_slot  = '0;
@@ -469,6 +475,14 @@ module tb_picmgr;
     opened   = 1'b0;
     line_idx = 0;
     out_slots = '0;
+
+    // E's grant of the job comes some time before the front end's first
+    // request, and the picture manager may load the context's image between
+    grant_valid <= 1'b1;
+    grant_ctx   <= CTX_W'(ctx);
+    @(posedge clk_i);
+    grant_valid <= 1'b0;
+    repeat ($urandom_range(400)) @(posedge clk_i);
     outs_seen.delete();
     foreach (reqs[n]) begin
       string key;

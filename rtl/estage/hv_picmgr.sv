@@ -16,6 +16,10 @@ module hv_picmgr
   input glb_cfg_t               glb_cfg_i,
   input logic     [NUM_CTX-1:0] drain_i,
 
+  // New job granted to E
+  input logic             grant_valid_i,
+  input logic [CTX_W-1:0] grant_ctx_i,
+
   // Requests of the front end
   input  logic     pm_valid_i,
   output logic     pm_ready_o,
@@ -178,6 +182,8 @@ module hv_picmgr
   ref_cmd_t                     image_mmco      [   MAX_MMCO];
   logic                         load_req_valid;
   mem_req_t                     load_req;
+  logic        [     CTX_W-1:0] image_ctx;
+  logic        [     CTX_W-1:0] store_ctx_q;
 
   // Per-context slot state
   logic                         slot_found;
@@ -394,7 +400,7 @@ module hv_picmgr
     .drain_i     (drain_i),
     .state_i     (state_q),
     .ctx_i       (sl.ctx),
-    .next_ctx_i  (pm_i.slice.ctx),
+    .next_ctx_i  (image_ctx),
     .hit_o       (image_hit),
     .load_done_o (load_done),
     .store_done_o(store_done),
@@ -544,6 +550,9 @@ module hv_picmgr
     .cmd_i            (cmd_i),
     .out_ready_i      (out_ready_i),
     .pm_ready_o       (pm_ready_o),
+    .prefetch_valid_i (grant_valid_i),
+    .prefetch_ctx_i   (grant_ctx_i),
+    .image_ctx_o      (image_ctx),
     .wk_req_ready_i   (wk_req_ready_i),
     .wk_wreq_ready_i  (wk_wreq_ready_i),
     .image_hit_i      (image_hit),
@@ -660,7 +669,25 @@ module hv_picmgr
 
   logic unused_picmgr;
   assign unused_picmgr = ^{glb_cfg_i, wk_rsp_i, wk_wrsp_i, cfg, sps, sl, mm, req_q, emit_idx, emit_ent, list_len};
-  assign busy_o = (state_q != M_IDLE || wbusy) ? (NUM_CTX'(1) << sl.ctx) : '0;
+  // A store's write response can still be due after a prefetch has taken the
+  // sequencer to another context
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      store_ctx_q <= '0;
+    end else if (state_q == M_STORE_REQ) begin
+      store_ctx_q <= sl.ctx;
+    end
+  end
+
+  always_comb begin
+    busy_o = '0;
+    if (state_q != M_IDLE) begin
+      busy_o[sl.ctx] = 1'b1;
+    end
+    if (wbusy) begin
+      busy_o[store_ctx_q] = 1'b1;
+    end
+  end
 
   // ==========================================================================
   // Checks

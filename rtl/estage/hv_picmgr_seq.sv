@@ -20,6 +20,11 @@ module hv_picmgr_seq
   input  logic     out_ready_i,
   output logic     pm_ready_o,
 
+  // Context of a new job granted to E, whose image is loaded ahead
+  input  logic             prefetch_valid_i,
+  input  logic [CTX_W-1:0] prefetch_ctx_i,
+  output logic [CTX_W-1:0] image_ctx_o,
+
   // State image
   input logic                  wk_req_ready_i,
   input logic                  wk_wreq_ready_i,
@@ -132,6 +137,12 @@ module hv_picmgr_seq
   logic                    store_after_d;
   out_rec_t                out_q;
   out_rec_t                out_d;
+  logic                    prefetch_q;
+  logic                    prefetch_d;
+  logic        [CTX_W-1:0] prefetch_ctx_q;
+  logic        [CTX_W-1:0] prefetch_ctx_d;
+  logic                    load_only_q;
+  logic                    load_only_d;
 
   logic                    scan_start;
   scan_mode_e              scan_start_mode;
@@ -164,6 +175,7 @@ module hv_picmgr_seq
     scanned_d       = scanned_q;
     store_after_d   = store_after_q;
     out_d           = out_q;
+    load_only_d     = load_only_q;
     gap_step        = 1'b0;
     scan_start      = 1'b0;
     scan_start_mode = scan_mode_i;
@@ -192,10 +204,20 @@ module hv_picmgr_seq
           errors_d      = '0;
           store_after_d = 1'b0;
           fail_d        = 1'b0;
+          load_only_d   = 1'b0;
           if (image_hit_i) begin
             state_d = M_DISPATCH;
           end else begin
             state_d = M_LOAD_REQ;
+          end
+        end else if (prefetch_q && !pm_valid_i) begin
+          // The image of a newly granted context is read while the front end
+          // parses the parameter sets and the slice header
+          if (!image_hit_i) begin
+            req_d           = '0;
+            req_d.slice.ctx = prefetch_ctx_q;
+            load_only_d     = 1'b1;
+            state_d         = M_LOAD_REQ;
           end
         end
       end
@@ -228,11 +250,16 @@ module hv_picmgr_seq
           st_d.valid   = 1'b1;
           st_d.no_long = 1'b1;
         end
-        unique case (req_q.kind)
-          PM_SLICE:   state_d = req_q.first ? M_ACT : M_LIST_START;
-          PM_PIC_END: state_d = M_MARK;
-          default:    state_d = M_EOS;
-        endcase
+        if (load_only_q) begin
+          load_only_d = 1'b0;
+          state_d     = M_IDLE;
+        end else begin
+          unique case (req_q.kind)
+            PM_SLICE:   state_d = req_q.first ? M_ACT : M_LIST_START;
+            PM_PIC_END: state_d = M_MARK;
+            default:    state_d = M_EOS;
+          endcase
+        end
       end
 
       // ====================================================================
@@ -623,9 +650,12 @@ module hv_picmgr_seq
       end
 
       // End of stream: everything waiting goes out
+      // The picture end is answered before its store as well, so the job ends
+      // while the image is written
       M_EOS: begin
         if (!(req_q.eos && req_q.kind != PM_SLICE)) begin
-          state_d = M_STORE_REQ;
+          store_after_d = 1'b1;
+          state_d       = M_RSP;
         end else if (!scan_active_i) begin
           if (best_valid_i) begin
             tab_wr.op   = ENT_BUMPED;
@@ -687,6 +717,7 @@ module hv_picmgr_seq
       scanned_q     <= 1'b0;
       store_after_q <= 1'b0;
       out_q         <= '0;
+      load_only_q   <= 1'b0;
     end else begin
       state_q       <= state_d;
       after_scan_q  <= after_scan_d;
@@ -699,8 +730,41 @@ module hv_picmgr_seq
       scanned_q     <= scanned_d;
       store_after_q <= store_after_d;
       out_q         <= out_d;
+      load_only_q   <= load_only_d;
     end
   end
+
+  // ==========================================================================
+  // Image prefetch
+  // ==========================================================================
+
+  // A grant is remembered until its context's image is loaded or the
+  // context's first request arrives
+  always_comb begin
+    prefetch_d     = prefetch_q;
+    prefetch_ctx_d = prefetch_ctx_q;
+    if (state_q == M_IDLE && (!pm_valid_i || (pm_ready_o && pm_i.slice.ctx == prefetch_ctx_q))) begin
+      prefetch_d = 1'b0;
+    end
+    if (prefetch_valid_i) begin
+      prefetch_d     = 1'b1;
+      prefetch_ctx_d = prefetch_ctx_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prefetch_q     <= 1'b0;
+      prefetch_ctx_q <= '0;
+    end else begin
+      prefetch_q     <= prefetch_d;
+      prefetch_ctx_q <= prefetch_ctx_d;
+    end
+  end
+
+  // The image unit checks the request's context, or the prefetch's when no
+  // request is offered
+  assign image_ctx_o       = pm_valid_i ? pm_i.slice.ctx : prefetch_ctx_q;
 
   // ==========================================================================
   // Outputs
@@ -727,5 +791,6 @@ module hv_picmgr_seq
   // ==========================================================================
 
   `HV_ASSERT_KNOWN(a_state_known, state_q)
+  `HV_ASSERT(a_load_only, !load_only_q || state_q inside {M_LOAD_REQ, M_LOAD_DATA, M_DISPATCH})
 
 endmodule
