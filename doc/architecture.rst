@@ -657,9 +657,27 @@ Two sets are staged. A third slice cannot be staged while the first
 macroblock of the oldest is still to come, because the front end parses a
 slice header only after the syntax decoder has finished the slice before
 it, and the syntax decoder holds that slice's first record until the MVP
-takes it (reasoned from ``hv_mbsyn_seq``, not tested). A new set replaces a taken set first, and otherwise the older
+takes it. A new set replaces a taken set first, and otherwise the older
 set, which then belongs to a slice that never reached the MVP (a stopped
-job).
+job). The assertion ``a_no_lost_set`` of ``hv_mvp_lists`` records every
+set replaced before it was taken and fails when a record later takes the
+context and slice parameter entry of such a set, so every bench that
+contains ``hv_mvp`` checks the argument.
+
+9.4 Concealment Source
+----------------------
+
+A concealed macroblock copies RefPicList0[0] of the slice of the last
+decoded macroblock before it in its picture, as the model does. The
+active lists are those of the concealed record's own tag, which differs
+from the earlier slice when a gap is concealed in front of a later slice
+or a slice fails at its first macroblock, so ``hv_mvp_lists`` keeps the
+copy source apart. Each decoded macroblock sets it to list-0 entry 0 of
+its lists. A macroblock concealed before the first decoded macroblock of
+its picture copies the DPB's most recent reference, which the picture
+manager sends with each slice's lists. The copy source and the flag that
+no macroblock of the picture was decoded yet are part of the MVP save
+record, so a switch changes neither.
 
 The state of ``hv_mvp`` is listed in the following table.
 
@@ -671,6 +689,7 @@ Recent above records       4 x 512 bits, flip-flops
 Co-located entries         4 macroblocks, flip-flops
 Staged list sets           2 x 64 entries of 38 bits, flip-flops
 Active lists               64 entries of 38 bits, flip-flops
+Concealment source         7 bits, flip-flops
 =========================  ==========================================
 
 10. Picture Manager
@@ -679,11 +698,27 @@ Active lists               64 entries of 38 bits, flip-flops
 ``hv_picmgr`` keeps the DPB of the context that E works on in a table of
 16 stored frames and the current picture, and each context's table,
 decoding state and marking commands in an image in its work window. The
-image is read when the context changes and written at every picture start
-and end. The first slice of a picture is answered after its lists are
-sent and before its picture record is written, so the front end sets up
-the slice during the store. The next request waits for the store and its
-write response.
+image is written at every picture start and end. The first slice of a
+picture is answered after its lists are sent and before its picture
+record is written, so the front end sets up the slice during the store.
+The picture end is answered before its store in the same way, so E ends
+the job while the image is written. The next request waits for the store
+and its write response.
+
+When E takes a new job of a context whose image is not in the table, the
+picture manager reads that image at once, while the front end fetches the
+bitstream and reads the parameter sets and the slice header. The read
+does not wait for the write response of the store before it, whose
+context is kept apart for ``busy_o``. A request that arrives first loads
+the image itself.
+
+A non-existing frame of a frame_num gap takes the POC of a reference
+frame with zero deltas (H.264 Recommendation, clause 8.2.5.2). With POC
+type 2 the POC follows from the frame's absolute frame number. With POC
+type 1 the POC unit runs once for each inserted frame, which costs a
+read of the SPS record's offset cycle per frame when the cycle has more
+than one entry. With POC type 0 the frame gets no POC and stays out of
+the B lists.
 
 The concealment source of a slice is the newest reference frame still
 marked. Every stored frame carries an age, its rank among the stored

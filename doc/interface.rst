@@ -560,9 +560,11 @@ outcome is as follows.
 
 Errors in a stream are contained in its own context. The following table
 lists each error and its action. A concealed macroblock copies the
-co-located macroblock of the first list-0 reference of its slice, or
-without one the most recent reference picture in the DPB, or without one
-it is filled with 128. Concealed macroblocks are not deblocked.
+co-located macroblock of RefPicList0[0] of the slice of the last decoded
+macroblock before it in its picture. Without such a macroblock, or when
+that slice is an I slice or its RefPicList0[0] is a non-existing frame, it
+copies the most recent reference picture in the DPB, and without one it is
+filled with 128. Concealed macroblocks are not deblocked.
 
 =========================================================  =====================================
 Error                                                      Action

@@ -139,9 +139,9 @@ latency of 150 cycles
 Exp-Golomb of 31 and 32 leading zeros                              bsfe/expg
 Filler NAL of many KB gives SP_BYTES switch points (S4)            bsfe/filler
 POC types 0, 1 and 2, frame_num gap, MMCO with long-term refs      picmgr/poc*, gap, longterm
-Non-existing frames in B lists: left out with POC type 0, placed   picmgr/gap_b0, gap_b2
-by their own POC with type 2, after gaps longer than the DPB and
-across the frame_num wrap
+Non-existing frames in B lists: left out with POC type 0, placed   picmgr/gap_b0, gap_b2,
+by their own POC with types 1 and 2, after gaps longer than the    gap_b1
+DPB and across the frame_num wrap
 References filling every slot end within budget (S1)               picmgr/overflow
 Bumping at picture end with no free slot before the grant (S2)     picmgr/poc0, sched/slot_wait
 Concealment source with the lists of every slice: the newest       picmgr/*
@@ -180,6 +180,11 @@ P_Skip beside an intra neighbour and beside one with reference     mvp/pskip_nb
 index 1 and zero motion
 Copy source of concealed macroblocks: RefPicList0[0], the DPB's    mvp/conceal_l0
 most recent reference or a fill (also mvp/conceal_dpb)
+Copy source of the model's concealed macroblocks: RefPicList0[0]   mvp/conceal_slices,
+of the slice before a later slice that fails at its first          resume_conceal_slices
+macroblock, the DPB's most recent reference for a picture that
+starts concealed, also with a save and restore every second
+macroblock
 Lists of the next slice sent before the first macroblock of the    mvp/early_b_pyramid,
 slice before it, each slice predicted from its own lists, also     early_conceal
 with concealed macroblocks
@@ -341,6 +346,14 @@ Slice concealed with SYNTAX for an mvd of 8192, for codIOffset     top/conceal_p
 block that runs past a cut NAL unit                                conceal_p_truncated_res
 Dropped second slice of a picture concealed with MISSING_MB,       top/conceal_p_slice_dropped
 and the picture marked as damaged
+Gap in front of a later slice, a later slice that fails at its     top/conceal_slices,
+first macroblock and a picture whose first slice fails at once,    conceal_slices_sw1
+each copied as the model does across a list modification, also
+with a switch at every switch point
+Picture start from the grant of a new job to its first             top/picstart_alone,
+macroblock out of E, with and without a switch, printed and        picstart_switch
+checked against a quarter of a 16-macroblock picture at 300
+cycles a macroblock (1,200 cycles)
 Read and write bursts per macroblock with the NV12 copy, printed   top/bursts_*
 and checked against 48 and 24, intra, P and B streams (R9)
 The same without the NV12 copy, P and B streams                    top/bursts_*_no_nv12

@@ -265,7 +265,6 @@ module hv_mvp_lists
   `HV_ASSERT(a_no_lost_set, !(take_i && lost_q[ctx_i][take_tag_i]))
 `endif
 
-
   `HV_ASSERT(a_take_restore, !(take_i && restore_i))
   `HV_ASSERT(a_decoded_restore, !(decoded_i && restore_i))
   `HV_ASSERT(a_one_fill, $onehot0(fill_hit))
