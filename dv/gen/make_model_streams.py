@@ -356,6 +356,29 @@ def cabac_error_stream():
     return bytes(writer.out)
 
 
+def gap_b_stream():
+    # A frame_num gap before a B picture with POC type 1: the non-existing
+    # frames take the POC of reference frames and sit after the B picture in
+    # list 0 and first in list 1, so the real references are at list 1
+    # indices 2 and 3
+    writer = StreamWriter(WIDTH, HEIGHT, cabac=False, poc_type=1, num_ref_frames=4,
+                          gaps_allowed=1, max_dec_frame_buffering=4,
+                          offsets_for_ref_frame=(2, 4))
+    writer.sps()
+    writer.pps(init_qp=44)
+    b_mbs = [('b16', 1, 0, 0), ('b16', 2, 0, 2), ('b16', 3, 1, 3), ('b16', 3, 0, 2),
+             ('b16', 2, 0, 3), ('b16', 1, 1, 0), ('b16', 3, 0, 3), ('b16', 3, 1, 2)] * 2
+    pics = [
+        picture(2, 0, 0, pcm_picture(90), idr=True),
+        picture(0, 1, 0, mixed(91, '0P00P0000P00000P')),
+        picture(1, 4, 0, b_mbs, delta_poc=-9, num_ref=4, num_ref1=4),
+        picture(0, 5, 0, mixed(93, '0P00s0P00s0P0000')),
+    ]
+    for pic in pics:
+        writer.slice(pic)
+    return bytes(writer.out)
+
+
 def conceal_slices_stream():
     # Concealed macroblocks behind a slice whose RefPicList0[0] differs from
     # that of the next slice: a slice that fails at its first macroblock, a
@@ -420,6 +443,7 @@ STREAMS = (
     ('errors_cabac', cabac_error_stream, False),
     ('errors_sps', sps_limit_stream, False),
     ('conceal_slices', conceal_slices_stream, False),
+    ('gap_b_poc1', gap_b_stream, False),
 )
 
 
