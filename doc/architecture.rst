@@ -726,3 +726,37 @@ frames. When a frame is stored, an age is incremented only if it and
 every smaller age are taken, so the first free age takes up the shift.
 Ages therefore stay distinct and below 16, and the order of two frames is
 kept however many pictures a context decodes.
+
+10.1 Picture Start
+------------------
+
+A picture start runs from the grant of a new job to its first macroblock
+out of E. The front end reads the access unit, then the PPS and then the
+SPS record from the work window, because the PPS names the SPS, and parses
+the slice header before it asks the picture manager. In the E-stage bench
+with a fixed memory latency of 150 cycles these three reads take about
+500 of the 750 cycles of a ``cavlc_p`` picture start. The picture manager
+then spends about 80 cycles on the limits, the POC, a scan for the
+concealment source and one 16-cycle scan of the table for each list
+entry, and about 80 more pass before the syntax decoder gets the slice.
+
+A start after another context used to wait for the image read as well,
+about 175 cycles in the E-stage bench. The read now overlaps the front
+end's reads, so a start after a switch costs little more than one
+without. The
+bound of ``top/picstart_*`` is a quarter of a 16-macroblock picture at
+the throughput target of 300 cycles a macroblock, 1,200 cycles, and the
+first job of a context, which also parses the parameter sets, is printed
+but not checked. The figures before and after the image read at the
+grant and the early answer at picture end are listed in the following
+table. The E-stage figures come from a trace of ``estage/switch_ten``
+with a 150-cycle memory, taken by hand and not part of a test.
+
+========================================  =======================  =====================
+Picture start, grant to first macroblock  Before                   After
+========================================  =======================  =====================
+``top/picstart_alone``, same context      mean 711, worst 794      mean 713, worst 758
+``top/picstart_switch``, after a switch   mean 1,051, worst 1,269  mean 824, worst 1,093
+``top/picstart_switch``, same context     mean 911, worst 940      mean 949, worst 1,002
+E-stage bench by hand, ten contexts       mean 957                 mean 809
+========================================  =======================  =====================
