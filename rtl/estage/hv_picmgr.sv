@@ -16,6 +16,10 @@ module hv_picmgr
   input glb_cfg_t               glb_cfg_i,
   input logic     [NUM_CTX-1:0] drain_i,
 
+  // New job granted to E
+  input logic             grant_valid_i,
+  input logic [CTX_W-1:0] grant_ctx_i,
+
   // Requests of the front end
   input  logic     pm_valid_i,
   output logic     pm_ready_o,
@@ -126,6 +130,7 @@ module hv_picmgr
   logic        [          12:0] crop_y;
   logic        [          12:0] crop_w;
   logic        [          12:0] crop_h;
+  logic                         poc_phase;
   logic                         poc_enter;
   logic                         poc_started_q;
   logic                         poc_done;
@@ -177,6 +182,8 @@ module hv_picmgr
   ref_cmd_t                     image_mmco      [   MAX_MMCO];
   logic                         load_req_valid;
   mem_req_t                     load_req;
+  logic        [     CTX_W-1:0] image_ctx;
+  logic        [     CTX_W-1:0] store_ctx_q;
 
   // Per-context slot state
   logic                         slot_found;
@@ -393,7 +400,7 @@ module hv_picmgr
     .drain_i     (drain_i),
     .state_i     (state_q),
     .ctx_i       (sl.ctx),
-    .next_ctx_i  (pm_i.slice.ctx),
+    .next_ctx_i  (image_ctx),
     .hit_o       (image_hit),
     .load_done_o (load_done),
     .store_done_o(store_done),
@@ -437,6 +444,8 @@ module hv_picmgr
     .poc_type_i          (sps.poc_type),
     .prev_frame_num_i    (st_q.prev_frame_num),
     .prev_offset_i       (st_q.prev_offset),
+    .frame_top_i         (poc_top),
+    .frame_bottom_i      (poc_bottom),
     .gap_o               (gap),
     .frame_num_o         (gap_frame_num),
     .left_o              (gap_left),
@@ -447,21 +456,27 @@ module hv_picmgr
   // Picture order count
   // ==========================================================================
 
+  // The unit runs once for the picture and once for each non-existing frame
+  // of a gap with POC type 1
+  assign poc_phase = (state_q == M_POC) || (state_q == M_GAP_POC);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       poc_started_q <= 1'b0;
     end else begin
-      poc_started_q <= (state_q == M_POC);
+      poc_started_q <= poc_phase;
     end
   end
 
-  assign poc_enter = (state_q == M_POC) && !poc_started_q;
+  assign poc_enter = poc_phase && !poc_started_q;
 
   hv_picmgr_poc u_poc (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
     .start_i         (poc_enter),
     .sl_i            (sl),
+    .gap_i           (state_q == M_GAP_POC),
+    .gap_frame_num_i (gap_frame_num),
     .prev_msb_i      (st_q.prev_msb),
     .prev_lsb_i      (st_q.prev_lsb),
     .prev_frame_num_i(st_q.prev_frame_num),
@@ -473,15 +488,15 @@ module hv_picmgr
     .bottom_o        (poc_bottom),
     .work_base_i     (work_base),
     .req_valid_o     (poc_req_valid),
-    .req_ready_i     (wk_req_ready_i && state_q == M_POC),
+    .req_ready_i     (wk_req_ready_i && poc_phase),
     .req_o           (poc_req),
-    .rsp_valid_i     (wk_rsp_valid_i && state_q == M_POC),
+    .rsp_valid_i     (wk_rsp_valid_i && poc_phase),
     .rsp_i           (wk_rsp_i)
   );
 
-  assign wk_req_valid_o  = load_req_valid || (state_q == M_POC && poc_req_valid);
-  assign wk_req_o        = (state_q == M_POC) ? poc_req : load_req;
-  assign wk_rsp_ready_o  = (state_q == M_LOAD_DATA) || (state_q == M_POC);
+  assign wk_req_valid_o  = load_req_valid || (poc_phase && poc_req_valid);
+  assign wk_req_o        = poc_phase ? poc_req : load_req;
+  assign wk_rsp_ready_o  = (state_q == M_LOAD_DATA) || poc_phase;
   assign wk_wrsp_ready_o = 1'b1;
 
   assign cmd_ready_o     = (state_q == M_CMD) && !(!emit_list && cmd_i.kind == RCMD_RPLM_L1);
@@ -535,6 +550,9 @@ module hv_picmgr
     .cmd_i            (cmd_i),
     .out_ready_i      (out_ready_i),
     .pm_ready_o       (pm_ready_o),
+    .prefetch_valid_i (grant_valid_i),
+    .prefetch_ctx_i   (grant_ctx_i),
+    .image_ctx_o      (image_ctx),
     .wk_req_ready_i   (wk_req_ready_i),
     .wk_wreq_ready_i  (wk_wreq_ready_i),
     .image_hit_i      (image_hit),
@@ -651,7 +669,25 @@ module hv_picmgr
 
   logic unused_picmgr;
   assign unused_picmgr = ^{glb_cfg_i, wk_rsp_i, wk_wrsp_i, cfg, sps, sl, mm, req_q, emit_idx, emit_ent, list_len};
-  assign busy_o = (state_q != M_IDLE || wbusy) ? (NUM_CTX'(1) << sl.ctx) : '0;
+  // A store's write response can still be due after a prefetch has taken the
+  // sequencer to another context
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      store_ctx_q <= '0;
+    end else if (state_q == M_STORE_REQ) begin
+      store_ctx_q <= sl.ctx;
+    end
+  end
+
+  always_comb begin
+    busy_o = '0;
+    if (state_q != M_IDLE) begin
+      busy_o[sl.ctx] = 1'b1;
+    end
+    if (wbusy) begin
+      busy_o[store_ctx_q] = 1'b1;
+    end
+  end
 
   // ==========================================================================
   // Checks
