@@ -31,6 +31,8 @@ const
   DRAIN_WAIT   : true;
   FWD_SELECT   : true;
   FWD_READ     : true;
+  FWD_SWEEP    : true;
+  SWEEP_CLEAN  : true;
 
   -- Cut switches: contexts are disabled, drained and enabled again,
   -- pictures start with the invalidation of their slot, and windows hold
@@ -112,6 +114,20 @@ var
   inv_wait  : array [ctx_t] of array [slot_t] of boolean;
   sweep_req : array [ctx_t] of boolean;
 
+  -- Sweep of the set for one slot or for the drained contexts of its
+  -- mask. It reads the set in a cycle without a tag read and writes it in
+  -- the next, while windows of other slots and contexts go on.
+  sw_on     : boolean;
+  sw_key    : boolean;
+  sw_drain  : boolean;
+  sw_ctx    : ctx_t;
+  sw_slot   : slot_t;
+  sw_mask   : array [ctx_t] of boolean;
+  sw_wait   : fill_n_t;
+  sw_rd     : boolean;
+  sw_fwd    : boolean;
+  sw_word   : word_t;
+
   -- One set of one bank: every line of the model collides here
   ram       : word_t;
   data      : array [way_t] of data_t;
@@ -130,6 +146,7 @@ var
   c_half    : pos_t;
   c_win     : win_t;
   c_word    : word_t;
+  c_dirty   : boolean;
 
   -- Tag write of the last cycle, which the read of that cycle missed
   wr_on     : boolean;
@@ -199,6 +216,31 @@ begin
   return false;
 end;
 
+-- A line of the swept slot, or of a drained context of the mask. The key
+-- stays after the sweep for a compare of a word read while it ran.
+function key_match(t : tag_t) : boolean;
+begin
+  if !sw_key | !t.valid then return false; endif;
+  if !CTX_IN_TAG then
+    if sw_drain then return true; endif;
+    return t.slot = sw_slot;
+  endif;
+  if sw_drain then return sw_mask[t.ctx]; endif;
+  return t.ctx = sw_ctx & t.slot = sw_slot;
+end;
+
+function swept(t : tag_t) : boolean;
+begin
+  return sw_on & key_match(t);
+end;
+
+function sweep_blocks(c : ctx_t; s : slot_t) : boolean;
+begin
+  if !sw_on then return false; endif;
+  if sw_drain then return sw_mask[c]; endif;
+  return sw_ctx = c & sw_slot = s;
+end;
+
 function fills_busy() : boolean;
 begin
   for i : 0..NUM_FILL-1 do
@@ -266,14 +308,6 @@ begin
   return false;
 end;
 
-function sweep_pending() : boolean;
-begin
-  for c : ctx_t do
-    if sweep_req[c] then return true; endif;
-  endfor;
-  return false;
-end;
-
 function window_holds(x : win_t; w : way_t) : boolean;
 begin
   if x.kind = K_WIN then
@@ -327,6 +361,27 @@ begin
   undefine ram[w].line;
 end;
 
+procedure clean(var x : word_t);
+begin
+  for w : way_t do
+    if key_match(x[w]) then
+      x[w].valid := false;
+      undefine x[w].ctx;
+      undefine x[w].slot;
+      undefine x[w].line;
+    endif;
+  endfor;
+end;
+
+procedure drop_key();
+begin
+  sw_key   := false;
+  sw_drain := false;
+  undefine sw_ctx;
+  undefine sw_slot;
+  for c : ctx_t do sw_mask[c] := false; endfor;
+end;
+
 procedure wq_push(x : win_t);
 begin
   assert wq_n < WQ_DEPTH "window queue overflow";
@@ -342,6 +397,7 @@ begin
     ram[w].seq := prev_seq(ram[w].seq);
     if c_on then c_word[w].seq := prev_seq(c_word[w].seq); endif;
     if s_on then s_word[w].seq := prev_seq(s_word[w].seq); endif;
+    if sw_rd then sw_word[w].seq := prev_seq(sw_word[w].seq); endif;
   endfor;
 end;
 
@@ -369,6 +425,7 @@ begin
         if wq[i].wait > 0 then wq[i].wait := wq[i].wait - 1; endif;
       endif;
     endfor;
+    if sw_wait > 0 then sw_wait := sw_wait - 1; endif;
   endwhile;
 end;
 
@@ -379,7 +436,9 @@ end;
 function may_enter(c : ctx_t; s : slot_t) : boolean;
 begin
   if t_on | ctx_state[c] != C_ACTIVE | inv_wait[c][s] then return false; endif;
-  if ENTRY_BLOCK & (inv_inside() | sweep_pending()) then return false; endif;
+  if ENTRY_BLOCK & (inv_inside() | sweep_req[c] | sweep_blocks(c, s)) then
+    return false;
+  endif;
   return true;
 end;
 
@@ -454,9 +513,16 @@ end;
 -- from a register and the write of its own cycle from the select, and the
 -- select acts on the compare registered in the cycle before. Every beat
 -- that is not a no-op writes the whole word of its set.
+--
+-- The sweep reads the set in a cycle in which the read and compare stages
+-- are empty and writes it in the next, when the select waits. Its word
+-- takes the select write of the read cycle from the register. While the
+-- sweep runs, and in the compare of a word read while it ran, the words of
+-- the compare and select lose the swept lines, so that no beat writes one
+-- back.
 ruleset v : way_t do
   rule "lookup cycle"
-    (t_on | c_on | s_on | wr_on)
+    (t_on | c_on | s_on | wr_on | sw_on)
   ==>
   var go      : boolean;
       last    : boolean;
@@ -470,7 +536,16 @@ ruleset v : way_t do
       view    : word_t;
       fresh   : boolean;
       pushed  : boolean;
+      t0      : boolean;
+      c0      : boolean;
+      sw_rd0  : boolean;
+      note    : boolean;
+      sweep_w : word_t;
   begin
+    t0     := t_on;
+    c0     := c_on;
+    sw_rd0 := sw_rd;
+    note   := false;
     fresh  := false;
     pushed := false;
     go    := true;
@@ -485,20 +560,11 @@ ruleset v : way_t do
       last := h + 1 = x.n;
 
       if x.kind = K_INV then
-        if WAIT_FILLS & fills_busy() then
+        -- One sweep at a time. The invalidation notes its sweep and leaves.
+        if sw_on then
           go := false;
         else
-          -- The sweep of the slot's lines, with the stages behind it empty
-          for w : way_t do
-            if ram[w].valid then
-              if ram[w].slot = x.slot & (!CTX_IN_TAG | ram[w].ctx = x.ctx) then
-                clear_tag(w);
-              endif;
-            endif;
-          endfor;
-          -- From here on the frame writer may overwrite the slot
-          dram_ver[x.ctx][x.slot] := next_ver(dram_ver[x.ctx][x.slot]);
-          inv_wait[x.ctx][x.slot] := false;
+          note := true;
         endif;
 
       elsif ctx_state[x.ctx] != C_ACTIVE then
@@ -508,6 +574,8 @@ ruleset v : way_t do
 
       else
         if last & wq_n = WQ_DEPTH then go := false; endif;
+        -- The sweep write of this cycle owns the write port
+        if sw_rd0 then go := false; endif;
         nhit := 0;
         hit  := false;
         for w : way_t do
@@ -521,6 +589,7 @@ ruleset v : way_t do
 
         if go & hit then
           assert s_word[hw].ctx = x.ctx "hit crosses contexts";
+          assert !swept(s_word[hw]) "hit on a swept line";
           ram          := s_word;
           ram[hw].seq  := 0;
           wrote        := true;
@@ -563,6 +632,9 @@ ruleset v : way_t do
       if FWD_SELECT & wrote then
         view := ram;
       endif;
+      if SWEEP_CLEAN & (sw_on | c_dirty) then
+        clean(view);
+      endif;
     else
       undefine view;
     endif;
@@ -600,6 +672,7 @@ ruleset v : way_t do
         s_word := view;
         s_on   := true;
         c_on   := false;
+        c_dirty := false;
         undefine c_win;
         undefine c_half;
         undefine c_word;
@@ -610,6 +683,7 @@ ruleset v : way_t do
         c_win  := t_win;
         c_half := t_half;
         c_word := old;
+        c_dirty := sw_on;
         fresh  := true;
         if t_half = 0 & t_win.kind = K_WIN & t_win.n = 2 then
           t_half := 1;
@@ -620,13 +694,15 @@ ruleset v : way_t do
         endif;
       endif;
     elsif c_on then
-      c_word := view;
+      c_word  := view;
+      c_dirty := false;
     elsif t_on then
       -- An empty compare stage takes the next read behind a stalled select
       c_on   := true;
       c_win  := t_win;
       c_half := t_half;
       c_word := old;
+      c_dirty := sw_on;
       fresh  := true;
       if t_half = 0 & t_win.kind = K_WIN & t_win.n = 2 then
         t_half := 1;
@@ -637,7 +713,52 @@ ruleset v : way_t do
       endif;
     endif;
 
+    -- Sweep write of the set read in the last cycle, then its read
+    if sw_rd0 then
+      if FWD_SWEEP & sw_fwd then
+        sweep_w := ram;
+      else
+        sweep_w := sw_word;
+      endif;
+      clean(sweep_w);
+      ram   := sweep_w;
+      sw_rd := false;
+      undefine sw_word;
+      sw_fwd := false;
+    elsif sw_on & sw_wait = 0 & !t0 & !c0 then
+      sw_rd   := true;
+      sw_word := old;
+      sw_fwd  := wrote;
+    endif;
+
+    -- A select that waits keeps its word without the swept lines
+    if SWEEP_CLEAN & s_on & sw_on then
+      clean(s_word);
+    endif;
+
     if pushed then rotate_seqs(); endif;
+
+    if sw_rd0 then
+      sw_on   := false;
+      sw_wait := 0;
+    endif;
+    if !sw_on & !(c_on & c_dirty) then
+      drop_key();
+    endif;
+
+    -- From here on the frame writer may overwrite the slot
+    if note then
+      sw_on    := true;
+      sw_key   := true;
+      sw_drain := false;
+      sw_ctx   := x.ctx;
+      sw_slot  := x.slot;
+      sw_rd    := false;
+      sw_fwd   := false;
+      if WAIT_FILLS then sw_wait := fill_n; else sw_wait := 0; endif;
+      dram_ver[x.ctx][x.slot] := next_ver(dram_ver[x.ctx][x.slot]);
+      inv_wait[x.ctx][x.slot] := false;
+    endif;
 
     -- Only a read of this cycle can miss this cycle's write
     wr_on := wrote & fresh;
@@ -719,21 +840,24 @@ ruleset c : ctx_t do
     ctx_state[c] := C_IDLE;
   end;
 
-  -- The sweep waits until the lookup is empty, because it writes words
-  -- that a beat in the pipeline may hold
-  rule "sweep"
-    sweep_req[c] & (!ENTRY_BLOCK | (!t_on & !c_on & !s_on & !e_on))
+  -- The sweep of the drained contexts starts when no other sweep runs
+  -- and no compare still needs the key of the last one
+  rule "drain sweep"
+    sweep_req[c] & !sw_key
   ==>
   begin
-    for w : way_t do
-      if ram[w].valid then
-        if !CTX_IN_TAG | ram[w].ctx = c then
-          clear_tag(w);
-        endif;
-      endif;
+    sw_on    := true;
+    sw_key   := true;
+    sw_drain := true;
+    sw_rd    := false;
+    sw_fwd   := false;
+    sw_wait  := 0;
+    undefine sw_ctx;
+    undefine sw_slot;
+    for d : ctx_t do
+      sw_mask[d]   := sweep_req[d];
+      sweep_req[d] := false;
     endfor;
-    sweep_req[c] := false;
-    tidy();
   end;
 
   -- A new tenant brings new pictures into every slot
@@ -781,6 +905,17 @@ begin
   undefine c_word;
   wr_on := false;
   undefine wr_word;
+  c_dirty := false;
+  sw_on := false;
+  sw_key := false;
+  sw_drain := false;
+  undefine sw_ctx;
+  undefine sw_slot;
+  for c : ctx_t do sw_mask[c] := false; endfor;
+  sw_wait := 0;
+  sw_rd := false;
+  sw_fwd := false;
+  undefine sw_word;
   e_on := false;
   undefine e_win;
   s_on := false;
@@ -800,7 +935,7 @@ end;
 invariant "no stale line after invalidation"
   forall w : way_t do
     (ram[w].valid & !fill_pending(w) & ctx_state[ram[w].ctx] = C_ACTIVE &
-     !sweep_req[ram[w].ctx])
+     !sweep_req[ram[w].ctx] & !swept(ram[w]))
     -> (data[w].err | data[w].ver = dram_ver[ram[w].ctx][ram[w].slot])
   end;
 

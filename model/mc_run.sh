@@ -68,7 +68,7 @@ run_cut mc_no_ctx_tag CTX_IN_TAG=false
 check_fault mc_no_ctx_tag "hit crosses contexts"
 
 run_cut mc_no_entry_block ENTRY_BLOCK=false
-check_fault mc_no_entry_block "window reads another [a-z]+|no stale line"
+check_fault mc_no_entry_block "window reads another [a-z]+|no stale line|hit on a swept line"
 
 run_cut mc_no_lock_invalid LOCK_INVALID=false
 check_fault mc_no_lock_invalid "window reads another [a-z]+|fill target held|one fill per way"
@@ -87,5 +87,11 @@ check_fault mc_no_forward "tag match in two ways|one way per tag|window reads an
 
 run_cut mc_no_read_forward FWD_READ=false
 check_fault mc_no_read_forward "tag match in two ways|one way per tag|window reads another [a-z]+|hit crosses contexts|fill target held|one fill per way"
+
+run_cut mc_no_sweep_forward FWD_SWEEP=false DRAINS=false
+check_fault mc_no_sweep_forward "window reads another [a-z]+|fill target held|one fill per way|no stale line"
+
+run_cut mc_no_sweep_clean SWEEP_CLEAN=false DRAINS=false
+check_fault mc_no_sweep_clean "window reads another [a-z]+|no stale line|hit on a swept line"
 
 exit $status

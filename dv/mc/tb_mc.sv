@@ -623,13 +623,26 @@ module tb_mc #(
   int want_inv_wait = 0;
   int want_inv_locked = 0;
 
+  // Sweeps beside the lookup: beats that pass the select during a sweep,
+  // sweep words that take the select write of their read cycle, and
+  // compare words that lose a swept line
+  int sweep_beside = 0;
+  int sweep_forward = 0;
+  int sweep_clean = 0;
+  int want_sweep = 0;
+
   // Held lines are counted as the sweep of an invalidation clears them
   always @(posedge clk) begin
     if (rst_n) begin
-      if (dut.u_cache.u_tags.sel_valid_q && dut.u_cache.u_tags.sel_inv &&
-          !dut.u_cache.u_tags.fill_idle_i) begin
+      if (dut.u_cache.u_tags.sweep_wait) begin
         inv_waits++;
       end
+      if (dut.u_cache.u_tags.beat_done && dut.u_cache.u_tags.sweep_on_q &&
+          !dut.u_cache.u_tags.sweep_all_q) begin
+        sweep_beside++;
+      end
+      sweep_forward += $countones(dut.u_cache.u_tags.sweep_fwd);
+      sweep_clean += $countones(dut.u_cache.u_tags.cmp_swept);
       inv_locked += $countones(dut.u_cache.u_tags.inv_locked);
     end
   end
@@ -681,6 +694,7 @@ module tb_mc #(
     void'($value$plusargs("want_lone=%d", want_lone));
     void'($value$plusargs("want_inv_wait=%d", want_inv_wait));
     void'($value$plusargs("want_inv_locked=%d", want_inv_locked));
+    void'($value$plusargs("want_sweep=%d", want_sweep));
     void'($urandom(seed + 7919 * mix));
     if (!$value$plusargs("vec=%s", name)) begin
       $display("ERROR: +vec is required");
@@ -730,6 +744,12 @@ module tb_mc #(
              inv_waits, inv_locked);
     if ((want_inv_wait != 0 && inv_waits == 0) || (want_inv_locked != 0 && inv_locked == 0)) begin
       $display("ERROR: the directed cache case was not reached");
+      errors++;
+    end
+    $display("beats beside a sweep %0d, sweep words forwarded %0d, compare words swept %0d",
+             sweep_beside, sweep_forward, sweep_clean);
+    if (want_sweep != 0 && (sweep_beside == 0 || sweep_forward == 0 || sweep_clean == 0)) begin
+      $display("ERROR: a sweep beside the lookup was not reached");
       errors++;
     end
     $display("cycles with a block alone in interpolation %0d", lone_cycles);

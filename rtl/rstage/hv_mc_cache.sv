@@ -107,6 +107,7 @@ module hv_mc_cache
     .miss_ready_i    (miss_in_ready),
     .miss_o          (miss_in),
     .fill_idle_i     (fill_idle),
+    .fill_done_i     (fill_done),
     .head_valid_i    (wq_out_valid),
     .head_ctx_i      (wq_out.win.ctx),
     .head_slot_i     (wq_out.win.slot),

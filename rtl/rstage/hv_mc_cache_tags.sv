@@ -29,10 +29,11 @@ module hv_mc_cache_tags
   output mc_queue_t wq_o,
 
   // Misses to the fill issuer
-  output logic     miss_valid_o,
-  input  logic     miss_ready_i,
-  output mc_miss_t miss_o,
-  input  logic     fill_idle_i,
+  output logic                     miss_valid_o,
+  input  logic                     miss_ready_i,
+  output mc_miss_t                 miss_o,
+  input  logic                     fill_idle_i,
+  input  logic     [MC_MARK_W-1:0] fill_done_i,
 
   // Head of the window queue and its current block
   input  logic                                     head_valid_i,
@@ -80,6 +81,7 @@ module hv_mc_cache_tags
   logic                                       cmp_valid_q;
   logic                                       cmp_late_q;
   logic                                       cmp_fresh_q;
+  logic                                       cmp_dirty_q;
   mc_win_t                                    cmp_q;
   logic                                       cmp_advance;
   logic        [ MC_BANKS-1:0]                cmp_hit;
@@ -135,7 +137,8 @@ module hv_mc_cache_tags
   // Sweep of the sets for a slot invalidation or drained contexts
   logic        [  NUM_CTX-1:0]                clear_q;
   logic        [  NUM_CTX-1:0]                clear_pend_q;
-  logic                                       sweep_read_q;
+  logic                                       sweep_on_q;
+  logic                                       sweep_left_q;
   logic                                       sweep_write_q;
   logic        [    SET_W-1:0]                sweep_set_q;
   logic        [    SET_W-1:0]                sweep_wset_q;
@@ -143,12 +146,19 @@ module hv_mc_cache_tags
   logic        [    CTX_W-1:0]                sweep_ctx_q;
   logic        [   SLOT_W-1:0]                sweep_slot_q;
   logic        [  NUM_CTX-1:0]                sweep_mask_q;
-  logic                                       sweep_busy;
+  logic        [MC_MARK_W-1:0]                sweep_mark_q;
+  logic                                       sweep_filled_q;
+  logic                                       sweep_all_q;
+  logic        [MC_MARK_W-1:0]                sweep_gap;
+  logic                                       sweep_wait;
+  logic                                       sweep_read;
   logic                                       sweep_end;
   logic                                       inv_start;
   logic                                       drain_start;
-  logic                                       inv_done;
+  logic                                       entry_swept;
   logic        [ MC_BANKS-1:0]                inv_locked;
+  logic        [ MC_BANKS-1:0]                sweep_fwd;
+  logic        [ MC_BANKS-1:0]                cmp_swept;
 
   if (SETS < MC_SETS) begin : g_sets_check
     $error("hv_mc_cache_tags: the tag needs at least MC_SETS sets");
@@ -182,6 +192,33 @@ module hv_mc_cache_tags
     logic [MC_SEQ_W-1:0] offset;
     offset = seq - head;
     return (offset < MC_SEQ_W'(queued));
+  endfunction
+
+  // Line of the swept slot or of a drained context of the sweep mask, or
+  // any line in the sweep after reset
+  function automatic logic swept_line(input logic valid, input logic [CTX_W-1:0] ctx,
+                                      input logic [SLOT_W-1:0] slot);
+    if (sweep_all_q) begin
+      return 1'b1;
+    end
+    if (!valid) begin
+      return 1'b0;
+    end
+    if (sweep_drain_q) begin
+      return sweep_mask_q[ctx];
+    end
+    return (ctx == sweep_ctx_q) && (slot == sweep_slot_q);
+  endfunction
+
+  function automatic mc_tag_set_t sweep_clean(input mc_tag_set_t word);
+    mc_tag_set_t clean;
+    clean = word;
+    for (int w = 0; w < MC_WAYS; w++) begin
+      if (swept_line(word[w].valid, word[w].tag.ctx, word[w].tag.slot)) begin
+        clean[w].valid = 1'b0;
+      end
+    end
+    return clean;
   endfunction
 
   // A beat of a window has at most one line in any bank. The early beat
@@ -241,9 +278,14 @@ module hv_mc_cache_tags
   // Read stage
   // ==========================================================================
 
-  // No record enters behind an invalidation or a pending sweep, because
-  // the sweep rewrites words that a beat in the pipeline would hold
-  assign entry_block = (clear_pend_q != '0) || sweep_busy ||
+  // Records of other slots and contexts go on during a sweep. No record
+  // enters behind an invalidation that has not reached the select, and no
+  // record of the swept slot or of a drained context enters before its
+  // sweep ends.
+  assign entry_swept = sweep_on_q &&
+                       (sweep_all_q || (sweep_drain_q ? sweep_mask_q[win_i.ctx] :
+                                        (win_i.ctx == sweep_ctx_q && win_i.slot == sweep_slot_q)));
+  assign entry_block = clear_pend_q[win_i.ctx] || entry_swept ||
                        (lk_valid_q && lk_q.kind == WK_INVALIDATE) ||
                        (cmp_valid_q && cmp_q.kind == WK_INVALIDATE) ||
                        (sel_valid_q && sel_q.kind == WK_INVALIDATE);
@@ -284,8 +326,10 @@ module hv_mc_cache_tags
       cmp_valid_q <= 1'b0;
       cmp_late_q  <= 1'b0;
       cmp_fresh_q <= 1'b0;
+      cmp_dirty_q <= 1'b0;
     end else begin
       cmp_fresh_q <= lk_advance;
+      cmp_dirty_q <= lk_advance && sweep_on_q;
       if (lk_advance) begin
         cmp_valid_q <= 1'b1;
         cmp_late_q  <= lk_late_q;
@@ -319,12 +363,18 @@ module hv_mc_cache_tags
     end
   end
 
+  // A word that waits in the select during a sweep loses the swept lines,
+  // so that its write does not bring them back
   always_ff @(posedge clk_i) begin
     if (cmp_advance) begin
       sel_q      <= cmp_q;
       sel_hit_q  <= cmp_hit;
       sel_way_q  <= cmp_hit_way;
       sel_tags_q <= cmp_tags;
+    end else if (sel_valid_q && sweep_on_q) begin
+      for (int b = 0; b < MC_BANKS; b++) begin
+        sel_tags_q[b] <= sweep_clean(sel_tags_q[b]);
+      end
     end
   end
 
@@ -369,17 +419,18 @@ module hv_mc_cache_tags
     end
   end
 
-  // The invalidation ends with its sweep, which waits for every earlier
-  // fill, issued or not
+  // The invalidation notes its sweep and leaves, one sweep at a time. A
+  // beat waits in the cycle of a sweep write, which owns the write port.
   always_comb begin
     sel_done = 1'b0;
     if (sel_valid_q) begin
       if (sel_inv) begin
-        sel_done = inv_done;
+        sel_done = !sweep_on_q;
       end else if (sel_noop) begin
         sel_done = !sel_last || wq_ready_i;
       end else begin
-        sel_done = (!sel_last || wq_ready_i) && sel_fits && (!sel_any_miss || miss_ready_i);
+        sel_done = (!sel_last || wq_ready_i) && sel_fits && (!sel_any_miss || miss_ready_i) &&
+                   !sweep_write_q;
       end
     end
   end
@@ -458,9 +509,12 @@ module hv_mc_cache_tags
   // Sweep
   // ==========================================================================
 
-  // A drained context loses its lines once, when its clear rises. Its
-  // sweep starts when the lookup is empty, and an invalidation sweeps from
-  // the select once the fill issuer is idle.
+  // A drained context loses its lines once, when its clear rises. A sweep
+  // reads a set of every bank in a cycle in which the read and compare
+  // stages are empty, and writes it back in the next. An invalidation
+  // sweep first waits for the miss beats pushed before it. The tag RAM is
+  // not reset, so a sweep of every line runs after reset and no record
+  // enters before it ends.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       clear_q <= '0;
@@ -469,41 +523,65 @@ module hv_mc_cache_tags
     end
   end
 
-  assign sweep_busy = sweep_read_q || sweep_write_q;
-  assign inv_start = sel_valid_q && sel_inv && fill_idle_i && !sweep_busy;
-  assign drain_start = (clear_pend_q != '0) && !lk_valid_q && !cmp_valid_q && !sel_valid_q &&
-                       !sweep_busy;
+  // The wait ends once, because the fill count runs on past the mark
+  assign sweep_gap = sweep_mark_q - fill_done_i;
+  assign sweep_wait = sweep_on_q && !sweep_drain_q && !sweep_filled_q && (sweep_gap != '0) &&
+                      !sweep_gap[MC_MARK_W-1];
+  assign sweep_read = sweep_left_q && !sweep_wait && !lk_valid_q && !cmp_valid_q;
   assign sweep_end = sweep_write_q && (sweep_wset_q == SET_W'(SETS - 1));
-  assign inv_done = sweep_end && !sweep_drain_q;
+  assign inv_start = sel_valid_q && sel_inv && !sweep_on_q;
+
+  // A compare that read its word during the last sweep still needs the key
+  // of that sweep in its first cycle
+  assign drain_start = (clear_pend_q != '0) && !sweep_on_q && !inv_start &&
+                       !(cmp_valid_q && cmp_dirty_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      clear_pend_q  <= '0;
-      sweep_read_q  <= 1'b0;
-      sweep_write_q <= 1'b0;
-      sweep_set_q   <= '0;
-      sweep_wset_q  <= '0;
-      sweep_drain_q <= 1'b0;
-      sweep_ctx_q   <= '0;
-      sweep_slot_q  <= '0;
-      sweep_mask_q  <= '0;
+      clear_pend_q   <= '0;
+      sweep_on_q     <= 1'b1;
+      sweep_left_q   <= 1'b1;
+      sweep_write_q  <= 1'b0;
+      sweep_set_q    <= '0;
+      sweep_wset_q   <= '0;
+      sweep_drain_q  <= 1'b0;
+      sweep_ctx_q    <= '0;
+      sweep_slot_q   <= '0;
+      sweep_mask_q   <= '0;
+      sweep_mark_q   <= '0;
+      sweep_filled_q <= 1'b1;
+      sweep_all_q    <= 1'b1;
     end else begin
       clear_pend_q <= (drain_start ? '0 : clear_pend_q) | (clear_i & ~clear_q);
       if (inv_start || drain_start) begin
-        sweep_read_q  <= 1'b1;
-        sweep_set_q   <= '0;
-        sweep_drain_q <= drain_start;
-        sweep_ctx_q   <= sel_q.ctx;
-        sweep_slot_q  <= sel_q.slot;
-        sweep_mask_q  <= clear_pend_q;
-      end else if (sweep_read_q) begin
-        sweep_set_q <= sweep_set_q + SET_W'(1);
-        if (sweep_set_q == SET_W'(SETS - 1)) begin
-          sweep_read_q <= 1'b0;
+        sweep_on_q     <= 1'b1;
+        sweep_left_q   <= 1'b1;
+        sweep_set_q    <= '0;
+        sweep_drain_q  <= drain_start;
+        sweep_ctx_q    <= sel_q.ctx;
+        sweep_slot_q   <= sel_q.slot;
+        sweep_mask_q   <= clear_pend_q;
+        sweep_mark_q   <= miss_mark_q;
+        sweep_filled_q <= 1'b0;
+        sweep_all_q    <= 1'b0;
+      end else begin
+        if (sweep_on_q && !sweep_wait) begin
+          sweep_filled_q <= 1'b1;
+        end
+        if (sweep_read) begin
+          sweep_set_q <= sweep_set_q + SET_W'(1);
+          if (sweep_set_q == SET_W'(SETS - 1)) begin
+            sweep_left_q <= 1'b0;
+          end
+        end
+        if (sweep_end) begin
+          sweep_on_q <= 1'b0;
         end
       end
-      sweep_write_q <= sweep_read_q;
-      sweep_wset_q  <= sweep_set_q;
+      sweep_write_q <= sweep_read;
+      if (sweep_read) begin
+        sweep_wset_q <= sweep_set_q;
+      end
     end
   end
 
@@ -523,6 +601,8 @@ module hv_mc_cache_tags
     mc_tag_t                    sel_tag;
     mc_tag_set_t                tag_rdata;
     mc_tag_set_t                stored;
+    mc_tag_set_t                swept_read;
+    logic                       hit_swept;
     mc_tag_set_t                swept;
     mc_tag_set_t                ram_wdata;
     logic        [ MC_WAYS-1:0] match;
@@ -544,25 +624,28 @@ module hv_mc_cache_tags
       .we_i   (tag_write[b] || sweep_write_q),
       .waddr_i(sweep_write_q ? sweep_wset_q : sel_set[b]),
       .wdata_i(ram_wdata),
-      .re_i   (sweep_read_q || (lk_advance && lk_line.touch)),
-      .raddr_i(sweep_read_q ? sweep_set_q : lk_set),
+      .re_i   (sweep_read || (lk_advance && lk_line.touch)),
+      .raddr_i(sweep_read ? sweep_set_q : lk_set),
       .rdata_o(tag_rdata)
     );
 
     assign ram_wdata = sweep_write_q ? swept : write_tags[b];
 
     // The sweep clears the valid bit of matching lines and keeps their
-    // sequence numbers
+    // sequence numbers. Its word takes the select write of the read cycle,
+    // which the RAM read missed.
     always_comb begin
-      swept          = tag_rdata;
+      swept_read   = tag_rdata;
+      sweep_fwd[b] = 1'b0;
+      if (wr_bank_q[b] && wr_set_q[b] == sweep_wset_q) begin
+        swept_read   = wr_tags_q[b];
+        sweep_fwd[b] = sweep_write_q;
+      end
+      swept          = sweep_clean(swept_read);
       locked_cleared = '0;
       for (int w = 0; w < MC_WAYS; w++) begin
-        if (tag_rdata[w].valid &&
-            (sweep_drain_q ? sweep_mask_q[tag_rdata[w].tag.ctx] :
-                             (tag_rdata[w].tag.ctx == sweep_ctx_q &&
-                              tag_rdata[w].tag.slot == sweep_slot_q))) begin
-          swept[w].valid    = 1'b0;
-          locked_cleared[w] = queue_holds(tag_rdata[w].seq, head_seq_q, queued_q);
+        if (swept_line(swept_read[w].valid, swept_read[w].tag.ctx, swept_read[w].tag.slot)) begin
+          locked_cleared[w] = queue_holds(swept_read[w].seq, head_seq_q, queued_q);
         end
       end
     end
@@ -585,6 +668,11 @@ module hv_mc_cache_tags
       end
       if (tag_write[b] && sel_set[b] == cmp_set) begin
         stored = write_tags[b];
+      end
+      cmp_swept[b] = 1'b0;
+      if (sweep_on_q || cmp_dirty_q) begin
+        cmp_swept[b] = cmp_valid_q && (sweep_clean(stored) != stored);
+        stored       = sweep_clean(stored);
       end
     end
 
@@ -677,8 +765,19 @@ module hv_mc_cache_tags
                (sel_tags_q[b][sel_way_q[b]].valid &&
                 sel_tags_q[b][sel_way_q[b]].tag == sel_tag))
 
-    // The sweep owns both RAM ports
-    `HV_ASSERT(a_sweep_alone, !(sweep_busy && (tag_write[b] || lk_advance)))
+    // The sweep takes each RAM port only when the lookup leaves it free
+    `HV_ASSERT(a_sweep_read_port, !(sweep_read && lk_advance))
+    `HV_ASSERT(a_sweep_write_port, !(sweep_write_q && tag_write[b]))
+
+    // No beat hits a line of the running sweep
+    assign hit_swept = swept_line(
+      sel_tags_q[b][sel_way_q[b]].valid,
+      sel_tags_q[b][sel_way_q[b]].tag.ctx,
+      sel_tags_q[b][sel_way_q[b]].tag.slot
+    );
+
+    `HV_ASSERT(a_no_swept_hit,
+               !(sel_valid_q && !sel_inv && !sel_noop && sel_hit_q[b] && sweep_on_q && hit_swept))
   end
 
   // ==========================================================================
@@ -708,7 +807,10 @@ module hv_mc_cache_tags
   `HV_ASSERT_KNOWN(a_sel_valid_known, sel_valid_q)
   `HV_COVER(c_lookup_stall, sel_valid_q && !sel_inv && !sel_noop && !sel_fits)
   `HV_COVER(c_two_beats, beat_done && sel_late_q)
-  `HV_COVER(c_invalidate_wait, sel_valid_q && sel_inv && !fill_idle_i)
+  `HV_COVER(c_invalidate_wait, sweep_wait)
+  `HV_COVER(c_lookup_beside_sweep, beat_done && sweep_on_q)
+  `HV_COVER(c_sweep_forward, sweep_fwd != '0)
+  `HV_COVER(c_compare_swept, cmp_swept != '0)
   `HV_COVER(c_invalidate_locked, inv_locked != '0)
   `HV_COVER(c_drain_sweep, drain_start)
   `HV_COVER(c_compare_forward, cmp_valid_q && (tag_write & wr_bank_q) != '0)
