@@ -68,12 +68,13 @@ mutants:
 # The proofs run in parallel, and a failed, undecided or timed-out proof
 # fails the target. Package constants are reduced to the proof sizes in a
 # generated copy of each package under build/formal.
-FORMAL_RUNS    := fifo.flop fifo.ram coefbuf r2d sptab sched mem estage_port
+FORMAL_RUNS    := fifo.flop fifo.ram coefbuf r2d sptab sched mem estage_port mc
 FORMAL_TIMEOUT ?= 290
-FORMAL_PKGS    := build/formal/hv_pkg.sv build/formal/hv_sched_pkg.sv
+FORMAL_PKGS    := build/formal/hv_pkg.sv build/formal/hv_sched_pkg.sv build/formal/hv_mc_pkg.sv
 FORMAL_SIZES   := NUM_CTX=2 CTX_W=1 SP_ENTRIES=2 SP_TAG_W=1 E2R_DEPTH=2 COEF_SLOT_W=1 \
                   COEF_PER_MB=16 COEF_IDX_W=4 COEF_RD_ADDR_W=1 PIX_BEATS=2 AXI_ADDR_W=16
 FORMAL_SCHED   := DEF_W=8 WQ_W=6
+FORMAL_MC      := MC_SETS=2 MC_SET_W=1 MC_SEQ_W=3 MC_MARK_W=3 WQ_DEPTH=2 WIN_COLS=2 WIN_ROWS=9
 
 formal:
 	@rm -rf build/formal
@@ -86,6 +87,10 @@ build/formal/hv_pkg.sv: rtl/pkg/hv_pkg.sv formal/common/shrink_pkg.py
 build/formal/hv_sched_pkg.sv: rtl/sched/hv_sched_pkg.sv formal/common/shrink_pkg.py
 	@mkdir -p build/formal
 	python3 formal/common/shrink_pkg.py $< $@ $(FORMAL_SCHED)
+
+build/formal/hv_mc_pkg.sv: rtl/rstage/hv_mc_pkg.sv formal/common/shrink_pkg.py
+	@mkdir -p build/formal
+	python3 formal/common/shrink_pkg.py $< $@ $(FORMAL_MC)
 
 formal-cabad:
 	@mkdir -p build/formal

@@ -350,15 +350,29 @@ prediction of a macroblock is collected in one of two buffers while the
 other sends its beats to R.
 
 A slot invalidation and the lines of a drained context are removed by a
-sweep through the sets. The sweep reads one set of all 64 banks a cycle
-and writes it back in the next cycle with the valid bit of every matching
-line cleared, so it takes ``SETS`` + 1 cycles and owns both ports of the
-tag RAM. A slot invalidation sweeps the lines of its context and slot
-from the select, once the fill issuer is idle. The clear of a drained
-context is noted when it rises, and the sweep of every noted context
-starts when the lookup is empty. No record enters the lookup while an
-invalidation is inside it or a sweep is noted or running, because the
-sweep rewrites words that a beat in the pipeline would hold.
+sweep through the sets, while the windows of other slots and contexts go
+on. The sweep reads one set of all 64 banks in a cycle in which the read
+and compare stages hold no beat, and writes it back in the next cycle
+with the valid bit of every matching line cleared. A beat in the select
+waits in the cycle of a sweep write. The word of the sweep takes the
+select write of its read cycle from the register of section 6.3, because
+the RAM read missed it. Only one sweep runs at a time.
+
+An invalidation notes its sweep when it reaches the select and leaves
+at once. Its sweep reads the first set once every miss beat pushed before
+it has returned. The clear of a drained context is noted when it rises,
+and the sweep of every noted context starts when no other sweep runs. A
+window of the swept slot, or of a drained context, does not enter the
+lookup until the sweep has ended, and no window enters behind an
+invalidation that has not reached the select.
+
+A beat of another slot can still hold a word that was read before the
+sweep wrote its set. The compare therefore clears the swept lines of its
+word while a sweep runs and in the first cycle of a word read while it
+ran, and a select that waits during a sweep clears them in its register,
+so that no beat writes a swept line back. The tag RAM has no reset. A
+sweep of every line runs after reset, for ``SETS`` + 1 cycles, and no
+record enters before it ends.
 
 6.4 Lookup and Hold Rules
 -------------------------
@@ -367,9 +381,10 @@ The Murphi model (``make model``) checks the lookup of section 6.3 cycle
 by cycle, with the two lines of one bank as the two beats of a window and
 sequence numbers that wrap at the smallest count that tells the queued
 windows apart. To stay within five minutes a cut, the design cut with
-drains has a window queue of one, one-line windows and no slot
-invalidation, and the design cut with two-line windows, a queue of two
-and invalidations has no drains. Each rule that is cleared in a fault
+drains has one line address and one-line windows, and the design cut
+with two line addresses and two-line windows has no drains. Both have a
+window queue of two, slot invalidations and the sweep beside the
+lookup. Each rule that is cleared in a fault
 cut of the model gives the counterexample named in the following table.
 
 ===========================================  ================================================
@@ -381,9 +396,16 @@ every beat behind it, up to the select       both ways
 The word write of the read cycle is taken    A beat reads its set in the cycle in which the
 from a register into the compare             beat ahead allocates its line, misses, and the
                                              line is allocated in both ways
-No record enters behind an invalidation,     A beat of the new picture hits a line of the
-or while a sweep is noted or running         old picture, or writes its old word back over
-                                             the sweep
+No window of the swept slot or drained       A beat of the new picture hits a line of the
+context enters before the sweep ends, and    old picture
+none enters behind an invalidation outside
+the select
+The sweep word takes the select write of     The sweep writes back a word without the line
+its read cycle from the register             that the select allocated, and a later miss
+                                             takes the way of a fill still in flight
+The compare and the waiting select drop      A beat of another slot writes back a word read
+the swept lines of their words               before the sweep, and a line of the old
+                                             picture can be hit again
 A victim is a way that is not held, valid    A slot invalidation clears a line that a queued
 or not                                       window still needs, and another context's miss
                                              takes the way
@@ -399,20 +421,20 @@ The tag holds the context ID                 Two contexts with equal slot and li
                                              other's lines at once
 ===========================================  ================================================
 
-The way select stalls in three cases only: no victim is free, the window
-queue is full at the last beat of a window, or a slot invalidation waits
-for fills and sweeps. The early beat's way stays held while the late
-beat stalls. This cannot deadlock, because a window never needs more than
+The way select stalls in four cases only: no victim is free, the window
+queue is full at the last beat of a window, a sweep writes in the same
+cycle, or a slot invalidation waits for the end of an earlier sweep. The
+early beat's way stays held while the late beat stalls. This cannot deadlock, because a window never needs more than
 two lines of one set, so with no window queued and no fill in flight the
 window in the select always finds a way. A hit on a line that waits for
 its fill keeps the line held and waits, so the line is fetched once. A
 beat of a draining context touches no line.
 
-The slot invalidation waits for every fill in flight before it sweeps.
-The sweep clears pending lines as well, and a late fill then writes only
-the data of an invalid line, so the wait is kept as an ordering rule. The
-model found no error without it in the states that it reached within
-five minutes, which does not prove the wait unneeded. A drained context
+The sweep of a slot invalidation waits for every miss beat pushed before
+it. The sweep clears pending lines as well, and a late fill then writes
+only the data of an invalid line, so the wait is kept as an ordering
+rule. The model found no error without it in the states that it reached
+within five minutes, which does not prove the wait unneeded. A drained context
 clears only its own lines, because the tag holds the context ID.
 
 6.5 Size
@@ -467,7 +489,7 @@ Flip-flops                              One bank      Whole cache
 Compare, select and write-back words    192           12,288
 Sets, hits and early beat               19            1,216
 Fill table, 64 entries of 53 bits                     3,392
-Sequence numbers, marks and sweep                     188
+Sequence numbers, marks and sweep                     201
 ======================================  ============  ==============
 
 The figure of the requirements is MEASURE mc traffic, which counts the

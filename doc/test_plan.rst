@@ -250,9 +250,14 @@ B-pyramid vectors at a fixed fill latency of 150 cycles, with the   mc/b_pyramid
 cycles between predictions printed
 A slot reused while fills of 300 to 500 cycles are in flight and   mc/inv_behind
 a second context decodes alongside (the bench fails unless
-an invalidation waited for fills and its sweep cleared a held line)
+an invalidation waited for fills and its sweep cleared a held
+line)
 A context drained while its windows wait for fills of 300 to 500    mc/drain_long
 cycles, the other context going on
+A slot reused while fills of 300 to 500 cycles are in flight and   mc/sweep_beside
+a second context decodes alongside (the bench fails unless beats
+passed the select during a sweep, a sweep word took the select
+write of its read cycle and a compare word lost a swept line)
 =================================================================  =======================
 
 2.4 Top level
@@ -556,7 +561,7 @@ whether it is unbounded or bounded to a stated depth. Each proof drives its
 unit from a harness (``formal/*/hv_*_formal.sv``) that holds reset in the
 first cycle, keeps the inputs to the unit's contract and holds the
 auxiliary state of the property. Package constants are reduced in copies
-of ``hv_pkg`` and ``hv_sched_pkg`` that ``formal/common/shrink_pkg.py``
+of ``hv_pkg``, ``hv_sched_pkg`` and ``hv_mc_pkg`` that ``formal/common/shrink_pkg.py``
 writes to ``build/formal``, and a module parameter is set directly where
 the unit has one.
 
@@ -608,6 +613,11 @@ the beats of the requests it took, also                           bursts open, a
 across a quit                                                     any cycle
 Two-bin datapath equals two single-bin      ``hv_cabad_dual``     every legal input         eqy            combinational  none
 steps
+Every line of a queued window was last      ``hv_mc_cache_tags``  2 sets, 2 contexts, 2     abc bmc3       10             none
+taken by a miss of the window's own                               slots, windows of 2
+context, slot, position and picture, and                          columns and rows 0, 1
+no miss takes a way that a queued window                          and 8, a queue of 2
+reads
 ==========================================  ====================  ========================  =============  =============  ====================
 
 The reduced sizes are enough for the following reasons. The queues never
@@ -638,12 +648,17 @@ equivalence 125 s. On a shared machine at a load average above 40 the whole
 target took 9 minutes of wall time and several runs passed the 290 s limit,
 so the five-minute figure holds only on an idle machine.
 
-Three properties are not proved here. That a cache hit never crosses
-contexts is not proved, because the proof written for the tag store of
-the previous version does not apply to the tag RAM words and sweeps of
-this one. It is checked by the Murphi model of the cache pipeline
-(``mc_no_ctx_tag`` finds the crossing when the context is left out of the
-tag) and by ``mc/two_ctx_alias`` and ``top/mc_alias_sw1``. The AXI side
+That a cache hit never crosses contexts is proved only to a depth of 10
+cycles. The tag RAM of ``hv_mc_cache_tags`` is swept for 3 cycles after
+reset at 2 sets, and a window takes 4 cycles to the window queue, so the
+bound covers the reset sweep and the first windows with their forwards,
+but no slot invalidation or drain whose sweep is followed by a hit. At
+depth 11 the engine took 107 s of its own, and the unit with its 64 banks
+took about 4 minutes to prepare on a loaded machine. The sweeps beside
+the lookup are checked by the Murphi model of the cache pipeline
+(``mc_no_sweep_forward``, ``mc_no_sweep_clean`` and ``mc_no_ctx_tag``
+find their faults) and by ``mc/sweep_beside``, ``mc/two_ctx_alias`` and
+``top/mc_alias_sw1``. Two more properties are not proved here. The AXI side
 of ``hv_mem`` (the read and write ID pools and the response routing) is
 covered only by the simulation checks of ``mem/random`` and the DRAM model of the top-level
 bench. The bound on the life of a slice parameter entry is proved for the

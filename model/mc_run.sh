@@ -42,11 +42,11 @@ check_pass() {
   fi
 }
 
-# Drains run only with a window queue of one, one-line windows and no
-# pictures, because otherwise the cut runs past five minutes
+# Drains run only with one line address and one-line windows, because
+# otherwise the cut runs past five minutes
 run_cut mc_design DRAINS=false
 check_pass mc_design
-run_cut mc_design_drains WQ_DEPTH=1 NUM_SEQ=2 PICTURES=false TWO_LINES=false
+run_cut mc_design_drains NUM_LINE=1 TWO_LINES=false
 check_pass mc_design_drains
 
 # ============================================================================
