@@ -605,10 +605,12 @@ taken, with every response held to 150 cycles and 16 writes in flight.
 ``dbf/budget_qcif``, ``dbf/budget_b`` and ``dbf/budget_cavlc`` printed
 89, 85 and 91 cycles against the budget of 96. At 400 cycles
 ``dbf/latency400_qcif`` printed 214, because 16 writes in flight then
-carry only nine bursts in about 225 cycles. With the NV12 copy the
-captures, emissions and write-outs of a macroblock still follow one
-another, and ``dbf/budget_nv12`` printed 193 cycles, which fails the
-budget (426 at 400 cycles in ``dbf/latency400_nv12``).
+carry only nine bursts in about 225 cycles. An emission reads the next
+beat of a strip line in the cycle in which a beat is taken, so a line
+leaves one beat a cycle. With the NV12 copy the captures, emissions and
+write-outs of a macroblock still follow one another, and
+``dbf/budget_nv12`` printed 180 cycles, which fails the budget (425 at
+400 cycles in ``dbf/latency400_nv12``).
 
 The on-chip memories are listed in the following table.
 

@@ -99,6 +99,7 @@ module hv_dbf_nv12
   logic    [         127:0] early_rdata;
   logic    [         127:0] late_rdata;
   logic                     ram_re;
+  logic                     next_read;
   logic    [           6:0] ram_raddr;
   logic    [           4:0] ram_line;
 
@@ -205,15 +206,22 @@ module hv_dbf_nv12
     end
   end
 
-  // Stored beat read for the hold register, then for each output beat
+  // Stored beat read for the hold register, then for each output beat. A
+  // beat that is taken reads the next one in the same cycle, so a line
+  // leaves one beat a cycle.
+  assign next_read = (state_q == N_DATA) && wdat_ready_i && (beat_q != end_q);
+
   always_comb begin
     src_col = beat_q + crop_col;
     if (state_q != N_HOLD && shift != 4'd0) begin
       src_col = src_col + 1'b1;
     end
+    if (next_read) begin
+      src_col = src_col + 1'b1;
+    end
   end
 
-  assign ram_re    = (state_q == N_READ) || (state_q == N_HOLD);
+  assign ram_re    = (state_q == N_READ) || (state_q == N_HOLD) || next_read;
   assign ram_raddr = {ram_line, src_col[1:0]};
   assign cur_rdata = late_q ? late_rdata : early_rdata;
 
@@ -385,8 +393,7 @@ module hv_dbf_nv12
                 state_q <= N_LINE;
               end
             end else begin
-              beat_q  <= beat_q + 1'b1;
-              state_q <= N_READ;
+              beat_q <= beat_q + 1'b1;
             end
           end
         end
