@@ -652,9 +652,11 @@ That a cache hit never crosses contexts is proved only to a depth of 10
 cycles. The tag RAM of ``hv_mc_cache_tags`` is swept for 3 cycles after
 reset at 2 sets, and a window takes 4 cycles to the window queue, so the
 bound covers the reset sweep and the first windows with their forwards,
-but no slot invalidation or drain whose sweep is followed by a hit. At
-depth 11 the engine took 107 s of its own, and the unit with its 64 banks
-took about 4 minutes to prepare on a loaded machine. The sweeps beside
+but no slot invalidation or drain whose sweep is followed by a hit.
+``make formal-mc`` passed in 204 s (95 s of process time) at a load
+average near 14 and ran past the 290 s limit at a load average near 27,
+because the unit with its 64 banks takes most of that time to prepare.
+At depth 11 the engine alone took 107 s. The sweeps beside
 the lookup are checked by the Murphi model of the cache pipeline
 (``mc_no_sweep_forward``, ``mc_no_sweep_clean`` and ``mc_no_ctx_tag``
 find their faults) and by ``mc/sweep_beside``, ``mc/two_ctx_alias`` and
