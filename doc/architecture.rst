@@ -550,12 +550,45 @@ Inside E the residual decoders overlap with the syntax decoder. The CAVLC
 decoder parses a block into its levels and runs, answers the syntax
 decoder, and hands the block to a coefficient writer that writes one
 coefficient a cycle while the next block is parsed. It decodes two
-run_before codes a cycle and stops reading runs once no zeros are left. A
-macroblock is committed only when the writer is idle. An intra prediction
-mode is set in the cycle its last element completes. Entropy above-row
-records pass through DRAM, and the last four records written also fill the
-read ring of ``hv_mvp`` directly, because in a narrow picture the record
-above-right is written just before it is needed.
+run_before codes a cycle and stops reading runs once no zeros are left. An
+intra prediction mode is set in the cycle its last element completes.
+Entropy above-row records pass through DRAM, and the last four records
+written also fill the read ring of ``hv_mvp`` directly, because in a
+narrow picture the record above-right is written just before it is needed.
+
+The syntax decoder requests the next residual block, and in CABAC slices
+the next intra 4x4 or 8x8 prediction mode, while the element before it is
+still decoded. The CABAD and the CAVLC decoder each hold one such request
+and start it in the last cycle of the element before, when that element
+answers. A block whose left or upper neighbour is the block before it
+marks that neighbour in its request, and the decoder puts in the
+neighbour's coded_block_flag (CABAD) or total_coeff (CAVLC) itself, so a
+request does not change while it waits. A macroblock layer that fails
+drops the request that the CABAD still holds, and the CAVLC decoder drops
+its own after a block that fails. The CABAD decodes
+prev_intra4x4_pred_mode_flag and rem_intra4x4_pred_mode (or their 8x8
+forms) as one element, which answers 8 for a set flag as the CAVLC code
+does.
+
+The CABAD answers an element in the cycle after its last bin, except mvd
+and mb_qp_delta, whose values pass through the response register first
+because the syntax decoder adds to them. A residual block answers once the
+coefficient FIFO of the CABAD holds none of its coefficients, and its last
+coefficient may still be written in the cycle of the answer. A macroblock
+is therefore committed only when the CAVLC writer and the CABAD
+coefficient output are both idle.
+
+The cycles that a syntax element costs beyond its bins or codes are listed
+in the following table.
+
+============================================  ==============
+Element                                       Extra cycles
+============================================  ==============
+Queued residual block or CABAC intra mode     1
+Residual block or intra mode not queued       2
+Other CABAC element                           2
+CABAC mvd or mb_qp_delta                      3
+============================================  ==============
 
 D reads the above-row record of a macroblock (the bottom lines of the
 macroblock above and its QPs, eight beats) from the work window. The

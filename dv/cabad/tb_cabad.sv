@@ -31,6 +31,7 @@ module tb_cabad;
   logic [5:0] br_count;
   logic       coef_wr_valid;
   logic       coef_wr_ready;
+  logic       coef_busy;
   coef_wr_t   coef_wr;
   logic       save_req;
   logic       save_done;
@@ -63,6 +64,9 @@ module tb_cabad;
     .se_req_valid_i  (se_req_valid),
     .se_req_ready_o  (se_req_ready),
     .se_req_i        (se_req),
+    .se_req_ahead_i  (1'b0),
+    .se_req_prev_i   (2'b00),
+    .se_drop_i       (1'b0),
     .se_rsp_valid_o  (se_rsp_valid),
     .se_rsp_o        (se_rsp),
     .br_valid_i      (br_valid),
@@ -72,6 +76,7 @@ module tb_cabad;
     .coef_wr_valid_o (coef_wr_valid),
     .coef_wr_ready_i (coef_wr_ready),
     .coef_wr_o       (coef_wr),
+    .coef_busy_o     (coef_busy),
     .save_req_i      (save_req),
     .save_done_o     (save_done),
     .restore_req_i   (restore_req),
@@ -163,13 +168,20 @@ module tb_cabad;
   // Coefficient sink
   // ==========================================================================
 
+  // A block's last write may be taken in the cycle of its response, or later
+  // from the FIFO under backpressure. Without backpressure the check counts
+  // it in that cycle, and the sink skips it at the next edge.
   int coef_got [$];
+  bit coef_counted;
 
   always @(posedge clk_i) begin
-    if (rst_ni && coef_wr_valid && coef_wr_ready) begin
+    if (rst_ni && coef_wr_valid && coef_wr_ready && !coef_counted) begin
       coef_got.push_back(int'(coef_wr.idx) * 65536 + (int'(coef_wr.level) & 32'hFFFF));
     end
+    coef_counted = 1'b0;
   end
+
+  initial coef_counted = 1'b0;
 
   // ==========================================================================
   // Save record memory with random latency and backpressure
@@ -391,6 +403,15 @@ module tb_cabad;
     coef_got.delete();
     issue(req, rsp);
     elements++;
+    if (backpressure) begin
+      while (coef_busy) begin
+        @(posedge clk_i);
+        #0.1;
+      end
+    end else if (coef_wr_valid && coef_wr_ready) begin
+      coef_got.push_back(int'(coef_wr.idx) * 65536 + (int'(coef_wr.level) & 32'hFFFF));
+      coef_counted = 1'b1;
+    end
 
     ok = (int'(rsp.err) == exp_err);
     if (!exp_err && req.kind != SE_ENGINE_INIT && req.kind != SE_SLICE_INIT) begin

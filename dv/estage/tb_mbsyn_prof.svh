@@ -126,14 +126,14 @@ function automatic prof_bucket_e prof_pick();
           return PB_HEADER;
         `PROF_MBSYN.u_mb.M_PCM:   return PB_PCM;
         `PROF_MBSYN.u_mb.M_RES: begin
-          if (`PROF_MBSYN.u_mb.u_res.skip || `PROF_MBSYN.u_mb.u_res.phase_q
-              == `PROF_MBSYN.u_mb.u_res.RP_DONE)
+          if (`PROF_MBSYN.u_mb.u_res.open_q == '0 && (`PROF_MBSYN.u_mb.u_res.skip
+              || `PROF_MBSYN.u_mb.u_res.phase_q == `PROF_MBSYN.u_mb.u_res.RP_DONE))
             return PB_RES_STEP;
           if (`PROF_MBSYN.u_seq.cabac) begin
-            if (!`PROF_MBSYN.u_elem.sent_q) return PB_RES_REQ;
+            if (`PROF_MBSYN.u_elem.out_q == '0) return PB_RES_REQ;
             return PB_RES_DEC;
           end
-          if (!`PROF_MBSYN.u_mb.u_res.sent_q) return PB_RES_REQ;
+          if (`PROF_MBSYN.u_mb.u_res.open_q == '0) return PB_RES_REQ;
           if (`PROF_COEF_STALL) return PB_RES_COEF;
           return PB_RES_DEC;
         end

@@ -62,6 +62,10 @@ module tb_mbsyn;
   logic         se_req_valid;
   logic         se_req_ready;
   se_req_t      se_req;
+  logic         se_ahead;
+  logic   [1:0] se_prev;
+  logic         se_drop;
+  cavlc_nb_t    res_nb;
   logic         se_rsp_valid;
   se_rsp_t      se_rsp;
   logic         res_req_valid;
@@ -145,11 +149,15 @@ module tb_mbsyn;
     .se_req_valid_o      (se_req_valid),
     .se_req_ready_i      (se_req_ready),
     .se_req_o            (se_req),
+    .se_ahead_o          (se_ahead),
+    .se_prev_o           (se_prev),
+    .se_drop_o           (se_drop),
     .se_rsp_valid_i      (se_rsp_valid),
     .se_rsp_i            (se_rsp),
     .res_req_valid_o     (res_req_valid),
     .res_req_ready_i     (res_req_ready),
     .res_req_o           (res_req),
+    .res_nb_o            (res_nb),
     .res_rsp_valid_i     (res_rsp_valid),
     .res_rsp_i           (res_rsp),
     .pcm_wr_valid_o      (pcm_wr_valid),
@@ -722,10 +730,12 @@ module tb_mbsyn;
 
   int     slice_index;
   int     elem_index;
-  bit     rsp_pending;
+  elem_t  se_open [$];
   int     rsp_delay;
-  bit     res_pending;
+  int     last_flag;
+  elem_t  res_open [$];
   int     res_delay;
+  int     last_total;
   int     pcm_index;
 
   function automatic elem_t next_elem(bit want_cv);
@@ -734,20 +744,33 @@ module tb_mbsyn;
       el = elems[slice_index][elem_index];
       elem_index++;
       if (el.kind == "PCM" || (want_cv && el.kind != "CV")) continue;
+      // The syntax decoder asks for prev_intra4x4_pred_mode_flag and
+      // rem_intra4x4_pred_mode as one element, answered 8 for a set flag
+      if (!want_cv && el.kind == "SE_PREV_INTRA") begin
+        el.aux = 1;
+        if (el.value != 0) begin
+          el.value = 8;
+        end else if (elem_index < elems[slice_index].size()
+                     && elems[slice_index][elem_index].kind == "SE_REM_INTRA") begin
+          el.value = elems[slice_index][elem_index].value;
+          elem_index++;
+        end
+      end
       return el;
     end
     el.kind = "NONE";
     return el;
   endfunction
 
-  elem_t cur_el;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       se_rsp_valid  <= 1'b0;
       res_rsp_valid <= 1'b0;
-      rsp_pending   <= 1'b0;
-      res_pending   <= 1'b0;
+      se_open.delete();
+      rsp_delay     <= 0;
+      res_open.delete();
+      res_delay     <= 0;
     end else begin
       se_rsp_valid  <= 1'b0;
       res_rsp_valid <= 1'b0;
@@ -762,17 +785,42 @@ module tb_mbsyn;
         bit_pos <= bit_pos + int'(br_count);
       end
 
+      // Elements are answered in order. An ahead request may wait behind one
+      // open element, and its prev bits take that element's coded flag.
+      if (se_drop || stop) begin
+        se_open.delete();
+      end else if (se_open.size() != 0) begin
+        if (rsp_delay == 0) begin
+          se_rsp_valid     <= 1'b1;
+          se_rsp.value     <= se_open[0].value;
+          se_rsp.num_coeff <= 7'(se_open[0].num_coeff);
+          se_rsp.err       <= 1'b0;
+          void'(se_open.pop_front());
+          rsp_delay <= $urandom_range(4);
+        end else begin
+          rsp_delay <= rsp_delay - 1;
+        end
+      end
+
       if (se_req_valid && se_req_ready) begin
         elem_t el;
-        el = next_elem(0);
+        int    inc;
+        el  = next_elem(0);
+        inc = int'(se_req.ctx_inc);
+        for (int n = 0; n < 2; n++) begin
+          if (se_ahead && se_prev[n]) inc = (inc & ~(1 << n)) | (last_flag << n);
+        end
+        check(se_open.size() <= (se_ahead ? 1 : 0),
+              $sformatf("slice %0d element %0d: request with %0d elements open", slice_index,
+                        elem_index, se_open.size()));
         check(el.kind == se_req.kind.name(),
               $sformatf("slice %0d element %0d: kind %s, model %s (mb %0d)", slice_index,
                         elem_index, se_req.kind.name(), el.kind, el.mb));
         if (el.kind == se_req.kind.name() && el.kind != "SE_SLICE_INIT"
             && el.kind != "SE_ENGINE_INIT" && el.kind != "SE_END_OF_SLICE") begin
-          check(int'(se_req.ctx_inc) == el.ctx_inc,
-                $sformatf("slice %0d mb %0d %s: ctx_inc %0d, model %0d", slice_index, el.mb,
-                          el.kind, se_req.ctx_inc, el.ctx_inc));
+          check(inc == el.ctx_inc,
+                $sformatf("slice %0d mb %0d %s: ctx_inc %0d (prev %b), model %0d", slice_index,
+                          el.mb, el.kind, inc, se_prev, el.ctx_inc));
           check(int'(se_req.aux) == el.aux,
                 $sformatf("slice %0d mb %0d %s: aux %h, model %h", slice_index, el.mb, el.kind,
                           se_req.aux, el.aux));
@@ -784,44 +832,63 @@ module tb_mbsyn;
                           el.mb, se_req.cat.name(), se_req.coef_base, se_req.max_coeff, el.cat,
                           el.coef_base, el.max_coeff));
         end
-        cur_el      = el;
-        rsp_pending <= 1'b1;
-        rsp_delay   <= $urandom_range(4);
-      end else if (rsp_pending) begin
-        if (rsp_delay == 0) begin
-          se_rsp_valid        <= 1'b1;
-          se_rsp.value        <= cur_el.value;
-          se_rsp.num_coeff    <= 7'(cur_el.num_coeff);
-          se_rsp.err          <= 1'b0;
-          rsp_pending         <= 1'b0;
+        last_flag = el.value & 1;
+        if (se_open.size() == 0) begin
+          rsp_delay <= $urandom_range(4);
+        end
+        se_open.push_back(el);
+      end
+
+      // Blocks are answered in order, and one may wait behind the block in
+      // decode. Neighbours marked in prev take the total_coeff of the block
+      // before.
+      if (stop) begin
+        res_open.delete();
+      end else if (res_open.size() != 0) begin
+        if (res_delay == 0) begin
+          res_rsp_valid       <= 1'b1;
+          res_rsp.total_coeff <= 5'(res_open[0].num_coeff);
+          res_rsp.err         <= 1'b0;
+          res_rsp.trunc       <= 1'b0;
+          void'(res_open.pop_front());
+          res_delay <= $urandom_range(6);
         end else begin
-          rsp_delay <= rsp_delay - 1;
+          res_delay <= res_delay - 1;
         end
       end
 
       if (res_req_valid && res_req_ready) begin
         elem_t el;
-        el = next_elem(1);
-        check(el.kind == "CV" && res_req.cat.name() == el.cat && int'(res_req.nc) == el.nc
+        int    nc;
+        int    tc_a;
+        int    tc_b;
+        el   = next_elem(1);
+        nc   = int'(res_req.nc);
+        tc_a = res_nb.prev[0] ? last_total : int'(res_nb.tc_a);
+        tc_b = res_nb.prev[1] ? last_total : int'(res_nb.tc_b);
+        if (res_nb.prev != 2'b00) begin
+          unique case (res_nb.ok)
+            2'b11:   nc = (tc_a + tc_b + 1) >> 1;
+            2'b01:   nc = tc_a;
+            2'b10:   nc = tc_b;
+            default: nc = 0;
+          endcase
+        end
+        check(res_open.size() <= 1,
+              $sformatf("slice %0d mb %0d CAVLC block with %0d blocks open", slice_index, el.mb,
+                        res_open.size()));
+        check(el.kind == "CV" && res_req.cat.name() == el.cat && nc == el.nc
               && int'(res_req.nc_chroma_dc) == el.nc_dc && int'(res_req.coef_base) == el.coef_base
               && int'(res_req.start_idx) == el.start_idx && int'(res_req.max_coeff) == el.max_coeff
               && int'(res_req.interleave) == el.interleave,
-              $sformatf("slice %0d mb %0d CAVLC block %s nc %0d base %0d, model %s %s nc %0d base %0d",
-                        slice_index, el.mb, res_req.cat.name(), res_req.nc, res_req.coef_base,
-                        el.kind, el.cat, el.nc, el.coef_base));
-        cur_el      = el;
-        res_pending <= 1'b1;
-        res_delay   <= $urandom_range(6);
-      end else if (res_pending) begin
-        if (res_delay == 0) begin
-          res_rsp_valid           <= 1'b1;
-          res_rsp.total_coeff     <= 5'(cur_el.num_coeff);
-          res_rsp.err             <= 1'b0;
-          res_rsp.trunc           <= 1'b0;
-          res_pending             <= 1'b0;
-        end else begin
-          res_delay <= res_delay - 1;
+              $sformatf("slice %0d mb %0d CAVLC block %s nc %0d (prev %b) base %0d, model %s %s nc %0d base %0d",
+                        slice_index, el.mb, res_req.cat.name(), nc, res_nb.prev,
+                        res_req.coef_base, el.kind, el.cat, el.nc, el.coef_base));
+        last_total = el.num_coeff;
+        if (res_open.size() == 0) begin
+          res_delay <= $urandom_range(6);
         end
+        res_open.push_back(el);
       end
 
       if (pcm_wr_valid && pcm_wr_ready) begin

@@ -13,11 +13,14 @@ module hv_cabad
   input logic abort_i,
 
   // Syntax element requests
-  input  logic    se_req_valid_i,
-  output logic    se_req_ready_o,
-  input  se_req_t se_req_i,
-  output logic    se_rsp_valid_o,
-  output se_rsp_t se_rsp_o,
+  input  logic          se_req_valid_i,
+  output logic          se_req_ready_o,
+  input  se_req_t       se_req_i,
+  input  logic          se_req_ahead_i,
+  input  logic    [1:0] se_req_prev_i,
+  input  logic          se_drop_i,
+  output logic          se_rsp_valid_o,
+  output se_rsp_t       se_rsp_o,
 
   // Bit reader
   input  logic           br_valid_i,
@@ -29,6 +32,7 @@ module hv_cabad
   output logic     coef_wr_valid_o,
   input  logic     coef_wr_ready_i,
   output coef_wr_t coef_wr_o,
+  output logic     coef_busy_o,
 
   // Save and restore
   input  logic                  save_req_i,
@@ -78,6 +82,16 @@ module hv_cabad
   logic                   flush_sent_q;
   logic                   save_req_q;
   logic                   restore_req_q;
+
+  logic                   next_valid_q;
+  elem_t                  next_elem_q;
+  ctl_t                   next_state_q;
+  logic  [COEF_IDX_W-1:0] next_base_q;
+  logic  [           1:0] next_prev_q;
+  elem_t                  chain_elem;
+  elem_t                  now_elem;
+  logic                   last_flag_q;
+  logic  [COEF_IDX_W-1:0] coef_base;
 
   // ==========================================================================
   // Request decode
@@ -199,6 +213,7 @@ module hv_cabad
     .load_i        (seq_load),
     .load_elem_i   (seq_load_elem),
     .load_state_i  (seq_load_state),
+    .clear_i       (se_drop_i),
     .fire_i        (fire),
     .bin0_i        (bin0),
     .bin1_i        (bin1),
@@ -413,6 +428,7 @@ module hv_cabad
   logic signed [31:0] result_value;
   logic        [ 6:0] result_count;
   logic               coef_room;
+  logic               coef_held;
   logic               coef_busy;
 
   hv_cabad_coef u_coef (
@@ -420,7 +436,7 @@ module hv_cabad
     .rst_ni         (rst_ni),
     .abort_i        (abort_i),
     .start_i        (coef_start),
-    .start_base_i   (se_req_i.coef_base),
+    .start_base_i   (coef_base),
     .fire_i         (fire),
     .elem_i         (elem),
     .pre0_i         (cur),
@@ -432,6 +448,7 @@ module hv_cabad
     .value_o        (result_value),
     .num_coeff_o    (result_count),
     .room_o         (coef_room),
+    .held_o         (coef_held),
     .busy_o         (coef_busy),
     .coef_wr_valid_o(coef_wr_valid_o),
     .coef_wr_ready_i(coef_wr_ready_i),
@@ -442,12 +459,22 @@ module hv_cabad
   // Control
   // ==========================================================================
 
-  logic seq_idle;
-  logic seq_done;
-  logic run_idle;
-  logic accept;
-  logic result;
-  logic unsupported;
+  logic    seq_idle;
+  logic    seq_done;
+  logic    run_idle;
+  logic    accept;
+  logic    accept_now;
+  logic    queue_kind;
+  logic    queue_ok;
+  logic    queue;
+  logic    chain;
+  logic    result;
+  logic    result_now;
+  logic    unsupported;
+  se_rsp_t result_rsp;
+  logic    rsp_later;
+  logic    rsp_valid_q;
+  se_rsp_t rsp_q;
 
   assign seq_idle = (cur.ph == PH_IDLE);
   assign seq_done = (cur.ph == PH_DONE);
@@ -461,8 +488,16 @@ module hv_cabad
     endcase
   end
 
+  // A residual block or an intra mode may wait in the queue while the
+  // element before it is decoded, but not in that element's last cycle,
+  // because a block's neighbour terms may be waiting for that answer.
+  assign queue_kind = (se_req_i.kind == SE_RESIDUAL) || (se_req_i.kind == SE_PREV_INTRA);
+  assign queue_ok   = se_req_ahead_i && queue_kind && req_region_ready && (mode_q == M_RUN)
+                   && !seq_idle && !seq_done && !next_valid_q && !save_pend_q
+                   && !restore_pend_q && !cache_busy;
+
   always_comb begin
-    se_req_ready_o = 1'b0;
+    se_req_ready_o = queue_ok && !abort_i;
     if (run_idle && !abort_i) begin
       if (se_req_i.kind == SE_ENGINE_INIT) begin
         se_req_ready_o = br_valid_i;
@@ -475,22 +510,95 @@ module hv_cabad
   end
 
   assign accept = se_req_valid_i && se_req_ready_o;
+  assign accept_now = accept && seq_idle;
+  assign queue = accept && !seq_idle;
   assign cache_load  = run_idle && se_req_valid_i && req_decode && req_region_needed
                     && !req_region_ready;
-  assign unsupported = accept && !req_decode && (se_req_i.kind != SE_ENGINE_INIT)
+  assign unsupported = accept_now && !req_decode && (se_req_i.kind != SE_ENGINE_INIT)
                     && (se_req_i.kind != SE_SLICE_INIT);
 
-  // Decoding. A residual block answers only once its coefficients have left
-  // the FIFO, so the syntax decoder never commits a macroblock early.
+  // Decoding. A residual block answers once the FIFO holds none of its
+  // coefficients, and its last one may be written in the cycle of the
+  // answer. The syntax decoder commits a macroblock only when coef_busy_o is
+  // low.
   assign fire = (mode_q == M_RUN) && (plan0.op != OP_NONE) && br_valid_i && coef_room && !abort_i;
   assign result = (mode_q == M_RUN) && seq_done && !abort_i
-               && ((elem.kind != SE_RESIDUAL) || !coef_busy);
+               && ((elem.kind != SE_RESIDUAL) || !coef_held);
 
-  assign engine_start = accept && (se_req_i.kind == SE_ENGINE_INIT);
-  assign coef_start = accept && req_decode;
-  assign seq_load = (accept && req_decode) || result || restore_start || abort_i;
-  assign seq_load_elem = accept ? req_elem : elem;
-  assign seq_load_state = (accept && !abort_i) ? req_state : '0;
+  // Most results leave in the cycle the element ends. An mvd or mb_qp_delta
+  // result goes through the response register, because its value is formed
+  // by adders and the syntax decoder adds to it again.
+  assign result_now = result && (elem.kind != SE_MVD_X) && (elem.kind != SE_MVD_Y)
+                   && (elem.kind != SE_QP_DELTA);
+
+  assign engine_start = accept_now && (se_req_i.kind == SE_ENGINE_INIT);
+  assign coef_start = (accept_now && req_decode) || chain;
+  assign coef_base = chain ? next_base_q : se_req_i.coef_base;
+  assign seq_load = (accept_now && req_decode) || result || restore_start || abort_i;
+
+  always_comb begin
+    seq_load_elem  = elem;
+    seq_load_state = '0;
+    if (accept_now) begin
+      seq_load_elem  = now_elem;
+      seq_load_state = req_state;
+    end else if (chain) begin
+      seq_load_elem  = chain_elem;
+      seq_load_state = next_state_q;
+    end
+    if (abort_i) begin
+      seq_load_state = '0;
+    end
+  end
+
+  // ==========================================================================
+  // Queued element
+  // ==========================================================================
+
+  // The queued element starts in the last cycle of the element before it.
+  // A block takes the coded_block_flag of the element before it for the
+  // neighbours it marks, from the ending element or from the last result.
+  assign chain = result && next_valid_q;
+
+  always_comb begin
+    chain_elem = next_elem_q;
+    now_elem   = req_elem;
+    for (int n = 0; n < 2; n++) begin
+      if (next_prev_q[n]) begin
+        chain_elem.inc[n] = cur.hist[0];
+      end
+      if (se_req_prev_i[n]) begin
+        now_elem.inc[n] = last_flag_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_valid_q <= 1'b0;
+      next_elem_q  <= '0;
+      next_state_q <= '0;
+      next_base_q  <= '0;
+      next_prev_q  <= '0;
+      last_flag_q  <= 1'b0;
+    end else begin
+      if (result) begin
+        last_flag_q <= cur.hist[0];
+      end
+      if (queue) begin
+        next_valid_q <= 1'b1;
+        next_elem_q  <= req_elem;
+        next_state_q <= req_state;
+        next_base_q  <= se_req_i.coef_base;
+        next_prev_q  <= se_req_prev_i;
+      end else if (chain) begin
+        next_valid_q <= 1'b0;
+      end
+      if (abort_i || se_drop_i) begin
+        next_valid_q <= 1'b0;
+      end
+    end
+  end
 
   // A take of zero bits is allowed, so the take does not wait for the
   // decoded bit count, which ends the longest path of the engine
@@ -498,7 +606,7 @@ module hv_cabad
   assign br_count_o = {1'b0, used};
 
   // Slice start and restore both rebuild the store from the tables
-  assign init_start = (accept && (se_req_i.kind == SE_SLICE_INIT)) || restore_start;
+  assign init_start = (accept_now && (se_req_i.kind == SE_SLICE_INIT)) || restore_start;
   assign init_slice       = restore_start ? slice_type_e'(restore_init_i[9:8])
                                           : slice_type_e'(se_req_i.aux[9:8]);
   assign init_idc = restore_start ? restore_init_i[7:6] : se_req_i.aux[7:6];
@@ -575,35 +683,44 @@ module hv_cabad
   end
 
   // Responses
+  assign rsp_later = (result && !result_now) || engine_start || unsupported
+                  || ((mode_q == M_INIT) && init_done);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      se_rsp_valid_o <= 1'b0;
-      se_rsp_o       <= '0;
+      rsp_valid_q    <= 1'b0;
+      rsp_q          <= '0;
       save_done_o    <= 1'b0;
       restore_done_o <= 1'b0;
     end else begin
-      se_rsp_valid_o <= result || engine_start || unsupported || ((mode_q == M_INIT) && init_done);
+      rsp_valid_q    <= rsp_later;
       save_done_o    <= (mode_q == M_SAVE) && save_done;
       restore_done_o <= (mode_q == M_RESTORE) && save_done;
       if (result) begin
-        se_rsp_o <= '{value: result_value, num_coeff: result_count, err: cur.err};
+        rsp_q <= result_rsp;
       end else if (engine_start) begin
-        se_rsp_o <= '{value: '0, num_coeff: '0, err: engine_start_err};
+        rsp_q <= '{value: '0, num_coeff: '0, err: engine_start_err};
       end else if (unsupported) begin
-        se_rsp_o <= '{value: '0, num_coeff: '0, err: 1'b1};
+        rsp_q <= '{value: '0, num_coeff: '0, err: 1'b1};
       end else begin
-        se_rsp_o <= '0;
+        rsp_q <= '0;
       end
     end
   end
+
+  assign result_rsp     = '{value: result_value, num_coeff: result_count, err: cur.err};
+  assign se_rsp_valid_o = rsp_valid_q || result_now;
+  assign se_rsp_o       = result_now ? result_rsp : rsp_q;
 
   logic unused_inputs;
 
   assign unused_inputs = ^{br_view_i.bits[15:0], br_view_i.bit_ofs, br_view_i.more_data,
                            br_view_i.at_end, br_view_i.overrun, se_req_i.is_cb};
 
-  assign idle_o = (mode_q == M_RUN) && seq_idle && !save_pend_q && !restore_pend_q
-               && !cache_busy && !coef_busy;
+  assign coef_busy_o = coef_busy;
+
+  assign idle_o = (mode_q == M_RUN) && seq_idle && !next_valid_q && !save_pend_q
+               && !restore_pend_q && !cache_busy && !coef_busy;
 
   // ==========================================================================
   // Checks
@@ -616,6 +733,10 @@ module hv_cabad
   `HV_ASSERT(a_store_write_excl, $onehot0({|cache_we, |init_we, |save_we}))
   `HV_ASSERT(a_store_read_excl, $onehot0({|cache_re, |save_re}))
   `HV_ASSERT(a_fire_in_element, !fire || !seq_idle)
+  `HV_ASSERT(a_rsp_one_source, !(rsp_valid_q && result_now))
+  `HV_ASSERT(a_queue_one, !(queue && next_valid_q))
+  `HV_ASSERT(a_chain_kind, !chain || (elem.kind == SE_RESIDUAL) || (elem.kind == SE_PREV_INTRA))
+  `HV_COVER(c_chain, chain)
   `HV_COVER(c_two_bins, fire && second)
   `HV_COVER(c_save, save_done_o)
   `HV_COVER(c_restore, restore_done_o)

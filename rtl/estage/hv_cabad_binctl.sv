@@ -90,10 +90,11 @@ module hv_cabad_binctl
         next_o.hist[0] = bin_i;
         next_o.ph      = PH_DONE;
       end
+      // With cond[0] a flag of zero goes on to rem_intra_pred_mode
       PH_PREV: begin
         plan_o         = '{op: OP_DEC, slot: CACHE_SLOT_W'(68)};
         next_o.hist[0] = bin_i;
-        next_o.ph      = PH_DONE;
+        next_o.ph      = (elem_i.cond[0] && !bin_i) ? PH_REM : PH_DONE;
       end
       PH_EOS: begin
         plan_o         = '{op: OP_TERM, slot: '0};

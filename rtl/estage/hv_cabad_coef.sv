@@ -30,6 +30,7 @@ module hv_cabad_coef
 
   // Coefficient buffer
   output logic     room_o,
+  output logic     held_o,
   output logic     busy_o,
   output logic     coef_wr_valid_o,
   input  logic     coef_wr_ready_i,
@@ -252,7 +253,8 @@ module hv_cabad_coef
   assign coef_wr_o       = fifo_valid ? fifo_data : entry;
 
   assign room_o          = (fifo_count <= 3'(FIFO_DEPTH - 2));
-  assign busy_o          = fifo_valid || (write && !direct);
+  assign held_o          = fifo_valid;
+  assign busy_o          = fifo_valid || write;
 
   // ==========================================================================
   // Element result
@@ -271,6 +273,15 @@ module hv_cabad_coef
     num_coeff_o = '0;
     unique case (elem_i.kind)
       SE_REM_INTRA:               value_o = {29'd0, cur_i.hist[0], cur_i.hist[1], cur_i.hist[2]};
+      SE_PREV_INTRA: begin
+        if (!elem_i.cond[0]) begin
+          value_o = {31'd0, cur_i.hist[0]};
+        end else if (cur_i.idx == 7'd3) begin
+          value_o = {29'd0, cur_i.hist[0], cur_i.hist[1], cur_i.hist[2]};
+        end else begin
+          value_o = 32'd8;
+        end
+      end
       SE_CHROMA_PRED, SE_REF_IDX: value_o = {25'd0, cur_i.idx};
       SE_QP_DELTA:                value_o = cur_i.idx[0] ? {25'd0, qp_half} : -{25'd0, qp_half};
       SE_MVD_X, SE_MVD_Y:         value_o = cur_i.hist[0] ? -magnitude : magnitude;
@@ -290,7 +301,7 @@ module hv_cabad_coef
                           pre0_q.val, pre0_q.err, pre1_q.nsig[6], pre1_q.eq1, pre1_q.gt1,
                           pre1_q.big, pre1_q.hist, pre1_q.val, pre1_q.err, cur_i.ph,
                           cur_i.left, cur_i.eq1, cur_i.gt1, cur_i.big, cur_i.egk, cur_i.egn,
-                          cur_i.hist[7:6], cur_i.err, elem_i.inc, elem_i.cond, elem_i.slice,
+                          cur_i.hist[7:6], cur_i.err, elem_i.inc, elem_i.cond[7:1], elem_i.slice,
                           elem_i.list};
 
   `HV_ASSERT(a_fifo_room, !(write && !direct) || fifo_ready)

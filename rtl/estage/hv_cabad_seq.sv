@@ -15,6 +15,7 @@ module hv_cabad_seq
   input logic  load_i,
   input elem_t load_elem_i,
   input ctl_t  load_state_i,
+  input logic  clear_i,
 
   // Outcome of the engine in this cycle
   input logic       fire_i,
@@ -216,6 +217,9 @@ module hv_cabad_seq
       elem_q  <= '0;
       fwd_a_q <= '0;
       fwd_b_q <= '0;
+    end else if (clear_i) begin
+      cand_q <= '0;
+      sel_q  <= '0;
     end else if (load_i) begin
       cand_q <= cand_d;
       sel_q  <= '0;

@@ -13,11 +13,15 @@ module hv_cavlc
   input logic abort_i,
 
   // Block requests from the syntax decoder
-  input  logic       res_req_valid_i,
-  output logic       res_req_ready_o,
-  input  cavlc_req_t res_req_i,
-  output logic       res_rsp_valid_o,
-  output cavlc_rsp_t res_rsp_o,
+  input  logic             res_req_valid_i,
+  output logic             res_req_ready_o,
+  input  cavlc_req_t       res_req_i,
+  input  logic       [1:0] res_req_prev_i,
+  input  logic       [1:0] res_req_ok_i,
+  input  logic       [4:0] res_req_tc_a_i,
+  input  logic       [4:0] res_req_tc_b_i,
+  output logic             res_rsp_valid_o,
+  output cavlc_rsp_t       res_rsp_o,
 
   // Bit reader
   input  logic           br_valid_i,
@@ -68,6 +72,16 @@ module hv_cavlc
   blk_cat_e                                 wr_cat_q;
   logic       [COEF_IDX_W-1:0]              wr_base_q;
   logic       [           1:0]              wr_interleave_q;
+
+  // Block that waits for the one in decode
+  logic                                     next_valid_q;
+  cavlc_req_t                               next_req_q;
+  logic       [           1:0]              next_prev_q;
+  logic       [           1:0]              next_ok_q;
+  logic       [           4:0]              next_tc_a_q;
+  logic       [           4:0]              next_tc_b_q;
+  cavlc_req_t                               next_req;
+  cavlc_req_t                               now_req;
 
   logic                                     out_valid_q;
   coef_wr_t                                 out_q;
@@ -248,6 +262,37 @@ module hv_cavlc
   end
 
   // ==========================================================================
+  // nC of a block whose neighbour is the block before it, clause 9.2.1
+  // ==========================================================================
+
+  function automatic logic [4:0] nc_of(input logic [1:0] prev, input logic [1:0] ok,
+                                       input logic [4:0] tc_a, input logic [4:0] tc_b,
+                                       input logic [4:0] earlier);
+    logic [4:0] a;
+    logic [4:0] b;
+    a = prev[0] ? earlier : tc_a;
+    b = prev[1] ? earlier : tc_b;
+    unique case (ok)
+      2'b11:   return 5'((6'(a) + 6'(b) + 6'd1) >> 1);
+      2'b01:   return a;
+      2'b10:   return b;
+      default: return '0;
+    endcase
+  endfunction
+
+  // total_q still holds the block before until the next coeff_token
+  always_comb begin
+    now_req  = res_req_i;
+    next_req = next_req_q;
+    if (res_req_prev_i != '0) begin
+      now_req.nc = nc_of(res_req_prev_i, res_req_ok_i, res_req_tc_a_i, res_req_tc_b_i, total_q);
+    end
+    if (next_prev_q != '0) begin
+      next_req.nc = nc_of(next_prev_q, next_ok_q, next_tc_a_q, next_tc_b_q, total_q);
+    end
+  end
+
+  // ==========================================================================
   // Control
   // ==========================================================================
 
@@ -263,7 +308,9 @@ module hv_cavlc
   // answered as a truncation and its coefficients are dropped.
   assign cut = (state_q == ST_DONE) && (br_view_i.overrun || (err_q && br_view_i.at_end));
 
-  assign res_req_ready_o = (state_q == ST_IDLE) && !abort_i;
+  // A block is taken while another one is decoded, except in the last cycle
+  // of a block that fails, because the syntax decoder then drops the rest
+  assign res_req_ready_o = !next_valid_q && !abort_i && !((state_q == ST_DONE) && (err_q || cut));
 
   always_comb begin
     take       = 1'b0;
@@ -327,8 +374,8 @@ module hv_cavlc
     end else begin
       case (state_q)
         ST_IDLE: begin
-          if (res_req_valid_i) begin
-            req_q   <= res_req_i;
+          if (next_valid_q || res_req_valid_i) begin
+            req_q   <= next_valid_q ? next_req : now_req;
             err_q   <= 1'b0;
             trunc_q <= 1'b0;
             runs_q  <= '0;
@@ -416,16 +463,59 @@ module hv_cavlc
           end
         end
 
+        // A block that waits starts at once unless this one failed
         ST_DONE: begin
           if (wr_free || err_q || cut || total_q == '0) begin
-            err_q   <= err_q || cut;
-            trunc_q <= cut;
-            state_q <= ST_IDLE;
+            if (next_valid_q && !err_q && !cut) begin
+              req_q   <= next_req;
+              err_q   <= 1'b0;
+              trunc_q <= 1'b0;
+              runs_q  <= '0;
+              state_q <= ST_TOKEN;
+            end else begin
+              err_q   <= err_q || cut;
+              trunc_q <= cut;
+              state_q <= ST_IDLE;
+            end
           end
         end
 
         default: state_q <= ST_IDLE;
       endcase
+    end
+  end
+
+  // ==========================================================================
+  // Waiting block
+  // ==========================================================================
+
+  logic next_in;
+  logic next_out;
+  logic done_exit;
+
+  assign next_in   = res_req_valid_i && res_req_ready_o && (state_q != ST_IDLE);
+  assign done_exit = (state_q == ST_DONE) && (wr_free || err_q || cut || total_q == '0);
+  assign next_out  = ((state_q == ST_IDLE) || done_exit) && next_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_valid_q <= 1'b0;
+      next_req_q   <= '0;
+      next_prev_q  <= '0;
+      next_ok_q    <= '0;
+      next_tc_a_q  <= '0;
+      next_tc_b_q  <= '0;
+    end else if (abort_i) begin
+      next_valid_q <= 1'b0;
+    end else if (next_in) begin
+      next_valid_q <= 1'b1;
+      next_req_q   <= res_req_i;
+      next_prev_q  <= res_req_prev_i;
+      next_ok_q    <= res_req_ok_i;
+      next_tc_a_q  <= res_req_tc_a_i;
+      next_tc_b_q  <= res_req_tc_b_i;
+    end else if (next_out) begin
+      next_valid_q <= 1'b0;
     end
   end
 
@@ -495,7 +585,7 @@ module hv_cavlc
   assign res_rsp_o.err = err_q || cut;
   assign res_rsp_o.trunc = trunc_q || cut;
 
-  assign busy_o = (state_q != ST_IDLE) || wr_active_q || out_valid_q;
+  assign busy_o = (state_q != ST_IDLE) || next_valid_q || wr_active_q || out_valid_q;
 
   // ==========================================================================
   // Assertions
@@ -505,7 +595,9 @@ module hv_cavlc
   `HV_ASSERT_HANDSHAKE_ABORT(a_coef_wr, coef_wr_valid_o, coef_wr_ready_i, coef_wr_o, abort_i)
   `HV_ASSERT(a_take_valid, !br_take_o || br_valid_i)
   `HV_ASSERT(a_take_count, !br_take_o || (br_count_o != '0 && br_count_o <= 6'd32))
-  `HV_ASSERT(a_req_idle, !(res_req_valid_i && res_req_ready_o) || state_q == ST_IDLE)
+  `HV_ASSERT(a_next_one, !(next_in && next_valid_q))
+  `HV_ASSERT(a_next_in_order, !(next_out && next_in))
+  `HV_COVER(c_next_chain, done_exit && next_valid_q && !err_q && !cut)
   `HV_ASSERT(a_pos_range, !emit || scan_pos_q < 7'd16)
   `HV_ASSERT(a_hand_off_free, !hand_off || !wr_active_q)
   `HV_ASSERT_KNOWN(a_state_known, state_q)

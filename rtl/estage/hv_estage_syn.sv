@@ -142,9 +142,13 @@ module hv_estage_syn
   logic             se_req_valid;
   logic             se_req_ready;
   se_req_t          se_req;
+  logic             se_ahead;
+  logic       [1:0] se_prev;
+  logic             se_drop;
   logic             se_rsp_valid;
   se_rsp_t          se_rsp;
   logic             res_req_valid;
+  cavlc_nb_t        res_nb;
   logic             res_req_ready;
   cavlc_req_t       res_req;
   logic             res_rsp_valid;
@@ -156,10 +160,12 @@ module hv_estage_syn
   slice_hdr_t       cur_hdr;
   /* verilator lint_on UNUSEDSIGNAL */
   logic             coef_room;
+  logic             cabad_coef_busy;
 
-  // A macroblock is committed only once the CAVLC writer has drained, because
-  // its last block is still written after the parser has answered
-  assign coef_room = coef_wr_ready_i && !cavlc_busy;
+  // A macroblock is committed only once the CAVLC writer and the CABAD
+  // coefficient output have drained, because the last block of either is
+  // still written after its answer
+  assign coef_room = coef_wr_ready_i && !cavlc_busy && !cabad_coef_busy;
 
   hv_mbsyn u_mbsyn (
     .clk_i              (clk_i),
@@ -216,11 +222,15 @@ module hv_estage_syn
     .se_req_valid_o     (se_req_valid),
     .se_req_ready_i     (se_req_ready),
     .se_req_o           (se_req),
+    .se_ahead_o         (se_ahead),
+    .se_prev_o          (se_prev),
+    .se_drop_o          (se_drop),
     .se_rsp_valid_i     (se_rsp_valid),
     .se_rsp_i           (se_rsp),
     .res_req_valid_o    (res_req_valid),
     .res_req_ready_i    (res_req_ready),
     .res_req_o          (res_req),
+    .res_nb_o           (res_nb),
     .res_rsp_valid_i    (res_rsp_valid),
     .res_rsp_i          (res_rsp),
     .pcm_wr_valid_o     (pcm_wr_valid),
@@ -257,6 +267,10 @@ module hv_estage_syn
     .res_req_valid_i(res_req_valid),
     .res_req_ready_o(res_req_ready),
     .res_req_i      (res_req),
+    .res_req_prev_i (res_nb.prev),
+    .res_req_ok_i   (res_nb.ok),
+    .res_req_tc_a_i (res_nb.tc_a),
+    .res_req_tc_b_i (res_nb.tc_b),
     .res_rsp_valid_o(res_rsp_valid),
     .res_rsp_o      (res_rsp),
     .br_valid_i     (br_valid),
@@ -283,6 +297,9 @@ module hv_estage_syn
     .se_req_valid_i (se_req_valid),
     .se_req_ready_o (se_req_ready),
     .se_req_i       (se_req),
+    .se_req_ahead_i (se_ahead),
+    .se_req_prev_i  (se_prev),
+    .se_drop_i      (se_drop),
     .se_rsp_valid_o (se_rsp_valid),
     .se_rsp_o       (se_rsp),
     .br_valid_i     (br_valid),
@@ -292,6 +309,7 @@ module hv_estage_syn
     .coef_wr_valid_o(cabad_wr_valid),
     .coef_wr_ready_i(cabad_wr_ready),
     .coef_wr_o      (cabad_wr),
+    .coef_busy_o    (cabad_coef_busy),
     .save_req_i     (cabad_save_req_i),
     .save_done_o    (cabad_save_done_o),
     .restore_req_i  (cabad_restore_req_i),

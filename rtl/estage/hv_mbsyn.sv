@@ -72,16 +72,20 @@ module hv_mbsyn
   output logic     [5:0] br_count_o,
 
   // CABAD
-  output logic    se_req_valid_o,
-  input  logic    se_req_ready_i,
-  output se_req_t se_req_o,
-  input  logic    se_rsp_valid_i,
-  input  se_rsp_t se_rsp_i,
+  output logic          se_req_valid_o,
+  input  logic          se_req_ready_i,
+  output se_req_t       se_req_o,
+  output logic          se_ahead_o,
+  output logic    [1:0] se_prev_o,
+  output logic          se_drop_o,
+  input  logic          se_rsp_valid_i,
+  input  se_rsp_t       se_rsp_i,
 
   // CAVLC residual
   output logic       res_req_valid_o,
   input  logic       res_req_ready_i,
   output cavlc_req_t res_req_o,
+  output cavlc_nb_t  res_nb_o,
   input  logic       res_rsp_valid_i,
   input  cavlc_rsp_t res_rsp_i,
 
@@ -147,6 +151,7 @@ module hv_mbsyn
   elem_rsp_t               rsp;
   elem_rsp_t               mb_rsp;
   logic                    req_need;
+  logic                    req_taken;
   logic        [      1:0] skip_inc;
   logic                    mb_done;
   logic                    mb_fail;
@@ -256,7 +261,9 @@ module hv_mbsyn
     .bit_ofs_i     (br_view_i.bit_ofs),
     .skip_inc_i    (skip_inc),
     .mb_req_i      (mb_req),
+    .drop_i        (mb_fail),
     .need_o        (req_need),
+    .taken_o       (req_taken),
     .rsp_o         (rsp),
     .mb_rsp_o      (mb_rsp),
     .br_valid_i    (br_valid_i),
@@ -270,12 +277,15 @@ module hv_mbsyn
     .se_kind_o     (se_req_o.kind),
     .se_inc_o      (se_req_o.ctx_inc),
     .se_aux_o      (se_req_o.aux),
+    .se_ahead_o    (se_ahead_o),
+    .se_prev_o     (se_prev_o),
     .se_rsp_valid_i(se_rsp_valid_i),
     .se_value_i    (se_rsp_i.value),
     .se_err_i      (se_rsp_i.err)
   );
 
   assign se_req_o.is_cb = 1'b0;
+  assign se_drop_o      = mb_fail;
 
   // ==========================================================================
   // Macroblock layer
@@ -305,6 +315,7 @@ module hv_mbsyn
     .fail_bit_o     (mb_fail_bit),
     .busy_o         (mb_busy),
     .req_o          (mb_req),
+    .taken_i        (req_taken),
     .rsp_i          (mb_rsp),
     .bit_ofs_i      (br_view_i.bit_ofs),
     .res_cat_o      (se_req_o.cat),
@@ -315,6 +326,7 @@ module hv_mbsyn
     .res_req_valid_o(res_req_valid_o),
     .res_req_ready_i(res_req_ready_i),
     .res_req_o      (res_req_o),
+    .res_nb_o       (res_nb_o),
     .res_rsp_valid_i(res_rsp_valid_i),
     .res_rsp_i      (res_rsp_i),
     .pcm_wr_valid_o (pcm_wr_valid_o),

@@ -21,7 +21,9 @@ module hv_mbsyn_elem
   input  logic        [     2:0] bit_ofs_i,
   input  logic        [     1:0] skip_inc_i,
   input  elem_req_t              mb_req_i,
+  input  logic                   drop_i,
   output logic                   need_o,
+  output logic                   taken_o,
   output elem_rsp_t              rsp_o,
   output elem_rsp_t              mb_rsp_o,
 
@@ -39,12 +41,17 @@ module hv_mbsyn_elem
   output se_kind_e           se_kind_o,
   output logic        [ 2:0] se_inc_o,
   output logic        [15:0] se_aux_o,
+  output logic               se_ahead_o,
+  output logic        [ 1:0] se_prev_o,
   input  logic               se_rsp_valid_i,
   input  logic signed [31:0] se_value_i,
   input  logic               se_err_i
 );
 
-  logic               sent_q;
+  logic        [ 1:0] out_q;
+  logic        [ 1:0] out_d;
+  logic               room;
+  logic               answer;
   elem_req_t          own_req;
   elem_req_t          req_i;
   logic signed [31:0] cv_value;
@@ -116,19 +123,21 @@ module hv_mbsyn_elem
   // Completion
   // ==========================================================================
 
+  // CABAD answers come in request order, and an ahead element may still be
+  // answered after its sequencer has moved past its last request
   always_comb begin
     rsp_o       = '0;
     rsp_o.value = cv_value;
-    if (req_i.need && !stop_i) begin
-      if (req_i.from_reader) begin
-        rsp_o.done  = br_valid_i;
-        rsp_o.err   = cv_err || br_at_end_i;
-        rsp_o.trunc = br_at_end_i;
-      end else begin
-        rsp_o.done  = sent_q && se_rsp_valid_i;
+    if (!stop_i) begin
+      if (out_q != '0) begin
+        rsp_o.done  = se_rsp_valid_i;
         rsp_o.value = se_value_i;
         rsp_o.err   = se_err_i || br_overrun_i;
         rsp_o.trunc = br_overrun_i;
+      end else if (req_i.need && req_i.from_reader) begin
+        rsp_o.done  = br_valid_i;
+        rsp_o.err   = cv_err || br_at_end_i;
+        rsp_o.trunc = br_at_end_i;
       end
     end
   end
@@ -138,24 +147,42 @@ module hv_mbsyn_elem
     mb_rsp_o.done = rsp_o.done && (slice_req_i == SR_LAYER);
   end
 
-  assign se_req_valid_o = req_i.need && !req_i.from_reader && !sent_q && !stop_i;
+  // An ordinary request waits for every answer. An ahead request may have
+  // one element before it, which the CABAD holds in its queue.
+  assign room           = req_i.ahead ? (out_q != 2'd2) : (out_q == '0);
+  assign se_req_valid_o = req_i.need && !req_i.from_reader && !stop_i && room;
   assign se_kind_o      = req_i.kind;
   assign se_inc_o       = req_i.inc;
   assign se_aux_o       = req_i.aux;
+  assign se_ahead_o     = req_i.ahead;
+  assign se_prev_o      = req_i.prev;
+  assign taken_o        = se_req_valid_o && se_req_ready_i;
+  assign answer         = (out_q != '0) && se_rsp_valid_i;
 
-  assign br_take_o      = rsp_o.done && req_i.from_reader && !cv_err && !br_at_end_i;
-  assign br_count_o     = cv_len;
+  always_comb begin
+    br_take_o = rsp_o.done && (out_q == '0) && req_i.from_reader && !cv_err && !br_at_end_i;
+  end
+
+  assign br_count_o = cv_len;
+
+  // A failed macroblock layer drops the element that the CABAD still holds
+  always_comb begin
+    out_d = out_q;
+    if (taken_o && !answer) begin
+      out_d = out_q + 2'd1;
+    end else if (answer && !taken_o) begin
+      out_d = out_q - 2'd1;
+    end
+    if (stop_i || drop_i) begin
+      out_d = '0;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sent_q <= 1'b0;
+      out_q <= '0;
     end else begin
-      if (se_req_valid_o && se_req_ready_i) begin
-        sent_q <= 1'b1;
-      end
-      if ((sent_q && se_rsp_valid_i) || stop_i) begin
-        sent_q <= 1'b0;
-      end
+      out_q <= out_d;
     end
   end
 
@@ -164,6 +191,7 @@ module hv_mbsyn_elem
   // ==========================================================================
 
   `HV_ASSERT(a_take_valid, !br_take_o || br_valid_i)
+  `HV_ASSERT(a_out_range, out_q != 2'd3)
   `HV_ASSERT(a_take_count, !br_take_o || (br_count_o != '0 && br_count_o <= 6'd32))
 
 endmodule

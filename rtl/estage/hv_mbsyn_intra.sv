@@ -26,6 +26,7 @@ module hv_mbsyn_intra
 
   // Elements
   output elem_req_t req_o,
+  input  logic      taken_i,
   /* verilator lint_off UNUSEDSIGNAL */
   input  elem_rsp_t rsp_i,
   /* verilator lint_on UNUSEDSIGNAL */
@@ -52,7 +53,6 @@ module hv_mbsyn_intra
     IS_IDLE,
     IS_T8X8,
     IS_PREV,
-    IS_REM,
     IS_CHROMA,
     IS_DONE
   } intra_state_e;
@@ -63,6 +63,8 @@ module hv_mbsyn_intra
   logic         [15:0][3:0] mode_q;
   logic         [ 1:0]      chroma_mode_q;
   logic         [ 3:0]      blk_q;
+  logic         [ 4:0]      sent_q;
+  logic                     all_sent;
 
   // ==========================================================================
   // Element requests
@@ -83,13 +85,13 @@ module hv_mbsyn_intra
         req_o.aux  = slice_aux_i;
         req_o.inc  = 3'(t8x8_inc_i);
       end
+      // The CABAD decodes rem_intra_pred_mode in the same element, and
+      // takes the next block's request while it decodes this one
       IS_PREV: begin
-        req_o.need = 1'b1;
-        req_o.code = CV_MODE;
-      end
-      IS_REM: begin
-        req_o.need = 1'b1;
-        req_o.kind = SE_REM_INTRA;
+        req_o.need  = !all_sent;
+        req_o.code  = CV_MODE;
+        req_o.aux   = 16'd1;
+        req_o.ahead = cabac_i;
       end
       IS_CHROMA: begin
         req_o.need = 1'b1;
@@ -102,12 +104,12 @@ module hv_mbsyn_intra
   end
 
   assign nb_blk_o = t8x8_q ? {blk_q[1:0], 2'b00} : blk_q;
+  assign all_sent = cabac_i && (sent_q == (t8x8_q ? 5'd4 : 5'd16));
 
   // ==========================================================================
   // Mode checks against the neighbours that a prediction reads
   // ==========================================================================
 
-  logic [3:0] coded_mode;
   logic [3:0] new_mode;
   logic       mode_set;
   logic       mode_bad;
@@ -117,21 +119,10 @@ module hv_mbsyn_intra
 
   assign chroma = rsp_i.value[1:0];
 
-  // The mode is set in the cycle its last element completes
-  always_comb begin
-    if (state_q == IS_REM) begin
-      coded_mode = {1'b0, rsp_i.value[2:0]};
-    end else if (cabac_i) begin
-      coded_mode = 4'd8;
-    end else begin
-      coded_mode = rsp_i.value[3:0];
-    end
-  end
-
-  assign mode_set = rsp_i.done && ((state_q == IS_REM)
-                                || ((state_q == IS_PREV) && (!cabac_i || rsp_i.value[0])));
-  assign new_mode = (coded_mode == 4'd8) ? pred_mode_i
-                  : ((coded_mode < pred_mode_i) ? coded_mode : coded_mode + 4'd1);
+  // Both entropy modes answer 8 for a set flag and rem_intra_pred_mode otherwise
+  assign mode_set = rsp_i.done && (state_q == IS_PREV);
+  assign new_mode = (rsp_i.value[3:0] == 4'd8) ? pred_mode_i
+                  : ((rsp_i.value[3:0] < pred_mode_i) ? rsp_i.value[3:0] : rsp_i.value[3:0] + 4'd1);
 
   assign mode_bad = (mode_needs_left(
     new_mode
@@ -165,6 +156,7 @@ module hv_mbsyn_intra
       mode_q        <= '0;
       chroma_mode_q <= '0;
       blk_q         <= '0;
+      sent_q        <= '0;
     end else if (clear_i) begin
       state_q       <= IS_IDLE;
       i16_q         <= 1'b0;
@@ -172,7 +164,12 @@ module hv_mbsyn_intra
       mode_q        <= {16{4'd2}};
       chroma_mode_q <= '0;
       blk_q         <= '0;
+      sent_q        <= '0;
     end else if (!fail_o) begin
+      if (state_q == IS_PREV && taken_i) begin
+        sent_q <= sent_q + 5'd1;
+      end
+
       unique case (state_q)
         IS_IDLE: begin
           if (start_i) begin
@@ -188,10 +185,8 @@ module hv_mbsyn_intra
           end
         end
 
-        IS_PREV, IS_REM: begin
-          if (rsp_i.done && !mode_set) begin
-            state_q <= IS_REM;
-          end else if (mode_set) begin
+        IS_PREV: begin
+          if (mode_set) begin
             if (t8x8_q) begin
               for (int b = 0; b < 4; b++) begin
                 mode_q[{blk_q[1:0], 2'(b)}] <= new_mode;
@@ -234,6 +229,7 @@ module hv_mbsyn_intra
   // ==========================================================================
 
   `HV_ASSERT(a_intra_start_idle, !start_i || state_q == IS_IDLE || state_q == IS_DONE)
+  `HV_ASSERT(a_intra_answer_sent, !(cabac_i && mode_set) || sent_q > 5'(blk_q))
   `HV_ASSERT_KNOWN(a_intra_state_known, state_q)
 
 endmodule

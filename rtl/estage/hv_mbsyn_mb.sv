@@ -36,6 +36,7 @@ module hv_mbsyn_mb
 
   // Elements
   output elem_req_t                  req_o,
+  input  logic                       taken_i,
   input  elem_rsp_t                  rsp_i,
   input  logic      [           2:0] bit_ofs_i,
   output blk_cat_e                   res_cat_o,
@@ -48,6 +49,7 @@ module hv_mbsyn_mb
   output logic       res_req_valid_o,
   input  logic       res_req_ready_i,
   output cavlc_req_t res_req_o,
+  output cavlc_nb_t  res_nb_o,
   input  logic       res_rsp_valid_i,
   input  cavlc_rsp_t res_rsp_i,
 
@@ -111,6 +113,12 @@ module hv_mbsyn_mb
   nb_avail_t                                           intra_avail;
   logic      [ 4:0]                                    nc_luma;
   logic      [ 4:0]                                    nc_chroma;
+  logic      [ 1:0]                                    nc_ok_luma;
+  logic      [ 1:0]                                    nc_ok_chroma;
+  logic      [ 4:0]                                    tc_a_luma;
+  logic      [ 4:0]                                    tc_b_luma;
+  logic      [ 4:0]                                    tc_a_chroma;
+  logic      [ 4:0]                                    tc_b_chroma;
   logic      [ 1:0]                                    cbf_inc_luma;
   logic      [ 1:0]                                    cbf_inc_chroma;
   logic      [ 1:0]                                    cbf_inc_dc_y;
@@ -175,6 +183,12 @@ module hv_mbsyn_mb
     .intra_avail_o      (intra_avail),
     .nc_luma_o          (nc_luma),
     .nc_chroma_o        (nc_chroma),
+    .nc_ok_luma_o       (nc_ok_luma),
+    .nc_ok_chroma_o     (nc_ok_chroma),
+    .tc_a_luma_o        (tc_a_luma),
+    .tc_b_luma_o        (tc_b_luma),
+    .tc_a_chroma_o      (tc_a_chroma),
+    .tc_b_chroma_o      (tc_b_chroma),
     .cbf_inc_luma_o     (cbf_inc_luma),
     .cbf_inc_chroma_o   (cbf_inc_chroma),
     .cbf_inc_dc_y_o     (cbf_inc_dc_y),
@@ -311,6 +325,7 @@ module hv_mbsyn_mb
     .done_o         (intra_done),
     .fail_o         (intra_fail),
     .req_o          (intra_req),
+    .taken_i        (taken_i && state_q == M_INTRA),
     .rsp_i          (intra_rsp),
     .nb_blk_o       (intra_blk),
     .intra_avail_i  (intra_avail),
@@ -379,6 +394,12 @@ module hv_mbsyn_mb
     .nb_plane_o      (nb_plane),
     .nc_luma_i       (nc_luma),
     .nc_chroma_i     (nc_chroma),
+    .nc_ok_luma_i    (nc_ok_luma),
+    .nc_ok_chroma_i  (nc_ok_chroma),
+    .tc_a_luma_i     (tc_a_luma),
+    .tc_b_luma_i     (tc_b_luma),
+    .tc_a_chroma_i   (tc_a_chroma),
+    .tc_b_chroma_i   (tc_b_chroma),
     .cbf_inc_luma_i  (cbf_inc_luma),
     .cbf_inc_chroma_i(cbf_inc_chroma),
     .cbf_inc_dc_y_i  (cbf_inc_dc_y),
@@ -387,11 +408,13 @@ module hv_mbsyn_mb
     .cat_o           (res_cat_o),
     .base_o          (res_base_o),
     .max_o           (res_max_o),
+    .se_taken_i      (taken_i),
     .se_done_i       (rsp_i.done && state_q == M_RES),
     .se_rsp_i        (se_rsp_i),
     .res_req_valid_o (res_req_valid_o),
     .res_req_ready_i (res_req_ready_i),
     .res_req_o       (res_req_o),
+    .res_nb_o        (res_nb_o),
     .res_rsp_valid_i (res_rsp_valid_i),
     .res_rsp_i       (res_rsp_i),
     .tc_y_o          (tc_y),

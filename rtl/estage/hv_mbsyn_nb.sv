@@ -45,6 +45,12 @@ module hv_mbsyn_nb
   // Terms for the block of interest
   output logic [4:0] nc_luma_o,
   output logic [4:0] nc_chroma_o,
+  output logic [1:0] nc_ok_luma_o,
+  output logic [1:0] nc_ok_chroma_o,
+  output logic [4:0] tc_a_luma_o,
+  output logic [4:0] tc_b_luma_o,
+  output logic [4:0] tc_a_chroma_o,
+  output logic [4:0] tc_b_chroma_o,
   output logic [1:0] cbf_inc_luma_o,
   output logic [1:0] cbf_inc_chroma_o,
   output logic [1:0] cbf_inc_dc_y_o,
@@ -151,6 +157,9 @@ module hv_mbsyn_nb
   assign cbf_a = a_int ? cur_cbf_y_i[a_blk] : (left_ok ? left_i.cbf_y[by] : cur_intra_i);
   assign cbf_b = b_int ? cur_cbf_y_i[b_blk] : (above_ok ? above.cbf_y[bx] : cur_intra_i);
   assign cbf_inc_luma_o = {cbf_b, cbf_a};
+  assign nc_ok_luma_o = {b_ok, a_ok};
+  assign tc_a_luma_o = tc_a;
+  assign tc_b_luma_o = tc_b;
 
   assign cbf_inc_dc_y_o = {
     above_ok ? above.cbf_dc_y : cur_intra_i, left_ok ? left_i.cbf_dc_y : cur_intra_i
@@ -270,6 +279,9 @@ module hv_mbsyn_nb
   end
 
   assign cbf_inc_chroma_o = {ccbf_b, ccbf_a};
+  assign nc_ok_chroma_o   = {cb_ok, ca_ok};
+  assign tc_a_chroma_o    = ctc_a;
+  assign tc_b_chroma_o    = ctc_b;
 
   always_comb begin
     if (plane_i) begin

@@ -97,7 +97,9 @@ package hv_mbsyn_pkg;
     SR_LAYER
   } slice_req_e;
 
-  // Element request of one sequencer and its completion
+  // Element request of one sequencer and its completion. An ahead request
+  // may be sent while the element before it is still decoded, and prev marks
+  // the neighbours (bit 0 left, bit 1 above) that are that element's block.
   typedef struct packed {
     logic        need;
     logic        from_reader;
@@ -107,6 +109,8 @@ package hv_mbsyn_pkg;
     se_kind_e    kind;
     logic [2:0]  inc;
     logic [15:0] aux;
+    logic        ahead;
+    logic [1:0]  prev;
   } elem_req_t;
 
   typedef struct packed {
@@ -115,6 +119,15 @@ package hv_mbsyn_pkg;
     logic               err;
     logic               trunc;
   } elem_rsp_t;
+
+  // nC terms of a CAVLC block whose neighbour is the block before it, which
+  // the CAVLC decoder completes with that block's total_coeff
+  typedef struct packed {
+    logic [1:0] prev;
+    logic [1:0] ok;
+    logic [4:0] tc_a;
+    logic [4:0] tc_b;
+  } cavlc_nb_t;
 
   // ==========================================================================
   // Save record of the syntax decoder
