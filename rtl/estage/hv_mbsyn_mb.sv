@@ -381,6 +381,7 @@ module hv_mbsyn_mb
     .rst_ni          (rst_ni),
     .stop_i          (stop_i),
     .clear_i         (clear_i),
+    .drop_i          (fail_o),
     .active_i        (state_q == M_RES),
     .pcm_fill_i      (pcm_fill),
     .cabac_i         (cabac),

@@ -14,6 +14,7 @@ module hv_mbsyn_res
 
   // Macroblock control
   input  logic            clear_i,
+  input  logic            drop_i,
   input  logic            active_i,
   input  logic            pcm_fill_i,
   input  logic            cabac_i,
@@ -303,6 +304,8 @@ module hv_mbsyn_res
   // Sequencer
   // ==========================================================================
 
+  // A failed macroblock drops the block still open behind the one that
+  // failed, because the decoders drop it as well and never answer it
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       phase_q      <= RP_LUMA_DC;
@@ -318,7 +321,7 @@ module hv_mbsyn_res
       tc_c_q       <= '0;
       cbf_c_q      <= '0;
       cbf_dc_q     <= '0;
-    end else if (clear_i || stop_i) begin
+    end else if (clear_i || stop_i || drop_i) begin
       phase_q      <= RP_LUMA_DC;
       blk_q        <= '0;
       idx_q        <= '0;
