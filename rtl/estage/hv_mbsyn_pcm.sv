@@ -173,7 +173,8 @@ module hv_mbsyn_pcm
   // Assertions
   // ==========================================================================
 
-  `HV_ASSERT_HANDSHAKE(a_pcm_wr, pcm_wr_valid_o && !stop_i, pcm_wr_ready_i, pcm_wr_o)
+  // A stop withdraws the waiting sample, in any cycle
+  `HV_ASSERT_HANDSHAKE_ABORT(a_pcm_wr, pcm_wr_valid_o, pcm_wr_ready_i, pcm_wr_o, stop_i)
   `HV_ASSERT(a_pcm_start_idle, !start_i || state_q == PM_IDLE)
   `HV_ASSERT_KNOWN(a_pcm_state_known, state_q)
 

@@ -454,8 +454,10 @@ module hv_mbsyn_res
   // Assertions
   // ==========================================================================
 
-  `HV_ASSERT_HANDSHAKE(a_res_req, res_req_valid_o && !stop_i, res_req_ready_i, res_req_o)
-  `HV_ASSERT_HANDSHAKE(a_res_nb, res_req_valid_o && !stop_i, res_req_ready_i, res_nb_o)
+  // A stop or a failed macroblock withdraws the waiting request
+  `HV_ASSERT_HANDSHAKE_ABORT(a_res_req, res_req_valid_o, res_req_ready_i, res_req_o,
+                             stop_i || drop_i)
+  `HV_ASSERT_HANDSHAKE_ABORT(a_res_nb, res_req_valid_o, res_req_ready_i, res_nb_o, stop_i || drop_i)
   `HV_ASSERT(a_res_clear_idle, !(clear_i && open_q != '0 && !res_done) || stop_i)
   `HV_ASSERT(a_res_open_range, open_q != 2'd3)
   `HV_ASSERT(a_res_answer_open, !res_done || open_q != '0)
