@@ -312,7 +312,9 @@ module hv_bsfe_ctl
       if (drain_i[ctx_q] && state_q != T_IDLE && state_q != T_JOB_END) begin
         halted_q <= 1'b1;
       end
-      if (fetch_err_i && state_q != T_JOB_END) begin
+      // The fetch error of a drained job stays up until the fetch restarts
+      // at the end of T_START, so it is not counted there
+      if (fetch_err_i && state_q != T_JOB_END && state_q != T_START) begin
         errors_q[ERR_TRUNCATED] <= 1'b1;
       end
 
