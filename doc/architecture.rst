@@ -558,14 +558,22 @@ narrow picture the record above-right is written just before it is needed.
 
 The syntax decoder requests the next residual block, and in CABAC slices
 the next intra 4x4 or 8x8 prediction mode, while the element before it is
-still decoded. The CABAD and the CAVLC decoder each hold one such request
-and start it in the last cycle of the element before, when that element
-answers. A block whose left or upper neighbour is the block before it
+still decoded. The CABAD and the CAVLC decoder each hold one such request.
+The CABAD starts it in the last cycle of the element before, when that
+element answers. The CAVLC decoder starts the held block's coeff_token in
+the cycle after the last code of the block before, and the block before
+answers and goes to the coefficient writer in that cycle from its
+registers. This needs the writer to be free then, unless the block before
+has no coefficients, and otherwise the block before answers in a cycle of
+its own. A block whose left or upper neighbour is the block before it
 marks that neighbour in its request, and the decoder puts in the
 neighbour's coded_block_flag (CABAD) or total_coeff (CAVLC) itself, so a
 request does not change while it waits. A macroblock layer that fails
 drops the request that the CABAD still holds, and the CAVLC decoder drops
-its own after a block that fails. The CABAD decodes
+its own after a block that fails. The residual sequencer then drops its
+count of open blocks with them. A CAVLC block that took bits past the end
+of a cut unit is found in the cycle after its last code, so a block that
+started in that cycle is dropped with it. The CABAD decodes
 prev_intra4x4_pred_mode_flag and rem_intra4x4_pred_mode (or their 8x8
 forms) as one element, which answers 8 for a set flag as the CAVLC code
 does.
@@ -584,7 +592,8 @@ in the following table.
 ============================================  ==============
 Element                                       Extra cycles
 ============================================  ==============
-Queued residual block or CABAC intra mode     1
+Queued CAVLC block, writer free               0
+Queued CABAC residual block or intra mode     1
 Residual block or intra mode not queued       2
 Other CABAC element                           2
 CABAC mvd or mb_qp_delta                      3

@@ -83,6 +83,12 @@ module hv_cavlc
   cavlc_req_t                               next_req;
   cavlc_req_t                               now_req;
 
+  // Block that ended in the last cycle while the next one started
+  logic                                     fin_q;
+  blk_cat_e                                 fin_cat_q;
+  logic       [COEF_IDX_W-1:0]              fin_base_q;
+  logic       [           1:0]              fin_interleave_q;
+
   logic                                     out_valid_q;
   coef_wr_t                                 out_q;
   logic                                     out_free;
@@ -280,7 +286,13 @@ module hv_cavlc
     endcase
   endfunction
 
-  // total_q still holds the block before until the next coeff_token
+  // total_q still holds the block before until the next coeff_token. A
+  // block that ends on its coeff_token has no coefficients, and its total is
+  // not yet in total_q when the waiting block starts.
+  logic [4:0] earlier;
+
+  assign earlier = (state_q == ST_TOKEN) ? 5'd0 : total_q;
+
   always_comb begin
     now_req  = res_req_i;
     next_req = next_req_q;
@@ -288,7 +300,7 @@ module hv_cavlc
       now_req.nc = nc_of(res_req_prev_i, res_req_ok_i, res_req_tc_a_i, res_req_tc_b_i, total_q);
     end
     if (next_prev_q != '0) begin
-      next_req.nc = nc_of(next_prev_q, next_ok_q, next_tc_a_q, next_tc_b_q, total_q);
+      next_req.nc = nc_of(next_prev_q, next_ok_q, next_tc_a_q, next_tc_b_q, earlier);
     end
   end
 
@@ -301,16 +313,43 @@ module hv_cavlc
   logic       emit;
   logic       hand_off;
   logic       wr_free;
+  logic       wr_free_next;
   logic       cut;
+  logic       fin_cut;
+  logic       ends;
+  logic       chain;
 
   // A block that took bits past the end of a cut unit, or failed on a code
   // that starts after its last one bit, was decoded from zero bits. It is
   // answered as a truncation and its coefficients are dropped.
   assign cut = (state_q == ST_DONE) && (br_view_i.overrun || (err_q && br_view_i.at_end));
+  assign fin_cut = fin_q && br_view_i.overrun;
 
   // A block is taken while another one is decoded, except in the last cycle
   // of a block that fails, because the syntax decoder then drops the rest
-  assign res_req_ready_o = !next_valid_q && !abort_i && !((state_q == ST_DONE) && (err_q || cut));
+  assign res_req_ready_o = !next_valid_q && !abort_i && !((state_q == ST_DONE) && (err_q || cut))
+                        && !fin_cut;
+
+  // Last code of a block without an error
+  always_comb begin
+    ends = 1'b0;
+    unique case (state_q)
+      ST_TOKEN: ends = br_valid_i && !token_err && (token.total == '0);
+      ST_ZEROS: begin
+        ends = (7'(total_q) == req_q.max_coeff)
+            || (br_valid_i && !zeros_err && (zeros_code.value == '0 || total_q == 5'd1));
+      end
+      ST_RUN:   ends = br_valid_i && !run_err && (run_pair ? runs_end_pair : runs_end);
+      default:  ends = 1'b0;
+    endcase
+  end
+
+  // A waiting block starts its coeff_token in the next cycle, and this
+  // block answers and goes to the writer in that cycle from its registers.
+  // The writer must then be free, unless the block has no coefficients.
+  assign wr_free_next = !hand_off && (!wr_active_q || (emit && wr_index_q == wr_last_q));
+  assign chain = ends && next_valid_q && !fin_cut && !abort_i
+              && ((state_q == ST_TOKEN) || wr_free_next);
 
   always_comb begin
     take       = 1'b0;
@@ -344,14 +383,15 @@ module hv_cavlc
     endcase
   end
 
-  assign br_take_o = take && !abort_i;
+  // Bits past a cut unit end the block before and drop this one
+  assign br_take_o = take && !abort_i && !fin_cut;
   assign br_count_o = take_count;
 
   // The parser answers once the writer can take the block, so that it moves
   // on to the next block while the writer still drains this one
   assign wr_free = !wr_active_q;
-  assign hand_off   = (state_q == ST_DONE) && wr_free && !err_q && !cut && (total_q != '0)
-                   && !abort_i;
+  assign hand_off   = (((state_q == ST_DONE) && wr_free && !err_q && !cut) || (fin_q && !fin_cut))
+                   && (total_q != '0) && !abort_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -367,10 +407,30 @@ module hv_cavlc
       first_pos_q   <= '0;
       err_q         <= 1'b0;
       trunc_q       <= 1'b0;
-    end else if (abort_i) begin
+    end else if (abort_i || fin_cut) begin
       state_q <= ST_IDLE;
       err_q   <= 1'b0;
       trunc_q <= 1'b0;
+    end else if (chain) begin
+      req_q   <= next_req;
+      state_q <= ST_TOKEN;
+      if (state_q == ST_TOKEN) begin
+        total_q <= '0;
+      end else if (state_q == ST_ZEROS) begin
+        level_index_q <= '0;
+        if (7'(total_q) == req_q.max_coeff) begin
+          zeros_left_q <= '0;
+          first_pos_q  <= req_q.start_idx + 7'(total_q) - 7'd1;
+        end else begin
+          zeros_left_q <= zeros_code.value;
+          first_pos_q  <= req_q.start_idx + 7'(total_q) + 7'(zeros_code.value) - 7'd1;
+        end
+      end else if (run_pair) begin
+        runs_q[level_index_q[3:0]]      <= run_code.value;
+        runs_q[level_index_q[3:0]+4'd1] <= run_code_next.value;
+      end else begin
+        runs_q[level_index_q[3:0]] <= run_code.value;
+      end
     end else begin
       case (state_q)
         ST_IDLE: begin
@@ -378,13 +438,15 @@ module hv_cavlc
             req_q   <= next_valid_q ? next_req : now_req;
             err_q   <= 1'b0;
             trunc_q <= 1'b0;
-            runs_q  <= '0;
             state_q <= ST_TOKEN;
           end
         end
 
+        // Runs are cleared here rather than at the start, because a block
+        // that ended in the last cycle hands its runs to the writer now
         ST_TOKEN: begin
           if (br_valid_i) begin
+            runs_q        <= '0;
             total_q       <= token.total;
             ones_q        <= token.ones;
             level_index_q <= 5'(token.ones);
@@ -470,7 +532,6 @@ module hv_cavlc
               req_q   <= next_req;
               err_q   <= 1'b0;
               trunc_q <= 1'b0;
-              runs_q  <= '0;
               state_q <= ST_TOKEN;
             end else begin
               err_q   <= err_q || cut;
@@ -495,7 +556,7 @@ module hv_cavlc
 
   assign next_in   = res_req_valid_i && res_req_ready_o && (state_q != ST_IDLE);
   assign done_exit = (state_q == ST_DONE) && (wr_free || err_q || cut || total_q == '0);
-  assign next_out  = ((state_q == ST_IDLE) || done_exit) && next_valid_q;
+  assign next_out  = ((state_q == ST_IDLE) || done_exit || chain) && next_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -516,6 +577,26 @@ module hv_cavlc
       next_tc_b_q  <= res_req_tc_b_i;
     end else if (next_out) begin
       next_valid_q <= 1'b0;
+    end
+  end
+
+  // ==========================================================================
+  // Block that ended while the next one started
+  // ==========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fin_q            <= 1'b0;
+      fin_cat_q        <= CAT_LUMA_4X4;
+      fin_base_q       <= '0;
+      fin_interleave_q <= '0;
+    end else begin
+      fin_q <= chain;
+      if (chain) begin
+        fin_cat_q        <= req_q.cat;
+        fin_base_q       <= req_q.coef_base;
+        fin_interleave_q <= req_q.interleave;
+      end
     end
   end
 
@@ -545,9 +626,9 @@ module hv_cavlc
       wr_last_q       <= total_q - 5'd1;
       wr_index_q      <= '0;
       scan_pos_q      <= first_pos_q;
-      wr_cat_q        <= req_q.cat;
-      wr_base_q       <= req_q.coef_base;
-      wr_interleave_q <= req_q.interleave;
+      wr_cat_q        <= fin_q ? fin_cat_q : req_q.cat;
+      wr_base_q       <= fin_q ? fin_base_q : req_q.coef_base;
+      wr_interleave_q <= fin_q ? fin_interleave_q : req_q.interleave;
     end else if (emit) begin
       wr_index_q <= wr_index_q + 5'd1;
       scan_pos_q <= scan_pos_q - 7'(wr_runs_q[wr_index_q[3:0]]) - 7'd1;
@@ -579,13 +660,13 @@ module hv_cavlc
   assign coef_wr_valid_o = out_valid_q;
   assign coef_wr_o = out_q;
 
-  assign res_rsp_valid_o = (state_q == ST_DONE) && (wr_free || err_q || cut || total_q == '0)
-                        && !abort_i;
+  assign res_rsp_valid_o = (((state_q == ST_DONE) && (wr_free || err_q || cut || total_q == '0))
+                         || fin_q) && !abort_i;
   assign res_rsp_o.total_coeff = total_q;
-  assign res_rsp_o.err = err_q || cut;
-  assign res_rsp_o.trunc = trunc_q || cut;
+  assign res_rsp_o.err = err_q || cut || fin_cut;
+  assign res_rsp_o.trunc = trunc_q || cut || fin_cut;
 
-  assign busy_o = (state_q != ST_IDLE) || next_valid_q || wr_active_q || out_valid_q;
+  assign busy_o = (state_q != ST_IDLE) || next_valid_q || fin_q || wr_active_q || out_valid_q;
 
   // ==========================================================================
   // Assertions
@@ -598,6 +679,8 @@ module hv_cavlc
   `HV_ASSERT(a_next_one, !(next_in && next_valid_q))
   `HV_ASSERT(a_next_in_order, !(next_out && next_in))
   `HV_COVER(c_next_chain, done_exit && next_valid_q && !err_q && !cut)
+  `HV_COVER(c_code_chain, chain && (state_q != ST_TOKEN))
+  `HV_ASSERT(a_fin_not_done, !fin_q || (state_q == ST_TOKEN))
   `HV_ASSERT(a_pos_range, !emit || scan_pos_q < 7'd16)
   `HV_ASSERT(a_hand_off_free, !hand_off || !wr_active_q)
   `HV_ASSERT_KNOWN(a_state_known, state_q)

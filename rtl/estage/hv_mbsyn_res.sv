@@ -271,18 +271,20 @@ module hv_mbsyn_res
     req_o.prev        = prev;
   end
 
-  assign cat_o                  = cat;
-  assign base_o                 = base;
-  assign max_o                  = max_coeff;
+  assign cat_o = cat;
+  assign base_o = base;
+  assign max_o = max_coeff;
 
-  assign res_req_valid_o        = active && !cabac_i && (open_q != 2'd2);
-  assign res_req_o.cat          = cat;
-  assign res_req_o.nc           = (prev != '0) ? '0 : nc;
+  // A CAVLC block may be requested in the cycle that the oldest open block
+  // answers, with that answer already in the counts that its nC reads
+  assign res_req_valid_o = active && !cabac_i && ((open_q != 2'd2) || (res_done && !res_err));
+  assign res_req_o.cat = cat;
+  assign res_req_o.nc = (prev != '0) ? '0 : nc;
   assign res_req_o.nc_chroma_dc = nc_dc;
-  assign res_req_o.coef_base    = base;
-  assign res_req_o.start_idx    = start;
-  assign res_req_o.max_coeff    = max_coeff;
-  assign res_req_o.interleave   = (cat == CAT_LUMA_8X8) ? blk_q[1:0] : 2'd0;
+  assign res_req_o.coef_base = base;
+  assign res_req_o.start_idx = start;
+  assign res_req_o.max_coeff = max_coeff;
+  assign res_req_o.interleave = (cat == CAT_LUMA_8X8) ? blk_q[1:0] : 2'd0;
 
   always_comb begin
     if (cabac_i) begin
@@ -443,10 +445,23 @@ module hv_mbsyn_res
     end
   end
 
-  assign tc_y_o   = tc_y_q;
+  // Counts with the answer of this cycle, which the record reads only after
+  // the last answer is in the registers
+  always_comb begin
+    tc_y_o = tc_y_q;
+    tc_c_o = tc_c_q;
+    if (res_done && !res_err && !cabac_i) begin
+      if (head.phase == RP_LUMA) begin
+        tc_y_o[head.blk] = 5'(count);
+      end
+      if (head.phase == RP_CHROMA_AC) begin
+        tc_c_o[head.idx[2]][head.idx[1:0]] = 5'(count);
+      end
+    end
+  end
+
   assign cbf_y_o  = cbf_y_q;
   assign nz_y_o   = nz_y_q;
-  assign tc_c_o   = tc_c_q;
   assign cbf_c_o  = cbf_c_q;
   assign cbf_dc_o = cbf_dc_q;
 
