@@ -586,6 +586,11 @@ coefficient may still be written in the cycle of the answer. A macroblock
 is therefore committed only when the CAVLC writer and the CABAD
 coefficient output are both idle.
 
+The macroblock layer starts its mb_type request in the first cycle that
+the macroblock sequencer spends on the layer, and it reports the
+macroblock done in the cycle that the residual sequencer has its last
+answer in its registers, so the record can leave in the next cycle.
+
 The cycles that a syntax element costs beyond its bins or codes are listed
 in the following table.
 

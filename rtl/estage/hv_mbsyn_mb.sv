@@ -524,7 +524,9 @@ module hv_mbsyn_mb
     endcase
   end
 
-  assign done_o = (state_q == M_DONE);
+  // The residual sequencer is done once its last answer is in its
+  // registers, so the macroblock is reported done in that cycle
+  assign done_o = (state_q == M_DONE) || ((state_q == M_RES) && res_done && !stop_i);
   assign busy_o = pcm_busy;
 
   // ==========================================================================
@@ -541,7 +543,7 @@ module hv_mbsyn_mb
       qpd_q      <= '0;
       qp_q       <= '0;
     end else if (clear_i) begin
-      state_q    <= M_IDLE;
+      state_q    <= start_i ? M_TYPE : M_IDLE;
       mbc_q      <= slice_b ? MBC_B_SKIP : MBC_P_SKIP;
       i16_mode_q <= '0;
       cbp_q      <= '0;

@@ -206,6 +206,7 @@ module hv_mbsyn_seq
   logic row_last;
   logic conceal_now;
   logic mb_clear;
+  logic layer_go;
 
 
   assign hdr_o            = hdr_q;
@@ -221,7 +222,7 @@ module hv_mbsyn_seq
   assign qp_pred_o        = qp_pred_q;
   assign qpd_inc_o        = prev_valid_q && prev_qpd_nz_q;
   assign mb_clear_o       = mb_clear;
-  assign mb_start_o       = (state_q == ST_LAYER);
+  assign mb_start_o       = (state_q == ST_LAYER) || layer_go;
 
   // ==========================================================================
   // Output register
@@ -352,6 +353,23 @@ module hv_mbsyn_seq
   assign stopping = stop_i && state_q != ST_IDLE && state_q != ST_PARK && state_q != ST_SAVE
                  && state_q != ST_RESTORE && state_q != ST_END && state_q != ST_FLUSH_END
                  && state_q != ST_SWITCH && !(state_q == ST_SP && sp_ack_i && sp_yield_i);
+
+  // The macroblock layer starts in the cycle that the sequencer moves to it
+  always_comb begin
+    layer_go = 1'b0;
+    unique case (state_q)
+      ST_MB: begin
+        layer_go = !hold_i && (mb_addr < pic_size) && !sp_due && above_have_q
+                && ((hdr_q.slice_type == SLICE_I) || (!cabac && run_read_q && skip_left_q == '0));
+      end
+      ST_SKIP_RUN:  layer_go = rsp_i.done && !rsp_i.err && (rsp_i.value == 0);
+      ST_SKIP_FLAG: layer_go = rsp_i.done && !rsp_i.err && !rsp_i.value[0];
+      default:      layer_go = 1'b0;
+    endcase
+    if (stopping) begin
+      layer_go = 1'b0;
+    end
+  end
 
   assign pos_take    = (state_q == ST_IDLE) && !save_go && !restore_go && !flush_go
                     && slice_valid_i && slice_ready_o;
@@ -782,6 +800,7 @@ module hv_mbsyn_seq
   // ==========================================================================
 
   `HV_ASSERT(a_commit_room, !coef_commit_o || coef_room_i)
+  `HV_ASSERT(a_layer_go, layer_go |=> (state_q == ST_LAYER))
   `HV_ASSERT(a_mb_in_pic, !(emit_mb && !conceal_now) || mb_addr < pic_size)
   `HV_ASSERT(a_sp_hold, !(sp_valid_o && !sp_ack_i) || (state_q == ST_SP))
   `HV_ASSERT(a_flush_held, !(state_q == ST_FLUSH) || end_held_q)
