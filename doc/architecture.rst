@@ -572,12 +572,59 @@ Inside E the residual decoders overlap with the syntax decoder. The CAVLC
 decoder parses a block into its levels and runs, answers the syntax
 decoder, and hands the block to a coefficient writer that writes one
 coefficient a cycle while the next block is parsed. It decodes two
-run_before codes a cycle and stops reading runs once no zeros are left. A
-macroblock is committed only when the writer is idle. An intra prediction
-mode is set in the cycle its last element completes. Entropy above-row
-records pass through DRAM, and the last four records written also fill the
-read ring of ``hv_mvp`` directly, because in a narrow picture the record
-above-right is written just before it is needed.
+run_before codes a cycle and stops reading runs once no zeros are left. An
+intra prediction mode is set in the cycle its last element completes.
+Entropy above-row records pass through DRAM, and the last four records
+written also fill the read ring of ``hv_mvp`` directly, because in a
+narrow picture the record above-right is written just before it is needed.
+
+The syntax decoder requests the next residual block, and in CABAC slices
+the next intra 4x4 or 8x8 prediction mode, while the element before it is
+still decoded. The CABAD and the CAVLC decoder each hold one such request.
+The CABAD starts it in the last cycle of the element before, when that
+element answers. The CAVLC decoder starts the held block's coeff_token in
+the cycle after the last code of the block before, and the block before
+answers and goes to the coefficient writer in that cycle from its
+registers. This needs the writer to be free then, unless the block before
+has no coefficients, and otherwise the block before answers in a cycle of
+its own. A block whose left or upper neighbour is the block before it
+marks that neighbour in its request, and the decoder puts in the
+neighbour's coded_block_flag (CABAD) or total_coeff (CAVLC) itself, so a
+request does not change while it waits. A macroblock layer that fails
+drops the request that the CABAD still holds, and the CAVLC decoder drops
+its own after a block that fails. The residual sequencer then drops its
+count of open blocks with them. A CAVLC block that took bits past the end
+of a cut unit is found in the cycle after its last code, so a block that
+started in that cycle is dropped with it. The CABAD decodes
+prev_intra4x4_pred_mode_flag and rem_intra4x4_pred_mode (or their 8x8
+forms) as one element, which answers 8 for a set flag as the CAVLC code
+does.
+
+The CABAD answers an element in the cycle after its last bin, except mvd
+and mb_qp_delta, whose values pass through the response register first
+because the syntax decoder adds to them. A residual block answers once the
+coefficient FIFO of the CABAD holds none of its coefficients, and its last
+coefficient may still be written in the cycle of the answer. A macroblock
+is therefore committed only when the CAVLC writer and the CABAD
+coefficient output are both idle.
+
+The macroblock layer starts its mb_type request in the first cycle that
+the macroblock sequencer spends on the layer, and it reports the
+macroblock done in the cycle that the residual sequencer has its last
+answer in its registers, so the record can leave in the next cycle.
+
+The cycles that a syntax element costs beyond its bins or codes are listed
+in the following table.
+
+============================================  ==============
+Element                                       Extra cycles
+============================================  ==============
+Queued CAVLC block, writer free               0
+Queued CABAC residual block or intra mode     1
+Residual block or intra mode not queued       2
+Other CABAC element                           2
+CABAC mvd or mb_qp_delta                      3
+============================================  ==============
 
 D reads the above-row record of a macroblock (the bottom lines of the
 macroblock above and its QPs, eight beats) from the work window. The
