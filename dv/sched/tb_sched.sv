@@ -291,6 +291,7 @@ module tb_sched;
   longint unsigned        produced            [NUM_CTX];
   bit                     record_check_on = 1;
   int unsigned            room_violations = 0;
+  int unsigned            timeouts_at_end     [NUM_CTX];
 
   function automatic void check_record(int c, logic [15:0] index);
     rec_words_t   actual;
@@ -329,6 +330,16 @@ module tb_sched;
     end
     expected = expected_rec[c].pop_front();
     mask     = expected_mask[c].pop_front();
+
+    // A job that E ended clean or concealed after its budget ran out has
+    // status 2 and ERROR bit 7, judged by the record's own charged cycles
+    if (expected[0][7:0] == REC_TYPE_JOB && expected_budget[c].size() != 0 &&
+        expected[0][11:8] inside {JOB_OK, JOB_CONCEALED} &&
+        {actual[5][15:0], actual[4]} > expected_budget[c][0]) begin
+      expected[0][11:8]            = JOB_TIMEOUT;
+      expected[0][16+ERR_TIMEOUT] = 1'b1;
+      timeouts_at_end[c]++;
+    end
     tb_check(((actual ^ expected) & mask) == '0, $sformatf(
              "context %0d record %0d: %h, expected %h", c, index, actual, expected));
 
@@ -595,6 +606,8 @@ module tb_sched;
       "comp_full":      test_comp_full();
       "watchdog":       test_watchdog();
       "watchdog_save":  test_watchdog_save();
+      "watchdog_end":   test_watchdog_end();
+      "late_error":     test_late_error();
       "reset":          test_reset();
       "slot_wait":      test_slot_wait();
       "mem_error":      test_mem_error();

@@ -578,6 +578,105 @@ task automatic test_watchdog_save();
   $display("%0d saves cut by a stop", saves_cut[5]);
 endtask
 
+// Budgets swept across the last cycles of a job, so that the budget runs
+// out in the last macroblock, in the job end and just after it. A job that
+// E ends clean with its charged cycles past the budget must have status 2.
+task automatic test_watchdog_end();
+  bit              ok;
+  int unsigned     count;
+  longint unsigned natural;
+  longint unsigned clean;
+  longint unsigned stopped;
+  regs.write(REG_CTRL, 32'h1);
+  setup_ctx(5, 1'b0, 1, 20, MB_CYCLES);
+
+  post_job(5, 12);
+  wait_jobs(5, 1, 200000, ok);
+  tb_check(ok, "job without a budget limit did not end");
+  run_cycles(3000);
+  ctx_drv[5].collect(count);
+  if (count != 2) begin
+    tb_fail($sformatf("%0d records of the first job, expected 2", count));
+    return;
+  end
+  natural = {ctx_drv[5].records[1][5][15:0], ctx_drv[5].records[1][4]};
+  ctx_drv[5].records.delete();
+  $display("job of 12 macroblocks: %0d charged cycles", natural);
+
+  clean   = 0;
+  stopped = 0;
+  for (int k = 0; k < 48; k++) begin
+    logic [31:0] budget;
+    budget = 32'(natural + 4 - k);
+    post_job(5, 12, budget);
+    wait_jobs(5, 2 + k, 200000, ok);
+    tb_check(ok, $sformatf("job with a budget of %0d did not end", budget));
+    if (!ok) break;
+    run_cycles(3000);
+    ctx_drv[5].collect(count);
+    while (ctx_drv[5].records.size() != 0) begin
+      rec_words_t words;
+      words = ctx_drv[5].records.pop_front();
+      if (words[0][7:0] != REC_TYPE_JOB) continue;
+      if (words[0][11:8] == JOB_TIMEOUT) stopped++;
+      else clean++;
+    end
+  end
+  $display("budgets %0d to %0d: %0d jobs clean, %0d timed out, %0d of them ended by E clean",
+           natural + 4, natural - 43, clean, stopped, timeouts_at_end[5]);
+  tb_check(clean != 0 && stopped != 0, "the sweep did not give both clean and timed-out jobs");
+  tb_check(timeouts_at_end[5] != 0, "no budget ran out while E ended a job");
+  tb_check(expected_rec[5].size() == 0, "records of the sweep were not all written");
+endtask
+
+// Memory errors reported for a context after E ended its job clean, while
+// the job's writes are still open. The context halts, and the job record
+// has status 4 and the error bit.
+task automatic test_late_error();
+  bit          ok;
+  logic [31:0] value;
+  regs.write(REG_CTRL, 32'h1);
+  setup_ctx(5, 1'b0, 1, 20, MB_CYCLES);
+  setup_ctx(6, 1'b0, 1, 20, MB_CYCLES);
+  write_tail_max = 3000;
+  fork
+    feeder();
+  join_none
+  start_background(32'h40, 200);
+
+  post_job(5, 12);
+  for (int wait_cycles = 0; wait_cycles < 200000; wait_cycles++) begin
+    if (u_sched.done_pending[5] && data_pending[5]) break;
+    run_cycles(1);
+  end
+  if (!(u_sched.done_pending[5] && data_pending[5])) begin
+    tb_fail("context 5 never waited for its writes after its job end");
+    return;
+  end
+  tb_check(expected_rec[5].size() == 2, $sformatf(
+           "%0d records expected of the ended job, 2 were", expected_rec[5].size()));
+  expected_rec[5][1][0][11:8]          = JOB_HALTED;
+  expected_rec[5][1][0][16+ERR_AXI]    = 1'b1;
+  halt_intent[5]                       = 1;
+  run_cycles(20);
+  mem_err_valid <= 1'b1;
+  mem_err_ctx   <= CTX_W'(5);
+  mem_err_code  <= ERR_W'(1) << ERR_AXI;
+  @(posedge clk);
+  mem_err_valid <= 1'b0;
+  model.state[5] = CTX_DRAINING;
+  model.enable_unknown[5] = 1;
+
+  wait_idle(32'h20, 300000, ok);
+  tb_check(ok, "context 5 did not halt after a memory error past its job end");
+  model.drained(5, 1);
+  model.expect_error(5, ERR_AXI);
+  ctx_drv[5].check_reg(CREG_STATUS, "STATUS after a late memory error");
+  ctx_drv[5].check_reg(CREG_ERROR, "ERROR after a late memory error");
+  run_cycles(5000);
+  tb_check(expected_rec[5].size() == 0, "the job record of the halted context was not written");
+endtask
+
 function automatic int unsigned mbs_done_of(int c);
   return u_estage.mbs_done[c];
 endfunction

@@ -109,7 +109,8 @@ module hv_sched
   e_fsm_e                            estate_q;
   logic     [  CTX_W-1:0]            hold_ctx_q;
   grant_t                            grant_q;
-  logic     [       31:0]            budget_q;
+  logic     [       31:0]            budget_m1_q;
+  logic                              budget_zero_q;
   logic                              expired_q;
   logic                              sp_ack_q;
   logic                              sp_yield_q;
@@ -395,12 +396,13 @@ module hv_sched
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      estate_q   <= ES_FREE;
-      hold_ctx_q <= '0;
-      grant_q    <= '0;
-      budget_q   <= '0;
-      sp_ack_q   <= 1'b0;
-      sp_yield_q <= 1'b0;
+      estate_q      <= ES_FREE;
+      hold_ctx_q    <= '0;
+      grant_q       <= '0;
+      budget_m1_q   <= '0;
+      budget_zero_q <= 1'b0;
+      sp_ack_q      <= 1'b0;
+      sp_yield_q    <= 1'b0;
     end else begin
       sp_ack_q   <= 1'b0;
       sp_yield_q <= 1'b0;
@@ -421,8 +423,9 @@ module hv_sched
         end
         ES_GRANT: begin
           if (grant_take) begin
-            budget_q <= grant_q.desc.budget;
-            estate_q <= ES_RUN;
+            budget_m1_q   <= grant_q.desc.budget - 1'b1;
+            budget_zero_q <= (grant_q.desc.budget == '0);
+            estate_q      <= ES_RUN;
           end
         end
         ES_RUN: begin
@@ -473,8 +476,15 @@ module hv_sched
   // ==========================================================================
 
   logic [CYC_W-1:0] hold_cycles;
+  logic             spent_next;
 
   assign hold_cycles = job_cycles_q[hold_ctx_q];
+
+  // The budget is spent in the next cycle when this cycle is its last one.
+  // expired_q and the stop flop therefore tell whether the charged cycles
+  // have reached the budget in the cycle they are read, and a job that ends
+  // or is switched out in that cycle is judged by its final count.
+  assign spent_next  = budget_zero_q || (hold_cycles >= CYC_W'(budget_m1_q));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -491,7 +501,7 @@ module hv_sched
           job_cycles_q[c] <= '0;
         end
       end
-      expired_q <= charge && !grant_take && (hold_cycles >= CYC_W'(budget_q));
+      expired_q <= charge && !grant_take && spent_next;
     end
   end
 
@@ -518,7 +528,7 @@ module hv_sched
     end else begin
       stop_q <= (((estate_q == ES_RUN) && !done_holder && !end_exit) ||
                  ((estate_q == ES_SAVE) && !release_e)) &&
-                (hold_cycles >= CYC_W'(budget_q)) && job_active[hold_ctx_q];
+                spent_next && job_active[hold_ctx_q];
     end
   end
 

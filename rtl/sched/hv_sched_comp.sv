@@ -234,14 +234,15 @@ module hv_sched_comp
     .rdata_o(sum_rdata)
   );
 
-  // Memory errors that arrived after the job end join its summary here
+  // Memory errors that arrived after the job end join its summary here,
+  // and they halt the context like those of a running job
   job_sum_t sum_final;
 
   always_comb begin
     sum_final        = sum_rdata;
     sum_final.errors = sum_rdata.errors | job_err_i[wr_ctx_q];
-    if (sum_rdata.status == JOB_OK && sum_final.errors != '0) begin
-      sum_final.status = JOB_CONCEALED;
+    if ((sum_rdata.status inside {JOB_OK, JOB_CONCEALED}) && (job_err_i[wr_ctx_q] != '0)) begin
+      sum_final.status = JOB_HALTED;
     end
   end
 

@@ -132,6 +132,15 @@ module hv_sched_ctx
     end
   end
 
+  // The budget may run out in the very cycle that E ends the job
+  logic [NUM_CTX-1:0] fired;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CTX; c++) begin
+      fired[c] = fired_q[c] || (timed_out_i && (hold_ctx_i == CTX_W'(c)));
+    end
+  end
+
   always_comb begin
     sum_we_o  = 1'b0;
     sum_ctx_o = job_done_i.ctx;
@@ -144,17 +153,20 @@ module hv_sched_ctx
       sum_o.errors = job_done_i.result.errors;
       sum_o.mbs_decoded = job_done_i.result.mbs_decoded;
       sum_o.mbs_concealed = job_done_i.result.mbs_concealed;
-      if (fired_q[job_done_i.ctx]) begin
+      if (fired[job_done_i.ctx]) begin
         sum_o.errors[ERR_TIMEOUT] = 1'b1;
       end
       sum_o.errors[ERR_WINDOW] = sum_o.errors[ERR_WINDOW] || win_err_q[job_done_i.ctx];
       sum_o.errors[ERR_AXI]    = sum_o.errors[ERR_AXI] || axi_err_q[job_done_i.ctx];
 
-      // A job that E ended as its budget ran out is still a timeout, and a
-      // clean job that gets an error bit here takes status 1
+      // A job that E ended as its budget ran out is still a timeout. A
+      // memory error halts the context, so a job that E ended clean or
+      // concealed takes status 4 with it, and any other error bit gives 1.
       if (sum_o.status inside {JOB_OK, JOB_CONCEALED}) begin
-        if (fired_q[job_done_i.ctx]) begin
+        if (fired[job_done_i.ctx]) begin
           sum_o.status = JOB_TIMEOUT;
+        end else if (sum_o.errors[ERR_WINDOW] || sum_o.errors[ERR_AXI]) begin
+          sum_o.status = JOB_HALTED;
         end else if (sum_o.errors != '0) begin
           sum_o.status = JOB_CONCEALED;
         end
@@ -163,7 +175,7 @@ module hv_sched_ctx
       sum_we_o     = 1'b1;
       sum_ctx_o    = cut_pick[CTX_W-1:0];
       sum_o.status = cut_halt_q[sum_ctx_o] ? JOB_HALTED : JOB_ABORTED;
-      if (fired_q[sum_ctx_o]) begin
+      if (fired[sum_ctx_o]) begin
         sum_o.errors[ERR_TIMEOUT] = 1'b1;
       end
       sum_o.errors[ERR_WINDOW] = win_err_q[sum_ctx_o];
