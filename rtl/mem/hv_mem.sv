@@ -262,9 +262,15 @@ module hv_mem
     end
   end
 
+  // An error waiting for its report keeps the context busy, so that the
+  // job record is not written before the error reaches the scheduler
+  logic [NUM_CTX-1:0] err_pend;
+
+  assign err_pend = win_pend_q | axi_pend_q;
+
   for (genvar x = 0; x < NUM_CTX; x++) begin : g_ctx
-    assign busy_o[x]       = (rd_cnt_q[x] != '0) || (wr_cnt_q[x] != '0);
-    assign wr_pending_o[x] = (wr_cnt_q[x] != '0);
+    assign busy_o[x]       = (rd_cnt_q[x] != '0) || (wr_cnt_q[x] != '0) || err_pend[x];
+    assign wr_pending_o[x] = (wr_cnt_q[x] != '0) || err_pend[x];
   end
 
   // ==========================================================================
