@@ -205,12 +205,35 @@ task automatic test_fairness();
   if (!$value$plusargs("warmup=%d", warmup)) warmup = 60000;
   if (!$value$plusargs("job_mbs=%d", job_mbs)) job_mbs = 1200;
   void'($value$plusargs("write_tail=%d", write_tail_max));
+  void'($value$plusargs("switch_n=%d", switch_n));
   regs.write(REG_CTRL, 32'h1);
   for (int c = 0; c < 4; c++) setup_ctx(c, 1'b0, weights[c], WIDE_ROW, MB_CYCLES);
-  fork
-    feeder();
-  join_none
-  start_background(4'hF, job_mbs);
+
+  // Two 1920x1080 streams against two of 4x4 macroblocks, whose short jobs
+  // end several times in each round, as in the fairness run through hv_top
+  if ($test$plusargs("mixed")) begin
+    cycles_per_mb[1] = 400;
+    width_mbs[2]     = 4;
+    width_mbs[3]     = 4;
+    cycles_per_mb[3] = 250;
+    feeder_mask      = 4'hF;
+    feeder_mbs       = 8160;
+    consumer_mask    = '1;
+    consumer_on      = 1;
+    for (int c = 0; c < 2; c++) keep_backlogged(c, 8160, 3);
+    for (int c = 2; c < 4; c++) keep_backlogged(c, 16, 12);
+    fork
+      forever begin
+        run_cycles(500);
+        for (int c = 2; c < 4; c++) keep_backlogged(c, 16, 12);
+      end
+    join_none
+  end else begin
+    fork
+      feeder();
+    join_none
+    start_background(4'hF, job_mbs);
+  end
   run_cycles(warmup);
 
   for (int c = 0; c < 4; c++) base_charged[c] = charged[c];
@@ -233,13 +256,21 @@ task automatic test_fairness();
     real share;
     real target;
     real error;
+    real limit;
     share  = real'(delta[c]) / real'(total);
     target = real'(weights[c]) / 8.0;
     error  = (share - target) / target;
+
+    // With switch points at row ends only, a turn can pass its credit by up
+    // to one row, which is added to the limit
+    limit  = 0.05;
+    if (switch_n == 0) begin
+      limit += real'(width_mbs[c] * cycles_per_mb[c]) / (target * real'(total));
+    end
     $display(
-        "fairness: context %0d weight %0d share %6.4f target %6.4f error %6.2f%% (model %6.4f, %0d grants)",
-        c, weights[c], share, target, 100.0 * error, wdrr.share(c), grants[c]);
-    tb_check(error < 0.05 && error > -0.05, $sformatf(
+        "fairness: context %0d weight %0d share %6.4f target %6.4f error %6.2f%% limit %5.2f%% (model %6.4f, %0d grants)",
+        c, weights[c], share, target, 100.0 * error, 100.0 * limit, wdrr.share(c), grants[c]);
+    tb_check(error < limit && error > -limit, $sformatf(
              "context %0d share %6.4f is %5.2f%% off its weight share %6.4f",
              c,
              share,

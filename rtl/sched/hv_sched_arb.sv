@@ -39,6 +39,10 @@ module hv_sched_arb
   localparam int unsigned FRESH_PER_TURN = NUM_CTX;
   localparam int unsigned FRESH_W = $clog2(FRESH_PER_TURN + 1);
 
+  // Credit a context may gather while it waits backlogged, in quanta times
+  // its weight
+  localparam int unsigned OWED_QUANTA = 4;
+
   // Bound on grants to other contexts while a context waits runnable with
   // a positive deficit. The scan reaches it within two rounds (2N turns).
   // Each turn admits at most N preemptions on the fresh rule, each context
@@ -63,7 +67,7 @@ module hv_sched_arb
     PICK_NEXT    = 3'd4
   } pick_kind_e;
 
-  logic signed [  DEF_W-1:0] deficit_q     [NUM_CTX];
+  logic signed [  DEF_W-1:0] deficit_q        [NUM_CTX];
   logic        [NUM_CTX-1:0] def_pos;
   logic        [NUM_CTX-1:0] lat_used_q;
   logic        [NUM_CTX-1:0] fresh_q;
@@ -82,6 +86,8 @@ module hv_sched_arb
   logic        [  CTX_W-1:0] scan_ctx_q;
   logic        [   WQ_W-1:0] scan_wq_q;
   logic        [   WQ_W-1:0] scan_wq_m1_q;
+  logic        [  DEF_W-1:0] scan_owed_cap_q;
+  logic        [  DEF_W-1:0] scan_owed_room_q;
 
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
@@ -213,16 +219,35 @@ module hv_sched_arb
   // exactly when the deficit was positive, so the sign picks the result.
   // When the holder is replenished in a cycle it is charged, the charge
   // comes off the cap too.
+  //
+  // A context that waits backlogged with credit keeps gaining it at every
+  // pass, up to OWED_QUANTA times the cap. The pointer passes it once a
+  // round, and when every other context is in debt the rounds that repay
+  // that debt follow one another within a few cycles. Clipping the waiting
+  // context at the cap in those rounds took its share away from it.
   logic                    upd_charged;
+  logic                    upd_owed_full;
   logic signed [DEF_W-1:0] upd_cap;
   logic signed [DEF_W-1:0] upd_sum;
   logic signed [DEF_W-1:0] upd_val;
   logic signed [DEF_W-1:0] hold_dec;
 
-  assign upd_charged = charge_i && (scan_ctx_q == hold_ctx_i);
-  assign upd_cap     = DEF_W'(upd_charged ? scan_wq_m1_q : scan_wq_q);
-  assign upd_sum     = deficit_q[scan_ctx_q] + upd_cap;
-  assign upd_val     = def_pos[scan_ctx_q] ? upd_cap : upd_sum;
+  assign upd_charged   = charge_i && (scan_ctx_q == hold_ctx_i);
+  assign upd_cap       = DEF_W'(upd_charged ? scan_wq_m1_q : scan_wq_q);
+  assign upd_sum       = deficit_q[scan_ctx_q] + upd_cap;
+  assign upd_owed_full = (deficit_q[scan_ctx_q] > $signed(scan_owed_room_q));
+
+  always_comb begin
+    if (!def_pos[scan_ctx_q]) begin
+      upd_val = upd_sum;
+    end else if (!owed_q[scan_ctx_q]) begin
+      upd_val = upd_cap;
+    end else if (upd_owed_full) begin
+      upd_val = $signed(scan_owed_cap_q);
+    end else begin
+      upd_val = upd_sum;
+    end
+  end
 
   always_comb begin
     hold_dec = deficit_q[hold_ctx_i];
@@ -259,16 +284,18 @@ module hv_sched_arb
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      phase_q      <= PH_FIND;
-      scan_ptr_q   <= '0;
-      scan_ctx_q   <= '0;
-      scan_wq_q    <= '0;
-      scan_wq_m1_q <= '0;
-      next_q       <= '0;
-      next_valid_q <= 1'b0;
-      turn_q       <= '0;
-      turn_valid_q <= 1'b0;
-      lat_used_q   <= '0;
+      phase_q          <= PH_FIND;
+      scan_ptr_q       <= '0;
+      scan_ctx_q       <= '0;
+      scan_wq_q        <= '0;
+      scan_wq_m1_q     <= '0;
+      scan_owed_cap_q  <= '0;
+      scan_owed_room_q <= '0;
+      next_q           <= '0;
+      next_valid_q     <= 1'b0;
+      turn_q           <= '0;
+      turn_valid_q     <= 1'b0;
+      lat_used_q       <= '0;
     end else begin
       // Step of the scan
       unique case (phase_q)
@@ -281,9 +308,11 @@ module hv_sched_arb
           end
         end
         PH_MUL: begin
-          scan_wq_q    <= wq_calc;
-          scan_wq_m1_q <= wq_calc - 1'b1;
-          phase_q      <= PH_UPD;
+          scan_wq_q        <= wq_calc;
+          scan_wq_m1_q     <= wq_calc - 1'b1;
+          scan_owed_cap_q  <= DEF_W'(wq_calc) * DEF_W'(OWED_QUANTA);
+          scan_owed_room_q <= DEF_W'(wq_calc) * DEF_W'(OWED_QUANTA - 1);
+          phase_q          <= PH_UPD;
         end
         default: begin
           if (!upd_val[DEF_W-1] && (upd_val != '0) && want_i[scan_ctx_q]) begin
@@ -402,7 +431,7 @@ module hv_sched_arb
   `HV_ASSERT(a_commit_decided, !commit_i || (dec_o == DEC_GRANT) || (dec_o == DEC_CONTINUE))
   `HV_ASSERT(a_grant_runnable, !commit_grant || runnable_i[pick_ctx])
   `HV_ASSERT(a_cap, !scan_upd || ($signed({upd_val[DEF_W-1], upd_val}) <= $signed
-             ({1'b0, DEF_W'(scan_wq_q)})))
+             ({1'b0, (owed_q[scan_ctx_q] ? scan_owed_cap_q : DEF_W'(scan_wq_q))})))
 
 `ifndef SYNTHESIS
   // Grants to others while a context waits runnable with credit
