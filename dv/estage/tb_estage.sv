@@ -669,12 +669,12 @@ module tb_estage;
   // decodes the stream again from its first access unit.
   // A phase whose name ends in _HELD waits for a slice end held in the
   // syntax decoder, whose entry E must free itself.
-  localparam int unsigned PHASES    = 13;
+  localparam int unsigned PHASES    = 14;
   localparam int unsigned STOP_SPAN = 100;
 
   string phase_name [PHASES] = '{
     "YIELD_WAIT", "YIELD_ACK", "E_MARK", "E_MARK_HELD", "U_BSFE", "U_SPIMG", "U_MBSYN", "U_MVP",
-    "U_CABAD", "U_CNT", "U_CNT_HELD", "E_FLUSH", "E_FREE"
+    "U_CABAD", "U_CNT", "U_CNT_HELD", "E_FLUSH", "E_FREE", "E_SWITCHED"
   };
 
   int          cycles;
@@ -706,6 +706,7 @@ module tb_estage;
         "U_CNT_HELD": stop_now = e_state == "E_SAVE" && e_unit == "U_CNT" && held_now;
         "E_FLUSH":    stop_now = e_state == "E_FLUSH";
         "E_FREE":     stop_now = e_state == "E_FREE";
+        "E_SWITCHED": stop_now = e_state == "E_SWITCHED";
         default:      stop_now = e_state == "E_SAVE" && e_unit == phase_name[stop_phase];
       endcase
     end
@@ -826,7 +827,7 @@ module tb_estage;
       grant_job(next_au[k], out_of[k], c);
       forever begin
         @(negedge clk_i);
-        if (switched) begin
+        if (switched && !stop_now && !stop_hold) begin
           switches++;
           out_of[k] = 1;
           // A context switched out with a held slice end is never resumed,

@@ -137,10 +137,14 @@ module hv_estage_seq
 
   // The save is abandoned, because the job ends. Units stop at their next
   // burst boundary, and the front end takes the job end as it would in
-  // E_RUN.
-  assign quit_now    = (stop_i || drain_i) && (state_q inside {E_MARK, E_SAVE, E_FLUSH, E_FREE});
-  assign quitting    = quit_q || quit_now;
-  assign quit_o      = quitting;
+  // E_RUN. A stop still ends the job in E_SWITCHED, where the save is
+  // complete, because the budget may run out in that cycle.
+  logic in_save;
+
+  assign in_save  = state_q inside {E_MARK, E_SAVE, E_FLUSH, E_FREE};
+  assign quit_now = ((stop_i || drain_i) && in_save) || (stop_i && (state_q == E_SWITCHED));
+  assign quitting = quit_q || quit_now;
+  assign quit_o   = quitting;
 
   // ==========================================================================
   // Switch marker between slices
@@ -207,7 +211,8 @@ module hv_estage_seq
     if (unit_go_q && state_q == E_SAVE && !quitting) begin
       save_req_o[unit_q] = (unit_q != U_MBSYN) || parked_i || !mbsyn_busy_i;
     end
-    if ((state_q inside {E_SAVE, E_FLUSH, E_FREE, E_QUIT}) || (state_q == E_DONE && quit_q)) begin
+    if ((state_q inside {E_SAVE, E_FLUSH, E_FREE, E_QUIT, E_SWITCHED}) ||
+        (state_q == E_DONE && quit_q)) begin
       save_req_o[U_BSFE] = 1'b1;
     end
     if (unit_go_q && state_q == E_RESTORE) begin
@@ -394,8 +399,9 @@ module hv_estage_seq
           end
         end
 
+        // Entries were freed on the way here, so a stop goes to the job end
         E_SWITCHED: begin
-          state_q <= E_IDLE;
+          state_q <= quit_now ? E_DONE : E_IDLE;
         end
 
         // The job result and its switch point are taken in either order
@@ -418,7 +424,7 @@ module hv_estage_seq
     end
   end
 
-  assign switched_o = (state_q == E_SWITCHED);
+  assign switched_o = (state_q == E_SWITCHED) && !stop_i;
 
   // ==========================================================================
   // Assertions
