@@ -447,8 +447,10 @@ def run_fair(bench, folder, xfail, switch_n=None):
         text.append(f"  ERROR no figures, see {os.path.relpath(log, ROOT)}")
         return "\n".join(text) + "\n", [f"perf/{name}: no figures"], []
     rows = [fields(w) for w in lines["fair"] if w[0] == "ctx"]
+    waits = {r["ctx"]: r for r in (fields(w) for w in lines.get("fairwait", []))}
     total = sum(r["charged"] for r in rows)
     worst = 0.0
+    worst_row = 0.0
     for r in rows:
         share = r["charged"] / total if total else 0.0
         target = r["weight"] / 8
@@ -457,9 +459,23 @@ def run_fair(bench, folder, xfail, switch_n=None):
         text.append(f"  context {r['ctx']:>2} {r['stream']:<12} weight {r['weight']} charged "
                     f"{r['charged']:>8} share {share:.4f} target {target:.4f} "
                     f"error {100 * error:+.1f}%")
+        # One row is the smallest turn at SWITCH_N 0, so a window can cut a
+        # context's last turn by up to its longest row
+        wait = waits.get(r["ctx"])
+        if wait and total:
+            row_share = wait["row"] / (target * total)
+            worst_row = max(worst_row, row_share)
+            row_text = (f"; longest row {wait['row']} charged cycles, "
+                        f"{100 * row_share:.1f}% of its target" if switch_n == 0 else "")
+            text.append(f"    outside E: {wait['record']} cycles for its job record, "
+                        f"{wait['slot']} for a slot, {wait['desc']} for a descriptor, "
+                        f"{wait['idle']} idle, {wait['runnable']} runnable{row_text}")
     passed = ok and total > 0 and worst <= FAIR_TOLERANCE
     text.append(f"  worst share error {100 * worst:.1f}%, limit {100 * FAIR_TOLERANCE:.0f}%, "
                 f"bench checks {'pass' if ok else 'fail'}: {'PASS' if passed else 'FAIL'}")
+    if waits and switch_n == 0:
+        text.append(f"  one row of charged cycles explains up to {100 * worst_row:.1f}% "
+                    f"of a context's target")
     problems = [] if passed or f"perf/{name}" in xfail else [f"perf/{name}: failed"]
     row = (f"Fairness through `hv_top`, worst share error of 4:2:1:1 over 1 million cycles, "
            f"{label}", f"{100 * worst:.1f}%", f"within {100 * FAIR_TOLERANCE:.0f}%",

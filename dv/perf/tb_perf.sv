@@ -201,6 +201,55 @@ module tb_perf;
     end
   end
 
+  // Charged cycles of the longest row of each context in the window, taken
+  // between the row ends of its records out of E
+  longint unsigned row_mark       [NUM_CTX];
+  longint unsigned row_charged_max[NUM_CTX];
+
+  always @(posedge clk) begin
+    if (rst_n && e_out_fire && e_out.hdr.kind == REC_MB) begin
+      automatic int c = int'(e_out.hdr.ctx);
+      if (e_out.hdr.first_in_pic) begin
+        row_mark[c] = held_cycles[c];
+      end
+      if (e_out.hdr.row_end) begin
+        if (fair_on && held_cycles[c] - row_mark[c] > row_charged_max[c]) begin
+          row_charged_max[c] = held_cycles[c] - row_mark[c];
+        end
+        row_mark[c] = held_cycles[c];
+      end
+    end
+  end
+
+  // Cycles a context spends outside E, by what keeps it out. Counted only
+  // while fair_on is set, so the warm-up is left out.
+  bit              fair_on = 0;
+  longint unsigned wait_idle     [NUM_CTX];
+  longint unsigned wait_record   [NUM_CTX];
+  longint unsigned wait_slot     [NUM_CTX];
+  longint unsigned wait_desc     [NUM_CTX];
+  longint unsigned wait_runnable [NUM_CTX];
+
+  always @(posedge clk) begin
+    if (rst_n && fair_on) begin
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (u_dut.u_sched.active[c] && !u_dut.u_sched.in_e[c]) begin
+          if (!u_dut.u_sched.backlogged[c]) begin
+            wait_idle[c]++;
+          end else if (u_dut.u_sched.ready_now[c]) begin
+            wait_runnable[c]++;
+          end else if (u_dut.u_sched.done_pending[c]) begin
+            wait_record[c]++;
+          end else if (!u_dut.u_sched.slot_free_i[c]) begin
+            wait_slot[c]++;
+          end else begin
+            wait_desc[c]++;
+          end
+        end
+      end
+    end
+  end
+
   // ==========================================================================
   // Test body
   // ==========================================================================
@@ -305,6 +354,8 @@ module tb_perf;
       runs[i]             = make_run(ctx[i], streams[i]);
       runs[i].weight      = weight[i];
       runs[i].repeat_jobs = 1;
+      // A display holds one picture while the next is decoded
+      runs[i].display_slots = 1;
       runs[i].setup(model.map());
     end
     regs.write(REG_CTRL, 32'h1);
@@ -325,7 +376,9 @@ module tb_perf;
     // The statistics registers count only completed jobs, so the shares
     // are taken from the E holder seen at the grant port
     for (int i = 0; i < 4; i++) charged_start[i] = held_cycles[ctx[i]];
+    fair_on = 1;
     repeat (window) @(posedge clk);
+    fair_on = 0;
     total = 0;
     for (int i = 0; i < 4; i++) begin
       charged_end[i] = held_cycles[ctx[i]];
@@ -337,6 +390,14 @@ module tb_perf;
                runs[i].jobs_ended, runs[i].stalled);
       tb_check(!runs[i].stalled && mbs_out[ctx[i]] != 0, $sformatf(
                "context %0d did not decode throughout the window", ctx[i]));
+    end
+    for (int i = 0; i < 4; i++) begin
+      $display("PERF fairwait ctx %0d idle %0d record %0d slot %0d desc %0d runnable %0d row %0d",
+               ctx[i], wait_idle[ctx[i]], wait_record[ctx[i]], wait_slot[ctx[i]],
+               wait_desc[ctx[i]], wait_runnable[ctx[i]], row_charged_max[ctx[i]]);
+      tb_check(wait_idle[ctx[i]] == 0 && wait_slot[ctx[i]] == 0, $sformatf(
+               "context %0d was not backlogged throughout the window: %0d cycles with an empty ring, %0d waiting for a slot",
+               ctx[i], wait_idle[ctx[i]], wait_slot[ctx[i]]));
     end
     $display("PERF fair window %0d total %0d", window, total);
     for (int i = 0; i < 4; i++) runs[i].stop = 1;

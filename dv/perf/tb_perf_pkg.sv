@@ -117,6 +117,7 @@ package tb_perf_pkg;
     bit                 latency      = 0;
     longint unsigned    budget       = 64'd4_000_000_000;
     bit                 repeat_jobs  = 0;
+    int unsigned        display_slots = 0;
     string              out_path     = "";
     int unsigned        poll_gap     = 64;
     longint unsigned    stall_limit  = 64'd1_000_000;
@@ -177,7 +178,7 @@ package tb_perf_pkg;
       block        = pattern_block_bytes(map);
       slot_bytes   = 512 * longint'(stream.mbs_per_picture());
       slot_stride  = ((slot_bytes + block - 1) / block) * block;
-      slot_count   = stream.dpb_size + 1;
+      slot_count   = stream.dpb_size + 1 + display_slots;
       nv12_stride  = ((stream.crop_w + 63) / 64) * 64;
       nv12_bytes   = ((longint'(nv12_stride) * stream.crop_h * 3 / 2 + 4095) / 4096) * 4096;
       nv12_jobs    = 2 * slot_count + 2;
@@ -222,14 +223,17 @@ package tb_perf_pkg;
       return desc;
     endfunction
 
-    // Keeps at most a few jobs ahead of the records, so NV12 buffers are not overrun
+    // Keeps at most a few jobs ahead of the records, so NV12 buffers are not
+    // overrun. Repeated jobs are not dumped, so they keep the ring full.
     task automatic post_more();
       logic [31:0] desc_ci;
       int          posted_now;
+      int          ahead;
+      ahead = repeat_jobs ? (1 << drv.desc_log2) : slot_count;
       drv.read_reg(CREG_DESC_CI, desc_ci);
       posted_now = 0;
       while ((repeat_jobs || jobs_posted < job_count) &&
-             jobs_posted - jobs_ended < slot_count &&
+             jobs_posted - jobs_ended < ahead &&
              16'(drv.desc_pi - desc_ci[15:0]) < (1 << drv.desc_log2)) begin
         drv.write_desc(make_desc(jobs_posted));
         jobs_posted++;
