@@ -187,6 +187,14 @@ not charged to the job, and the next grant waits for them. At a job end
 E does not wait for the MVP writes in flight either, and the record
 follows them through the scheduler's wait for the context's writes.
 
+A stop also reaches E in ``E_SWITCHED``, the cycle in which a complete
+save is reported. E then withholds the switch and goes to the job end,
+because its entries were already freed on the way there. The stop flop is
+set in the cycle in which the charged cycles reach the budget, so a job is
+never switched out with its charged cycles past its budget. An error on a write answered
+after the job end keeps the context busy in the memory unit until it is
+reported, so it joins the job record, and the context halts.
+
 At a switch in mid-slice E reads the outgoing context's slice parameter
 entry back from the table into the save record and then sends ``REC_END``
 for it, so the entry is freed by D like that of an ended slice and a

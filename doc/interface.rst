@@ -269,7 +269,10 @@ Word  Bits      Field
 A job that completes without status 2 to 5 has status 1 when its error
 field is nonzero or any of its macroblocks was concealed, and status 0
 otherwise. A job whose only error is a dropped slice (bit 5) or a removed
-reference (bit 11) therefore has status 1.
+reference (bit 11) therefore has status 1. A window or AXI error (bit 8 or
+9) halts the context, and a job that would otherwise have status 0 or 1
+then has status 4. This includes an error on a write that is answered
+after the entropy stage has ended the job.
 
 4.4 Output record
 -----------------
@@ -340,9 +343,12 @@ subtracted as they are spent. Debt is kept while a context is idle.
 A backlogged context that cannot run yet, because its previous job record
 is still pending or it has no free slot, is credited when the pointer
 reaches it. It keeps that credit while it stays backlogged, as does a
-context whose turn ends at a job end with credit left. Once it can run it
-takes the engine at the next switch point at which the holder has no
-credit, ahead of the next context of the round.
+context whose turn ends at a job end with credit left. Each later pass of
+the pointer adds weight * QUANTUM to the credit of such a waiting context,
+up to 4 * weight * QUANTUM, because the rounds that repay the debt of the
+other contexts can pass within a few cycles while it waits. Once it can
+run it takes the engine at the next switch point at which the holder has
+no credit, ahead of the next context of the round.
 
 Switch points are: every row end, every job end, every SWITCH_N
 macroblocks inside a row, every NAL unit boundary, and every 4096 bytes of
@@ -380,6 +386,12 @@ job stops at once, its macroblocks already inside the pipeline drain, the
 picture is kept in the DPB as a damaged reference, and the job record has
 status 2 and ERROR bit 7. The charged cycles of such a job pass its budget by
 at most 100 cycles, the time the entropy stage takes to stop and save.
+
+A job is judged by its final charged cycles. A job whose charged cycles
+pass its budget has status 2 even when it ended by itself in the cycles
+after the budget ran out, and a job with status 0 or 1 never passes its
+budget. A budget that runs out in the cycle in which a switch completes
+ends the job instead of the switch.
 
 6. Memory Layout
 ================

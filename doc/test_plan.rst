@@ -98,6 +98,9 @@ Reset in mid-traffic, a request in the first cycle after reset     mem/reset
 Fairness of four contexts weighted 4:2:1:1 over 1 million cycles   sched/fairness
 The same with 8-macroblock jobs, each waiting up to 3,000 cycles    sched/fairness_short
 for its job record
+The same with two 120-macroblock rows against two streams of       sched/fairness_mixed,
+16-macroblock jobs, and with SWITCH_N 0, where each share may      sched/fairness_mixed_sw0
+also be off by one row of its own
 Latency-class start within one row plus 3,000 cycles               sched/latency_bound
 The same with three NAL switch points in front of every first      sched/latency_headers
 macroblock
@@ -108,6 +111,10 @@ backlogged normal context (second review S3)
 Halt and disable with traffic in flight, reconfigure, re-enable    sched/halt_disable
 Budgets that run out while E saves the job after a yield, each     sched/watchdog_save
 job ended within 100 charged cycles of its budget
+Budgets swept over the last cycles of a job, status 2 exactly      sched/watchdog_end
+when the record's charged cycles pass the budget
+Memory error after a clean job end while its writes are open:      sched/late_error
+status 4 with the error bit, the context halts
 Misaligned frame-store base or slot stride refused (R6)            sched/config
 Configuration write while not idle ignored with ERR_CONFIG         sched/config
 Completion ring full: no job starts until COMP_CI makes room (S6)  sched/comp_full
@@ -311,6 +318,12 @@ or D request, with a neighbour bit-exact and a clean decode after
 Jobs cut in mid-row by their budget with write responses delayed   top/midrow_end
 400 cycles, every frame-store and NV12 write answered before the
 job's last completion write (O3)
+Budget that runs out in the cycle of ``E_SWITCHED``, placed by     top/switch_stop
+holding the save write responses until the measured lag before
+the budget, with write responses delayed 400 cycles
+Save write answered with SLVERR after a job end cut by the         top/late_save_error
+budget: status 2 with bits 7 and 9, the context halts, the
+neighbour ends its jobs
 Reset value and access type of every register of every page,       top/regs_all
 configuration refused while enabled (ERR_CONFIG) and taken while
 halted, DRAM_MAP ignored while a context is enabled, the halt

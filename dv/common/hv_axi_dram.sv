@@ -59,6 +59,11 @@ module hv_axi_dram
   int                               ready_percent = 70;
   int                               gap_percent = 20;
   int unsigned                      write_delay = 0;
+
+  // Responses of writes inside this range are held back while hold_writes is set
+  bit                               hold_writes = 0;
+  longint unsigned                  hold_base = 0;
+  longint unsigned                  hold_bytes = 0;
   bit                               check_o1 = 1;
 
   // ==========================================================================
@@ -298,6 +303,10 @@ module hv_axi_dram
       if (!bvalid_o || bready_i) begin
         int index;
         index = pick_ready(resp_list);
+        if (index >= 0 && hold_writes && resp_list[index].addr >= hold_base &&
+            resp_list[index].addr < hold_base + hold_bytes) begin
+          index = -1;
+        end
         if (index >= 0 && !chance(gap_percent)) begin
           bvalid_o <= 1'b1;
           bid_o    <= resp_list[index].id;

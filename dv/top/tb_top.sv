@@ -639,6 +639,7 @@ module tb_top;
   `include "tb_top_errors.svh"
   `include "tb_top_stress.svh"
   `include "tb_top_boundary.svh"
+  `include "tb_top_budget.svh"
 
   // ==========================================================================
   // Main
@@ -665,6 +666,7 @@ module tb_top;
     if (!found) run_mc_test(test_name, found);
     if (!found) run_stress_test(test_name, found);
     if (!found) run_boundary_test(test_name, found);
+    if (!found) run_budget_test(test_name, found);
     if (!found)
     case (test_name)
       "reg_smoke":   test_reg_smoke();

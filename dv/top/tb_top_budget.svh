@@ -1,0 +1,250 @@
+// ============================================================================
+// tb_top_budget.svh : budgets that run out around a switch
+// ============================================================================
+
+  // ==========================================================================
+  // Helpers
+  // ==========================================================================
+
+  function automatic string e_state_name();
+    return u_dut.u_estage.u_ctl.u_seq.state_q.name();
+  endfunction
+
+  function automatic bit e_holds(int ctx);
+    return int'(u_dut.u_estage.u_ctl.u_seq.ctx_q) == ctx;
+  endfunction
+
+  function automatic longint unsigned charged_now(int ctx);
+    return longint'(u_dut.u_sched.job_cycles_q[ctx]);
+  endfunction
+
+  // Save write responses of a context are held from the start of its flush
+  task automatic hold_saves(int ctx);
+    u_dram.hold_base   = ctx_drv[ctx].win_base[WIN_WORK];
+    u_dram.hold_bytes  = ctx_drv[ctx].win_size[WIN_WORK];
+    u_dram.hold_writes = 1;
+  endtask
+
+  // Pair of a victim and a neighbour that makes it yield at every switch point
+  function automatic bit make_pair(int ctx, longint unsigned budget, output hv_stream_run runs[$]);
+    hv_stream_run victim;
+    hv_stream_run other;
+    victim = make_named(ctx, "cabac_i");
+    other  = make_named(ctx + 1, "cavlc_i");
+    if (victim == null || other == null) return 0;
+    victim.mode            = EXPECT_ANY;
+    victim.job_count       = 1;
+    victim.budget          = budget;
+    victim.check_stat_jobs = 0;
+    victim.max_cycles      = 64'd1_500_000;
+    other.job_count        = 1;
+    other.max_cycles       = 64'd1_500_000;
+    runs                   = '{victim, other};
+    return 1;
+  endfunction
+
+  // ==========================================================================
+  // Budget that runs out in the cycle E reports the switch
+  // ==========================================================================
+
+  // The save write responses of the victim are held in its first flush and
+  // let go when its charged cycles are the measured response lag short of
+  // the budget, so that the last response turns E_FLUSH into E_SWITCHED in
+  // the cycle the budget runs out. The lag is measured first on a victim
+  // whose budget cannot run out. Each hold lasts longer than the slowest
+  // write response, so every held response is due at the release. Jitter
+  // of the DRAM model only delays the switch, which then meets the stop in
+  // E_FLUSH instead.
+  task automatic test_switch_stop();
+    int unsigned     hold_cycles = 1500;
+    int unsigned     write_delay;
+    int unsigned     attempts;
+    longint unsigned lag;
+    int unsigned     hits;
+    int unsigned     flush_stops;
+    if (!$value$plusargs("write_delay=%d", write_delay)) write_delay = 400;
+    if (!$value$plusargs("attempts=%d", attempts)) attempts = 8;
+    u_dram.write_delay  = write_delay;
+    u_dram.gap_percent  = 0;
+    u_dram.store.log_enable = 1;
+    regs.write(REG_SWITCH_N, 32'd1);
+    regs.write(REG_QUANTUM, 32'd32);
+    regs.write(REG_CTRL, 32'h1);
+
+    lag         = 0;
+    hits        = 0;
+    flush_stops = 0;
+    for (int k = 0; k <= int'(attempts) && hits == 0; k++) begin
+      hv_stream_run    runs[$];
+      int              ctx;
+      longint unsigned budget;
+      longint unsigned released;
+      longint unsigned switched;
+      bit              held;
+      bit              stop_seen;
+      ctx    = 8 + 2 * k;
+      budget = (k == 0) ? 64'd100_000_000 : 64'd9000;
+      if (!make_pair(ctx, budget, runs)) return;
+      foreach (runs[i]) runs[i].setup(model.map());
+      held      = 0;
+      released  = 0;
+      switched  = 0;
+      stop_seen = 0;
+      fork
+        run_together(runs);
+        begin
+          // First flush of the victim well inside its budget
+          while (!runs[0].done) begin
+            @(posedge clk);
+            if (e_state_name() == "E_FLUSH" && e_holds(ctx) &&
+                charged_now(ctx) + lag + hold_cycles < budget) begin
+              hold_saves(ctx);
+              held = 1;
+              break;
+            end
+          end
+          if (held) begin
+            if (k == 0) begin
+              repeat (hold_cycles) @(posedge clk);
+            end else begin
+              while (charged_now(ctx) + lag < budget) @(posedge clk);
+            end
+            released          = charged_now(ctx);
+            u_dram.hold_writes = 0;
+            while (!runs[0].done) begin
+              @(posedge clk);
+              if (!e_holds(ctx)) break;
+              if (e_state_name() == "E_SWITCHED") begin
+                switched  = charged_now(ctx);
+                stop_seen = u_dut.u_estage.stop_i;
+                break;
+              end
+              if (e_state_name() == "E_QUIT" || e_state_name() == "E_DONE") break;
+            end
+          end
+        end
+      join
+      u_dram.hold_writes = 0;
+
+      if (!held) begin
+        tb_note($sformatf("attempt %0d: context %0d reached no flush to hold", k, ctx));
+      end else if (k == 0) begin
+        tb_check(switched != 0, "the measuring victim was not switched out after its flush");
+        lag = switched - released;
+        $display("MEASURE switch stop: %0d charged cycles from the release of the save responses to E_SWITCHED",
+                 lag);
+      end else if (switched != 0) begin
+        $display("MEASURE switch stop: attempt %0d, released at %0d, E_SWITCHED at %0d of a budget of %0d, stop %0d",
+                 k, released, switched, budget, stop_seen);
+        if (stop_seen) hits++;
+      end else begin
+        flush_stops++;
+        $display("MEASURE switch stop: attempt %0d, released at %0d, stopped in the flush", k,
+                 released);
+      end
+      if (k != 0 && held) begin
+        tb_check(runs[0].jobs_ended == 1 && runs[0].job_result[0][11:8] == JOB_TIMEOUT, $sformatf(
+                 "context %0d: job record %08h, expected status 2", ctx,
+                 (runs[0].job_result.size() != 0) ? runs[0].job_result[0] : 32'h0));
+      end
+      check_record_order(ctx, "switch stop");
+      report_all(runs);
+    end
+    $display("MEASURE switch stop: %0d stops in E_SWITCHED, %0d in the flush", hits, flush_stops);
+    tb_check(hits != 0, "no budget ran out in the cycle of E_SWITCHED");
+    check_contained("switch stop");
+  endtask
+
+  // ==========================================================================
+  // Save write answered with SLVERR after the job end
+  // ==========================================================================
+
+  // The budget runs out while the save responses of the victim are held, so
+  // E abandons the save and ends the job with writes in flight. One of them
+  // is answered with SLVERR after the job end. Its job record must carry
+  // the AXI bit, the context halts, and the neighbour decodes on.
+  task automatic test_late_save_error();
+    hv_stream_run    runs[$];
+    int              ctx;
+    int unsigned     write_delay;
+    bit              armed;
+    bit              ended;
+    longint unsigned budget;
+    logic     [31:0] value;
+    if (!$value$plusargs("write_delay=%d", write_delay)) write_delay = 400;
+    u_dram.write_delay      = write_delay;
+    u_dram.store.log_enable = 1;
+    regs.write(REG_SWITCH_N, 32'd1);
+    regs.write(REG_QUANTUM, 32'd32);
+    regs.write(REG_CTRL, 32'h1);
+
+    ctx    = 8;
+    budget = 64'd4000;
+    if (!make_pair(ctx, budget, runs)) return;
+    foreach (runs[i]) runs[i].setup(model.map());
+    armed = 0;
+    ended = 0;
+    fork
+      run_together(runs);
+      begin
+        while (!runs[0].done) begin
+          @(posedge clk);
+          if (e_state_name() == "E_SAVE" && e_holds(ctx) && charged_now(ctx) + 300 < budget) begin
+            u_dram.store.arm_write_error(ctx_drv[ctx].win_base[WIN_WORK],
+                                         ctx_drv[ctx].win_size[WIN_WORK]);
+            hold_saves(ctx);
+            armed = 1;
+            break;
+          end
+        end
+        while (armed && !runs[0].done) begin
+          @(posedge clk);
+          if (u_dut.u_estage.job_done_valid_o && u_dut.u_estage.job_done_ready_i &&
+              int'(u_dut.u_estage.job_done_o.ctx) == ctx) begin
+            ended = 1;
+            break;
+          end
+        end
+        repeat (20) @(posedge clk);
+        $display("MEASURE late save error: job end with %0d save writes held, SLVERR %0s",
+                 u_dut.u_estage.u_ctl.u_port.wr_open_q,
+                 (u_dram.store.error_write_time != 0) ? "taken" : "not taken");
+        u_dram.hold_writes = 0;
+      end
+    join
+    u_dram.hold_writes             = 0;
+    u_dram.store.error_write_armed = 0;
+
+    tb_check(armed && ended, "the victim's budget did not run out during a held save");
+    tb_check(u_dram.store.error_write_time != 0, "no save write was answered with SLVERR");
+    if (runs[0].job_result.size() != 0) begin
+      tb_check(runs[0].job_result[0][11:8] == JOB_TIMEOUT &&
+               runs[0].job_result[0][31:16] == 16'((32'd1 << ERR_TIMEOUT) | (32'd1 << ERR_AXI)),
+               $sformatf("context %0d: job record %08h, expected status 2 and errors %04h", ctx,
+                         runs[0].job_result[0], 16'((32'd1 << ERR_TIMEOUT) | (32'd1 << ERR_AXI))));
+    end else begin
+      tb_fail($sformatf("context %0d wrote no job record", ctx));
+    end
+    wait_idle(ctx, 400);
+    ctx_drv[ctx].read_reg(CREG_STATUS, value);
+    tb_check(value[1:0] == CTX_HALTED, $sformatf("context %0d STATUS %08h, expected halted", ctx,
+                                                 value));
+    check_error_bits(ctx, (32'd1 << ERR_TIMEOUT) | (32'd1 << ERR_AXI), "late save SLVERR");
+    tb_check(runs[1].jobs_ended == runs[1].job_count, "the neighbour did not end its jobs");
+    check_record_order(ctx, "late save error");
+    check_contained("late save error");
+    report_all(runs);
+  endtask
+
+  // ==========================================================================
+  // Dispatch
+  // ==========================================================================
+
+  task automatic run_budget_test(string name, output bit found);
+    found = 1;
+    case (name)
+      "switch_stop":      test_switch_stop();
+      "late_save_error":  test_late_save_error();
+      default:            found = 0;
+    endcase
+  endtask
