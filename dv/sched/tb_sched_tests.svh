@@ -205,12 +205,35 @@ task automatic test_fairness();
   if (!$value$plusargs("warmup=%d", warmup)) warmup = 60000;
   if (!$value$plusargs("job_mbs=%d", job_mbs)) job_mbs = 1200;
   void'($value$plusargs("write_tail=%d", write_tail_max));
+  void'($value$plusargs("switch_n=%d", switch_n));
   regs.write(REG_CTRL, 32'h1);
   for (int c = 0; c < 4; c++) setup_ctx(c, 1'b0, weights[c], WIDE_ROW, MB_CYCLES);
-  fork
-    feeder();
-  join_none
-  start_background(4'hF, job_mbs);
+
+  // Two 1920x1080 streams against two of 4x4 macroblocks, whose short jobs
+  // end several times in each round, as in the fairness run through hv_top
+  if ($test$plusargs("mixed")) begin
+    cycles_per_mb[1] = 400;
+    width_mbs[2]     = 4;
+    width_mbs[3]     = 4;
+    cycles_per_mb[3] = 250;
+    feeder_mask      = 4'hF;
+    feeder_mbs       = 8160;
+    consumer_mask    = '1;
+    consumer_on      = 1;
+    for (int c = 0; c < 2; c++) keep_backlogged(c, 8160, 3);
+    for (int c = 2; c < 4; c++) keep_backlogged(c, 16, 12);
+    fork
+      forever begin
+        run_cycles(500);
+        for (int c = 2; c < 4; c++) keep_backlogged(c, 16, 12);
+      end
+    join_none
+  end else begin
+    fork
+      feeder();
+    join_none
+    start_background(4'hF, job_mbs);
+  end
   run_cycles(warmup);
 
   for (int c = 0; c < 4; c++) base_charged[c] = charged[c];
@@ -233,13 +256,21 @@ task automatic test_fairness();
     real share;
     real target;
     real error;
+    real limit;
     share  = real'(delta[c]) / real'(total);
     target = real'(weights[c]) / 8.0;
     error  = (share - target) / target;
+
+    // With switch points at row ends only, a turn can pass its credit by up
+    // to one row, which is added to the limit
+    limit  = 0.05;
+    if (switch_n == 0) begin
+      limit += real'(width_mbs[c] * cycles_per_mb[c]) / (target * real'(total));
+    end
     $display(
-        "fairness: context %0d weight %0d share %6.4f target %6.4f error %6.2f%% (model %6.4f, %0d grants)",
-        c, weights[c], share, target, 100.0 * error, wdrr.share(c), grants[c]);
-    tb_check(error < 0.05 && error > -0.05, $sformatf(
+        "fairness: context %0d weight %0d share %6.4f target %6.4f error %6.2f%% limit %5.2f%% (model %6.4f, %0d grants)",
+        c, weights[c], share, target, 100.0 * error, 100.0 * limit, wdrr.share(c), grants[c]);
+    tb_check(error < limit && error > -limit, $sformatf(
              "context %0d share %6.4f is %5.2f%% off its weight share %6.4f",
              c,
              share,
@@ -576,6 +607,105 @@ task automatic test_watchdog_save();
   run_cycles(5000);
   tb_check(saves_cut[5] != 0, "no budget ran out during a save");
   $display("%0d saves cut by a stop", saves_cut[5]);
+endtask
+
+// Budgets swept across the last cycles of a job, so that the budget runs
+// out in the last macroblock, in the job end and just after it. A job that
+// E ends clean with its charged cycles past the budget must have status 2.
+task automatic test_watchdog_end();
+  bit              ok;
+  int unsigned     count;
+  longint unsigned natural;
+  longint unsigned clean;
+  longint unsigned stopped;
+  regs.write(REG_CTRL, 32'h1);
+  setup_ctx(5, 1'b0, 1, 20, MB_CYCLES);
+
+  post_job(5, 12);
+  wait_jobs(5, 1, 200000, ok);
+  tb_check(ok, "job without a budget limit did not end");
+  run_cycles(3000);
+  ctx_drv[5].collect(count);
+  if (count != 2) begin
+    tb_fail($sformatf("%0d records of the first job, expected 2", count));
+    return;
+  end
+  natural = {ctx_drv[5].records[1][5][15:0], ctx_drv[5].records[1][4]};
+  ctx_drv[5].records.delete();
+  $display("job of 12 macroblocks: %0d charged cycles", natural);
+
+  clean   = 0;
+  stopped = 0;
+  for (int k = 0; k < 48; k++) begin
+    logic [31:0] budget;
+    budget = 32'(natural + 4 - k);
+    post_job(5, 12, budget);
+    wait_jobs(5, 2 + k, 200000, ok);
+    tb_check(ok, $sformatf("job with a budget of %0d did not end", budget));
+    if (!ok) break;
+    run_cycles(3000);
+    ctx_drv[5].collect(count);
+    while (ctx_drv[5].records.size() != 0) begin
+      rec_words_t words;
+      words = ctx_drv[5].records.pop_front();
+      if (words[0][7:0] != REC_TYPE_JOB) continue;
+      if (words[0][11:8] == JOB_TIMEOUT) stopped++;
+      else clean++;
+    end
+  end
+  $display("budgets %0d to %0d: %0d jobs clean, %0d timed out, %0d of them ended by E clean",
+           natural + 4, natural - 43, clean, stopped, timeouts_at_end[5]);
+  tb_check(clean != 0 && stopped != 0, "the sweep did not give both clean and timed-out jobs");
+  tb_check(timeouts_at_end[5] != 0, "no budget ran out while E ended a job");
+  tb_check(expected_rec[5].size() == 0, "records of the sweep were not all written");
+endtask
+
+// Memory errors reported for a context after E ended its job clean, while
+// the job's writes are still open. The context halts, and the job record
+// has status 4 and the error bit.
+task automatic test_late_error();
+  bit          ok;
+  logic [31:0] value;
+  regs.write(REG_CTRL, 32'h1);
+  setup_ctx(5, 1'b0, 1, 20, MB_CYCLES);
+  setup_ctx(6, 1'b0, 1, 20, MB_CYCLES);
+  write_tail_max = 3000;
+  fork
+    feeder();
+  join_none
+  start_background(32'h40, 200);
+
+  post_job(5, 12);
+  for (int wait_cycles = 0; wait_cycles < 200000; wait_cycles++) begin
+    if (u_sched.done_pending[5] && data_pending[5]) break;
+    run_cycles(1);
+  end
+  if (!(u_sched.done_pending[5] && data_pending[5])) begin
+    tb_fail("context 5 never waited for its writes after its job end");
+    return;
+  end
+  tb_check(expected_rec[5].size() == 2, $sformatf(
+           "%0d records expected of the ended job, 2 were", expected_rec[5].size()));
+  expected_rec[5][1][0][11:8]          = JOB_HALTED;
+  expected_rec[5][1][0][16+ERR_AXI]    = 1'b1;
+  halt_intent[5]                       = 1;
+  run_cycles(20);
+  mem_err_valid <= 1'b1;
+  mem_err_ctx   <= CTX_W'(5);
+  mem_err_code  <= ERR_W'(1) << ERR_AXI;
+  @(posedge clk);
+  mem_err_valid <= 1'b0;
+  model.state[5] = CTX_DRAINING;
+  model.enable_unknown[5] = 1;
+
+  wait_idle(32'h20, 300000, ok);
+  tb_check(ok, "context 5 did not halt after a memory error past its job end");
+  model.drained(5, 1);
+  model.expect_error(5, ERR_AXI);
+  ctx_drv[5].check_reg(CREG_STATUS, "STATUS after a late memory error");
+  ctx_drv[5].check_reg(CREG_ERROR, "ERROR after a late memory error");
+  run_cycles(5000);
+  tb_check(expected_rec[5].size() == 0, "the job record of the halted context was not written");
 endtask
 
 function automatic int unsigned mbs_done_of(int c);
