@@ -42,9 +42,9 @@ module hv_mc_weight
 
   logic                                    s1_valid_q;
   mc_side_t                                s1_side_q;
-  logic                                    s1_bi_q;
   logic signed [SUM_W-1:0]                 s1_sum_q     [24];
   logic signed [SUM_W-1:0]                 s1_offset_q  [ 3];
+  logic        [      3:0]                 s1_shift_q   [ 3];
 
   logic                                    finish;
 
@@ -87,52 +87,59 @@ module hv_mc_weight
     end
   end
 
+  // Every mode is one weighted sum per sample and one shift per plane.
+  // Default prediction weighs each list by 2, so the sums carry one
+  // fractional bit and the single-list shift of 1 is exact.
   always_ff @(posedge clk_i) begin
     if (finish) begin
       logic [23:0][7:0] first;
       logic [23:0][7:0] second;
       logic             bi;
       logic             weighted;
-      logic [ 2:0]      den;
 
       second   = {in_cr_i, in_cb_i, in_luma_i};
       first    = {hold_cr_q[in_side_i.blk], hold_cb_q[in_side_i.blk], hold_luma_q[in_side_i.blk]};
       bi       = in_side_i.bi_second;
       weighted = (in_side_i.wp.mode != WP_DEFAULT);
 
-      for (int k = 0; k < 24; k++) begin
-        int                      plane;
-        logic signed [SUM_W-1:0] first_pel;
-        logic signed [SUM_W-1:0] second_pel;
+      for (int p = 0; p < 3; p++) begin
+        logic        [      2:0] den;
         logic signed [SUM_W-1:0] first_w;
         logic signed [SUM_W-1:0] second_w;
         logic signed [SUM_W-1:0] round;
-        plane      = (k < 16) ? 0 : (k < 20) ? 1 : 2;
-        den        = (plane == 0) ? in_side_i.wp.luma_den : in_side_i.wp.chroma_den;
-        first_pel  = signed'(SUM_W'(first[k]));
-        second_pel = signed'(SUM_W'(second[k]));
-        first_w    = SUM_W'(signed'(hold_wp_q[in_side_i.blk].wgt[plane].w));
-        second_w   = SUM_W'(signed'(in_side_i.wp.wgt[plane].w));
+        logic signed [SUM_W-1:0] first_o;
+        logic signed [SUM_W-1:0] second_o;
+        den      = (p == 0) ? in_side_i.wp.luma_den : in_side_i.wp.chroma_den;
+        first_o  = SUM_W'(signed'(hold_wp_q[in_side_i.blk].wgt[p].o));
+        second_o = SUM_W'(signed'(in_side_i.wp.wgt[p].o));
         if (!weighted) begin
-          s1_sum_q[k] <= bi ? ((first_pel + second_pel) <<< 1) : (second_pel <<< 1);
+          first_w  = bi ? SUM_W'(2) : '0;
+          second_w = SUM_W'(2);
+          round    = bi ? SUM_W'(2) : '0;
+          s1_shift_q[p]  <= bi ? 4'd2 : 4'd1;
+          s1_offset_q[p] <= '0;
         end else if (bi) begin
-          round = signed'(SUM_W'(1) << den);
-          s1_sum_q[k] <= first_pel * first_w + second_pel * second_w + round;
+          first_w  = SUM_W'(signed'(hold_wp_q[in_side_i.blk].wgt[p].w));
+          second_w = SUM_W'(signed'(in_side_i.wp.wgt[p].w));
+          round    = signed'(SUM_W'(1) << den);
+          s1_shift_q[p]  <= 4'(den) + 4'd1;
+          s1_offset_q[p] <= (first_o + second_o + 1) >>> 1;
         end else begin
-          round = (den == 3'd0) ? '0 : signed'(SUM_W'(1) << (den - 3'd1));
-          s1_sum_q[k] <= second_pel * second_w + round;
+          first_w  = '0;
+          second_w = SUM_W'(signed'(in_side_i.wp.wgt[p].w));
+          round    = (den == 3'd0) ? '0 : signed'(SUM_W'(1) << (den - 3'd1));
+          s1_shift_q[p]  <= 4'(den);
+          s1_offset_q[p] <= second_o;
+        end
+
+        for (int k = 0; k < 24; k++) begin
+          if (((k < 16) ? 0 : (k < 20) ? 1 : 2) == p) begin
+            s1_sum_q[k] <= signed'(SUM_W'(first[k])) * first_w
+                         + signed'(SUM_W'(second[k])) * second_w + round;
+          end
         end
       end
 
-      for (int p = 0; p < 3; p++) begin
-        logic signed [SUM_W-1:0] first_o;
-        logic signed [SUM_W-1:0] second_o;
-        first_o  = SUM_W'(signed'(hold_wp_q[in_side_i.blk].wgt[p].o));
-        second_o = SUM_W'(signed'(in_side_i.wp.wgt[p].o));
-        s1_offset_q[p] <= bi ? ((first_o + second_o + 1) >>> 1) : second_o;
-      end
-
-      s1_bi_q   <= bi;
       s1_side_q <= in_side_i;
     end
   end
@@ -153,19 +160,10 @@ module hv_mc_weight
     if (s1_valid_q) begin
       logic [23:0][7:0] pel;
       for (int k = 0; k < 24; k++) begin
-        int                      plane;
-        logic        [      2:0] den;
+        logic        [      1:0] plane;
         logic signed [SUM_W-1:0] value;
-        plane = (k < 16) ? 0 : (k < 20) ? 1 : 2;
-        den   = (plane == 0) ? s1_side_q.wp.luma_den : s1_side_q.wp.chroma_den;
-        if (s1_side_q.wp.mode == WP_DEFAULT) begin
-          // Sums carry one fractional bit, so single-list values are exact
-          value = s1_bi_q ? ((s1_sum_q[k] + 2) >>> 2) : (s1_sum_q[k] >>> 1);
-        end else if (s1_bi_q) begin
-          value = (s1_sum_q[k] >>> (4'(den) + 4'd1)) + s1_offset_q[plane];
-        end else begin
-          value = (s1_sum_q[k] >>> den) + s1_offset_q[plane];
-        end
+        plane  = (k < 16) ? 0 : (k < 20) ? 1 : 2;
+        value  = (s1_sum_q[k] >>> s1_shift_q[plane]) + s1_offset_q[plane];
         pel[k] = clip8(24'(value));
       end
       out_o.ctx  <= s1_side_q.ctx;
