@@ -333,40 +333,47 @@ module hv_regs
         end
       end
 
-      if (ctx_wr && !cfg_refused) begin
-        unique case (wdec.ofs)
-          CREG_CTRL: begin
-            if (!wdata[0]) begin
-              cfg_q[wdec.ctx].enable <= 1'b0;
-            end else if (enable_set && !enable_refused) begin
-              cfg_q[wdec.ctx].enable <= 1'b1;
-              enabling_q[wdec.ctx]   <= 1'b1;
+      // One write enable per context keeps the update a per-field select
+      // rather than a shift across the whole configuration
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (ctx_wr && !cfg_refused && (wdec.ctx == CTX_W'(c))) begin
+          unique case (wdec.ofs)
+            CREG_CTRL: begin
+              if (!wdata[0]) begin
+                cfg_q[c].enable <= 1'b0;
+              end else if (enable_set && !enable_refused) begin
+                cfg_q[c].enable <= 1'b1;
+                enabling_q[c]   <= 1'b1;
+              end
+              if (wdata[1] && ((ctx_state_i[c] == CTX_ACTIVE) || (ctx_state_i[c] == CTX_DRAINING))) begin
+                halt_req_o[c] <= 1'b1;
+              end
             end
-            if (wdata[1] && ((ctx_state_i[wdec.ctx] == CTX_ACTIVE) ||
-                             (ctx_state_i[wdec.ctx] == CTX_DRAINING))) begin
-              halt_req_o[wdec.ctx] <= 1'b1;
+            CREG_SCHED: begin
+              cfg_q[c].cls    <= sched_class_e'(wdata[0]);
+              cfg_q[c].weight <= wdata[7:4];
             end
-          end
-          CREG_SCHED: begin
-            cfg_q[wdec.ctx].cls    <= sched_class_e'(wdata[0]);
-            cfg_q[wdec.ctx].weight <= wdata[7:4];
-          end
-          CREG_DESC_PI:     desc_pi_q[wdec.ctx] <= wdata[15:0];
-          CREG_COMP_CI:     comp_ci_q[wdec.ctx] <= wdata[15:0];
-          CREG_RINGS: begin
-            cfg_q[wdec.ctx].desc_ring_log2 <= wdata[3:0];
-            cfg_q[wdec.ctx].comp_ring_log2 <= wdata[11:8];
-          end
-          CREG_SLOTS:       cfg_q[wdec.ctx].slot_count <= wdata[5:0];
-          CREG_SLOT_STRIDE: cfg_q[wdec.ctx].slot_stride <= wdata[PAGE_W-1:0];
-          default: begin
-            if (win_reg && !wdec.ofs[2]) begin
-              cfg_q[wdec.ctx].win[wdec.ofs[5:3]].base <= wdata[PAGE_W-1:0];
-            end else if (win_reg) begin
-              cfg_q[wdec.ctx].win[wdec.ofs[5:3]].size <= wdata[PAGE_W-1:0];
+            CREG_DESC_PI:     desc_pi_q[c] <= wdata[15:0];
+            CREG_COMP_CI:     comp_ci_q[c] <= wdata[15:0];
+            CREG_RINGS: begin
+              cfg_q[c].desc_ring_log2 <= wdata[3:0];
+              cfg_q[c].comp_ring_log2 <= wdata[11:8];
             end
-          end
-        endcase
+            CREG_SLOTS:       cfg_q[c].slot_count <= wdata[5:0];
+            CREG_SLOT_STRIDE: cfg_q[c].slot_stride <= wdata[PAGE_W-1:0];
+            default: begin
+              for (int w = 0; w < NUM_WIN; w++) begin
+                if (win_reg && (wdec.ofs[5:3] == 3'(w))) begin
+                  if (wdec.ofs[2]) begin
+                    cfg_q[c].win[w].size <= wdata[PAGE_W-1:0];
+                  end else begin
+                    cfg_q[c].win[w].base <= wdata[PAGE_W-1:0];
+                  end
+                end
+              end
+            end
+          endcase
+        end
       end
 
       // Sticky errors: scheduler events, refused writes, W1C
