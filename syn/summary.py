@@ -14,6 +14,8 @@ import sys
 
 MAX_BITS = 4096
 FLOP_RE = re.compile(r"^\s*(?:DFF|ASYNC_DFF)\w*\s+\\?(\S+)\s*\(")
+FLOP_CELL_RE = re.compile(r"^(?:DFF|ASYNC_DFF)\w*_ASAP7")
+MACRO_RE = re.compile(r"_(\d+)x(\d+)$")
 
 
 class ReportError(Exception):
@@ -60,6 +62,20 @@ def stat_figures(folder):
         types[name] = types.get(name, 0) + int(count)
     macros = {name: count for name, count in types.items() if name.startswith("fake")}
     return int(cells.group(1)), float(area.group(1)), macros, types
+
+
+def flop_count(types):
+    return sum(count for name, count in types.items() if FLOP_CELL_RE.match(name))
+
+
+def macro_bits(macros):
+    bits = 0
+    for name, count in macros.items():
+        size = MACRO_RE.search(name)
+        if not size:
+            raise ReportError(f"RAM macro {name} has no size in its name")
+        bits += count * int(size.group(1)) * int(size.group(2))
+    return bits
 
 
 def timing_figures(folder):
@@ -115,8 +131,9 @@ def unit_row(root, unit):
     row = dict(unit=unit, status=status, runtime=runtime)
     if status != "done":
         return row
-    cells, area, macros, _ = stat_figures(folder)
-    row.update(cells=cells, area=area, macros=macros)
+    cells, area, macros, types = stat_figures(folder)
+    row.update(cells=cells, area=area, macros=macros, flops=flop_count(types),
+               ram_bits=macro_bits(macros))
     row.update(timing_figures(folder))
     row["arrays"] = array_findings(folder, unit)
     return row
@@ -165,18 +182,18 @@ def main():
     done = [row for row in rows if row["status"] == "done"]
 
     print("Units, each synthesized and timed on its own (ports at 600 ps):")
-    print(f"  {'unit':<10} {'cells':>9} {'area um2':>10} {'macros':>6} {'WNS ps':>8} "
-          f"{'failing':>7} {'time s':>6}  worst path")
+    print(f"  {'unit':<10} {'cells':>9} {'flops':>7} {'area um2':>10} {'macros':>6} "
+          f"{'RAM bits':>9} {'WNS ps':>8} {'failing':>7} {'time s':>6}  worst path")
     for row in rows:
         runtime = f"{row['runtime']:>6}" if row["runtime"] is not None else f"{'-':>6}"
         if row["status"] != "done":
-            print(f"  {row['unit']:<10} {'did not finish: ' + row['status']:<53} {runtime}")
+            print(f"  {row['unit']:<10} {'did not finish: ' + row['status']:<71} {runtime}")
             failed.append(f"{row['unit']} did not finish ({row['status']})")
             continue
         slack, start, end = min(row["paths"])
-        print(f"  {row['unit']:<10} {row['cells']:>9,} {row['area']:>10,.1f} "
-              f"{sum(row['macros'].values()):>6} {row['wns']:>8.1f} {row['failing']:>7} "
-              f"{runtime}  {group(start)} -> {group(end)}")
+        print(f"  {row['unit']:<10} {row['cells']:>9,} {row['flops']:>7,} {row['area']:>10,.1f} "
+              f"{sum(row['macros'].values()):>6} {row['ram_bits']:>9,} {row['wns']:>8.1f} "
+              f"{row['failing']:>7} {runtime}  {group(start)} -> {group(end)}")
 
     print_paths("Ten worst paths of the unit runs by start and end point", worst_pairs(done))
 
@@ -208,11 +225,21 @@ def main():
             if u not in stubs:
                 for name, count in by_unit[u]["macros"].items():
                     total_macros[name] = total_macros.get(name, 0) + count
+        glue_flops = flop_count(types)
+        glue_bits = macro_bits(macros)
+        total_flops = glue_flops + sum(by_unit[u]["flops"] for u in units if u not in stubs)
+        total_bits = glue_bits + sum(by_unit[u]["ram_bits"] for u in units if u not in stubs)
         print(f"Whole design, {top} timed with the unit netlists:")
-        print(f"  top-level logic outside the units  {glue_cells:>10,} cells "
-              f"{area:>12,.1f} um2")
-        print(f"  whole design                       {total_cells:>10,} cells "
-              f"{total_area:>12,.1f} um2")
+        print(f"  {'part':<22} {'cells':>10} {'flops':>8} {'RAM bits':>10} {'area um2':>12}")
+        for u in units:
+            if u not in stubs:
+                row = by_unit[u]
+                print(f"  {u:<22} {row['cells']:>10,} {row['flops']:>8,} "
+                      f"{row['ram_bits']:>10,} {row['area']:>12,.1f}")
+        print(f"  {'top-level logic':<22} {glue_cells:>10,} {glue_flops:>8,} "
+              f"{glue_bits:>10,} {area:>12,.1f}")
+        print(f"  {'whole design':<22} {total_cells:>10,} {total_flops:>8,} "
+              f"{total_bits:>10,} {total_area:>12,.1f}")
         print("  RAM macros:")
         for name in sorted(total_macros):
             print(f"    {name:<22} {total_macros[name]:>4}")

@@ -68,9 +68,11 @@ before placement:
 3. A unit is timed as a stub in the whole-design run.
 4. The worst setup slack of a unit or of the whole design is negative.
 
-The summary prints, for each unit, the cell count, area, RAM macros, worst
-setup slack, failing endpoints, run time and worst path. For the whole
-design it prints the cell count and area inside and outside the units, the
-RAM macros by type, the worst setup slack and the ten worst paths by start
-and end point. The failing paths of every run are written to
+The summary prints, for each unit, the cell count, flip-flops, area, RAM
+macros and their bits, worst setup slack, failing endpoints, run time and
+worst path. For the whole design it prints the cells, flip-flops, RAM macro
+bits and area of every unit and of the top-level logic outside the units,
+the RAM macros by type, the worst setup slack and the ten worst paths by
+start and end point. RAM macro bits are the full capacity of the macros
+placed, so they include the columns and rows that a wrapper leaves unused. The failing paths of every run are written to
 `build/syn/failing_paths.txt`.
