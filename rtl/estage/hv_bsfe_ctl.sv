@@ -218,9 +218,20 @@ module hv_bsfe_ctl
   // Switch points
   // ==========================================================================
 
+  // The records to the scheduler take the context from a copy of ctx_q,
+  // which fans out across the front end. The copy is not reset, so that
+  // synthesis does not merge it back into ctx_q.
+  logic [CTX_W-1:0] port_ctx_q;
+
+  always_ff @(posedge clk_i) begin
+    if ((state_q == T_IDLE) && job_valid_i) begin
+      port_ctx_q <= job_i.ctx;
+    end
+  end
+
   assign sp_valid_o = (state_q == T_SP_NAL) || (state_q == T_SP_BYTES);
-  assign sp_o.ctx = ctx_q;
-  assign sp_o.kind = (state_q == T_SP_BYTES) ? SP_BYTES : SP_NAL;
+  assign sp_o.ctx   = port_ctx_q;
+  assign sp_o.kind  = (state_q == T_SP_BYTES) ? SP_BYTES : SP_NAL;
 
   // ==========================================================================
   // Save record
@@ -272,7 +283,7 @@ module hv_bsfe_ctl
   assign next_nal = (state_q == T_SP_NAL) && sp_ack_i && !sp_yield_i;
 
   assign job_end_valid_o = (state_q == T_JOB_END);
-  assign job_end_o.ctx = ctx_q;
+  assign job_end_o.ctx = port_ctx_q;
   assign job_end_o.errors = errors_q;
   assign job_end_o.failed = failed_q;
   assign job_end_o.halted = halted_q;
@@ -592,6 +603,7 @@ module hv_bsfe_ctl
   // ==========================================================================
 
   `HV_ASSERT_HANDSHAKE(a_sp, sp_valid_o, sp_ack_i, sp_o)
+  `HV_ASSERT(a_port_ctx, (state_q == T_IDLE) || (port_ctx_q == ctx_q))
   `HV_ASSERT_HANDSHAKE(a_job_end, job_end_valid_o, job_end_ready_i, job_end_o)
   `HV_ASSERT(a_take_in_data, !br_take_i || state_q == T_DATA)
   `HV_ASSERT_KNOWN(a_state_known, state_q)
