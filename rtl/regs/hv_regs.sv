@@ -80,6 +80,7 @@ module hv_regs
   // ==========================================================================
 
   logic                                   ready_q;
+  logic                                   init_done;
   logic                                   bvalid_q;
   logic                                   rvalid_q;
   logic      [AXIL_DATA_W-1:0]            rdata_q;
@@ -99,12 +100,6 @@ module hv_regs
   logic      [    NUM_CTX-1:0][     15:0] desc_pi_q;
   logic      [    NUM_CTX-1:0][     15:0] comp_ci_q;
   logic      [    NUM_CTX-1:0][ERR_W-1:0] error_q;
-  logic      [    NUM_CTX-1:0][     31:0] stat_jobs_q;
-  logic      [    NUM_CTX-1:0][     31:0] stat_mbs_q;
-  logic      [    NUM_CTX-1:0][     31:0] stat_conceal_q;
-  logic      [    NUM_CTX-1:0][     63:0] stat_cyc_q;
-  logic      [    NUM_CTX-1:0][     31:0] stat_cyc_hold_q;
-  logic      [    NUM_CTX-1:0][     31:0] stat_errors_q;
 
   // ==========================================================================
   // AXI4-Lite handshakes
@@ -112,7 +107,8 @@ module hv_regs
 
   // Both channels of a write are taken in one cycle. A read is decoded in
   // the cycle after it is taken, so a read taken with a write returns the
-  // value after that write.
+  // value after that write. A read is not taken in the cycle of a job
+  // record, which owns the read port of the statistics RAM then.
   logic                                   wr_take;
   logic                                   wr_full;
   logic                                   rd_take;
@@ -121,7 +117,7 @@ module hv_regs
 
   assign s_axil_awready_o = ready_q && !bvalid_q && s_axil_awvalid_i && s_axil_wvalid_i;
   assign s_axil_wready_o  = s_axil_awready_o;
-  assign s_axil_arready_o = ready_q && !rvalid_q && !rd_pend_q;
+  assign s_axil_arready_o = ready_q && !rvalid_q && !rd_pend_q && !stat_valid_i;
   assign wr_take          = s_axil_awready_o;
   assign wr_full          = wr_take && (s_axil_wstrb_i == 4'hF);
   assign rd_take          = s_axil_arvalid_i && s_axil_arready_o;
@@ -140,7 +136,7 @@ module hv_regs
       rd_pend_q <= 1'b0;
       rd_addr_q <= '0;
     end else begin
-      ready_q   <= 1'b1;
+      ready_q   <= init_done;
       rd_pend_q <= rd_take;
       if (rd_take) begin
         rd_addr_q <= s_axil_araddr_i;
@@ -395,8 +391,20 @@ module hv_regs
   // Statistics
   // ==========================================================================
 
-  // Job records are registered on entry, so a job reported in the cycle of
-  // a clearing read lands after the clear
+  typedef struct packed {
+    logic [31:0] jobs;
+    logic [31:0] mbs;
+    logic [31:0] conceal;
+    logic [63:0] cyc;
+    logic [31:0] cyc_hold;
+    logic [31:0] errors;
+  } stat_word_t;
+
+  localparam int unsigned STAT_W = $bits(stat_word_t);
+
+  // Counters of every context sit in one RAM word. A job record and a read
+  // each read the word in the cycle they are taken and write it back in the
+  // next, and never share a cycle.
   logic              stat_in_valid_q;
   logic [ CTX_W-1:0] stat_in_ctx_q;
   logic [MBADDR_W:0] stat_in_mbs_q;
@@ -424,6 +432,38 @@ module hv_regs
     end
   end
 
+  // Zeroing sweep after reset
+  logic [CTX_W-1:0] init_ctx_q;
+  logic             init_done_q;
+
+  assign init_done = init_done_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_ctx_q  <= '0;
+      init_done_q <= 1'b0;
+    end else if (!init_done_q) begin
+      init_ctx_q  <= init_ctx_q + 1'b1;
+      init_done_q <= (init_ctx_q == CTX_W'(NUM_CTX - 1));
+    end
+  end
+
+  // Read port
+  logic             stat_re;
+  logic [CTX_W-1:0] stat_raddr;
+  logic [CTX_W-1:0] stat_raddr_q;
+
+  assign stat_re    = stat_valid_i || rd_take;
+  assign stat_raddr = stat_valid_i ? stat_ctx_i : decode(s_axil_araddr_i).ctx;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stat_raddr_q <= '0;
+    end else if (stat_re) begin
+      stat_raddr_q <= stat_raddr;
+    end
+  end
+
   // Clearing reads
   logic stat_read;
   logic clear_jobs;
@@ -439,73 +479,86 @@ module hv_regs
   assign clear_cyc     = stat_read && (rdec.ofs == CREG_STAT_CYC_LO);
   assign clear_errors  = stat_read && (rdec.ofs == CREG_STAT_ERRORS);
 
-  // Sums of the counted context
-  logic [31:0] sum_jobs;
-  logic [31:0] sum_mbs;
-  logic [31:0] sum_conceal;
-  logic [63:0] sum_cyc;
-  logic [31:0] sum_errors;
+  // Word read, with the write of the cycle before, which the RAM does not
+  // return yet
+  stat_word_t             ram_word;
+  stat_word_t             stat_word;
+  logic                   wb_valid_q;
+  logic       [CTX_W-1:0] wb_ctx_q;
+  stat_word_t             wb_word_q;
+
+  assign stat_word = (wb_valid_q && (wb_ctx_q == stat_raddr_q)) ? wb_word_q : ram_word;
+
+  // Update and write-back
+  logic                   stat_we;
+  logic       [CTX_W-1:0] stat_waddr;
+  stat_word_t             stat_wdata;
 
   always_comb begin
-    sum_jobs    = stat_jobs_q[stat_in_ctx_q] + 32'd1;
-    sum_mbs     = stat_mbs_q[stat_in_ctx_q] + 32'(stat_in_mbs_q);
-    sum_conceal = stat_conceal_q[stat_in_ctx_q] + 32'(stat_in_conceal_q);
-    sum_cyc     = stat_cyc_q[stat_in_ctx_q] + 64'(stat_in_cycles_q);
-    sum_errors  = stat_errors_q[stat_in_ctx_q] + 32'(stat_in_error_q);
+    stat_we    = 1'b0;
+    stat_waddr = stat_in_ctx_q;
+    stat_wdata = stat_word;
+    if (!init_done_q) begin
+      stat_we    = 1'b1;
+      stat_waddr = init_ctx_q;
+      stat_wdata = '0;
+    end else if (stat_in_valid_q) begin
+      stat_we            = 1'b1;
+      stat_wdata.jobs    = stat_word.jobs + 32'd1;
+      stat_wdata.mbs     = stat_word.mbs + 32'(stat_in_mbs_q);
+      stat_wdata.conceal = stat_word.conceal + 32'(stat_in_conceal_q);
+      stat_wdata.cyc     = stat_word.cyc + 64'(stat_in_cycles_q);
+      stat_wdata.errors  = stat_word.errors + 32'(stat_in_error_q);
+    end else if (clear_jobs || clear_mbs || clear_conceal || clear_cyc || clear_errors) begin
+      stat_we    = 1'b1;
+      stat_waddr = rdec.ctx;
+      if (clear_jobs) begin
+        stat_wdata.jobs = '0;
+      end
+      if (clear_mbs) begin
+        stat_wdata.mbs = '0;
+      end
+      if (clear_conceal) begin
+        stat_wdata.conceal = '0;
+      end
+      // The upper half of a cleared cycle count waits for STAT_CYC_HI
+      if (clear_cyc) begin
+        stat_wdata.cyc      = '0;
+        stat_wdata.cyc_hold = stat_word.cyc[63:32];
+      end
+      if (clear_errors) begin
+        stat_wdata.errors = '0;
+      end
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      stat_jobs_q     <= '0;
-      stat_mbs_q      <= '0;
-      stat_conceal_q  <= '0;
-      stat_cyc_q      <= '0;
-      stat_cyc_hold_q <= '0;
-      stat_errors_q   <= '0;
+      wb_valid_q <= 1'b0;
+      wb_ctx_q   <= '0;
+      wb_word_q  <= '0;
     end else begin
-      for (int c = 0; c < NUM_CTX; c++) begin
-        logic read_here;
-        logic count_here;
-        read_here  = (rdec.ctx == CTX_W'(c));
-        count_here = stat_in_valid_q && (stat_in_ctx_q == CTX_W'(c));
-
-        if (count_here) begin
-          stat_jobs_q[c] <= (clear_jobs && read_here) ? 32'd1 : sum_jobs;
-        end else if (clear_jobs && read_here) begin
-          stat_jobs_q[c] <= '0;
-        end
-
-        if (count_here) begin
-          stat_mbs_q[c] <= (clear_mbs && read_here) ? 32'(stat_in_mbs_q) : sum_mbs;
-        end else if (clear_mbs && read_here) begin
-          stat_mbs_q[c] <= '0;
-        end
-
-        if (count_here) begin
-          stat_conceal_q[c] <= (clear_conceal && read_here) ? 32'(stat_in_conceal_q) : sum_conceal;
-        end else if (clear_conceal && read_here) begin
-          stat_conceal_q[c] <= '0;
-        end
-
-        if (count_here) begin
-          stat_cyc_q[c] <= (clear_cyc && read_here) ? 64'(stat_in_cycles_q) : sum_cyc;
-        end else if (clear_cyc && read_here) begin
-          stat_cyc_q[c] <= '0;
-        end
-
-        if (count_here) begin
-          stat_errors_q[c] <= (clear_errors && read_here) ? 32'(stat_in_error_q) : sum_errors;
-        end else if (clear_errors && read_here) begin
-          stat_errors_q[c] <= '0;
-        end
-
-        // The upper half of a cleared cycle count waits for STAT_CYC_HI
-        if (clear_cyc && read_here) begin
-          stat_cyc_hold_q[c] <= stat_cyc_q[c][63:32];
-        end
+      wb_valid_q <= stat_we;
+      if (stat_we) begin
+        wb_ctx_q  <= stat_waddr;
+        wb_word_q <= stat_wdata;
       end
     end
   end
+
+  hv_ram_1r1w #(
+    .WIDTH(STAT_W),
+    .DEPTH(NUM_CTX)
+  ) u_stat_ram (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .we_i   (stat_we),
+    .waddr_i(stat_waddr),
+    .wdata_i(stat_wdata),
+    .re_i   (stat_re),
+    .raddr_i(stat_raddr),
+    .rdata_o(ram_word)
+  );
 
   // ==========================================================================
   // Slot release
@@ -571,12 +624,12 @@ module hv_regs
       CREG_SLOTS: ctx_rdata = 32'(cfg.slot_count);
       CREG_SLOT_STRIDE: ctx_rdata = 32'(cfg.slot_stride);
       CREG_SLOT_HELD: ctx_rdata = 32'(slot_held_i[rdec.ctx]);
-      CREG_STAT_JOBS: ctx_rdata = stat_jobs_q[rdec.ctx];
-      CREG_STAT_MBS: ctx_rdata = stat_mbs_q[rdec.ctx];
-      CREG_STAT_CONCEAL: ctx_rdata = stat_conceal_q[rdec.ctx];
-      CREG_STAT_CYC_LO: ctx_rdata = stat_cyc_q[rdec.ctx][31:0];
-      CREG_STAT_CYC_HI: ctx_rdata = stat_cyc_hold_q[rdec.ctx];
-      CREG_STAT_ERRORS: ctx_rdata = stat_errors_q[rdec.ctx];
+      CREG_STAT_JOBS: ctx_rdata = stat_word.jobs;
+      CREG_STAT_MBS: ctx_rdata = stat_word.mbs;
+      CREG_STAT_CONCEAL: ctx_rdata = stat_word.conceal;
+      CREG_STAT_CYC_LO: ctx_rdata = stat_word.cyc[31:0];
+      CREG_STAT_CYC_HI: ctx_rdata = stat_word.cyc_hold;
+      CREG_STAT_ERRORS: ctx_rdata = stat_word.errors;
       default: begin
         if ((rdec.ofs >= CREG_WIN_BASE0) && (rdec.ofs < CREG_WIN_BASE0 + 8'(8 * NUM_WIN)) &&
             (rdec.ofs[1:0] == 2'b00)) begin
@@ -627,6 +680,8 @@ module hv_regs
   `HV_ASSERT(a_one_read, !(rd_pend_q && rvalid_q))
   `HV_ASSERT_KNOWN(a_irq_known, irq_o)
   `HV_ASSERT_KNOWN(a_ready_known, s_axil_arready_o)
+  `HV_ASSERT(a_stat_after_init, !stat_valid_i || init_done_q)
+  `HV_ASSERT(a_stat_port_once, !(stat_in_valid_q && rd_pend_q))
   `HV_ASSERT(a_one_clear, $onehot0({clear_jobs, clear_mbs, clear_conceal, clear_cyc, clear_errors}))
 
 endmodule
