@@ -691,3 +691,56 @@ frames. When a frame is stored, an age is incremented only if it and
 every smaller age are taken, so the first free age takes up the shift.
 Ages therefore stay distinct and below 16, and the order of two frames is
 kept however many pictures a context decodes.
+
+11. Synthesis
+=============
+
+The block is synthesized unit by unit to the ASAP7 cells of the slow
+corner, and the unit netlists are linked with ``hv_top`` and timed together
+at 333 MHz, as described in Synthesis and Timing, sections 1 to 4. Arrays
+above 4,096 bits sit behind ``hv_ram_1p`` or ``hv_ram_1r1w`` and map to the
+platform's register-file macros. Two stores of that size are left outside
+them: the context configuration of ``hv_regs`` (below) and the table of m
+and n values of ``hv_cabad`` (512 words of 128 bits), a ROM that becomes
+logic. The macros of the synthesized netlists are listed in the following
+table.
+
+=================  ===================================  ==========
+Part               Macros                               Bits
+=================  ===================================  ==========
+``hv_mc``          448 fakeregfile_128x64,              3,702,784
+                   8 fakeregfile_64x64
+``hv_sched``       10 fakeregfile_128x64                81,920
+``hv_dbf``         2 fakeregfile_128x64,                36,864
+                   5 fakeregfile_64x64
+``hv_iqit``        3 fakeregfile_128x64                 24,576
+``hv_mem``         24 fakeregfile_32x46                 35,328
+``hv_bsfe``        2 fakeregfile_64x64                  8,192
+``hv_regs``        5 fakeregfile_32x46                  7,360
+Top level          24 fakeregfile_128x64,               242,240
+                   31 fakeregfile_32x46
+=================  ===================================  ==========
+
+The bits are the capacity of the macros placed. ``hv_mc`` holds the
+reference cache of section 6.5 in 448 macros (384 of data and 64 of tags)
+and its window queue in eight. The window queue wrapper places ten
+columns of 64 bits, and synthesis removes the two whose read data is never
+used.
+
+``hv_regs`` keeps the statistics counters of the 32 contexts in one
+``hv_ram_1r1w`` of 32 words of 224 bits. A job record reads the word of
+its context in the cycle it arrives and writes the sums back in the next,
+and a clearing read does the same with the cleared field. The two never
+share a cycle, because the slave does not take a read in the cycle of a job
+record. A write is forwarded to a read of the same word in the next cycle,
+which the macro would not yet return. The words are zeroed in the 32
+cycles after reset, before the slave takes its first access.
+
+The configuration of the contexts (384 bits each, 12,288 in all) stays in
+flip-flops. ``hv_sched`` reads the enable, class, weight and completion
+ring size of every context in every cycle, ``hv_picmgr_slot`` reads every
+slot count, and the window bases are read by ``hv_sched``, ``hv_mem``,
+``hv_bsfe``, ``hv_picmgr``, ``hv_estage``, ``hv_rstage`` and ``hv_dbf``
+for different contexts in the same cycle and without a cycle of latency. A
+RAM would need each of these readers to hold the windows of the context it
+works on, taken when the context is granted.

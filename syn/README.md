@@ -39,9 +39,11 @@ OpenROAD flow scripts in `FLOW_HOME` for the ASAP7 libraries.
 | `make sta-top` | Whole-design timing with the netlists at hand |
 | `make synth-ram` | The RAM wrappers on the macro models against a reference array |
 
-The units run `SYN_JOBS` (2) at a time. In the recorded run a unit took
-up to 1.6 GB (`hv_mvp`) and up to 21 minutes (`hv_regs`) on a shared
-machine, and the whole-design timing took 4.1 GB and 6 minutes.
+The units run `SYN_JOBS` (2) at a time. In the recorded run, on a shared
+machine at a load average near 30, `hv_mc` took the most: 2.2 GB and
+5,369 s, of which 645 s were CPU time. `hv_dbf`, `hv_mvp`, `hv_cabad` and
+`hv_mem` took 1,755 to 3,059 s. At that load `hv_mc` needs a
+`SYN_TIMEOUT` above the default.
 
 ## 3. Constraints
 
