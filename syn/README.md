@@ -39,9 +39,11 @@ OpenROAD flow scripts in `FLOW_HOME` for the ASAP7 libraries.
 | `make sta-top` | Whole-design timing with the netlists at hand |
 | `make synth-ram` | The RAM wrappers on the macro models against a reference array |
 
-The units run `SYN_JOBS` (2) at a time. In the recorded run a unit took
-up to 1.6 GB (`hv_mvp`) and up to 21 minutes (`hv_regs`) on a shared
-machine, and the whole-design timing took 4.1 GB and 6 minutes.
+The units run `SYN_JOBS` (2) at a time. In the recorded run, on a shared
+machine at a load average near 30, `hv_mc` took the most: 2.2 GB and
+5,369 s, of which 645 s were CPU time. `hv_dbf`, `hv_mvp`, `hv_cabad` and
+`hv_mem` took 1,755 to 3,059 s. At that load `hv_mc` needs a
+`SYN_TIMEOUT` above the default.
 
 ## 3. Constraints
 
@@ -68,9 +70,11 @@ before placement:
 3. A unit is timed as a stub in the whole-design run.
 4. The worst setup slack of a unit or of the whole design is negative.
 
-The summary prints, for each unit, the cell count, area, RAM macros, worst
-setup slack, failing endpoints, run time and worst path. For the whole
-design it prints the cell count and area inside and outside the units, the
-RAM macros by type, the worst setup slack and the ten worst paths by start
-and end point. The failing paths of every run are written to
+The summary prints, for each unit, the cell count, flip-flops, area, RAM
+macros and their bits, worst setup slack, failing endpoints, run time and
+worst path. For the whole design it prints the cells, flip-flops, RAM macro
+bits and area of every unit and of the top-level logic outside the units,
+the RAM macros by type, the worst setup slack and the ten worst paths by
+start and end point. RAM macro bits are the full capacity of the macros
+placed, so they include the columns and rows that a wrapper leaves unused. The failing paths of every run are written to
 `build/syn/failing_paths.txt`.
