@@ -129,6 +129,57 @@ inside ``hv_sptab``, to keep the writers' paths off the macro write pins.
 A read granted in that cycle takes the bytes of a write to the same word
 from the register.
 
+3.3 Reconstruction
+------------------
+
+R keeps up to eight records in its own queue and walks it with three
+pointers in record order. The transform pointer offers each macroblock to
+``hv_iqit`` once one of the two banks of the residual store in
+``hv_intra`` is free, so a transform starts every 48 cycles while the
+macroblock before it is still being transformed or reconstructed. A no-op
+transform of a draining context takes no bank. The reconstruction pointer
+restores the left state of a context that was switched out, waits for the
+macroblock's residuals and above-row read, and runs intra prediction or
+adds the inter prediction in ``hv_intra``. The head sends a rebuilt
+macroblock to D from the output copy of ``hv_intra`` and starts the write
+of its bottom row, while the next macroblock is rebuilt.
+
+The pointers observe the following dependencies:
+
+- Intra 4x4 and 8x8 blocks are predicted from samples rebuilt earlier in
+  the same macroblock and from the left state, so macroblocks are rebuilt
+  one at a time in record order.
+- A rebuilt macroblock leaves the pixel store only when the output copy is
+  free, so reconstruction runs at most one macroblock ahead of the head.
+- The reconstruction pointer stops at a switch marker until the head has
+  taken it, because the save must hold the left state of the marker's
+  position.
+- An above-row read waits for older records of another row that write one
+  of the columns it reads, and for their writes in flight.
+- A dropped record still takes its 24 prediction beats from ``hv_mc`` at
+  the reconstruction pointer, which keeps the beats of later records in
+  step.
+
+A record that needs a prediction is offered to ``hv_mc`` when it enters the
+queue. ``hv_mc_out`` collects the prediction in four macroblock buffers, so
+``hv_mc`` predicts up to three macroblocks ahead of the one being rebuilt.
+
+The stores of R are listed in the following table.
+
+============================  =================================  ===============
+Store                         Size                               Built from
+============================  =================================  ===============
+Record queue                  8 records                          Flip-flops
+Above-row neighbours          8 x 320 bits                       Flip-flops
+Residual store                2 banks of 6,144 bits              Flip-flops
+Pixel store, output copy      2 x 3,072 bits                     Flip-flops
+Prediction buffers            4 RAMs of 16 x 192 bits            ``hv_ram_1r1w``
+============================  =================================  ===============
+
+Each prediction RAM holds one column of 4x4 luma blocks with their 2x2 Cb
+and Cr blocks, so a block is written in one cycle and a pixel beat reads
+the same address in all four RAMs.
+
 4. Scheduling and Preemption
 ============================
 
@@ -346,8 +397,8 @@ lines are registered after the bank read and the samples are picked a
 cycle later, so no path crosses the bank multiplexers and the sample
 multiplexers together. The weight stage holds the list-0 prediction of
 every block of a partition until its list-1 block arrives, and the
-prediction of a macroblock is collected in one of two buffers while the
-other sends its beats to R.
+prediction of a macroblock is collected in one of four buffers while
+another sends its beats to R (section 3.3).
 
 A slot invalidation and the lines of a drained context are removed by a
 sweep through the sets. The sweep reads one set of all 64 banks a cycle

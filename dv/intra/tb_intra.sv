@@ -34,6 +34,7 @@ module tb_intra;
 
   logic [1:0]                 res_valid = '0;
   res_col_t [1:0]             res = '0;
+  logic                       res_bank = 1'b0;
   logic                       job_valid = 1'b0;
   logic                       job_ready;
   intra_job_t                 job = '0;
@@ -51,10 +52,12 @@ module tb_intra;
     .rst_ni        (rst_n),
     .res_valid_i   (res_valid),
     .res_i         (res),
+    .res_bank_i    (res_bank),
     .job_valid_i   (job_valid),
     .job_ready_o   (job_ready),
     .job_i         (job),
     .done_o        (done),
+    .out_ready_i   (1'b1),
     .inter_valid_i (1'b0),
     .inter_ready_o (inter_ready),
     .inter_pix_i   ('0),
@@ -148,6 +151,7 @@ module tb_intra;
     job.chroma_mode        <= 2'(mb.chroma_mode);
     job.nb_avail           <= {mb.avail_d, mb.avail_c, mb.avail_b, mb.avail_a};
     job.conceal_fill       <= mb.conceal_fill;
+    job.res_bank           <= res_bank;
     for (int x = 0; x < 16; x++) job.above.luma[x] <= 8'(canvas_y[0][x+1]);
     for (int x = 0; x < 8; x++) begin
       job.above.luma_right[x] <= 8'(canvas_y[0][x+17]);
@@ -161,6 +165,7 @@ module tb_intra;
     while (!done) @(posedge clk);
     cycles = int'(($time - start) / 3);
     @(posedge clk);
+    res_bank <= !res_bank;
     if (mb.mbc < 4 && cycles > max_cycles[mb.mbc]) max_cycles[mb.mbc] = cycles;
 
     // Pixel beats, bottom row and the new left state

@@ -11,15 +11,19 @@ module hv_intra
   input logic clk_i,
   input logic rst_ni,
 
-  // Residual columns from hv_iqit
+  // Residual columns from hv_iqit, into one of two store banks
   input logic     [1:0] res_valid_i,
   input res_col_t [1:0] res_i,
+  input logic           res_bank_i,
 
   // Macroblock job
   input  logic       job_valid_i,
   output logic       job_ready_o,
   input  intra_job_t job_i,
   output logic       done_o,
+
+  // Output copy free, so a finished macroblock can leave the pixel store
+  input logic out_ready_i,
 
   // Inter prediction, 24 beats in the pixel beat order
   input  logic                  inter_valid_i,
@@ -70,10 +74,15 @@ module hv_intra
   logic       [      3:0]                                  blk_q;
   logic       [      3:0]                                  row_q;
 
-  res_t       [     15:0][     15:0]                       res_y_q;
-  res_t       [      1:0][      7:0][      7:0]            res_c_q;
+  res_t       [      1:0][     15:0][     15:0]            res_y_q;
+  res_t       [      1:0][      1:0][      7:0][      7:0] res_c_q;
+  res_t       [     15:0][     15:0]                       res_y;
+  res_t       [      1:0][      7:0][      7:0]            res_c;
   logic       [     15:0][     15:0][PIX_W-1:0]            pix_y_q;
   logic       [      1:0][      7:0][      7:0][PIX_W-1:0] pix_c_q;
+  logic       [     15:0][     15:0][PIX_W-1:0]            out_y_q;
+  logic       [      1:0][      7:0][      7:0][PIX_W-1:0] out_c_q;
+  logic                                                    finish;
   left_t                                                   left_q;
 
   logic       [      1:0]                                  blk_row;
@@ -129,7 +138,8 @@ module hv_intra
   // ==========================================================================
 
   // Write positions are decoded against every block and column, because
-  // computed indices into the store synthesize to a shifter per write.
+  // computed indices into the store synthesize to a shifter per write. The
+  // next macroblock is written into one bank while the other is reconstructed.
   always_ff @(posedge clk_i) begin
     for (int p = 0; p < 2; p++) begin
       logic [3:0] pos;
@@ -142,7 +152,7 @@ module hv_intra
             if (res_valid_i[p] && !res_i[p].blk[4] && pos == 4'(4 * by + bx) &&
                 res_i[p].col == 2'(c)) begin
               for (int r = 0; r < 4; r++) begin
-                res_y_q[4*by+r][4*bx+c] <= res_i[p].data[r];
+                res_y_q[res_bank_i][4*by+r][4*bx+c] <= res_i[p].data[r];
               end
             end
           end
@@ -155,7 +165,7 @@ module hv_intra
               if (res_valid_i[p] && res_i[p].blk[4] && chroma == 3'(4 * q + 2 * by + bx) &&
                   res_i[p].col == 2'(c)) begin
                 for (int r = 0; r < 4; r++) begin
-                  res_c_q[q][4*by+r][4*bx+c] <= res_i[p].data[r];
+                  res_c_q[res_bank_i][q][4*by+r][4*bx+c] <= res_i[p].data[r];
                 end
               end
             end
@@ -165,12 +175,16 @@ module hv_intra
     end
   end
 
+  assign res_y       = res_y_q[job_q.res_bank];
+  assign res_c       = res_c_q[job_q.res_bank];
+
   // ==========================================================================
   // Sequencer
   // ==========================================================================
 
   assign job_ready_o = (state_q == ST_IDLE);
-  assign done_o      = (state_q == ST_FINISH);
+  assign finish      = (state_q == ST_FINISH) && out_ready_i;
+  assign done_o      = finish;
 
   // Prediction source of the row loops
   always_comb begin
@@ -239,6 +253,11 @@ module hv_intra
               row_q   <= '0;
               state_q <= ST_FINISH;
             end
+          end
+        end
+        ST_FINISH: begin
+          if (out_ready_i) begin
+            state_q <= ST_IDLE;
           end
         end
         default:         state_q <= ST_IDLE;
@@ -363,10 +382,10 @@ module hv_intra
   always_comb begin
     for (int y = 0; y < 8; y++) begin
       case (blk_row)
-        2'd0:    res_band[y] = res_y_q[y];
-        2'd1:    res_band[y] = res_y_q[(y+4)%16];
-        2'd2:    res_band[y] = res_y_q[(y+8)%16];
-        default: res_band[y] = res_y_q[(y+12)%16];
+        2'd0:    res_band[y] = res_y[y];
+        2'd1:    res_band[y] = res_y[(y+4)%16];
+        2'd2:    res_band[y] = res_y[(y+8)%16];
+        default: res_band[y] = res_y[(y+12)%16];
       endcase
       for (int x = 0; x < 8; x++) begin
         case (blk_col)
@@ -531,9 +550,9 @@ module hv_intra
     end
   end
 
-  assign luma_res_row      = res_y_q[row_q];
-  assign chroma_res_row[0] = res_c_q[0][row_q[2:0]];
-  assign chroma_res_row[1] = res_c_q[1][row_q[2:0]];
+  assign luma_res_row      = res_y[row_q];
+  assign chroma_res_row[0] = res_c[0][row_q[2:0]];
+  assign chroma_res_row[1] = res_c[1][row_q[2:0]];
 
   // Sums with the residual, which a concealed macroblock drops
   always_comb begin
@@ -590,7 +609,7 @@ module hv_intra
       left_q <= '0;
     end else if (left_load_i) begin
       left_q <= left_i;
-    end else if (state_q == ST_FINISH) begin
+    end else if (finish) begin
       for (int y = 0; y < 16; y++) begin
         left_q.luma[y] <= pix_y_q[y][15];
       end
@@ -604,21 +623,28 @@ module hv_intra
     end
   end
 
-  assign left_o      = left_q;
-
-  assign bottom_o[0] = pix_y_q[15];
-  assign bottom_o[1] = {pix_c_q[1][7], pix_c_q[0][7]};
+  assign left_o = left_q;
 
   // ==========================================================================
-  // Pixel beats
+  // Output copy and pixel beats
   // ==========================================================================
+
+  always_ff @(posedge clk_i) begin
+    if (finish) begin
+      out_y_q <= pix_y_q;
+      out_c_q <= pix_c_q;
+    end
+  end
+
+  assign bottom_o[0] = out_y_q[15];
+  assign bottom_o[1] = {out_c_q[1][7], out_c_q[0][7]};
 
   always_comb begin
     pix_data_o = '0;
     if (pix_beat_i < PIX_BEAT_W'(16)) begin
-      pix_data_o = pix_y_q[pix_beat_i[3:0]];
+      pix_data_o = out_y_q[pix_beat_i[3:0]];
     end else begin
-      pix_data_o = {pix_c_q[1][pix_beat_i[2:0]], pix_c_q[0][pix_beat_i[2:0]]};
+      pix_data_o = {out_c_q[1][pix_beat_i[2:0]], out_c_q[0][pix_beat_i[2:0]]};
     end
   end
 
@@ -627,7 +653,10 @@ module hv_intra
   // ==========================================================================
 
   `HV_ASSERT(a_load_idle, !left_load_i || state_q == ST_IDLE)
-  `HV_ASSERT(a_res_idle, (res_valid_i == '0) || state_q == ST_IDLE)
+  `HV_ASSERT(a_res_bank_idle,
+             (res_valid_i == '0) || state_q == ST_IDLE || res_bank_i != job_q.res_bank)
+  `HV_ASSERT(a_res_bank_take,
+             (res_valid_i == '0) || !(job_valid_i && job_ready_o) || res_bank_i != job_i.res_bank)
   `HV_ASSERT(a_beat_range, pix_beat_i < PIX_BEAT_W'(PIX_BEATS))
   `HV_ASSERT(a_blk_mode_range, !(state_q == ST_BLK_PRED) || blk_mode <= 4'd8)
 

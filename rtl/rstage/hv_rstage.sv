@@ -82,6 +82,10 @@ module hv_rstage
   // Types
   // ==========================================================================
 
+  localparam int unsigned IQ_FLIGHT = 4;
+
+  typedef logic [RQ_IDX_W:0] rq_ptr_t;
+
   typedef struct packed {
     rec_hdr_t         hdr;
     mb_class_e        mbc;
@@ -99,13 +103,18 @@ module hv_rstage
     logic             mc_beats;
   } entry_t;
 
-  typedef enum logic [3:0] {
+  typedef enum logic [2:0] {
+    RC_IDLE,
+    RC_DROP,
+    RC_RESTORE_REQ,
+    RC_RESTORE_WAIT,
+    RC_WAIT,
+    RC_RECON
+  } recon_state_e;
+
+  typedef enum logic [2:0] {
     HD_IDLE,
     HD_DROP,
-    HD_RESTORE_REQ,
-    HD_RESTORE_WAIT,
-    HD_WAIT,
-    HD_RECON,
     HD_WSTART,
     HD_HDR,
     HD_BEATS,
@@ -118,73 +127,97 @@ module hv_rstage
   // Declarations
   // ==========================================================================
 
-  logic        [  RQ_DEPTH-1:0]                 rq_valid_q;
-  entry_t      [  RQ_DEPTH-1:0]                 rq_q;
-  logic        [  RQ_DEPTH-1:0]                 iq_done_q;
-  logic        [  RQ_DEPTH-1:0]                 iq_noop_q;
-  logic        [  RQ_IDX_W-1:0]                 head_q;
-  logic        [  RQ_IDX_W-1:0]                 tail_q;
-  logic        [  RQ_IDX_W-1:0]                 iq_ptr_q;
-  logic                                         run_q;
-  logic                                         rq_full;
-  logic                                         rq_push;
-  logic                                         rq_pop;
-  entry_t                                       push_entry;
-  entry_t                                       head;
-  logic                                         needs_mc;
-  logic                                         mc_pred_mb;
-  logic                                         mc_offered_q;
+  logic         [  RQ_DEPTH-1:0]                 rq_valid_q;
+  entry_t       [  RQ_DEPTH-1:0]                 rq_q;
+  rq_ptr_t                                       head_q;
+  rq_ptr_t                                       tail_q;
+  logic         [  RQ_IDX_W-1:0]                 head_idx;
+  logic         [  RQ_IDX_W-1:0]                 tail_idx;
+  logic                                          run_q;
+  logic                                          rq_full;
+  logic                                          rq_push;
+  logic                                          rq_pop;
+  entry_t                                        push_entry;
+  entry_t                                        head;
+  logic                                          needs_mc;
+  logic                                          mc_pred_mb;
+  logic                                          mc_offered_q;
 
-  logic                                         mc_req_valid;
-  logic                                         mc_req_ready;
-  logic                                         mc_pred_valid;
-  logic                                         mc_pred_ready;
-  logic        [AXI_DATA_W-1:0]                 mc_pred_pix;
+  logic                                          mc_req_valid;
+  logic                                          mc_req_ready;
+  logic                                          mc_pred_valid;
+  logic                                          mc_pred_ready;
+  logic         [AXI_DATA_W-1:0]                 mc_pred_pix;
 
-  logic                                         iq_job_valid;
-  logic                                         iq_job_ready;
-  iq_job_t                                      iq_job;
-  logic                                         iq_done;
-  logic                                         iq_busy_q;
-  logic        [  RQ_IDX_W-1:0]                 iq_idx_q;
-  logic                                         res_busy_q;
-  logic                                         sp_flush;
-  logic        [           1:0]                 res_valid;
-  res_col_t    [           1:0]                 res;
+  rq_ptr_t                                       iq_ptr_q;
+  logic         [  RQ_IDX_W-1:0]                 iq_idx;
+  logic                                          iq_pending;
+  logic         [  RQ_DEPTH-1:0]                 iq_done_q;
+  logic                                          iq_job_valid;
+  logic                                          iq_job_ready;
+  logic                                          iq_take;
+  iq_job_t                                       iq_job;
+  logic                                          iq_done;
+  logic                                          flight_ready;
+  logic                                          flight_valid;
+  logic         [  RQ_IDX_W-1:0]                 flight_idx;
+  logic                                          sp_flush;
+  logic         [           1:0]                 res_valid;
+  res_col_t     [           1:0]                 res;
+  logic                                          res_bank;
 
-  head_state_e                                  hd_state_q;
-  logic                                         marker_saves;
-  logic        [     CTX_W-1:0]                 holder_q;
-  logic        [   NUM_CTX-1:0]                 saved_q;
-  logic        [         255:0]                 restore_q;
-  logic        [           1:0]                 restore_beat_q;
-  logic                                         restore_load;
-  logic        [PIX_BEAT_W-1:0]                 beat_q;
-  logic        [PIX_BEAT_W-1:0]                 skip_beat_q;
-  logic                                         head_draining;
-  logic                                         skip_pred;
-  logic                                         intra_pred_ready;
+  logic         [           1:0]                 bank_full_q;
+  logic                                          iq_bank_q;
+  logic         [  RQ_DEPTH-1:0]                 res_used_q;
+  logic         [  RQ_DEPTH-1:0]                 res_bank_q;
 
-  logic                                         intra_job_valid;
-  logic                                         intra_job_ready;
-  intra_job_t                                   intra_job;
-  logic                                         intra_done;
-  left_t                                        intra_left;
-  logic        [           1:0][AXI_DATA_W-1:0] intra_bottom;
-  logic        [AXI_DATA_W-1:0]                 intra_pix;
+  recon_state_e                                  rc_state_q;
+  rq_ptr_t                                       rc_q;
+  logic         [  RQ_IDX_W-1:0]                 rc_idx;
+  logic                                          rc_pending;
+  entry_t                                        recon;
+  logic                                          rc_draining;
+  logic                                          rc_finish;
+  logic         [  RQ_DEPTH-1:0]                 rc_done_q;
+  logic         [  RQ_DEPTH-1:0]                 rc_built_q;
+  logic                                          out_full_q;
+  logic                                          out_release;
 
-  logic                                         restore_issue;
-  logic        [AXI_ADDR_W-1:0]                 head_base;
+  head_state_e                                   hd_state_q;
+  logic                                          marker_saves;
+  logic         [     CTX_W-1:0]                 holder_q;
+  logic         [   NUM_CTX-1:0]                 saved_q;
+  logic         [         255:0]                 restore_q;
+  logic         [           1:0]                 restore_beat_q;
+  logic                                          restore_load;
+  logic         [PIX_BEAT_W-1:0]                 beat_q;
+  logic         [PIX_BEAT_W-1:0]                 skip_beat_q;
+  logic                                          head_draining;
+  logic                                          skip_pred;
+  logic                                          skip_done;
+  logic                                          intra_pred_ready;
 
-  logic                                         wr_start;
-  logic        [  RQ_DEPTH-1:0]                 rd_done;
-  rd_entry_t   [  RQ_DEPTH-1:0]                 rd_entry;
-  above_t                                       head_above;
-  logic                                         rsp_take;
-  pending_t    [  WQ_DEPTH-1:0]                 pend;
-  logic                                         wr_ready;
-  logic                                         wr_active;
-  logic        [   NUM_CTX-1:0]                 wr_busy;
+  logic                                          intra_job_valid;
+  logic                                          intra_job_ready;
+  intra_job_t                                    intra_job;
+  logic                                          intra_done;
+  left_t                                         intra_left;
+  logic         [           1:0][AXI_DATA_W-1:0] intra_bottom;
+  logic         [AXI_DATA_W-1:0]                 intra_pix;
+
+  logic                                          restore_issue;
+  logic         [AXI_ADDR_W-1:0]                 head_base;
+  logic         [AXI_ADDR_W-1:0]                 recon_base;
+
+  logic                                          wr_start;
+  logic         [  RQ_DEPTH-1:0]                 rd_done;
+  rd_entry_t    [  RQ_DEPTH-1:0]                 rd_entry;
+  above_t                                        recon_above;
+  logic                                          rsp_take;
+  pending_t     [  WQ_DEPTH-1:0]                 pend;
+  logic                                          wr_ready;
+  logic                                          wr_active;
+  logic         [   NUM_CTX-1:0]                 wr_busy;
 
   // ==========================================================================
   // Record queue
@@ -200,7 +233,10 @@ module hv_rstage
   assign needs_mc = (mb_i.hdr.kind == REC_MB) && (mc_offered_q || !drain_i[mb_i.hdr.ctx]) &&
                     (mc_pred_mb || mb_i.hdr.first_in_pic);
 
-  assign rq_full = rq_valid_q[tail_q];
+  assign head_idx = head_q[RQ_IDX_W-1:0];
+  assign tail_idx = tail_q[RQ_IDX_W-1:0];
+  assign rq_full = (head_q ^ tail_q) == {1'b1, RQ_IDX_W'(0)};
+
   // Ready outputs stay low in reset and for its first cycle, so no port takes
   // a transfer while the logic behind it is in reset
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -266,11 +302,12 @@ module hv_rstage
     push_entry.mc_beats     = needs_mc && mc_pred_mb;
   end
 
-  assign head = rq_q[head_q];
+  assign head  = rq_q[head_idx];
+  assign recon = rq_q[rc_idx];
 
   always_ff @(posedge clk_i) begin
     if (rq_push) begin
-      rq_q[tail_q] <= push_entry;
+      rq_q[tail_idx] <= push_entry;
     end
   end
 
@@ -281,12 +318,12 @@ module hv_rstage
       tail_q     <= '0;
     end else begin
       if (rq_push) begin
-        rq_valid_q[tail_q] <= 1'b1;
-        tail_q             <= tail_q + 1'b1;
+        rq_valid_q[tail_idx] <= 1'b1;
+        tail_q               <= tail_q + 1'b1;
       end
       if (rq_pop) begin
-        rq_valid_q[head_q] <= 1'b0;
-        head_q             <= head_q + 1'b1;
+        rq_valid_q[head_idx] <= 1'b0;
+        head_q               <= head_q + 1'b1;
       end
     end
   end
@@ -295,48 +332,73 @@ module hv_rstage
   // Inverse transform scheduling
   // ==========================================================================
 
-  // One residual store, so the transform of a macroblock waits until the
-  // previous one has been reconstructed.
-  assign iq_job_valid = rq_valid_q[iq_ptr_q] && !iq_done_q[iq_ptr_q] && !iq_busy_q && !res_busy_q;
+  // The residual store of hv_intra has two banks. A macroblock's transform
+  // starts once a bank is free, while the one before it is still being
+  // transformed or reconstructed, and keeps its bank until it is rebuilt or
+  // dropped. A no-op job takes no bank.
+  assign iq_idx = iq_ptr_q[RQ_IDX_W-1:0];
+  assign iq_pending = (iq_ptr_q != tail_q);
+  assign iq_job_valid = iq_pending && !iq_done_q[iq_idx] && flight_ready &&
+                        (iq_job.noop || !bank_full_q[iq_bank_q]);
+  assign iq_take = iq_job_valid && iq_job_ready;
+
   always_comb begin
     iq_job        = '0;
-    iq_job.noop   = rq_q[iq_ptr_q].noop || drain_i[rq_q[iq_ptr_q].hdr.ctx];
-    iq_job.mbc    = rq_q[iq_ptr_q].mbc;
-    iq_job.t8x8   = rq_q[iq_ptr_q].t8x8;
-    iq_job.qp_y   = rq_q[iq_ptr_q].qp_y;
-    iq_job.qp_cb  = rq_q[iq_ptr_q].qp_cb;
-    iq_job.qp_cr  = rq_q[iq_ptr_q].qp_cr;
-    iq_job.sp_tag = rq_q[iq_ptr_q].hdr.sp_tag;
+    iq_job.noop   = rq_q[iq_idx].noop || drain_i[rq_q[iq_idx].hdr.ctx];
+    iq_job.mbc    = rq_q[iq_idx].mbc;
+    iq_job.t8x8   = rq_q[iq_idx].t8x8;
+    iq_job.qp_y   = rq_q[iq_idx].qp_y;
+    iq_job.qp_cb  = rq_q[iq_idx].qp_cb;
+    iq_job.qp_cr  = rq_q[iq_idx].qp_cr;
+    iq_job.sp_tag = rq_q[iq_idx].hdr.sp_tag;
   end
+
+  // Jobs in flight, in the order in which hv_iqit completes them
+  hv_fifo #(
+    .T    (logic [RQ_IDX_W-1:0]),
+    .DEPTH(IQ_FLIGHT)
+  ) u_flight (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .flush_i    (1'b0),
+    .in_valid_i (iq_take),
+    .in_ready_o (flight_ready),
+    .in_data_i  (iq_idx),
+    .out_valid_o(flight_valid),
+    .out_ready_i(iq_done),
+    .out_data_o (flight_idx),
+    .count_o    ()
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      iq_ptr_q   <= '0;
-      iq_busy_q  <= 1'b0;
-      iq_idx_q   <= '0;
-      iq_done_q  <= '0;
-      iq_noop_q  <= '0;
-      res_busy_q <= 1'b0;
+      iq_ptr_q    <= '0;
+      iq_done_q   <= '0;
+      iq_bank_q   <= 1'b0;
+      bank_full_q <= '0;
+      res_used_q  <= '0;
+      res_bank_q  <= '0;
     end else begin
       if (rq_push) begin
-        iq_done_q[tail_q] <= (mb_i.hdr.kind != REC_MB);
-        iq_noop_q[tail_q] <= 1'b0;
+        iq_done_q[tail_idx]  <= (mb_i.hdr.kind != REC_MB);
+        res_used_q[tail_idx] <= 1'b0;
       end
-      if (rq_valid_q[iq_ptr_q] && iq_done_q[iq_ptr_q] && !iq_busy_q) begin
+      if (iq_pending && iq_done_q[iq_idx]) begin
         iq_ptr_q <= iq_ptr_q + 1'b1;
-      end else if (iq_job_valid && iq_job_ready) begin
-        iq_busy_q           <= 1'b1;
-        iq_idx_q            <= iq_ptr_q;
-        iq_noop_q[iq_ptr_q] <= iq_job.noop;
-        res_busy_q          <= !iq_job.noop;
-        iq_ptr_q            <= iq_ptr_q + 1'b1;
+      end else if (iq_take) begin
+        iq_ptr_q <= iq_ptr_q + 1'b1;
+        if (!iq_job.noop) begin
+          res_used_q[iq_idx]     <= 1'b1;
+          res_bank_q[iq_idx]     <= iq_bank_q;
+          bank_full_q[iq_bank_q] <= 1'b1;
+          iq_bank_q              <= !iq_bank_q;
+        end
       end
       if (iq_done) begin
-        iq_busy_q           <= 1'b0;
-        iq_done_q[iq_idx_q] <= 1'b1;
+        iq_done_q[flight_idx] <= 1'b1;
       end
-      if (intra_done || (hd_state_q == HD_DROP && rq_pop && !iq_noop_q[head_q])) begin
-        res_busy_q <= 1'b0;
+      if (rc_finish && res_used_q[rc_idx]) begin
+        bank_full_q[res_bank_q[rc_idx]] <= 1'b0;
       end
     end
   end
@@ -361,7 +423,7 @@ module hv_rstage
     .coef_release_o  (coef_release_o),
     .res_valid_o     (res_valid),
     .res_o           (res),
-    .res_bank_o      ()
+    .res_bank_o      (res_bank)
   );
 
   // ==========================================================================
@@ -379,8 +441,9 @@ module hv_rstage
     end
   end
 
-  assign head_base = {ctx_cfg_i[head.hdr.ctx].win[WIN_WORK].base, PAGE_SHIFT'(0)};
-  assign rsp_take  = intra_rsp_valid_i && intra_rsp_ready_o;
+  assign head_base  = {ctx_cfg_i[head.hdr.ctx].win[WIN_WORK].base, PAGE_SHIFT'(0)};
+  assign recon_base = {ctx_cfg_i[recon.hdr.ctx].win[WIN_WORK].base, PAGE_SHIFT'(0)};
+  assign rsp_take   = intra_rsp_valid_i && intra_rsp_ready_o;
 
   hv_rstage_above u_above (
     .clk_i          (clk_i),
@@ -389,15 +452,16 @@ module hv_rstage
     .drain_i        (drain_i),
     .rq_valid_i     (rq_valid_q),
     .rq_i           (rd_entry),
-    .head_i         (head_q),
-    .tail_i         (tail_q),
+    .head_i         (head_idx),
+    .tail_i         (tail_idx),
     .push_i         (rq_push),
     .done_o         (rd_done),
-    .head_above_o   (head_above),
+    .recon_i        (rc_idx),
+    .recon_above_o  (recon_above),
     .pend_i         (pend),
-    .restore_valid_i(hd_state_q == HD_RESTORE_REQ),
-    .restore_ctx_i  (head.hdr.ctx),
-    .restore_base_i (head_base),
+    .restore_valid_i(rc_state_q == RC_RESTORE_REQ),
+    .restore_ctx_i  (recon.hdr.ctx),
+    .restore_base_i (recon_base),
     .restore_issue_o(restore_issue),
     .req_valid_o    (intra_req_valid_o),
     .req_ready_i    (intra_req_ready_i),
@@ -409,24 +473,165 @@ module hv_rstage
   assign intra_rsp_ready_o = run_q;
 
   // ==========================================================================
-  // Head: restore, reconstruction, output
+  // Reconstruction pointer: restore, drop, reconstruction
   // ==========================================================================
+
+  // Reconstruction runs one record ahead of the output at the head, so a
+  // macroblock is rebuilt while the one before it is sent to D. It stops at a
+  // marker until the head has taken it, because the left state that a switch
+  // saves must be the one of the marker's position.
+  assign rc_idx            = rc_q[RQ_IDX_W-1:0];
+  assign rc_pending        = (rc_q != tail_q);
+  assign rc_draining       = drain_i[recon.hdr.ctx];
 
   always_comb begin
     intra_job              = '0;
-    intra_job.mbc          = head.mbc;
-    intra_job.intra_mode   = head.intra_mode;
-    intra_job.i16_mode     = head.i16_mode;
-    intra_job.chroma_mode  = head.chroma_mode;
-    intra_job.nb_avail     = head.nb_avail;
-    intra_job.conceal_fill = head.conceal_fill;
-    intra_job.above        = head_above;
+    intra_job.mbc          = recon.mbc;
+    intra_job.intra_mode   = recon.intra_mode;
+    intra_job.i16_mode     = recon.i16_mode;
+    intra_job.chroma_mode  = recon.chroma_mode;
+    intra_job.nb_avail     = recon.nb_avail;
+    intra_job.conceal_fill = recon.conceal_fill;
+    intra_job.res_bank     = res_bank_q[rc_idx];
+    intra_job.above        = recon_above;
   end
 
-  assign intra_job_valid = (hd_state_q == HD_WAIT) && iq_done_q[head_q] && rd_done[head_q];
+  assign intra_job_valid = (rc_state_q == RC_WAIT) && iq_done_q[rc_idx] && rd_done[rc_idx];
+  assign restore_load    = (rc_state_q == RC_RESTORE_WAIT) && intra_rsp_valid_i &&
+                           intra_rsp_i.tag == RESTORE_TAG && intra_rsp_i.last && !rc_draining;
+
+  // A dropped record that went to hv_mc still has its 24 prediction beats
+  // coming, so they are taken and thrown away here to keep the next
+  // record's beats in step.
+  assign skip_done = !recon.mc_beats || (skip_beat_q == PIX_BEAT_W'(PIX_BEATS));
+  assign skip_pred = (rc_state_q == RC_DROP) && !skip_done && mc_pred_valid;
+  assign rc_finish = ((rc_state_q == RC_RECON) && intra_done) ||
+                     ((rc_state_q == RC_DROP) && iq_done_q[rc_idx] && skip_done);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rc_state_q     <= RC_IDLE;
+      rc_q           <= '0;
+      rc_done_q      <= '0;
+      rc_built_q     <= '0;
+      holder_q       <= '0;
+      restore_beat_q <= '0;
+      skip_beat_q    <= '0;
+    end else begin
+      if (rq_push) begin
+        rc_done_q[tail_idx] <= 1'b0;
+      end
+      if (skip_pred) begin
+        skip_beat_q <= skip_beat_q + 1'b1;
+      end
+      if (rc_finish) begin
+        rc_done_q[rc_idx]  <= 1'b1;
+        rc_built_q[rc_idx] <= (rc_state_q == RC_RECON);
+        rc_q               <= rc_q + 1'b1;
+        skip_beat_q        <= '0;
+        rc_state_q         <= RC_IDLE;
+      end
+      case (rc_state_q)
+        RC_IDLE: begin
+          if (rc_pending) begin
+            if (recon.hdr.kind != REC_MB) begin
+              if (rq_pop && head_q == rc_q) begin
+                rc_q <= rc_q + 1'b1;
+              end
+            end else if (recon.noop || rc_draining) begin
+              rc_state_q <= RC_DROP;
+            end else if (holder_q != recon.hdr.ctx && saved_q[recon.hdr.ctx]) begin
+              rc_state_q <= RC_RESTORE_REQ;
+            end else begin
+              rc_state_q <= RC_WAIT;
+            end
+          end
+        end
+        RC_RESTORE_REQ: begin
+          restore_beat_q <= '0;
+          if (restore_issue) begin
+            rc_state_q <= RC_RESTORE_WAIT;
+          end else if (rc_draining) begin
+            rc_state_q <= RC_DROP;
+          end
+        end
+        RC_RESTORE_WAIT: begin
+          if (intra_rsp_valid_i && intra_rsp_i.tag == RESTORE_TAG) begin
+            restore_beat_q <= restore_beat_q + 1'b1;
+            if (intra_rsp_i.last) begin
+              rc_state_q <= rc_draining ? RC_DROP : RC_WAIT;
+            end
+          end
+        end
+        RC_WAIT: begin
+          if (intra_job_valid && intra_job_ready) begin
+            holder_q   <= recon.hdr.ctx;
+            rc_state_q <= RC_RECON;
+          end else if (rc_draining && !intra_job_valid) begin
+            rc_state_q <= RC_DROP;
+          end
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rc_state_q == RC_RESTORE_WAIT && intra_rsp_valid_i && intra_rsp_i.tag == RESTORE_TAG) begin
+      if (restore_beat_q == 2'd0) begin
+        restore_q[127:0] <= intra_rsp_i.data;
+      end
+      if (restore_beat_q == 2'd1) begin
+        restore_q[255:128] <= intra_rsp_i.data;
+      end
+    end
+  end
+
+  assign mc_pred_ready = intra_pred_ready || skip_pred;
+
+  // The output copy of hv_intra holds one rebuilt macroblock until its last
+  // beat has gone to D, or until the head drops it
+  assign out_release = (hd_state_q == HD_BEATS && pix_ready_i && pix_o.last) ||
+                       (hd_state_q == HD_DROP && rq_pop && rc_built_q[head_idx]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_full_q <= 1'b0;
+    end else if (intra_done) begin
+      out_full_q <= 1'b1;
+    end else if (out_release) begin
+      out_full_q <= 1'b0;
+    end
+  end
+
+  hv_intra u_intra (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .res_valid_i  (res_valid),
+    .res_i        (res),
+    .res_bank_i   (res_bank),
+    .job_valid_i  (intra_job_valid),
+    .job_ready_o  (intra_job_ready),
+    .job_i        (intra_job),
+    .done_o       (intra_done),
+    .out_ready_i  (!out_full_q),
+    .inter_valid_i(mc_pred_valid),
+    .inter_ready_o(intra_pred_ready),
+    .inter_pix_i  (mc_pred_pix),
+    .bottom_o     (intra_bottom),
+    .left_o       (intra_left),
+    .left_load_i  (restore_load),
+    .left_i       ({intra_rsp_i.data[23:0], restore_q[255:0]}),
+    .pix_beat_i   (beat_q),
+    .pix_data_o   (intra_pix)
+  );
+
+  // ==========================================================================
+  // Head: markers, output, pop
+  // ==========================================================================
+
   assign head_draining = drain_i[head.hdr.ctx];
-  assign restore_load    = (hd_state_q == HD_RESTORE_WAIT) && intra_rsp_valid_i &&
-                           intra_rsp_i.tag == RESTORE_TAG && intra_rsp_i.last && !head_draining;
 
   // A switch marker saves the left state only when it belongs to the marker's
   // context, so a second switch without a macroblock keeps the first save.
@@ -435,24 +640,18 @@ module hv_rstage
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      hd_state_q     <= HD_IDLE;
-      holder_q       <= '0;
-      saved_q        <= '0;
-      restore_beat_q <= '0;
-      beat_q         <= '0;
+      hd_state_q <= HD_IDLE;
+      saved_q    <= '0;
+      beat_q     <= '0;
     end else begin
       case (hd_state_q)
         HD_IDLE: begin
           beat_q <= '0;
-          if (rq_valid_q[head_q]) begin
+          if (rq_valid_q[head_idx]) begin
             if (head.hdr.kind != REC_MB) begin
               hd_state_q <= marker_saves ? HD_WSTART : HD_MARKER;
-            end else if (head.noop || drain_i[head.hdr.ctx]) begin
-              hd_state_q <= HD_DROP;
-            end else if (holder_q != head.hdr.ctx && saved_q[head.hdr.ctx]) begin
-              hd_state_q <= HD_RESTORE_REQ;
-            end else begin
-              hd_state_q <= HD_WAIT;
+            end else if (rc_done_q[head_idx]) begin
+              hd_state_q <= (rc_built_q[head_idx] && !head_draining) ? HD_WSTART : HD_DROP;
             end
           end
         end
@@ -461,39 +660,9 @@ module hv_rstage
             hd_state_q <= HD_IDLE;
           end
         end
-        HD_RESTORE_REQ: begin
-          restore_beat_q <= '0;
-          if (restore_issue) begin
-            hd_state_q <= HD_RESTORE_WAIT;
-          end else if (head_draining) begin
-            hd_state_q <= HD_DROP;
-          end
-        end
-        HD_RESTORE_WAIT: begin
-          if (intra_rsp_valid_i && intra_rsp_i.tag == RESTORE_TAG) begin
-            restore_beat_q <= restore_beat_q + 1'b1;
-            if (intra_rsp_i.last) begin
-              hd_state_q <= head_draining ? HD_DROP : HD_WAIT;
-            end
-          end
-        end
-        HD_WAIT: begin
-          if (intra_job_valid && intra_job_ready) begin
-            holder_q              <= head.hdr.ctx;
-            saved_q[head.hdr.ctx] <= 1'b0;
-            hd_state_q            <= HD_RECON;
-          end else if (head_draining && !intra_job_valid) begin
-            hd_state_q <= HD_DROP;
-          end
-        end
-        HD_RECON: begin
-          if (intra_done) begin
-            hd_state_q <= head_draining ? HD_POP : HD_WSTART;
-          end
-        end
         HD_WSTART: begin
           if (head_draining) begin
-            hd_state_q <= (head.hdr.kind == REC_MB) ? HD_POP : HD_MARKER;
+            hd_state_q <= (head.hdr.kind == REC_MB) ? HD_DROP : HD_MARKER;
           end else if (wr_start) begin
             if (head.hdr.kind == REC_MB) begin
               hd_state_q <= HD_HDR;
@@ -532,6 +701,10 @@ module hv_rstage
         end
       endcase
 
+      // Reconstruction takes the left state, so the context is no longer saved
+      if (intra_job_valid && intra_job_ready) begin
+        saved_q[recon.hdr.ctx] <= 1'b0;
+      end
       for (int c = 0; c < int'(NUM_CTX); c++) begin
         if (drain_i[c]) begin
           saved_q[c] <= 1'b0;
@@ -540,58 +713,8 @@ module hv_rstage
     end
   end
 
-  // A dropped record that went to hv_mc still has its 24 prediction beats
-  // coming, so they are taken and thrown away here to keep the next
-  // record's beats in step.
-  assign skip_pred = (hd_state_q == HD_DROP) && head.mc_beats && mc_pred_valid;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      skip_beat_q <= '0;
-    end else if (rq_pop) begin
-      skip_beat_q <= '0;
-    end else if (skip_pred && (skip_beat_q != PIX_BEAT_W'(PIX_BEATS))) begin
-      skip_beat_q <= skip_beat_q + 1'b1;
-    end
-  end
-
-  assign mc_pred_ready = intra_pred_ready || (skip_pred && (skip_beat_q != PIX_BEAT_W'(PIX_BEATS)));
-
-  always_ff @(posedge clk_i) begin
-    if (hd_state_q == HD_RESTORE_WAIT && intra_rsp_valid_i && intra_rsp_i.tag == RESTORE_TAG) begin
-      if (restore_beat_q == 2'd0) begin
-        restore_q[127:0] <= intra_rsp_i.data;
-      end
-      if (restore_beat_q == 2'd1) begin
-        restore_q[255:128] <= intra_rsp_i.data;
-      end
-    end
-  end
-
-  assign rq_pop = (hd_state_q == HD_POP) ||
-                  (hd_state_q == HD_DROP && iq_done_q[head_q] && rd_done[head_q] &&
-                   (!head.mc_beats || (skip_beat_q == PIX_BEAT_W'(PIX_BEATS))));
-  assign sp_flush = (hd_state_q == HD_MARKER) && hdr_ready_i;
-
-  hv_intra u_intra (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .res_valid_i  (res_valid),
-    .res_i        (res),
-    .job_valid_i  (intra_job_valid),
-    .job_ready_o  (intra_job_ready),
-    .job_i        (intra_job),
-    .done_o       (intra_done),
-    .inter_valid_i(mc_pred_valid),
-    .inter_ready_o(intra_pred_ready),
-    .inter_pix_i  (mc_pred_pix),
-    .bottom_o     (intra_bottom),
-    .left_o       (intra_left),
-    .left_load_i  (restore_load),
-    .left_i       ({intra_rsp_i.data[23:0], restore_q[255:0]}),
-    .pix_beat_i   (beat_q),
-    .pix_data_o   (intra_pix)
-  );
+  assign rq_pop      = (hd_state_q == HD_POP) || (hd_state_q == HD_DROP && rd_done[head_idx]);
+  assign sp_flush    = (hd_state_q == HD_MARKER) && hdr_ready_i;
 
   // ==========================================================================
   // Output to D
@@ -661,17 +784,27 @@ module hv_rstage
     end
   end
 
-
   // ==========================================================================
   // Checks
   // ==========================================================================
+
+  logic unused_fields;
+  assign unused_fields = ^{head.intra_mode, head.i16_mode, head.chroma_mode, head.nb_avail,
+                           head.conceal_fill, head.mc_beats, recon.t8x8, recon.qp_y, recon.qp_cb,
+                           recon.qp_cr, recon.dbf};
 
   `HV_ASSERT_HANDSHAKE(a_mc, mc_req_valid, mc_req_ready, mb_i)
   `HV_ASSERT_HANDSHAKE(a_mb, mb_valid_i, mb_ready_o, mb_i)
   `HV_ASSERT_HANDSHAKE(a_hdr, hdr_valid_o, hdr_ready_i, hdr_o)
   `HV_ASSERT_HANDSHAKE(a_pix, pix_valid_o, pix_ready_i, pix_o)
-  `HV_ASSERT(a_pop_valid, !rq_pop || rq_valid_q[head_q])
-  `HV_ASSERT(a_iq_in_order, !(iq_job_valid && iq_job_ready) || rq_valid_q[iq_ptr_q])
+  `HV_ASSERT(a_pop_valid, !rq_pop || rq_valid_q[head_idx])
+  `HV_ASSERT(a_pop_rebuilt, !rq_pop || head.hdr.kind != REC_MB || rc_done_q[head_idx])
+  `HV_ASSERT(a_recon_in_queue, !rc_pending || rq_valid_q[rc_idx])
+  `HV_ASSERT(a_iq_in_queue, !iq_pending || rq_valid_q[iq_idx])
+  `HV_ASSERT(a_iq_done_known, !iq_done || flight_valid)
+  `HV_ASSERT(a_res_bank_held, (res_valid == '0) || bank_full_q[res_bank])
+  `HV_ASSERT(a_out_free, !intra_done || !out_full_q)
+  `HV_ASSERT(a_restore_idle, !restore_load || intra_job_ready)
   `HV_ASSERT_KNOWN(a_busy_known, busy_o)
 
 endmodule

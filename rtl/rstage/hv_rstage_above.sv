@@ -22,7 +22,10 @@ module hv_rstage_above
   input  logic      [RQ_IDX_W-1:0] tail_i,
   input  logic                     push_i,
   output logic      [RQ_DEPTH-1:0] done_o,
-  output above_t                   head_above_o,
+
+  // Neighbours of the record under reconstruction
+  input  logic   [RQ_IDX_W-1:0] recon_i,
+  output above_t                recon_above_o,
 
   // Writes in flight
   input pending_t [WQ_DEPTH-1:0] pend_i,
@@ -70,7 +73,9 @@ module hv_rstage_above
 
   // Every macroblock below the first row reads its own column, because its
   // bottom-right above sample is the corner of the next macroblock. It reads
-  // the next column too when the above-right macroblock is available.
+  // the next column too when the above-right macroblock is available. The
+  // read waits only for older records of another row that write one of
+  // these columns, and for their writes in flight.
   assign rd_ctx = rq_i[ptr_q].ctx;
   assign rd_x   = rq_i[ptr_q].mb_x;
   assign rd_y   = rq_i[ptr_q].mb_y;
@@ -85,7 +90,7 @@ module hv_rstage_above
       logic [RQ_IDX_W-1:0] rel;
       rel = RQ_IDX_W'(i) - head_i;
       if (rq_valid_i[i] && rel < age && rq_i[i].mb && rq_i[i].ctx == rd_ctx &&
-          rq_i[i].mb_y != rd_y) begin
+          rq_i[i].mb_y != rd_y && (rq_i[i].mb_x == rd_x || rq_i[i].mb_x == rd_x + 1'b1)) begin
         blocked = 1'b1;
       end
     end
@@ -198,8 +203,8 @@ module hv_rstage_above
     end
   end
 
-  assign done_o       = done_q;
-  assign head_above_o = above_q[head_i];
+  assign done_o        = done_q;
+  assign recon_above_o = above_q[recon_i];
 
   // ==========================================================================
   // Checks

@@ -23,8 +23,8 @@ package hv_rstage_pkg;
   typedef logic signed [TX_W-1:0] tx_t;
 
   // Record queue between the E-to-R buffer and reconstruction
-  localparam int unsigned RQ_DEPTH = 4;
-  localparam int unsigned RQ_IDX_W = 2;
+  localparam int unsigned RQ_DEPTH = 8;
+  localparam int unsigned RQ_IDX_W = 3;
 
   // Outstanding writes tracked for read-after-write ordering
   localparam int unsigned WQ_DEPTH = 4;
@@ -113,6 +113,7 @@ package hv_rstage_pkg;
     logic [1:0]       chroma_mode;
     nb_avail_t        nb_avail;
     logic             conceal_fill;
+    logic             res_bank;
     above_t           above;
   } intra_job_t;
 
