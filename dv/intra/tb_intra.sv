@@ -44,6 +44,7 @@ module tb_intra;
   left_t                      left;
   logic                       left_load = 1'b0;
   left_t                      left_in = '0;
+  logic                       pix_rd = 1'b0;
   logic [PIX_BEAT_W-1:0]      beat = '0;
   logic [AXI_DATA_W-1:0]      pix;
 
@@ -65,6 +66,7 @@ module tb_intra;
     .left_o        (left),
     .left_load_i   (left_load),
     .left_i        (left_in),
+    .pix_rd_i      (pix_rd),
     .pix_beat_i    (beat),
     .pix_data_o    (pix)
   );
@@ -171,7 +173,10 @@ module tb_intra;
     // Pixel beats, bottom row and the new left state
     bad = 0;
     for (int b = 0; b < PIX_BEATS; b++) begin
-      beat <= PIX_BEAT_W'(b);
+      pix_rd <= 1'b1;
+      beat   <= PIX_BEAT_W'(b);
+      @(posedge clk);
+      pix_rd <= 1'b0;
       #0.1;
       for (int x = 0; x < 16; x++) begin
         int want;
@@ -188,7 +193,6 @@ module tb_intra;
           bad++;
         end
       end
-      @(posedge clk);
     end
     for (int y = 0; y < 16; y++) begin
       if (int'(left.luma[y]) != expected[16*y+15]) bad++;

@@ -36,10 +36,28 @@ module hv_intra
   input  logic                        left_load_i,
   input  left_t                       left_i,
 
-  // Reconstructed pixels, one beat a read
+  // Reconstructed pixels, a beat in the cycle after its read
+  input  logic                  pix_rd_i,
   input  logic [PIX_BEAT_W-1:0] pix_beat_i,
   output logic [AXI_DATA_W-1:0] pix_data_o
 );
+
+  // Residual store: two RAMs whose word holds two 4x4 blocks side by side
+  localparam int unsigned RES_RAMS = 2;
+  localparam int unsigned RES_ROWS = 4;
+  localparam int unsigned RES_COLS = 8;
+  localparam int unsigned RES_DEPTH = 16;
+  localparam int unsigned RES_ADDR_W = $clog2(RES_DEPTH);
+  localparam int unsigned RES_WORD_W = RES_ROWS * RES_COLS * RES_W;
+
+  // Output copy: one RAM of four-row bands, two macroblocks deep
+  localparam int unsigned OUT_ROWS = 4;
+  localparam int unsigned OUT_DEPTH = 16;
+  localparam int unsigned OUT_ADDR_W = $clog2(OUT_DEPTH);
+  localparam int unsigned OUT_WORD_W = OUT_ROWS * AXI_DATA_W;
+
+  typedef res_t [RES_ROWS-1:0][RES_COLS-1:0] res_word_t;
+  typedef logic [OUT_ROWS-1:0][AXI_DATA_W-1:0] out_word_t;
 
   typedef enum logic [3:0] {
     ST_IDLE,
@@ -67,116 +85,196 @@ module hv_intra
   // Declarations
   // ==========================================================================
 
-  state_e                                                  state_q;
-  intra_job_t                                              job_q;
-  source_e                                                 source;
-  logic                                                    n8_q;
-  logic       [      3:0]                                  blk_q;
-  logic       [      3:0]                                  row_q;
+  state_e                                                            state_q;
+  intra_job_t                                                        job_q;
+  source_e                                                           source;
+  logic                                                              n8_q;
+  logic       [           3:0]                                       blk_q;
+  logic       [           3:0]                                       row_q;
 
-  res_t       [      1:0][     15:0][     15:0]            res_y_q;
-  res_t       [      1:0][      1:0][      7:0][      7:0] res_c_q;
-  res_t       [     15:0][     15:0]                       res_y;
-  res_t       [      1:0][      7:0][      7:0]            res_c;
-  logic       [     15:0][     15:0][PIX_W-1:0]            pix_y_q;
-  logic       [      1:0][      7:0][      7:0][PIX_W-1:0] pix_c_q;
-  logic       [     15:0][     15:0][PIX_W-1:0]            out_y_q;
-  logic       [      1:0][      7:0][      7:0][PIX_W-1:0] out_c_q;
-  logic                                                    finish;
-  left_t                                                   left_q;
+  logic       [           1:0]                                       place_ram;
+  logic       [           1:0][RES_ADDR_W-1:0]                       place_addr;
+  logic       [           1:0][           2:0]                       place_col;
+  logic       [           1:0]                                       place_last;
+  res_word_t  [  RES_RAMS-1:0]                                       res_stage_q;
+  res_word_t  [  RES_RAMS-1:0]                                       res_wdata;
+  logic       [  RES_RAMS-1:0]                                       res_we;
+  logic       [  RES_RAMS-1:0][RES_ADDR_W-1:0]                       res_waddr;
+  logic                                                              res_re;
+  logic       [  RES_RAMS-1:0][RES_ADDR_W-1:0]                       res_raddr;
+  res_word_t  [  RES_RAMS-1:0]                                       res_rdata;
+  logic                                                              gather_q;
 
-  logic       [      1:0]                                  blk_row;
-  logic       [      1:0]                                  blk_col;
-  logic       [     27:0][PIX_W-1:0]                       above_line;
-  logic       [     15:0][PIX_W-1:0]                       left_line;
-  logic       [     15:0][PIX_W-1:0]                       gather_top;
-  logic       [      7:0][PIX_W-1:0]                       gather_left;
-  logic       [PIX_W-1:0]                                  gather_corner;
-  logic                                                    gather_avail_top;
-  logic                                                    gather_avail_left;
-  logic                                                    gather_avail_corner;
-  logic                                                    gather_avail_right;
+  logic       [          15:0][          15:0][PIX_W-1:0]            pix_y_q;
+  logic       [           1:0][           7:0][      7:0][PIX_W-1:0] pix_c_q;
+  logic                                                              finish;
 
-  logic       [     15:0][PIX_W-1:0]                       ref_top_q;
-  logic       [      7:0][PIX_W-1:0]                       ref_left_q;
-  logic       [PIX_W-1:0]                                  ref_corner_q;
-  logic                                                    ref_avail_top_q;
-  logic                                                    ref_avail_left_q;
-  logic                                                    ref_avail_corner_q;
-  logic       [     15:0][PIX_W-1:0]                       filt_top;
-  logic       [      7:0][PIX_W-1:0]                       filt_left;
-  logic       [PIX_W-1:0]                                  filt_corner;
-  logic       [     15:0][PIX_W-1:0]                       filt_top_q;
-  logic       [      7:0][PIX_W-1:0]                       filt_left_q;
-  logic       [PIX_W-1:0]                                  filt_corner_q;
-  logic       [      3:0]                                  blk_mode;
-  logic       [      3:0][      3:0][PIX_W-1:0]            pred4;
-  logic       [      7:0][      7:0][PIX_W-1:0]            pred8;
-  logic       [      7:0][      7:0][PIX_W-1:0]            pred_q;
-  res_t       [      7:0][     15:0]                       res_band;
-  res_t       [      7:0][      7:0]                       res_blk;
-  res_t       [      7:0][      7:0]                       res_blk_q;
-  logic       [      7:0][      7:0][PIX_W-1:0]            recon_blk;
-  logic       [     15:0][PIX_W-1:0]                       luma_pred_row;
-  logic       [     15:0][PIX_W-1:0]                       luma_recon_row;
-  res_t       [     15:0]                                  luma_res_row;
-  res_t       [      1:0][      7:0]                       chroma_res_row;
-  logic       [      1:0][      7:0][PIX_W-1:0]            chroma_pred_row;
-  logic       [      1:0][      7:0][PIX_W-1:0]            chroma_recon_row;
+  logic                                                              out_buf_q;
+  logic       [           3:0]                                       copy_q;
+  logic       [           3:0]                                       copy_set;
+  logic       [           3:0]                                       copy_clear;
+  logic                                                              out_we;
+  logic       [OUT_ADDR_W-1:0]                                       out_waddr;
+  out_word_t                                                         out_wdata;
+  logic       [OUT_ADDR_W-1:0]                                       out_raddr;
+  out_word_t                                                         out_rdata;
+  logic       [           1:0]                                       beat_row_q;
+  logic       [           1:0][AXI_DATA_W-1:0]                       bottom_q;
+  left_t                                                             left_q;
 
-  plane_t                                                  luma_base;
-  plane_t     [     15:0]                                  luma_bx;
-  logic       [PIX_W-1:0]                                  luma_dc;
-  plane_t     [      1:0]                                  chroma_base;
-  plane_t     [      1:0][      7:0]                       chroma_bx;
-  logic       [      1:0][      3:0][PIX_W-1:0]            chroma_dc;
+  logic       [           1:0]                                       blk_row;
+  logic       [           1:0]                                       blk_col;
+  logic       [          27:0][     PIX_W-1:0]                       above_line;
+  logic       [          15:0][     PIX_W-1:0]                       left_line;
+  logic       [          15:0][     PIX_W-1:0]                       gather_top;
+  logic       [           7:0][     PIX_W-1:0]                       gather_left;
+  logic       [     PIX_W-1:0]                                       gather_corner;
+  logic                                                              gather_avail_top;
+  logic                                                              gather_avail_left;
+  logic                                                              gather_avail_corner;
+  logic                                                              gather_avail_right;
 
-  logic                                                    row_advance;
+  logic       [          15:0][     PIX_W-1:0]                       ref_top_q;
+  logic       [           7:0][     PIX_W-1:0]                       ref_left_q;
+  logic       [     PIX_W-1:0]                                       ref_corner_q;
+  logic                                                              ref_avail_top_q;
+  logic                                                              ref_avail_left_q;
+  logic                                                              ref_avail_corner_q;
+  logic       [          15:0][     PIX_W-1:0]                       filt_top;
+  logic       [           7:0][     PIX_W-1:0]                       filt_left;
+  logic       [     PIX_W-1:0]                                       filt_corner;
+  logic       [          15:0][     PIX_W-1:0]                       filt_top_q;
+  logic       [           7:0][     PIX_W-1:0]                       filt_left_q;
+  logic       [     PIX_W-1:0]                                       filt_corner_q;
+  logic       [           3:0]                                       blk_mode;
+  logic       [           3:0][           3:0][PIX_W-1:0]            pred4;
+  logic       [           7:0][           7:0][PIX_W-1:0]            pred8;
+  logic       [           7:0][           7:0][PIX_W-1:0]            pred_q;
+  res_t       [           7:0][           7:0]                       res_blk;
+  res_t       [           7:0][           7:0]                       res_blk_q;
+  logic       [           7:0][           7:0][PIX_W-1:0]            recon_blk;
+  logic       [          15:0][     PIX_W-1:0]                       luma_pred_row;
+  logic       [          15:0][     PIX_W-1:0]                       luma_recon_row;
+  res_t       [          15:0]                                       luma_res_row;
+  res_t       [           1:0][           7:0]                       chroma_res_row;
+  logic       [           1:0][           7:0][PIX_W-1:0]            chroma_pred_row;
+  logic       [           1:0][           7:0][PIX_W-1:0]            chroma_recon_row;
+
+  plane_t                                                            luma_base;
+  plane_t     [          15:0]                                       luma_bx;
+  logic       [     PIX_W-1:0]                                       luma_dc;
+  plane_t     [           1:0]                                       chroma_base;
+  plane_t     [           1:0][           7:0]                       chroma_bx;
+  logic       [           1:0][           3:0][PIX_W-1:0]            chroma_dc;
+
+  logic                                                              row_advance;
 
   // ==========================================================================
   // Residual store
   // ==========================================================================
 
-  // Write positions are decoded against every block and column, because
-  // computed indices into the store synthesize to a shifter per write. The
-  // next macroblock is written into one bank while the other is reconstructed.
-  always_ff @(posedge clk_i) begin
+  // Place of each column: RAM, word and column in the word. A word holds the
+  // left and right 4x4 blocks of one half of a block row, and the two halves
+  // alternate between the RAMs from one block row to the next, so a row of
+  // the macroblock and an 8x8 block both read one word of each RAM.
+  always_comb begin
     for (int p = 0; p < 2; p++) begin
       logic [3:0] pos;
       logic [2:0] chroma;
+      logic       half;
+      logic       side;
+      logic [1:0] band;
       pos    = blk_pos(res_i[p].blk[3:0]);
       chroma = 3'(res_i[p].blk - BLK_W'(16));
-      for (int by = 0; by < 4; by++) begin
-        for (int bx = 0; bx < 4; bx++) begin
-          for (int c = 0; c < 4; c++) begin
-            if (res_valid_i[p] && !res_i[p].blk[4] && pos == 4'(4 * by + bx) &&
-                res_i[p].col == 2'(c)) begin
-              for (int r = 0; r < 4; r++) begin
-                res_y_q[res_bank_i][4*by+r][4*bx+c] <= res_i[p].data[r];
+      if (!res_i[p].blk[4]) begin
+        half = pos[1];
+        side = pos[0];
+        band = pos[3:2];
+      end else begin
+        half = chroma[2];
+        side = chroma[0];
+        band = {1'b0, chroma[1]};
+      end
+      place_ram[p]  = half ^ band[0];
+      place_addr[p] = {res_bank_i, res_i[p].blk[4], band};
+      place_col[p]  = {side, res_i[p].col};
+      place_last[p] = side && (res_i[p].col == 2'd3);
+    end
+  end
+
+  // Columns gather in a staging word per RAM, and the word is written with
+  // the last column of its right block
+  always_comb begin
+    res_wdata = res_stage_q;
+    res_we    = '0;
+    res_waddr = '0;
+    for (int r = 0; r < int'(RES_RAMS); r++) begin
+      for (int p = 0; p < 2; p++) begin
+        if (res_valid_i[p] && place_ram[p] == 1'(r)) begin
+          for (int c = 0; c < int'(RES_COLS); c++) begin
+            if (place_col[p] == 3'(c)) begin
+              for (int y = 0; y < int'(RES_ROWS); y++) begin
+                res_wdata[r][y][c] = res_i[p].data[y];
               end
             end
           end
-        end
-      end
-      for (int q = 0; q < 2; q++) begin
-        for (int by = 0; by < 2; by++) begin
-          for (int bx = 0; bx < 2; bx++) begin
-            for (int c = 0; c < 4; c++) begin
-              if (res_valid_i[p] && res_i[p].blk[4] && chroma == 3'(4 * q + 2 * by + bx) &&
-                  res_i[p].col == 2'(c)) begin
-                for (int r = 0; r < 4; r++) begin
-                  res_c_q[res_bank_i][q][4*by+r][4*bx+c] <= res_i[p].data[r];
-                end
-              end
-            end
+          if (place_last[p]) begin
+            res_we[r]    = 1'b1;
+            res_waddr[r] = place_addr[p];
           end
         end
       end
     end
   end
 
-  assign res_y       = res_y_q[job_q.res_bank];
-  assign res_c       = res_c_q[job_q.res_bank];
+  always_ff @(posedge clk_i) begin
+    if (res_valid_i != '0) begin
+      res_stage_q <= res_wdata;
+    end
+  end
+
+  // Reads are issued a cycle ahead: the band of the next row, or the block
+  // being gathered. Each RAM reads the block row of its own half.
+  always_comb begin
+    logic                  bank;
+    logic [           1:0] next_band;
+    logic [RES_ADDR_W-1:0] addr;
+    bank      = (state_q == ST_IDLE) ? job_i.res_bank : job_q.res_bank;
+    next_band = 2'((row_q + 4'(row_advance)) >> 2);
+    addr      = {bank, 1'b0, 2'd0};
+    res_re    = 1'b1;
+    case (state_q)
+      ST_IDLE:                          res_re = job_valid_i;
+      ST_LUMA_ROWS:                     addr = {bank, 1'b0, next_band};
+      ST_CHROMA_SETUP, ST_CHROMA_PARAM: addr = {bank, 1'b1, 2'd0};
+      ST_CHROMA_ROWS:                   addr = {bank, 1'b1, 1'b0, next_band[0]};
+      ST_LUMA_SETUP, ST_LUMA_PARAM, ST_BLK_GATHER: begin
+      end
+      default:                          res_re = 1'b0;
+    endcase
+    for (int r = 0; r < int'(RES_RAMS); r++) begin
+      res_raddr[r] = addr;
+      if (state_q == ST_BLK_GATHER) begin
+        res_raddr[r] = {bank, 1'b0, blk_row[1], 1'(r) ^ blk_col[1]};
+      end
+    end
+  end
+
+  for (genvar r = 0; r < int'(RES_RAMS); r++) begin : g_res_ram
+    hv_ram_1r1w #(
+      .WIDTH(RES_WORD_W),
+      .DEPTH(RES_DEPTH)
+    ) u_res (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (res_we[r]),
+      .waddr_i(res_waddr[r]),
+      .wdata_i(res_wdata[r]),
+      .re_i   (res_re),
+      .raddr_i(res_raddr[r]),
+      .rdata_o(res_rdata[r])
+    );
+  end
 
   // ==========================================================================
   // Sequencer
@@ -378,28 +476,32 @@ module hv_intra
     end
   end
 
-  // Residual block, taken while the prediction is built
+  // Residual block, taken in the cycle after the gather read. An 8x8 block
+  // has its upper half in one RAM and its lower half in the other.
   always_comb begin
     for (int y = 0; y < 8; y++) begin
-      case (blk_row)
-        2'd0:    res_band[y] = res_y[y];
-        2'd1:    res_band[y] = res_y[(y+4)%16];
-        2'd2:    res_band[y] = res_y[(y+8)%16];
-        default: res_band[y] = res_y[(y+12)%16];
-      endcase
+      logic ram;
+      ram = blk_col[1] ^ blk_row[0] ^ 1'(y / 4);
       for (int x = 0; x < 8; x++) begin
-        case (blk_col)
-          2'd0:    res_blk[y][x] = res_band[y][x];
-          2'd1:    res_blk[y][x] = res_band[y][(x+4)%16];
-          2'd2:    res_blk[y][x] = res_band[y][(x+8)%16];
-          default: res_blk[y][x] = res_band[y][(x+12)%16];
-        endcase
+        if (n8_q) begin
+          res_blk[y][x] = res_rdata[ram][y%4][x];
+        end else begin
+          res_blk[y][x] = res_rdata[ram][y%4][4*blk_col[0]+x%4];
+        end
       end
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gather_q <= 1'b0;
+    end else begin
+      gather_q <= (state_q == ST_BLK_GATHER);
+    end
+  end
+
   always_ff @(posedge clk_i) begin
-    if (state_q == ST_BLK_GATHER) begin
+    if (gather_q) begin
       res_blk_q <= res_blk;
     end
   end
@@ -550,9 +652,17 @@ module hv_intra
     end
   end
 
-  assign luma_res_row      = res_y[row_q];
-  assign chroma_res_row[0] = res_c[0][row_q[2:0]];
-  assign chroma_res_row[1] = res_c[1][row_q[2:0]];
+  // Residual rows from the band read a cycle before
+  always_comb begin
+    for (int x = 0; x < 16; x++) begin
+      luma_res_row[x] = res_rdata[1'(x/8)^row_q[2]][row_q[1:0]][x%8];
+    end
+    for (int p = 0; p < 2; p++) begin
+      for (int x = 0; x < 8; x++) begin
+        chroma_res_row[p][x] = res_rdata[1'(p)^row_q[2]][row_q[1:0]][x];
+      end
+    end
+  end
 
   // Sums with the residual, which a concealed macroblock drops
   always_comb begin
@@ -629,24 +739,102 @@ module hv_intra
   // Output copy and pixel beats
   // ==========================================================================
 
-  always_ff @(posedge clk_i) begin
-    if (finish) begin
-      out_y_q <= pix_y_q;
-      out_c_q <= pix_c_q;
+  // Row loops write a band as its fourth row is built. Block loops queue the
+  // luma bands that a block completes, and these are copied from the pixel
+  // store before the chroma rows start.
+  always_comb begin
+    copy_set = '0;
+    if (state_q == ST_BLK_WRITE) begin
+      if (n8_q && blk_q[0]) begin
+        copy_set[{blk_q[1], 1'b0}] = 1'b1;
+        copy_set[{blk_q[1], 1'b1}] = 1'b1;
+      end else if (!n8_q && blk_col == 2'd3) begin
+        copy_set[blk_row] = 1'b1;
+      end
     end
   end
-
-  assign bottom_o[0] = out_y_q[15];
-  assign bottom_o[1] = {out_c_q[1][7], out_c_q[0][7]};
 
   always_comb begin
-    pix_data_o = '0;
-    if (pix_beat_i < PIX_BEAT_W'(16)) begin
-      pix_data_o = out_y_q[pix_beat_i[3:0]];
+    out_we     = 1'b0;
+    out_waddr  = {out_buf_q, 1'b0, 2'd0};
+    out_wdata  = '0;
+    copy_clear = '0;
+    if (state_q == ST_LUMA_ROWS && row_advance && row_q[1:0] == 2'd3) begin
+      out_we    = 1'b1;
+      out_waddr = {out_buf_q, 1'b0, row_q[3:2]};
+      for (int y = 0; y < 3; y++) begin
+        out_wdata[y] = pix_y_q[{row_q[3:2], 2'(y)}];
+      end
+      out_wdata[3] = luma_recon_row;
+    end else if (state_q == ST_CHROMA_ROWS && row_advance && row_q[1:0] == 2'd3) begin
+      out_we    = 1'b1;
+      out_waddr = {out_buf_q, 1'b1, 1'b0, row_q[2]};
+      for (int y = 0; y < 3; y++) begin
+        out_wdata[y] = {pix_c_q[1][{row_q[2], 2'(y)}], pix_c_q[0][{row_q[2], 2'(y)}]};
+      end
+      out_wdata[3] = {chroma_recon_row[1], chroma_recon_row[0]};
     end else begin
-      pix_data_o = {out_c_q[1][pix_beat_i[2:0]], out_c_q[0][pix_beat_i[2:0]]};
+      for (int b = 3; b >= 0; b--) begin
+        if (copy_q[b]) begin
+          out_we     = 1'b1;
+          out_waddr  = {out_buf_q, 1'b0, 2'(b)};
+          copy_clear = 4'(1 << b);
+          for (int y = 0; y < 4; y++) begin
+            out_wdata[y] = pix_y_q[4*b+y];
+          end
+        end
+      end
     end
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      copy_q    <= '0;
+      out_buf_q <= 1'b0;
+    end else begin
+      copy_q <= (copy_q & ~copy_clear) | copy_set;
+      if (finish) begin
+        out_buf_q <= !out_buf_q;
+      end
+    end
+  end
+
+  // Beats read the buffer of the last finished macroblock
+  assign out_raddr = (pix_beat_i < PIX_BEAT_W'(16)) ? {!out_buf_q, 1'b0, pix_beat_i[3:2]} :
+                                                      {!out_buf_q, 1'b1, 1'b0, pix_beat_i[2]};
+
+  hv_ram_1r1w #(
+    .WIDTH(OUT_WORD_W),
+    .DEPTH(OUT_DEPTH)
+  ) u_out (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .we_i   (out_we),
+    .waddr_i(out_waddr),
+    .wdata_i(out_wdata),
+    .re_i   (pix_rd_i),
+    .raddr_i(out_raddr),
+    .rdata_o(out_rdata)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_row_q <= '0;
+    end else if (pix_rd_i) begin
+      beat_row_q <= pix_beat_i[1:0];
+    end
+  end
+
+  assign pix_data_o = out_rdata[beat_row_q];
+
+  always_ff @(posedge clk_i) begin
+    if (finish) begin
+      bottom_q[0] <= pix_y_q[15];
+      bottom_q[1] <= {pix_c_q[1][7], pix_c_q[0][7]};
+    end
+  end
+
+  assign bottom_o = bottom_q;
 
   // ==========================================================================
   // Checks
@@ -657,7 +845,10 @@ module hv_intra
              (res_valid_i == '0) || state_q == ST_IDLE || res_bank_i != job_q.res_bank)
   `HV_ASSERT(a_res_bank_take,
              (res_valid_i == '0) || !(job_valid_i && job_ready_o) || res_bank_i != job_i.res_bank)
-  `HV_ASSERT(a_beat_range, pix_beat_i < PIX_BEAT_W'(PIX_BEATS))
+  `HV_ASSERT(a_beat_range, !pix_rd_i || pix_beat_i < PIX_BEAT_W'(PIX_BEATS))
+  `HV_ASSERT(a_copy_done, !(state_q == ST_CHROMA_ROWS) || copy_q == '0)
+  `HV_ASSERT(a_res_ram_one_write,
+             !(res_valid_i == 2'b11 && place_last == 2'b11) || place_ram[0] != place_ram[1])
   `HV_ASSERT(a_blk_mode_range, !(state_q == ST_BLK_PRED) || blk_mode <= 4'd8)
 
 endmodule

@@ -191,6 +191,8 @@ module hv_rstage
   logic         [           1:0]                 restore_beat_q;
   logic                                          restore_load;
   logic         [PIX_BEAT_W-1:0]                 beat_q;
+  logic                                          pix_rd;
+  logic         [PIX_BEAT_W-1:0]                 pix_rd_beat;
   logic         [PIX_BEAT_W-1:0]                 skip_beat_q;
   logic                                          head_draining;
   logic                                          skip_pred;
@@ -623,7 +625,8 @@ module hv_rstage
     .left_o       (intra_left),
     .left_load_i  (restore_load),
     .left_i       ({intra_rsp_i.data[23:0], restore_q[255:0]}),
-    .pix_beat_i   (beat_q),
+    .pix_rd_i     (pix_rd),
+    .pix_beat_i   (pix_rd_beat),
     .pix_data_o   (intra_pix)
   );
 
@@ -735,9 +738,16 @@ module hv_rstage
     hdr_o.dbf     = head.dbf;
   end
 
+  // The output copy is a RAM, so each beat is read in the cycle before it is
+  // offered: the first one while the header waits, the next one as a beat is
+  // taken
+  assign pix_rd      = (hd_state_q == HD_HDR) ||
+                       ((hd_state_q == HD_BEATS) && pix_ready_i && !pix_o.last);
+  assign pix_rd_beat = (hd_state_q == HD_HDR) ? '0 : beat_q + 1'b1;
+
   assign pix_valid_o = (hd_state_q == HD_BEATS);
-  assign pix_o.data  = intra_pix;
-  assign pix_o.last  = (beat_q == PIX_BEAT_W'(PIX_BEATS - 1));
+  assign pix_o.data = intra_pix;
+  assign pix_o.last = (beat_q == PIX_BEAT_W'(PIX_BEATS - 1));
 
   // ==========================================================================
   // Writes: above row after each macroblock, left state at a switch
