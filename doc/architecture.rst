@@ -171,14 +171,40 @@ Store                         Size                               Built from
 ============================  =================================  ===============
 Record queue                  8 records                          Flip-flops
 Above-row neighbours          8 x 320 bits                       Flip-flops
-Residual store                2 banks of 6,144 bits              Flip-flops
-Pixel store, output copy      2 x 3,072 bits                     Flip-flops
+Residual store                2 RAMs of 16 x 512 bits            ``hv_ram_1r1w``
+Residual staging              2 x 512 bits                       Flip-flops
+Pixel store                   3,072 bits                         Flip-flops
+Output copy                   1 RAM of 16 x 512 bits             ``hv_ram_1r1w``
 Prediction buffers            4 RAMs of 16 x 192 bits            ``hv_ram_1r1w``
+List-0 hold of the weights    1 RAM of 16 x 254 bits             ``hv_ram_1r1w``
 ============================  =================================  ===============
+
+A residual word holds the left and right 4x4 blocks of one half of a block
+row (8 x 4 samples), and the word address is the bank, the plane group
+(luma or chroma) and the block row. The left half of an even block row and
+the right half of an odd one are placed in the first RAM, and the others in
+the second. A row of the macroblock, the two chroma rows of a line and an
+8x8 block then read one word of each RAM. Residual columns gather in a
+staging word per RAM, which is written with the last column of its right
+block, so a word is never written in part. The band of the next row, or
+the block to be gathered, is read a cycle ahead of its use.
+
+The pixel store stays in flip-flops because intra prediction reads
+neighbours from any row and column of it. Each output copy word holds four
+rows of a luma band or of a chroma band (Cb and Cr side by side), and the
+RAM holds two macroblocks. A row loop writes a band as its fourth row is
+built. After an intra 4x4 or 8x8 block completes a luma band, the band is
+copied from the pixel store in a cycle without a row write, which is always
+before the chroma rows start. The buffer turns when a macroblock finishes,
+and D reads the buffer of the last finished macroblock, one beat in the
+cycle after its read. The bottom rows of the last finished macroblock are
+kept in flip-flops for the above-row write.
 
 Each prediction RAM holds one column of 4x4 luma blocks with their 2x2 Cb
 and Cr blocks, so a block is written in one cycle and a pixel beat reads
-the same address in all four RAMs.
+the same address in all four RAMs. The weight stage reads the list-0 block
+of a bi-predicted block from its hold RAM in the cycle after the list-1
+block arrives, so the list-1 block waits one cycle in a register.
 
 4. Scheduling and Preemption
 ============================

@@ -30,21 +30,34 @@ module hv_mc_weight
   // ==========================================================================
 
   localparam int unsigned SUM_W = 20;
+  localparam int unsigned HOLD_DEPTH = 16;
+
+  // First-list prediction of a block, kept in the hold RAM
+  typedef struct packed {
+    mc_wp_t           wp;
+    logic [3:0][7:0]  cr;
+    logic [3:0][7:0]  cb;
+    logic [15:0][7:0] luma;
+  } hold_t;
 
   // First-list prediction of each block of a partition until its second
   // list arrives
-  logic        [     15:0]                 hold_valid_q;
-  logic        [     15:0][     15:0][7:0] hold_luma_q;
-  logic        [     15:0][      3:0][7:0] hold_cb_q;
-  logic        [     15:0][      3:0][7:0] hold_cr_q;
-  mc_wp_t      [     15:0]                 hold_wp_q;
-  logic        [     15:0][CTX_W-1:0]      hold_ctx_q;
+  logic        [HOLD_DEPTH-1:0]            hold_valid_q;
+  logic        [HOLD_DEPTH-1:0][CTX_W-1:0] hold_ctx_q;
+  hold_t                                   hold_wdata;
+  hold_t                                   hold_rdata;
+
+  logic                                    s0_valid_q;
+  logic        [          15:0][      7:0] s0_luma_q;
+  logic        [           3:0][      7:0] s0_cb_q;
+  logic        [           3:0][      7:0] s0_cr_q;
+  mc_side_t                                s0_side_q;
 
   logic                                    s1_valid_q;
   mc_side_t                                s1_side_q;
   logic                                    s1_bi_q;
-  logic signed [SUM_W-1:0]                 s1_sum_q     [24];
-  logic signed [SUM_W-1:0]                 s1_offset_q  [ 3];
+  logic signed [     SUM_W-1:0]            s1_sum_q     [24];
+  logic signed [     SUM_W-1:0]            s1_offset_q  [ 3];
 
   logic                                    finish;
 
@@ -67,11 +80,49 @@ module hv_mc_weight
 
   always_ff @(posedge clk_i) begin
     if (absorb_o) begin
-      hold_luma_q[in_side_i.blk] <= in_luma_i;
-      hold_cb_q[in_side_i.blk]   <= in_cb_i;
-      hold_cr_q[in_side_i.blk]   <= in_cr_i;
-      hold_wp_q[in_side_i.blk]   <= in_side_i.wp;
-      hold_ctx_q[in_side_i.blk]  <= in_side_i.ctx;
+      hold_ctx_q[in_side_i.blk] <= in_side_i.ctx;
+    end
+  end
+
+  assign hold_wdata.wp   = in_side_i.wp;
+  assign hold_wdata.cr   = in_cr_i;
+  assign hold_wdata.cb   = in_cb_i;
+  assign hold_wdata.luma = in_luma_i;
+
+  // A second list reads its first list here, so its block waits a cycle in
+  // stage 0 for the RAM
+  hv_ram_1r1w #(
+    .WIDTH($bits(hold_t)),
+    .DEPTH(HOLD_DEPTH)
+  ) u_hold (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .we_i   (absorb_o),
+    .waddr_i(in_side_i.blk),
+    .wdata_i(hold_wdata),
+    .re_i   (finish && in_side_i.bi_second),
+    .raddr_i(in_side_i.blk),
+    .rdata_o(hold_rdata)
+  );
+
+  // ==========================================================================
+  // Stage 0: hold read
+  // ==========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s0_valid_q <= 1'b0;
+    end else begin
+      s0_valid_q <= finish;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (finish) begin
+      s0_luma_q <= in_luma_i;
+      s0_cb_q   <= in_cb_i;
+      s0_cr_q   <= in_cr_i;
+      s0_side_q <= in_side_i;
     end
   end
 
@@ -83,22 +134,22 @@ module hv_mc_weight
     if (!rst_ni) begin
       s1_valid_q <= 1'b0;
     end else begin
-      s1_valid_q <= finish;
+      s1_valid_q <= s0_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (finish) begin
+    if (s0_valid_q) begin
       logic [23:0][7:0] first;
       logic [23:0][7:0] second;
       logic             bi;
       logic             weighted;
       logic [ 2:0]      den;
 
-      second   = {in_cr_i, in_cb_i, in_luma_i};
-      first    = {hold_cr_q[in_side_i.blk], hold_cb_q[in_side_i.blk], hold_luma_q[in_side_i.blk]};
-      bi       = in_side_i.bi_second;
-      weighted = (in_side_i.wp.mode != WP_DEFAULT);
+      second   = {s0_cr_q, s0_cb_q, s0_luma_q};
+      first    = {hold_rdata.cr, hold_rdata.cb, hold_rdata.luma};
+      bi       = s0_side_q.bi_second;
+      weighted = (s0_side_q.wp.mode != WP_DEFAULT);
 
       for (int k = 0; k < 24; k++) begin
         int                      plane;
@@ -108,11 +159,11 @@ module hv_mc_weight
         logic signed [SUM_W-1:0] second_w;
         logic signed [SUM_W-1:0] round;
         plane      = (k < 16) ? 0 : (k < 20) ? 1 : 2;
-        den        = (plane == 0) ? in_side_i.wp.luma_den : in_side_i.wp.chroma_den;
+        den        = (plane == 0) ? s0_side_q.wp.luma_den : s0_side_q.wp.chroma_den;
         first_pel  = signed'(SUM_W'(first[k]));
         second_pel = signed'(SUM_W'(second[k]));
-        first_w    = SUM_W'(signed'(hold_wp_q[in_side_i.blk].wgt[plane].w));
-        second_w   = SUM_W'(signed'(in_side_i.wp.wgt[plane].w));
+        first_w    = SUM_W'(signed'(hold_rdata.wp.wgt[plane].w));
+        second_w   = SUM_W'(signed'(s0_side_q.wp.wgt[plane].w));
         if (!weighted) begin
           s1_sum_q[k] <= bi ? ((first_pel + second_pel) <<< 1) : (second_pel <<< 1);
         end else if (bi) begin
@@ -127,13 +178,13 @@ module hv_mc_weight
       for (int p = 0; p < 3; p++) begin
         logic signed [SUM_W-1:0] first_o;
         logic signed [SUM_W-1:0] second_o;
-        first_o  = SUM_W'(signed'(hold_wp_q[in_side_i.blk].wgt[p].o));
-        second_o = SUM_W'(signed'(in_side_i.wp.wgt[p].o));
+        first_o  = SUM_W'(signed'(hold_rdata.wp.wgt[p].o));
+        second_o = SUM_W'(signed'(s0_side_q.wp.wgt[p].o));
         s1_offset_q[p] <= bi ? ((first_o + second_o + 1) >>> 1) : second_o;
       end
 
       s1_bi_q   <= bi;
-      s1_side_q <= in_side_i;
+      s1_side_q <= s0_side_q;
     end
   end
 
@@ -184,13 +235,16 @@ module hv_mc_weight
 
   always_comb begin
     busy_o = '0;
+    if (s0_valid_q) begin
+      busy_o[s0_side_q.ctx] = 1'b1;
+    end
     if (s1_valid_q) begin
       busy_o[s1_side_q.ctx] = 1'b1;
     end
     if (out_valid_o) begin
       busy_o[out_o.ctx] = 1'b1;
     end
-    for (int k = 0; k < 16; k++) begin
+    for (int k = 0; k < int'(HOLD_DEPTH); k++) begin
       if (hold_valid_q[k]) begin
         busy_o[hold_ctx_q[k]] = 1'b1;
       end
