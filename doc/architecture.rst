@@ -181,7 +181,7 @@ List-0 hold of the weights    1 RAM of 16 x 254 bits             ``hv_ram_1r1w``
 
 A residual word holds the left and right 4x4 blocks of one half of a block
 row (8 x 4 samples), and the word address is the bank, the plane group
-(luma or chroma) and the block row. The left half of an even block row and
+(luma or chroma) and the block row, so 12 of the 16 words are used. The left half of an even block row and
 the right half of an odd one are placed in the first RAM, and the others in
 the second. A row of the macroblock, the two chroma rows of a line and an
 8x8 block then read one word of each RAM. Residual columns gather in a
@@ -204,7 +204,11 @@ Each prediction RAM holds one column of 4x4 luma blocks with their 2x2 Cb
 and Cr blocks, so a block is written in one cycle and a pixel beat reads
 the same address in all four RAMs. The weight stage reads the list-0 block
 of a bi-predicted block from its hold RAM in the cycle after the list-1
-block arrives, so the list-1 block waits one cycle in a register.
+block arrives, so the list-1 block waits one cycle in a register. The
+prediction RAMs (3,072 bits) and the hold RAM (4,064 bits) are below the
+4,096-bit limit of the wrappers, so a technology build makes them from
+flip-flops, while the residual and output copy RAMs (8,192 bits each) are
+register-file macros.
 
 4. Scheduling and Preemption
 ============================
