@@ -109,6 +109,7 @@ rtl/rstage/hv_iqit.sv
 rtl/rstage/hv_intra_filter8.sv
 rtl/rstage/hv_intra_pred_nxn.sv
 rtl/rstage/hv_intra_plane.sv
+rtl/rstage/hv_intra_res.sv
 rtl/rstage/hv_intra.sv
 rtl/rstage/hv_mc_pkg.sv
 rtl/rstage/hv_mc_front.sv

@@ -42,21 +42,12 @@ module hv_intra
   output logic [AXI_DATA_W-1:0] pix_data_o
 );
 
-  // Residual store: two RAMs whose word holds two 4x4 blocks side by side
-  localparam int unsigned RES_RAMS = 2;
-  localparam int unsigned RES_ROWS = 4;
-  localparam int unsigned RES_COLS = 8;
-  localparam int unsigned RES_DEPTH = 16;
-  localparam int unsigned RES_ADDR_W = $clog2(RES_DEPTH);
-  localparam int unsigned RES_WORD_W = RES_ROWS * RES_COLS * RES_W;
-
   // Output copy: one RAM of four-row bands, two macroblocks deep
   localparam int unsigned OUT_ROWS = 4;
   localparam int unsigned OUT_DEPTH = 16;
   localparam int unsigned OUT_ADDR_W = $clog2(OUT_DEPTH);
   localparam int unsigned OUT_WORD_W = OUT_ROWS * AXI_DATA_W;
 
-  typedef res_t [RES_ROWS-1:0][RES_COLS-1:0] res_word_t;
   typedef logic [OUT_ROWS-1:0][AXI_DATA_W-1:0] out_word_t;
 
   typedef enum logic [3:0] {
@@ -92,14 +83,6 @@ module hv_intra
   logic       [           3:0]                                       blk_q;
   logic       [           3:0]                                       row_q;
 
-  logic       [           1:0]                                       place_ram;
-  logic       [           1:0][RES_ADDR_W-1:0]                       place_addr;
-  logic       [           1:0][           2:0]                       place_col;
-  logic       [           1:0]                                       place_last;
-  res_word_t  [  RES_RAMS-1:0]                                       res_stage_q;
-  res_word_t  [  RES_RAMS-1:0]                                       res_wdata;
-  logic       [  RES_RAMS-1:0]                                       res_we;
-  logic       [  RES_RAMS-1:0][RES_ADDR_W-1:0]                       res_waddr;
   logic                                                              res_re;
   logic       [  RES_RAMS-1:0][RES_ADDR_W-1:0]                       res_raddr;
   res_word_t  [  RES_RAMS-1:0]                                       res_rdata;
@@ -173,66 +156,6 @@ module hv_intra
   // Residual store
   // ==========================================================================
 
-  // Place of each column: RAM, word and column in the word. A word holds the
-  // left and right 4x4 blocks of one half of a block row, and the two halves
-  // alternate between the RAMs from one block row to the next, so a row of
-  // the macroblock and an 8x8 block both read one word of each RAM.
-  always_comb begin
-    for (int p = 0; p < 2; p++) begin
-      logic [3:0] pos;
-      logic [2:0] chroma;
-      logic       half;
-      logic       side;
-      logic [1:0] band;
-      pos    = blk_pos(res_i[p].blk[3:0]);
-      chroma = 3'(res_i[p].blk - BLK_W'(16));
-      if (!res_i[p].blk[4]) begin
-        half = pos[1];
-        side = pos[0];
-        band = pos[3:2];
-      end else begin
-        half = chroma[2];
-        side = chroma[0];
-        band = {1'b0, chroma[1]};
-      end
-      place_ram[p]  = half ^ band[0];
-      place_addr[p] = {res_bank_i, res_i[p].blk[4], band};
-      place_col[p]  = {side, res_i[p].col};
-      place_last[p] = side && (res_i[p].col == 2'd3);
-    end
-  end
-
-  // Columns gather in a staging word per RAM, and the word is written with
-  // the last column of its right block
-  always_comb begin
-    res_wdata = res_stage_q;
-    res_we    = '0;
-    res_waddr = '0;
-    for (int r = 0; r < int'(RES_RAMS); r++) begin
-      for (int p = 0; p < 2; p++) begin
-        if (res_valid_i[p] && place_ram[p] == 1'(r)) begin
-          for (int c = 0; c < int'(RES_COLS); c++) begin
-            if (place_col[p] == 3'(c)) begin
-              for (int y = 0; y < int'(RES_ROWS); y++) begin
-                res_wdata[r][y][c] = res_i[p].data[y];
-              end
-            end
-          end
-          if (place_last[p]) begin
-            res_we[r]    = 1'b1;
-            res_waddr[r] = place_addr[p];
-          end
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (res_valid_i != '0) begin
-      res_stage_q <= res_wdata;
-    end
-  end
-
   // Reads are issued a cycle ahead: the band of the next row, or the block
   // being gathered. Each RAM reads the block row of its own half.
   always_comb begin
@@ -260,21 +183,16 @@ module hv_intra
     end
   end
 
-  for (genvar r = 0; r < int'(RES_RAMS); r++) begin : g_res_ram
-    hv_ram_1r1w #(
-      .WIDTH(RES_WORD_W),
-      .DEPTH(RES_DEPTH)
-    ) u_res (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .we_i   (res_we[r]),
-      .waddr_i(res_waddr[r]),
-      .wdata_i(res_wdata[r]),
-      .re_i   (res_re),
-      .raddr_i(res_raddr[r]),
-      .rdata_o(res_rdata[r])
-    );
-  end
+  hv_intra_res u_res (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .res_valid_i(res_valid_i),
+    .res_i      (res_i),
+    .res_bank_i (res_bank_i),
+    .re_i       (res_re),
+    .raddr_i    (res_raddr),
+    .rdata_o    (res_rdata)
+  );
 
   // ==========================================================================
   // Sequencer
@@ -847,8 +765,6 @@ module hv_intra
              (res_valid_i == '0) || !(job_valid_i && job_ready_o) || res_bank_i != job_i.res_bank)
   `HV_ASSERT(a_beat_range, !pix_rd_i || pix_beat_i < PIX_BEAT_W'(PIX_BEATS))
   `HV_ASSERT(a_copy_done, !(state_q == ST_CHROMA_ROWS) || copy_q == '0)
-  `HV_ASSERT(a_res_ram_one_write,
-             !(res_valid_i == 2'b11 && place_last == 2'b11) || place_ram[0] != place_ram[1])
   `HV_ASSERT(a_blk_mode_range, !(state_q == ST_BLK_PRED) || blk_mode <= 4'd8)
 
 endmodule

@@ -81,6 +81,17 @@ package hv_rstage_pkg;
     logic [SP_TAG_W-1:0] sp_tag;
   } iq_job_t;
 
+  // Residual store of hv_intra: two RAMs whose word holds two 4x4 blocks
+  // side by side
+  localparam int unsigned RES_RAMS = 2;
+  localparam int unsigned RES_ROWS = 4;
+  localparam int unsigned RES_COLS = 8;
+  localparam int unsigned RES_DEPTH = 16;
+  localparam int unsigned RES_ADDR_W = $clog2(RES_DEPTH);
+  localparam int unsigned RES_WORD_W = RES_ROWS * RES_COLS * RES_W;
+
+  typedef res_t [RES_ROWS-1:0][RES_COLS-1:0] res_word_t;
+
   // One column of four residuals of a 4x4 block (blocks 16 to 23 are chroma)
   typedef struct packed {
     logic [BLK_W-1:0] blk;
