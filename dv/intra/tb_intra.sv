@@ -34,6 +34,7 @@ module tb_intra;
 
   logic [1:0]                 res_valid = '0;
   res_col_t [1:0]             res = '0;
+  logic                       res_bank = 1'b0;
   logic                       job_valid = 1'b0;
   logic                       job_ready;
   intra_job_t                 job = '0;
@@ -43,6 +44,7 @@ module tb_intra;
   left_t                      left;
   logic                       left_load = 1'b0;
   left_t                      left_in = '0;
+  logic                       pix_rd = 1'b0;
   logic [PIX_BEAT_W-1:0]      beat = '0;
   logic [AXI_DATA_W-1:0]      pix;
 
@@ -51,10 +53,12 @@ module tb_intra;
     .rst_ni        (rst_n),
     .res_valid_i   (res_valid),
     .res_i         (res),
+    .res_bank_i    (res_bank),
     .job_valid_i   (job_valid),
     .job_ready_o   (job_ready),
     .job_i         (job),
     .done_o        (done),
+    .out_ready_i   (1'b1),
     .inter_valid_i (1'b0),
     .inter_ready_o (inter_ready),
     .inter_pix_i   ('0),
@@ -62,6 +66,7 @@ module tb_intra;
     .left_o        (left),
     .left_load_i   (left_load),
     .left_i        (left_in),
+    .pix_rd_i      (pix_rd),
     .pix_beat_i    (beat),
     .pix_data_o    (pix)
   );
@@ -148,6 +153,7 @@ module tb_intra;
     job.chroma_mode        <= 2'(mb.chroma_mode);
     job.nb_avail           <= {mb.avail_d, mb.avail_c, mb.avail_b, mb.avail_a};
     job.conceal_fill       <= mb.conceal_fill;
+    job.res_bank           <= res_bank;
     for (int x = 0; x < 16; x++) job.above.luma[x] <= 8'(canvas_y[0][x+1]);
     for (int x = 0; x < 8; x++) begin
       job.above.luma_right[x] <= 8'(canvas_y[0][x+17]);
@@ -161,12 +167,16 @@ module tb_intra;
     while (!done) @(posedge clk);
     cycles = int'(($time - start) / 3);
     @(posedge clk);
+    res_bank <= !res_bank;
     if (mb.mbc < 4 && cycles > max_cycles[mb.mbc]) max_cycles[mb.mbc] = cycles;
 
     // Pixel beats, bottom row and the new left state
     bad = 0;
     for (int b = 0; b < PIX_BEATS; b++) begin
-      beat <= PIX_BEAT_W'(b);
+      pix_rd <= 1'b1;
+      beat   <= PIX_BEAT_W'(b);
+      @(posedge clk);
+      pix_rd <= 1'b0;
       #0.1;
       for (int x = 0; x < 16; x++) begin
         int want;
@@ -183,7 +193,6 @@ module tb_intra;
           bad++;
         end
       end
-      @(posedge clk);
     end
     for (int y = 0; y < 16; y++) begin
       if (int'(left.luma[y]) != expected[16*y+15]) bad++;
