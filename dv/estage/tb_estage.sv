@@ -419,6 +419,9 @@ module tb_estage;
   // Slice parameter table and coefficient buffer stand-ins
   // ==========================================================================
 
+  // The entry state changes only after the clock edge, as a register would,
+  // so that the allocation that the design samples at an edge is the one
+  // recorded at that edge whatever order the processes of the edge run in
   bit spt_busy [SP_ENTRIES];
   int spt_pick;
 
@@ -524,6 +527,7 @@ module tb_estage;
   endtask
 
   always @(posedge clk_i) begin
+    automatic bit busy_next [SP_ENTRIES] = spt_busy;
     if (!rst_ni) begin
       slots_used = 0;
     end else begin
@@ -569,7 +573,7 @@ module tb_estage;
           end
           REC_END: begin
             check(spt_busy[mb.hdr.sp_tag], "slice end marker names a free entry");
-            spt_busy[mb.hdr.sp_tag] = 0;
+            busy_next[mb.hdr.sp_tag] = 0;
             // An end marker right after a switch marker frees a saved entry
             resumed_of[mb.hdr.ctx] = marker_of[mb.hdr.ctx];
             marker_of[mb.hdr.ctx]  = 0;
@@ -580,15 +584,16 @@ module tb_estage;
           end
         endcase
       end
-      if (spt_alloc_gnt) spt_busy[spt_pick] = 1;
-      if (spt_free_valid) spt_busy[spt_free_tag] = 0;
+      if (spt_alloc_gnt) busy_next[spt_pick] = 1;
+      if (spt_free_valid) busy_next[spt_free_tag] = 0;
       begin
         int n;
         n = 0;
-        for (int e = 0; e < SP_ENTRIES; e++) n += int'(spt_busy[e]);
+        for (int e = 0; e < SP_ENTRIES; e++) n += int'(busy_next[e]);
         if (n > spt_high) spt_high = n;
       end
     end
+    spt_busy <= busy_next;
   end
 
   // ==========================================================================
