@@ -181,7 +181,12 @@ group. The front end keeps its saved state until the switch is reported,
 so it still takes the job end as it would in a running job, and the
 picture is marked in the DPB as a damaged reference. E sends ``REC_END``
 for the entry of a slice open at the switch, or for a slice end that the
-syntax decoder had already saved, and then offers the job end. The write
+syntax decoder had already saved, and then offers the job end. A slice end
+that the syntax decoder still holds, because the stop came before its
+save, is concealed and ended by that decoder at the job end, so E does
+not free it as well. ``hv_estage`` asserts that every entry it allocates
+is released once, by an end marker or a direct free, and that none is
+left to a context that is switched out or whose job has ended. The write
 responses still in flight are counted down after the job end, so they are
 not charged to the job, and the next grant waits for them. At a job end
 E does not wait for the MVP writes in flight either, and the record

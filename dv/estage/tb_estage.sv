@@ -672,14 +672,16 @@ module tb_estage;
   // Each context has its first job stopped at one phase of a switch, given
   // by its turn and met after the job's first macroblock record, then
   // decodes the stream again from its first access unit.
-  // A phase whose name ends in _HELD waits for a slice end held in the
-  // syntax decoder, whose entry E must free itself.
-  localparam int unsigned PHASES    = 13;
+  // A phase whose name ends in _HELD waits for a switch between slices
+  // with a slice end held in the syntax decoder. The entry of that end is
+  // freed once, by E when the end is in the decoder's save record and by
+  // the decoder's own flush otherwise.
+  localparam int unsigned PHASES    = 15;
   localparam int unsigned STOP_SPAN = 100;
 
   string phase_name [PHASES] = '{
     "YIELD_WAIT", "YIELD_ACK", "E_MARK", "E_MARK_HELD", "U_BSFE", "U_SPIMG", "U_MBSYN", "U_MVP",
-    "U_CABAD", "U_CNT", "U_CNT_HELD", "E_FLUSH", "E_FREE"
+    "U_CABAD", "U_CNT", "U_CNT_HELD", "E_FLUSH", "E_FREE", "U_BSFE_HELD", "U_SPIMG_HELD"
   };
 
   int          cycles;
@@ -693,8 +695,19 @@ module tb_estage;
   int          stops_seen;
   bit          held_now;
 
-  assign held_now = u_dut.u_syn.u_mbsyn.u_seq.end_held_q
-                 || (u_dut.u_ctl.u_seq.mbsyn_saved_q && u_dut.held_end);
+  // A switch that met a held slice end, also once the syntax decoder has
+  // put that end into its save record
+  bit held_switch;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni || u_dut.u_ctl.u_seq.state_q.name() == "E_IDLE") begin
+      held_switch <= 1'b0;
+    end else if (u_dut.u_ctl.u_seq.state_q.name() == "E_MARK") begin
+      held_switch <= u_dut.u_syn.u_mbsyn.u_seq.end_held_q;
+    end
+  end
+
+  assign held_now = u_dut.u_syn.u_mbsyn.u_seq.end_held_q || held_switch;
 
   always_comb begin
     string e_state;
@@ -709,6 +722,8 @@ module tb_estage;
         "E_MARK":     stop_now = e_state == "E_MARK";
         "E_MARK_HELD": stop_now = e_state == "E_MARK" && held_now;
         "U_CNT_HELD": stop_now = e_state == "E_SAVE" && e_unit == "U_CNT" && held_now;
+        "U_BSFE_HELD": stop_now = e_state == "E_SAVE" && e_unit == "U_BSFE" && held_now;
+        "U_SPIMG_HELD": stop_now = e_state == "E_SAVE" && e_unit == "U_SPIMG" && held_now;
         "E_FLUSH":    stop_now = e_state == "E_FLUSH";
         "E_FREE":     stop_now = e_state == "E_FREE";
         default:      stop_now = e_state == "E_SAVE" && e_unit == phase_name[stop_phase];

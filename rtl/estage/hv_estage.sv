@@ -222,9 +222,7 @@ module hv_estage
   logic                      unit_wreq_ready;
   logic                      unit_wdat_ready;
   logic                      unit_wrsp_valid;
-  logic                      held_end;
   logic                      end_held;
-  logic       [SP_TAG_W-1:0] held_tag;
 
   hv_bsfe u_bsfe (
     .clk_i           (clk_i),
@@ -410,9 +408,9 @@ module hv_estage
     .resume_tag_valid_i   (resume_tag_valid),
     .resume_tag_i         (resume_tag),
     .cur_tag_o            (cur_tag),
-    .held_end_o           (held_end),
+    .held_end_o           (),
     .end_held_o           (end_held),
-    .held_tag_o           (held_tag),
+    .held_tag_o           (),
     .unit_i               (cur_unit),
     .sv_req_ready_i       (unit_req_ready),
     .sv_rsp_valid_i       (unit_rsp_valid),
@@ -585,9 +583,7 @@ module hv_estage
     .held_o            (e_held),
     .busy_o            (ctl_busy),
     .cur_tag_i         (cur_tag),
-    .held_end_i        (held_end),
     .end_held_i        (end_held),
-    .held_tag_i        (held_tag),
     .bsfe_slice_open_i (bsfe_slice_open),
     .resume_tag_valid_o(resume_tag_valid),
     .resume_tag_o      (resume_tag),
@@ -662,5 +658,63 @@ module hv_estage
   // Assertions
   // ==========================================================================
 
+`ifndef SYNTHESIS
+  // Slice parameter entries that E has allocated and not yet released, with
+  // their contexts. E releases an entry by its end marker or by a direct
+  // free, once each.
+  logic [SP_ENTRIES-1:0]            entry_live_q;
+  logic [SP_ENTRIES-1:0][CTX_W-1:0] entry_ctx_q;
+  logic [SP_ENTRIES-1:0]            entry_release;
+  logic [SP_ENTRIES-1:0]            entry_kept;
+  logic                             end_out;
+
+  assign end_out = mb_valid_o && mb_ready_i && mb_o.hdr.kind == REC_END;
+
+  always_comb begin
+    entry_release = '0;
+    if (end_out) begin
+      entry_release[mb_o.hdr.sp_tag] = 1'b1;
+    end
+    if (spt_free_valid_o) begin
+      entry_release[spt_free_tag_o] = 1'b1;
+    end
+    entry_kept = entry_live_q & ~entry_release;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_live_q <= '0;
+      entry_ctx_q  <= '0;
+    end else begin
+      entry_live_q <= entry_kept;
+      if (spt_alloc_req_o && spt_alloc_gnt_i) begin
+        entry_live_q[spt_alloc_tag_i] <= 1'b1;
+        entry_ctx_q[spt_alloc_tag_i]  <= cur_ctx;
+      end
+    end
+  end
+
+  function automatic logic ctx_holds(
+    logic [SP_ENTRIES-1:0] live, logic [SP_ENTRIES-1:0][CTX_W-1:0] owner, logic [CTX_W-1:0] ctx);
+    for (int e = 0; e < SP_ENTRIES; e++) begin
+      if (live[e] && owner[e] == ctx) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  `HV_ASSERT(a_entry_alloc_free,
+             !(spt_alloc_req_o && spt_alloc_gnt_i) || !entry_live_q[spt_alloc_tag_i])
+  `HV_ASSERT(a_entry_end_once, !end_out || entry_live_q[mb_o.hdr.sp_tag])
+  `HV_ASSERT(a_entry_free_once, !spt_free_valid_o || entry_live_q[spt_free_tag_o])
+  `HV_ASSERT(a_entry_one_release,
+             !(end_out && spt_free_valid_o && mb_o.hdr.sp_tag == spt_free_tag_o))
+  `HV_ASSERT(a_entry_rec_live,
+             !(mb_valid_o && mb_o.hdr.kind == REC_MB) || entry_live_q[mb_o.hdr.sp_tag])
+  `HV_ASSERT(a_entry_none_at_done, !(job_done_valid_o && job_done_ready_i) || !ctx_holds(
+             entry_kept, entry_ctx_q, job_done_o.ctx))
+  `HV_ASSERT(a_entry_none_at_switch, !switched_o || !ctx_holds(entry_kept, entry_ctx_q, cur_ctx))
+`endif
 
 endmodule

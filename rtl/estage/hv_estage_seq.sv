@@ -66,16 +66,14 @@ module hv_estage_seq
   input  cnt_rec_t             cnt_back_i,
 
   // Unit state
-  input logic                parked_i,
-  input logic                end_held_i,
-  input logic                held_end_i,
-  input logic [SP_TAG_W-1:0] held_tag_i,
-  input logic                mbsyn_busy_i,
-  input logic                mvp_work_busy_i,
-  input logic                cavlc_busy_i,
-  input logic                cabad_idle_i,
-  input logic                mbsyn_err_valid_i,
-  input logic [   ERR_W-1:0] mbsyn_err_i,
+  input logic             parked_i,
+  input logic             end_held_i,
+  input logic             mbsyn_busy_i,
+  input logic             mvp_work_busy_i,
+  input logic             cavlc_busy_i,
+  input logic             cabad_idle_i,
+  input logic             mbsyn_err_valid_i,
+  input logic [ERR_W-1:0] mbsyn_err_i,
 
   // Records to R
   input  logic    mvp_mb_valid_i,
@@ -116,7 +114,6 @@ module hv_estage_seq
   logic                  job_done_taken_q;
   logic                  job_sp_taken_q;
   logic                  quit_q;
-  logic                  mbsyn_saved_q;
   logic                  pipe_idle;
   logic                  quit_now;
   logic                  quitting;
@@ -262,7 +259,6 @@ module hv_estage_seq
       job_done_taken_q <= 1'b0;
       job_sp_taken_q   <= 1'b0;
       quit_q           <= 1'b0;
-      mbsyn_saved_q    <= 1'b0;
     end else begin
       if (restore_done_i[U_CNT]) begin
         mbs_q       <= cnt_back_i.mbs;
@@ -285,14 +281,10 @@ module hv_estage_seq
       if (quit_now) begin
         quit_q <= 1'b1;
       end
-      if (save_done_i[U_MBSYN]) begin
-        mbsyn_saved_q <= 1'b1;
-      end
 
       case (state_q)
         E_IDLE: begin
-          unit_go_q     <= 1'b0;
-          mbsyn_saved_q <= 1'b0;
+          unit_go_q <= 1'b0;
           if (grant_valid_i && grant_ready_o) begin
             ctx_q     <= grant_ctx_i;
             stopped_q <= 1'b0;
@@ -372,19 +364,14 @@ module hv_estage_seq
           end
         end
 
-        // Once the unit in its save has stopped, an entry that the saved
-        // state still holds is freed by an end marker from here
+        // Once the unit in its save has stopped, the entry of the switch is
+        // freed by an end marker from here. A slice end that the syntax
+        // decoder still holds, because its save did not run, is ended by
+        // that decoder's own flush at the job end and is not freed here.
         E_QUIT: begin
           unit_go_q <= 1'b0;
           if (save_quiet_i) begin
-            if (mid_slice_q) begin
-              state_q <= E_FREE;
-            end else if (mbsyn_saved_q && held_end_i) begin
-              free_tag_q <= held_tag_i;
-              state_q    <= E_FREE;
-            end else begin
-              state_q <= E_DONE;
-            end
+            state_q <= (mid_slice_q && !end_held_i) ? E_FREE : E_DONE;
           end
         end
 
