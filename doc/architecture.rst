@@ -212,6 +212,12 @@ re-parsed. The scheduler names the next context ahead of the switch point,
 so its descriptor and first bitstream bytes are fetched while the holder
 runs on.
 
+The front end's NAL and slice header registers and its active parameter
+sets are not part of the save record, so after a resume they hold the
+last context parsed. They are read only after the job has parsed a slice
+header of its own, and the picture-end and flush requests to the picture
+manager carry no slice header.
+
 The syntax decoder takes the above window of the next macroblock ahead
 of that macroblock's switch point, so ``hv_mvp_mem`` keeps the above-left
 motion record of the last window it handed out and saves that one when the

@@ -597,6 +597,35 @@ module tb_estage;
   end
 
   // ==========================================================================
+  // Picture manager requests
+  // ==========================================================================
+
+  // A picture end or flush must not carry the slice header of another
+  // context, which is what the header registers hold after a resume
+  hv_bsfe_pkg::pm_slice_t last_slice_of [NUM_CTX];
+
+  function automatic hv_bsfe_pkg::pm_slice_t header_part(hv_bsfe_pkg::pm_slice_t slice);
+    header_part            = slice;
+    header_part.ctx        = '0;
+    header_part.tag        = '0;
+    header_part.slot_count = '0;
+  endfunction
+
+  always @(posedge clk_i) begin
+    if (rst_ni && u_dut.pm_valid && u_dut.pm_ready) begin
+      automatic int        c   = int'(u_dut.pm_req.slice.ctx);
+      automatic hv_bsfe_pkg::pm_slice_t hdr = header_part(u_dut.pm_req.slice);
+      if (u_dut.pm_req.kind == hv_bsfe_pkg::PM_SLICE) begin
+        last_slice_of[c] = hdr;
+      end else begin
+        check(hdr == '0 || hdr == last_slice_of[c], $sformatf(
+              "context %0d %s request carries the slice header of another context", c,
+              u_dut.pm_req.kind.name()));
+      end
+    end
+  end
+
+  // ==========================================================================
   // Scheduler stand-in
   // ==========================================================================
 

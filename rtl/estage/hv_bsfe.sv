@@ -532,4 +532,25 @@ module hv_bsfe
   `HV_ASSERT(a_sps_fits, $bits(sps_rec_t) <= 256)
   `HV_ASSERT(a_free_no_write, !(spt_free_valid_o && spw_wr_valid))
 
+`ifndef SYNTHESIS
+  // The slice header registers and active parameter sets hold the last
+  // context parsed, so they are read only once this job has parsed a slice
+  // header of its own
+  logic header_own_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      header_own_q <= 1'b0;
+    end else if (job_valid_i && job_ready_o) begin
+      header_own_q <= 1'b0;
+    end else if (state_q == T_ALLOC) begin
+      header_own_q <= 1'b1;
+    end
+  end
+
+  `HV_ASSERT(a_header_own_slice, !slice_valid_o || header_own_q)
+  `HV_ASSERT(a_header_own_pm, !(pm_valid_o && pm_o.kind == PM_SLICE) || header_own_q)
+  `HV_ASSERT(a_header_own_spw, !spw_start || header_own_q)
+`endif
+
 endmodule

@@ -75,31 +75,35 @@ module hv_bsfe_req
   // Picture manager request
   // ==========================================================================
 
+  // A picture end or flush carries no slice header. After a resume the
+  // header registers and the active parameter sets belong to whichever
+  // context was parsed last, and the picture manager takes what it needs at
+  // picture end from its own saved state.
   always_comb begin
-    pm_o                        = '0;
-    pm_o.first                  = !pic_open_i;
-    pm_o.eos                    = desc_i.eos;
-    pm_o.damaged                = damaged_i;
-    pm_o.slice.ctx              = ctx_i;
-    pm_o.slice.tag              = desc_i.tag;
-    pm_o.slice.idr              = idr_i;
-    pm_o.slice.nal_ref_idc      = nal_ref_idc_i;
-    pm_o.slice.slice_type       = sh_i.slice_type;
-    pm_o.slice.frame_num        = sh_i.frame_num;
-    pm_o.slice.poc_lsb          = sh_i.poc_lsb;
-    pm_o.slice.delta_poc_bottom = sh_i.delta_poc_bottom;
-    pm_o.slice.delta_poc0       = sh_i.delta_poc0;
-    pm_o.slice.delta_poc1       = sh_i.delta_poc1;
-    pm_o.slice.num_ref_l0       = sh_i.num_ref_l0;
-    pm_o.slice.num_ref_l1       = sh_i.num_ref_l1;
-    pm_o.slice.no_output_prior  = sh_i.no_output_prior;
-    pm_o.slice.long_term_ref    = sh_i.long_term_ref;
-    pm_o.slice.adaptive_marking = sh_i.adaptive_marking;
-    pm_o.slice.slot_count       = slot_count_i;
-    pm_o.slice.sps              = sps_i;
-    pm_o.slice.sps_id           = pps_i.sps_id;
+    pm_o                  = '0;
+    pm_o.first            = !pic_open_i;
+    pm_o.eos              = desc_i.eos;
+    pm_o.damaged          = damaged_i;
+    pm_o.slice.ctx        = ctx_i;
+    pm_o.slice.tag        = desc_i.tag;
+    pm_o.slice.slot_count = slot_count_i;
     if (slice_start_i) begin
-      pm_o.kind = PM_SLICE;
+      pm_o.kind                   = PM_SLICE;
+      pm_o.slice.idr              = idr_i;
+      pm_o.slice.nal_ref_idc      = nal_ref_idc_i;
+      pm_o.slice.slice_type       = sh_i.slice_type;
+      pm_o.slice.frame_num        = sh_i.frame_num;
+      pm_o.slice.poc_lsb          = sh_i.poc_lsb;
+      pm_o.slice.delta_poc_bottom = sh_i.delta_poc_bottom;
+      pm_o.slice.delta_poc0       = sh_i.delta_poc0;
+      pm_o.slice.delta_poc1       = sh_i.delta_poc1;
+      pm_o.slice.num_ref_l0       = sh_i.num_ref_l0;
+      pm_o.slice.num_ref_l1       = sh_i.num_ref_l1;
+      pm_o.slice.no_output_prior  = sh_i.no_output_prior;
+      pm_o.slice.long_term_ref    = sh_i.long_term_ref;
+      pm_o.slice.adaptive_marking = sh_i.adaptive_marking;
+      pm_o.slice.sps              = sps_i;
+      pm_o.slice.sps_id           = pps_i.sps_id;
     end else if (pic_open_i) begin
       pm_o.kind = PM_PIC_END;
     end else begin
