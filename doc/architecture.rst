@@ -105,7 +105,7 @@ Buffer                    Depth      Contents
 E to R                    8 records  Macroblock records and markers
 Coefficient buffer        8 slots    384 coefficients of 16 bits per slot
 R to D                    2 records  ``rd_hdr_t`` and 24 pixel beats per record
-Slice parameter table     8 entries  512 words of 32 bits per entry
+Slice parameter table     8 entries  128 rows of four 32-bit words per entry
 ========================  =========  ==========================================
 
 The coefficient buffer is written one coefficient a cycle by the CABAD or
@@ -124,10 +124,14 @@ slice header is accepted and stalls when none is free. Every way out of a
 slice sends ``REC_END``, and an entry that tagged no record is freed by E
 directly, so every entry is freed within a bounded time.
 
-A write reaches the table's RAMs one cycle after its port, from a register
-inside ``hv_sptab``, to keep the writers' paths off the macro write pins.
-A read granted in that cycle takes the bytes of a write to the same word
-from the register.
+The table is built as four word banks, each of four byte lanes, so that
+one access can cover a row of four words. R and D read one word, and only
+its bank is enabled. The read port of E returns the whole row, and E can
+write a whole row, which is how the entry image moves at a switch. A write
+reaches the table's RAMs one cycle after its port, from a register inside
+``hv_sptab``, to keep the writers' paths off the macro write pins. A read
+granted in that cycle takes the bytes of a write to the same row from the
+register.
 
 4. Scheduling and Preemption
 ============================
@@ -195,14 +199,20 @@ follows them through the scheduler's wait for the context's writes.
 At a switch in mid-slice E reads the outgoing context's slice parameter
 entry back from the table into the save record and then sends ``REC_END``
 for it, so the entry is freed by D like that of an ended slice and a
-context that is switched out holds no entry. The same is done at a switch
-between slices while the syntax decoder holds the end of a slice that
-stopped short of the picture end, because the macroblocks after it may
-still have to be concealed under that slice's parameters. ``hv_estage``
-keeps one bit per context that tells the restore to allocate the entry
-again, since the front end has no slice open then. That front end can
-parse its next slice header while the image is loaded, and its table
-allocation and writes go ahead of those of the image.
+context that is switched out holds no entry. The same is done at a
+switch between slices while the syntax decoder holds the end of a slice
+that stopped short of the picture end, because the macroblocks after it
+may still have to be concealed under that slice's parameters.
+``hv_estage`` keeps one bit per context that tells the restore to
+allocate the entry again, since the front end has no slice open then.
+That front end can parse its next slice header while the image is
+loaded, and its table allocation and writes go ahead of those of the
+image.
+
+The image holds only the words that an entry uses (words 0 to 279, 70
+rows) and moves one row, a 128-bit beat, a cycle. The save writes it in
+five bursts. The restore issues its five reads at once and writes each
+beat into the new entry as it arrives.
 
 Resume reads the save record and the in-progress picture record, allocates
 a new slice parameter entry from the saved image, initializes all 1,024
@@ -606,7 +616,7 @@ Memory                     Size
 =========================  ==========================================
 CABAC context store        1,024 x 7 bits
 Coefficient buffer         4 x 384 x 16 bits, 8 lanes
-Slice parameter table      8 x 512 x 32 bits, 4 byte lanes
+Slice parameter table      4 banks x 1,024 x 32 bits, 4 byte lanes
 Reference cache data       64 x 128 sets x 2 ways x 192 bits
 Reference cache tags       64 x 128 sets x 48 bits
 Reference cache state      253,952 bits, flip-flops

@@ -60,7 +60,7 @@ module tb_estage;
   logic                    spt_rd_ready;
   sp_rd_t                  spt_rd;
   logic                    spt_rdata_valid;
-  logic [31:0]             spt_rdata;
+  logic [SP_ROW_W-1:0]     spt_rdata;
   logic                    coef_wr_valid;
   logic                    coef_wr_ready;
   coef_wr_t                coef_wr;
@@ -445,12 +445,20 @@ module tb_estage;
       spt_rdata_valid <= 1'b0;
       spt_high        = 0;
     end else begin
+      // The E port reads a whole row, its word in the low lane
       spt_rdata_valid <= spt_rd_valid && spt_rd_ready;
       if (spt_rd_valid && spt_rd_ready) begin
-        spt_rdata <= spt_mem[spt_rd.entry][spt_rd.word];
+        for (int w = 0; w < SP_ROW_WORDS; w++) begin
+          spt_rdata[32*w +: 32] <= spt_mem[spt_rd.entry][(int'(spt_rd.word) & ~3) + w];
+        end
       end
       spt_rd_ready <= ($urandom_range(99) < 60);
-      if (spt_wr_valid) begin
+      if (spt_wr_valid && spt_wr.row) begin
+        spt_mem[spt_wr.entry][int'(spt_wr.word) & ~3] = spt_wr.data;
+        for (int w = 1; w < SP_ROW_WORDS; w++) begin
+          spt_mem[spt_wr.entry][(int'(spt_wr.word) & ~3) + w] = spt_wr.row_hi[32*(w-1) +: 32];
+        end
+      end else if (spt_wr_valid) begin
         for (int b = 0; b < 4; b++) begin
           if (spt_wr.be[b]) spt_mem[spt_wr.entry][spt_wr.word][8*b +: 8] = spt_wr.data[8*b +: 8];
         end
@@ -550,18 +558,24 @@ module tb_estage;
             check(spt_busy[mb.hdr.sp_tag], "macroblock record names a free entry");
             if (mb.hdr.first_in_slice || int'(mb.hdr.sp_tag) != tag_of[mb.hdr.ctx]
                 || resumed_of[mb.hdr.ctx]) begin
+              // Only the words that the entry uses are compared
               if (resumed_of[mb.hdr.ctx]) begin
-                check(spt_mem[mb.hdr.sp_tag] == image_of[mb.hdr.ctx], $sformatf(
-                      "context %0d entry %0d after a resume differs from the saved entry",
-                      mb.hdr.ctx, mb.hdr.sp_tag));
-                images_checked++;
-                for (int w = 0; w < SP_WORDS; w++) begin
+                int differ;
+                differ = -1;
+                for (int w = 0; w < SP_USED_WORDS; w++) begin
                   if (spt_mem[mb.hdr.sp_tag][w] !== image_of[mb.hdr.ctx][w]) begin
-                    $display("  word %0d: %h, saved %h", w, spt_mem[mb.hdr.sp_tag][w],
-                             image_of[mb.hdr.ctx][w]);
+                    differ = w;
                     break;
                   end
                 end
+                check(differ < 0, $sformatf(
+                      "context %0d entry %0d after a resume differs from the saved entry",
+                      mb.hdr.ctx, mb.hdr.sp_tag));
+                if (differ >= 0) begin
+                  $display("  word %0d: %h, saved %h", differ, spt_mem[mb.hdr.sp_tag][differ],
+                           image_of[mb.hdr.ctx][differ]);
+                end
+                images_checked++;
               end
               image_of[mb.hdr.ctx] = spt_mem[mb.hdr.sp_tag];
               tag_of[mb.hdr.ctx]   = int'(mb.hdr.sp_tag);

@@ -39,6 +39,7 @@ module hv_sptab_formal
     .rd_i         ('0),
     .rdata_valid_o(),
     .rdata_o      (),
+    .rdata_row_o  (),
     .busy_o       (busy)
   );
 

@@ -55,7 +55,7 @@ module hv_estage
   input  logic                  spt_rd_ready_i,
   output sp_rd_t                spt_rd_o,
   input  logic                  spt_rdata_valid_i,
-  input  logic   [        31:0] spt_rdata_i,
+  input  logic   [SP_ROW_W-1:0] spt_rdata_i,
 
   // Coefficient buffer write side
   output logic     coef_wr_valid_o,

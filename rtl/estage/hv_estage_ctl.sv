@@ -66,7 +66,7 @@ module hv_estage_ctl
   input  logic                  spt_rd_ready_i,
   output sp_rd_t                spt_rd_o,
   input  logic                  spt_rdata_valid_i,
-  input  logic   [        31:0] spt_rdata_i,
+  input  logic   [SP_ROW_W-1:0] spt_rdata_i,
 
   // Save and restore of the units, the job counters held here
   output logic      [UNITS-1:0] save_req_o,

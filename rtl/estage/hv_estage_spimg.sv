@@ -36,7 +36,7 @@ module hv_estage_spimg
   input  logic                  rd_ready_i,
   output sp_rd_t                rd_o,
   input  logic                  rdata_valid_i,
-  input  logic   [        31:0] rdata_i,
+  input  logic   [SP_ROW_W-1:0] rdata_i,
   output logic                  wr_valid_o,
   input  logic                  wr_ready_i,
   output sp_wr_t                wr_o,
@@ -59,28 +59,24 @@ module hv_estage_spimg
   input  mem_wrsp_t sv_wrsp_i
 );
 
-  localparam int unsigned WORDS_PER_BEAT = AXI_DATA_W / 32;
-  localparam int unsigned IMG_BEATS = SP_WORDS / WORDS_PER_BEAT;
+  localparam int unsigned IMG_ROWS = (SP_USED_WORDS + SP_ROW_WORDS - 1) / SP_ROW_WORDS;
   localparam int unsigned CHUNK_BEATS = 16;
-  localparam int unsigned CHUNKS = IMG_BEATS / CHUNK_BEATS;
-  localparam int unsigned WORD_IDX_W = $clog2(SP_WORDS) + 1;
-  localparam int unsigned LANE_W = $clog2(WORDS_PER_BEAT);
-  localparam int unsigned CHUNK_W = $clog2(CHUNKS) + 1;
+  localparam int unsigned CHUNKS = (IMG_ROWS + CHUNK_BEATS - 1) / CHUNK_BEATS;
+  localparam int unsigned LAST_BEATS = IMG_ROWS - (CHUNKS - 1) * CHUNK_BEATS;
+  localparam int unsigned ROW_IDX_W = $clog2(IMG_ROWS + 1);
+  localparam int unsigned CHUNK_W = $clog2(CHUNKS + 1);
   localparam int unsigned CBEAT_W = $clog2(CHUNK_BEATS);
-  localparam int unsigned PACK_W = AXI_DATA_W - 32;
   localparam int unsigned FIFO_DEPTH = 4;
   localparam int unsigned FIFO_CNT_W = $clog2(FIFO_DEPTH + 1);
-  localparam int unsigned HELD_W = FIFO_CNT_W + LANE_W + 1;
+  localparam int unsigned HELD_W = FIFO_CNT_W + 1;
 
-  typedef enum logic [3:0] {
+  typedef enum logic [2:0] {
     I_IDLE,
     I_SAVE_REQ,
     I_SAVE_DATA,
     I_SAVE_RSP,
     I_ALLOC,
-    I_LOAD_REQ,
-    I_LOAD_DATA,
-    I_LOAD_WRITE,
+    I_LOAD,
     I_DONE
   } img_state_e;
 
@@ -89,37 +85,36 @@ module hv_estage_spimg
   logic                        resume_open_q;
   logic       [   CHUNK_W-1:0] chunk_q;
   logic       [   CBEAT_W-1:0] beat_q;
-  logic       [WORD_IDX_W-1:0] rd_idx_q;
-  logic       [    LANE_W-1:0] lane_q;
-  logic       [    PACK_W-1:0] pack_q;
+  logic       [ ROW_IDX_W-1:0] rd_row_q;
   logic       [           2:0] in_flight_q;
-  logic       [AXI_DATA_W-1:0] load_q;
-  logic       [    LANE_W-1:0] wr_lane_q;
-  logic       [WORD_IDX_W-1:0] wr_idx_q;
-  logic                        load_last_q;
+  logic       [   CHUNK_W-1:0] req_chunk_q;
+  logic       [ ROW_IDX_W-1:0] wr_row_q;
+  logic                        load_full_q;
+  logic       [  SP_ROW_W-1:0] load_q;
 
-  logic                        beat_push;
   logic                        fifo_ready;
   logic                        fifo_valid;
   logic       [AXI_DATA_W-1:0] fifo_data;
   logic       [FIFO_CNT_W-1:0] fifo_count;
-  logic       [    HELD_W-1:0] words_held;
+  logic       [    HELD_W-1:0] rows_held;
   logic                        saving;
+  logic       [   CHUNK_W-1:0] addr_chunk;
+  logic       [   CBEAT_W-1:0] chunk_last;
+  logic                        load_take;
+  logic                        load_write;
 
   // ==========================================================================
-  // Table reads, packed four words to a beat
+  // Table reads, one row to a beat
   // ==========================================================================
 
   // Reads run ahead of the write beats only as far as the beat buffer
-  // reaches, counting words buffered, packed and in flight
+  // reaches, counting rows buffered and in flight
   assign saving = (state_q == I_SAVE_REQ) || (state_q == I_SAVE_DATA);
-  assign words_held = HELD_W'({fifo_count, LANE_W'(0)}) + HELD_W'(lane_q) + HELD_W'(in_flight_q);
-  assign rd_valid_o = saving && !quit_i && (rd_idx_q < WORD_IDX_W'(SP_WORDS))
-                   && (words_held < HELD_W'(FIFO_DEPTH * WORDS_PER_BEAT));
+  assign rows_held = HELD_W'(fifo_count) + HELD_W'(in_flight_q);
+  assign rd_valid_o = saving && !quit_i && (rd_row_q < ROW_IDX_W'(IMG_ROWS))
+                   && (rows_held < HELD_W'(FIFO_DEPTH));
   assign rd_o.entry = tag_q;
-  assign rd_o.word = SP_WORD_W'(rd_idx_q);
-
-  assign beat_push = rdata_valid_i && (lane_q == LANE_W'(WORDS_PER_BEAT - 1));
+  assign rd_o.word = SP_WORD_W'({rd_row_q, 2'b00});
 
   hv_fifo #(
     .T    (logic [AXI_DATA_W-1:0]),
@@ -128,9 +123,9 @@ module hv_estage_spimg
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
     .flush_i    (state_q == I_IDLE),
-    .in_valid_i (beat_push),
+    .in_valid_i (rdata_valid_i),
     .in_ready_o (fifo_ready),
-    .in_data_i  ({rdata_i, pack_q}),
+    .in_data_i  (AXI_DATA_W'(rdata_i)),
     .out_valid_o(fifo_valid),
     .out_ready_i(sv_wdat_ready_i && state_q == I_SAVE_DATA),
     .out_data_o (fifo_data),
@@ -141,12 +136,17 @@ module hv_estage_spimg
   // Save record port
   // ==========================================================================
 
+  // Restore reads are issued chunk after chunk while the beats return
+  assign addr_chunk = (state_q == I_LOAD) ? req_chunk_q : chunk_q;
+  assign chunk_last = (addr_chunk == CHUNK_W'(CHUNKS - 1)) ? CBEAT_W'(LAST_BEATS - 1)
+                                                             : CBEAT_W'(CHUNK_BEATS - 1);
+
   always_comb begin
     sv_req_o      = '0;
     sv_req_o.ctx  = ctx_i;
     sv_req_o.win  = WIN_WORK;
-    sv_req_o.addr = base_i + AXI_ADDR_W'({chunk_q, CBEAT_W'(0), 4'b0000});
-    sv_req_o.len  = AXI_LEN_W'(CHUNK_BEATS - 1);
+    sv_req_o.addr = base_i + AXI_ADDR_W'({addr_chunk, CBEAT_W'(0), 4'b0000});
+    sv_req_o.len  = AXI_LEN_W'(chunk_last);
   end
 
   assign sv_wreq_o = sv_req_o;
@@ -155,27 +155,32 @@ module hv_estage_spimg
   assign sv_wdat_valid_o = (state_q == I_SAVE_DATA) && (fifo_valid || (quit_i && in_flight_q == '0));
   assign sv_wdat_o.data = fifo_data;
   assign sv_wdat_o.strb = '1;
-  assign sv_wdat_o.last = (beat_q == CBEAT_W'(CHUNK_BEATS - 1));
+  assign sv_wdat_o.last = (beat_q == chunk_last);
   assign sv_wrsp_ready_o = (state_q == I_SAVE_RSP);
 
-  assign sv_req_valid_o = (state_q == I_LOAD_REQ);
-  assign sv_rsp_ready_o = (state_q == I_LOAD_DATA);
+  assign sv_req_valid_o = (state_q == I_LOAD) && (req_chunk_q < CHUNK_W'(CHUNKS));
+  assign sv_rsp_ready_o = (state_q == I_LOAD) && (!load_full_q || load_write);
 
   // ==========================================================================
-  // Table writes on a restore, one word a cycle
+  // Table writes on a restore, one row a cycle
   // ==========================================================================
 
   // A drained context allocates too, because its end marker frees the entry
   assign alloc_req_o = (state_q == I_ALLOC);
 
+  assign load_take = sv_rsp_valid_i && sv_rsp_ready_o;
+  assign load_write = load_full_q && wr_ready_i;
+
   always_comb begin
-    wr_o       = '0;
-    wr_o.entry = tag_q;
-    wr_o.word  = SP_WORD_W'(wr_idx_q);
-    wr_o.data  = load_q[32*wr_lane_q+:32];
-    wr_o.be    = 4'hF;
+    wr_o        = '0;
+    wr_o.entry  = tag_q;
+    wr_o.word   = SP_WORD_W'({wr_row_q, 2'b00});
+    wr_o.data   = load_q[31:0];
+    wr_o.be     = 4'hF;
+    wr_o.row    = 1'b1;
+    wr_o.row_hi = load_q[SP_ROW_W-1:32];
   end
-  assign wr_valid_o         = (state_q == I_LOAD_WRITE);
+  assign wr_valid_o         = load_full_q;
 
   assign save_done_o        = (state_q == I_DONE) && save_req_i;
   assign idle_o             = (state_q == I_IDLE);
@@ -197,32 +202,42 @@ module hv_estage_spimg
       resume_open_q <= 1'b0;
       chunk_q       <= '0;
       beat_q        <= '0;
-      rd_idx_q      <= '0;
-      lane_q        <= '0;
-      pack_q        <= '0;
+      rd_row_q      <= '0;
       in_flight_q   <= '0;
+      req_chunk_q   <= '0;
+      wr_row_q      <= '0;
+      load_full_q   <= 1'b0;
       load_q        <= '0;
-      wr_lane_q     <= '0;
-      wr_idx_q      <= '0;
-      load_last_q   <= 1'b0;
     end else begin
-      // Reads in flight and packing
+      // Save reads in flight
       in_flight_q <= in_flight_q + 3'(rd_valid_o && rd_ready_i) - 3'(rdata_valid_i);
       if (rd_valid_o && rd_ready_i) begin
-        rd_idx_q <= rd_idx_q + 1'b1;
+        rd_row_q <= rd_row_q + 1'b1;
       end
-      if (rdata_valid_i) begin
-        pack_q <= {rdata_i, pack_q[PACK_W-1:32]};
-        lane_q <= lane_q + 1'b1;
+
+      // Restore beats, held one at a time for the table write port
+      if (sv_req_valid_o && sv_req_ready_i) begin
+        req_chunk_q <= req_chunk_q + 1'b1;
+      end
+      if (load_take) begin
+        load_q <= sv_rsp_i.data;
+      end
+      if (load_take) begin
+        load_full_q <= 1'b1;
+      end else if (load_write) begin
+        load_full_q <= 1'b0;
+      end
+      if (load_write) begin
+        wr_row_q <= wr_row_q + 1'b1;
       end
 
       unique case (state_q)
         I_IDLE: begin
-          chunk_q  <= '0;
-          beat_q   <= '0;
-          rd_idx_q <= '0;
-          lane_q   <= '0;
-          wr_idx_q <= '0;
+          chunk_q     <= '0;
+          beat_q      <= '0;
+          rd_row_q    <= '0;
+          req_chunk_q <= '0;
+          wr_row_q    <= '0;
           if (save_req_i) begin
             tag_q   <= save_tag_i;
             state_q <= save_open_i ? I_SAVE_REQ : I_DONE;
@@ -254,40 +269,17 @@ module hv_estage_spimg
           end
         end
 
-        // Restore: a new entry, then the image read back chunk by chunk
+        // Restore: a new entry, then the image read back and written a row
+        // a cycle
         I_ALLOC: begin
           if (alloc_gnt_i) begin
             tag_q   <= alloc_tag_i;
-            state_q <= I_LOAD_REQ;
+            state_q <= I_LOAD;
           end
         end
-        I_LOAD_REQ: begin
-          if (sv_req_ready_i) begin
-            state_q <= I_LOAD_DATA;
-          end
-        end
-        I_LOAD_DATA: begin
-          if (sv_rsp_valid_i) begin
-            load_q      <= sv_rsp_i.data;
-            load_last_q <= sv_rsp_i.last;
-            wr_lane_q   <= '0;
-            state_q     <= I_LOAD_WRITE;
-          end
-        end
-        I_LOAD_WRITE: begin
-          if (wr_ready_i) begin
-            wr_idx_q  <= wr_idx_q + 1'b1;
-            wr_lane_q <= wr_lane_q + 1'b1;
-            if (wr_lane_q == LANE_W'(WORDS_PER_BEAT - 1)) begin
-              if (!load_last_q) begin
-                state_q <= I_LOAD_DATA;
-              end else if (chunk_q == CHUNK_W'(CHUNKS - 1)) begin
-                state_q <= I_DONE;
-              end else begin
-                chunk_q <= chunk_q + 1'b1;
-                state_q <= I_LOAD_REQ;
-              end
-            end
+        I_LOAD: begin
+          if (load_write && wr_row_q == ROW_IDX_W'(IMG_ROWS - 1)) begin
+            state_q <= I_DONE;
           end
         end
 
@@ -304,16 +296,19 @@ module hv_estage_spimg
 
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_img;
-  assign unused_img = ^{sv_rsp_i.tag, sv_rsp_i.err, sv_wrsp_i, fifo_ready};
+  assign unused_img = ^{sv_rsp_i.tag, sv_rsp_i.err, sv_rsp_i.last, sv_wrsp_i, fifo_ready};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ==========================================================================
   // Checks
   // ==========================================================================
 
-  `HV_ASSERT(a_whole_beats, SP_WORDS % (WORDS_PER_BEAT * CHUNK_BEATS) == 0)
-  `HV_ASSERT(a_push_room, !beat_push || fifo_ready)
+  `HV_ASSERT(a_row_is_beat, SP_ROW_W == AXI_DATA_W)
+  `HV_ASSERT(a_image_fits, IMG_ROWS <= SP_ROWS)
+  `HV_ASSERT(a_push_room, !rdata_valid_i || fifo_ready)
   `HV_ASSERT(a_reads_in_save, !rdata_valid_i || saving || state_q == I_SAVE_RSP)
+  `HV_ASSERT(a_load_in_order, !load_take || state_q == I_LOAD)
+  `HV_ASSERT(a_load_rows, !(load_take && !load_write && load_full_q))
   `HV_ASSERT_HANDSHAKE(a_wreq, sv_wreq_valid_o, sv_wreq_ready_i, sv_wreq_o)
   `HV_ASSERT_HANDSHAKE(a_req, sv_req_valid_o, sv_req_ready_i, sv_req_o)
   `HV_ASSERT_HANDSHAKE(a_wdat, sv_wdat_valid_o, sv_wdat_ready_i, sv_wdat_o)

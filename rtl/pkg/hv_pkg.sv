@@ -51,6 +51,9 @@ package hv_pkg;
   localparam int unsigned SP_TAG_W = 3;
   localparam int unsigned SP_WORDS = 512;
   localparam int unsigned SP_WORD_W = 9;
+  localparam int unsigned SP_ROW_WORDS = 4;
+  localparam int unsigned SP_ROW_W = 32 * SP_ROW_WORDS;
+  localparam int unsigned SP_ROWS = SP_WORDS / SP_ROW_WORDS;
 
   // Coefficient buffer: 8 slots of 384 coefficients, read 8 at a time
   localparam int unsigned COEF_SLOTS = E2R_DEPTH;
@@ -529,6 +532,10 @@ package hv_pkg;
   localparam logic [SP_WORD_W-1:0] SPW_SCALE4 = 9'hE0;
   localparam logic [SP_WORD_W-1:0] SPW_SCALE8 = 9'hE0 + 9'd24;
 
+  // Words from SP_USED_WORDS up are never written, and the entry image of a
+  // switched-out context leaves them out
+  localparam int unsigned SP_USED_WORDS = int'(SPW_SCALE8) + 32;
+
   // SPW_CROP and SPW_CROP_TB fields, offsets in pixels
   localparam int unsigned CROP_W = 16;
 
@@ -575,11 +582,15 @@ package hv_pkg;
     logic signed [8:0] cb_w;
   } sp_weight_b_t;
 
+  // A row write (row set) fills the four words of the row that holds word,
+  // the lowest from data and the others from row_hi, with every byte enabled
   typedef struct packed {
     logic [SP_TAG_W-1:0]  entry;
     logic [SP_WORD_W-1:0] word;
     logic [31:0]          data;
     logic [3:0]           be;
+    logic                 row;
+    logic [SP_ROW_W-33:0] row_hi;
   } sp_wr_t;
 
   typedef struct packed {

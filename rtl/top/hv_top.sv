@@ -379,10 +379,12 @@ module hv_top
   sp_rd_t [ SP_RD_N-1:0]               sp_rd;
   logic   [ SP_RD_N-1:0]               sp_rdata_valid;
   logic   [        31:0]               sp_rdata;
+  logic   [SP_ROW_W-1:0]               sp_rdata_row;
 
   hv_sptab #(
     .NUM_RD  (SP_RD_N),
-    .NUM_FREE(2)
+    .NUM_FREE(2),
+    .ROW_RD  (SP_RD_N'(1) << SP_RD_E)
   ) u_sptab (
     .clk_i        (clk_i),
     .rst_ni       (rst_n),
@@ -398,6 +400,7 @@ module hv_top
     .rd_i         (sp_rd),
     .rdata_valid_o(sp_rdata_valid),
     .rdata_o      (sp_rdata),
+    .rdata_row_o  (sp_rdata_row),
     .busy_o       ()
   );
 
@@ -492,7 +495,7 @@ module hv_top
     .spt_rd_ready_i   (sp_rd_ready[SP_RD_E]),
     .spt_rd_o         (sp_rd[SP_RD_E]),
     .spt_rdata_valid_i(sp_rdata_valid[SP_RD_E]),
-    .spt_rdata_i      (sp_rdata),
+    .spt_rdata_i      (sp_rdata_row),
     .coef_wr_valid_o  (coef_wr_valid),
     .coef_wr_ready_i  (coef_wr_ready),
     .coef_wr_o        (coef_wr),
