@@ -614,10 +614,8 @@ module tb_estage;
   // Picture manager requests
   // ==========================================================================
 
-  // A picture end or flush must not carry the slice header of another
-  // context, which is what the header registers hold after a resume
-  hv_bsfe_pkg::pm_slice_t last_slice_of [NUM_CTX];
-
+  // A picture end or flush carries no slice header, since after a resume
+  // the header registers of the front end hold the last context parsed
   function automatic hv_bsfe_pkg::pm_slice_t header_part(hv_bsfe_pkg::pm_slice_t slice);
     header_part            = slice;
     header_part.ctx        = '0;
@@ -626,16 +624,10 @@ module tb_estage;
   endfunction
 
   always @(posedge clk_i) begin
-    if (rst_ni && u_dut.pm_valid && u_dut.pm_ready) begin
-      automatic int        c   = int'(u_dut.pm_req.slice.ctx);
-      automatic hv_bsfe_pkg::pm_slice_t hdr = header_part(u_dut.pm_req.slice);
-      if (u_dut.pm_req.kind == hv_bsfe_pkg::PM_SLICE) begin
-        last_slice_of[c] = hdr;
-      end else begin
-        check(hdr == '0 || hdr == last_slice_of[c], $sformatf(
-              "context %0d %s request carries the slice header of another context", c,
-              u_dut.pm_req.kind.name()));
-      end
+    if (rst_ni && u_dut.pm_valid && u_dut.pm_ready && u_dut.pm_req.kind != hv_bsfe_pkg::PM_SLICE) begin
+      check(header_part(u_dut.pm_req.slice) == '0, $sformatf(
+            "context %0d %s request carries a slice header", u_dut.pm_req.slice.ctx,
+            u_dut.pm_req.kind.name()));
     end
   end
 
