@@ -242,6 +242,7 @@ module tb_top;
 
   `include "tb_top_mem_monitor.svh"
   `include "tb_top_sched_monitor.svh"
+  `include "tb_top_switch_cost.svh"
   `include "tb_top_mb_trace.svh"
   `include "tb_top_mb_dump.svh"
 
@@ -680,6 +681,7 @@ module tb_top;
 
     repeat (10) @(posedge clk);
     mc_report();
+    switch_cost_report();
     tb_report();
     $finish;
   end
