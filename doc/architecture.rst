@@ -212,7 +212,10 @@ image.
 The image holds only the words that an entry uses (words 0 to 279, 70
 rows) and moves one row, a 128-bit beat, a cycle. The save writes it in
 five bursts. The restore issues its five reads at once and writes each
-beat into the new entry as it arrives.
+beat into the new entry as it arrives. The entry is allocated before the
+syntax decoder's record is read. When the context is drained during the
+restore, that record reads as zeros, the decoder takes up no slice and no
+end marker names the entry, so E frees it directly after the job result.
 
 Resume reads the save record and the in-progress picture record, allocates
 a new slice parameter entry from the saved image, initializes all 1,024

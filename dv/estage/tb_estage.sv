@@ -40,6 +40,8 @@ module tb_estage;
   job_done_t               job_done;
   logic                    stop;
   logic                    stop_hold;
+  logic [NUM_CTX-1:0]      drain_vec;
+  mem_rsp_t                esv_rsp;
   logic                    stop_now;
   logic                    out_valid;
   out_rec_t                out_rec;
@@ -92,7 +94,7 @@ module tb_estage;
     .rst_ni            (rst_ni),
     .ctx_cfg_i         (ctx_cfg),
     .glb_cfg_i         (glb_cfg),
-    .drain_i           ('0),
+    .drain_i           (drain_vec),
     .grant_valid_i     (grant_valid),
     .grant_ready_o     (grant_ready),
     .grant_i           (grant),
@@ -169,7 +171,7 @@ module tb_estage;
     .esv_req_o         (m_req[2]),
     .esv_rsp_valid_i   (m_rsp_valid[2]),
     .esv_rsp_ready_o   (m_rsp_ready[2]),
-    .esv_rsp_i         (m_rsp[2]),
+    .esv_rsp_i         (esv_rsp),
     .esv_wreq_valid_o  (m_wreq_valid[2]),
     .esv_wreq_ready_i  (m_wreq_ready[2]),
     .esv_wreq_o        (m_wreq[2]),
@@ -776,6 +778,40 @@ module tb_estage;
     stop = stop_hold;
   end
 
+  // ==========================================================================
+  // Drain during a restore
+  // ==========================================================================
+
+  // With +drain_test the first context is drained when E restores its
+  // syntax decoder in the first resume that has allocated an entry for the
+  // saved image. Its save reads then complete as zeros with an error flag,
+  // as the memory unit completes the reads of a draining context, so the
+  // syntax decoder takes up no slice.
+  int drain_test;
+  int drain_ctx;
+  bit drain_hold;
+  bit drain_done;
+
+  always @(negedge clk_i) begin
+    if (rst_ni && drain_test != 0 && !drain_hold && !drain_done
+        && u_dut.u_ctl.u_seq.state_q.name() == "E_RESTORE"
+        && u_dut.u_ctl.u_seq.unit_q.name() == "U_MBSYN"
+        && u_dut.u_ctl.u_spimg.resume_open_q
+        && int'(u_dut.u_ctl.u_seq.ctx_q) == drain_ctx) begin
+      drain_hold = 1'b1;
+    end
+  end
+
+  assign drain_vec = drain_hold ? (NUM_CTX'(1) << drain_ctx) : '0;
+
+  always_comb begin
+    esv_rsp = m_rsp[2];
+    if (drain_hold) begin
+      esv_rsp.data = '0;
+      esv_rsp.err  = 1'b1;
+    end
+  end
+
   always @(posedge clk_i) begin
     // Save writes in flight on the memory port, none when a grant is taken
     if (rst_ni && m_wreq_valid[2] && m_wreq_ready[2]) esv_open++;
@@ -800,6 +836,10 @@ module tb_estage;
     if (!$value$plusargs("abandon=%d", abandon)) abandon = 0;
     abandoned  = 0;
     if (!$value$plusargs("stop_test=%d", stop_test)) stop_test = 0;
+    if (!$value$plusargs("drain_test=%d", drain_test)) drain_test = 0;
+    drain_ctx  = 0;
+    drain_hold = 1'b0;
+    drain_done = 1'b0;
     if (stop_test != 0) contexts = PHASES;
     esv_open   = 0;
     stops_seen = 0;
@@ -898,6 +938,19 @@ module tb_estage;
           end else begin
             break;
           end
+        end else if (job_done_valid && drain_hold) begin
+          // The drained context decodes nothing more
+          job_done_ready = 1'b1;
+          check(job_done.result.status == JOB_HALTED, $sformatf(
+                "context %0d drained in a restore: status %s", c,
+                job_done.result.status.name()));
+          @(negedge clk_i);
+          job_done_ready = 1'b0;
+          drain_hold     = 1'b0;
+          drain_done     = 1'b1;
+          out_of[k]      = 0;
+          next_au[k]     = au_start.size();
+          break;
         end else if (job_done_valid && stop_hold) begin
           // A stopped job: a timeout within the stop span, then the stream
           // again from its first access unit as a new job
@@ -976,6 +1029,13 @@ module tb_estage;
     prof_report();
     if (contexts > SP_ENTRIES && stop_test == 0) begin
       check(images_checked > 0, "no entry image was restored");
+    end
+    if (drain_test != 0) begin
+      int busy_entries;
+      busy_entries = 0;
+      for (int e = 0; e < SP_ENTRIES; e++) busy_entries += int'(spt_busy[e]);
+      check(drain_done, "no drain met a restore");
+      check(busy_entries == 0, $sformatf("%0d slice parameter entries still in use", busy_entries));
     end
     if (stop_test != 0) begin
       int busy_entries;

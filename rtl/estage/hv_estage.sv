@@ -195,6 +195,8 @@ module hv_estage
   logic       [ NUM_CTX-1:0] bsfe_busy;
   logic       [ NUM_CTX-1:0] picmgr_busy;
   logic                      bsfe_alloc_req;
+  logic                      bsfe_free_valid;
+  logic       [SP_TAG_W-1:0] bsfe_free_tag;
   logic                      bsfe_wr_valid;
   sp_wr_t                    bsfe_wr;
   logic                      bsfe_slice_open;
@@ -289,8 +291,8 @@ module hv_estage
     .spt_alloc_tag_i (spt_alloc_tag_i),
     .spt_wr_valid_o  (bsfe_wr_valid),
     .spt_wr_o        (bsfe_wr),
-    .spt_free_valid_o(spt_free_valid_o),
-    .spt_free_tag_o  (spt_free_tag_o),
+    .spt_free_valid_o(bsfe_free_valid),
+    .spt_free_tag_o  (bsfe_free_tag),
     .pm_valid_o      (pm_valid),
     .pm_ready_i      (pm_ready),
     .pm_o            (pm_req),
@@ -649,10 +651,51 @@ module hv_estage
   );
 
   // ==========================================================================
+  // Entry allocated at a restore
+  // ==========================================================================
+
+  // A restore allocates the entry of the saved image before the syntax
+  // decoder's record is read. When the context is drained during the
+  // restore, that record reads as zeros, the decoder takes up no slice, and
+  // no end marker ever names the entry. E therefore keeps the entry until an
+  // end marker of it leaves, and frees it directly after the job result if
+  // none did. No record can name it then, because the pipe is empty.
+  logic                resume_live_q;
+  logic [SP_TAG_W-1:0] resume_entry_q;
+  logic                resume_free_q;
+  logic                resume_alloc;
+  logic                resume_ended;
+  logic                job_done_take;
+
+  assign resume_alloc = spt_alloc_req_o && spt_alloc_gnt_i && !bsfe_alloc_req;
+  assign resume_ended  = mb_valid_o && mb_ready_i && mb_o.hdr.kind == REC_END
+                      && mb_o.hdr.sp_tag == resume_entry_q;
+  assign job_done_take = job_done_valid_o && job_done_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      resume_live_q  <= 1'b0;
+      resume_entry_q <= '0;
+      resume_free_q  <= 1'b0;
+    end else begin
+      resume_free_q <= resume_live_q && !resume_ended && job_done_take;
+      if (resume_alloc) begin
+        resume_live_q  <= 1'b1;
+        resume_entry_q <= spt_alloc_tag_i;
+      end else if (resume_ended || job_done_take) begin
+        resume_live_q <= 1'b0;
+      end
+    end
+  end
+
+  assign spt_free_valid_o = bsfe_free_valid || resume_free_q;
+  assign spt_free_tag_o   = resume_free_q ? resume_entry_q : bsfe_free_tag;
+
+  // ==========================================================================
   // Busy per context
   // ==========================================================================
 
-  assign busy_o = bsfe_busy | picmgr_busy | (ctl_busy ? (NUM_CTX'(1) << cur_ctx) : '0);
+  assign busy_o           = bsfe_busy | picmgr_busy | (ctl_busy ? (NUM_CTX'(1) << cur_ctx) : '0);
 
   // ==========================================================================
   // Assertions
@@ -712,9 +755,12 @@ module hv_estage
              !(end_out && spt_free_valid_o && mb_o.hdr.sp_tag == spt_free_tag_o))
   `HV_ASSERT(a_entry_rec_live,
              !(mb_valid_o && mb_o.hdr.kind == REC_MB) || entry_live_q[mb_o.hdr.sp_tag])
-  `HV_ASSERT(a_entry_none_at_done, !(job_done_valid_o && job_done_ready_i) || !ctx_holds(
-             entry_kept, entry_ctx_q, job_done_o.ctx))
+  `HV_ASSERT(a_entry_none_at_done, !$past(job_done_take) || !ctx_holds(entry_kept, entry_ctx_q,
+                                                                       $past(job_done_o.ctx)))
   `HV_ASSERT(a_entry_none_at_switch, !switched_o || !ctx_holds(entry_kept, entry_ctx_q, cur_ctx))
 `endif
+
+  `HV_ASSERT(a_one_free, !(bsfe_free_valid && resume_free_q))
+  `HV_ASSERT(a_resume_alloc_idle, !resume_alloc || !resume_live_q || resume_ended)
 
 endmodule
