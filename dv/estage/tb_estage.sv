@@ -40,6 +40,8 @@ module tb_estage;
   job_done_t               job_done;
   logic                    stop;
   logic                    stop_hold;
+  logic [NUM_CTX-1:0]      drain_vec;
+  mem_rsp_t                esv_rsp;
   logic                    stop_now;
   logic                    out_valid;
   out_rec_t                out_rec;
@@ -60,7 +62,7 @@ module tb_estage;
   logic                    spt_rd_ready;
   sp_rd_t                  spt_rd;
   logic                    spt_rdata_valid;
-  logic [31:0]             spt_rdata;
+  logic [SP_ROW_W-1:0]     spt_rdata;
   logic                    coef_wr_valid;
   logic                    coef_wr_ready;
   coef_wr_t                coef_wr;
@@ -92,7 +94,7 @@ module tb_estage;
     .rst_ni            (rst_ni),
     .ctx_cfg_i         (ctx_cfg),
     .glb_cfg_i         (glb_cfg),
-    .drain_i           ('0),
+    .drain_i           (drain_vec),
     .grant_valid_i     (grant_valid),
     .grant_ready_o     (grant_ready),
     .grant_i           (grant),
@@ -169,7 +171,7 @@ module tb_estage;
     .esv_req_o         (m_req[2]),
     .esv_rsp_valid_i   (m_rsp_valid[2]),
     .esv_rsp_ready_o   (m_rsp_ready[2]),
-    .esv_rsp_i         (m_rsp[2]),
+    .esv_rsp_i         (esv_rsp),
     .esv_wreq_valid_o  (m_wreq_valid[2]),
     .esv_wreq_ready_i  (m_wreq_ready[2]),
     .esv_wreq_o        (m_wreq[2]),
@@ -419,6 +421,9 @@ module tb_estage;
   // Slice parameter table and coefficient buffer stand-ins
   // ==========================================================================
 
+  // The entry state changes only after the clock edge, as a register would,
+  // so that the allocation that the design samples at an edge is the one
+  // recorded at that edge whatever order the processes of the edge run in
   bit spt_busy [SP_ENTRIES];
   int spt_pick;
 
@@ -442,12 +447,20 @@ module tb_estage;
       spt_rdata_valid <= 1'b0;
       spt_high        = 0;
     end else begin
+      // The E port reads a whole row, its word in the low lane
       spt_rdata_valid <= spt_rd_valid && spt_rd_ready;
       if (spt_rd_valid && spt_rd_ready) begin
-        spt_rdata <= spt_mem[spt_rd.entry][spt_rd.word];
+        for (int w = 0; w < SP_ROW_WORDS; w++) begin
+          spt_rdata[32*w +: 32] <= spt_mem[spt_rd.entry][(int'(spt_rd.word) & ~3) + w];
+        end
       end
       spt_rd_ready <= ($urandom_range(99) < 60);
-      if (spt_wr_valid) begin
+      if (spt_wr_valid && spt_wr.row) begin
+        spt_mem[spt_wr.entry][int'(spt_wr.word) & ~3] = spt_wr.data;
+        for (int w = 1; w < SP_ROW_WORDS; w++) begin
+          spt_mem[spt_wr.entry][(int'(spt_wr.word) & ~3) + w] = spt_wr.row_hi[32*(w-1) +: 32];
+        end
+      end else if (spt_wr_valid) begin
         for (int b = 0; b < 4; b++) begin
           if (spt_wr.be[b]) spt_mem[spt_wr.entry][spt_wr.word][8*b +: 8] = spt_wr.data[8*b +: 8];
         end
@@ -524,6 +537,7 @@ module tb_estage;
   endtask
 
   always @(posedge clk_i) begin
+    automatic bit busy_next [SP_ENTRIES] = spt_busy;
     if (!rst_ni) begin
       slots_used = 0;
     end else begin
@@ -546,18 +560,24 @@ module tb_estage;
             check(spt_busy[mb.hdr.sp_tag], "macroblock record names a free entry");
             if (mb.hdr.first_in_slice || int'(mb.hdr.sp_tag) != tag_of[mb.hdr.ctx]
                 || resumed_of[mb.hdr.ctx]) begin
+              // Only the words that the entry uses are compared
               if (resumed_of[mb.hdr.ctx]) begin
-                check(spt_mem[mb.hdr.sp_tag] == image_of[mb.hdr.ctx], $sformatf(
-                      "context %0d entry %0d after a resume differs from the saved entry",
-                      mb.hdr.ctx, mb.hdr.sp_tag));
-                images_checked++;
-                for (int w = 0; w < SP_WORDS; w++) begin
+                int differ;
+                differ = -1;
+                for (int w = 0; w < SP_USED_WORDS; w++) begin
                   if (spt_mem[mb.hdr.sp_tag][w] !== image_of[mb.hdr.ctx][w]) begin
-                    $display("  word %0d: %h, saved %h", w, spt_mem[mb.hdr.sp_tag][w],
-                             image_of[mb.hdr.ctx][w]);
+                    differ = w;
                     break;
                   end
                 end
+                check(differ < 0, $sformatf(
+                      "context %0d entry %0d after a resume differs from the saved entry",
+                      mb.hdr.ctx, mb.hdr.sp_tag));
+                if (differ >= 0) begin
+                  $display("  word %0d: %h, saved %h", differ, spt_mem[mb.hdr.sp_tag][differ],
+                           image_of[mb.hdr.ctx][differ]);
+                end
+                images_checked++;
               end
               image_of[mb.hdr.ctx] = spt_mem[mb.hdr.sp_tag];
               tag_of[mb.hdr.ctx]   = int'(mb.hdr.sp_tag);
@@ -569,7 +589,7 @@ module tb_estage;
           end
           REC_END: begin
             check(spt_busy[mb.hdr.sp_tag], "slice end marker names a free entry");
-            spt_busy[mb.hdr.sp_tag] = 0;
+            busy_next[mb.hdr.sp_tag] = 0;
             // An end marker right after a switch marker frees a saved entry
             resumed_of[mb.hdr.ctx] = marker_of[mb.hdr.ctx];
             marker_of[mb.hdr.ctx]  = 0;
@@ -580,14 +600,36 @@ module tb_estage;
           end
         endcase
       end
-      if (spt_alloc_gnt) spt_busy[spt_pick] = 1;
-      if (spt_free_valid) spt_busy[spt_free_tag] = 0;
+      if (spt_alloc_gnt) busy_next[spt_pick] = 1;
+      if (spt_free_valid) busy_next[spt_free_tag] = 0;
       begin
         int n;
         n = 0;
-        for (int e = 0; e < SP_ENTRIES; e++) n += int'(spt_busy[e]);
+        for (int e = 0; e < SP_ENTRIES; e++) n += int'(busy_next[e]);
         if (n > spt_high) spt_high = n;
       end
+    end
+    spt_busy <= busy_next;
+  end
+
+  // ==========================================================================
+  // Picture manager requests
+  // ==========================================================================
+
+  // A picture end or flush carries no slice header, since after a resume
+  // the header registers of the front end hold the last context parsed
+  function automatic hv_bsfe_pkg::pm_slice_t header_part(hv_bsfe_pkg::pm_slice_t slice);
+    header_part            = slice;
+    header_part.ctx        = '0;
+    header_part.tag        = '0;
+    header_part.slot_count = '0;
+  endfunction
+
+  always @(posedge clk_i) begin
+    if (rst_ni && u_dut.pm_valid && u_dut.pm_ready && u_dut.pm_req.kind != hv_bsfe_pkg::PM_SLICE) begin
+      check(header_part(u_dut.pm_req.slice) == '0, $sformatf(
+            "context %0d %s request carries a slice header", u_dut.pm_req.slice.ctx,
+            u_dut.pm_req.kind.name()));
     end
   end
 
@@ -667,14 +709,17 @@ module tb_estage;
   // Each context has its first job stopped at one phase of a switch, given
   // by its turn and met after the job's first macroblock record, then
   // decodes the stream again from its first access unit.
-  // A phase whose name ends in _HELD waits for a slice end held in the
-  // syntax decoder, whose entry E must free itself.
-  localparam int unsigned PHASES    = 14;
+  // A phase whose name ends in _HELD waits for a switch between slices
+  // with a slice end held in the syntax decoder. The entry of that end is
+  // freed once, by E when the end is in the decoder's save record and by
+  // the decoder's own flush otherwise.
+  localparam int unsigned PHASES    = 16;
   localparam int unsigned STOP_SPAN = 100;
 
   string phase_name [PHASES] = '{
     "YIELD_WAIT", "YIELD_ACK", "E_MARK", "E_MARK_HELD", "U_BSFE", "U_SPIMG", "U_MBSYN", "U_MVP",
-    "U_CABAD", "U_CNT", "U_CNT_HELD", "E_FLUSH", "E_FREE", "E_SWITCHED"
+    "U_CABAD", "U_CNT", "U_CNT_HELD", "E_FLUSH", "E_FREE", "E_SWITCHED", "U_BSFE_HELD",
+    "U_SPIMG_HELD"
   };
 
   int          cycles;
@@ -688,8 +733,19 @@ module tb_estage;
   int          stops_seen;
   bit          held_now;
 
-  assign held_now = u_dut.u_syn.u_mbsyn.u_seq.end_held_q
-                 || (u_dut.u_ctl.u_seq.mbsyn_saved_q && u_dut.held_end);
+  // A switch that met a held slice end, also once the syntax decoder has
+  // put that end into its save record
+  bit held_switch;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni || u_dut.u_ctl.u_seq.state_q.name() == "E_IDLE") begin
+      held_switch <= 1'b0;
+    end else if (u_dut.u_ctl.u_seq.state_q.name() == "E_MARK") begin
+      held_switch <= u_dut.u_syn.u_mbsyn.u_seq.end_held_q;
+    end
+  end
+
+  assign held_now = u_dut.u_syn.u_mbsyn.u_seq.end_held_q || held_switch;
 
   always_comb begin
     string e_state;
@@ -704,6 +760,8 @@ module tb_estage;
         "E_MARK":     stop_now = e_state == "E_MARK";
         "E_MARK_HELD": stop_now = e_state == "E_MARK" && held_now;
         "U_CNT_HELD": stop_now = e_state == "E_SAVE" && e_unit == "U_CNT" && held_now;
+        "U_BSFE_HELD": stop_now = e_state == "E_SAVE" && e_unit == "U_BSFE" && held_now;
+        "U_SPIMG_HELD": stop_now = e_state == "E_SAVE" && e_unit == "U_SPIMG" && held_now;
         "E_FLUSH":    stop_now = e_state == "E_FLUSH";
         "E_FREE":     stop_now = e_state == "E_FREE";
         "E_SWITCHED": stop_now = e_state == "E_SWITCHED";
@@ -720,6 +778,40 @@ module tb_estage;
       stop_cycle = cycles;
     end
     stop = stop_hold;
+  end
+
+  // ==========================================================================
+  // Drain during a restore
+  // ==========================================================================
+
+  // With +drain_test the first context is drained when E restores its
+  // syntax decoder in the first resume that has allocated an entry for the
+  // saved image. Its save reads then complete as zeros with an error flag,
+  // as the memory unit completes the reads of a draining context, so the
+  // syntax decoder takes up no slice.
+  int drain_test;
+  int drain_ctx;
+  bit drain_hold;
+  bit drain_done;
+
+  always @(negedge clk_i) begin
+    if (rst_ni && drain_test != 0 && !drain_hold && !drain_done
+        && u_dut.u_ctl.u_seq.state_q.name() == "E_RESTORE"
+        && u_dut.u_ctl.u_seq.unit_q.name() == "U_MBSYN"
+        && u_dut.u_ctl.u_spimg.resume_open_q
+        && int'(u_dut.u_ctl.u_seq.ctx_q) == drain_ctx) begin
+      drain_hold = 1'b1;
+    end
+  end
+
+  assign drain_vec = drain_hold ? (NUM_CTX'(1) << drain_ctx) : '0;
+
+  always_comb begin
+    esv_rsp = m_rsp[2];
+    if (drain_hold) begin
+      esv_rsp.data = '0;
+      esv_rsp.err  = 1'b1;
+    end
   end
 
   always @(posedge clk_i) begin
@@ -746,6 +838,10 @@ module tb_estage;
     if (!$value$plusargs("abandon=%d", abandon)) abandon = 0;
     abandoned  = 0;
     if (!$value$plusargs("stop_test=%d", stop_test)) stop_test = 0;
+    if (!$value$plusargs("drain_test=%d", drain_test)) drain_test = 0;
+    drain_ctx  = 0;
+    drain_hold = 1'b0;
+    drain_done = 1'b0;
     if (stop_test != 0) contexts = PHASES;
     esv_open   = 0;
     stops_seen = 0;
@@ -844,6 +940,19 @@ module tb_estage;
           end else begin
             break;
           end
+        end else if (job_done_valid && drain_hold) begin
+          // The drained context decodes nothing more
+          job_done_ready = 1'b1;
+          check(job_done.result.status == JOB_HALTED, $sformatf(
+                "context %0d drained in a restore: status %s", c,
+                job_done.result.status.name()));
+          @(negedge clk_i);
+          job_done_ready = 1'b0;
+          drain_hold     = 1'b0;
+          drain_done     = 1'b1;
+          out_of[k]      = 0;
+          next_au[k]     = au_start.size();
+          break;
         end else if (job_done_valid && stop_hold) begin
           // A stopped job: a timeout within the stop span, then the stream
           // again from its first access unit as a new job
@@ -922,6 +1031,13 @@ module tb_estage;
     prof_report();
     if (contexts > SP_ENTRIES && stop_test == 0) begin
       check(images_checked > 0, "no entry image was restored");
+    end
+    if (drain_test != 0) begin
+      int busy_entries;
+      busy_entries = 0;
+      for (int e = 0; e < SP_ENTRIES; e++) busy_entries += int'(spt_busy[e]);
+      check(drain_done, "no drain met a restore");
+      check(busy_entries == 0, $sformatf("%0d slice parameter entries still in use", busy_entries));
     end
     if (stop_test != 0) begin
       int busy_entries;

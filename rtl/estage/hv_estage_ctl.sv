@@ -49,8 +49,6 @@ module hv_estage_ctl
   output logic                   held_o,
   output logic                   busy_o,
   input  logic  [  SP_TAG_W-1:0] cur_tag_i,
-  input  logic                   held_end_i,
-  input  logic  [  SP_TAG_W-1:0] held_tag_i,
   input  logic                   bsfe_slice_open_i,
   output logic                   resume_tag_valid_o,
   output logic  [  SP_TAG_W-1:0] resume_tag_o,
@@ -68,7 +66,7 @@ module hv_estage_ctl
   input  logic                  spt_rd_ready_i,
   output sp_rd_t                spt_rd_o,
   input  logic                  spt_rdata_valid_i,
-  input  logic   [        31:0] spt_rdata_i,
+  input  logic   [SP_ROW_W-1:0] spt_rdata_i,
 
   // Save and restore of the units, the job counters held here
   output logic      [UNITS-1:0] save_req_o,
@@ -434,8 +432,6 @@ module hv_estage_ctl
     .cnt_back_i       (cnt_back),
     .parked_i         (parked_i),
     .end_held_i       (end_held_i),
-    .held_end_i       (held_end_i),
-    .held_tag_i       (held_tag_i),
     .mbsyn_busy_i     (mbsyn_busy_i),
     .mvp_work_busy_i  (mvp_work_busy_i),
     .cavlc_busy_i     (cavlc_busy_i),
