@@ -441,10 +441,14 @@ leaves out the streams of 1920x1080 and larger. The run prints the cycles
 and bits per macroblock of every stream, the average and the stage profile,
 and it fails when a stream is not bit-exact or the average is above 300
 cycles per macroblock. An average taken without the long streams is printed
-as such and also fails. The expected output of the streams of 1920x1080 and
-larger is ffmpeg's per-frame MD5. The four streams at the size limits keep
-ffmpeg's decode as well and are decoded by ``make regress`` as
-``top/wide_*`` and ``top/tall_*``.
+as such and also fails. A stream that is not bit-exact is listed with every
+output picture that differs, and with the plane, sample and macroblock of
+the first differing sample against ffmpeg's decode. A stream whose plan or
+reference cannot be read is reported as an error of that stream. The
+expected output of the streams of 1920x1080 and larger is ffmpeg's
+per-frame MD5. The four streams at the size limits keep ffmpeg's decode as
+well and are decoded by ``make regress`` as ``top/wide_*`` and
+``top/tall_*``.
 
 4. Coverage
 ===========

@@ -204,17 +204,28 @@ def decode_stream(bench, folder, name, jobs=0):
             pictures = handle.read()
         got = [hashlib.md5(pictures[k:k + frame_bytes]).hexdigest()
                for k in range(0, len(pictures) - frame_bytes + 1, frame_bytes)]
-    first_bad = next((k for k in range(max(len(md5), len(got)))
-                      if k >= len(md5) or k >= len(got) or md5[k] != got[k]), None)
+    bad = [k for k in range(max(len(md5), len(got)))
+           if k >= len(md5) or k >= len(got) or md5[k] != got[k]]
+    first_bad = bad[0] if bad else None
     result["md5_ok"] = first_bad is None
     result["md5_note"] = ("all match" if first_bad is None else
-                          f"output picture {first_bad} differs or is missing "
-                          f"({len(got)} of {len(md5)} pictures output)")
+                          f"output pictures {', '.join(str(k) for k in bad)} differ or are "
+                          f"missing ({len(got)} of {len(md5)} pictures output)")
     if first_bad is not None and first_bad < len(got):
         where = locate(name, folder, pictures, first_bad, frame_bytes, result["plan"])
         if where:
             result["md5_note"] += f", first difference {where}"
     return result
+
+
+def decode_checked(bench, folder, name, jobs=0):
+    """decode_stream, with a plan or compare step that raises reported as the stream's error."""
+    try:
+        return decode_stream(bench, folder, name, jobs)
+    except (OSError, ValueError, KeyError, IndexError) as error:
+        label = name if not jobs else f"{name}.first{jobs}"
+        return {"name": name, "log": os.path.join(folder, f"{label}.log"), "bench_ok": False,
+                "lines": {}, "error": f"{type(error).__name__}: {error}"}
 
 
 def reference_yuv(name, folder):
@@ -555,8 +566,8 @@ def main():
     order = sorted(names, key=macroblocks, reverse=True)
     bins_run = BINS_STREAM in names
     with cf.ThreadPoolExecutor(max_workers=opts.jobs) as pool:
-        futures = {n: pool.submit(decode_stream, bench, folder, n) for n in order}
-        bins = pool.submit(decode_stream, bench, folder, BINS_STREAM, BINS_JOBS) if bins_run else None
+        futures = {n: pool.submit(decode_checked, bench, folder, n) for n in order}
+        bins = pool.submit(decode_checked, bench, folder, BINS_STREAM, BINS_JOBS) if bins_run else None
         sched = [pool.submit(SCHED_RUNS[r][0], bench, folder, xfail, SCHED_RUNS[r][1])
                  for r in opts.runs]
         results = [futures[n].result() for n in names]
