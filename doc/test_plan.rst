@@ -70,6 +70,22 @@ macroblocks. The figure is printed only when the macroblock file covers
 every decoded picture, so the ``top/mc_traffic_*`` tests decode only the
 pictures that their stream's file holds.
 
+Every top-level test checks the MC read traffic of each context that
+decodes a whole P or B stream against the limit of 0.60 and fails above
+it. The ``top/mc_traffic_*`` and ``top/b_pyramid_wide*`` tests give
+``+traffic_check``, so the first pictures that they decode are checked as
+well, and they fail when no figure could be taken. A context that decodes
+only the first pictures of a stream in another test, or whose jobs the
+model ends with an error or a concealed macroblock, prints its figure as a
+PROFILE line without a limit. The first P picture after an I picture reads nearly
+all of its reference once, so a figure over a few pictures is not the
+stream's figure. The cycles per macroblock of each context, the bursts per
+macroblock outside ``top/bursts_*`` and the MC busy cycles per inter
+macroblock are printed as PROFILE lines without a target, because these
+tests are not the measure of their targets. Throughput is measured over
+the conforming set (section 3), the bursts by ``top/bursts_*`` and the MC
+budget by the ``mc`` unit bench.
+
 A stress run prints its draw in STRESS lines. The seed alone
 replays it (``+stress_seed``), and ``+keep`` takes a mask of the drawn
 contexts to run, so that a failure can be reduced without changing the
@@ -282,7 +298,7 @@ B pyramid 1280 pixels wide (1280x128, CABAC), bit-exact against    top/b_pyramid
 ffmpeg's decode
 MC read bytes against an uncached fetch of every partition         top/mc_traffic_*,
 window, with partitions and vectors from the model, printed as     top/b_pyramid_wide
-MEASURE mc traffic
+MEASURE mc traffic and checked against 0.60 in every test
 Several contexts at once with a switch at every switch point       top/multi_cavlc
 A context whose window is too small halts, the others stay         top/window_halt
 bit-exact

@@ -363,7 +363,7 @@ module tb_top;
     hv_dram_store store;
     store = u_dram.store;
     if (macroblocks == 0) macroblocks = 1;
-    $display("MEASURE traffic: %0d read bursts (%0.1f/MB), %0d write bursts (%0.1f/MB), %0d read beats, %0d write beats, %0d row activations (%0.1f/MB)",
+    $display("PROFILE traffic: %0d read bursts (%0.1f/MB), %0d write bursts (%0.1f/MB), %0d read beats, %0d write beats, %0d row activations (%0.1f/MB)",
              store.read_bursts, real'(store.read_bursts) / real'(macroblocks),
              store.write_bursts, real'(store.write_bursts) / real'(macroblocks),
              store.read_beats, store.write_beats, store.activations,

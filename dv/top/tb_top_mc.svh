@@ -6,6 +6,8 @@
   // MC client counters
   // ==========================================================================
 
+  localparam real MC_TRAFFIC_MAX = 0.60;
+
   hv_stream_run    mc_runs        [int];
   longint unsigned mc_read_bytes  [NUM_CTX];
   longint unsigned mc_busy_cycles [NUM_CTX];
@@ -139,10 +141,10 @@
   endfunction
 
   // Uncached bytes of every inter macroblock of the pictures below
-  // picture_limit, and the pictures and inter macroblocks seen
+  // picture_limit, and the pictures, inter and concealed macroblocks seen
   function automatic bit mc_model_bytes(hv_stream stream, int picture_limit,
                                         output longint bytes, output int pictures,
-                                        output longint inter_mbs);
+                                        output longint inter_mbs, output longint concealed_mbs);
     int    handle;
     string line;
     string words[$];
@@ -157,9 +159,10 @@
     string part;
     string sub[4];
 
-    bytes     = 0;
-    pictures  = 0;
-    inter_mbs = 0;
+    bytes         = 0;
+    pictures      = 0;
+    inter_mbs     = 0;
+    concealed_mbs = 0;
     width     = 16 * stream.width_mbs;
     height    = 16 * stream.height_mbs;
     inter     = 0;
@@ -185,6 +188,7 @@
           "MBC_P", "MBC_P_SKIP", "MBC_B", "MBC_B_SKIP": inter = 1;
           "MBC_CONCEAL": begin
             // Copy concealment reads the co-sited 16x16 block of a reference
+            concealed_mbs++;
             if (words[20].atoi() == 0) begin
               bytes += mc_window_bytes(mb_x, mb_y, 16, 16, 0, 0, width, height);
               inter_mbs++;
@@ -222,19 +226,25 @@
   // Report
   // ==========================================================================
 
-  // The requirements' limit on MC read traffic applies to the B-pyramid
-  // streams, whose tests name it with +traffic_max
+  // The limit of the requirements applies to every P and B stream that a
+  // run decodes whole and the model decodes without an error, and to the
+  // first pictures of a stream in the tests that give +traffic_check, which
+  // also fail when no figure could be taken. Other runs print the figure as
+  // a profile line.
   function automatic void mc_report();
-    real traffic_max;
-    bit  traffic_checked;
-    if (!$value$plusargs("traffic_max=%f", traffic_max)) traffic_max = 0.0;
+    bit traffic_checked;
+    bit traffic_check;
     traffic_checked = 0;
+    traffic_check   = $test$plusargs("traffic_check");
     foreach (mc_runs[ctx]) begin
       hv_stream_run run;
       longint       uncached;
       longint       inter_mbs;
+      longint       concealed_mbs;
       int           pictures;
       int           decoded;
+      real          traffic;
+      bit           damaged;
       run = mc_runs[ctx];
       if (run.jobs_ended == 0 || run.mode != EXPECT_MODEL) continue;
 
@@ -242,7 +252,7 @@
       foreach (run.stream.pic_job[pic]) begin
         if (run.stream.pic_job[pic] < run.jobs_ended) decoded++;
       end
-      if (!mc_model_bytes(run.stream, decoded, uncached, pictures, inter_mbs)) begin
+      if (!mc_model_bytes(run.stream, decoded, uncached, pictures, inter_mbs, concealed_mbs)) begin
         $display("MEASURE mc traffic not measured, ctx %0d %s: no model macroblock file", ctx,
                  run.stream.name);
         continue;
@@ -254,18 +264,34 @@
       end
       if (inter_mbs == 0) continue;
 
-      $display("MEASURE mc traffic %0.3f ctx %0d %s: %0d MC read bytes, %0d uncached window bytes, %0d pictures, %0d inter macroblocks, %0.1f MC busy cycles per inter macroblock",
-               real'(mc_read_bytes[ctx]) / real'(uncached), ctx, run.stream.name,
-               mc_read_bytes[ctx], uncached, pictures, inter_mbs,
-               real'(mc_busy_cycles[ctx]) / real'(inter_mbs));
-      if (traffic_max > 0.0) begin
-        tb_check(real'(mc_read_bytes[ctx]) <= traffic_max * real'(uncached),
-                 $sformatf("MC read traffic of ctx %0d above %0.2f of an uncached fetch", ctx,
-                           traffic_max));
+      // A job that the model ends with an error also marks the stream damaged
+      damaged = (concealed_mbs != 0);
+      for (int job = 0; job < run.jobs_ended && job < run.stream.job_status.size(); job++) begin
+        if (run.stream.job_status[job] != "JOB_OK") damaged = 1;
+      end
+
+      traffic = real'(mc_read_bytes[ctx]) / real'(uncached);
+      if (damaged) begin
+        $display("PROFILE mc traffic %0.3f ctx %0d %s: %0d MC read bytes, %0d uncached window bytes, %0d pictures, %0d inter macroblocks, damaged stream",
+                 traffic, ctx, run.stream.name, mc_read_bytes[ctx], uncached, pictures,
+                 inter_mbs);
+      end else if (!traffic_check && run.jobs_ended < run.stream.au_offset.size()) begin
+        $display("PROFILE mc traffic %0.3f ctx %0d %s: %0d MC read bytes, %0d uncached window bytes, %0d pictures, %0d inter macroblocks, first %0d of %0d jobs",
+                 traffic, ctx, run.stream.name, mc_read_bytes[ctx], uncached, pictures,
+                 inter_mbs, run.jobs_ended, run.stream.au_offset.size());
+      end else begin
+        $display("MEASURE mc traffic %0.3f ctx %0d %s: %0d MC read bytes, %0d uncached window bytes, %0d pictures, %0d inter macroblocks (limit %0.2f)",
+                 traffic, ctx, run.stream.name, mc_read_bytes[ctx], uncached, pictures,
+                 inter_mbs, MC_TRAFFIC_MAX);
+        tb_check(real'(mc_read_bytes[ctx]) <= MC_TRAFFIC_MAX * real'(uncached), $sformatf(
+                 "MC read traffic of ctx %0d %s is %0.3f of an uncached fetch, limit %0.2f", ctx,
+                 run.stream.name, traffic, MC_TRAFFIC_MAX));
         traffic_checked = 1;
       end
+      $display("PROFILE mc busy ctx %0d %s: %0.1f MC busy cycles per inter macroblock", ctx,
+               run.stream.name, real'(mc_busy_cycles[ctx]) / real'(inter_mbs));
     end
-    if (traffic_max > 0.0) tb_check(traffic_checked, "MC read traffic was not measured");
+    if (traffic_check) tb_check(traffic_checked, "MC read traffic was not measured");
   endfunction
 
   // ==========================================================================

@@ -779,7 +779,7 @@ package tb_top_pkg;
     function void report();
       longint unsigned span;
       span = end_cycle - start_cycle;
-      $display("MEASURE ctx %0d %s: %0d jobs, %0d macroblocks, %0d cycles, %0.1f cycles/MB, %0.1f charged cycles/MB",
+      $display("PROFILE ctx %0d %s: %0d jobs, %0d macroblocks, %0d cycles, %0.1f cycles/MB, %0.1f charged cycles/MB",
                ctx, stream.name, jobs_ended, mbs_total, span,
                (mbs_total != 0) ? real'(span) / real'(mbs_total) : 0.0,
                (mbs_total != 0) ? real'(charged_total) / real'(mbs_total) : 0.0);
