@@ -463,7 +463,7 @@ the first differing sample against ffmpeg's decode. A stream whose plan or
 reference cannot be read is reported as an error of that stream. The
 expected output of the streams of 1920x1080 and larger is ffmpeg's
 per-frame MD5. The four streams at the size limits keep ffmpeg's decode as
-well and are decoded by ``make regress`` as ``top/wide_*`` and
+well and are also decoded in the CI set as ``top/wide_*`` and
 ``top/tall_*``.
 
 4. Coverage
