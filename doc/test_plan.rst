@@ -77,10 +77,10 @@ it. The ``top/mc_traffic_*`` and ``top/b_pyramid_wide*`` tests give
 well, and they fail when no figure could be taken. A context that decodes
 only the first pictures of a stream in another test, or whose jobs the
 model ends with an error or a concealed macroblock, prints its figure as a
-PROFILE line without a limit. The first P picture after an I picture reads nearly
-all of its reference once, so a figure over a few pictures is not the
-stream's figure. The cycles per macroblock of each context, the bursts per
-macroblock outside ``top/bursts_*`` and the MC busy cycles per inter
+PROFILE line without a limit. The first P picture after an I picture reads
+nearly all of its reference once, so a figure over a few pictures is not
+the stream's figure. The cycles per macroblock of each context, the bursts
+per macroblock outside ``top/bursts_*`` and the MC busy cycles per inter
 macroblock are printed as PROFILE lines without a target, because these
 tests are not the measure of their targets. Throughput is measured over
 the conforming set (section 3), the bursts by ``top/bursts_*`` and the MC
