@@ -466,6 +466,16 @@ per-frame MD5. The four streams at the size limits keep ffmpeg's decode as
 well and are also decoded in the CI set as ``top/wide_*`` and
 ``top/tall_*``.
 
+A long stream that is not bit-exact is traced in the top-level bench. The
+stream is copied to ``PREFIX.h264``, and the model decodes it with
+``dv/model/decode.py --dump PREFIX --pictures N --yuv PREFIX.yuv``, which
+writes the slice file, the macroblock and sample dumps and the pictures.
+The model's pictures must first match ffmpeg's MD5s. ``+test=mc_stream``
+then decodes the stream from that prefix (``+stream`` takes a path
+relative to ``dv/tests/cases``) with ``+mbdump=FILE``, and
+``dv/top/mb_diff.py`` names the first E record, MC prediction or R sample
+that differs. The dump can be compared while the run is still going.
+
 4. Coverage
 ===========
 
