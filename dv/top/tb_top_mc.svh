@@ -163,10 +163,10 @@
     pictures      = 0;
     inter_mbs     = 0;
     concealed_mbs = 0;
-    width     = 16 * stream.width_mbs;
-    height    = 16 * stream.height_mbs;
-    inter     = 0;
-    handle    = $fopen($sformatf("%s/%s.mb.txt", CASE_DIR, stream.name), "r");
+    width         = 16 * stream.width_mbs;
+    height        = 16 * stream.height_mbs;
+    inter         = 0;
+    handle        = $fopen($sformatf("%s/%s.mb.txt", CASE_DIR, stream.name), "r");
     if (handle == 0) return 0;
 
     while ($fgets(line, handle) != 0) begin
