@@ -70,6 +70,22 @@ macroblocks. The figure is printed only when the macroblock file covers
 every decoded picture, so the ``top/mc_traffic_*`` tests decode only the
 pictures that their stream's file holds.
 
+Every top-level test checks the MC read traffic of each context that
+decodes a whole P or B stream against the limit of 0.60 and fails above
+it. The ``top/mc_traffic_*`` and ``top/b_pyramid_wide*`` tests give
+``+traffic_check``, so the first pictures that they decode are checked as
+well, and they fail when no figure could be taken. A context that decodes
+only the first pictures of a stream in another test, or whose jobs the
+model ends with an error or a concealed macroblock, prints its figure as a
+PROFILE line without a limit. The first P picture after an I picture reads
+nearly all of its reference once, so a figure over a few pictures is not
+the stream's figure. The cycles per macroblock of each context, the bursts
+per macroblock outside ``top/bursts_*`` and the MC busy cycles per inter
+macroblock are printed as PROFILE lines without a target, because these
+tests are not the measure of their targets. Throughput is measured over
+the conforming set (section 3), the bursts by ``top/bursts_*`` and the MC
+budget by the ``mc`` unit bench.
+
 A stress run prints its draw in STRESS lines. The seed alone
 replays it (``+stress_seed``), and ``+keep`` takes a mask of the drawn
 contexts to run, so that a failure can be reduced without changing the
@@ -299,7 +315,7 @@ B pyramid 1280 pixels wide (1280x128, CABAC), bit-exact against    top/b_pyramid
 ffmpeg's decode
 MC read bytes against an uncached fetch of every partition         top/mc_traffic_*,
 window, with partitions and vectors from the model, printed as     top/b_pyramid_wide
-MEASURE mc traffic
+MEASURE mc traffic and checked against 0.60 in every test
 Several contexts at once with a switch at every switch point       top/multi_cavlc
 A context whose window is too small halts, the others stay         top/window_halt
 bit-exact
@@ -472,10 +488,24 @@ leaves out the streams of 1920x1080 and larger. The run prints the cycles
 and bits per macroblock of every stream, the average and the stage profile,
 and it fails when a stream is not bit-exact or the average is above 300
 cycles per macroblock. An average taken without the long streams is printed
-as such and also fails. The expected output of the streams of 1920x1080 and
-larger is ffmpeg's per-frame MD5. The four streams at the size limits keep
-ffmpeg's decode as well and are decoded by ``make regress`` as
-``top/wide_*`` and ``top/tall_*``.
+as such and also fails. A stream that is not bit-exact is listed with every
+output picture that differs, and with the plane, sample and macroblock of
+the first differing sample against ffmpeg's decode. A stream whose plan or
+reference cannot be read is reported as an error of that stream. The
+expected output of the streams of 1920x1080 and larger is ffmpeg's
+per-frame MD5. The four streams at the size limits keep ffmpeg's decode as
+well and are also decoded in the CI set as ``top/wide_*`` and
+``top/tall_*``.
+
+A long stream that is not bit-exact is traced in the top-level bench. The
+stream is copied to ``PREFIX.h264``, and the model decodes it with
+``dv/model/decode.py --dump PREFIX --pictures N --yuv PREFIX.yuv``, which
+writes the slice file, the macroblock and sample dumps and the pictures.
+The model's pictures must first match ffmpeg's MD5s. ``+test=mc_stream``
+then decodes the stream from that prefix (``+stream`` takes a path
+relative to ``dv/tests/cases``) with ``+mbdump=FILE``, and
+``dv/top/mb_diff.py`` names the first E record, MC prediction or R sample
+that differs. The dump can be compared while the run is still going.
 
 4. Coverage
 ===========
