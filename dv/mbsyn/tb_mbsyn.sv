@@ -1213,9 +1213,13 @@ module tb_mbsyn;
       @(negedge clk_i);
       slice_valid = 1'b0;
       if (stop_at != 0 && s == n_slices / 2) begin
-        // Stop in mid-slice: the slice must close with its end marker at once
+        // Stop in mid-slice: the slice must close with its end marker at once.
+        // The stop comes after stop_at cycles or at the slice's first record,
+        // whichever is first, because a short slice can end within stop_at.
         int waited;
-        repeat (stop_at) @(negedge clk_i);
+        int first_count;
+        first_count = mb_count;
+        for (int c = 0; c < stop_at && mb_count == first_count; c++) @(negedge clk_i);
         stop = 1'b1;
         waited = 0;
         while (!slice_end && waited < 200) begin

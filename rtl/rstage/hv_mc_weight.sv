@@ -55,9 +55,9 @@ module hv_mc_weight
 
   logic                                    s1_valid_q;
   mc_side_t                                s1_side_q;
-  logic signed [SUM_W-1:0]                 s1_sum_q     [24];
-  logic signed [SUM_W-1:0]                 s1_offset_q  [ 3];
-  logic        [      3:0]                 s1_shift_q   [ 3];
+  logic signed [     SUM_W-1:0]            s1_sum_q     [24];
+  logic signed [     SUM_W-1:0]            s1_offset_q  [ 3];
+  logic        [           3:0]            s1_shift_q   [ 3];
 
   logic                                    finish;
 
@@ -149,8 +149,8 @@ module hv_mc_weight
       logic             weighted;
 
       second   = {s0_cr_q, s0_cb_q, s0_luma_q};
-      first    = {hold_rdata.cr, hold_rdata.cb, hold_rdata.luma};
       bi       = s0_side_q.bi_second;
+      first    = bi ? {hold_rdata.cr, hold_rdata.cb, hold_rdata.luma} : '0;
       weighted = (s0_side_q.wp.mode != WP_DEFAULT);
 
       for (int p = 0; p < 3; p++) begin
