@@ -607,7 +607,7 @@ Sequence numbers, marks and sweep                     201
 
 The figure of the requirements is MEASURE mc traffic, which counts the
 uncached fetch in 16-byte beats of the tiled slot. The replay and the
-older MEASURE mc line count it in samples. At 64 sets
+older PROFILE mc line count it in samples. At 64 sets
 ``top/b_pyramid_wide`` printed both from the same 960,128 read bytes,
 which the replay also gives: 0.740 in beats and 0.915 in samples,
 against 0.60. At 128 sets the replay reads 770,512 bytes, which is 0.593

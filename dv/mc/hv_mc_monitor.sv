@@ -156,7 +156,7 @@ module hv_mc_monitor
   end
 
   final begin
-    $display("MEASURE mc: %0d predicted macroblocks, %0d prediction beats, %0d busy cycles (%0.1f/MB), %0d fill bytes, %0d uncached window bytes, ratio %0.3f",
+    $display("PROFILE mc: %0d predicted macroblocks, %0d prediction beats, %0d busy cycles (%0.1f/MB), %0d fill bytes, %0d uncached window bytes, ratio %0.3f",
              predicted, pred_beats, busy_cycles,
              real'(busy_cycles) / real'((predicted == 0) ? 1 : predicted),
              fill_bytes, uncached,

@@ -253,12 +253,12 @@
         if (run.stream.pic_job[pic] < run.jobs_ended) decoded++;
       end
       if (!mc_model_bytes(run.stream, decoded, uncached, pictures, inter_mbs, concealed_mbs)) begin
-        $display("MEASURE mc traffic not measured, ctx %0d %s: no model macroblock file", ctx,
+        $display("PROFILE mc traffic not measured, ctx %0d %s: no model macroblock file", ctx,
                  run.stream.name);
         continue;
       end
       if (pictures < decoded) begin
-        $display("MEASURE mc traffic not measured, ctx %0d %s: the model macroblock file holds %0d of the %0d decoded pictures",
+        $display("PROFILE mc traffic not measured, ctx %0d %s: the model macroblock file holds %0d of the %0d decoded pictures",
                  ctx, run.stream.name, pictures, decoded);
         continue;
       end
