@@ -55,3 +55,30 @@ S5     Concealing a lost middle slice at job end let     High      A gap before 
 S6     Completion ring had no full condition, so         Medium    COMP_CI register, a job starts only with    sched/comp_full
        unread output records were overwritten                      room for its job record and 17 outputs
 =====  ================================================  ========  ==========================================  ==============================
+
+2. Review of the Pipeline Changes
+=================================
+
+The changes of this version to the pipeline were read against the
+interface specification and the architecture: the overlapped R stage and
+the queued syntax decoder with the CAVLC chaining in full, the cache sweep
+beside the lookup in full, and the row-wide slice parameter table, the
+freeing of a held slice end and the budget stop of the scheduler in part.
+No finding corrupts data or holds a job in silicon. The findings and their
+state are listed in the following table.
+
+=====  ================================================  ========  ==========================================  ==============================
+ID     Failing case                                      Severity  Fix                                         Covered by
+=====  ================================================  ========  ==========================================  ==============================
+P1     A single-list block multiplied the unwritten      Low       The first list is taken only for a          mc/weighted, top/weighted
+       list-0 hold word by a weight of zero, which is              bi-predicted block
+       unknown in a four-state or gate-level run
+P2     The reset sweep of the cache tags keeps the       Low       Not fixed, listed in the known issues       None
+       unknown sequence numbers of invalid lines, and
+       the victim choice reads them, so a way can
+       count as held until it is first written
+P3     The sweep adds the context and slot of the        Medium    Not fixed, ``make synth-hv_mc`` was not     None
+       offered window to ``win_ready_o`` and a key                 run on this version
+       compare to the compare-stage forward chain,
+       neither timed
+=====  ================================================  ========  ==========================================  ==============================

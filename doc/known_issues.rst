@@ -11,23 +11,25 @@ are built only in part.
 ==========================================  ==================================================
 Feature                                     State
 ==========================================  ==================================================
-Motion compensation at its budget           ``hv_mc`` looks up one window per prediction
-                                            partition and list in at most two cycles, but
-                                            interpolates one 4x4 block of a window a cycle
-                                            instead of four luma rows, so a bi-predicted
-                                            16x16 macroblock takes 32 interpolation cycles
+Motion compensation at its budget           ``hv_mc`` interpolates one 4x4 block of a window
+                                            a cycle instead of four luma rows, so a
+                                            bi-predicted 16x16 macroblock takes 32
+                                            interpolation cycles. In its unit bench it
+                                            averages about 40 cycles between macroblocks at
+                                            150-cycle fills (``mc/b_pyramid_lat150``), at
+                                            least 24, the prediction beats of ``hv_mc_out``
 pnr target                                  Not written
-Proof that a cache hit never crosses        The proof of the previous tag store does not
-contexts                                    apply to the tag RAM words and sweeps of this
-                                            version and was removed. The property is
-                                            checked by the Murphi model and by simulation
-Whole-design synthesis                      ``make synth`` is hierarchical.
-                                            ``make synth-hv_mc SYN_TIMEOUT=2400`` timed out
-                                            again on the reworked cache, in the resource
-                                            sharing pass, on a machine at a load average
-                                            near 60, so the whole-design timing still holds
-                                            a port-only stub for it. No cell, flip-flop or
-                                            slack figure of the reworked cache exists
+Proof that a cache hit never crosses        ``formal/mc`` is bounded to depth 10. The bound
+contexts                                    covers the sweep after reset and the first
+                                            windows with their forwards, but no invalidation
+                                            or drain sweep followed by a hit, which the
+                                            Murphi model and ``mc/sweep_beside`` check
+Whole-design synthesis                      ``make synth-hv_picmgr`` did not finish. Two
+                                            runs were stopped in ABC, one by the 3,600 s
+                                            timeout on a machine at a load near 30, so the
+                                            whole-design timing holds a port-only stub for
+                                            ``hv_picmgr``. ``hv_mc`` was synthesized and is
+                                            linked
 ==========================================  ==================================================
 
 2. Failing Tests
@@ -41,29 +43,46 @@ Test                                    Reason
 ======================================  ===========================================================
 ``top/midrow_end``                      Three contexts whose jobs are cut by budgets of 10,000,
                                         11,500 and 13,000 charged cycles, with write responses 400
-                                        cycles late. On this version contexts 8 and 9 pass their
-                                        budgets by 490 and 2,540 charged cycles against the bound
-                                        of 100 (section 3), and context 10 stays within its
-                                        budget. The earlier traces put the overshoot in stops
-                                        that wait for a restore to end (section 4). The causes
-                                        were not traced again on this version
-``perf/fair``, ``perf/fair_sw0``        Share errors of 4:2:1:1 over 1 million cycles (section 3)
-``perf/hd_cabac``, ``perf/uhd_cavlc``   Not run on this version, because they take about 40
-                                        minutes and 3 hours. Their last run matched on their I
-                                        pictures only
-``dbf/budget_nv12``                     193 cycles a macroblock with the NV12 copy at 150-cycle
+                                        cycles late. Context 9 passes its budget by 276 charged
+                                        cycles against the bound of 100 (section 3), contexts 8
+                                        and 10 stay within theirs. A stop during a restore waits
+                                        for the restore (section 4)
+``top/late_save_error``                 The job record of a job whose save writes are held is
+                                        right (status 2, error bits 7 and 9), but the job ends
+                                        240 charged cycles past its budget of 4,000
+``top/switch_stop``                     Eight attempts to place a budget run-out in the cycle of
+                                        ``E_SWITCHED`` all met the flush instead, and each job
+                                        passed its budget of 9,000 by 147 to 262 charged cycles.
+                                        The test does not yet move its release by a cycle after
+                                        each miss, so the ``E_SWITCHED`` case is reached only by
+                                        ``estage/stop_phases``
+``top/switch_cost``                     A switch between mid-slice contexts takes 3,418 cycles
+                                        against the budget of 600 (section 3)
+``top/tall_cavlc``,                     MC read traffic of 0.686, 0.659, 0.608, 1.000 and 0.755
+``top/tall_cabac``,                     of an uncached fetch against 0.60 (section 3). Every
+``top/wide_cavlc``,                     picture of these streams is bit-exact
+``top/cabac_zero_words``,
+``top/gap_b_poc1``
+``top/mc_traffic_cavlc_p``,             MC read traffic of 1.000, 0.934 and 0.668 over the first
+``top/mc_traffic_cabac_p``,             two or three pictures (regress set)
+``top/mc_traffic_b_spatial``
+``perf/fair_sw0``                       Worst share error 7.0 percent at SWITCH_N 0 against 5,
+                                        where one row of ``hd_cabac`` is 10.6 percent of its share
+``perf/uhd_cavlc``                      Not run to its end on this version (about 3 hours). On the
+                                        version before the merges of this one, its I and P jobs
+                                        ended with status 0 at 203 and 230 cycles a macroblock
+``dbf/budget_nv12``                     180 cycles a macroblock with the NV12 copy at 150-cycle
                                         write responses, against the budget of 96, because the
-                                        NV12 captures and emissions follow one another in the
-                                        background write-out and an emission takes two cycles a
-                                        beat
+                                        NV12 captures, emissions and write-outs follow one another
+                                        in the background write-out and each strip line pays about
+                                        4 to 6 cycles of setup
 ======================================  ===========================================================
 
 The size-limit tests ``top/wide_cavlc``, ``top/wide_cabac``,
-``top/tall_cavlc`` and ``top/tall_cabac`` are in the regress set and were
-not run to their end on this version. Their streams decode bit-exact in
-the ``estage`` and ``dbf`` benches from the model's dumps, and
-``top/tall_cavlc`` matched the model in every record, prediction and sample
-of its first 93 macroblocks before it was stopped.
+``top/tall_cavlc`` and ``top/tall_cabac`` are in the CI set. All their
+pictures are bit-exact, at 192 to 315 cycles a macroblock. They found
+that the output record gave a crop width of 0 for a picture 4,096 wide,
+which is fixed.
 
 3. Missed Budgets and Targets
 =============================
@@ -75,95 +94,82 @@ printed it.
 =======================================  ==================  ===============================  ==========================
 Target                                   Required            Measured                         Printed by
 =======================================  ==================  ===============================  ==========================
-Throughput, conforming set               at most 300         810 cycles per macroblock over   ``make perf``
-                                                             16 P, B and intra streams
-E-stage charged cycles per macroblock    at most 300         496 to 1,141 (64x64 streams)     ``top/*`` MEASURE ctx
-through hv_top
-MC read traffic, other P and B streams   at most 0.60        0.87 to 0.92 on the P streams    ``top/*`` MEASURE mc
-through hv_top                                               (MEASURE mc line in samples),
-                                                             0.338 on ``b_explicit``, 0.062
-                                                             with ``mv_far_*``
-``hv_mc`` busy cycles per inter          64 (bi-predicted    445.6 to 689.8 through hv_top,   ``top/*`` MEASURE mc
-macroblock through hv_top                16x16)              where R takes the prediction
-                                                             beats at its own pace
-``hv_dbf`` cycles per macroblock         96                  193 with the NV12 copy at        ``dbf/budget_nv12``,
+Throughput, conforming set               at most 300         Not measured over the whole      ``make perf``
+                                                             set on this version, 244 over
+                                                             its 26 streams below 1920x1080
+                                                             (below)
+MC read traffic of whole P and B         at most 0.60        0.608 to 0.686 on the            ``top/*`` MEASURE mc
+streams through hv_top                                       size-limit streams, 0.755 on     traffic
+                                                             ``gap_b_poc1``, 1.000 with one
+                                                             P picture, 0.927 on
+                                                             ``hd_cabac`` (version before)
+``hv_mc`` busy cycles per inter          64 (bi-predicted    142.6 to 215.9 through hv_top,   ``top/*`` PROFILE mc
+macroblock through hv_top                16x16)              about 40 in the unit bench       busy, ``mc/*``
+``hv_dbf`` cycles per macroblock         96                  180 with the NV12 copy at        ``dbf/budget_nv12``,
 with the NV12 copy                                           150-cycle responses (85 to 91    ``dbf/budget_*``,
-                                                             without it), 214 and 426 at      ``dbf/latency400_*``
+                                                             without it), 214 and 425 at      ``dbf/latency400_*``
                                                              400-cycle responses
-Fairness 4:2:1:1 through hv_top          within 5 percent    5.5 percent at SWITCH_N 16 and   ``perf/fair``,
-                                                             35.0 at SWITCH_N 0 over 1        ``perf/fair_sw0``
-                                                             million cycles
-Setup slack at 333 MHz, slow corner      at least 0          whole design -1,004 ps           ``make synth``
-                                                             (32,343 failing endpoints),
-                                                             ``hv_mc`` as a stub
-Budget overshoot of a timed-out job      at most 100         up to 2,540 charged cycles       ``top/midrow_end``
-                                         charged cycles      with slow write responses
+Context switch in mid-slice              600 (architecture)  3,418 through hv_top, up to      ``top/switch_cost``
+                                                             6,113 in ``top/stress_9``
+Setup slack at 333 MHz, slow corner      at least 0          whole design -4,605 ps (28,443   ``make synth``
+                                                             failing endpoints),
+                                                             ``hv_picmgr`` as a stub
+Budget overshoot of a timed-out job      at most 100         up to 276 charged cycles with    ``top/midrow_end``,
+                                         charged cycles      slow write responses, 147 to     ``top/switch_stop``,
+                                                             262 after a stop outside a       ``top/late_save_error``
+                                                             restore
 =======================================  ==================  ===============================  ==========================
 
-``make perf`` was run on this version for its scheduling runs and for the
-16 P, B and intra-feature streams (``cavlc_p`` to ``b_pyramid_qcif``),
-which all decoded bit-exact against ffmpeg at 729 to 1,030 cycles per
-macroblock. It was not run for the intra set, ``qp0``, ``hd_cabac`` and
-``uhd_cavlc``, whose runs take from 40 minutes to hours. Over the 16
-streams E was busy for 619 cycles of every macroblock, 562 of them in
-``hv_mbsyn``, R was blocked for 375 and D for 446. The E-stage testbench
-prints where the syntax decoder spends each macroblock (MEASURE lines of
-``estage/*``). On ``cabac_i`` the CABAD decodes 723 bins a macroblock at
-1.90 bins per engine cycle, so the CABAC residual alone needs more than
-300 cycles. On ``cavlc_i`` the CAVLC decoder spends 202 cycles a
-macroblock on 101 coefficients. Through ``hv_top`` the CAVLC decoder
-also waits about 131 cycles a macroblock for room in the coefficient
-buffer while D is blocked on its writes, and each 16-macroblock picture
-takes about 1,400 to 1,700 cycles from its grant to its first macroblock
-out of E (``top/cabac_i`` prints the profile and these fixed costs).
+``make perf`` was not run over the whole conforming set on this version.
+``make perf PERF_ARGS=--short`` decoded the 26 streams of the set below
+1920x1080 bit-exact at 244 cycles a macroblock on average (193 to 1,121
+per stream, 255 on the version before), with E busy 222, R 113 and D 138
+cycles a macroblock, and the CABAD decoded 1.93 bins a cycle with an
+element open on ``qp0``. On the version before the merges of this one it decoded the 1920x1080
+``hd_cabac`` at 235.9 cycles a macroblock (24,480 macroblocks, every
+picture bit-exact) and the 4096x2304 ``max_cabac`` at 211.1 (73,728
+macroblocks, both pictures bit-exact, 27.4 bits a macroblock), and
+``uhd_cavlc`` ran its I and P pictures at 203 and 230 cycles a macroblock.
+These large streams hold most macroblocks of the set. The 64x64 streams
+through ``hv_top`` take 334 (``cavlc_p``) to 643 (``cabac_i``) cycles a
+macroblock on this version, because each 16-macroblock picture carries a
+whole picture start of about 770 cycles (``top/picstart_alone``). On
+``cabac_i`` the CABAD decodes 723 bins a macroblock in 375 engine cycles,
+while the syntax decoder is busy for 447 (``estage/cabac_i``), because
+every CABAC element still costs at least one cycle after its last bin.
+Its unit-bench rates are 1.83, 1.54 and 1.53 bins a cycle.
 
-Every unit synthesized on this version meets 333 MHz on its own, and
-``hv_dbf`` finishes in 802 s at +446 ps (``make synth-hv_dbf``).
-``hv_sched``, ``hv_bsfe`` and ``hv_picmgr`` were measured by their unit
-targets after the changes below (+434, +19 and +231 ps), the ``hv_bsfe``
-figure with the
-four-byte filter path for headers, CAVLC slice data and skipped data.
-``hv_mc`` did not finish (section 1). The whole-design run, with
-``hv_mc`` as a port-only stub, fails on paths between units, which the unit runs time only against
-600 ps port delays. Its 5,000 worst endpoints all start at ``hold_ctx_q``
-of ``hv_sched`` and end in ``hv_cabad``, ``hv_bsfe`` and the coefficient
-buffer (-1,004 to -854 ps), through the context mux of ``stop_o``.
-``stop_o`` now leaves from a flop of its own, which took its arrival in
-``make synth-hv_sched`` from 1,516 ps to 105 ps, but the whole design was
-not synthesized again after that change, so its effect on those paths was
-not measured. The path into the write mask of the slice parameter table's
-register files, at -2,116 ps in the run before, now starts at the table's
-own write register, and each mask gate drives one macro pin. No path that
-ends in the table is among the 5,000 worst. The fairness pick of
-``hv_sched_arb`` has +1,121 ps of slack from its own registers in ``make
-synth-hv_sched``.
+The synthesis figures come from ``make synth-UNIT`` for every unit,
+``make synth-top`` and ``make sta-top`` run one at a time on the version
+before the merges of the R stage, the syntax decoder and the cache sweep.
+Every unit synthesized but ``hv_mc`` met 333 MHz on its own (``hv_bsfe`` +80.5 ps
+the least). All failing endpoints of the whole design with the worst
+slack end at data-macro pins of the reference cache in ``hv_mc``, whose
+read-address nets each drive about 48 macro pins from one gate, and
+whose fill data comes from the reorder buffer of ``hv_mem`` (-2,853 ps).
+The flip-flop endpoints of ``hv_mc`` meet with +615.9 ps. Among the
+flip-flop endpoints of the whole design the worst are ``br_count_o`` of
+``hv_cabad`` into the bit reader of ``hv_bsfe`` (-698 ps), a combinational
+path across the two units that a register would lengthen by a cycle a
+decode, and the context flop of ``hv_bsfe`` into ``hv_sched`` (-309 ps).
+The context of the switch points and job ends of ``hv_bsfe`` now leaves
+from a flop of its own, which took that path from -599 ps. ``hv_mc``
+synthesized in 5,369 s of wall time (645 s of CPU) after its weighting
+was written as one weighted sum per sample, which took Yosys's resource
+sharing pass from over 40 minutes to under one.
 
-The fairness runs of ``make perf`` give each of four backlogged
-contexts (two 1920x1080 streams of weight 4 and 2, two 64x64 streams of
-weight 1) its share of the cycles in which it holds the entropy stage,
-taken at the grant port of ``hv_estage``. A context that waits for its
-job record or a free slot is now credited and owed its turn (Harpswell-VDEC
-Interface Specification, section 5.1), which took the worst error at
-SWITCH_N 16 from 10.5 to 5.5 percent. Over a window of 3 million cycles
-the same runs give 1.8 percent at SWITCH_N 16 and 8.8 percent at SWITCH_N
-0, so most of the 1-million-cycle error comes from the switch granularity.
-At SWITCH_N 0 a 1920x1080 row takes about 65,000 cycles, a quarter of a
-weight-2 share. The remaining loss of the 64x64 contexts at SWITCH_N 0 is
-suspected to be the cap on their credit while they wait for a free slot.
-The latency runs met their bound of 83,416 cycles with 10,873 at SWITCH_N
-16 and 49,712 at SWITCH_N 0 (``perf/latency``, ``perf/latency_sw0``).
-
-``hv_iqit`` meets its 48-cycle budget as a repeat interval: the
-``iqit/*`` tests print 48 cycles between the first coefficient reads of
-back-to-back macroblocks for every class, and 84 to 87 cycles from a
-macroblock's first read to ``done``. ``hv_rstage`` offers the next job
-only after ``done``, so the R stage does not gain the overlap. A version
-of the R stage that transformed the next macroblock while the one before
-was rebuilt, with two residual banks and an output copy of the pixel
-store in ``hv_intra`` and four prediction buffers in ``hv_mc_out``, passed
-the CI set, but ``make elab-hv_intra`` ran for over ten minutes against
-six seconds before it (the banks and the copy are 15,360 bits of
-flip-flops), so it is not in this version.
+The fairness runs give each of four backlogged contexts (two 1920x1080
+streams of weight 4 and 2, two 64x64 streams of weight 1) its share of
+the cycles in which it holds the entropy stage. Every context is kept
+backlogged (a display slot beyond the DPB and a full descriptor ring),
+and a context that waits backlogged with credit now gains its quantum at
+each pass of the arbiter up to four quanta. The worst share error is 4.0
+percent at SWITCH_N 16, within 5, and 7.0 percent at SWITCH_N 0, where
+one row of ``hd_cabac`` is 10.6 percent of its share, so ``perf/fair_sw0``
+fails. On the scheduler change alone, before the other merges, the two
+figures were 2.5 and 2.5 percent. The latency runs start the
+latency-class job after 4,351 and 15,488 cycles against 26,026 and
+26,276 (``make perf``).
 
 4. Weaknesses
 =============
@@ -176,28 +182,26 @@ Entropy stage and scheduling
 - A latency-class job keeps the entropy stage at the NAL and
   skipped-data switch points in front of its first macroblock for up to
   3,000 charged cycles. In ``top/filler_latency`` the filler context
-  skipped 4096 bytes in at most 1,597 cycles between two switch points,
-  and the latency job started 3,016 cycles after its doorbell against a
-  bound of 4,597. With the doorbell taken 9 cycles after a filler switch
-  point the job started after 3,952 cycles, and with it taken 136 cycles
-  before one after 2,590, both against a bound of 4,635
-  (``top/filler_latency_after``, ``top/filler_latency_before``).
+  skipped 4096 bytes in at most 1,576 cycles between two switch points,
+  and the latency job started 2,683 cycles after its doorbell against a
+  bound of 4,576. With the doorbell taken 9 cycles after a filler switch
+  point the job started after 4,069 cycles against a bound of 4,644
+  (``top/filler_latency_after``).
 - The start-code search and the header byte of each NAL unit still pass
   the filter one byte a cycle, so zero bytes between units and streams of
   many short units are read below 16 bits a cycle (reasoned, not
   measured). A trailing zero run inside a unit delays more_rbsp_data by
   about one cycle for every four raw bytes.
-- A coded CAVLC block costs three cycles beyond its codes, and a CABAD
-  element about two beyond its bins for the request and the registered
-  response. A version of the syntax decoder that queues the next residual
-  block and intra mode behind the element in decode took ``estage/cabac_i``
-  from 552.6 to 448.6 busy cycles a macroblock and ``estage/cavlc_i`` from
-  242.4 to 224.0, and passed the cabad, cavlc, mbsyn and estage benches,
-  but failed at the top level: ``top/corrupt``, ``top/contain_*`` and
-  ``top/slice_damage_cabac_cut`` stop on the assertion ``a_res_clear_idle``
-  of ``hv_mbsyn_res`` after an error or a stop, and in
-  ``top/halt_reenable`` a clean CABAC job ended concealed with TRUNCATED.
-  It is not in this version, and the cause was not traced.
+- The syntax decoder queues the next residual block and intra mode behind
+  the element in decode, and the CAVLC decoder starts the coeff_token of a
+  queued block in the cycle after the last code of the block before. A
+  CABAC element still costs at least one cycle after its last bin, and an
+  mvd or mb_qp_delta three, because the first bin of the next element is
+  not prepared during the element before. The syntax decoder is busy for
+  215 cycles a macroblock on ``estage/cavlc_i`` and 447 on
+  ``estage/cabac_i`` (243 and 552 before the queue). ``hv_mbsyn_mb``
+  raises ``done_o`` in two cycles in a row at the end of a residual, which
+  its one reader ignores.
 - A CAVLC element or residual block that runs past the end of a cut NAL
   unit is now answered as TRUNCATED and its macroblock is concealed, as
   the model does (``cavlc/cut``, ``top/conceal_p_truncated_res``). A code
@@ -208,13 +212,20 @@ Entropy stage and scheduling
   after the last one bit of a cut NAL unit is refused as truncated, while
   the model reads the zero bits up to the last byte, so the two can stop
   one element apart.
-- A switch between slices while ``hv_mbsyn`` holds a slice end now saves
-  the slice parameter entry image and frees the entry, as a switch in
-  mid-slice does, and the resume allocates it again. Between the slices
-  of a multi-slice picture every such switch therefore spends the 256
-  cycles of the image save and 256 of its restore, which were not
-  measured. ``hv_estage`` keeps the flag that asks for the restore of the
-  image in one flip-flop per context.
+- A switch in mid-slice, or between slices while ``hv_mbsyn`` holds a
+  slice end, saves the slice parameter entry image and frees the entry,
+  and the resume allocates it again. The image moves the 70 rows of four
+  words that an entry uses, a row a cycle, and its restore issues its five
+  burst reads at once. The units of E still restore one after another, each
+  after a memory round trip, so a switch between mid-slice contexts takes
+  3,418 cycles in ``top/switch_cost`` (restore 2,974) and up to 6,113 in
+  ``top/stress_9``, against the 600 of the architecture. The image takes
+  about 130 to 730 cycles to save and 510 to 1,070 to restore, more than
+  the memory latency and 70 beats give, and that was not traced.
+  ``hv_estage`` keeps the flag that asks for the restore of the image in
+  one flip-flop per context. The outputs ``held_end_o`` and
+  ``held_tag_o`` of ``hv_mbsyn`` are left open, because E frees a held end
+  in one way only now.
 - ``hv_mbsyn`` sets MISSING_MB for every macroblock it conceals because no
   slice decoded it: a gap before a slice, the rest of a slice after an
   error including the failing macroblock, and a picture tail. The model
@@ -230,23 +241,14 @@ Entropy stage and scheduling
   errors of its slices, so a tail behind clean slices is expected to give
   an output record without the damaged flag (reasoned, not tested at the
   top level).
-- The front end does not restore its NAL header and slice header
-  registers on a resume, so its picture-end request carries those of the
-  context it parsed last. ``hv_picmgr`` now takes everything it needs at
-  picture end from its own saved state, but any other reader of those
-  registers after a resume would see another context's values.
-- The slice parameter entry image moves one table word a cycle, so a
-  switch in mid-slice spends at least 256 cycles saving it and 256
-  restoring it, which has not been measured against the 600-cycle switch
-  budget of the architecture.
 - ``hv_mvp`` stages the lists of two slices, each tagged by context and
-  slice parameter entry (``mvp/early_*`` sends the next slice's lists
-  before the first macroblock of the slice before it). A third pending
-  slice would replace the older set that was not taken yet. This is
-  reasoned not to happen from ``hv_mbsyn_seq`` and is not tested. The
-  first co-located read of a B slice is issued when its lists arrive, and
-  the co-located wait of ``mvp/b_pyramid_qcif`` fell from 9,120 to 3,898
-  cycles over 225 macroblocks.
+  slice parameter entry. The assertion ``a_no_lost_set`` of
+  ``hv_mvp_lists`` fails when a record takes the lists of a set that was
+  replaced before it was taken, and it did not fire in ``mvp/*``,
+  ``estage/*`` or the top-level CI set. The first co-located read of a B
+  slice is issued when its lists arrive, and the co-located wait of
+  ``mvp/b_pyramid_qcif`` fell from 9,120 to 3,898 cycles over 225
+  macroblocks.
 - The read ring of ``hv_mvp_mem`` holds eight above records (4,096 bits
   of flip-flops) and reads up to five macroblocks ahead. Its effect at 300
   cycles a macroblock was not measured through ``hv_top``.
@@ -266,24 +268,9 @@ Entropy stage and scheduling
   max_num_ref_frames and the DPB size are at most 16, so the DPB and the
   output records are those of the whole gap (reasoned, not run against a
   full insertion). Non-existing frames take the POC of a reference frame
-  with POC type 2 and stay out of the B lists with POC type 0, but get
-  POC 0 with POC type 1, where the model derives their POC as clause
-  8.2.5.2 of the H.264 Recommendation requires. No test has a gap before
-  a B slice with POC type 1.
-- The interface specification names no copy source for macroblocks in
-  front of the first slice of a picture. The model uses the DPB's most
-  recent reference there, and so does ``hv_mvp`` for every macroblock
-  concealed before the first decoded one of its picture
-  (``top/conceal_p_engine_cabac``). A restore clears this state, so
-  records of such a picture concealed after a resume copy from
-  RefPicList0[0] of their slice instead (reasoned, not tested).
-- The model copies a concealed macroblock from RefPicList0[0] of the
-  slice of the last decoded macroblock before it. ``hv_mvp`` takes the
-  lists of a slice at its first record with a new tag. A gap in front of a
-  later slice of the picture, or a later slice that fails at its first
-  macroblock, is therefore copied from RefPicList0[0] of that slice when
-  its tag differs from the tag of the slice before it (reasoned, not
-  tested).
+  with POC types 1 and 2 (``picmgr/gap_b1``, ``top/gap_b_poc1``) and stay
+  out of the B lists with POC type 0. With POC type 1 the POC unit runs
+  once for each inserted frame.
 - A context that was passed over with credit can take the entropy stage
   several times in one round when its jobs are very short, and the bound
   of the assertion ``a_grant_bound`` does not count these grants.
@@ -291,38 +278,27 @@ Entropy stage and scheduling
   after the restore, because the front end needs its restored state to
   end the picture. A restore reads six save regions one after another, so
   such a job passes its budget by several memory round trips. This is the
-  overshoot of contexts 8 and 9 in ``top/midrow_end``. In the trace of its
-  run before this version, context 8 was switched out after 8,326 charged
-  cycles and its restore took 2,580 cycles.
-- ``estage/stop_phases`` gives each job result 41 to 57 cycles after its
-  stop, with one context at a time. In a run by hand with the 13
-  contexts taking turns at every switch point, the stops with a slice end
-  held took 136 and 142 cycles, against 100, and the others 47 to 92.
-  The picture end that follows the stop is suspected to wait for the
-  picture manager to load the context's DPB state, which another context
-  has replaced. That run also ran out of slice parameter entries, which
-  switched-out contexts hold for their held slice ends (see above).
-- A budget that runs out in the cycle in which E reports the switch
-  (``E_SWITCHED``) does not stop the job, which then ends after its next
-  restore (reasoned from ``hv_estage_seq``).
-- ``hv_sched`` gives a job record status 2 when the budget ran out as E
-  ended the job, and status 1 when it adds a memory error bit to a job
-  that E ended with status 0. No test reaches either case.
+  overshoot of context 9 in ``top/midrow_end`` (276 charged cycles). Ending
+  the job from on-chip state would need the front end's job-end state and
+  the job counters of every context kept in E. After a stop outside a
+  restore with write responses 400 cycles late the job result still comes
+  147 to 262 charged cycles after the stop (``top/switch_stop``,
+  ``top/late_save_error``), and the cause was not traced.
+- ``estage/stop_phases`` gives each job result 11 to 28 cycles after its
+  stop, with one context at a time, in 16 phases that include a stop in
+  ``E_SWITCHED`` and stops during the save of the front end and of the
+  image with a slice end held. The slice table asserts that no entry is
+  freed twice, that records name a live entry and that no entry is left to
+  a context at its switch or job end.
 - Each save write is answered to the unit that issued it as soon as its
   request is taken. ``hv_estage_port`` collects the error bits of the real
-  responses into the job result, and ``hv_sched`` adds the memory errors
-  of a context to its job record until the record is written. An error on
-  a write answered after the job end, such as a write of an abandoned
-  save, reaches the record only when the memory unit reports it before
-  the completion writer reads the job summary. The report follows the
-  response by a cycle, so the two can meet, and such a job keeps the
-  status that E gave it. Neither case was tested (reasoned from
-  ``hv_estage_port`` and ``hv_sched_ctx``).
-  In ``top/save_slverr`` the entropy-stage save record write
-  (work window offset 0x14000) of a context that yielded at a switch
-  point inside a row is answered with SLVERR, and the job record has
-  status 4 with ERROR bit 9 alone and the context halts. Only the first
-  save write after one yield of one context was tested.
+  responses into the job result, and ``hv_mem`` keeps a context busy while
+  an error of it waits to be reported, so the job record is written only
+  after the error reaches it (``sched/late_error``,
+  ``top/late_save_error``). In ``top/save_slverr`` the entropy-stage save
+  record write of a context that yielded at a switch point inside a row is
+  answered with SLVERR, and the job record has status 4 with ERROR bit 9
+  alone and the context halts.
 - A context that is enabled starts with an empty DPB even when its work
   window still holds a valid image, because software may rewrite that
   window while the context is disabled (Harpswell-VDEC Interface
@@ -336,10 +312,26 @@ Reconstruction, deblocking and memory
   addresses. The way select decides its stall from the victim flags of
   every bank that the beat touches, and the stall gates the lock counts
   and the forwarded tag write of every bank in the same cycle, so that
-  path still crosses all banks. The timing of these paths was not
-  measured. The
-  two prediction buffers of ``hv_mc_out`` and the list-0 hold of
-  ``hv_mc_weight`` (16 blocks) are flip-flops.
+  path still crosses all banks. With the sweep beside the lookup,
+  ``win_ready_o`` depends on the context and slot of the offered window,
+  and the compare-stage forward chain also cleans the words of a sweep.
+  These paths were reasoned about but not timed, because ``make
+  synth-hv_mc`` ran on the version before the sweep change. The four
+  prediction RAMs of ``hv_mc_out`` (3,072 bits each) and the list-0 hold
+  RAM of ``hv_mc_weight`` (4,064 bits) are below the 4,096-bit macro
+  threshold of ``hv_ram_1r1w``, so a technology build makes them from
+  flip-flops. ``hv_mc_weight`` forms every mode as one multiply-add per
+  sample, 48 multipliers behind one register.
+- ``hv_rstage`` transforms the next macroblock while the one before is
+  rebuilt, with the residual banks and the output copy of ``hv_intra`` in
+  RAM. The R stage takes 106 to 176 cycles a macroblock at the D side in
+  the ``rstage/*`` tests (393 on the I_PCM streams), against 152 to 219
+  before. Through ``hv_top`` the 64x64 streams are bound by E and the
+  picture starts, and MC is busy 142.6 to 215.9 cycles per inter
+  macroblock, mostly, by reasoning from the code, while R waits for the
+  above-row read before it rebuilds. The combinational path from
+  ``pix_ready_i`` of D to the read address of the output copy was not
+  timed.
 - The ``hv_mc`` front keeps the slice parameter header only for the next
   macroblock in raster order of the same context and entry, because the
   table gives a new slice its lowest free entry and hv_mc sees no slice
@@ -362,33 +354,46 @@ Reconstruction, deblocking and memory
   reads one 16x16 window at zero motion from RefPicList0[0] for each
   copy-concealed macroblock (36 and 14 windows of 384 bytes), so the read
   bytes equal an uncached fetch of every window, which the older
-  MEASURE mc line prints as 1.000. The QCIF streams also read some lines
+  PROFILE mc line prints as 1.000. Damaged streams print their figure on a
+  PROFILE line without a limit. The QCIF streams also read some lines
   twice in one picture, and the evictions behind it were not traced.
-- The Murphi design cuts of the reference cache leave out drains
-  together with pictures, two-line windows or a queue of two
-  (``model/mc_run.sh``). A cut without the wait of an invalidation for the
-  fills in flight ran past five minutes (3.6 million states, no error) and
-  was taken out, so that point is checked only by ``mc/inv_behind``. Six
-  fault cuts last ran before the check that one fill targets each way was
-  added. The model runs were made cut by cut on a loaded machine, and
-  ``make model`` was not run as one target on this version.
+- The Murphi design cuts of the reference cache leave out two-line
+  windows or a queue of two, and the drains cut uses one line address
+  (``model/mc_run.sh``). In ``make model`` at a load average near 28 both
+  design cuts stopped at five minutes. Run on their own they passed with
+  no error (3.86 and 2.43 million states in 244 s and 158 s). All ten
+  fault cuts find their counterexample. With the word clean or the sweep
+  forward taken out of the RTL, ``mc/sweep_beside`` fails only on its
+  count of that case, not on a prediction.
 - Window numbers of 14 bits wrap after 16,384 windows. No unit test
-  reaches a wrap, and ``top/b_pyramid_wide``, which does, was not run on
-  this version. The assertion ``a_oldest_fits`` checks that the oldest
+  reaches a wrap. ``top/b_pyramid_wide``, which does, passed on the cache
+  change of this version before the other merges (MC traffic 0.593). The assertion ``a_oldest_fits`` checks that the oldest
   window always finds its ways.
-- A slot invalidation and a drained context are removed by a sweep of
-  ``SETS`` + 1 cycles over all banks, and no record enters the cache while
-  one is pending, so every picture start of an inter picture costs the
-  sweep. MC busy cycles per inter macroblock through ``hv_top`` went from
-  445.6 to 511.3 on ``top/mc_pair_b`` with the rework, and the unit bench
-  averages reach 60.1 cycles between macroblocks (``mc/first_intra_free``).
-  ``hv_mc`` needs at least 128 sets, because the tag leaves out the bits
-  of the set index.
+- A slot invalidation or a drained context is removed by a sweep that
+  runs beside the lookup of other slots and contexts. A window of the
+  swept slot or context waits at the entry until the sweep ends. Each
+  sweep read takes a cycle in which the read and compare stages are empty,
+  and each sweep write holds the select for one cycle, so the unit
+  bench's gaps inside a picture grew on ``mc/cavlc_p`` (37.6 to 55.3
+  cycles) while the cycles per macroblock fell on most tests. The tag RAM
+  has no reset, so a sweep of ``SETS`` + 1 cycles clears every valid bit
+  after reset. It keeps the sequence numbers of the lines, which are
+  unknown after reset, and the victim choice reads them for invalid lines
+  too, so a line can count as held by a queued window until it is first
+  written (a short stall in silicon, and a stall that does not end in a
+  four-state simulation). ``hv_mc`` needs at least 128 sets, because the
+  tag leaves out the bits of the set index.
 - Two MC traffic figures are printed through ``hv_top``. MEASURE mc
   traffic counts the uncached fetch in 16-byte beats of the tiled slot,
   from the model's partitions and vectors, against the RD_MC requests
-  that ``hv_mem`` accepts, and is the figure of the requirements. The
-  older MEASURE mc line counts samples from the design's own records.
+  that ``hv_mem`` accepts, is the figure of the requirements and is
+  checked against 0.60 on every whole P or B stream that the model
+  decodes without an error. The older PROFILE mc line counts samples from
+  the design's own records. The traffic rises with the picture width
+  (0.559 at 1280 over three pictures, 0.927 at 1920 on ``hd_cabac``),
+  which by a reading of the set index, not a measurement, repeats every
+  1,024 pixels across, so a wider picture evicts a row's lines before the
+  next row reads them.
 - The pixel store of ``hv_dbf_store`` is 10,752 bits of flip-flops and
   not RAM. Every pixel has its own register and every access is a choice
   among fixed positions, in eight arrays of at most 2,560 bits (left,
@@ -403,9 +408,14 @@ Reconstruction, deblocking and memory
   filtered it, so a slice that ends in mid-row costs one macroblock of
   extra writes and a partial strip. A job that ends in mid-row has no
   NV12 lines for that macroblock.
-- ``hv_regs`` holds the configuration of the 32 contexts (12,288 bits) in
-  flip-flops and drives all of it to the units in parallel. It was not
-  moved to RAM, because ``hv_sched`` reads the enable, weight, class, ring
+- ``hv_regs`` keeps the statistics counters of the 32 contexts in a RAM
+  of 32 words of 224 bits, and its AXI4-Lite slave takes no read in the
+  cycle of a job record. It holds the configuration of the 32 contexts
+  (12,288 bits) in flip-flops and drives all of it to the units in
+  parallel, which fails the array check of ``make synth``, as the staged
+  lists of ``hv_mvp`` (``set_lists_q``, 4,992 bits) do. The table of m and
+  n values of ``hv_cabad`` (512 words of 128 bits) is a ROM that becomes
+  logic. The configuration was not moved to RAM, because ``hv_sched`` reads the enable, weight, class, ring
   sizes and the descriptor, completion and bitstream windows of all
   contexts in every cycle, ``hv_picmgr_slot`` reads every context's slot
   count, and the other readers index the windows without a cycle of
@@ -440,8 +450,9 @@ Testbenches and flow
   word of 0, because a nonzero word needs 2^32 charged cycles. Its
   counter reads run back to back across each completion, but the
   AXI4-Lite slave accepts one read in three cycles, so a read meets the
-  completion cycle itself only by chance (1 to 4 of 9 completions in
-  the runs of this version). The check that no count is lost or doubled does not depend on
+  completion cycle itself only by chance. Since the statistics counters
+  moved to RAM the slave takes no read in the cycle of a job record, so
+  none of the 9 completions of this version met a read. The check that no count is lost or doubled does not depend on
   it. ``top/regs_busy`` places a configuration write inside a drain only
   when the drain lasts long enough for a STATUS read and a write.
 - The concealment streams damage pictures of one slice. A damaged slice
@@ -452,11 +463,13 @@ Testbenches and flow
   drained, so the overlap of the writer with the next block is covered
   only by ``estage/*`` and ``top/*``.
 - Counted without blank and comment lines but with their port lists,
-  ``hv_mbsyn_seq.sv`` (613 lines) and ``hv_mvp.sv`` (604) are just past
-  the 600-line split guideline, and ``hv_top.sv``, ``hv_picmgr_seq.sv``,
-  ``hv_estage.sv``, ``hv_bsfe_parse_sh.sv``, ``hv_bsfe_spw.sv`` and
-  ``hv_bsfe_parse_ps.sv`` are between 587 and 599. The tables and
-  packages are exempt.
+  ``hv_estage.sv`` (673 lines), ``hv_rstage.sv`` (662),
+  ``hv_picmgr_seq.sv`` (659), ``hv_mc_cache_tags.sv`` (647),
+  ``hv_mvp.sv`` (643), ``hv_intra.sv`` (638), ``hv_cabad.sv`` (633),
+  ``hv_mbsyn_seq.sv`` (630), ``hv_mbsyn_mb.sv`` (606) and ``hv_top.sv``
+  (602) are past the 600-line split guideline, and ``hv_bsfe_parse_sh.sv``,
+  ``hv_bsfe_spw.sv`` and ``hv_bsfe_parse_ps.sv`` are between 587 and 594.
+  The tables and packages are exempt.
 - The E-stage testbench draws the ready patterns of its memory model, its
   output and its switch acknowledgement from one ``$urandom`` stream
   shared by several processes. Verilator evaluates those processes in an
@@ -466,14 +479,18 @@ Testbenches and flow
   site, the split E stage gave the same cycle counts as before the split
   on 12 of the 19 ``estage/*`` tests (the two ``switch_ten`` tests and
   five others were not run that way).
-- ``make synth`` was not run after ``hv_mbsyn`` and ``hv_estage`` were
-  split into submodules (``hv_mbsyn_pos`` and ``hv_mbsyn_type`` are the
-  latest), so the slack figures of those units in the README are from
-  the version before the split. ``hv_picmgr`` was measured by ``make
-  synth-hv_picmgr`` after the move of its scan engine (+231 ps, worst path
-  from the context flop through the work-window base to ``wk_req_o``) and
-  not after the later split of ``hv_picmgr_seq`` and the POC of
-  non-existing frames in ``hv_picmgr_gap``.
+- The synthesis figures of the README come from the version before the
+  merges of the overlapped R stage, the queued syntax decoder, the cache
+  sweep beside the lookup, the row-wide slice parameter table and the
+  picture manager's image read at the grant. ``make synth`` was not run on
+  this version. ``hv_picmgr`` did not finish synthesis on either version.
+- The picture manager reads a context's DPB image of 400 bytes at every
+  new-job grant when the table holds another context, also for a job that
+  stops before its first request, and builds each reference list by one
+  16-cycle scan of the table per entry (about 80 cycles for a
+  three-reference P slice). A picture start takes 766 cycles on average
+  without a switch (``top/picstart_alone``), most of it in the front end's
+  dependent reads of the access unit, the PPS and the SPS.
 - The picture manager testbench has the same shared ``$urandom`` stream
   (the output ready of ``tb_picmgr`` and the ready patterns and latencies
   of its memory model). Moving the write requests of the DPB table into
@@ -496,13 +513,9 @@ Testbenches and flow
   macroblocks) hold only small pictures, so the size-limit streams give
   false failures there (291 on ``wide_cavlc`` in ``tb_mvp_direct``, where
   the slots overlap).
-- The ``estage`` bench is built without coverage (``dv/cover/plain.txt``),
-  because 12 of its tests report records that name a free slice parameter
-  entry when it is built with line and user coverage, and none without.
-  The cause was not found.
-- ``.ci/run`` took 23 minutes on a fresh clone with an empty HOME on an
-  8-core machine that ran other work at the same time, with 140 minutes of
-  user time, so a 2-core machine is expected to need a little over an
-  hour. The test set took 15 minutes of it, the elaboration 4 (``hv_top``
-  alone) and the mutants 6. ``make regress`` was not run in full on this
-  version, and the size-limit tests were not run to their end.
+- ``.ci/run`` took 26 minutes (1,566 s) on a fresh clone with an empty
+  HOME on an 8-core machine, beside a build of the performance bench at a
+  low priority. The size-limit tests, now in the CI set, add about 40
+  minutes of user time, so a 2-core machine is expected to need about an
+  hour and a half. ``make regress`` was run on this version, with the
+  results in section 2.

@@ -37,24 +37,25 @@ for bit) or against a reference written from the specification.
 
 | Unit | Works now |
 |---|---|
-| `hv_regs`, `hv_sched` | Register map with clear-on-read statistics, descriptor fetch, WDRR with the latency class and debt rules, watchdog, drains with the memory errors in the job record, completion records and ring room |
-| `hv_mem` | Separate read and write queues and ID pools, window checks, bank-pattern XOR, 256-byte bursts, reference-fetch ordering and merging, drains; Murphi model of its messages (`make model`) |
-| `hv_bsfe`, `hv_picmgr` | NAL parsing, emulation prevention four bytes a cycle in headers, slice data and skipped data, SPS, PPS and slice headers, parameter-set tables in the work window, switch points in long NAL data; POC, marking, P and B lists with the concealment source of each slice, bumping, frame slots and the slot-fit check |
+| `hv_regs`, `hv_sched` | Register map with clear-on-read statistics held in RAM, descriptor fetch, WDRR with the latency class and debt rules and the owed credit of a backlogged context that waits, watchdog that stops a job in the cycle its budget runs out, drains with the memory errors in the job record, completion records and ring room |
+| `hv_mem` | Separate read and write queues and ID pools, a context kept busy while its memory error waits for the job record, window checks, bank-pattern XOR, 256-byte bursts, reference-fetch ordering and merging, drains; Murphi model of its messages (`make model`) |
+| `hv_bsfe`, `hv_picmgr` | NAL parsing, emulation prevention four bytes a cycle in headers, slice data and skipped data, SPS, PPS and slice headers, parameter-set tables in the work window, switch points in long NAL data; POC (also of non-existing frames with POC type 1), marking, P and B lists with the concealment source of each slice, bumping, frame slots and the slot-fit check, the DPB image of a context read at its grant and the picture end answered before the image store |
 | `hv_cabad` | Two bins a cycle by branch selection with a context-model cache, every CABAC element of I, P and B macroblocks, dirty-group save and restore |
-| `hv_cavlc`, `hv_mbsyn` | Every I, P and B macroblock type and sub-macroblock type in both entropy modes, I_PCM, skip runs, errors, concealment of gaps, slice tails and picture tails, CAVLC coefficient writes overlapped with the next block |
-| `hv_mvp` | P and B motion-vector prediction, spatial and temporal direct, implicit weights, boundary strengths with both lists, co-located motion read ahead from the lists of each slice, concealment source, reference lists staged per slice, above records read up to five macroblocks ahead |
-| `hv_estage` | The six E units wired together, with save and restore of every unit and of the slice parameter entry at a switch, and a save abandoned when a stop or drain meets it |
-| `hv_iqit`, `hv_intra`, `hv_rstage` | Dequantization and transforms at 48 cycles a macroblock back to back, every intra mode, reconstruction of intra, inter, I_PCM and concealed macroblocks |
-| `hv_mc` | Reference cache of 128 sets whose line state (valid bit, context and slot tag, number of the last window) is in one tag RAM word per bank and set, lines held by window numbers, sweeps for slot invalidations and drains, 64 fills in flight, 6-tap and bilinear interpolation of one 4x4 block a cycle, default, explicit and implicit weights, copy concealment; Murphi model of the cache pipeline (`make model`) |
-| `hv_dbf` | Deblocking of every edge with BS 1 to 4, tiled frame write-back in the background with up to 16 bursts in flight, above records read four macroblocks ahead, NV12 copy over 4-macroblock strips with any even crop |
+| `hv_cavlc`, `hv_mbsyn` | Every I, P and B macroblock type and sub-macroblock type in both entropy modes, I_PCM, skip runs, errors, concealment of gaps, slice tails and picture tails, the next residual block and intra mode queued behind the element in decode, a queued CAVLC block started in the cycle after the block before, CAVLC coefficient writes overlapped with the next block |
+| `hv_mvp` | P and B motion-vector prediction, spatial and temporal direct, implicit weights, boundary strengths with both lists, co-located motion read ahead from the lists of each slice, concealment from RefPicList0[0] of the slice of the last decoded macroblock kept over a switch, reference lists staged per slice, above records read up to five macroblocks ahead |
+| `hv_estage` | The six E units wired together, with save and restore of every unit and of the slice parameter entry (a row of four words a cycle) at a switch, a save abandoned when a stop or drain meets it, and a held slice end freed in one way with assertions that no entry is freed twice or left behind |
+| `hv_iqit`, `hv_intra`, `hv_rstage` | Dequantization and transforms at 48 cycles a macroblock back to back, the next macroblock transformed while the one before is rebuilt with the residual banks and output copy in RAM, every intra mode, reconstruction of intra, inter, I_PCM and concealed macroblocks |
+| `hv_mc` | Reference cache of 128 sets whose line state (valid bit, context and slot tag, number of the last window) is in one tag RAM word per bank and set, lines held by window numbers, sweeps for slot invalidations and drains beside the lookup of other slots and contexts, a sweep of every line after reset, 64 fills in flight, 6-tap and bilinear interpolation of one 4x4 block a cycle, default, explicit and implicit weights as one weighted sum per sample, copy concealment; Murphi model of the cache pipeline (`make model`) and a bounded proof that a hit stays in its context (`make formal`) |
+| `hv_dbf` | Deblocking of every edge with BS 1 to 4, tiled frame write-back in the background with up to 16 bursts in flight, above records read four macroblocks ahead, NV12 copy over 4-macroblock strips with any even crop, one beat a cycle |
 
 `hv_top` instantiates every unit above. I, P and B streams decode through
 `hv_top` bit-exact against ffmpeg's decode in display order, in CAVLC and
 CABAC, with the 8x8 transform, custom scaling lists, QP 0 and 51,
 constrained intra, several slices, I_PCM, a cropped size, QCIF, explicit
 and implicit weights, spatial and temporal direct, a B pyramid (also 1280
-pixels wide), long-term references, a frame_num gap and vectors far
-outside the picture, both in the tiled frame slots and in the NV12 copies
+pixels wide), long-term references, frame_num gaps (also before a B
+picture with POC type 1), vectors far outside the picture and the size
+limits (4096x48 and 48x2304 with P and B pictures in both entropy modes), both in the tiled frame slots and in the NV12 copies
 (`top/*` tests). Four contexts decode at the same time with a switch at
 every switch point, each bit-exact, also beside a context that decodes a
 damaged stream or is halted or disabled at any step of a macroblock and
@@ -71,7 +72,11 @@ Seeded runs of three to six contexts with random context numbers,
 weights, classes, switch intervals, doorbell times and memory timing,
 some with one context damaged, halted or disabled and enabled again,
 check every picture, record and burst (`top/stress_*`).
-Throughput is above its target, and the failing cases are listed in
+The 1920x1080 `hd_cabac` and the 4096x2304 `max_cabac` streams decoded
+bit-exact through `hv_top` in `make perf` on the version before the merges
+of this one. The throughput of the whole conforming set was not measured
+on this version, the MC read traffic
+misses its target on wide pictures, and the failing cases are listed in
 [doc/known_issues.rst](doc/known_issues.rst).
 
 ## Measured results
@@ -87,51 +92,58 @@ The following figures were printed by the named tests and make targets.
 | Front-end skipped NAL data, raw bits per cycle, filler and trailing zero words | 30.9 | at least 16 | `bsfe/rate_skip` |
 | CABAD bins per cycle, residual-heavy intra (qp0), unit bench | 1.83 | at least 1.5 | `cabad/rate_qp0` |
 | CABAD bins per cycle, ffmpeg intra streams, unit bench | 1.53 to 1.54 | at least 1.5 | `cabad/rate_cabac_i`, `cabad/rate_cabac_i8x8` |
-| CABAD bins per cycle with an element open, qp0 first picture through `hv_top` | 1.86 | at least 1.5 | `dv/perf/run_perf.py` (qp0) |
+| CABAD bins per cycle with an element open, qp0 first picture through `hv_top` | 1.93 | at least 1.5 | `make perf` (qp0) |
 | Fairness, worst share error of 4:2:1:1 over 1 million cycles (E-stage model) | 0.35% | within 5% | `sched/fairness` |
-| Fairness through `hv_top`, worst share error of 4:2:1:1 over 1 million cycles | 5.5% (SWITCH_N 16), 35.0% (SWITCH_N 0), and 1.8% and 8.8% over 3 million cycles | within 5% | `perf/fair`, `perf/fair_sw0` |
-| Latency-class start, worst (E-stage model) | 18,403 cycles | one row plus 3,000 (39,000) | `sched/latency_bound` |
-| Latency-class start through `hv_top`, 1920x1080 intra stream preempted | 10,873 cycles (SWITCH_N 16), 49,712 (SWITCH_N 0) | longest row plus 3,000 (83,416) | `perf/latency`, `perf/latency_sw0` |
-| Latency-class start through `hv_top` behind a 4 MB filler NAL | 3,131 cycles | filler switch interval plus 3,000 (4,597) | `top/filler_latency` |
-| The same, doorbell 9 cycles after a filler switch point | 3,816 cycles | filler switch interval plus 3,000 (4,635) | `top/filler_latency_after` |
-| Cycles per macroblock through `hv_top`, each 64x64 stream decoded alone, picture starts included | 343 (`cavlc_p`) to 739 (`cabac_i`), 442 on `cavlc_i`, 404 on `cabac_p`, 462 on `b_pyramid` | at most 300 over the conforming set (`make perf`, not run on this version) | `top/*` (MEASURE ctx) |
-| E charged cycles per macroblock through `hv_top`, 64x64 streams | 185 (`cavlc_p`) to 643 (`cabac_i`) | none | `top/*` (MEASURE ctx) |
-| Syntax decoder busy cycles per macroblock, E-stage bench, 64x64 intra | 262 (CAVLC), 552 (CABAC) | none | `estage/cavlc_i`, `estage/cabac_i` |
+| Fairness through `hv_top`, worst share error of 4:2:1:1 over 1 million cycles, every context backlogged | 4.0% (SWITCH_N 16), 7.0% (SWITCH_N 0, where one row of `hd_cabac` is 10.6% of its share) | within 5% | `make perf` (`fair`, `fair_sw0`) |
+| Latency-class start through `hv_top`, 1920x1080 intra stream preempted | 4,351 cycles (SWITCH_N 16), 15,488 (SWITCH_N 0) | longest row plus 3,000 (26,026 and 26,276) | `make perf` (`latency`, `latency_sw0`) |
+| Latency-class start through `hv_top` behind a 4 MB filler NAL | 2,683 cycles | filler switch interval plus 3,000 (4,576) | `top/filler_latency` |
+| The same, doorbell 9 cycles after a filler switch point | 4,069 cycles | filler switch interval plus 3,000 (4,644) | `top/filler_latency_after` |
+| Picture start through `hv_top`, grant to first macroblock out of E | 766 mean, 795 worst in the same context | at most 1,200 (a quarter of a 16-macroblock picture at 300 cycles a macroblock) | `top/picstart_alone` |
+| The same after a switch from another context | 857 mean, 985 worst | at most 1,200 | `top/picstart_switch` |
+| E cycles of a switch between mid-slice contexts | 3,418 (restore 2,974) | at most 600 (architecture) | `top/switch_cost` |
+| Cycles per macroblock through `hv_top`, the 26 streams of the conforming set below 1920x1080, each decoded alone | 244 (193 to 1,121 per stream), E busy 222, R 113 and D 138 a macroblock | at most 300 over the whole conforming set | `make perf PERF_ARGS=--short` |
+| Cycles per macroblock through `hv_top`, 4096x2304 I and P stream decoded alone | 211.1 (27.4 bits a macroblock), on the version before the merges of this one | at most 300 over the conforming set | `make perf` (`max_cabac`) |
+| The same, 1920x1080 CABAC I, P and B | 235.9, on the version before the merges of this one | at most 300 over the conforming set | `make perf` (`hd_cabac`) |
+| Cycles per macroblock through `hv_top`, size-limit streams decoded alone | 192.0 (`wide_cabac`), 211.4 (`wide_cavlc`), 236.3 (`tall_cavlc`), 315.2 (`tall_cabac`) | none | `top/wide_*`, `top/tall_*` (PROFILE ctx) |
+| Cycles per macroblock through `hv_top`, 64x64 streams decoded alone, picture starts included | 334 (`cavlc_p`) to 643 (`cabac_i`), 433 on `cavlc_i`, 382 on `cabac_p`, 380 on `b_pyramid` | none | `top/*` (PROFILE ctx) |
+| Syntax decoder busy cycles per macroblock, E-stage bench, 64x64 intra | 215 (CAVLC), 447 (CABAC) | none | `estage/cavlc_i`, `estage/cabac_i` |
 | IQ/IT cycles per macroblock, back to back, every class | 48 | 48 (unit budget) | `iqit/*` |
-| Deblocking cycles per macroblock, 150-cycle write responses, 16 writes in flight | 85 to 91, 193 with the NV12 copy | 96 (unit budget) | `dbf/budget_*` |
-| The same with 400-cycle write responses | 214, 426 with the NV12 copy | none | `dbf/latency400_*` |
-| MC cycles between macroblocks of one picture in the unit bench | 33.0 to 60.1 on average, 24 to 34 least (`busy_serial` and `busy_lone` excluded) | 64 for a bi-predicted 16x16 (unit budget) | `mc/*` |
-| MC busy cycles per inter macroblock through `hv_top` | 175.6 (`mv_far_cavlc`) to 220.0 (`mc_traffic_b_pyramid`) | none | `top/*` (MEASURE mc traffic) |
+| R-stage cycles per macroblock at the D side, unit bench | 106 to 176, 393 with I_PCM | none | `rstage/*` |
+| Deblocking cycles per macroblock, 150-cycle write responses, 16 writes in flight | 85 to 91, 180 with the NV12 copy | 96 (unit budget) | `dbf/budget_*` |
+| The same with 400-cycle write responses | 214, 425 with the NV12 copy | none | `dbf/latency400_*` |
+| MC cycles between macroblocks of one picture in the unit bench | 25.2 to 58.1 on average, 24 to 34 least (`busy_serial` and `busy_lone` excluded) | 64 for a bi-predicted 16x16 (unit budget) | `mc/*` |
+| MC busy cycles per inter macroblock through `hv_top` | 142.6 (`mv_far_cavlc`) to 215.9 (`mc_traffic_b_pyramid`) | none | `top/*` (PROFILE mc busy) |
 | MC read bytes against an uncached fetch of every partition window, B pyramid 64x64 through `hv_top` | 0.460 | at most 0.60 | `top/mc_traffic_b_pyramid` |
-| The same, B pyramid 1280x128 | 0.593 on the previous cache, not run on this version | at most 0.60 | `top/b_pyramid_wide` (regress) |
-| The same, other P and B streams | 0.338 on `b_explicit`, 0.062 with `mv_far_*` | at most 0.60 | `top/*` (MEASURE mc traffic) |
+| The same, B pyramid 1280x128 | 0.559 over three pictures | at most 0.60 | `top/b_pyramid_wide_3` |
+| The same, size-limit streams | 0.569 (`wide_cabac`), 0.608 (`wide_cavlc`), 0.659 (`tall_cabac`), 0.686 (`tall_cavlc`) | at most 0.60 | `top/wide_*`, `top/tall_*` |
+| The same, other whole P and B streams | 0.755 on `gap_b_poc1`, 1.000 on `cabac_zero_words` (one P picture), 0.338 on `b_explicit` | at most 0.60 | `top/*` (MEASURE mc traffic) |
 | MC fill bytes against an uncached fetch, B pyramid 64x64, unit bench | 0.594 | at most 0.60 | `mc/b_pyramid` |
-| Read and write bursts per macroblock with the NV12 copy, 64x64 intra | 3.4 to 3.5 read, 17.2 write | at most 48 and 24 | `top/bursts_cavlc_i`, `top/bursts_cabac_i8x8` |
-| Read and write bursts per macroblock with the NV12 copy, `cavlc_p` | 6.0 read, 17.1 write | at most 48 and 24 | `top/bursts_cavlc_p` |
 | Read and write bursts per macroblock with the NV12 copy, `b_pyramid` | 6.1 read, 17.1 write | at most 48 and 24 | `top/bursts_b_pyramid` |
 | Read and write bursts per macroblock without the NV12 copy, `cavlc_p` | 5.3 read, 11.1 write | at most 48 and 24 | `top/bursts_cavlc_p_no_nv12` |
-| Worst setup slack at 333 MHz, ASAP7 slow corner, each unit on its own | `hv_intra` +1,328 ps, `hv_iqit` +979 ps, `hv_sched` +434 ps, `hv_dbf` +446 ps, `hv_mem` +421 ps, `hv_mbsyn` +404 ps, `hv_cavlc` +341 ps, `hv_regs` +289 ps, `hv_picmgr` +231 ps, `hv_cabad` +182 ps, `hv_mvp` +172 ps, `hv_bsfe` +19 ps | at least 0 | `make synth` (`make synth-hv_dbf` and the like) |
-| Worst setup slack of the whole design, twelve units linked, `hv_mc` as a stub | -1,004 ps, 32,343 failing endpoints | at least 0 | `make synth` |
-| Cells and area of the whole design without `hv_mc` | 1,432,978 cells, 198,022 um2, with 31 128x64, five 64x64 and 55 32x46 register-file macros | none | `make synth` |
-| Line and branch coverage of the CI tests, per unit | 93.8 to 100% of lines and 90.9 to 99.3% of branches in every unit but `hv_mvp` (70.6% and 64.0%), 93.9% and 90.9% over the block, every cover point of the test plan hit but two listed misses | at least 90% | `make coverage` |
+| Worst setup slack at 333 MHz, ASAP7 slow corner, each unit on its own | `hv_intra` +1,322 ps, `hv_iqit` +1,018, `hv_regs` +533, `hv_sched` +450, `hv_mbsyn` +438, `hv_mem` +356, `hv_dbf` +272, `hv_mvp` +259, `hv_cavlc` +214, `hv_cabad` +102, `hv_bsfe` +81, `hv_mc` -4,605 (at its data-macro pins), `hv_picmgr` not finished | at least 0 | `make synth-UNIT` |
+| Worst setup slack of the whole design, `hv_picmgr` as a stub | -4,605 ps, 28,443 failing endpoints | at least 0 | `make sta-top` |
+| Cells, flip-flops and RAM of the whole design without `hv_picmgr` | 1,812,793 cells, 235,970 flip-flops, 368,324 um2, 562 register-file macros with 4,139,264 bits | none | `syn/summary.py` |
+| `hv_mc` reference cache and window queue | 456 macros (448 128x64, eight 64x64), 3,702,784 bits | none | `make synth-hv_mc` |
+| Line and branch coverage of the CI tests, per unit | 93.6 to 100% of lines and 91.0 to 99.3% of branches in every unit but `hv_mvp` (70.9% and 64.8%), 94.2% and 91.3% over the block, every cover point of the test plan hit but one listed miss | at least 90% | `make coverage` |
 
 `make perf` decodes the conforming set of the test plan (section 3)
 through `hv_top` with the DRAM model at a mean latency of 150 cycles and
 70 percent ready on every channel, and prints each stream's cycles and
 bits per macroblock with a busy, starved and blocked profile of E, R and D
-and of each unit inside them. It was not run on this version, so the
-conforming-set average is not measured. The cycles per macroblock above
-come from the CI runs of single 64x64 streams through `hv_top`, whose
-16-macroblock pictures each carry a whole picture start. The fairness, the
-latency-class start through `hv_top` and the CABAD rate through `hv_top`
-are figures of `make perf` on the version before. In CI, `top/cabac_i`
-prints the stage profile for a short stream. The synthesis figures were
-printed by `syn/summary.py` on earlier versions, after the unit targets,
-`synth-top` and `sta-top` had been run one at a time, the steps that
-`make synth` runs. `make synth-hv_mc` timed out after 2,400 s on the
-reworked cache as well, so the whole-design timing holds a port-only stub
-for it. The unit figures predate the changes of this version to `hv_dbf`,
-`hv_mem`, `hv_rstage`, `hv_iqit`, `hv_intra`, `hv_mvp` and `hv_picmgr`.
+and of each unit inside them, and their average, which it checks against
+300. The whole set was not run on this version. `make perf PERF_ARGS=--short`,
+which leaves out the streams of 1920x1080 and larger, was run on this
+version. It decoded the other 26 streams bit-exact at 244 cycles a
+macroblock on average and fails, as it must, because the average is not
+taken over the whole set, and on the fairness run at SWITCH_N 0. The large
+streams above were decoded on the version before the merges of this
+one, whose design differs in the syntax decoder, the R stage, the cache
+sweep, the slice parameter table, the picture manager and the scheduler.
+The synthesis figures come from `make synth-UNIT`, `make synth-top` and
+`make sta-top` run one at a time on that version as well, with a machine
+at a load near 30 (see [doc/known_issues.rst](doc/known_issues.rst)).
+The per-unit table of cells, flip-flops and macro bits is printed by
+`syn/summary.py`, which `make synth` runs last.
 
 ## Documents
 
@@ -168,9 +180,8 @@ The CI set holds every test of the unit benches and the top-level tests
 above the `[regress]` line of `dv/top/tests.txt`, at least one for each
 feature and design review row of the test plan. `make regress` runs every
 test, with the longer top-level runs, the further seeds, streams and
-variants below that line and the size-limit streams. It was last run in
-full before the changes of this version, and on this version only in part
-(see [doc/known_issues.rst](doc/known_issues.rst)).
+variants below that line. It was not run in full on this version (see
+[doc/known_issues.rst](doc/known_issues.rst)).
 
 `make model` runs the Murphi models (Debian package rumur), outside CI.
 `make synth`, also outside CI, synthesizes the design hierarchically with
