@@ -66,6 +66,16 @@ Test                                    Reason
 ``top/mc_traffic_cavlc_p``,             MC read traffic of 1.000, 0.934 and 0.668 over the first
 ``top/mc_traffic_cabac_p``,             two or three pictures (regress set)
 ``top/mc_traffic_b_spatial``
+``top/drain_sweep_p``                   Regress set. In pass 13 the victim context 14 (``cavlc_p``)
+                                        ends its jobs 0 and 1 and is never granted again in
+                                        600,000 cycles, while its neighbour decodes all six jobs,
+                                        and pass 14 does the same. The disable never comes,
+                                        because the test waits for a late request of the victim.
+                                        All six descriptors are posted at once. The scheduler
+                                        trace shows no grant of the context after its second job
+                                        end. Whether it waits for a free slot or for another
+                                        condition of the scheduler was not traced. The version
+                                        before the merges fails the same way in pass 14
 ``perf/fair_sw0``                       Worst share error 7.0 percent at SWITCH_N 0 against 5,
                                         where one row of ``hd_cabac`` is 10.6 percent of its share
 ``perf/uhd_cavlc``                      Not run to its end on this version (about 3 hours). On the
@@ -513,9 +523,15 @@ Testbenches and flow
   macroblocks) hold only small pictures, so the size-limit streams give
   false failures there (291 on ``wide_cavlc`` in ``tb_mvp_direct``, where
   the slots overlap).
+- The cover property ``c_write_error`` of ``hv_rstage_wr`` (an error
+  response to a write of the R stage) is never hit by the CI tests, which
+  ``make coverage`` prints without failing on it.
 - ``.ci/run`` took 26 minutes (1,566 s) on a fresh clone with an empty
   HOME on an 8-core machine, beside a build of the performance bench at a
   low priority. The size-limit tests, now in the CI set, add about 40
   minutes of user time, so a 2-core machine is expected to need about an
-  hour and a half. ``make regress`` was run on this version, with the
-  results in section 2.
+  hour and a half. ``make regress`` was run on this version: 556 of its
+  571 tests passed, 13 failed as listed in section 2, and
+  ``top/drain_sweep_p`` and ``top/reset_late`` failed. The stream of
+  ``top/reset_late`` now ends before the reset of 9,000 cycles, on the
+  version before the merges as well, so the test resets after 6,000.

@@ -114,7 +114,7 @@ The following figures were printed by the named tests and make targets.
 | MC cycles between macroblocks of one picture in the unit bench | 25.2 to 58.1 on average, 24 to 34 least (`busy_serial` and `busy_lone` excluded) | 64 for a bi-predicted 16x16 (unit budget) | `mc/*` |
 | MC busy cycles per inter macroblock through `hv_top` | 142.6 (`mv_far_cavlc`) to 215.9 (`mc_traffic_b_pyramid`) | none | `top/*` (PROFILE mc busy) |
 | MC read bytes against an uncached fetch of every partition window, B pyramid 64x64 through `hv_top` | 0.460 | at most 0.60 | `top/mc_traffic_b_pyramid` |
-| The same, B pyramid 1280x128 | 0.559 over three pictures | at most 0.60 | `top/b_pyramid_wide_3` |
+| The same, B pyramid 1280x128 | 0.593 over four pictures, 0.559 over three | at most 0.60 | `top/b_pyramid_wide` (regress), `top/b_pyramid_wide_3` |
 | The same, size-limit streams | 0.569 (`wide_cabac`), 0.608 (`wide_cavlc`), 0.659 (`tall_cabac`), 0.686 (`tall_cavlc`) | at most 0.60 | `top/wide_*`, `top/tall_*` |
 | The same, other whole P and B streams | 0.755 on `gap_b_poc1`, 1.000 on `cabac_zero_words` (one P picture), 0.338 on `b_explicit` | at most 0.60 | `top/*` (MEASURE mc traffic) |
 | MC fill bytes against an uncached fetch, B pyramid 64x64, unit bench | 0.594 | at most 0.60 | `mc/b_pyramid` |
@@ -180,8 +180,9 @@ The CI set holds every test of the unit benches and the top-level tests
 above the `[regress]` line of `dv/top/tests.txt`, at least one for each
 feature and design review row of the test plan. `make regress` runs every
 test, with the longer top-level runs, the further seeds, streams and
-variants below that line. It was not run in full on this version (see
-[doc/known_issues.rst](doc/known_issues.rst)).
+variants below that line. On this version it passed 556 of its 571
+tests, and the failures are listed in
+[doc/known_issues.rst](doc/known_issues.rst).
 
 `make model` runs the Murphi models (Debian package rumur), outside CI.
 `make synth`, also outside CI, synthesizes the design hierarchically with
