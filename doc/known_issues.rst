@@ -135,7 +135,9 @@ Budget overshoot of a timed-out job      at most 100         up to 276 charged c
 1920x1080 bit-exact at 244 cycles a macroblock on average (193 to 1,121
 per stream, 255 on the version before), with E busy 222, R 113 and D 138
 cycles a macroblock, and the CABAD decoded 1.93 bins a cycle with an
-element open on ``qp0``. On the version before the merges of this one it decoded the 1920x1080
+element open on ``qp0``. ``hd_cabac`` decoded bit-exact at 232.4 cycles a
+macroblock, with the syntax decoder busy for 231 of them
+(``dv/perf/run_perf.py --only hd_cabac``). On the version before the merges of this one it decoded the 1920x1080
 ``hd_cabac`` at 235.9 cycles a macroblock (24,480 macroblocks, every
 picture bit-exact) and the 4096x2304 ``max_cabac`` at 211.1 (73,728
 macroblocks, both pictures bit-exact, 27.4 bits a macroblock), and

@@ -72,9 +72,9 @@ Seeded runs of three to six contexts with random context numbers,
 weights, classes, switch intervals, doorbell times and memory timing,
 some with one context damaged, halted or disabled and enabled again,
 check every picture, record and burst (`top/stress_*`).
-The 1920x1080 `hd_cabac` and the 4096x2304 `max_cabac` streams decoded
-bit-exact through `hv_top` in `make perf` on the version before the merges
-of this one. The throughput of the whole conforming set was not measured
+The 1920x1080 `hd_cabac` stream decodes bit-exact through `hv_top` in
+`make perf`, and the 4096x2304 `max_cabac` stream did so on the version
+before the merges of this one. The throughput of the whole conforming set was not measured
 on this version, the MC read traffic
 misses its target on wide pictures, and the failing cases are listed in
 [doc/known_issues.rst](doc/known_issues.rst).
@@ -103,7 +103,7 @@ The following figures were printed by the named tests and make targets.
 | E cycles of a switch between mid-slice contexts | 3,418 (restore 2,974) | at most 600 (architecture) | `top/switch_cost` |
 | Cycles per macroblock through `hv_top`, the 26 streams of the conforming set below 1920x1080, each decoded alone | 244 (193 to 1,121 per stream), E busy 222, R 113 and D 138 a macroblock | at most 300 over the whole conforming set | `make perf PERF_ARGS=--short` |
 | Cycles per macroblock through `hv_top`, 4096x2304 I and P stream decoded alone | 211.1 (27.4 bits a macroblock), on the version before the merges of this one | at most 300 over the conforming set | `make perf` (`max_cabac`) |
-| The same, 1920x1080 CABAC I, P and B | 235.9, on the version before the merges of this one | at most 300 over the conforming set | `make perf` (`hd_cabac`) |
+| The same, 1920x1080 CABAC I, P and B | 232.4, every picture bit-exact, the syntax decoder busy 231 cycles a macroblock | at most 300 over the conforming set | `dv/perf/run_perf.py --only hd_cabac` |
 | Cycles per macroblock through `hv_top`, size-limit streams decoded alone | 192.0 (`wide_cabac`), 211.4 (`wide_cavlc`), 236.3 (`tall_cavlc`), 315.2 (`tall_cabac`) | none | `top/wide_*`, `top/tall_*` (PROFILE ctx) |
 | Cycles per macroblock through `hv_top`, 64x64 streams decoded alone, picture starts included | 334 (`cavlc_p`) to 643 (`cabac_i`), 433 on `cavlc_i`, 382 on `cabac_p`, 380 on `b_pyramid` | none | `top/*` (PROFILE ctx) |
 | Syntax decoder busy cycles per macroblock, E-stage bench, 64x64 intra | 215 (CAVLC), 447 (CABAC) | none | `estage/cavlc_i`, `estage/cabac_i` |
