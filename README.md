@@ -135,9 +135,9 @@ and of each unit inside them, and their average, which it checks against
 which leaves out the streams of 1920x1080 and larger, was run on this
 version. It decoded the other 26 streams bit-exact at 244 cycles a
 macroblock on average and fails, as it must, because the average is not
-taken over the whole set, and on the fairness run at SWITCH_N 0. The large
-streams above were decoded on the version before the merges of this
-one, whose design differs in the syntax decoder, the R stage, the cache
+taken over the whole set, and on the fairness run at SWITCH_N 0.
+`hd_cabac` was decoded on this version on its own. `max_cabac` was
+decoded on the version before the merges of this one, whose design differs in the syntax decoder, the R stage, the cache
 sweep, the slice parameter table, the picture manager and the scheduler.
 The synthesis figures come from `make synth-UNIT`, `make synth-top` and
 `make sta-top` run one at a time on that version as well, with a machine
