@@ -235,9 +235,7 @@ Entropy stage and scheduling
   about 130 to 730 cycles to save and 510 to 1,070 to restore, more than
   the memory latency and 70 beats give, and that was not traced.
   ``hv_estage`` keeps the flag that asks for the restore of the image in
-  one flip-flop per context. The outputs ``held_end_o`` and
-  ``held_tag_o`` of ``hv_mbsyn`` are left open, because E frees a held end
-  in one way only now.
+  one flip-flop per context.
 - ``hv_mbsyn`` sets MISSING_MB for every macroblock it conceals because no
   slice decoded it: a gap before a slice, the rest of a slice after an
   error including the failing macroblock, and a picture tail. The model

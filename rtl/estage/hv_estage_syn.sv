@@ -51,8 +51,6 @@ module hv_estage_syn
   input  logic                resume_tag_valid_i,
   input  logic [SP_TAG_W-1:0] resume_tag_i,
   output logic [SP_TAG_W-1:0] cur_tag_o,
-  output logic                held_end_o,
-  output logic [SP_TAG_W-1:0] held_tag_o,
 
   // Save record port, shared with the other units
   input  unit_e     unit_i,
@@ -198,8 +196,6 @@ module hv_estage_syn
     .resume_tag_valid_i (resume_tag_valid_i),
     .resume_tag_i       (resume_tag_i),
     .cur_hdr_o          (cur_hdr),
-    .held_end_o         (held_end_o),
-    .held_tag_o         (held_tag_o),
     .sv_req_valid_o     (mbsyn_sv_req_valid_o),
     .sv_req_ready_i     (sv_req_ready_i && cur_unit == U_MBSYN),
     .sv_req_o           (mbsyn_sv_req_o),

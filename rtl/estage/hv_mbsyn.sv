@@ -46,8 +46,6 @@ module hv_mbsyn
   input  logic                      resume_tag_valid_i,
   input  logic       [SP_TAG_W-1:0] resume_tag_i,
   output slice_hdr_t                cur_hdr_o,
-  output logic                      held_end_o,
-  output logic       [SP_TAG_W-1:0] held_tag_o,
 
   output logic      sv_req_valid_o,
   input  logic      sv_req_ready_i,
@@ -403,11 +401,6 @@ module hv_mbsyn
     .sv_wrsp_ready_o(sv_wrsp_ready_o),
     .sv_wrsp_i      (sv_wrsp_i)
   );
-
-  // After a save the transfer buffer holds the snapshot, whose held slice end
-  // E frees itself when the job ends instead of resuming
-  assign held_end_o = save_back.end_held;
-  assign held_tag_o = save_back.hdr.sp_tag;
 
   // ==========================================================================
   // Assertions
