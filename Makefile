@@ -10,7 +10,7 @@ VLT        := rtl/lint/verilator.vlt
 JOBS       ?= $(shell nproc)
 export TMPDIR ?= /tmp
 
-.PHONY: all lint lint-format test regress elab model mutants formal perf synth synth-ram synth-top sta-top clean
+.PHONY: all lint lint-format test regress elab model mutants formal perf synth synth-ram synth-top sta-top pnr clean
 
 all: lint test elab
 
@@ -203,6 +203,84 @@ sta-top:
 	$(call SYN_ENV,hv_top) HV_NETLISTS="$$netlists" sta -no_splash -exit syn/sta.tcl \
 	  > build/syn/hv_top/sta.log 2>&1 || { tail -20 build/syn/hv_top/sta.log; exit 1; }
 	@test -s build/syn/hv_top/paths.txt || { echo "synth: no timing report for hv_top"; exit 1; }
+
+# Layout of each unit by the OpenROAD flow in FLOW_HOME, outside CI. The
+# units run one after the other, at most one layout at a time on the
+# machine, and a unit that fails leaves the others to run first. A unit
+# past 40,000 cells runs at the sizes of its PNR_SIZES_<unit> line, which
+# replace constants of hv_pkg in a copy under build/pnr, with the top
+# parameters of its PNR_PARAMS_<unit> line, or part by part, each part a
+# module of the unit read from the file list of PNR_FLIST_<part>.
+PNR_UNITS ?= hv_cavlc hv_sched hv_intra hv_mbsyn hv_bsfe hv_mvp hv_cabad hv_mem hv_regs \
+             hv_iqit_dc hv_iqit_tx4 hv_iqit_tx8 hv_dbf hv_picmgr hv_mc
+PNR_NICE  ?= 10
+
+PNR_SIZES_hv_regs   := NUM_CTX=4 CTX_W=2
+PNR_SIZES_hv_picmgr := NUM_CTX=4 CTX_W=2
+PNR_SIZES_hv_dbf    := NUM_CTX=4 CTX_W=2
+PNR_SIZES_hv_mem    := NUM_CTX=4 CTX_W=2
+PNR_PARAMS_hv_mc    := SETS 16
+
+PNR_FLIST_hv_iqit_dc   := rtl/hv_iqit.f
+PNR_FLIST_hv_iqit_tx4  := rtl/hv_iqit.f
+PNR_FLIST_hv_iqit_tx8  := rtl/hv_iqit.f
+PNR_PARAMS_hv_iqit_tx4 := OUT_DELAY 8
+
+PNR_FLOW = nice -n $(PNR_NICE) $(MAKE) --no-print-directory -C $(FLOW_HOME) \
+           DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk WORK_HOME=$(CURDIR)/build/pnr/$(1)/flow \
+           HV_UNIT=$(1) HV_ROOT=$(CURDIR) HV_WORK=$(CURDIR)/build/pnr/$(1) \
+           HV_PARAMS="$(PNR_PARAMS_$(1))"
+
+pnr:
+	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+	-$(MAKE) --no-print-directory -k $(addprefix pnr-,$(PNR_UNITS))
+	python3 syn/pnr/summary.py build/pnr $(PNR_UNITS)
+
+# One unit: layout, checks of the routed result, then the netlist from X
+pnr-%:
+	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+	@rm -rf build/pnr/$* && mkdir -p build/pnr/$*
+	@echo "running" > build/pnr/$*/status.txt
+	@if [ -n "$(PNR_SIZES_$*)" ]; then \
+	  python3 formal/common/shrink_pkg.py rtl/pkg/hv_pkg.sv build/pnr/$*/hv_pkg.sv $(PNR_SIZES_$*); \
+	fi
+	@awk '/^-f /{ while ((getline line < $$2) > 0) print line; next } NF' \
+	  $(or $(PNR_FLIST_$*),rtl/$*.f) \
+	  | sed "s|^|$(CURDIR)/|" > build/pnr/$*/sources.txt
+	@if [ -n "$(PNR_SIZES_$*)" ]; then \
+	  sed -i "s|^$(CURDIR)/rtl/pkg/hv_pkg.sv$$|$(CURDIR)/build/pnr/$*/hv_pkg.sv|" build/pnr/$*/sources.txt; \
+	fi
+	@echo "pnr: $* layout (log build/pnr/$*/flow.log)"
+	@/usr/bin/time -f "%e %M" -o build/pnr/$*/usage.txt \
+	  flock build/pnr/.layout $(call PNR_FLOW,$*) finish > build/pnr/$*/flow.log 2>&1 \
+	  || { echo "flow failed" > build/pnr/$*/status.txt; tail -20 build/pnr/$*/flow.log; exit 1; }
+	@HV_UNIT=$* HV_WORK=build/pnr/$* HV_RESULTS=build/pnr/$*/flow/results/asap7/$*/base \
+	  HV_REPORTS=build/pnr/$*/flow/reports/asap7/$*/base \
+	  $(call PNR_FLOW,$*) --silent run RUN_SCRIPT=$(CURDIR)/syn/pnr/check.tcl > build/pnr/$*/check.log 2>&1; \
+	  cat build/pnr/$*/result.txt 2>/dev/null; \
+	  grep -q "^pnr: $* clean" build/pnr/$*/result.txt 2>/dev/null \
+	  || { echo "layout checks failed" > build/pnr/$*/status.txt; tail -20 build/pnr/$*/check.log; exit 1; }
+	@$(MAKE) --no-print-directory gate-$*
+	@echo "done" > build/pnr/$*/status.txt
+
+# The routed netlist on the cell and macro models, started from X. The
+# macros run on the models of syn/sim, because those of the platform do
+# not compile in Icarus.
+GATE_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+              $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v \
+              $(wildcard syn/sim/fake*.sv)
+
+gate-%:
+	@test -s build/pnr/$*/flow/results/asap7/$*/base/6_final.v || { echo "gate: no routed netlist of $*"; exit 1; }
+	@rm -rf build/pnr/$*/gate && mkdir -p build/pnr/$*/gate
+	python3 dv/gate/reset_bench.py build/pnr/$*/flow/results/asap7/$*/base/6_final.v $* \
+	  build/pnr/$*/gate/hv_gate_tb.v
+	@iverilog -g2012 -s hv_gate_tb -o build/pnr/$*/gate/sim $(GATE_MODELS) \
+	  build/pnr/$*/flow/results/asap7/$*/base/6_final.v build/pnr/$*/gate/hv_gate_tb.v \
+	  > build/pnr/$*/gate/build.log 2>&1 || { tail -20 build/pnr/$*/gate/build.log; exit 1; }
+	@timeout 600 vvp -n build/pnr/$*/gate/sim > build/pnr/$*/gate/run.log 2>&1; \
+	  grep "^gate:" build/pnr/$*/gate/run.log | head -20; \
+	  grep -q "^gate: $* PASS" build/pnr/$*/gate/run.log
 
 clean:
 	rm -rf build
