@@ -216,6 +216,7 @@ PNR_UNITS ?= hv_cavlc hv_sched hv_intra hv_mbsyn hv_bsfe hv_mvp hv_cabad hv_mem 
 PNR_NICE  ?= 10
 
 PNR_SIZES_hv_regs   := NUM_CTX=4 CTX_W=2
+PNR_SIZES_hv_sched  := NUM_CTX=4 CTX_W=2
 PNR_SIZES_hv_picmgr := NUM_CTX=4 CTX_W=2
 PNR_SIZES_hv_dbf    := NUM_CTX=4 CTX_W=2
 PNR_SIZES_hv_mem    := NUM_CTX=4 CTX_W=2

@@ -91,13 +91,18 @@ if {![file exists $drc_file]} {
 
 foreach corner {WC BC} {
   foreach {check kind} {max setup min hold} {
-    set paths [find_timing_paths -path_delay $check -corner $corner -group_path_count 1]
+    # One path per group, clock and asynchronous checks apart
+    set paths [find_timing_paths -path_delay $check -corner $corner -group_path_count 1 \
+      -sort_by_slack]
     if {[llength $paths] == 0} {
       record "pnr: $unit $corner $kind no constrained path"
       lappend fails "$corner $kind"
       continue
     }
     set slack [get_property [lindex $paths 0] slack]
+    foreach path $paths {
+      set slack [expr {min($slack, [get_property $path slack])}]
+    }
     record [format "pnr: %s %s %s worst slack %.1f ps" $unit $corner $kind $slack]
     if {$slack < 0} {
       lappend fails "$corner $kind"
