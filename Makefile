@@ -237,9 +237,12 @@ pnr:
 	-$(MAKE) --no-print-directory -k $(addprefix pnr-,$(PNR_UNITS))
 	python3 syn/pnr/summary.py build/pnr $(PNR_UNITS)
 
-# One unit: layout, checks of the routed result, then the netlist from X
+# One unit: layout, checks of the routed result, then the netlist from X.
+# The flow drops initial values silently and only warns on latches and
+# combinational loops, so the unit passes make elab first.
 pnr-%:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+	@$(MAKE) --no-print-directory elab-$(basename $(notdir $(or $(PNR_FLIST_$*),rtl/$*.f)))
 	@rm -rf build/pnr/$* && mkdir -p build/pnr/$*
 	@echo "running" > build/pnr/$*/status.txt
 	@if [ -n "$(PNR_SIZES_$*)" ]; then \
