@@ -85,6 +85,24 @@ if {![file exists $drc_file]} {
   }
 }
 
+# The last count the router logged must agree with its report
+set route_log $::env(LOG_DIR)/5_2_route.log
+set logged ""
+if {[file exists $route_log]} {
+  set fh [open $route_log r]
+  foreach line [split [read $fh] "\n"] {
+    regexp {Number of violations = (\d+)} $line -> logged
+  }
+  close $fh
+}
+if {$logged eq ""} {
+  record "pnr: $unit router log without a violation count"
+  lappend fails "router log"
+} elseif {![info exists drc] || $logged != $drc} {
+  record "pnr: $unit router logged $logged violations"
+  lappend fails "router log"
+}
+
 # ============================================================================
 # Timing at each corner
 # ============================================================================
