@@ -258,13 +258,17 @@ pnr-%:
 	@/usr/bin/time -f "%e %M" -o build/pnr/$*/usage.txt \
 	  flock build/pnr/.layout $(call PNR_FLOW,$*) finish > build/pnr/$*/flow.log 2>&1 \
 	  || { echo "flow failed" > build/pnr/$*/status.txt; tail -20 build/pnr/$*/flow.log; exit 1; }
-	@HV_UNIT=$* HV_WORK=build/pnr/$* HV_RESULTS=build/pnr/$*/flow/results/asap7/$*/base \
-	  HV_REPORTS=build/pnr/$*/flow/reports/asap7/$*/base \
-	  $(call PNR_FLOW,$*) --silent run RUN_SCRIPT=$(CURDIR)/syn/pnr/check.tcl > build/pnr/$*/check.log 2>&1; \
+	@$(MAKE) --no-print-directory pnr-check-$*
+
+# The checks and the gate-level test of the layout at hand
+pnr-check-%:
+	@rm -f build/pnr/$*/result.txt
+	@$(call PNR_FLOW,$*) --silent run RUN_SCRIPT=$(CURDIR)/syn/pnr/check.tcl > build/pnr/$*/check.log 2>&1; \
 	  cat build/pnr/$*/result.txt 2>/dev/null; \
 	  grep -q "^pnr: $* clean" build/pnr/$*/result.txt 2>/dev/null \
 	  || { echo "layout checks failed" > build/pnr/$*/status.txt; tail -20 build/pnr/$*/check.log; exit 1; }
-	@$(MAKE) --no-print-directory gate-$*
+	@$(MAKE) --no-print-directory gate-$* \
+	  || { echo "gate-level test failed" > build/pnr/$*/status.txt; exit 1; }
 	@echo "done" > build/pnr/$*/status.txt
 
 # The routed netlist on the cell and macro models, started from X. The

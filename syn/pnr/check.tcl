@@ -5,8 +5,8 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 
 set unit    $::env(HV_UNIT)
-set reports $::env(HV_REPORTS)
-set results $::env(HV_RESULTS)
+set reports $::env(REPORTS_DIR)
+set results $::env(RESULTS_DIR)
 set out     [open $::env(HV_WORK)/result.txt w]
 set fails   {}
 
