@@ -217,6 +217,7 @@ PNR_NICE  ?= 10
 
 PNR_SIZES_hv_regs   := NUM_CTX=4 CTX_W=2
 PNR_SIZES_hv_sched  := NUM_CTX=4 CTX_W=2
+PNR_SIZES_hv_bsfe   := NUM_CTX=4 CTX_W=2
 PNR_SIZES_hv_picmgr := NUM_CTX=4 CTX_W=2
 PNR_SIZES_hv_dbf    := NUM_CTX=4 CTX_W=2
 PNR_SIZES_hv_mem    := NUM_CTX=4 CTX_W=2

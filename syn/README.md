@@ -78,3 +78,136 @@ the RAM macros by type, the worst setup slack and the ten worst paths by
 start and end point. RAM macro bits are the full capacity of the macros
 placed, so they include the columns and rows that a wrapper leaves unused. The failing paths of every run are written to
 `build/syn/failing_paths.txt`.
+
+## 5. Layout
+
+Each unit is placed and routed on its own by the stock OpenROAD flow in
+`FLOW_HOME` on the ASAP7 PDK. Every unit shares one flow configuration
+(`syn/pnr/config.mk`) and one constraint file (`syn/pnr/constraint.sdc`),
+and the unit is selected by its name. The flow runs its own Yosys
+synthesis through read_slang with `HV_ASAP7` defined, so the RAM wrappers
+instantiate the register-file and RAM macros, whose LEF and Liberty views
+are added to the flow. An array over 4,096 bits that is not behind a
+wrapper stops the flow in synthesis. The flow, its logs, reports and
+results of a unit are kept under `build/pnr/<unit>`.
+
+### 5.1 Constraints
+
+The clock is `clk_i` at 3,000 ps. Every other input and every output has a
+maximum and a minimum delay, as given in the following table. The minimum
+values stand for the clock-to-output delay and one gate of the neighbour,
+so hold is checked at every port.
+
+| Port | Maximum delay | Minimum delay | Electrical |
+|---|---|---|---|
+| Inputs, `rst_ni` included | 600 ps | 50 ps | BUFx2 driver |
+| Outputs | 600 ps | 50 ps | 2 fF load |
+
+No false path is set. The flow buffers the reset tree, so `rst_ni` is
+timed as a data input, and the recovery and removal checks of the
+flip-flops are timed with setup and hold.
+
+### 5.2 Corners
+
+Setup and hold are checked at both corners of the following table. The
+macro models have one corner, which both corners read.
+
+| Corner | Cells | Voltage | Temperature |
+|---|---|---|---|
+| WC | RVT, SS | 0.63 V | 100 C |
+| BC | RVT, FF | 0.77 V | 25 C |
+
+### 5.3 Units and sizes
+
+A unit up to 40,000 cells is laid out whole. A larger unit is laid out at
+reduced sizes, with the constants of its `PNR_SIZES_<unit>` line replaced
+in a copy of `hv_pkg` under `build/pnr/<unit>`, or with the parameters of
+its `PNR_PARAMS_<unit>` line on its top module. A unit without such a
+constant is laid out part by part, each part a module of the unit with the
+unit file list (`PNR_FLIST_<part>`). The units and their modes are listed
+in the following table, with the cell counts of `make synth-<unit>`.
+
+| Unit | Cells in synthesis | Layout |
+|---|---|---|
+| `hv_cavlc` | 6,354 | Whole |
+| `hv_sched` | 97,531 | Four contexts (`NUM_CTX` 4, `CTX_W` 2) |
+| `hv_iqit` | 88,118 | By part: `hv_iqit_dc`, `hv_iqit_tx4` (`OUT_DELAY` 8), `hv_iqit_tx8` |
+| `hv_bsfe` | 95,845 | Four contexts (`NUM_CTX` 4, `CTX_W` 2) |
+| `hv_intra` | 74,028 | Not laid out |
+| `hv_regs`, `hv_mem`, `hv_dbf`, `hv_picmgr` | Not measured | Four contexts (`NUM_CTX` 4, `CTX_W` 2) |
+| `hv_mc` | Not measured | 16 cache sets (`SETS` 16) |
+| `hv_mbsyn`, `hv_mvp`, `hv_cabad` | Not measured | Whole |
+
+The cell counts are those of `make synth-<unit>` on this version. The
+modes of the units without a count were chosen from their contents and
+must be confirmed by a count before a release, as must the counts of
+the reduced units, which were not synthesized at their reduced sizes.
+The logic of `hv_iqit` outside its three transform modules is not laid
+out. `hv_intra` has no size constant, and its predictors are
+combinational modules without a clock of their own, so it is left out of
+`PNR_UNITS` until it is split into clocked parts.
+
+### 5.4 Checks
+
+After the flow has finished, `syn/pnr/check.tcl` loads the final database
+and its extracted parasitics and fails the unit in each of the following
+cases:
+
+1. A net with two or more pins has no wire.
+2. The detailed router left a violation in its DRC report, the report is
+   missing, or the last violation count in the router log differs from it.
+3. The worst setup or hold slack at the WC or BC corner is negative, or a
+   corner has no constrained path.
+
+The routed netlist is then simulated in Icarus on the cell models of the
+platform and the macro models of `syn/sim`, with every flip-flop and RAM
+word at X. The inputs are held at zero and `rst_ni` is asserted for eight
+cycles. For 32 cycles after the release, every one-bit output of the unit
+must be 0 or 1. Wider outputs carry data and are only listed when they
+hold X.
+
+### 5.5 Targets
+
+The layout targets are listed in the following table. They run outside
+CI and need the OpenROAD flow scripts in `FLOW_HOME`.
+
+| Target | Action |
+|---|---|
+| `make pnr` | Every unit of `PNR_UNITS` in turn, then `syn/pnr/summary.py` |
+| `make pnr-<unit>` | One unit: `make elab-<unit>`, layout, checks and the gate-level reset test |
+| `make pnr-check-<unit>` | The checks and the gate-level reset test on the layout at hand |
+| `make gate-<unit>` | The gate-level reset test on the routed netlist at hand |
+
+The flow runs at `nice` 10 (`PNR_NICE`), and a lock under `build/pnr`
+keeps a second layout of the same worktree waiting. About 30,000 cells
+route in an hour, and 60,000 cells take 18 GB, so a layout must not run
+beside another one on a shared machine. `syn/pnr/summary.py` prints, for
+each unit, the cells, area, worst setup and hold slack at both corners,
+unrouted nets, router DRC violations, wall time and peak memory, and fails
+when a unit did not finish or failed a check.
+
+### 5.6 Results
+
+The layout of `make pnr-hv_cavlc` and the checks of `make
+pnr-check-hv_cavlc` on it gave the figures of the following table. The
+flow ran at `nice` 10 on a machine shared at a load average near 27. The
+area counts the placed logic cells and leaves out the tap, filler and
+decap cells.
+
+| Figure | `hv_cavlc` |
+|---|---|
+| Cells after routing (6,354 in `make synth-hv_cavlc`) | 7,856 |
+| Cell area | 969.3 um2 (981 um2 and 48% utilization with tap cells) |
+| Worst setup slack, WC | +295.0 ps |
+| Worst hold slack, WC | +11.8 ps |
+| Worst setup slack, BC | +1,118.9 ps |
+| Worst hold slack, BC | +18.3 ps |
+| Unrouted nets | 0 |
+| Router DRC violations | 0 |
+| Wall time of the flow | 5,052 s (3,654 s of it in detailed routing) |
+| Peak memory | 4.3 GB (detailed routing) |
+| Gate-level reset test | Passed, 5 control outputs known |
+
+No other unit has been laid out, so `make pnr` over `PNR_UNITS` has not
+been run.
+
