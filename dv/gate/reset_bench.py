@@ -2,13 +2,7 @@
 # =============================================================================
 # reset_bench.py : reset testbench of a unit gate-level netlist
 # =============================================================================
-"""Usage: reset_bench.py NETLIST UNIT OUTPUT
-
-Writes an Icarus testbench for module UNIT of NETLIST. Every flop and RAM
-starts at X. The inputs are held idle at zero with rst_ni asserted for
-RESET_CYCLES cycles, and for CHECK_CYCLES cycles after the release every
-control output (each one-bit output) must be 0 or 1. Wider outputs carry
-data and are only listed when unknown."""
+"""Usage: reset_bench.py NETLIST UNIT OUTPUT"""
 
 import re
 import sys
@@ -47,6 +41,7 @@ def write_bench(ports, unit, output):
     for required in ("clk_i", "rst_ni"):
         if required not in names:
             sys.exit(f"reset_bench: {unit} has no {required}")
+    # The one-bit outputs are the control outputs, wider ones carry data
     control = [name for direction, _, width, name in ports if direction == "output" and width == 1]
     data = [name for direction, _, width, name in ports if direction == "output" and width > 1]
     if not control:
