@@ -211,13 +211,12 @@ sta-top:
 # replace constants of hv_pkg in a copy under build/pnr, with the top
 # parameters of its PNR_PARAMS_<unit> line, or part by part, each part a
 # module of the unit read from the file list of PNR_FLIST_<part>.
-PNR_UNITS ?= hv_cavlc hv_sched hv_mbsyn hv_bsfe hv_mvp hv_cabad hv_mem hv_regs \
-             hv_iqit_dc hv_iqit_tx4 hv_iqit_tx8 hv_dbf hv_picmgr hv_mc
+PNR_UNITS ?= hv_cavlc hv_sched hv_regs hv_mbsyn hv_cabad hv_mem hv_iqit_dc hv_iqit_tx4 \
+             hv_iqit_tx8 hv_dbf hv_picmgr hv_mc
 PNR_NICE  ?= 10
 
 PNR_SIZES_hv_regs   := NUM_CTX=4 CTX_W=2
 PNR_SIZES_hv_sched  := NUM_CTX=4 CTX_W=2
-PNR_SIZES_hv_bsfe   := NUM_CTX=4 CTX_W=2
 PNR_SIZES_hv_picmgr := NUM_CTX=4 CTX_W=2
 PNR_SIZES_hv_dbf    := NUM_CTX=4 CTX_W=2
 PNR_SIZES_hv_mem    := NUM_CTX=4 CTX_W=2

@@ -130,22 +130,27 @@ in the following table, with the cell counts of `make synth-<unit>`.
 | Unit | Cells in synthesis | Layout |
 |---|---|---|
 | `hv_cavlc` | 6,354 | Whole |
-| `hv_sched` | 97,531 | Four contexts (`NUM_CTX` 4, `CTX_W` 2) |
+| `hv_sched` | 97,531, and 16,947 at four contexts | Four contexts (`NUM_CTX` 4, `CTX_W` 2) |
+| `hv_regs` | 19,078 at four contexts | Four contexts |
 | `hv_iqit` | 88,118 | By part: `hv_iqit_dc`, `hv_iqit_tx4` (`OUT_DELAY` 8), `hv_iqit_tx8` |
-| `hv_bsfe` | 95,845 | Four contexts (`NUM_CTX` 4, `CTX_W` 2) |
-| `hv_intra` | 74,028 | Not laid out |
-| `hv_regs`, `hv_mem`, `hv_dbf`, `hv_picmgr` | Not measured | Four contexts (`NUM_CTX` 4, `CTX_W` 2) |
+| `hv_mem`, `hv_dbf`, `hv_picmgr` | Not measured | Four contexts |
 | `hv_mc` | Not measured | 16 cache sets (`SETS` 16) |
-| `hv_mbsyn`, `hv_mvp`, `hv_cabad` | Not measured | Whole |
+| `hv_mbsyn`, `hv_cabad` | Not measured | Whole |
+| `hv_bsfe` | 95,845, and 93,096 at four contexts | Not laid out |
+| `hv_intra` | 74,028 | Not laid out |
+| `hv_mvp` | 230,387 | Not laid out |
 
-The cell counts are those of `make synth-<unit>` on this version. The
-modes of the units without a count were chosen from their contents and
-must be confirmed by a count before a release, as must the counts of
-the reduced units, which were not synthesized at their reduced sizes.
-The logic of `hv_iqit` outside its three transform modules is not laid
-out. `hv_intra` has no size constant, and its predictors are
-combinational modules without a clock of their own, so it is left out of
-`PNR_UNITS` until it is split into clocked parts.
+The full-size counts are those of `make synth-<unit>` on this version. The
+counts at four contexts come from the Yosys script of `make synth` run on
+a copy of `hv_pkg` with the constants of the table. The modes of the
+units without a count were chosen from their contents and must be
+confirmed by a count before a release. The logic of `hv_iqit` outside its
+three transform modules is not laid out.
+
+Three units are left out of `PNR_UNITS` until they are split into clocked
+parts below 40,000 cells. `hv_bsfe` and `hv_mvp` are not bound by the
+number of contexts, and `hv_intra` has no size constant and computes its
+predictions in combinational modules without a clock of their own.
 
 ### 5.4 Checks
 
