@@ -278,14 +278,15 @@ GATE_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
               $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v \
               $(wildcard syn/sim/fake*.sv)
 
+# GATE_NETLIST names another netlist of the unit, such as that of make synth
 gate-%:
-	@test -s build/pnr/$*/flow/results/asap7/$*/base/6_final.v || { echo "gate: no routed netlist of $*"; exit 1; }
-	@rm -rf build/pnr/$*/gate && mkdir -p build/pnr/$*/gate
-	python3 dv/gate/reset_bench.py build/pnr/$*/flow/results/asap7/$*/base/6_final.v $* \
-	  build/pnr/$*/gate/hv_gate_tb.v
-	@iverilog -g2012 -s hv_gate_tb -o build/pnr/$*/gate/sim $(GATE_MODELS) \
-	  build/pnr/$*/flow/results/asap7/$*/base/6_final.v build/pnr/$*/gate/hv_gate_tb.v \
-	  > build/pnr/$*/gate/build.log 2>&1 || { tail -20 build/pnr/$*/gate/build.log; exit 1; }
+	@netlist=$(or $(GATE_NETLIST),build/pnr/$*/flow/results/asap7/$*/base/6_final.v); \
+	test -s $$netlist || { echo "gate: no netlist $$netlist"; exit 1; }; \
+	rm -rf build/pnr/$*/gate && mkdir -p build/pnr/$*/gate; \
+	python3 dv/gate/reset_bench.py $$netlist $* build/pnr/$*/gate/hv_gate_tb.v || exit 1; \
+	iverilog -g2012 -s hv_gate_tb -o build/pnr/$*/gate/sim $(GATE_MODELS) $$netlist \
+	  build/pnr/$*/gate/hv_gate_tb.v > build/pnr/$*/gate/build.log 2>&1 \
+	  || { tail -20 build/pnr/$*/gate/build.log; exit 1; }
 	@timeout 600 vvp -n build/pnr/$*/gate/sim > build/pnr/$*/gate/run.log 2>&1; \
 	  grep "^gate:" build/pnr/$*/gate/run.log | head -20; \
 	  grep -q "^gate: $* PASS" build/pnr/$*/gate/run.log

@@ -181,7 +181,7 @@ CI and need the OpenROAD flow scripts in `FLOW_HOME`.
 | `make pnr` | Every unit of `PNR_UNITS` in turn, then `syn/pnr/summary.py` |
 | `make pnr-<unit>` | One unit: `make elab-<unit>`, layout, checks and the gate-level reset test |
 | `make pnr-check-<unit>` | The checks and the gate-level reset test on the layout at hand |
-| `make gate-<unit>` | The gate-level reset test on the routed netlist at hand |
+| `make gate-<unit>` | The gate-level reset test on the routed netlist at hand, or on the netlist named by `GATE_NETLIST` |
 
 The flow runs at `nice` 10 (`PNR_NICE`), and a lock under `build/pnr`
 keeps a second layout of the same worktree waiting. About 30,000 cells
