@@ -216,3 +216,17 @@ decap cells.
 No other unit has been laid out, so `make pnr` over `PNR_UNITS` has not
 been run.
 
+The reset test was also run on the netlists of `make synth-<unit>`, with
+`make gate-<unit> GATE_NETLIST=build/syn/<unit>/<unit>.v`. Its results on
+the routed `hv_cavlc` and on those netlists are given in the following
+table. Every unit left reset with its control outputs known.
+
+| Unit | Control outputs known | Data outputs at X |
+|---|---|---|
+| `hv_cavlc` (routed) | 5 | None |
+| `hv_sched` | 13 | `comp_wdat_o` |
+| `hv_iqit` | 6 | `res_o` |
+| `hv_intra` | 3 | `bottom_o`, `pix_data_o` |
+| `hv_bsfe` | 23 | `job_end_o`, `sp_o`, `pm_cmd_o` |
+| `hv_mvp` | 17 | `sv_wdat_o`, `mv_wdat_o` |
+
