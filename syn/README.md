@@ -131,11 +131,12 @@ in the following table, with the cell counts of `make synth-<unit>`.
 |---|---|---|
 | `hv_cavlc` | 6,354 | Whole |
 | `hv_sched` | 97,531, and 16,947 at four contexts | Four contexts (`NUM_CTX` 4, `CTX_W` 2) |
-| `hv_regs` | 19,078 at four contexts | Four contexts |
+| `hv_regs` | 92,928, and 19,078 at four contexts | Four contexts |
 | `hv_iqit` | 88,118 | By part: `hv_iqit_dc`, `hv_iqit_tx4` (`OUT_DELAY` 8), `hv_iqit_tx8` |
 | `hv_mem`, `hv_dbf`, `hv_picmgr` | Not measured | Four contexts |
 | `hv_mc` | Not measured | 16 cache sets (`SETS` 16) |
-| `hv_mbsyn`, `hv_cabad` | Not measured | Whole |
+| `hv_mbsyn` | 32,180 | Whole |
+| `hv_cabad` | Not measured | Whole |
 | `hv_bsfe` | 95,845, and 93,096 at four contexts | Not laid out |
 | `hv_intra` | 74,028 | Not laid out |
 | `hv_mvp` | 230,387 | Not laid out |
@@ -229,4 +230,6 @@ table. Every unit left reset with its control outputs known.
 | `hv_intra` | 3 | `bottom_o`, `pix_data_o` |
 | `hv_bsfe` | 23 | `job_end_o`, `sp_o`, `pm_cmd_o` |
 | `hv_mvp` | 17 | `sv_wdat_o`, `mv_wdat_o` |
+| `hv_mbsyn` | 27 | `sv_wdat_o` |
+| `hv_regs` | 8 | None |
 
