@@ -125,7 +125,7 @@ in a copy of `hv_pkg` under `build/pnr/<unit>`, or with the parameters of
 its `PNR_PARAMS_<unit>` line on its top module. A unit without such a
 constant is laid out part by part, each part a module of the unit with the
 unit file list (`PNR_FLIST_<part>`). The units and their modes are listed
-in the following table, with the cell counts of `make synth-<unit>`.
+in the following table.
 
 | Unit | Cells in synthesis | Layout |
 |---|---|---|
