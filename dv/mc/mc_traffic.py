@@ -6,7 +6,9 @@
 model of the MC cache (partition windows, two lookup beats, one burst per
 line column, macroblock row and plane, least recently used of two ways) and
 prints the fill bytes against an uncached fetch of every partition window
-for each number of sets given. Lookahead and locks are not modelled."""
+for each number of sets given. The uncached fetch is counted in samples and
+in 16-byte beats of the tiled slot, as MEASURE mc traffic of the top-level
+testbench counts it. Lookahead and locks are not modelled."""
 
 import argparse
 import sys
@@ -19,6 +21,7 @@ CASES = ROOT / "dv" / "tests" / "cases"
 
 INTER = ("MBC_P", "MBC_P_SKIP", "MBC_B", "MBC_B_SKIP")
 SLOT_BITS = 5
+ROW_BITS = 11
 BEAT_ROWS = 8
 
 
@@ -72,6 +75,33 @@ def uncached_bytes(record):
             fx = 1 if motion[12 + 2 * b] & 3 else 0
             fy = 1 if motion[13 + 2 * b] & 3 else 0
             total += (w + 5 * fx) * (h + 5 * fy) + 2 * (w // 2 + fx) * (h // 2 + fy)
+    return total
+
+
+def span(low, high, limit, unit):
+    return clamp(high, limit - 1) // unit - clamp(low, limit - 1) // unit + 1
+
+
+def uncached_beats(record, width, height):
+    """Bytes of an uncached fetch in 8x2 luma and 4x2 CbCr beats of 16 bytes."""
+    total = 0
+    for lst in range(2):
+        motion = record["mot"][lst]
+        for (x, y, w, h) in partitions(record["part"], record["subs"]):
+            if not motion[(y // 8) * 2 + x // 8]:
+                continue
+            b = blk_at(x, y)
+            mvx, mvy = motion[12 + 2 * b], motion[13 + 2 * b]
+            px, py = 16 * record["x"] + x, 16 * record["y"] + y
+            left, top = px + (mvx >> 2), py + (mvy >> 2)
+            fx, fy = int(mvx & 3 != 0), int(mvy & 3 != 0)
+            luma = (span(left - 2 * fx, left + w - 1 + 3 * fx, 16 * width, 8) *
+                    span(top - 2 * fy, top + h - 1 + 3 * fy, 16 * height, 2))
+            left, top = px // 2 + (mvx >> 3), py // 2 + (mvy >> 3)
+            fx, fy = int(mvx & 7 != 0), int(mvy & 7 != 0)
+            chroma = (span(left, left + w // 2 - 1 + fx, 8 * width, 4) *
+                      span(top, top + h // 2 - 1 + fy, 8 * height, 2))
+            total += 16 * (luma + chroma)
     return total
 
 
@@ -151,18 +181,23 @@ class Cache:
         self.ways = {}
 
     def set_of(self, slot, col, row):
-        index = 0
-        for i in range(self.set_bits):
-            key_bit = i // 2 if i % 2 == 0 else (self.set_bits + 1) // 2 + i // 2
-            bit = (col >> (3 + i // 2)) & 1 if i % 2 == 0 else (row >> (3 + i // 2)) & 1
-            if key_bit < SLOT_BITS:
-                bit ^= (slot >> key_bit) & 1
+        """Set index of hv_mc_pkg: the top bit is line row bit 3, and each
+        lower bit i XORs line column bit 3 + i, line row bit 3 + bits - 1 - i
+        and slot bit 4 - i."""
+        bits = self.set_bits
+        index = ((row >> 3) & 1) << (bits - 1)
+        for i in range(bits - 1):
+            bit = (col >> (3 + i)) & 1
+            if 3 + bits - 1 - i < ROW_BITS:
+                bit ^= (row >> (3 + bits - 1 - i)) & 1
+            if SLOT_BITS - 1 - i >= 0:
+                bit ^= (slot >> (SLOT_BITS - 1 - i)) & 1
             index |= bit << i
         return index
 
     def lookup(self, slot, col, row):
         bank = (row & 7) * 8 + (col & 7)
-        tag = (slot, col >> 3, row >> 3)
+        tag = (slot, col, row >> 4)
         ways = self.ways.setdefault((bank, self.set_of(slot, col, row)), [])
         if tag in ways:
             ways.remove(tag)
@@ -180,7 +215,7 @@ class Cache:
 def replay(name, sets):
     width, height, pic_slot, records, order = load(name)
     cache = Cache(sets)
-    fill = uncached = 0
+    fill = uncached = beats = 0
     picture = -1
     for key in order:
         record = records[key]
@@ -190,6 +225,7 @@ def replay(name, sets):
         if record["mbc"] not in INTER:
             continue
         uncached += uncached_bytes(record)
+        beats += uncached_beats(record, width, height)
         for (block, wlog, hlog) in regions(record):
             for lst in range(2):
                 motion = record["mot"][lst]
@@ -207,19 +243,20 @@ def replay(name, sets):
                         for seg in segments.values():
                             first, last = min(seg), max(seg)
                             fill += 16 * (last - first + 1) + 16 * ((last >> 1) - (first >> 1) + 1)
-    return fill, uncached
+    return fill, uncached, beats
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("names", nargs="+")
-    parser.add_argument("--sets", type=int, nargs="+", default=[16, 64])
+    parser.add_argument("--sets", type=int, nargs="+", default=[128])
     opts = parser.parse_args()
     for name in opts.names:
         for sets in opts.sets:
-            fill, uncached = replay(name, sets)
-            print(f"{name} sets {sets}: fill bytes {fill}, uncached window bytes {uncached}, "
-                  f"ratio {fill / max(uncached, 1):.3f}")
+            fill, uncached, beats = replay(name, sets)
+            print(f"{name} sets {sets}: fill bytes {fill}, uncached window bytes {uncached} "
+                  f"in samples and {beats} in beats, ratio {fill / max(uncached, 1):.3f} "
+                  f"and {fill / max(beats, 1):.3f}")
     return 0
 
 

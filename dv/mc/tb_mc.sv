@@ -634,11 +634,11 @@ module tb_mc #(
   // Held lines are counted as the sweep of an invalidation clears them
   always @(posedge clk) begin
     if (rst_n) begin
-      if (dut.u_cache.u_tags.sweep_wait) begin
+      if (dut.u_cache.u_tags.u_sweep.wait_fill) begin
         inv_waits++;
       end
-      if (dut.u_cache.u_tags.beat_done && dut.u_cache.u_tags.sweep_on_q &&
-          !dut.u_cache.u_tags.sweep_all_q) begin
+      if (dut.u_cache.u_tags.beat_done && dut.u_cache.u_tags.sweep_on &&
+          !dut.u_cache.u_tags.sweep_key.all) begin
         sweep_beside++;
       end
       sweep_forward += $countones(dut.u_cache.u_tags.sweep_fwd);

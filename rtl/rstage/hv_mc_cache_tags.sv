@@ -1,5 +1,5 @@
 // ============================================================================
-// hv_mc_cache_tags.sv : reference cache tag lookup, way select and sweep
+// hv_mc_cache_tags.sv : reference cache tag lookup and way select
 // ============================================================================
 
 `include "hv_assert.svh"
@@ -70,95 +70,82 @@ module hv_mc_cache_tags
   localparam int unsigned QCNT_W = $clog2(WQ_DEPTH + 1);
 
   // Read stage
-  logic                                       lk_valid_q;
-  logic                                       lk_late_q;
-  mc_win_t                                    lk_q;
-  logic                                       lk_advance;
-  logic                                       lk_last;
-  logic                                       entry_block;
+  logic                                         lk_valid_q;
+  logic                                         lk_late_q;
+  mc_win_t                                      lk_q;
+  logic                                         lk_advance;
+  logic                                         lk_last;
+  logic                                         entry_block;
 
   // Compare stage
-  logic                                       cmp_valid_q;
-  logic                                       cmp_late_q;
-  logic                                       cmp_fresh_q;
-  logic                                       cmp_dirty_q;
-  mc_win_t                                    cmp_q;
-  logic                                       cmp_advance;
-  logic        [ MC_BANKS-1:0]                cmp_hit;
-  logic        [ MC_BANKS-1:0]                cmp_hit_way;
-  mc_tag_set_t [ MC_BANKS-1:0]                cmp_tags;
-  mc_tag_set_t [ MC_BANKS-1:0]                cmp_tags_q;
+  logic                                         cmp_valid_q;
+  logic                                         cmp_late_q;
+  logic                                         cmp_fresh_q;
+  logic                                         cmp_dirty_q;
+  mc_win_t                                      cmp_q;
+  logic                                         cmp_advance;
+  logic          [ MC_BANKS-1:0]                cmp_hit;
+  logic          [ MC_BANKS-1:0]                cmp_hit_way;
+  mc_tag_set_t   [ MC_BANKS-1:0]                cmp_tags;
+  mc_tag_set_t   [ MC_BANKS-1:0]                cmp_tags_q;
 
   // Select stage
-  logic                                       sel_valid_q;
-  logic                                       sel_late_q;
-  mc_win_t                                    sel_q;
-  logic        [ MC_BANKS-1:0]                sel_hit_q;
-  logic        [ MC_BANKS-1:0]                sel_way_q;
-  mc_tag_set_t [ MC_BANKS-1:0]                sel_tags_q;
-  logic        [ MC_BANKS-1:0]                sel_touch;
-  logic        [ MC_BANKS-1:0]                victim_way;
-  logic        [ MC_BANKS-1:0]                victim_ok;
-  logic        [ MC_BANKS-1:0]                way_now;
-  logic        [ MC_BANKS-1:0]                tag_write;
-  logic        [ MC_BANKS-1:0][    SET_W-1:0] sel_set;
-  mc_tag_set_t [ MC_BANKS-1:0]                write_tags;
-  logic                                       sel_last;
-  logic                                       sel_done;
-  logic                                       beat_done;
-  logic                                       sel_noop;
-  logic                                       sel_inv;
-  logic                                       sel_fits;
-  logic                                       sel_any_miss;
-  logic        [ WIN_COLS-1:0][BEAT_ROWS-1:0] sel_miss;
-  logic        [ WIN_COLS-1:0][BEAT_ROWS-1:0] sel_way;
-  logic        [BEAT_ROWS-1:0][   LROW_W-1:0] sel_rows;
+  logic                                         sel_valid_q;
+  logic                                         sel_late_q;
+  mc_win_t                                      sel_q;
+  logic          [ MC_BANKS-1:0]                sel_hit_q;
+  logic          [ MC_BANKS-1:0]                sel_way_q;
+  mc_tag_set_t   [ MC_BANKS-1:0]                sel_tags_q;
+  logic          [ MC_BANKS-1:0]                sel_touch;
+  logic          [ MC_BANKS-1:0]                victim_way;
+  logic          [ MC_BANKS-1:0]                victim_ok;
+  logic          [ MC_BANKS-1:0]                way_now;
+  logic          [ MC_BANKS-1:0]                tag_write;
+  logic          [ MC_BANKS-1:0][    SET_W-1:0] sel_set;
+  mc_tag_set_t   [ MC_BANKS-1:0]                write_tags;
+  logic                                         sel_last;
+  logic                                         sel_done;
+  logic                                         beat_done;
+  logic                                         sel_noop;
+  logic                                         sel_inv;
+  logic                                         sel_fits;
+  logic                                         sel_any_miss;
+  logic          [ WIN_COLS-1:0][BEAT_ROWS-1:0] sel_miss;
+  logic          [ WIN_COLS-1:0][BEAT_ROWS-1:0] sel_way;
+  logic          [BEAT_ROWS-1:0][   LROW_W-1:0] sel_rows;
 
   // Early beat of the window in the select, which the late beat must not
   // take as a victim
-  logic                                       early_noop_q;
-  logic        [ MC_BANKS-1:0]                early_touch_q;
-  logic        [ MC_BANKS-1:0]                early_way_q;
-  logic        [ MC_BANKS-1:0][    SET_W-1:0] early_set_q;
+  logic                                         early_noop_q;
+  logic          [ MC_BANKS-1:0]                early_touch_q;
+  logic          [ MC_BANKS-1:0]                early_way_q;
+  logic          [ MC_BANKS-1:0][    SET_W-1:0] early_set_q;
 
   // Window sequence numbers and miss beat marks
-  logic        [ MC_SEQ_W-1:0]                tail_seq_q;
-  logic        [ MC_SEQ_W-1:0]                head_seq_q;
-  logic        [   QCNT_W-1:0]                queued_q;
-  logic        [MC_MARK_W-1:0]                miss_mark_q;
-  logic                                       wq_push;
-  logic                                       miss_push;
+  logic          [ MC_SEQ_W-1:0]                tail_seq_q;
+  logic          [ MC_SEQ_W-1:0]                head_seq_q;
+  logic          [   QCNT_W-1:0]                queued_q;
+  logic          [MC_MARK_W-1:0]                miss_mark_q;
+  logic                                         wq_push;
+  logic                                         miss_push;
 
   // Tag writes of the last cycle, which the RAM read of that cycle missed
-  logic        [ MC_BANKS-1:0]                wr_bank_q;
-  logic        [ MC_BANKS-1:0][    SET_W-1:0] wr_set_q;
-  mc_tag_set_t [ MC_BANKS-1:0]                wr_tags_q;
+  logic          [ MC_BANKS-1:0]                wr_bank_q;
+  logic          [ MC_BANKS-1:0][    SET_W-1:0] wr_set_q;
+  mc_tag_set_t   [ MC_BANKS-1:0]                wr_tags_q;
 
   // Sweep of the sets for a slot invalidation or drained contexts
-  logic        [  NUM_CTX-1:0]                clear_q;
-  logic        [  NUM_CTX-1:0]                clear_pend_q;
-  logic                                       sweep_on_q;
-  logic                                       sweep_left_q;
-  logic                                       sweep_write_q;
-  logic        [    SET_W-1:0]                sweep_set_q;
-  logic        [    SET_W-1:0]                sweep_wset_q;
-  logic                                       sweep_drain_q;
-  logic        [    CTX_W-1:0]                sweep_ctx_q;
-  logic        [   SLOT_W-1:0]                sweep_slot_q;
-  logic        [  NUM_CTX-1:0]                sweep_mask_q;
-  logic        [MC_MARK_W-1:0]                sweep_mark_q;
-  logic                                       sweep_filled_q;
-  logic                                       sweep_all_q;
-  logic        [MC_MARK_W-1:0]                sweep_gap;
-  logic                                       sweep_wait;
-  logic                                       sweep_read;
-  logic                                       sweep_end;
-  logic                                       inv_start;
-  logic                                       drain_start;
-  logic                                       entry_swept;
-  logic        [ MC_BANKS-1:0]                inv_locked;
-  logic        [ MC_BANKS-1:0]                sweep_fwd;
-  logic        [ MC_BANKS-1:0]                cmp_swept;
+  logic          [  NUM_CTX-1:0]                clear_pend;
+  logic                                         sweep_on;
+  logic                                         sweep_read;
+  logic          [    SET_W-1:0]                sweep_set;
+  logic                                         sweep_write;
+  logic          [    SET_W-1:0]                sweep_wset;
+  mc_sweep_key_t                                sweep_key;
+  logic                                         entry_swept;
+  logic          [ MC_BANKS-1:0]                inv_locked;
+  logic          [ MC_BANKS-1:0]                sweep_fwd;
+  logic          [ MC_BANKS-1:0]                cmp_swept;
 
   if (SETS < MC_SETS) begin : g_sets_check
     $error("hv_mc_cache_tags: the tag needs at least MC_SETS sets");
@@ -174,14 +161,15 @@ module hv_mc_cache_tags
     return SET_W'(set_index(SET_W, ctx, slot, col, row));
   endfunction
 
-  // Line bits that the set index holds are left out of the tag
+  // Line column bits that the set index holds are left out of the tag
   function automatic mc_tag_t tag_of(input logic [CTX_W-1:0] ctx, input logic [SLOT_W-1:0] slot,
                                      input logic [LCOL_W-1:0] col, input logic [LROW_W-1:0] row);
-    mc_tag_t tag;
+    mc_tag_t                      tag;
+    logic    [TLINE_W+LCOL_W-1:0] col_high;
+    col_high = (TLINE_W + LCOL_W)'(col) >> (SET_W + 2);
     tag.ctx  = ctx;
     tag.slot = slot;
-    tag.col  = TCOL_W'(col >> (3 + (SET_W + 1) / 2));
-    tag.row  = TROW_W'(row >> (3 + SET_W / 2));
+    tag.line = TLINE_W'(col_high << (LROW_W - 4)) | TLINE_W'(row >> 4);
     return tag;
   endfunction
 
@@ -192,33 +180,6 @@ module hv_mc_cache_tags
     logic [MC_SEQ_W-1:0] offset;
     offset = seq - head;
     return (offset < MC_SEQ_W'(queued));
-  endfunction
-
-  // Line of the swept slot or of a drained context of the sweep mask, or
-  // any line in the sweep after reset
-  function automatic logic swept_line(input logic valid, input logic [CTX_W-1:0] ctx,
-                                      input logic [SLOT_W-1:0] slot);
-    if (sweep_all_q) begin
-      return 1'b1;
-    end
-    if (!valid) begin
-      return 1'b0;
-    end
-    if (sweep_drain_q) begin
-      return sweep_mask_q[ctx];
-    end
-    return (ctx == sweep_ctx_q) && (slot == sweep_slot_q);
-  endfunction
-
-  function automatic mc_tag_set_t sweep_clean(input mc_tag_set_t word);
-    mc_tag_set_t clean;
-    clean = word;
-    for (int w = 0; w < MC_WAYS; w++) begin
-      if (swept_line(word[w].valid, word[w].tag.ctx, word[w].tag.slot)) begin
-        clean[w].valid = 1'b0;
-      end
-    end
-    return clean;
   endfunction
 
   // A beat of a window has at most one line in any bank. The early beat
@@ -282,10 +243,8 @@ module hv_mc_cache_tags
   // enters behind an invalidation that has not reached the select, and no
   // record of the swept slot or of a drained context enters before its
   // sweep ends.
-  assign entry_swept = sweep_on_q &&
-                       (sweep_all_q || (sweep_drain_q ? sweep_mask_q[win_i.ctx] :
-                                        (win_i.ctx == sweep_ctx_q && win_i.slot == sweep_slot_q)));
-  assign entry_block = clear_pend_q[win_i.ctx] || entry_swept ||
+  assign entry_swept = sweep_on && sweep_hits(sweep_key, 1'b1, win_i.ctx, win_i.slot);
+  assign entry_block = clear_pend[win_i.ctx] || entry_swept ||
                        (lk_valid_q && lk_q.kind == WK_INVALIDATE) ||
                        (cmp_valid_q && cmp_q.kind == WK_INVALIDATE) ||
                        (sel_valid_q && sel_q.kind == WK_INVALIDATE);
@@ -329,7 +288,7 @@ module hv_mc_cache_tags
       cmp_dirty_q <= 1'b0;
     end else begin
       cmp_fresh_q <= lk_advance;
-      cmp_dirty_q <= lk_advance && sweep_on_q;
+      cmp_dirty_q <= lk_advance && sweep_on;
       if (lk_advance) begin
         cmp_valid_q <= 1'b1;
         cmp_late_q  <= lk_late_q;
@@ -371,9 +330,9 @@ module hv_mc_cache_tags
       sel_hit_q  <= cmp_hit;
       sel_way_q  <= cmp_hit_way;
       sel_tags_q <= cmp_tags;
-    end else if (sel_valid_q && sweep_on_q) begin
+    end else if (sel_valid_q && sweep_on) begin
       for (int b = 0; b < MC_BANKS; b++) begin
-        sel_tags_q[b] <= sweep_clean(sel_tags_q[b]);
+        sel_tags_q[b] <= sweep_clean(sweep_key, sel_tags_q[b]);
       end
     end
   end
@@ -425,12 +384,12 @@ module hv_mc_cache_tags
     sel_done = 1'b0;
     if (sel_valid_q) begin
       if (sel_inv) begin
-        sel_done = !sweep_on_q;
+        sel_done = !sweep_on;
       end else if (sel_noop) begin
         sel_done = !sel_last || wq_ready_i;
       end else begin
         sel_done = (!sel_last || wq_ready_i) && sel_fits && (!sel_any_miss || miss_ready_i) &&
-                   !sweep_write_q;
+                   !sweep_write;
       end
     end
   end
@@ -509,81 +468,27 @@ module hv_mc_cache_tags
   // Sweep
   // ==========================================================================
 
-  // A drained context loses its lines once, when its clear rises. A sweep
-  // reads a set of every bank in a cycle in which the read and compare
-  // stages are empty, and writes it back in the next. An invalidation
-  // sweep first waits for the miss beats pushed before it. The tag RAM is
-  // not reset, so a sweep of every line runs after reset and no record
-  // enters before it ends.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      clear_q <= '0;
-    end else begin
-      clear_q <= clear_i;
-    end
-  end
-
-  // The wait ends once, because the fill count runs on past the mark
-  assign sweep_gap = sweep_mark_q - fill_done_i;
-  assign sweep_wait = sweep_on_q && !sweep_drain_q && !sweep_filled_q && (sweep_gap != '0) &&
-                      !sweep_gap[MC_MARK_W-1];
-  assign sweep_read = sweep_left_q && !sweep_wait && !lk_valid_q && !cmp_valid_q;
-  assign sweep_end = sweep_write_q && (sweep_wset_q == SET_W'(SETS - 1));
-  assign inv_start = sel_valid_q && sel_inv && !sweep_on_q;
-
-  // A compare that read its word during the last sweep still needs the key
-  // of that sweep in its first cycle
-  assign drain_start = (clear_pend_q != '0) && !sweep_on_q && !inv_start &&
-                       !(cmp_valid_q && cmp_dirty_q);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      clear_pend_q   <= '0;
-      sweep_on_q     <= 1'b1;
-      sweep_left_q   <= 1'b1;
-      sweep_write_q  <= 1'b0;
-      sweep_set_q    <= '0;
-      sweep_wset_q   <= '0;
-      sweep_drain_q  <= 1'b0;
-      sweep_ctx_q    <= '0;
-      sweep_slot_q   <= '0;
-      sweep_mask_q   <= '0;
-      sweep_mark_q   <= '0;
-      sweep_filled_q <= 1'b1;
-      sweep_all_q    <= 1'b1;
-    end else begin
-      clear_pend_q <= (drain_start ? '0 : clear_pend_q) | (clear_i & ~clear_q);
-      if (inv_start || drain_start) begin
-        sweep_on_q     <= 1'b1;
-        sweep_left_q   <= 1'b1;
-        sweep_set_q    <= '0;
-        sweep_drain_q  <= drain_start;
-        sweep_ctx_q    <= sel_q.ctx;
-        sweep_slot_q   <= sel_q.slot;
-        sweep_mask_q   <= clear_pend_q;
-        sweep_mark_q   <= miss_mark_q;
-        sweep_filled_q <= 1'b0;
-        sweep_all_q    <= 1'b0;
-      end else begin
-        if (sweep_on_q && !sweep_wait) begin
-          sweep_filled_q <= 1'b1;
-        end
-        if (sweep_read) begin
-          sweep_set_q <= sweep_set_q + SET_W'(1);
-          if (sweep_set_q == SET_W'(SETS - 1)) begin
-            sweep_left_q <= 1'b0;
-          end
-        end
-        if (sweep_end) begin
-          sweep_on_q <= 1'b0;
-        end
-      end
-      sweep_write_q <= sweep_read;
-      if (sweep_read) begin
-        sweep_wset_q <= sweep_set_q;
-      end
-    end
-  end
+  hv_mc_cache_sweep #(
+    .SETS(SETS)
+  ) u_sweep (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .clear_i        (clear_i),
+    .clear_pend_o   (clear_pend),
+    .inv_valid_i    (sel_valid_q && sel_inv),
+    .inv_ctx_i      (sel_q.ctx),
+    .inv_slot_i     (sel_q.slot),
+    .lookup_busy_i  (lk_valid_q || cmp_valid_q),
+    .compare_dirty_i(cmp_valid_q && cmp_dirty_q),
+    .miss_mark_i    (miss_mark_q),
+    .fill_done_i    (fill_done_i),
+    .on_o           (sweep_on),
+    .read_o         (sweep_read),
+    .read_set_o     (sweep_set),
+    .write_o        (sweep_write),
+    .write_set_o    (sweep_wset),
+    .key_o          (sweep_key)
+  );
 
   // ==========================================================================
   // Banks: tag RAM, compare and victim
@@ -621,15 +526,15 @@ module hv_mc_cache_tags
     ) u_tag (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .we_i   (tag_write[b] || sweep_write_q),
-      .waddr_i(sweep_write_q ? sweep_wset_q : sel_set[b]),
+      .we_i   (tag_write[b] || sweep_write),
+      .waddr_i(sweep_write ? sweep_wset : sel_set[b]),
       .wdata_i(ram_wdata),
       .re_i   (sweep_read || (lk_advance && lk_line.touch)),
-      .raddr_i(sweep_read ? sweep_set_q : lk_set),
+      .raddr_i(sweep_read ? sweep_set : lk_set),
       .rdata_o(tag_rdata)
     );
 
-    assign ram_wdata = sweep_write_q ? swept : write_tags[b];
+    assign ram_wdata = sweep_write ? swept : write_tags[b];
 
     // The sweep clears the valid bit of matching lines and keeps their
     // sequence numbers. Its word takes the select write of the read cycle,
@@ -637,20 +542,22 @@ module hv_mc_cache_tags
     always_comb begin
       swept_read   = tag_rdata;
       sweep_fwd[b] = 1'b0;
-      if (wr_bank_q[b] && wr_set_q[b] == sweep_wset_q) begin
+      if (wr_bank_q[b] && wr_set_q[b] == sweep_wset) begin
         swept_read   = wr_tags_q[b];
-        sweep_fwd[b] = sweep_write_q;
+        sweep_fwd[b] = sweep_write;
       end
-      swept          = sweep_clean(swept_read);
+      swept          = sweep_clean(sweep_key, swept_read);
       locked_cleared = '0;
       for (int w = 0; w < MC_WAYS; w++) begin
-        if (swept_line(swept_read[w].valid, swept_read[w].tag.ctx, swept_read[w].tag.slot)) begin
+        if (sweep_hits(
+            sweep_key, swept_read[w].valid, swept_read[w].tag.ctx, swept_read[w].tag.slot
+          )) begin
           locked_cleared[w] = queue_holds(swept_read[w].seq, head_seq_q, queued_q);
         end
       end
     end
 
-    assign inv_locked[b] = sweep_write_q && !sweep_drain_q && (locked_cleared != '0);
+    assign inv_locked[b] = sweep_write && !sweep_key.drain && (locked_cleared != '0);
 
     // Compare with the writes that the RAM read has not seen
     assign cmp_line = line_in_bank(cmp_q, cmp_late_q, MC_BANK_W'(b));
@@ -670,9 +577,9 @@ module hv_mc_cache_tags
         stored = write_tags[b];
       end
       cmp_swept[b] = 1'b0;
-      if (sweep_on_q || cmp_dirty_q) begin
-        cmp_swept[b] = cmp_valid_q && (sweep_clean(stored) != stored);
-        stored       = sweep_clean(stored);
+      if (sweep_on || cmp_dirty_q) begin
+        cmp_swept[b] = cmp_valid_q && (sweep_clean(sweep_key, stored) != stored);
+        stored       = sweep_clean(sweep_key, stored);
       end
     end
 
@@ -767,17 +674,18 @@ module hv_mc_cache_tags
 
     // The sweep takes each RAM port only when the lookup leaves it free
     `HV_ASSERT(a_sweep_read_port, !(sweep_read && lk_advance))
-    `HV_ASSERT(a_sweep_write_port, !(sweep_write_q && tag_write[b]))
+    `HV_ASSERT(a_sweep_write_port, !(sweep_write && tag_write[b]))
 
     // No beat hits a line of the running sweep
-    assign hit_swept = swept_line(
+    assign hit_swept = sweep_hits(
+      sweep_key,
       sel_tags_q[b][sel_way_q[b]].valid,
       sel_tags_q[b][sel_way_q[b]].tag.ctx,
       sel_tags_q[b][sel_way_q[b]].tag.slot
     );
 
     `HV_ASSERT(a_no_swept_hit,
-               !(sel_valid_q && !sel_inv && !sel_noop && sel_hit_q[b] && sweep_on_q && hit_swept))
+               !(sel_valid_q && !sel_inv && !sel_noop && sel_hit_q[b] && sweep_on && hit_swept))
   end
 
   // ==========================================================================
@@ -807,12 +715,10 @@ module hv_mc_cache_tags
   `HV_ASSERT_KNOWN(a_sel_valid_known, sel_valid_q)
   `HV_COVER(c_lookup_stall, sel_valid_q && !sel_inv && !sel_noop && !sel_fits)
   `HV_COVER(c_two_beats, beat_done && sel_late_q)
-  `HV_COVER(c_invalidate_wait, sweep_wait)
-  `HV_COVER(c_lookup_beside_sweep, beat_done && sweep_on_q)
+  `HV_COVER(c_lookup_beside_sweep, beat_done && sweep_on)
   `HV_COVER(c_sweep_forward, sweep_fwd != '0)
   `HV_COVER(c_compare_swept, cmp_swept != '0)
   `HV_COVER(c_invalidate_locked, inv_locked != '0)
-  `HV_COVER(c_drain_sweep, drain_start)
   `HV_COVER(c_compare_forward, cmp_valid_q && (tag_write & wr_bank_q) != '0)
 
 endmodule

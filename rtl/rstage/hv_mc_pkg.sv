@@ -25,10 +25,11 @@ package hv_mc_pkg;
   localparam int unsigned LCOL_W = MBX_W + 1;
   localparam int unsigned LROW_W = MBY_W + 3;
 
-  // The tag keeps only the line bits above those that the set index holds,
-  // so a cache needs at least MC_SETS sets
-  localparam int unsigned TCOL_W = LCOL_W - 3 - (MC_SET_W + 1) / 2;
-  localparam int unsigned TROW_W = LROW_W - 3 - MC_SET_W / 2;
+  // The tag keeps the line row above bit 3 and the line column bits that
+  // the set index leaves out, so a cache needs at least MC_SETS sets. At 128
+  // sets every column bit is in the set index.
+  localparam int unsigned TCOL_W = (LCOL_W > MC_SET_W + 2) ? LCOL_W - MC_SET_W - 2 : 0;
+  localparam int unsigned TLINE_W = TCOL_W + LROW_W - 4;
 
   // Partition window: up to four line columns by eleven line rows, looked
   // up in two beats of at most eight line rows
@@ -56,10 +57,9 @@ package hv_mc_pkg;
   // ==========================================================================
 
   typedef struct packed {
-    logic [CTX_W-1:0]  ctx;
-    logic [SLOT_W-1:0] slot;
-    logic [TCOL_W-1:0] col;
-    logic [TROW_W-1:0] row;
+    logic [CTX_W-1:0]   ctx;
+    logic [SLOT_W-1:0]  slot;
+    logic [TLINE_W-1:0] line;
   } mc_tag_t;
 
   // One way of a tag RAM word. The sequence number is that of the last
@@ -72,6 +72,16 @@ package hv_mc_pkg;
 
   // Both ways of one set, as stored in the tag RAM of a bank
   typedef mc_tag_way_t [MC_WAYS-1:0] mc_tag_set_t;
+
+  // Lines that the running sweep removes: every line after reset, the
+  // lines of the drained contexts of the mask, or those of one slot
+  typedef struct packed {
+    logic               all;
+    logic               drain;
+    logic [CTX_W-1:0]   ctx;
+    logic [SLOT_W-1:0]  slot;
+    logic [NUM_CTX-1:0] mask;
+  } mc_sweep_key_t;
 
   typedef struct packed {
     logic signed [8:0] w;
@@ -208,22 +218,56 @@ package hv_mc_pkg;
     return {row[2:0], col[2:0]};
   endfunction
 
-  // Set bits alternate between line column and line row above the bank
-  // bits. Context and slot are folded in, column positions first, so that
-  // the references of a small picture spread over every set.
+  // The top set bit is line row bit 3, so the two macroblock rows that a
+  // window spans never share a set. Each lower bit i takes line column bit
+  // 3 + i, a line row bit above 3 in reverse order and a bit of the slot
+  // and context. A picture up to 4,096 pixels wide then keeps two macroblock
+  // rows of one reference in distinct sets, a narrow picture spreads its
+  // rows over every set, and two slots never share the set of one line.
+  // The mapping is one-to-one, because the tag holds the row bits above 3.
   function automatic logic [7:0] set_index(
     input int set_w, input logic [CTX_W-1:0] ctx, input logic [SLOT_W-1:0] slot,
     input logic [LCOL_W-1:0] col, input logic [LROW_W-1:0] row);
     logic [SLOT_W-1:0] key;
     logic [       7:0] set;
-    int                index;
+    int                row_bit;
+    int                key_bit;
     key = slot ^ SLOT_W'(ctx);
     set = '0;
-    for (int i = 0; i < set_w; i++) begin
-      index  = (i % 2 == 0) ? i / 2 : (set_w + 1) / 2 + i / 2;
-      set[i] = ((i % 2 == 0) ? col[3+i/2] : row[3+i/2]) ^ ((index < SLOT_W) ? key[index] : 1'b0);
+    for (int i = 0; i < set_w - 1; i++) begin
+      row_bit = 3 + set_w - 1 - i;
+      key_bit = SLOT_W - 1 - i;
+      set[i]  = ((3 + i < LCOL_W) ? col[3+i] : 1'b0) ^
+                ((row_bit < LROW_W) ? row[row_bit] : 1'b0) ^
+                ((key_bit >= 0) ? key[key_bit] : 1'b0);
     end
+    set[set_w-1] = row[3];
     return set;
+  endfunction
+
+  function automatic logic sweep_hits(input mc_sweep_key_t key, input logic valid,
+                                      input logic [CTX_W-1:0] ctx, input logic [SLOT_W-1:0] slot);
+    if (key.all) begin
+      return 1'b1;
+    end
+    if (!valid) begin
+      return 1'b0;
+    end
+    if (key.drain) begin
+      return key.mask[ctx];
+    end
+    return (ctx == key.ctx) && (slot == key.slot);
+  endfunction
+
+  function automatic mc_tag_set_t sweep_clean(input mc_sweep_key_t key, input mc_tag_set_t word);
+    mc_tag_set_t clean;
+    clean = word;
+    for (int w = 0; w < MC_WAYS; w++) begin
+      if (sweep_hits(key, word[w].valid, word[w].tag.ctx, word[w].tag.slot)) begin
+        clean[w].valid = 1'b0;
+      end
+    end
+    return clean;
   endfunction
 
   function automatic logic signed [COORD_W-1:0] clamp(input logic signed [COORD_W-1:0] value,
