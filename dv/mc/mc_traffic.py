@@ -29,10 +29,10 @@ BEAT_ROWS = 8
 # Stream dumps
 # ============================================================================
 
-def load(name):
+def load(name, cases=CASES):
     width = height = 0
     pic_slot = {}
-    for line in (CASES / f"{name}.slice.txt").read_text().splitlines():
+    for line in (cases / f"{name}.slice.txt").read_text().splitlines():
         fields = line.split()
         if not fields or fields[0].startswith("#"):
             continue
@@ -43,7 +43,7 @@ def load(name):
 
     records = {}
     order = []
-    for line in (CASES / f"{name}.mb.txt").read_text().splitlines():
+    for line in (cases / f"{name}.mb.txt").read_text().splitlines():
         fields = line.split()
         if not fields or fields[0].startswith("#"):
             continue
@@ -176,9 +176,10 @@ def window_lines(record, block, wlog, hlog, motion, width, height):
 # ============================================================================
 
 class Cache:
-    def __init__(self, sets):
+    def __init__(self, sets, bound=False):
         self.set_bits = sets.bit_length() - 1
         self.ways = {}
+        self.keep = None if bound else 2
 
     def set_of(self, slot, col, row):
         """Set index of hv_mc_pkg: the top bit is line row bit 3, and each
@@ -204,7 +205,8 @@ class Cache:
             ways.insert(0, tag)
             return True
         ways.insert(0, tag)
-        del ways[2:]
+        if self.keep is not None:
+            del ways[self.keep:]
         return False
 
     def invalidate(self, slot):
@@ -212,13 +214,15 @@ class Cache:
             self.ways[key] = [tag for tag in ways if tag[0] != slot]
 
 
-def replay(name, sets):
-    width, height, pic_slot, records, order = load(name)
-    cache = Cache(sets)
+def replay(name, sets, pictures=None, bound=False, cases=CASES):
+    width, height, pic_slot, records, order = load(name, cases)
+    cache = Cache(sets, bound)
     fill = uncached = beats = 0
     picture = -1
     for key in order:
         record = records[key]
+        if pictures is not None and key[0] >= pictures:
+            break
         if key[0] != picture:
             picture = key[0]
             cache.invalidate(pic_slot[picture])
@@ -250,11 +254,16 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("names", nargs="+")
     parser.add_argument("--sets", type=int, nargs="+", default=[128])
+    parser.add_argument("--pictures", type=int, help="replay only the first pictures")
+    parser.add_argument("--bound", action="store_true",
+                        help="never evict, which reads every line once")
+    parser.add_argument("--cases", type=Path, default=CASES, help="folder of the model dumps")
     opts = parser.parse_args()
     for name in opts.names:
         for sets in opts.sets:
-            fill, uncached, beats = replay(name, sets)
-            print(f"{name} sets {sets}: fill bytes {fill}, uncached window bytes {uncached} "
+            fill, uncached, beats = replay(name, sets, opts.pictures, opts.bound, opts.cases)
+            label = "bound" if opts.bound else f"sets {sets}"
+            print(f"{name} {label}: fill bytes {fill}, uncached window bytes {uncached} "
                   f"in samples and {beats} in beats, ratio {fill / max(uncached, 1):.3f} "
                   f"and {fill / max(beats, 1):.3f}")
     return 0
