@@ -16,10 +16,10 @@ module tb_mc #(
 
   localparam int unsigned MAX_CTX    = 2;
   localparam int unsigned MAX_PICS   = 16;
-  localparam int unsigned MAX_MBS    = 64;
+  localparam int unsigned MAX_MBS    = 768;
   localparam int unsigned BANK_LO    = 13;
   localparam int unsigned BANK_BITS  = 3;
-  localparam int unsigned STRIDE_PG  = 16;
+  localparam int unsigned STRIDE_PG  = 72;
   localparam int unsigned SCRIBBLE_SLOT = 7;
 
   string vec_name [MAX_CTX];
