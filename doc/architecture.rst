@@ -365,13 +365,37 @@ The MC cache has 64 banks of 2 ways, and the number of sets per bank is
 the parameter ``SETS`` of ``hv_mc`` (128 by default, and never fewer). A
 line holds an 8x2 luma unit and its 4x1 Cb and Cr pixels under one tag.
 The bank index is the low three bits of the line column and line row, so
-a bank covers 64x16 luma pixels. The set index takes the next bits of the
-line column and line row in turn, XORed with the context ID and frame
-slot, so that the references of a small picture spread over every set. A
-tag holds the context ID, the frame slot and the line bits above those of
-the set index, so a hit never crosses contexts. The invalidation of a
-reused frame slot travels with the first macroblock record of the new
-picture and takes effect after every earlier fill has returned.
+a bank covers a tile of 64x16 luma pixels.
+
+The set index is formed from the bits above those of the bank and from a
+key, which is the frame slot XORed with the context ID. Its top bit is
+line row bit 3, so the two macroblock rows that a window spans never
+share a set. Each lower bit is the XOR of one line column bit, one line
+row bit and one key bit, as given in the following table for 128 sets.
+
+=======  ===========  ========  ========
+Set bit  Line column  Line row  Key
+=======  ===========  ========  ========
+6                     3
+5        8            4
+4        7            5         0
+3        6            6         1
+2        5            7         2
+1        4            8         3
+0        3            9         4
+=======  ===========  ========  ========
+
+The line row bits enter in reverse order. A picture up to 4,096 pixels
+wide therefore keeps the two macroblock rows of a reference that the
+current row reads in distinct sets, and a picture of 1,024x128 pixels
+maps each of its tiles to a set of its own. A narrow picture spreads its
+rows over every set, and the two references of a B macroblock never map
+one line to the same set. A tag holds the context ID, the frame slot and
+line row bits 10 to 4, so a hit never crosses contexts. The column bits
+and row bit 3 follow from the set index and the tag, so the mapping is
+one-to-one. The invalidation of a reused frame slot travels with the
+first macroblock record of the new picture and takes effect after every
+earlier fill has returned.
 
 6.2 Windows
 -----------
@@ -553,23 +577,9 @@ clears only its own lines, because the tag holds the context ID.
 6.5 Size
 --------
 
-The default of 128 sets holds 16,384 lines. The read traffic of three
-sizes is given in the following table as a share of an uncached fetch of
-every partition window. The bench column was printed by ``mc/b_pyramid``
-with the cache of its time, and the 16 and 64 set rows predate the tag of
-section 6.1, which needs at least 128 sets. The two replay columns were
-printed by ``dv/mc/mc_traffic.py``, which replays the model dumps of the
-64x64 and 1280x128 B pyramids through a model of the cache without
-lookahead.
-
-======  ======  =========  =====================  =======  ========  ========
-SETS    Lines   Data bits  Data RAM of one bank   Bench    Replay    Replay
-                                                           64x64     1280x128
-======  ======  =========  =====================  =======  ========  ========
-16      2,048   393,216    flip-flops             0.594    0.594     0.977
-64      8,192   1,572,864  three macros           0.594    0.594     0.915
-128     16,384  3,145,728  six macros             0.594    0.594     0.734
-======  ======  =========  =====================  =======  ========  ========
+The default of 128 sets holds 16,384 lines. ``SETS`` must not be lower,
+because the tag leaves out the line column bits, and a larger value only
+adds set bits that the tag repeats.
 
 The data of a bank sits behind two ``hv_ram_1r1w`` wrappers, one for luma
 (128 bits) and one for chroma (64 bits). At 128 sets the luma array is
@@ -585,8 +595,7 @@ Valid           1       Line may be hit
 Sequence        14      Number of the last window that touched the line
 Context         5       Context ID
 Slot            5       Frame slot
-Line column     2       Line column bits 8 and 7
-Line row        5       Line row bits 10 to 6
+Line row        7       Line row bits 10 to 4
 ==============  ======  ================================================
 
 Each way takes 32 bits and the word holds both ways. The tag RAM of a
@@ -605,16 +614,56 @@ Fill table, 64 entries of 53 bits                     3,392
 Sequence numbers, marks and sweep                     201
 ======================================  ============  ==============
 
-The figure of the requirements is MEASURE mc traffic, which counts the
-uncached fetch in 16-byte beats of the tiled slot. The replay and the
-older PROFILE mc line count it in samples. At 64 sets
-``top/b_pyramid_wide`` printed both from the same 960,128 read bytes,
-which the replay also gives: 0.740 in beats and 0.915 in samples,
-against 0.60. At 128 sets the replay reads 770,512 bytes, which is 0.593
-of the same beat count, and ``top/b_pyramid_wide`` printed the same
-770,512 bytes: 0.593 in beats and 0.734 in samples. The first picture that reads a reference fetches
-nearly all of it once, so the P picture of this stream stays near 0.97
-in samples at any size.
+6.6 Read Traffic
+----------------
+
+The read traffic is the figure of MEASURE mc traffic: the RD_MC bytes
+that ``hv_mem`` accepts, against an uncached fetch of every partition
+window in 16-byte beats of the tiled slot (one 8x2 luma unit, or the
+4x1 CbCr units of two line rows). The limit is 0.60 on every whole P or
+B stream that is not damaged. The following table gives the figures of
+the set index of section 6.1. The replay column was printed by
+``dv/mc/mc_traffic.py``, which replays the model dumps of the whole
+stream through a model of the cache without lookahead. The bound column
+replays the same windows through a cache that never evicts, so it is the
+traffic of reading once every line that the windows touch.
+
+====================  =========  ========  =====  ======
+Stream                Size       Pictures  Bound  Replay
+====================  =========  ========  =====  ======
+``tall_cavlc``        48x2304    3         0.460  0.482
+``tall_cabac``        48x2304    3         0.446  0.482
+``wide_cavlc``        4096x48    3         0.406  0.476
+``b_pyramid_wide``    1280x128   4         0.488  0.584
+``b_pyramid_qcif``    176x144    7         0.384  0.394
+``b_pyramid``         64x64      4         0.460  0.460
+``b_temporal``        64x64      5         0.376  0.376
+``b_spatial``         64x64      3         0.668  0.668
+``gap_b_poc1``        64x64      4         0.755  0.755
+``cabac_p``           64x64      2         0.934  0.934
+``cavlc_p``           64x64      2         1.000  1.000
+``cabac_zero_words``  64x64      2         1.000  1.000
+``hd_cabac``          1920x1080  3         0.616  0.919
+====================  =========  ========  =====  ======
+
+The unit bench test ``mc/tall_cavlc`` decodes the same windows through
+``hv_mc`` alone and reads 260,576 bytes, which is 0.482 of the uncached
+fetch. The earlier set index took the line column and line row bits in
+turn and repeated every 1,024 pixels across and every 128 pixels down.
+The lines that the second P picture shares with the first were evicted
+in between, and the first three streams read 0.686, 0.659 and 0.608.
+
+A P picture reads every line of its reference at least once. On the
+64x64 streams whose first P picture has windows at integer motion that
+do not overlap (16 windows of 16 lines and 256 distinct lines in the P
+picture of ``cavlc_p``), the bound therefore lies above the limit, and
+no mapping or replacement can meet it. ``hd_cabac`` (1920x1080, one I,
+one P and one B picture) reuses lines mainly between pictures, because
+its B picture reads the two references that the earlier pictures read.
+Each reference is eight times the size of the cache, so a least recently
+used cache of 256 lines in each bank replays it at 0.919, the same as the
+set index of section 6.1, against a bound of 0.616. The replay of
+``hd_cabac`` used model dumps that are not committed.
 
 7. Errors and Drains
 ====================
