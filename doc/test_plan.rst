@@ -286,6 +286,9 @@ A slot reused while fills of 300 to 500 cycles are in flight and   mc/sweep_besi
 a second context decodes alongside (the bench fails unless beats
 passed the select during a sweep, a sweep word took the select
 write of its read cycle and a compare word lost a swept line)
+Motion compensation of a 48x2304 picture over three pictures and   mc/tall_cavlc,
+of a 4096x48 picture over two, which reach line row bit 10 and     mc/wide_cavlc
+line column bit 8 of the set index and tag
 =================================================================  =======================
 
 2.4 Top level
@@ -705,8 +708,9 @@ target took 9 minutes of wall time and several runs passed the 290 s limit,
 so the five-minute figure holds only on an idle machine.
 
 That a cache hit never crosses contexts is proved only to a depth of 10
-cycles. The tag RAM of ``hv_mc_cache_tags`` is swept for 3 cycles after
-reset at 2 sets, and a window takes 4 cycles to the window queue, so the
+cycles. The tag RAM of ``hv_mc_cache_tags`` is swept by
+``hv_mc_cache_sweep`` for 3 cycles after reset at 2 sets, and a window
+takes 4 cycles to the window queue, so the
 bound covers the reset sweep and the first windows with their forwards,
 but no slot invalidation or drain whose sweep is followed by a hit.
 ``make formal-mc`` passed in 204 s (95 s of process time) at a load
