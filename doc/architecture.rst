@@ -646,9 +646,13 @@ Stream                Size       Pictures  Bound  Replay
 ``hd_cabac``          1920x1080  3         0.616  0.919
 ====================  =========  ========  =====  ======
 
-The unit bench test ``mc/tall_cavlc`` decodes the same windows through
-``hv_mc`` alone and reads 260,576 bytes, which is 0.482 of the uncached
-fetch. The earlier set index took the line column and line row bits in
+Through ``hv_top``, MEASURE mc traffic printed the replay's own read
+bytes on every stream that was run: 0.482 on ``top/tall_cavlc`` (260,448
+bytes) and ``top/tall_cabac`` (361,792), 0.551 on the first three
+pictures of ``b_pyramid_wide`` in ``top/b_pyramid_wide_3`` (482,416),
+0.460 on ``top/mc_traffic_b_pyramid``, and the bound on the five 64x64
+streams at or above 0.668. The unit bench test ``mc/tall_cavlc`` decodes
+the same windows through ``hv_mc`` alone and reads 260,576 bytes. The earlier set index took the line column and line row bits in
 turn and repeated every 1,024 pixels across and every 128 pixels down.
 The lines that the second P picture shares with the first were evicted
 in between, and the first three streams read 0.686, 0.659 and 0.608.
