@@ -648,7 +648,8 @@ Stream                Size       Pictures  Bound  Replay
 
 Through ``hv_top``, MEASURE mc traffic printed the replay's own read
 bytes on every stream that was run: 0.482 on ``top/tall_cavlc`` (260,448
-bytes) and ``top/tall_cabac`` (361,792), 0.551 on the first three
+bytes) and ``top/tall_cabac`` (361,792), 0.476 on ``top/wide_cavlc``
+(608,944), 0.394 on ``top/b_pyramid_qcif``, 0.551 on the first three
 pictures of ``b_pyramid_wide`` in ``top/b_pyramid_wide_3`` (482,416),
 0.460 on ``top/mc_traffic_b_pyramid``, and the bound on the five 64x64
 streams at or above 0.668. The unit bench test ``mc/tall_cavlc`` decodes
