@@ -4,4 +4,5 @@ rtl/rstage/hv_intra_filter8.sv
 rtl/rstage/hv_intra_pred_nxn.sv
 rtl/rstage/hv_intra_plane.sv
 rtl/rstage/hv_intra_res.sv
+rtl/rstage/hv_intra_out.sv
 rtl/rstage/hv_intra.sv

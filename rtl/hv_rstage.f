@@ -3,11 +3,13 @@ rtl/rstage/hv_rstage_pkg.sv
 rtl/rstage/hv_iqit_tx4.sv
 rtl/rstage/hv_iqit_tx8.sv
 rtl/rstage/hv_iqit_dc.sv
+rtl/rstage/hv_iqit_pass.sv
 rtl/rstage/hv_iqit.sv
 rtl/rstage/hv_intra_filter8.sv
 rtl/rstage/hv_intra_pred_nxn.sv
 rtl/rstage/hv_intra_plane.sv
 rtl/rstage/hv_intra_res.sv
+rtl/rstage/hv_intra_out.sv
 rtl/rstage/hv_intra.sv
 rtl/rstage/hv_mc_pkg.sv
 rtl/rstage/hv_mc_front.sv
@@ -21,4 +23,5 @@ rtl/rstage/hv_mc_out.sv
 rtl/rstage/hv_mc.sv
 rtl/rstage/hv_rstage_above.sv
 rtl/rstage/hv_rstage_wr.sv
+rtl/rstage/hv_rstage_head.sv
 rtl/rstage/hv_rstage.sv

@@ -42,14 +42,6 @@ module hv_intra
   output logic [AXI_DATA_W-1:0] pix_data_o
 );
 
-  // Output copy: one RAM of four-row bands, two macroblocks deep
-  localparam int unsigned OUT_ROWS = 4;
-  localparam int unsigned OUT_DEPTH = 16;
-  localparam int unsigned OUT_ADDR_W = $clog2(OUT_DEPTH);
-  localparam int unsigned OUT_WORD_W = OUT_ROWS * AXI_DATA_W;
-
-  typedef logic [OUT_ROWS-1:0][AXI_DATA_W-1:0] out_word_t;
-
   typedef enum logic [3:0] {
     ST_IDLE,
     ST_BLK_GATHER,
@@ -76,81 +68,74 @@ module hv_intra
   // Declarations
   // ==========================================================================
 
-  state_e                                                            state_q;
-  intra_job_t                                                        job_q;
-  source_e                                                           source;
-  logic                                                              n8_q;
-  logic       [           3:0]                                       blk_q;
-  logic       [           3:0]                                       row_q;
+  state_e                                                          state_q;
+  intra_job_t                                                      job_q;
+  source_e                                                         source;
+  logic                                                            n8_q;
+  logic       [         3:0]                                       blk_q;
+  logic       [         3:0]                                       row_q;
 
-  logic                                                              res_re;
-  logic       [  RES_RAMS-1:0][RES_ADDR_W-1:0]                       res_raddr;
-  res_word_t  [  RES_RAMS-1:0]                                       res_rdata;
-  logic                                                              gather_q;
+  logic                                                            res_re;
+  logic       [RES_RAMS-1:0][RES_ADDR_W-1:0]                       res_raddr;
+  res_word_t  [RES_RAMS-1:0]                                       res_rdata;
+  logic                                                            gather_q;
 
-  logic       [          15:0][          15:0][PIX_W-1:0]            pix_y_q;
-  logic       [           1:0][           7:0][      7:0][PIX_W-1:0] pix_c_q;
-  logic                                                              finish;
+  logic       [        15:0][          15:0][PIX_W-1:0]            pix_y_q;
+  logic       [         1:0][           7:0][      7:0][PIX_W-1:0] pix_c_q;
+  logic                                                            finish;
 
-  logic                                                              out_buf_q;
-  logic       [           3:0]                                       copy_q;
-  logic       [           3:0]                                       copy_set;
-  logic       [           3:0]                                       copy_clear;
-  logic                                                              out_we;
-  logic       [OUT_ADDR_W-1:0]                                       out_waddr;
-  out_word_t                                                         out_wdata;
-  logic       [OUT_ADDR_W-1:0]                                       out_raddr;
-  out_word_t                                                         out_rdata;
-  logic       [           1:0]                                       beat_row_q;
-  logic       [           1:0][AXI_DATA_W-1:0]                       bottom_q;
-  left_t                                                             left_q;
+  logic       [         3:0]                                       copy_set;
+  logic                                                            copy_pending;
+  logic                                                            luma_band;
+  logic                                                            chroma_band;
+  left_t                                                           left_q;
 
-  logic       [           1:0]                                       blk_row;
-  logic       [           1:0]                                       blk_col;
-  logic       [          27:0][     PIX_W-1:0]                       above_line;
-  logic       [          15:0][     PIX_W-1:0]                       left_line;
-  logic       [          15:0][     PIX_W-1:0]                       gather_top;
-  logic       [           7:0][     PIX_W-1:0]                       gather_left;
-  logic       [     PIX_W-1:0]                                       gather_corner;
-  logic                                                              gather_avail_top;
-  logic                                                              gather_avail_left;
-  logic                                                              gather_avail_corner;
-  logic                                                              gather_avail_right;
+  logic       [         1:0]                                       blk_row;
+  logic       [         1:0]                                       blk_col;
+  logic       [        27:0][     PIX_W-1:0]                       above_line;
+  logic       [        15:0][     PIX_W-1:0]                       left_line;
+  logic       [        15:0][     PIX_W-1:0]                       gather_top;
+  logic       [         7:0][     PIX_W-1:0]                       gather_left;
+  logic       [   PIX_W-1:0]                                       gather_corner;
+  logic                                                            gather_avail_top;
+  logic                                                            gather_avail_left;
+  logic                                                            gather_avail_corner;
+  logic                                                            gather_avail_right;
 
-  logic       [          15:0][     PIX_W-1:0]                       ref_top_q;
-  logic       [           7:0][     PIX_W-1:0]                       ref_left_q;
-  logic       [     PIX_W-1:0]                                       ref_corner_q;
-  logic                                                              ref_avail_top_q;
-  logic                                                              ref_avail_left_q;
-  logic                                                              ref_avail_corner_q;
-  logic       [          15:0][     PIX_W-1:0]                       filt_top;
-  logic       [           7:0][     PIX_W-1:0]                       filt_left;
-  logic       [     PIX_W-1:0]                                       filt_corner;
-  logic       [          15:0][     PIX_W-1:0]                       filt_top_q;
-  logic       [           7:0][     PIX_W-1:0]                       filt_left_q;
-  logic       [     PIX_W-1:0]                                       filt_corner_q;
-  logic       [           3:0]                                       blk_mode;
-  logic       [           3:0][           3:0][PIX_W-1:0]            pred4;
-  logic       [           7:0][           7:0][PIX_W-1:0]            pred8;
-  logic       [           7:0][           7:0][PIX_W-1:0]            pred_q;
-  res_t       [           7:0][           7:0]                       res_blk;
-  res_t       [           7:0][           7:0]                       res_blk_q;
-  logic       [           7:0][           7:0][PIX_W-1:0]            recon_blk;
-  logic       [          15:0][     PIX_W-1:0]                       luma_pred_row;
-  logic       [          15:0][     PIX_W-1:0]                       luma_recon_row;
-  res_t       [          15:0]                                       luma_res_row;
-  res_t       [           1:0][           7:0]                       chroma_res_row;
-  logic       [           1:0][           7:0][PIX_W-1:0]            chroma_pred_row;
-  logic       [           1:0][           7:0][PIX_W-1:0]            chroma_recon_row;
+  logic       [        15:0][     PIX_W-1:0]                       ref_top_q;
+  logic       [         7:0][     PIX_W-1:0]                       ref_left_q;
+  logic       [   PIX_W-1:0]                                       ref_corner_q;
+  logic                                                            ref_avail_top_q;
+  logic                                                            ref_avail_left_q;
+  logic                                                            ref_avail_corner_q;
+  logic       [        15:0][     PIX_W-1:0]                       filt_top;
+  logic       [         7:0][     PIX_W-1:0]                       filt_left;
+  logic       [   PIX_W-1:0]                                       filt_corner;
+  logic       [        15:0][     PIX_W-1:0]                       filt_top_q;
+  logic       [         7:0][     PIX_W-1:0]                       filt_left_q;
+  logic       [   PIX_W-1:0]                                       filt_corner_q;
+  logic       [         3:0]                                       blk_mode;
+  logic       [         3:0][           3:0][PIX_W-1:0]            pred4;
+  logic       [         7:0][           7:0][PIX_W-1:0]            pred8;
+  logic       [         7:0][           7:0][PIX_W-1:0]            pred_q;
+  res_t       [         7:0][           7:0]                       res_blk;
+  res_t       [         7:0][           7:0]                       res_blk_q;
+  logic       [         7:0][           7:0][PIX_W-1:0]            recon_blk;
+  logic       [        15:0][     PIX_W-1:0]                       luma_pred_row;
+  logic       [        15:0][     PIX_W-1:0]                       luma_recon_row;
+  res_t       [        15:0]                                       luma_res_row;
+  res_t       [         1:0][           7:0]                       chroma_res_row;
+  logic       [         1:0][           7:0][PIX_W-1:0]            chroma_pred_row;
+  logic       [         1:0][           7:0][PIX_W-1:0]            chroma_recon_row;
 
-  plane_t                                                            luma_base;
-  plane_t     [          15:0]                                       luma_bx;
-  logic       [     PIX_W-1:0]                                       luma_dc;
-  plane_t     [           1:0]                                       chroma_base;
-  plane_t     [           1:0][           7:0]                       chroma_bx;
-  logic       [           1:0][           3:0][PIX_W-1:0]            chroma_dc;
+  plane_t                                                          luma_base;
+  plane_t     [        15:0]                                       luma_bx;
+  logic       [   PIX_W-1:0]                                       luma_dc;
+  plane_t     [         1:0]                                       chroma_base;
+  plane_t     [         1:0][           7:0]                       chroma_bx;
+  logic       [         1:0][           3:0][PIX_W-1:0]            chroma_dc;
 
-  logic                                                              row_advance;
+  logic                                                            row_advance;
 
   // ==========================================================================
   // Residual store
@@ -672,87 +657,27 @@ module hv_intra
     end
   end
 
-  always_comb begin
-    out_we     = 1'b0;
-    out_waddr  = {out_buf_q, 1'b0, 2'd0};
-    out_wdata  = '0;
-    copy_clear = '0;
-    if (state_q == ST_LUMA_ROWS && row_advance && row_q[1:0] == 2'd3) begin
-      out_we    = 1'b1;
-      out_waddr = {out_buf_q, 1'b0, row_q[3:2]};
-      for (int y = 0; y < 3; y++) begin
-        out_wdata[y] = pix_y_q[{row_q[3:2], 2'(y)}];
-      end
-      out_wdata[3] = luma_recon_row;
-    end else if (state_q == ST_CHROMA_ROWS && row_advance && row_q[1:0] == 2'd3) begin
-      out_we    = 1'b1;
-      out_waddr = {out_buf_q, 1'b1, 1'b0, row_q[2]};
-      for (int y = 0; y < 3; y++) begin
-        out_wdata[y] = {pix_c_q[1][{row_q[2], 2'(y)}], pix_c_q[0][{row_q[2], 2'(y)}]};
-      end
-      out_wdata[3] = {chroma_recon_row[1], chroma_recon_row[0]};
-    end else begin
-      for (int b = 3; b >= 0; b--) begin
-        if (copy_q[b]) begin
-          out_we     = 1'b1;
-          out_waddr  = {out_buf_q, 1'b0, 2'(b)};
-          copy_clear = 4'(1 << b);
-          for (int y = 0; y < 4; y++) begin
-            out_wdata[y] = pix_y_q[4*b+y];
-          end
-        end
-      end
-    end
-  end
+  assign luma_band   = (state_q == ST_LUMA_ROWS) && row_advance && (row_q[1:0] == 2'd3);
+  assign chroma_band = (state_q == ST_CHROMA_ROWS) && row_advance && (row_q[1:0] == 2'd3);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      copy_q    <= '0;
-      out_buf_q <= 1'b0;
-    end else begin
-      copy_q <= (copy_q & ~copy_clear) | copy_set;
-      if (finish) begin
-        out_buf_q <= !out_buf_q;
-      end
-    end
-  end
-
-  // Beats read the buffer of the last finished macroblock
-  assign out_raddr = (pix_beat_i < PIX_BEAT_W'(16)) ? {!out_buf_q, 1'b0, pix_beat_i[3:2]} :
-                                                      {!out_buf_q, 1'b1, 1'b0, pix_beat_i[2]};
-
-  hv_ram_1r1w #(
-    .WIDTH(OUT_WORD_W),
-    .DEPTH(OUT_DEPTH)
-  ) u_out (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .we_i   (out_we),
-    .waddr_i(out_waddr),
-    .wdata_i(out_wdata),
-    .re_i   (pix_rd_i),
-    .raddr_i(out_raddr),
-    .rdata_o(out_rdata)
+  hv_intra_out u_out (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .pix_y_i       (pix_y_q),
+    .pix_c_i       (pix_c_q),
+    .luma_row_i    (luma_recon_row),
+    .chroma_row_i  (chroma_recon_row),
+    .band_i        (row_q[3:2]),
+    .luma_band_i   (luma_band),
+    .chroma_band_i (chroma_band),
+    .copy_set_i    (copy_set),
+    .finish_i      (finish),
+    .copy_pending_o(copy_pending),
+    .pix_rd_i      (pix_rd_i),
+    .pix_beat_i    (pix_beat_i),
+    .pix_data_o    (pix_data_o),
+    .bottom_o      (bottom_o)
   );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      beat_row_q <= '0;
-    end else if (pix_rd_i) begin
-      beat_row_q <= pix_beat_i[1:0];
-    end
-  end
-
-  assign pix_data_o = out_rdata[beat_row_q];
-
-  always_ff @(posedge clk_i) begin
-    if (finish) begin
-      bottom_q[0] <= pix_y_q[15];
-      bottom_q[1] <= {pix_c_q[1][7], pix_c_q[0][7]};
-    end
-  end
-
-  assign bottom_o = bottom_q;
 
   // ==========================================================================
   // Checks
@@ -763,8 +688,7 @@ module hv_intra
              (res_valid_i == '0) || state_q == ST_IDLE || res_bank_i != job_q.res_bank)
   `HV_ASSERT(a_res_bank_take,
              (res_valid_i == '0) || !(job_valid_i && job_ready_o) || res_bank_i != job_i.res_bank)
-  `HV_ASSERT(a_beat_range, !pix_rd_i || pix_beat_i < PIX_BEAT_W'(PIX_BEATS))
-  `HV_ASSERT(a_copy_done, !(state_q == ST_CHROMA_ROWS) || copy_q == '0)
+  `HV_ASSERT(a_copy_done, !(state_q == ST_CHROMA_ROWS) || !copy_pending)
   `HV_ASSERT(a_blk_mode_range, !(state_q == ST_BLK_PRED) || blk_mode <= 4'd8)
 
 endmodule

@@ -46,28 +46,9 @@ module hv_iqit
 
   localparam int unsigned LIST_WORDS = 56;
   localparam int unsigned LIST_W = 6;
-  localparam int unsigned STEPS = 48;
-  localparam int unsigned STEP_W = 6;
   localparam int unsigned PROD_W = LEVEL_W + LS_W + 1;
   localparam int unsigned ROW_W = 8 * DEQ_W;
-  localparam int unsigned BANK_ROWS = 2 * STEPS;
-  localparam int unsigned BANK_ADDR_W = $clog2(BANK_ROWS);
-  localparam int unsigned LAG_W = 6;
-  localparam int unsigned DQ_DEPTH = 4;
-  localparam int unsigned DQ_CNT_W = 3;
-
-  // The transform pass of a macroblock starts this many cycles after its
-  // first coefficient read: its rows are written 4 cycles after their read,
-  // the chroma DC values are scaled by cycle 52 and read from cycle 53 of
-  // the transform pass, and the luma DC values of Intra 16x16 are scaled by
-  // cycle 24, their rows being read first
-  localparam int unsigned LAG_PCM = 4;
-  localparam int unsigned LAG_CHROMA = 21;
-  localparam int unsigned LAG_I16 = 24;
-
-  // Residuals leave 14 cycles after their transform read, done one later
-  localparam int unsigned TX4_DELAY = 8;
-  localparam int unsigned DONE_LAG = 15;
+  localparam int unsigned BANK_ROWS = 2 * IQ_STEPS;
 
   typedef enum logic [1:0] {
     ST_IDLE,
@@ -75,28 +56,6 @@ module hv_iqit
     ST_RUN,
     ST_RELEASE
   } state_e;
-
-  typedef enum logic {
-    IT_AC4,
-    IT_AC8
-  } item_kind_e;
-
-  typedef struct packed {
-    item_kind_e       kind;
-    logic [BLK_W-1:0] blk;
-    logic [2:0]       row;
-    logic [1:0]       plane;
-    logic             dc_sub;
-    logic             dc_capture;
-    logic             dc_last;
-    logic             bypass;
-  } item_t;
-
-  typedef struct packed {
-    logic luma8;
-    logic i16;
-    logic pcm;
-  } mb_mode_t;
 
   typedef logic signed [PROD_W-1:0] prod_t;
   typedef logic signed [5:0] shift_t;
@@ -106,108 +65,65 @@ module hv_iqit
   // ==========================================================================
 
   // Job and list load
-  state_e                                               state_q;
-  logic        [   SP_TAG_W-1:0]                        job_tag_q;
-  logic                                                 intra_q;
-  mb_mode_t                                             mode_q;
-  logic        [            2:0][        3:0]           qdiv_q;
-  logic        [            2:0][        2:0]           qmod_q;
-  logic                                                 lists_valid_q;
-  logic        [   SP_TAG_W-1:0]                        lists_tag_q;
-  logic        [ LIST_WORDS-1:0][       31:0]           lists_q;
-  logic        [     LIST_W-1:0]                        load_issue_q;
-  logic        [     LIST_W-1:0]                        load_recv_q;
-  logic                                                 load_flushed_q;
-  logic                                                 job_take;
-  logic                                                 lists_hit;
+  state_e                                        state_q;
+  logic        [      SP_TAG_W-1:0]              job_tag_q;
+  logic                                          intra_q;
+  iq_mode_t                                      mode_q;
+  logic        [               2:0][        3:0] qdiv_q;
+  logic        [               2:0][        2:0] qmod_q;
+  logic                                          lists_valid_q;
+  logic        [      SP_TAG_W-1:0]              lists_tag_q;
+  logic        [    LIST_WORDS-1:0][       31:0] lists_q;
+  logic        [        LIST_W-1:0]              load_issue_q;
+  logic        [        LIST_W-1:0]              load_recv_q;
+  logic                                          load_flushed_q;
+  logic                                          job_take;
+  logic                                          lists_hit;
 
   // Coefficient pass
-  logic        [     STEP_W-1:0]                        step_q;
-  logic        [     STEP_W-1:0]                        issue_addr;
-  logic                                                 a_bank_q;
-  item_t                                                issue_item;
-  logic                                                 issue_ok;
-  logic                                                 issue_last;
-  logic        [            7:0][        7:0]           issue_weight;
-  logic        [            7:0][        5:0]           issue_norm;
-  shift_t                                               issue_shift;
-  logic                                                 s1_valid_q;
-  item_t                                                s1_item_q;
-  logic                                                 s1_bank_q;
-  logic        [     STEP_W-1:0]                        s1_addr_q;
-  shift_t                                               s1_shift_q;
-  logic        [            7:0][        7:0]           s1_weight_q;
-  logic        [            7:0][        5:0]           s1_norm_q;
-  logic                                                 s2_valid_q;
-  logic                                                 s2_bank_q;
-  logic                                                 s2_bypass_q;
-  logic        [     STEP_W-1:0]                        s2_addr_q;
-  shift_t                                               s2_shift_q;
-  logic signed [            7:0][LEVEL_W-1:0]           s2_level_q;
-  logic        [            7:0][   LS_W-1:0]           s2_ls_q;
-  logic                                                 s3_valid_q;
-  logic                                                 s3_bank_q;
-  logic                                                 s3_bypass_q;
-  logic        [     STEP_W-1:0]                        s3_addr_q;
-  shift_t                                               s3_shift_q;
-  prod_t       [            7:0]                        s3_prod_q;
-  deq_t        [            7:0]                        s3_deq;
+  logic        [     IQ_STEP_W-1:0]              step_q;
+  logic        [     IQ_STEP_W-1:0]              issue_addr;
+  logic                                          a_bank_q;
+  iq_item_t                                      issue_item;
+  logic                                          issue_ok;
+  logic                                          issue_last;
+  logic        [               7:0][        7:0] issue_weight;
+  logic        [               7:0][        5:0] issue_norm;
+  shift_t                                        issue_shift;
+  logic                                          s1_valid_q;
+  iq_item_t                                      s1_item_q;
+  logic                                          s1_bank_q;
+  logic        [     IQ_STEP_W-1:0]              s1_addr_q;
+  shift_t                                        s1_shift_q;
+  logic        [               7:0][        7:0] s1_weight_q;
+  logic        [               7:0][        5:0] s1_norm_q;
+  logic                                          s2_valid_q;
+  logic                                          s2_bank_q;
+  logic                                          s2_bypass_q;
+  logic        [     IQ_STEP_W-1:0]              s2_addr_q;
+  shift_t                                        s2_shift_q;
+  logic signed [               7:0][LEVEL_W-1:0] s2_level_q;
+  logic        [               7:0][   LS_W-1:0] s2_ls_q;
+  logic                                          s3_valid_q;
+  logic                                          s3_bank_q;
+  logic                                          s3_bypass_q;
+  logic        [     IQ_STEP_W-1:0]              s3_addr_q;
+  shift_t                                        s3_shift_q;
+  prod_t       [               7:0]              s3_prod_q;
+  deq_t        [               7:0]              s3_deq;
 
   // Banks between the two passes
-  logic        [            1:0]                        bank_busy_q;
-  logic        [            1:0][  LAG_W-1:0]           bank_age_q;
-  logic        [            1:0][  LAG_W-1:0]           bank_lag_q;
-  logic        [      LAG_W-1:0]                        lag;
-  mb_mode_t    [            1:0]                        bank_mode_q;
-  logic        [            1:0][        2:0][     3:0] bank_qdiv_q;
-  logic        [            1:0][        2:0][LS_W-1:0] bank_dc_ls_q;
-  logic        [            2:0][   LS_W-1:0]           dc_ls;
-  logic                                                 ram_we;
-  logic        [BANK_ADDR_W-1:0]                        ram_waddr;
-  logic        [      ROW_W-1:0]                        ram_wdata;
-  logic                                                 ram_re;
-  logic        [BANK_ADDR_W-1:0]                        ram_raddr;
-  logic        [      ROW_W-1:0]                        ram_rdata;
-
-  // Transform pass
-  logic                                                 b_active_q;
-  logic                                                 b_bank_q;
-  logic        [     STEP_W-1:0]                        b_step_q;
-  logic                                                 b_start;
-  logic                                                 b_last_step;
-  logic                                                 b_next;
-  item_t                                                b_item;
-  logic                                                 b1_valid_q;
-  item_t                                                b1_item_q;
-  logic                                                 b1_bank_q;
-  logic                                                 b2_valid_q;
-  item_t                                                b2_item_q;
-  deq_t        [            7:0]                        b2_deq_q;
-  logic        [   DONE_LAG-1:0]                        b_last_q;
-  logic                                                 res_bank_q;
-
-  // DC transforms
-  deq_t        [           15:0]                        dc_luma;
-  logic                                                 dc_luma_ok;
-  logic                                                 dc_luma_bank;
-  deq_t        [            1:0][        3:0]           dc_chroma;
-  logic                                                 dc_chroma_ok;
-  logic                                                 dc_chroma_bank;
-
-  // Completion order
-  logic        [   DQ_DEPTH-1:0]                        dq_noop_q;
-  logic        [   DQ_CNT_W-1:0]                        dq_count_q;
-  logic                                                 dq_push;
-  logic                                                 dq_push_noop;
-  logic                                                 dq_pop;
-
-  // Transforms
-  logic                                                 tx4_idle;
-  logic                                                 tx8_idle;
-  logic        [            1:0]                        tx4_res_valid;
-  logic        [            1:0]                        tx8_res_valid;
-  res_col_t    [            1:0]                        tx4_res;
-  res_col_t    [            1:0]                        tx8_res;
+  logic        [               1:0]              bank_busy;
+  logic        [               2:0][   LS_W-1:0] dc_ls;
+  logic                                          ram_we;
+  logic        [IQ_BANK_ADDR_W-1:0]              ram_waddr;
+  logic        [         ROW_W-1:0]              ram_wdata;
+  logic                                          ram_re;
+  logic        [IQ_BANK_ADDR_W-1:0]              ram_raddr;
+  logic        [         ROW_W-1:0]              ram_rdata;
+  logic                                          done_room;
+  logic                                          pass_start;
+  logic                                          release_noop;
 
   // ==========================================================================
   // Scaling list lookups
@@ -232,61 +148,25 @@ module hv_iqit
   endfunction
 
   // ==========================================================================
-  // Coefficient rows
-  // ==========================================================================
-
-  // Both passes walk the slot in address order: the luma blocks, then Cb and
-  // Cr. Lane 0 of the first row of a DC-coded block holds its DC level.
-  function automatic item_t item_of(input logic [STEP_W-1:0] addr, input mb_mode_t mode);
-    item_t item;
-    item        = '0;
-    item.bypass = mode.pcm;
-    if (addr < STEP_W'(32)) begin
-      if (mode.luma8) begin
-        item.kind = IT_AC8;
-        item.blk  = BLK_W'(addr[4:3]);
-        item.row  = addr[2:0];
-      end else begin
-        item.kind       = IT_AC4;
-        item.blk        = BLK_W'(addr[4:1]);
-        item.row        = {2'b00, addr[0]};
-        item.dc_sub     = mode.i16;
-        item.dc_capture = mode.i16 && !addr[0];
-        item.dc_last    = mode.i16 && (addr == STEP_W'(30));
-      end
-    end else begin
-      item.kind       = IT_AC4;
-      item.plane      = addr[3] ? 2'd2 : 2'd1;
-      item.blk        = BLK_W'(16 + addr[3:1]);
-      item.row        = {2'b00, addr[0]};
-      item.dc_sub     = !mode.pcm;
-      item.dc_capture = !mode.pcm && !addr[0];
-      item.dc_last    = !mode.pcm && (addr == STEP_W'(46));
-    end
-    return item;
-  endfunction
-
-  // ==========================================================================
   // Job control and list load
   // ==========================================================================
 
   // Intra 16x16 reads the luma rows that hold DC levels first
   always_comb begin
     issue_addr = step_q;
-    if (mode_q.i16 && step_q < STEP_W'(32)) begin
+    if (mode_q.i16 && step_q < IQ_STEP_W'(32)) begin
       issue_addr = {1'b0, step_q[3:0], step_q[4]};
     end
   end
 
-  assign issue_item = item_of(issue_addr, mode_q);
+  assign issue_item = iq_item_of(issue_addr, mode_q);
   assign issue_ok   = (state_q == ST_RUN) && coef_rd_avail_i
-                   && ((step_q != '0) || !bank_busy_q[a_bank_q]);
-  assign issue_last = issue_ok && (step_q == STEP_W'(STEPS - 1));
+                   && ((step_q != '0) || !bank_busy[a_bank_q]);
+  assign issue_last = issue_ok && (step_q == IQ_STEP_W'(IQ_STEPS - 1));
 
   // A job is taken while the last row of the previous one is read, so the
   // next slot is read in the following cycle
-  assign job_ready_o = ((state_q == ST_IDLE) || issue_last)
-                    && (dq_count_q <= DQ_CNT_W'(DQ_DEPTH - 2));
+  assign job_ready_o = ((state_q == ST_IDLE) || issue_last) && done_room;
   assign job_take = job_valid_i && job_ready_o;
   assign lists_hit = lists_valid_q && (lists_tag_q == job_i.sp_tag) && !sp_flush_i;
 
@@ -469,8 +349,8 @@ module hv_iqit
     end
   end
 
-  assign ram_we    = s3_valid_q;
-  assign ram_waddr = s3_bank_q ? BANK_ADDR_W'(STEPS + s3_addr_q) : BANK_ADDR_W'(s3_addr_q);
+  assign ram_we = s3_valid_q;
+  assign ram_waddr = s3_bank_q ? IQ_BANK_ADDR_W'(IQ_STEPS + s3_addr_q) : IQ_BANK_ADDR_W'(s3_addr_q);
   assign ram_wdata = s3_deq;
 
   hv_ram_1r1w #(
@@ -488,239 +368,56 @@ module hv_iqit
   );
 
   // ==========================================================================
-  // Banks
+  // Transform pass
   // ==========================================================================
 
   // DC level scales are taken with the first read, because the lists may be
   // reloaded for the next job before the DC transforms run
-  assign lag = mode_q.pcm ? LAG_W'(LAG_PCM) : (mode_q.i16 ? LAG_W'(LAG_I16) : LAG_W'(LAG_CHROMA));
-
   always_comb begin
     dc_ls[0] = LS_W'(weight4(3'd0, 4'd0)) * LS_W'(norm4(qmod_q[0], 1'b0, 1'b0));
     dc_ls[1] = LS_W'(weight4(list4_of(2'd1, intra_q), 4'd0)) * LS_W'(norm4(qmod_q[1], 1'b0, 1'b0));
     dc_ls[2] = LS_W'(weight4(list4_of(2'd2, intra_q), 4'd0)) * LS_W'(norm4(qmod_q[2], 1'b0, 1'b0));
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      bank_busy_q <= '0;
-      bank_age_q  <= '0;
-      bank_lag_q  <= '0;
-    end else begin
-      for (int b = 0; b < 2; b++) begin
-        if (bank_busy_q[b] && bank_age_q[b] != bank_lag_q[b]) begin
-          bank_age_q[b] <= bank_age_q[b] + 1'b1;
-        end
-      end
-      if (b_last_step) begin
-        bank_busy_q[b_bank_q] <= 1'b0;
-      end
-      if (issue_ok && step_q == '0) begin
-        bank_busy_q[a_bank_q] <= 1'b1;
-        bank_age_q[a_bank_q]  <= LAG_W'(1);
-        bank_lag_q[a_bank_q]  <= lag;
-      end
-    end
-  end
+  assign pass_start   = issue_ok && (step_q == '0);
+  assign release_noop = (state_q == ST_RELEASE);
 
-  always_ff @(posedge clk_i) begin
-    if (issue_ok && step_q == '0) begin
-      bank_mode_q[a_bank_q]  <= mode_q;
-      bank_qdiv_q[a_bank_q]  <= qdiv_q;
-      bank_dc_ls_q[a_bank_q] <= dc_ls;
-    end
-  end
-
-  // ==========================================================================
-  // DC transforms
-  // ==========================================================================
-
-  hv_iqit_dc u_dc (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .cap_valid_i  (s1_valid_q && s1_item_q.dc_capture),
-    .cap_plane_i  (s1_item_q.plane),
-    .cap_blk_i    (s1_item_q.blk[3:0]),
-    .cap_last_i   (s1_item_q.dc_last),
-    .cap_bank_i   (s1_bank_q),
-    .cap_level_i  (coef_rd_data_i[0]),
-    .ls_i         (bank_dc_ls_q),
-    .qdiv_i       (bank_qdiv_q),
-    .luma_o       (dc_luma),
-    .luma_ok_o    (dc_luma_ok),
-    .luma_bank_o  (dc_luma_bank),
-    .chroma_o     (dc_chroma),
-    .chroma_ok_o  (dc_chroma_ok),
-    .chroma_bank_o(dc_chroma_bank)
+  hv_iqit_pass u_pass (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .start_i       (pass_start),
+    .start_bank_i  (a_bank_q),
+    .start_mode_i  (mode_q),
+    .start_qdiv_i  (qdiv_q),
+    .start_dc_ls_i (dc_ls),
+    .bank_busy_o   (bank_busy),
+    .cap_valid_i   (s1_valid_q && s1_item_q.dc_capture),
+    .cap_plane_i   (s1_item_q.plane),
+    .cap_blk_i     (s1_item_q.blk[3:0]),
+    .cap_last_i    (s1_item_q.dc_last),
+    .cap_bank_i    (s1_bank_q),
+    .cap_level_i   (coef_rd_data_i[0]),
+    .ram_re_o      (ram_re),
+    .ram_raddr_o   (ram_raddr),
+    .ram_rdata_i   (ram_rdata),
+    .release_i     (coef_release_o),
+    .release_noop_i(release_noop),
+    .room_o        (done_room),
+    .done_o        (done_o),
+    .res_valid_o   (res_valid_o),
+    .res_o         (res_o),
+    .res_bank_o    (res_bank_o)
   );
-
-  // ==========================================================================
-  // Transform pass: rows back from the bank, DC substitution
-  // ==========================================================================
-
-  // The next pass starts in the cycle after the last read of the one before,
-  // so the passes keep the 48-cycle interval of the reads and the DC values of
-  // a macroblock are not replaced before its own pass has read them
-  assign b_last_step = b_active_q && (b_step_q == STEP_W'(STEPS - 1));
-  assign b_next = b_active_q ? !b_bank_q : b_bank_q;
-  assign b_start     = (!b_active_q || b_last_step) && bank_busy_q[b_next] &&
-                       (bank_age_q[b_next] == bank_lag_q[b_next]);
-  assign ram_re = b_active_q;
-  assign ram_raddr = b_bank_q ? BANK_ADDR_W'(STEPS + b_step_q) : BANK_ADDR_W'(b_step_q);
-  assign b_item = item_of(b_step_q, bank_mode_q[b_bank_q]);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      b_active_q <= 1'b0;
-      b_bank_q   <= 1'b0;
-      b_step_q   <= '0;
-      b1_valid_q <= 1'b0;
-      b2_valid_q <= 1'b0;
-      b_last_q   <= '0;
-    end else begin
-      if (b_start) begin
-        b_active_q <= 1'b1;
-        b_step_q   <= '0;
-        b_bank_q   <= b_next;
-      end else if (b_active_q) begin
-        b_step_q <= b_step_q + 1'b1;
-        if (b_last_step) begin
-          b_active_q <= 1'b0;
-          b_bank_q   <= !b_bank_q;
-        end
-      end
-      b1_valid_q  <= b_active_q;
-      b2_valid_q  <= b1_valid_q;
-      b_last_q[0] <= b_last_step;
-      for (int s = 1; s < int'(DONE_LAG); s++) begin
-        b_last_q[s] <= b_last_q[s-1];
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (b_active_q) begin
-      b1_item_q <= b_item;
-      b1_bank_q <= b_bank_q;
-    end
-    if (b1_valid_q) begin
-      b2_item_q <= b1_item_q;
-      b2_deq_q  <= ram_rdata;
-      if (b1_item_q.dc_sub && b1_item_q.row[0] == 1'b0) begin
-        if (b1_item_q.plane == 2'd0) begin
-          b2_deq_q[0] <= dc_luma[b1_item_q.blk[3:0]];
-        end else begin
-          b2_deq_q[0] <= dc_chroma[b1_item_q.plane==2'd2][b1_item_q.blk[1:0]];
-        end
-      end
-    end
-  end
-
-  // ==========================================================================
-  // Inverse transforms
-  // ==========================================================================
-
-  hv_iqit_tx4 #(
-    .OUT_DELAY(TX4_DELAY)
-  ) u_tx4 (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .in_valid_i (b2_valid_q && b2_item_q.kind == IT_AC4),
-    .in_half_i  (b2_item_q.row[0]),
-    .in_blk_i   (b2_item_q.blk),
-    .in_bypass_i(b2_item_q.bypass),
-    .in_data_i  (b2_deq_q),
-    .idle_o     (tx4_idle),
-    .res_valid_o(tx4_res_valid),
-    .res_o      (tx4_res)
-  );
-
-  hv_iqit_tx8 u_tx8 (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .in_valid_i (b2_valid_q && b2_item_q.kind == IT_AC8),
-    .in_blk8_i  (b2_item_q.blk[1:0]),
-    .in_row_i   (b2_item_q.row),
-    .in_data_i  (b2_deq_q),
-    .idle_o     (tx8_idle),
-    .res_valid_o(tx8_res_valid),
-    .res_o      (tx8_res)
-  );
-
-  assign res_valid_o = tx4_res_valid | tx8_res_valid;
-  assign res_o       = (tx8_res_valid != '0) ? tx8_res : tx4_res;
-
-  // Macroblocks that produce residuals alternate between the two banks of the
-  // residual store. The bank turns after the last column of each one, because
-  // the next one's first column can come in the following cycle.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      res_bank_q <= 1'b0;
-    end else if (b_last_q[DONE_LAG-2]) begin
-      res_bank_q <= !res_bank_q;
-    end
-  end
-
-  assign res_bank_o   = res_bank_q;
-
-  // ==========================================================================
-  // Completion in job order
-  // ==========================================================================
-
-  // A no-op job completes when it releases its slot, a macroblock when its
-  // last residual column is out; both wait for the jobs before them
-  assign dq_push      = coef_release_o;
-  assign dq_push_noop = (state_q == ST_RELEASE);
-  assign dq_pop       = (dq_count_q != '0) && (dq_noop_q[0] || b_last_q[DONE_LAG-1]);
-  assign done_o       = dq_pop;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      dq_noop_q  <= '0;
-      dq_count_q <= '0;
-    end else begin
-      logic [DQ_DEPTH-1:0] noop;
-      logic [DQ_CNT_W-1:0] count;
-      noop  = dq_noop_q;
-      count = dq_count_q;
-      if (dq_pop) begin
-        noop  = noop >> 1;
-        count = count - 1'b1;
-      end
-      if (dq_push) begin
-        noop[count[1:0]] = dq_push_noop;
-        count            = count + 1'b1;
-      end
-      dq_noop_q  <= noop;
-      dq_count_q <= count;
-    end
-  end
 
   // ==========================================================================
   // Checks
   // ==========================================================================
 
   logic unused_fields;
-  assign unused_fields = ^{s1_item_q.kind, s1_item_q.row[2:1], s1_item_q.blk[4], s1_item_q.dc_sub,
-                           b2_item_q.plane, b2_item_q.dc_sub, b2_item_q.dc_capture, b2_item_q.dc_last};
+  assign unused_fields = ^{s1_item_q.kind, s1_item_q.row[2:1], s1_item_q.blk[4], s1_item_q.dc_sub};
 
-  logic idle_all;
-  assign idle_all = (dq_count_q == '0) && (bank_busy_q == '0) && !b1_valid_q && !b2_valid_q;
-
-  `HV_ASSERT(a_res_ports_exclusive, (tx4_res_valid == '0) || (tx8_res_valid == '0))
   `HV_ASSERT(a_release_avail, !coef_release_o || coef_rd_avail_i)
   `HV_ASSERT(a_issue_in_run, !coef_rd_en_o || state_q == ST_RUN)
   `HV_ASSERT(a_list_load_order, load_recv_q <= load_issue_q)
-  `HV_ASSERT(a_done_queue_room, !dq_push || (dq_count_q != DQ_CNT_W'(DQ_DEPTH)) || dq_pop)
-  `HV_ASSERT(a_done_in_order, !b_last_q[DONE_LAG-1] || ((dq_count_q != '0) && !dq_noop_q[0]))
-  `HV_ASSERT(
-    a_luma_dc_ready,
-    !(b1_valid_q && b1_item_q.dc_sub && b1_item_q.plane == 2'd0 && !b1_item_q.row[0]) || (dc_luma_ok && dc_luma_bank == b1_bank_q))
-  `HV_ASSERT(
-    a_chroma_dc_ready,
-    !(b1_valid_q && b1_item_q.dc_sub && b1_item_q.plane != 2'd0 && !b1_item_q.row[0]) || (dc_chroma_ok && dc_chroma_bank == b1_bank_q))
-  `HV_ASSERT(a_idle_transforms, !idle_all || (tx4_idle && tx8_idle))
-  `HV_ASSERT(a_last_column, !b_last_q[DONE_LAG-2] || (res_valid_o != '0))
-  `HV_ASSERT_KNOWN(a_done_known, done_o)
 
 endmodule

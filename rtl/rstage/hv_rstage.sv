@@ -86,23 +86,6 @@ module hv_rstage
 
   typedef logic [RQ_IDX_W:0] rq_ptr_t;
 
-  typedef struct packed {
-    rec_hdr_t         hdr;
-    mb_class_e        mbc;
-    logic [15:0][3:0] intra_mode;
-    logic [1:0]       i16_mode;
-    logic [1:0]       chroma_mode;
-    nb_avail_t        nb_avail;
-    logic             t8x8;
-    logic [QP_W-1:0]  qp_y;
-    logic [QP_W-1:0]  qp_cb;
-    logic [QP_W-1:0]  qp_cr;
-    dbf_ctl_t         dbf;
-    logic             conceal_fill;
-    logic             noop;
-    logic             mc_beats;
-  } entry_t;
-
   typedef enum logic [2:0] {
     RC_IDLE,
     RC_DROP,
@@ -112,23 +95,12 @@ module hv_rstage
     RC_RECON
   } recon_state_e;
 
-  typedef enum logic [2:0] {
-    HD_IDLE,
-    HD_DROP,
-    HD_WSTART,
-    HD_HDR,
-    HD_BEATS,
-    HD_WRITE,
-    HD_MARKER,
-    HD_POP
-  } head_state_e;
-
   // ==========================================================================
   // Declarations
   // ==========================================================================
 
   logic         [  RQ_DEPTH-1:0]                 rq_valid_q;
-  entry_t       [  RQ_DEPTH-1:0]                 rq_q;
+  rq_entry_t    [  RQ_DEPTH-1:0]                 rq_q;
   rq_ptr_t                                       head_q;
   rq_ptr_t                                       tail_q;
   logic         [  RQ_IDX_W-1:0]                 head_idx;
@@ -137,8 +109,8 @@ module hv_rstage
   logic                                          rq_full;
   logic                                          rq_push;
   logic                                          rq_pop;
-  entry_t                                        push_entry;
-  entry_t                                        head;
+  rq_entry_t                                     push_entry;
+  rq_entry_t                                     head;
   logic                                          needs_mc;
   logic                                          mc_pred_mb;
   logic                                          mc_offered_q;
@@ -175,26 +147,24 @@ module hv_rstage
   rq_ptr_t                                       rc_q;
   logic         [  RQ_IDX_W-1:0]                 rc_idx;
   logic                                          rc_pending;
-  entry_t                                        recon;
+  rq_entry_t                                     recon;
   logic                                          rc_draining;
   logic                                          rc_finish;
   logic         [  RQ_DEPTH-1:0]                 rc_done_q;
   logic         [  RQ_DEPTH-1:0]                 rc_built_q;
   logic                                          out_full_q;
   logic                                          out_release;
+  logic                                          intra_take;
+  logic                                          wr_valid;
 
-  head_state_e                                   hd_state_q;
-  logic                                          marker_saves;
   logic         [     CTX_W-1:0]                 holder_q;
-  logic         [   NUM_CTX-1:0]                 saved_q;
+  logic         [   NUM_CTX-1:0]                 saved;
   logic         [         255:0]                 restore_q;
   logic         [           1:0]                 restore_beat_q;
   logic                                          restore_load;
-  logic         [PIX_BEAT_W-1:0]                 beat_q;
   logic                                          pix_rd;
   logic         [PIX_BEAT_W-1:0]                 pix_rd_beat;
   logic         [PIX_BEAT_W-1:0]                 skip_beat_q;
-  logic                                          head_draining;
   logic                                          skip_pred;
   logic                                          skip_done;
   logic                                          intra_pred_ready;
@@ -211,7 +181,6 @@ module hv_rstage
   logic         [AXI_ADDR_W-1:0]                 head_base;
   logic         [AXI_ADDR_W-1:0]                 recon_base;
 
-  logic                                          wr_start;
   logic         [  RQ_DEPTH-1:0]                 rd_done;
   rd_entry_t    [  RQ_DEPTH-1:0]                 rd_entry;
   above_t                                        recon_above;
@@ -542,7 +511,7 @@ module hv_rstage
               end
             end else if (recon.noop || rc_draining) begin
               rc_state_q <= RC_DROP;
-            end else if (holder_q != recon.hdr.ctx && saved_q[recon.hdr.ctx]) begin
+            end else if (holder_q != recon.hdr.ctx && saved[recon.hdr.ctx]) begin
               rc_state_q <= RC_RESTORE_REQ;
             end else begin
               rc_state_q <= RC_WAIT;
@@ -592,11 +561,6 @@ module hv_rstage
 
   assign mc_pred_ready = intra_pred_ready || skip_pred;
 
-  // The output copy of hv_intra holds one rebuilt macroblock until its last
-  // beat has gone to D, or until the head drops it
-  assign out_release = (hd_state_q == HD_BEATS && pix_ready_i && pix_o.last) ||
-                       (hd_state_q == HD_DROP && rq_pop && rc_built_q[head_idx]);
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_full_q <= 1'b0;
@@ -631,123 +595,40 @@ module hv_rstage
   );
 
   // ==========================================================================
-  // Head: markers, output, pop
+  // Head: markers, output to D, pop
   // ==========================================================================
 
-  assign head_draining = drain_i[head.hdr.ctx];
+  assign intra_take = intra_job_valid && intra_job_ready;
 
-  // A switch marker saves the left state only when it belongs to the marker's
-  // context, so a second switch without a macroblock keeps the first save.
-  assign marker_saves = (head.hdr.kind == REC_SWITCH) && !head.noop && !drain_i[head.hdr.ctx] &&
-                        (holder_q == head.hdr.ctx);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      hd_state_q <= HD_IDLE;
-      saved_q    <= '0;
-      beat_q     <= '0;
-    end else begin
-      case (hd_state_q)
-        HD_IDLE: begin
-          beat_q <= '0;
-          if (rq_valid_q[head_idx]) begin
-            if (head.hdr.kind != REC_MB) begin
-              hd_state_q <= marker_saves ? HD_WSTART : HD_MARKER;
-            end else if (rc_done_q[head_idx]) begin
-              hd_state_q <= (rc_built_q[head_idx] && !head_draining) ? HD_WSTART : HD_DROP;
-            end
-          end
-        end
-        HD_DROP: begin
-          if (rq_pop) begin
-            hd_state_q <= HD_IDLE;
-          end
-        end
-        HD_WSTART: begin
-          if (head_draining) begin
-            hd_state_q <= (head.hdr.kind == REC_MB) ? HD_DROP : HD_MARKER;
-          end else if (wr_start) begin
-            if (head.hdr.kind == REC_MB) begin
-              hd_state_q <= HD_HDR;
-            end else begin
-              saved_q[head.hdr.ctx] <= 1'b1;
-              hd_state_q            <= HD_MARKER;
-            end
-          end
-        end
-        HD_HDR: begin
-          if (hdr_ready_i) begin
-            hd_state_q <= HD_BEATS;
-          end
-        end
-        HD_BEATS: begin
-          if (pix_ready_i) begin
-            beat_q <= beat_q + 1'b1;
-            if (beat_q == PIX_BEAT_W'(PIX_BEATS - 1)) begin
-              beat_q     <= '0;
-              hd_state_q <= HD_WRITE;
-            end
-          end
-        end
-        HD_MARKER: begin
-          if (hdr_ready_i) begin
-            hd_state_q <= HD_WRITE;
-          end
-        end
-        HD_WRITE: begin
-          if (!wr_active) begin
-            hd_state_q <= HD_POP;
-          end
-        end
-        default: begin
-          hd_state_q <= HD_IDLE;
-        end
-      endcase
-
-      // Reconstruction takes the left state, so the context is no longer saved
-      if (intra_job_valid && intra_job_ready) begin
-        saved_q[recon.hdr.ctx] <= 1'b0;
-      end
-      for (int c = 0; c < int'(NUM_CTX); c++) begin
-        if (drain_i[c]) begin
-          saved_q[c] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  assign rq_pop      = (hd_state_q == HD_POP) || (hd_state_q == HD_DROP && rd_done[head_idx]);
-  assign sp_flush    = (hd_state_q == HD_MARKER) && hdr_ready_i;
-
-  // ==========================================================================
-  // Output to D
-  // ==========================================================================
-
-  assign hdr_valid_o = (hd_state_q == HD_HDR) || (hd_state_q == HD_MARKER);
-
-  always_comb begin
-    hdr_o         = '0;
-    hdr_o.hdr     = head.hdr;
-    hdr_o.intra   = (head.hdr.kind == REC_MB) && is_intra(head.mbc);
-    hdr_o.pcm     = (head.hdr.kind == REC_MB) && (head.mbc == MBC_IPCM);
-    hdr_o.conceal = (head.hdr.kind == REC_MB) && (head.mbc == MBC_CONCEAL);
-    hdr_o.t8x8    = head.t8x8;
-    hdr_o.qp_y    = head.qp_y;
-    hdr_o.qp_cb   = head.qp_cb;
-    hdr_o.qp_cr   = head.qp_cr;
-    hdr_o.dbf     = head.dbf;
-  end
-
-  // The output copy is a RAM, so each beat is read in the cycle before it is
-  // offered: the first one while the header waits, the next one as a beat is
-  // taken
-  assign pix_rd      = (hd_state_q == HD_HDR) ||
-                       ((hd_state_q == HD_BEATS) && pix_ready_i && !pix_o.last);
-  assign pix_rd_beat = (hd_state_q == HD_HDR) ? '0 : beat_q + 1'b1;
-
-  assign pix_valid_o = (hd_state_q == HD_BEATS);
-  assign pix_o.data = intra_pix;
-  assign pix_o.last = (beat_q == PIX_BEAT_W'(PIX_BEATS - 1));
+  hv_rstage_head u_head (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .drain_i      (drain_i),
+    .valid_i      (rq_valid_q[head_idx]),
+    .head_i       (head),
+    .rebuilt_i    (rc_done_q[head_idx]),
+    .built_i      (rc_built_q[head_idx]),
+    .read_done_i  (rd_done[head_idx]),
+    .pop_o        (rq_pop),
+    .release_o    (out_release),
+    .flush_o      (sp_flush),
+    .holder_i     (holder_q),
+    .take_i       (intra_take),
+    .take_ctx_i   (recon.hdr.ctx),
+    .saved_o      (saved),
+    .wr_valid_o   (wr_valid),
+    .wr_ready_i   (wr_ready),
+    .wr_active_i  (wr_active),
+    .pix_rd_o     (pix_rd),
+    .pix_rd_beat_o(pix_rd_beat),
+    .pix_data_i   (intra_pix),
+    .hdr_valid_o  (hdr_valid_o),
+    .hdr_ready_i  (hdr_ready_i),
+    .hdr_o        (hdr_o),
+    .pix_valid_o  (pix_valid_o),
+    .pix_ready_i  (pix_ready_i),
+    .pix_o        (pix_o)
+  );
 
   // ==========================================================================
   // Writes: above row after each macroblock, left state at a switch
@@ -757,7 +638,7 @@ module hv_rstage
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
     .run_i        (run_q),
-    .start_valid_i((hd_state_q == HD_WSTART) && !head_draining),
+    .start_valid_i(wr_valid),
     .start_ready_o(wr_ready),
     .ctx_i        (head.hdr.ctx),
     .save_i       (head.hdr.kind != REC_MB),
@@ -779,8 +660,6 @@ module hv_rstage
     .wrsp_i       (intra_wrsp_i)
   );
 
-  assign wr_start = (hd_state_q == HD_WSTART) && !head_draining && wr_ready;
-
   // ==========================================================================
   // Busy per context
   // ==========================================================================
@@ -799,16 +678,10 @@ module hv_rstage
   // ==========================================================================
 
   logic unused_fields;
-  assign unused_fields = ^{head.intra_mode, head.i16_mode, head.chroma_mode, head.nb_avail,
-                           head.conceal_fill, head.mc_beats, recon.t8x8, recon.qp_y, recon.qp_cb,
-                           recon.qp_cr, recon.dbf};
+  assign unused_fields = ^{recon.t8x8, recon.qp_y, recon.qp_cb, recon.qp_cr, recon.dbf};
 
   `HV_ASSERT_HANDSHAKE(a_mc, mc_req_valid, mc_req_ready, mb_i)
   `HV_ASSERT_HANDSHAKE(a_mb, mb_valid_i, mb_ready_o, mb_i)
-  `HV_ASSERT_HANDSHAKE(a_hdr, hdr_valid_o, hdr_ready_i, hdr_o)
-  `HV_ASSERT_HANDSHAKE(a_pix, pix_valid_o, pix_ready_i, pix_o)
-  `HV_ASSERT(a_pop_valid, !rq_pop || rq_valid_q[head_idx])
-  `HV_ASSERT(a_pop_rebuilt, !rq_pop || head.hdr.kind != REC_MB || rc_done_q[head_idx])
   `HV_ASSERT(a_recon_in_queue, !rc_pending || rq_valid_q[rc_idx])
   `HV_ASSERT(a_iq_in_queue, !iq_pending || rq_valid_q[iq_idx])
   `HV_ASSERT(a_iq_done_known, !iq_done || flight_valid)

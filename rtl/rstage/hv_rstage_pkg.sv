@@ -26,6 +26,24 @@ package hv_rstage_pkg;
   localparam int unsigned RQ_DEPTH = 8;
   localparam int unsigned RQ_IDX_W = 3;
 
+  // Record queue entry of R
+  typedef struct packed {
+    rec_hdr_t         hdr;
+    mb_class_e        mbc;
+    logic [15:0][3:0] intra_mode;
+    logic [1:0]       i16_mode;
+    logic [1:0]       chroma_mode;
+    nb_avail_t        nb_avail;
+    logic             t8x8;
+    logic [QP_W-1:0]  qp_y;
+    logic [QP_W-1:0]  qp_cb;
+    logic [QP_W-1:0]  qp_cr;
+    dbf_ctl_t         dbf;
+    logic             conceal_fill;
+    logic             noop;
+    logic             mc_beats;
+  } rq_entry_t;
+
   // Outstanding writes tracked for read-after-write ordering
   localparam int unsigned WQ_DEPTH = 4;
   localparam int unsigned WQ_IDX_W = 2;
@@ -80,6 +98,33 @@ package hv_rstage_pkg;
     logic [QP_W-1:0]     qp_cr;
     logic [SP_TAG_W-1:0] sp_tag;
   } iq_job_t;
+
+  // Walk of a coefficient slot by both passes of hv_iqit
+  localparam int unsigned IQ_STEPS = 48;
+  localparam int unsigned IQ_STEP_W = 6;
+  localparam int unsigned IQ_BANK_ADDR_W = $clog2(2 * IQ_STEPS);
+
+  typedef enum logic {
+    IT_AC4,
+    IT_AC8
+  } iq_kind_e;
+
+  typedef struct packed {
+    iq_kind_e         kind;
+    logic [BLK_W-1:0] blk;
+    logic [2:0]       row;
+    logic [1:0]       plane;
+    logic             dc_sub;
+    logic             dc_capture;
+    logic             dc_last;
+    logic             bypass;
+  } iq_item_t;
+
+  typedef struct packed {
+    logic luma8;
+    logic i16;
+    logic pcm;
+  } iq_mode_t;
 
   // Residual store of hv_intra: two RAMs whose word holds two 4x4 blocks
   // side by side
@@ -213,6 +258,37 @@ package hv_rstage_pkg;
 
   function automatic logic is_intra(input mb_class_e mbc);
     return (mbc == MBC_I4X4) || (mbc == MBC_I8X8) || (mbc == MBC_I16X16) || (mbc == MBC_IPCM);
+  endfunction
+
+  // Both passes walk the slot in address order: the luma blocks, then Cb and
+  // Cr. Lane 0 of the first row of a DC-coded block holds its DC level.
+  function automatic iq_item_t iq_item_of(input logic [IQ_STEP_W-1:0] addr, input iq_mode_t mode);
+    iq_item_t item;
+    item        = '0;
+    item.bypass = mode.pcm;
+    if (addr < IQ_STEP_W'(32)) begin
+      if (mode.luma8) begin
+        item.kind = IT_AC8;
+        item.blk  = BLK_W'(addr[4:3]);
+        item.row  = addr[2:0];
+      end else begin
+        item.kind       = IT_AC4;
+        item.blk        = BLK_W'(addr[4:1]);
+        item.row        = {2'b00, addr[0]};
+        item.dc_sub     = mode.i16;
+        item.dc_capture = mode.i16 && !addr[0];
+        item.dc_last    = mode.i16 && (addr == IQ_STEP_W'(30));
+      end
+    end else begin
+      item.kind       = IT_AC4;
+      item.plane      = addr[3] ? 2'd2 : 2'd1;
+      item.blk        = BLK_W'(16 + addr[3:1]);
+      item.row        = {2'b00, addr[0]};
+      item.dc_sub     = !mode.pcm;
+      item.dc_capture = !mode.pcm && !addr[0];
+      item.dc_last    = !mode.pcm && (addr == IQ_STEP_W'(46));
+    end
+    return item;
   endfunction
 
 endpackage
