@@ -62,10 +62,15 @@ Module            Stage    Function
                            CABAD on one bit reader in ``hv_estage_syn``, and
                            the one-burst save transfer of the syntax decoder
                            and the MVP in ``hv_estage_save``
-``hv_iqit``       R        Dequantization and inverse transforms
-``hv_intra``      R        Intra prediction
+``hv_iqit``       R        Dequantization and inverse transforms, with the
+                           transform pass and the completion order in
+                           ``hv_iqit_pass``
+``hv_intra``      R        Intra prediction, with the output copy in
+                           ``hv_intra_out``
 ``hv_mc``         R        Reference cache and interpolation
-``hv_rstage``     R        R-stage wrapper and reconstruction
+``hv_rstage``     R        R-stage wrapper and reconstruction, with the queue
+                           head and the output to D in ``hv_rstage_head``
+                           and the above-row reads in ``hv_rstage_above``
 ``hv_dbf``        D        Deblocking filter, frame writer, NV12 copy
 ================  =======  ====================================================
 
