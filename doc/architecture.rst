@@ -169,6 +169,17 @@ The pointers observe the following dependencies:
   the reconstruction pointer, which keeps the beats of later records in
   step.
 
+The above-row read of a record is issued from the queue, and one more read
+is issued ahead of the records. Every macroblock record predicts the next
+position of its context in raster order, wrapping to the first column of
+the next row at its row end, and the above row of that position is read
+before its record arrives. This read waits for every queued record of
+another row that writes one of its two columns, because all of them are
+older, and for their writes in flight. The next macroblock record takes
+the read when it lands on the predicted position, also while the read is
+in flight, and any other macroblock record drops it. A dropped read still
+returns its beats, and the next read ahead is issued only after them.
+
 A record that needs a prediction is offered to ``hv_mc`` when it enters the
 queue. ``hv_mc_out`` collects the prediction in four macroblock buffers, so
 ``hv_mc`` predicts up to three macroblocks ahead of the one being rebuilt.
@@ -180,6 +191,7 @@ Store                         Size                               Built from
 ============================  =================================  ===============
 Record queue                  8 records                          Flip-flops
 Above-row neighbours          8 x 320 bits                       Flip-flops
+Read-ahead neighbours         320 bits                           Flip-flops
 Residual store                2 RAMs of 16 x 512 bits            ``hv_ram_1r1w``
 Residual staging              2 x 512 bits                       Flip-flops
 Pixel store                   3,072 bits                         Flip-flops

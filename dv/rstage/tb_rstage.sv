@@ -25,6 +25,9 @@ module tb_rstage;
   int   drain_test   = 0;
   int   stall_pct    = 30;
   int   max_latency  = 60;
+  int   fixed_latency = 0;
+  int   mb_gap       = 0;
+  int   above_check  = 0;
   int   watchdog     = 3000000;
   int   errors       = 0;
   int   checked      = 0;
@@ -211,6 +214,23 @@ module tb_rstage;
   logic [3:0][127:0] wr_bursts [$];
   int           cycle = 0;
 
+  function automatic int response_delay();
+    return (fixed_latency != 0) ? max_latency : 4 + $urandom_range(max_latency);
+  endfunction
+
+  // Cycles in which a macroblock has its residuals and waits only for its
+  // above-row read, per context
+  int above_waits [NUM_TB_CTX] = '{0, 0};
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.rc_pending && u_dut.recon.hdr.kind == REC_MB &&
+        u_dut.iq_done_q[u_dut.rc_idx] && !u_dut.rd_done[u_dut.rc_idx]) begin
+      for (int c = 0; c < NUM_TB_CTX; c++) begin
+        if (int'(u_dut.recon.hdr.ctx) == ctx_id[c]) above_waits[c]++;
+      end
+    end
+  end
+
   always @(posedge clk) cycle <= cycle + 1;
 
   function automatic bit in_window(mem_req_t req);
@@ -235,7 +255,7 @@ module tb_rstage;
           errors++;
         end
         item.req = rd_req;
-        item.due = cycle + 4 + $urandom_range(max_latency);
+        item.due = cycle + response_delay();
         rd_pending.push_back(item);
       end
       rd_req_ready <= ($urandom_range(99) >= stall_pct);
@@ -311,7 +331,7 @@ module tb_rstage;
         wr_pending_t item;
         item.req  = wr_reqs.pop_front();
         item.data = wr_bursts.pop_front();
-        item.due  = cycle + 4 + $urandom_range(max_latency);
+        item.due  = cycle + response_delay();
         wr_pending.push_back(item);
       end
       wreq_ready <= ($urandom_range(99) >= stall_pct);
@@ -483,11 +503,17 @@ module tb_rstage;
     streams[s].slice = -1;
   endtask
 
+  int last_mb_sent = 0;
+
   task automatic send_record(input mb_rec_t rec);
+    if (mb_gap != 0 && rec.hdr.kind == REC_MB) begin
+      while (cycle - last_mb_sent < mb_gap) @(posedge clk);
+    end
     mb_valid <= 1'b1;
     mb       <= rec;
     @(posedge clk);
     while (!mb_ready) @(posedge clk);
+    if (rec.hdr.kind == REC_MB) last_mb_sent = cycle;
     mb_valid <= 1'b0;
     repeat (1 + $urandom_range(2)) @(posedge clk);
   endtask
@@ -1022,6 +1048,9 @@ module tb_rstage;
     void'($value$plusargs("drain=%d", drain_test));
     void'($value$plusargs("stall=%d", stall_pct));
     void'($value$plusargs("latency=%d", max_latency));
+    void'($value$plusargs("fixed_latency=%d", fixed_latency));
+    void'($value$plusargs("mb_gap=%d", mb_gap));
+    void'($value$plusargs("above_check=%d", above_check));
 
     for (int c = 0; c < NUM_TB_CTX; c++) begin
       ctx_cfg[ctx_id[c]].enable             <= 1'b1;
@@ -1056,6 +1085,17 @@ module tb_rstage;
              checked, drained_mbs, markers_seen, resets_done);
     if (checked > 1) begin
       $display("cycles per macroblock at the D side: %0d", (last_cycle - first_cycle) / (checked - 1));
+    end
+    for (int c = 0; c < NUM_TB_CTX; c++) begin
+      $display("context %0d, %0d macroblocks wide: %0d cycles waiting only for the above row", ctx_id[c],
+               ctx_width[c], above_waits[c]);
+
+      // In a picture two macroblocks wide the next record reads the bottom
+      // row of the one before it, so only wider pictures are checked
+      if (above_check != 0 && ctx_width[c] > 2 && above_waits[c] != 0) begin
+        $display("ERROR: context %0d waited for its above row", ctx_id[c]);
+        errors++;
+      end
     end
     $display("RESULT: %0d passed, %0d failed", checked - errors, errors);
     $finish;

@@ -426,6 +426,8 @@ module hv_rstage
     .head_i         (head_idx),
     .tail_i         (tail_idx),
     .push_i         (rq_push),
+    .push_hdr_i     (push_entry.hdr),
+    .push_noop_i    (push_entry.noop),
     .done_o         (rd_done),
     .recon_i        (rc_idx),
     .recon_above_o  (recon_above),

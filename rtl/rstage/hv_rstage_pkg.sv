@@ -59,6 +59,7 @@ package hv_rstage_pkg;
   localparam int unsigned SAVE_BEATS = 3;
 
   localparam logic [MEM_TAG_W-1:0] RESTORE_TAG = 8'h80;
+  localparam logic [MEM_TAG_W-1:0] AHEAD_TAG = 8'h40;
 
   // ==========================================================================
   // Records
