@@ -6,6 +6,8 @@ rtl/estage/hv_cabad_dual.sv
 rtl/estage/hv_cabad_engine.sv
 rtl/estage/hv_cabad_resctl.sv
 rtl/estage/hv_cabad_binctl.sv
+rtl/estage/hv_cabad_req.sv
+rtl/estage/hv_cabad_next.sv
 rtl/estage/hv_cabad_seq.sv
 rtl/estage/hv_cabad_cache.sv
 rtl/estage/hv_cabad_store.sv

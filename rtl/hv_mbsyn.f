@@ -9,6 +9,7 @@ rtl/estage/hv_mbsyn_rec.sv
 rtl/estage/hv_mbsyn_intra.sv
 rtl/estage/hv_mbsyn_pcm.sv
 rtl/estage/hv_mbsyn_type.sv
+rtl/estage/hv_mbsyn_own.sv
 rtl/estage/hv_mbsyn_mb.sv
 rtl/estage/hv_mbsyn_out.sv
 rtl/estage/hv_estage_save.sv

@@ -51,6 +51,8 @@ rtl/estage/hv_cabad_dual.sv
 rtl/estage/hv_cabad_engine.sv
 rtl/estage/hv_cabad_resctl.sv
 rtl/estage/hv_cabad_binctl.sv
+rtl/estage/hv_cabad_req.sv
+rtl/estage/hv_cabad_next.sv
 rtl/estage/hv_cabad_seq.sv
 rtl/estage/hv_cabad_cache.sv
 rtl/estage/hv_cabad_store.sv
@@ -70,6 +72,7 @@ rtl/estage/hv_mbsyn_rec.sv
 rtl/estage/hv_mbsyn_intra.sv
 rtl/estage/hv_mbsyn_pcm.sv
 rtl/estage/hv_mbsyn_type.sv
+rtl/estage/hv_mbsyn_own.sv
 rtl/estage/hv_mbsyn_mb.sv
 rtl/estage/hv_mbsyn_out.sv
 rtl/estage/hv_estage_save.sv

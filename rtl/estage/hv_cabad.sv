@@ -63,10 +63,6 @@ module hv_cabad
   output logic idle_o
 );
 
-  localparam logic [1:0] REGION_MB = 2'd0;
-  localparam logic [1:0] REGION_LU = 2'd1;
-  localparam logic [1:0] REGION_CH = 2'd2;
-
   typedef enum logic [2:0] {
     M_RUN     = 3'd0,
     M_INIT    = 3'd1,
@@ -75,111 +71,51 @@ module hv_cabad
     M_RESTORE = 3'd4
   } mode_e;
 
-  mode_e                  mode_q;
-  logic                   save_pend_q;
-  logic                   restore_pend_q;
-  logic  [NUM_GROUPS-1:0] groups_q;
-  logic                   flush_sent_q;
-  logic                   save_req_q;
-  logic                   restore_req_q;
+  mode_e                     mode_q;
+  logic                      save_pend_q;
+  logic                      restore_pend_q;
+  logic     [NUM_GROUPS-1:0] groups_q;
+  logic                      flush_sent_q;
+  logic                      save_req_q;
+  logic                      restore_req_q;
 
-  logic                   next_valid_q;
-  elem_t                  next_elem_q;
-  ctl_t                   next_state_q;
-  logic  [COEF_IDX_W-1:0] next_base_q;
-  logic  [           1:0] next_prev_q;
-  elem_t                  chain_elem;
-  elem_t                  now_elem;
-  logic                   last_flag_q;
-  logic  [COEF_IDX_W-1:0] coef_base;
+  logic                      next_valid;
+  elem_t                     next_elem;
+  ctl_t                      next_state;
+  logic     [COEF_IDX_W-1:0] next_base;
+  logic     [           1:0] next_prev;
+  logic                      ahead_valid;
+  elem_t                     ahead_elem;
+  ctl_t                      ahead_state;
+  logic     [           1:0] ahead_prev;
+  elem_t                     chain_elem;
+  elem_t                     now_elem;
+  logic     [COEF_IDX_W-1:0] coef_base;
 
   // ==========================================================================
   // Request decode
   // ==========================================================================
 
-  elem_t                  req_elem;
-  ctl_t                   req_state;
-  logic                   req_decode;
-  logic                   req_region_needed;
-  logic  [           1:0] req_region;
-  logic                   req_region_ready;
+  elem_t                     req_elem;
+  ctl_t                      req_state;
+  logic                      req_decode;
+  logic                      req_region_needed;
+  logic     [           1:0] req_region;
+  logic                      req_region_ready;
+  logic     [           2:0] cache_valid;
+  blk_cat_e                  cache_cat;
 
-  assign req_elem = '{
-      kind: se_req_i.kind,
-      inc: se_req_i.ctx_inc,
-      cond: se_req_i.aux[7:0],
-      slice: slice_type_e'(se_req_i.aux[1:0]),
-      list: se_req_i.aux[2],
-      cat: se_req_i.cat,
-      max: se_req_i.max_coeff
-    };
-
-  always_comb begin
-    req_state         = '0;
-    req_decode        = 1'b1;
-    req_region_needed = 1'b1;
-    req_region        = REGION_MB;
-    unique case (se_req_i.kind)
-      SE_MB_SKIP:         req_state.ph = PH_SKIP;
-      SE_T8X8:            req_state.ph = PH_T8X8;
-      SE_PREV_INTRA:      req_state.ph = PH_PREV;
-      SE_REM_INTRA:       req_state.ph = PH_REM;
-      SE_CHROMA_PRED:     req_state.ph = PH_CHROMA;
-      SE_REF_IDX:         req_state.ph = PH_REF;
-      SE_QP_DELTA:        req_state.ph = PH_QP;
-      SE_MVD_X, SE_MVD_Y: req_state.ph = PH_MVD;
-      SE_CBP:             req_state.ph = PH_CBP_L;
-      SE_MB_TYPE: begin
-        unique case (slice_type_e'(se_req_i.aux[1:0]))
-          SLICE_I: req_state.ph = PH_MBT_I;
-          SLICE_P: req_state.ph = PH_MBT_P;
-          SLICE_B: req_state.ph = PH_MBT_B;
-          default: begin
-            req_state.ph      = PH_DONE;
-            req_state.err     = 1'b1;
-            req_region_needed = 1'b0;
-          end
-        endcase
-      end
-      SE_SUB_MB_TYPE: begin
-        if (slice_type_e'(se_req_i.aux[1:0]) == SLICE_P) begin
-          req_state.ph = PH_SUB_P;
-        end else if (slice_type_e'(se_req_i.aux[1:0]) == SLICE_B) begin
-          req_state.ph = PH_SUB_B;
-        end else begin
-          req_state.ph      = PH_DONE;
-          req_state.err     = 1'b1;
-          req_region_needed = 1'b0;
-        end
-      end
-      SE_END_OF_SLICE: begin
-        req_state.ph      = PH_EOS;
-        req_region_needed = 1'b0;
-      end
-      SE_RESIDUAL: begin
-        if (se_req_i.cat == CAT_CHROMA_DC || se_req_i.cat == CAT_CHROMA_AC) begin
-          req_region = REGION_CH;
-        end else begin
-          req_region = REGION_LU;
-        end
-        if (se_req_i.cat == CAT_LUMA_8X8) begin
-          req_state.ph      = PH_SIG;
-          req_state.hist[0] = 1'b1;
-        end else begin
-          req_state.ph = PH_CBF;
-        end
-        if (se_req_i.cat > CAT_LUMA_8X8 || se_req_i.max_coeff < 7'd2) begin
-          req_state.ph      = PH_DONE;
-          req_state.err     = 1'b1;
-          req_region_needed = 1'b0;
-        end
-      end
-      default: begin
-        req_decode        = 1'b0;
-        req_region_needed = 1'b0;
-      end
-    endcase
-  end
+  hv_cabad_req u_req (
+    .req_i          (se_req_i),
+    .cache_valid_i  (cache_valid),
+    .cache_cat_i    (cache_cat),
+    .elem_o         (req_elem),
+    .state_o        (req_state),
+    .decode_o       (req_decode),
+    .region_needed_o(req_region_needed),
+    .region_o       (req_region),
+    .region_ready_o (req_region_ready)
+  );
 
   // ==========================================================================
   // Units
@@ -206,6 +142,9 @@ module hv_cabad
   logic       [ 4:0]                   used;
   ctx_state_t                          wr_state0;
   ctx_state_t                          wr_state1;
+  logic                                ended;
+  elem_t                               end_elem;
+  ctl_t                                end_state;
 
   hv_cabad_seq u_seq (
     .clk_i         (clk_i),
@@ -214,6 +153,10 @@ module hv_cabad
     .load_elem_i   (seq_load_elem),
     .load_state_i  (seq_load_state),
     .clear_i       (se_drop_i),
+    .next_valid_i  (ahead_valid),
+    .next_elem_i   (ahead_elem),
+    .next_state_i  (ahead_state),
+    .next_prev_i   (ahead_prev),
     .fire_i        (fire),
     .bin0_i        (bin0),
     .bin1_i        (bin1),
@@ -228,6 +171,9 @@ module hv_cabad
     .same_o        (same),
     .ctx0_o        (ctx0),
     .ctx1_o        (ctx1),
+    .ended_o       (ended),
+    .end_elem_o    (end_elem),
+    .end_state_o   (end_state),
     .rd_slot_o     (rd_slot),
     .rd_state_i    (rd_state)
   );
@@ -274,8 +220,6 @@ module hv_cabad
   logic                             cache_flush;
   logic                             cache_invalidate;
   logic                             cache_busy;
-  logic       [           2:0]      cache_valid;
-  blk_cat_e                         cache_cat;
   logic                             wr_a;
   logic                             wr_b;
   logic       [     LANES-1:0]      cache_re;
@@ -430,6 +374,8 @@ module hv_cabad
   logic               coef_room;
   logic               coef_held;
   logic               coef_busy;
+  elem_t              result_elem;
+  ctl_t               result_state;
 
   hv_cabad_coef u_coef (
     .clk_i          (clk_i),
@@ -444,7 +390,8 @@ module hv_cabad
     .bin0_i         (bin0),
     .bin1_i         (bin1),
     .second_i       (second),
-    .cur_i          (cur),
+    .result_elem_i  (result_elem),
+    .cur_i          (result_state),
     .value_o        (result_value),
     .num_coeff_o    (result_count),
     .room_o         (coef_room),
@@ -468,6 +415,11 @@ module hv_cabad
   logic    queue_ok;
   logic    queue;
   logic    chain;
+  logic    handover;
+  logic    end_open;
+  logic    end_result;
+  logic    end_answered_q;
+  logic    fire_q;
   logic    result;
   logic    result_now;
   logic    unsupported;
@@ -480,21 +432,14 @@ module hv_cabad
   assign seq_done = (cur.ph == PH_DONE);
   assign run_idle = (mode_q == M_RUN) && seq_idle && !save_pend_q && !restore_pend_q && !cache_busy;
 
-  always_comb begin
-    unique case (req_region)
-      REGION_MB: req_region_ready = cache_valid[REGION_MB];
-      REGION_CH: req_region_ready = cache_valid[REGION_CH];
-      default:   req_region_ready = cache_valid[REGION_LU] && (cache_cat == se_req_i.cat);
-    endcase
-  end
-
-  // A residual block or an intra mode may wait in the queue while the
-  // element before it is decoded, but not in that element's last cycle,
-  // because a block's neighbour terms may be waiting for that answer.
-  assign queue_kind = (se_req_i.kind == SE_RESIDUAL) || (se_req_i.kind == SE_PREV_INTRA);
+  // A residual block, an intra mode or the y component of an mvd may wait in
+  // the queue while the element before it is decoded. One that arrives in
+  // the answer cycle of that element starts at once.
+  assign queue_kind = (se_req_i.kind == SE_RESIDUAL) || (se_req_i.kind == SE_PREV_INTRA)
+                   || (se_req_i.kind == SE_MVD_Y);
   assign queue_ok   = se_req_ahead_i && queue_kind && req_region_ready && (mode_q == M_RUN)
-                   && !seq_idle && !seq_done && !next_valid_q && !save_pend_q
-                   && !restore_pend_q && !cache_busy;
+                   && !seq_idle && (!next_valid || handover) && !save_pend_q && !restore_pend_q
+                   && !cache_busy;
 
   always_comb begin
     se_req_ready_o = queue_ok && !abort_i;
@@ -521,19 +466,32 @@ module hv_cabad
   // coefficients, and its last one may be written in the cycle of the
   // answer. The syntax decoder commits a macroblock only when coef_busy_o is
   // low.
-  assign fire = (mode_q == M_RUN) && (plan0.op != OP_NONE) && br_valid_i && coef_room && !abort_i;
+  assign fire = (mode_q == M_RUN) && (plan0.op != OP_NONE) && br_valid_i && coef_room && !abort_i
+             && (!end_open || end_result);
   assign result = (mode_q == M_RUN) && seq_done && !abort_i
                && ((elem.kind != SE_RESIDUAL) || !coef_held);
+
+  // An element that handed over to the queued one answers from its end
+  // state while the queued one decodes. The queued one does not fire until
+  // that answer has left, so answers stay in order.
+  assign end_open = ended && !end_answered_q;
+  assign end_result = end_open && (mode_q == M_RUN) && !abort_i
+                   && ((end_elem.kind != SE_RESIDUAL) || !coef_held);
+  assign handover = ended && fire_q;
+
+  assign result_elem = end_open ? end_elem : elem;
+  assign result_state = end_open ? end_state : cur;
 
   // Most results leave in the cycle the element ends. An mvd or mb_qp_delta
   // result goes through the response register, because its value is formed
   // by adders and the syntax decoder adds to it again.
-  assign result_now = result && (elem.kind != SE_MVD_X) && (elem.kind != SE_MVD_Y)
-                   && (elem.kind != SE_QP_DELTA);
+  assign result_now = (end_result && (end_elem.kind != SE_MVD_X))
+                   || (result && (elem.kind != SE_MVD_X) && (elem.kind != SE_MVD_Y)
+                       && (elem.kind != SE_QP_DELTA));
 
   assign engine_start = accept_now && (se_req_i.kind == SE_ENGINE_INIT);
-  assign coef_start = (accept_now && req_decode) || chain;
-  assign coef_base = chain ? next_base_q : se_req_i.coef_base;
+  assign coef_start = (accept_now && req_decode) || chain || handover;
+  assign coef_base = (handover || (chain && !queue)) ? next_base : se_req_i.coef_base;
   assign seq_load = (accept_now && req_decode) || result || restore_start || abort_i;
 
   always_comb begin
@@ -544,7 +502,7 @@ module hv_cabad
       seq_load_state = req_state;
     end else if (chain) begin
       seq_load_elem  = chain_elem;
-      seq_load_state = next_state_q;
+      seq_load_state = ahead_state;
     end
     if (abort_i) begin
       seq_load_state = '0;
@@ -555,47 +513,69 @@ module hv_cabad
   // Queued element
   // ==========================================================================
 
-  // The queued element starts in the last cycle of the element before it.
-  // A block takes the coded_block_flag of the element before it for the
-  // neighbours it marks, from the ending element or from the last result.
-  assign chain = result && next_valid_q;
+  // The queued element normally starts with the bins that end the element
+  // before it (handover). It starts in the answer cycle of that element
+  // instead when it was queued too late, or follows an error. A block takes
+  // the coded_block_flag of the element before it for the neighbours it
+  // marks, from the ending element or from the last result.
+  assign chain = result && ahead_valid;
+
+  // Element that can take over from the one in decode. A request queued in
+  // this cycle is passed on at once, so it can start with the next bins.
+  // In the cycle of a handover the queue holds the element that has just
+  // started, or nothing.
+  always_comb begin
+    ahead_valid = next_valid && !handover;
+    ahead_elem  = next_elem;
+    ahead_state = next_state;
+    ahead_prev  = next_prev;
+    if (queue) begin
+      ahead_valid = 1'b1;
+      ahead_elem  = req_elem;
+      ahead_state = req_state;
+      ahead_prev  = se_req_prev_i;
+    end
+  end
 
   always_comb begin
-    chain_elem = next_elem_q;
-    now_elem   = req_elem;
+    chain_elem = ahead_elem;
     for (int n = 0; n < 2; n++) begin
-      if (next_prev_q[n]) begin
+      if (ahead_prev[n]) begin
         chain_elem.inc[n] = cur.hist[0];
-      end
-      if (se_req_prev_i[n]) begin
-        now_elem.inc[n] = last_flag_q;
       end
     end
   end
 
+  hv_cabad_next u_next (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .queue_i      (queue && !chain),
+    .req_elem_i   (req_elem),
+    .req_state_i  (req_state),
+    .req_base_i   (se_req_i.coef_base),
+    .req_prev_i   (se_req_prev_i),
+    .take_i       ((chain && next_valid) || handover),
+    .flush_i      (abort_i || se_drop_i),
+    .result_i     (result || end_result),
+    .result_flag_i(result_state.hist[0]),
+    .valid_o      (next_valid),
+    .elem_o       (next_elem),
+    .state_o      (next_state),
+    .base_o       (next_base),
+    .prev_o       (next_prev),
+    .now_elem_o   (now_elem)
+  );
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      next_valid_q <= 1'b0;
-      next_elem_q  <= '0;
-      next_state_q <= '0;
-      next_base_q  <= '0;
-      next_prev_q  <= '0;
-      last_flag_q  <= 1'b0;
+      end_answered_q <= 1'b0;
+      fire_q         <= 1'b0;
     end else begin
-      if (result) begin
-        last_flag_q <= cur.hist[0];
-      end
-      if (queue) begin
-        next_valid_q <= 1'b1;
-        next_elem_q  <= req_elem;
-        next_state_q <= req_state;
-        next_base_q  <= se_req_i.coef_base;
-        next_prev_q  <= se_req_prev_i;
-      end else if (chain) begin
-        next_valid_q <= 1'b0;
-      end
-      if (abort_i || se_drop_i) begin
-        next_valid_q <= 1'b0;
+      fire_q <= fire;
+      if (fire || seq_load || se_drop_i) begin
+        end_answered_q <= 1'b0;
+      end else if (end_result) begin
+        end_answered_q <= 1'b1;
       end
     end
   end
@@ -683,7 +663,7 @@ module hv_cabad
   end
 
   // Responses
-  assign rsp_later = (result && !result_now) || engine_start || unsupported
+  assign rsp_later = ((result || end_result) && !result_now) || engine_start || unsupported
                   || ((mode_q == M_INIT) && init_done);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -696,7 +676,7 @@ module hv_cabad
       rsp_valid_q    <= rsp_later;
       save_done_o    <= (mode_q == M_SAVE) && save_done;
       restore_done_o <= (mode_q == M_RESTORE) && save_done;
-      if (result) begin
+      if (result || end_result) begin
         rsp_q <= result_rsp;
       end else if (engine_start) begin
         rsp_q <= '{value: '0, num_coeff: '0, err: engine_start_err};
@@ -708,7 +688,7 @@ module hv_cabad
     end
   end
 
-  assign result_rsp     = '{value: result_value, num_coeff: result_count, err: cur.err};
+  assign result_rsp     = '{value: result_value, num_coeff: result_count, err: result_state.err};
   assign se_rsp_valid_o = rsp_valid_q || result_now;
   assign se_rsp_o       = result_now ? result_rsp : rsp_q;
 
@@ -719,7 +699,7 @@ module hv_cabad
 
   assign coef_busy_o = coef_busy;
 
-  assign idle_o = (mode_q == M_RUN) && seq_idle && !next_valid_q && !save_pend_q
+  assign idle_o = (mode_q == M_RUN) && seq_idle && !next_valid && !save_pend_q
                && !restore_pend_q && !cache_busy && !coef_busy;
 
   // ==========================================================================
@@ -734,8 +714,12 @@ module hv_cabad
   `HV_ASSERT(a_store_read_excl, $onehot0({|cache_re, |save_re}))
   `HV_ASSERT(a_fire_in_element, !fire || !seq_idle)
   `HV_ASSERT(a_rsp_one_source, !(rsp_valid_q && result_now))
-  `HV_ASSERT(a_queue_one, !(queue && next_valid_q))
-  `HV_ASSERT(a_chain_kind, !chain || (elem.kind == SE_RESIDUAL) || (elem.kind == SE_PREV_INTRA))
+  `HV_ASSERT(
+    a_chain_kind,
+    !chain || (elem.kind == SE_RESIDUAL) || (elem.kind == SE_PREV_INTRA) || (elem.kind == SE_MVD_X))
+  `HV_ASSERT(a_end_one_result, !(end_result && result))
+  `HV_COVER(c_handover, handover)
+  `HV_COVER(c_end_held, end_open && !end_result)
   `HV_COVER(c_chain, chain)
   `HV_COVER(c_two_bins, fire && second)
   `HV_COVER(c_save, save_done_o)

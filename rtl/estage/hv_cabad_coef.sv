@@ -24,6 +24,7 @@ module hv_cabad_coef
   input logic                   second_i,
 
   // Result of the element that has reached its end
+  input  elem_t              result_elem_i,
   input  ctl_t               cur_i,
   output logic signed [31:0] value_o,
   output logic        [ 6:0] num_coeff_o,
@@ -44,33 +45,43 @@ module hv_cabad_coef
   // Bins captured for the cycle after the decode
   // ==========================================================================
 
-  logic                  valid_q;
-  ctl_t                  pre0_q;
-  ctl_t                  pre1_q;
-  logic                  bin0_q;
-  logic                  bin1_q;
-  logic                  second_q;
-  logic [COEF_IDX_W-1:0] base_q;
-  logic [     ACC_W-1:0] acc_q;
-  logic [           5:0] list_q   [64];
+  logic                   valid_q;
+  ctl_t                   pre0_q;
+  ctl_t                   pre1_q;
+  logic                   bin0_q;
+  logic                   bin1_q;
+  logic                   second_q;
+  elem_t                  elem_q;
+  logic  [COEF_IDX_W-1:0] base_q;
+  logic  [COEF_IDX_W-1:0] bin_base_q;
+  logic  [     ACC_W-1:0] acc_q;
+  logic  [           5:0] list_q     [64];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q  <= 1'b0;
-      pre0_q   <= '0;
-      pre1_q   <= '0;
-      bin0_q   <= 1'b0;
-      bin1_q   <= 1'b0;
-      second_q <= 1'b0;
-      base_q   <= '0;
+      valid_q    <= 1'b0;
+      pre0_q     <= '0;
+      pre1_q     <= '0;
+      bin0_q     <= 1'b0;
+      bin1_q     <= 1'b0;
+      second_q   <= 1'b0;
+      elem_q     <= '0;
+      base_q     <= '0;
+      bin_base_q <= '0;
     end else begin
       valid_q <= fire_i && !abort_i;
+
+      // A queued block may fire in the cycle it starts, while the last bins
+      // of the block before are still written, so each bin keeps its own
+      // element and base
       if (fire_i) begin
-        pre0_q   <= pre0_i;
-        pre1_q   <= pre1_i;
-        bin0_q   <= bin0_i;
-        bin1_q   <= bin1_i;
-        second_q <= second_i;
+        pre0_q     <= pre0_i;
+        pre1_q     <= pre1_i;
+        bin0_q     <= bin0_i;
+        bin1_q     <= bin1_i;
+        second_q   <= second_i;
+        elem_q     <= elem_i;
+        bin_base_q <= start_i ? start_base_i : base_q;
       end
       if (start_i) begin
         base_q <= start_base_i;
@@ -145,7 +156,7 @@ module hv_cabad_coef
 
   logic           residual;
 
-  assign residual = (elem_i.kind == SE_RESIDUAL);
+  assign residual = (elem_q.kind == SE_RESIDUAL);
   assign first = effect(
     pre0_q.ph,
     pre0_q.idx,
@@ -156,7 +167,7 @@ module hv_cabad_coef
     bin0_q,
     acc_q,
     residual,
-    elem_i.max
+    elem_q.max
   );
   assign second = effect(
     pre1_q.ph,
@@ -168,7 +179,7 @@ module hv_cabad_coef
     bin1_q,
     first.acc,
     residual,
-    elem_i.max
+    elem_q.max
   );
 
   assign write = valid_q && !abort_i && (first.write || (second_q && second.write));
@@ -205,15 +216,15 @@ module hv_cabad_coef
 
   assign ac_pos = scan_pos[3:0] + 4'd1;
   assign raster4 = zigzag4(
-    (elem_i.cat == CAT_LUMA_AC || elem_i.cat == CAT_CHROMA_AC) ? ac_pos : scan_pos[3:0]
+    (elem_q.cat == CAT_LUMA_AC || elem_q.cat == CAT_CHROMA_AC) ? ac_pos : scan_pos[3:0]
   );
 
   always_comb begin
-    unique case (elem_i.cat)
+    unique case (elem_q.cat)
       CAT_LUMA_DC:   position = {1'b0, blk_index(raster4[1:0], raster4[3:2]), 4'd0};
-      CAT_CHROMA_DC: position = base_q + {3'd0, scan_pos[1:0], 4'd0};
-      CAT_LUMA_8X8:  position = base_q + {3'd0, zigzag8(scan_pos)};
-      default:       position = base_q + {5'd0, raster4};
+      CAT_CHROMA_DC: position = bin_base_q + {3'd0, scan_pos[1:0], 4'd0};
+      CAT_LUMA_8X8:  position = bin_base_q + {3'd0, zigzag8(scan_pos)};
+      default:       position = bin_base_q + {5'd0, raster4};
     endcase
   end
 
@@ -271,10 +282,10 @@ module hv_cabad_coef
   always_comb begin
     value_o     = '0;
     num_coeff_o = '0;
-    unique case (elem_i.kind)
+    unique case (result_elem_i.kind)
       SE_REM_INTRA:               value_o = {29'd0, cur_i.hist[0], cur_i.hist[1], cur_i.hist[2]};
       SE_PREV_INTRA: begin
-        if (!elem_i.cond[0]) begin
+        if (!result_elem_i.cond[0]) begin
           value_o = {31'd0, cur_i.hist[0]};
         end else if (cur_i.idx == 7'd3) begin
           value_o = {29'd0, cur_i.hist[0], cur_i.hist[1], cur_i.hist[2]};
@@ -301,8 +312,10 @@ module hv_cabad_coef
                           pre0_q.val, pre0_q.err, pre1_q.nsig[6], pre1_q.eq1, pre1_q.gt1,
                           pre1_q.big, pre1_q.hist, pre1_q.val, pre1_q.err, cur_i.ph,
                           cur_i.left, cur_i.eq1, cur_i.gt1, cur_i.big, cur_i.egk, cur_i.egn,
-                          cur_i.hist[7:6], cur_i.err, elem_i.inc, elem_i.cond[7:1], elem_i.slice,
-                          elem_i.list};
+                          cur_i.hist[7:6], cur_i.err, elem_q.inc, elem_q.cond, elem_q.slice,
+                          elem_q.list, result_elem_i.inc, result_elem_i.cond[7:1],
+                          result_elem_i.slice, result_elem_i.list, result_elem_i.cat,
+                          result_elem_i.max};
 
   `HV_ASSERT(a_fifo_room, !(write && !direct) || fifo_ready)
   `HV_ASSERT_HANDSHAKE(a_coef_wr, coef_wr_valid_o, coef_wr_ready_i, coef_wr_o)

@@ -17,6 +17,12 @@ module hv_cabad_seq
   input ctl_t  load_state_i,
   input logic  clear_i,
 
+  // Queued element, started in place of the end of the current one
+  input logic        next_valid_i,
+  input elem_t       next_elem_i,
+  input ctl_t        next_state_i,
+  input logic  [1:0] next_prev_i,
+
   // Outcome of the engine in this cycle
   input logic       fire_i,
   input logic       bin0_i,
@@ -35,6 +41,11 @@ module hv_cabad_seq
   output ctx_state_t       ctx0_o,
   output ctx_state_t [1:0] ctx1_o,
 
+  // Element that ended with the bins of the last cycle
+  output logic  ended_o,
+  output elem_t end_elem_o,
+  output ctl_t  end_state_o,
+
   // Context cache reads for the next cycle's candidates
   output logic       [11:0][CACHE_SLOT_W-1:0] rd_slot_o,
   input  ctx_state_t [11:0]                   rd_state_i
@@ -45,6 +56,9 @@ module hv_cabad_seq
   // ==========================================================================
 
   typedef struct packed {
+    elem_t            elem;
+    logic             ended;
+    ctl_t             fin;
     ctl_t             state;
     bin_plan_t        plan0;
     bin_plan_t [1:0]  plan1;
@@ -57,13 +71,16 @@ module hv_cabad_seq
   cand_t      [3:0] cand_q;
   cand_t      [3:0] cand_d;
   logic       [1:0] sel_q;
-  elem_t            elem_q;
+  elem_t            end_elem_q;
   ctx_state_t       fwd_a_q;
   ctx_state_t       fwd_b_q;
   cand_t            cur;
 
-  assign cur    = cand_q[sel_q];
-  assign elem_o = elem_q;
+  assign cur         = cand_q[sel_q];
+  assign elem_o      = cur.elem;
+  assign ended_o     = cur.ended;
+  assign end_elem_o  = end_elem_q;
+  assign end_state_o = cur.fin;
 
   // Candidates are read from the cache in the cycle before they are used,
   // while that cycle's bins still update it. Those updates are forwarded from
@@ -92,9 +109,11 @@ module hv_cabad_seq
   // Outcome tree: two bins of this cycle, then the plan of the next
   // ==========================================================================
 
-  elem_t                elem;
   ctl_t      [1:0]      after_one;
   ctl_t      [1:0][1:0] after_two;
+  ctl_t      [3:0]      carry;
+  logic      [3:0]      ending;
+  elem_t     [3:0]      elem;
   ctl_t      [3:0]      start;
   bin_plan_t [3:0]      head;
   ctl_t      [3:0][1:0] start_one;
@@ -103,12 +122,11 @@ module hv_cabad_seq
   bin_plan_t [1:0][1:0] unused_plan_two;
   ctl_t      [3:0][1:0] unused_next;
   bin_plan_t [3:0][1:0] head_plan;
-
-  assign elem = load_i ? load_elem_i : elem_q;
+  logic                 chain_kind;
 
   for (genvar b = 0; b < 2; b++) begin : g_first
     hv_cabad_binctl u_first (
-      .elem_i (elem_q),
+      .elem_i (cur.elem),
       .state_i(cur.state),
       .bin_i  (1'(b)),
       .plan_o (unused_plan[b]),
@@ -117,7 +135,7 @@ module hv_cabad_seq
 
     for (genvar c = 0; c < 2; c++) begin : g_second
       hv_cabad_binctl u_second (
-        .elem_i (elem_q),
+        .elem_i (cur.elem),
         .state_i(after_one[b]),
         .bin_i  (1'(c)),
         .plan_o (unused_plan_two[b][c]),
@@ -126,6 +144,12 @@ module hv_cabad_seq
     end
   end
 
+  // Only residual blocks, intra modes and the x component of an mvd answer
+  // from the end state, so only they hand over to the queued element
+  // without a cycle of their own
+  assign chain_kind = (cur.elem.kind == SE_RESIDUAL) || (cur.elem.kind == SE_PREV_INTRA)
+                   || (cur.elem.kind == SE_MVD_X);
+
   for (genvar o = 0; o < 4; o++) begin : g_outcome
     localparam int unsigned B = o / 2;
     localparam int unsigned C = o % 2;
@@ -133,20 +157,34 @@ module hv_cabad_seq
     logic taken;
 
     assign taken = (cur.plan1[B].op == OP_DEC) || (cur.plan1[B].op == OP_BYP);
+    assign carry[o] = taken ? after_two[B][C] : after_one[B];
+
+    // A block that ends here gives the queued block the coded_block_flag of
+    // the neighbours that it marks, so each outcome forms its own request
+    assign ending[o] = !load_i && next_valid_i && chain_kind && (carry[o].ph == PH_DONE)
+                    && !carry[o].err && (next_state_i.ph != PH_DONE);
 
     always_comb begin
+      elem[o] = cur.elem;
       if (load_i) begin
+        elem[o]  = load_elem_i;
         start[o] = load_state_i;
-      end else if (taken) begin
-        start[o] = after_two[B][C];
+      end else if (ending[o]) begin
+        elem[o] = next_elem_i;
+        for (int n = 0; n < 2; n++) begin
+          if (next_prev_i[n]) begin
+            elem[o].inc[n] = carry[o].hist[0];
+          end
+        end
+        start[o] = next_state_i;
       end else begin
-        start[o] = after_one[B];
+        start[o] = carry[o];
       end
     end
 
     for (genvar d = 0; d < 2; d++) begin : g_head
       hv_cabad_binctl u_head (
-        .elem_i (elem),
+        .elem_i (elem[o]),
         .state_i(start[o]),
         .bin_i  (1'(d)),
         .plan_o (head_plan[o][d]),
@@ -154,7 +192,7 @@ module hv_cabad_seq
       );
 
       hv_cabad_binctl u_tail (
-        .elem_i (elem),
+        .elem_i (elem[o]),
         .state_i(start_one[o][d]),
         .bin_i  (1'b0),
         .plan_o (tail[o][d]),
@@ -177,6 +215,9 @@ module hv_cabad_seq
 
   always_comb begin
     for (int o = 0; o < 4; o++) begin
+      cand_d[o].elem  = elem[o];
+      cand_d[o].ended = ending[o];
+      cand_d[o].fin   = carry[o];
       cand_d[o].state = start[o];
       cand_d[o].plan0 = head[o];
       cand_d[o].plan1 = tail[o];
@@ -212,27 +253,31 @@ module hv_cabad_seq
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cand_q  <= '0;
-      sel_q   <= '0;
-      elem_q  <= '0;
-      fwd_a_q <= '0;
-      fwd_b_q <= '0;
+      cand_q     <= '0;
+      sel_q      <= '0;
+      end_elem_q <= '0;
+      fwd_a_q    <= '0;
+      fwd_b_q    <= '0;
     end else if (clear_i) begin
       cand_q <= '0;
       sel_q  <= '0;
     end else if (load_i) begin
       cand_q <= cand_d;
       sel_q  <= '0;
-      elem_q <= load_elem_i;
     end else if (fire_i) begin
-      cand_q  <= cand_d;
-      sel_q   <= {bin0_i, second_i && bin1_i};
-      fwd_a_q <= wr_state0_i;
-      fwd_b_q <= wr_state1_i;
+      cand_q     <= cand_d;
+      sel_q      <= {bin0_i, second_i && bin1_i};
+      end_elem_q <= cur.elem;
+      fwd_a_q    <= wr_state0_i;
+      fwd_b_q    <= wr_state1_i;
     end
   end
 
   `HV_ASSERT(a_load_fire_excl, !(load_i && fire_i))
   `HV_ASSERT(a_fire_has_plan, !fire_i || (cur.plan0.op != OP_NONE))
+  `HV_ASSERT(
+    a_ended_kind,
+    !ended_o || (end_elem_o.kind == SE_RESIDUAL) || (end_elem_o.kind == SE_PREV_INTRA) || (end_elem_o.kind == SE_MVD_X))
+  `HV_COVER(c_ended, ended_o)
 
 endmodule

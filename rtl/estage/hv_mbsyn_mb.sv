@@ -223,44 +223,6 @@ module hv_mbsyn_mb
   logic      t8x8_present;
 
   always_comb begin
-    own_req             = '0;
-    own_req.from_reader = !cabac;
-    own_req.code        = CV_UE;
-    own_req.nbits       = 6'd1;
-    own_req.te_max      = 6'd1;
-    own_req.kind        = SE_MB_TYPE;
-    own_req.aux         = slice_aux;
-    unique case (state_q)
-      M_TYPE: begin
-        own_req.need = 1'b1;
-        if (hdr_i.slice_type == SLICE_I) begin
-          own_req.inc = 3'(mbtype_inc);
-        end else if (slice_b) begin
-          own_req.inc = 3'(mbtype_inc_b);
-        end
-      end
-      M_CBP: begin
-        own_req.need = 1'b1;
-        own_req.kind = SE_CBP;
-        own_req.aux  = {8'd0, cbp_cond};
-      end
-      M_T8X8: begin
-        own_req.need = t8x8_present;
-        own_req.code = CV_BIT;
-        own_req.kind = SE_T8X8;
-        own_req.inc  = 3'(t8x8_inc);
-      end
-      M_QPD: begin
-        own_req.need = 1'b1;
-        own_req.code = CV_SE;
-        own_req.kind = SE_QP_DELTA;
-        own_req.inc  = 3'(qpd_inc_i);
-      end
-      default: ;
-    endcase
-  end
-
-  always_comb begin
     unique case (state_q)
       M_INTRA: req_o = intra_req;
       M_PRED: begin
@@ -284,6 +246,43 @@ module hv_mbsyn_mb
 
   // transform_size_8x8_flag of inter macroblocks
   assign t8x8_present = hdr_i.t8x8_mode && !cur_intra && (cbp_q[3:0] != 4'd0) && !small_parts;
+
+  // ==========================================================================
+  // Own elements of the layer
+  // ==========================================================================
+
+  own_elem_e            own_elem;
+  logic                 own_fail;
+  logic      [QP_W-1:0] qp_new;
+  logic      [     5:0] intra_base;
+
+  always_comb begin
+    unique case (state_q)
+      M_TYPE:  own_elem = OWN_TYPE;
+      M_CBP:   own_elem = OWN_CBP;
+      M_T8X8:  own_elem = OWN_T8X8;
+      M_QPD:   own_elem = OWN_QPD;
+      default: own_elem = OWN_NONE;
+    endcase
+  end
+
+  hv_mbsyn_own u_own (
+    .elem_i        (own_elem),
+    .cabac_i       (cabac),
+    .slice_type_i  (hdr_i.slice_type),
+    .mbtype_inc_i  (mbtype_inc),
+    .mbtype_inc_b_i(mbtype_inc_b),
+    .cbp_cond_i    (cbp_cond),
+    .t8x8_present_i(t8x8_present),
+    .t8x8_inc_i    (t8x8_inc),
+    .qpd_inc_i     (qpd_inc_i),
+    .intra_base_i  (intra_base),
+    .qp_pred_i     (qp_pred_i),
+    .rsp_i         (rsp_i),
+    .req_o         (own_req),
+    .fail_o        (own_fail),
+    .qp_o          (qp_new)
+  );
 
   // ==========================================================================
   // Sequencers below the macroblock layer
@@ -358,6 +357,7 @@ module hv_mbsyn_mb
     .fail_o      (pred_fail),
     .fail_bit_o  (pred_fail_bit),
     .req_o       (pred_req),
+    .taken_i     (taken_i && state_q == M_PRED),
     .rsp_i       (pred_rsp),
     .nb_blk_o    (pred_blk),
     .nb_list_o   (nb_list),
@@ -456,7 +456,6 @@ module hv_mbsyn_mb
   // mb_type
   // ==========================================================================
 
-  logic [5:0] intra_base;
   logic       type_inter;
   logic [1:0] i16_mode;
   logic [5:0] i16_cbp;
@@ -483,33 +482,15 @@ module hv_mbsyn_mb
   // Element checks
   // ==========================================================================
 
-  logic        [QP_W-1:0] qp_new;
-  logic signed [     7:0] qp_wide;
-
   always_comb begin
-    qp_wide = $signed({2'b00, qp_pred_i}) + $signed(rsp_i.value[7:0]);
-    if (qp_wide < 0) begin
-      qp_new = QP_W'(qp_wide + 8'sd52);
-    end else if (qp_wide > 8'sd51) begin
-      qp_new = QP_W'(qp_wide - 8'sd52);
-    end else begin
-      qp_new = QP_W'(qp_wide);
-    end
-  end
-
-  always_comb begin
-    fail_o     = 1'b0;
+    fail_o     = own_fail;
     fail_bit_o = rsp_i.trunc ? 4'(ERR_TRUNCATED) : 4'(ERR_SYNTAX);
     unique case (state_q)
-      M_TYPE:  fail_o = rsp_i.done && (rsp_i.err || rsp_i.value > 32'(intra_base) + 32'sd25);
       M_INTRA: fail_o = intra_fail;
       M_PRED: begin
         fail_o     = pred_fail;
         fail_bit_o = pred_fail_bit;
       end
-      M_CBP:   fail_o = rsp_i.done && (rsp_i.err || (!cabac && rsp_i.value > 47));
-      M_T8X8:  fail_o = t8x8_present && rsp_i.done && rsp_i.err;
-      M_QPD:   fail_o = rsp_i.done && (rsp_i.err || rsp_i.value < -26 || rsp_i.value > 25);
       M_RES: begin
         fail_o = res_fail || (rsp_i.done && rsp_i.trunc);
         if (!cabac && res_rsp_i.trunc) begin
@@ -628,7 +609,7 @@ module hv_mbsyn_mb
 
         M_RES: begin
           if (res_done) begin
-            state_q <= M_DONE;
+            state_q <= M_IDLE;
           end
         end
 

@@ -97,6 +97,15 @@ package hv_mbsyn_pkg;
     SR_LAYER
   } slice_req_e;
 
+  // Elements that the macroblock layer requests itself
+  typedef enum logic [2:0] {
+    OWN_NONE,
+    OWN_TYPE,
+    OWN_CBP,
+    OWN_T8X8,
+    OWN_QPD
+  } own_elem_e;
+
   // Element request of one sequencer and its completion. An ahead request
   // may be sent while the element before it is still decoded, and prev marks
   // the neighbours (bit 0 left, bit 1 above) that are that element's block.

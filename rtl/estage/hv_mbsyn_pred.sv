@@ -31,6 +31,7 @@ module hv_mbsyn_pred
 
   // Elements
   output elem_req_t req_o,
+  input  logic      taken_i,
   input  elem_rsp_t rsp_i,
 
   // Neighbour terms of the block of interest
@@ -169,6 +170,8 @@ module hv_mbsyn_pred
   // ==========================================================================
 
   logic [5:0] count_cur;
+  logic       x_sent_q;
+  logic       y_sent_q;
 
   assign count_cur = list ? num_ref_l1_i : num_ref_l0_i;
 
@@ -190,14 +193,17 @@ module hv_mbsyn_pred
         req_o.kind = SE_REF_IDX;
         req_o.inc  = {1'b0, ref_inc_i[1], 1'b0} + {2'b0, ref_inc_i[0]};
       end
+      // The CABAD takes the y component while it decodes the x component,
+      // whose value its context does not depend on
       PS_MVD_X: begin
-        req_o.need = 1'b1;
-        req_o.code = CV_SE;
-        req_o.kind = SE_MVD_X;
-        req_o.inc  = 3'(mvd_inc_x_i);
+        req_o.need  = !x_sent_q || !y_sent_q;
+        req_o.code  = CV_SE;
+        req_o.kind  = x_sent_q ? SE_MVD_Y : SE_MVD_X;
+        req_o.inc   = x_sent_q ? 3'(mvd_inc_y_i) : 3'(mvd_inc_x_i);
+        req_o.ahead = x_sent_q;
       end
       PS_MVD_Y: begin
-        req_o.need = 1'b1;
+        req_o.need = !y_sent_q;
         req_o.code = CV_SE;
         req_o.kind = SE_MVD_Y;
         req_o.inc  = 3'(mvd_inc_y_i);
@@ -265,6 +271,8 @@ module hv_mbsyn_pred
       mvd_abs_q   <= '0;
       pos_q       <= '0;
       sub_idx_q   <= '0;
+      x_sent_q    <= 1'b0;
+      y_sent_q    <= 1'b0;
     end else if (clear_i) begin
       state_q     <= PS_IDLE;
       part_q      <= PART_16X16;
@@ -280,7 +288,26 @@ module hv_mbsyn_pred
       mvd_abs_q   <= '0;
       pos_q       <= '0;
       sub_idx_q   <= '0;
+      x_sent_q    <= 1'b0;
+      y_sent_q    <= 1'b0;
     end else begin
+      // mvd components taken by the CABAD
+      if (taken_i && (state_q == PS_MVD_X)) begin
+        x_sent_q <= 1'b1;
+        if (x_sent_q) begin
+          y_sent_q <= 1'b1;
+        end
+      end
+      if (taken_i && (state_q == PS_MVD_Y)) begin
+        y_sent_q <= 1'b1;
+      end
+      if (rsp_i.done && (state_q == PS_MVD_X)) begin
+        x_sent_q <= 1'b0;
+      end
+      if (rsp_i.done && (state_q == PS_MVD_Y)) begin
+        y_sent_q <= 1'b0;
+      end
+
       unique case (state_q)
         PS_IDLE: begin
           if (start_i) begin
@@ -436,6 +463,8 @@ module hv_mbsyn_pred
   // ==========================================================================
 
   `HV_ASSERT(a_start_idle, !start_i || state_q == PS_IDLE)
+  `HV_ASSERT(a_mvd_sent, !(taken_i && (state_q == PS_MVD_X)) || !y_sent_q)
+  `HV_ASSERT(a_mvd_y_once, !(taken_i && (state_q == PS_MVD_Y)) || !y_sent_q)
   // The flags of a slice's last macroblock stay until the next clear, after
   // the next slice's header has arrived, so they are checked when produced
   `HV_ASSERT(a_no_direct_p, !done_o || !(direct16_q || direct8_q != '0) || slice_b_i)
