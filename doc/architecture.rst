@@ -44,14 +44,19 @@ Module            Stage    Function
                            and store in ``hv_picmgr_image``, the scan engine in
                            ``hv_picmgr_scan`` and the DPB table and its one
                            write path in ``hv_picmgr_table``
-``hv_cabad``      E        Two-bin CABAC decoder with context-model cache
+``hv_cabad``      E        Two-bin CABAC decoder with context-model cache,
+                           with the request decode in ``hv_cabad_req`` and
+                           the queued element in ``hv_cabad_next``
 ``hv_cavlc``      E        CAVLC residual decoding
 ``hv_mbsyn``      E        Macroblock layer for both entropy modes, skip runs,
                            errors and concealment records, with the slice and
                            macroblock sequencer in ``hv_mbsyn_seq``, the
                            macroblock position and picture coverage in
-                           ``hv_mbsyn_pos`` and the mb_type decode in
-                           ``hv_mbsyn_type``
+                           ``hv_mbsyn_pos``, the mb_type decode in
+                           ``hv_mbsyn_type`` and the layer's own elements
+                           (mb_type, coded_block_pattern,
+                           transform_size_8x8_flag, mb_qp_delta) in
+                           ``hv_mbsyn_own``
 ``hv_mvp``        E        Motion-vector prediction, boundary strengths,
                            co-located motion store
 ``hv_estage``     E        E-stage wrapper, with the grant, switch point and
@@ -692,11 +697,20 @@ written also fill the read ring of ``hv_mvp`` directly, because in a
 narrow picture the record above-right is written just before it is needed.
 
 The syntax decoder requests the next residual block, and in CABAC slices
-the next intra 4x4 or 8x8 prediction mode, while the element before it is
-still decoded. The CABAD and the CAVLC decoder each hold one such request.
-The CABAD starts it in the last cycle of the element before, when that
-element answers. The CAVLC decoder starts the held block's coeff_token in
-the cycle after the last code of the block before, and the block before
+the next intra 4x4 or 8x8 prediction mode and the y component of an mvd,
+while the element before it is still decoded. The context of an mvd y
+component does not depend on the x component, so it is requested as soon
+as the CABAD has taken the x component. The CABAD and the CAVLC decoder
+each hold one such request. The CABAD starts a queued element with the
+bins that end the element before it, so its first bin is decoded in the
+cycle after the last bin of that element (a handover). Each of the four
+outcomes of a cycle's two bins forms its own start, because a block takes
+the coded_block_flag of a marked neighbour from the outcome that ends the
+block before it. A request that arrives in the cycle of those last bins is
+passed on directly. A request that arrives later, up to the answer cycle
+of the element before, or one behind an element that failed, starts in
+that answer cycle. The CAVLC decoder starts the held block's coeff_token
+in the cycle after the last code of the block before, and the block before
 answers and goes to the coefficient writer in that cycle from its
 registers. This needs the writer to be free then, unless the block before
 has no coefficients, and otherwise the block before answers in a cycle of
@@ -715,16 +729,22 @@ does.
 
 The CABAD answers an element in the cycle after its last bin, except mvd
 and mb_qp_delta, whose values pass through the response register first
-because the syntax decoder adds to them. A residual block answers once the
-coefficient FIFO of the CABAD holds none of its coefficients, and its last
-coefficient may still be written in the cycle of the answer. A macroblock
-is therefore committed only when the CAVLC writer and the CABAD
-coefficient output are both idle.
+because the syntax decoder adds to them. After a handover the answer is
+formed from the end state that the sequencer kept for that outcome, while
+the next element decodes. A residual block answers once the coefficient
+FIFO of the CABAD holds none of its coefficients, and its last coefficient
+may still be written in the cycle of the answer. An element that has taken
+over does not fire until the answer before it has left, so answers stay in
+request order. Each coefficient write carries the element and buffer base
+of its own bins, because the last sign of a block is written in the first
+cycle of the next one. A macroblock is committed only when the CAVLC
+writer and the CABAD coefficient output are both idle.
 
 The macroblock layer starts its mb_type request in the first cycle that
 the macroblock sequencer spends on the layer, and it reports the
-macroblock done in the cycle that the residual sequencer has its last
-answer in its registers, so the record can leave in the next cycle.
+macroblock done for one cycle, the cycle that the residual sequencer has
+its last answer in its registers, so the record can leave in the next
+cycle.
 
 The cycles that a syntax element costs beyond its bins or codes are listed
 in the following table.
@@ -733,11 +753,42 @@ in the following table.
 Element                                       Extra cycles
 ============================================  ==============
 Queued CAVLC block, writer free               0
-Queued CABAC residual block or intra mode     1
+Queued CABAC element, handed over             0
+Queued CABAC element, started at the answer   1
 Residual block or intra mode not queued       2
 Other CABAC element                           2
-CABAC mvd or mb_qp_delta                      3
+CABAC mvd or mb_qp_delta, not queued          3
 ============================================  ==============
+
+A queued CABAC element is a residual block, an intra prediction mode or
+the y component of an mvd. It is handed over only when the syntax decoder
+has sent it by the cycle of the last bins of the element before. The
+syntax decoder keeps at most two elements open and sends the next one in
+the cycle after an answer, so an element whose bins take a single cycle
+is followed by one that starts at its answer.
+
+The E-stage bench prints the cycles that the syntax decoder is busy per
+macroblock and the bins that the CABAD decodes per cycle in which the
+syntax decoder waits on it. The figures of the following table were
+printed by ``estage/*`` on the version with the handover and on the
+version before it.
+
+==================  ===========  ===========  ==============  ==============
+Test                Busy before  Busy after   Bins a cycle,   Bins a cycle,
+                                              before          after
+==================  ===========  ===========  ==============  ==============
+``cabac_i``         446.8        420.2        2.05            2.20
+``cabac_i8x8``      393.2        367.8        2.00            2.15
+``cabac_p``         112.8        106.0        1.60            1.78
+``slices_cabac``    220.2        206.6        1.57            1.74
+``constrained``     133.4        124.8        1.76            1.91
+``weighted``        124.2        113.8        1.38            1.61
+``cavlc_i``         215.4        215.4        n/a             n/a
+==================  ===========  ===========  ==============  ==============
+
+The CABAD unit bench (``cabad/rate_*``) sends one element at a time, so
+its rates (1.54 bins a cycle on ``rate_cabac_i``) do not change with the
+handover.
 
 D reads the above-row record of a macroblock (the bottom lines of the
 macroblock above and its QPs, eight beats) from the work window. The
