@@ -23,6 +23,7 @@ module tb_cabad;
   logic       se_req_valid;
   logic       se_req_ready;
   se_req_t    se_req;
+  logic       se_req_ahead;
   logic       se_rsp_valid;
   se_rsp_t    se_rsp;
   logic       br_valid;
@@ -64,7 +65,7 @@ module tb_cabad;
     .se_req_valid_i  (se_req_valid),
     .se_req_ready_o  (se_req_ready),
     .se_req_i        (se_req),
-    .se_req_ahead_i  (1'b0),
+    .se_req_ahead_i  (se_req_ahead),
     .se_req_prev_i   (2'b00),
     .se_drop_i       (1'b0),
     .se_rsp_valid_o  (se_rsp_valid),
@@ -119,6 +120,7 @@ module tb_cabad;
   int    reset_gap;
   int    skip_to_slice;
   int    resets_done;
+  int    ahead;
   string mode;
   string case_name;
   string path;
@@ -436,6 +438,158 @@ module tb_cabad;
     end
   endtask
 
+  // ==========================================================================
+  // Requests sent ahead
+  // ==========================================================================
+
+  // A residual block behind a residual block, an intra mode behind an intra
+  // mode and an mvd y component behind its x component are sent while the
+  // element before them is decoded, as the syntax decoder does. Answers are
+  // checked in request order. Coefficient writes are matched to the blocks
+  // in request order by their expected counts, because under backpressure
+  // the last coefficient of a block may leave the FIFO after its answer.
+  record_t  open_rec [$];
+  record_t  coef_rec [$];
+  se_kind_e last_kind;
+  int       ahead_coefs [$];
+  int       ahead_sent;
+  bit       side_issue;
+
+  function automatic bit may_queue(se_kind_e prior, se_kind_e kind);
+    return ((kind == SE_RESIDUAL) && (prior == SE_RESIDUAL))
+        || ((kind == SE_PREV_INTRA) && (prior == SE_PREV_INTRA))
+        || ((kind == SE_MVD_Y) && (prior == SE_MVD_X));
+  endfunction
+
+  function automatic se_req_t record_req(record_t rec);
+    se_req_t req;
+    req           = '0;
+    req.kind      = se_kind_e'(rec.f[0]);
+    req.ctx_inc   = 3'(rec.f[1]);
+    req.aux       = 16'(rec.f[2]);
+    req.cat       = blk_cat_e'(rec.f[3]);
+    req.coef_base = COEF_IDX_W'(rec.f[4]);
+    req.max_coeff = 7'(rec.f[5]);
+    return req;
+  endfunction
+
+  task automatic check_answer(record_t rec, se_rsp_t rsp);
+    se_req_t req;
+    bit      ok;
+    req = record_req(rec);
+    ok  = (int'(rsp.err) == rec.f[8]);
+    if (!rec.f[8] && req.kind != SE_ENGINE_INIT && req.kind != SE_SLICE_INIT) begin
+      ok &= (rsp.value == rec.f[6]);
+      if (req.kind == SE_RESIDUAL) begin
+        ok &= (int'(rsp.num_coeff) == rec.f[7]);
+      end
+    end
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed < 10) begin
+        $display("ERROR: ahead element %0d kind %s: value %0d num %0d err %0d, expected %0d %0d %0d",
+                 elements, req.kind.name(), rsp.value, rsp.num_coeff, rsp.err, rec.f[6],
+                 rec.f[7], rec.f[8]);
+      end
+    end
+    elements++;
+  endtask
+
+  // Coefficients of the oldest answered element, all that remain when forced
+  task automatic check_coefs(bit force_all);
+    while (coef_rec.size() != 0
+           && (ahead_coefs.size() >= coef_rec[0].f[9] || force_all)) begin
+      record_t rec;
+      int      count;
+      int      exp_coef [$];
+      int      got [$];
+      rec   = coef_rec.pop_front();
+      count = (force_all && coef_rec.size() == 0) ? ahead_coefs.size()
+            : (ahead_coefs.size() < rec.f[9]) ? ahead_coefs.size() : rec.f[9];
+      for (int i = 0; i < count; i++) begin
+        got.push_back(ahead_coefs.pop_front());
+      end
+      for (int i = 0; i < rec.f[9]; i++) begin
+        exp_coef.push_back(rec.f[10 + 2*i] * 65536 + (rec.f[11 + 2*i] & 32'hFFFF));
+      end
+      got.sort();
+      exp_coef.sort();
+      if (got == exp_coef) begin
+        passed++;
+      end else begin
+        failed++;
+        if (failed < 10) begin
+          $display("ERROR: ahead residual block: %0d coefficients, %0d expected or different",
+                   got.size(), exp_coef.size());
+        end
+      end
+    end
+  endtask
+
+  always @(posedge clk_i) begin
+    if (rst_ni && ahead != 0 && !side_issue) begin
+      if (coef_wr_valid && coef_wr_ready) begin
+        ahead_coefs.push_back(int'(coef_wr.idx) * 65536 + (int'(coef_wr.level) & 32'hFFFF));
+      end
+      if (se_rsp_valid) begin
+        if (open_rec.size() == 0) begin
+          $display("ERROR: answer without an open element");
+          failed++;
+        end else begin
+          record_t rec;
+          rec = open_rec.pop_front();
+          check_answer(rec, se_rsp);
+          if (se_kind_e'(rec.f[0]) == SE_RESIDUAL && !rec.f[8]) begin
+            coef_rec.push_back(rec);
+          end
+        end
+      end
+      check_coefs(1'b0);
+    end
+  end
+
+  task automatic wait_open(int most);
+    while (open_rec.size() > most) begin
+      @(posedge clk_i);
+      #0.1;
+    end
+    if (most == 0) begin
+      while (coef_busy) begin
+        @(posedge clk_i);
+        #0.1;
+      end
+      check_coefs(1'b1);
+    end
+  endtask
+
+  task automatic issue_ahead(record_t rec);
+    se_req_t req;
+    bit      queued;
+    req    = record_req(rec);
+    queued = (open_rec.size() == 1) && may_queue(last_kind, req.kind);
+    if (!queued) begin
+      wait_open(0);
+    end
+    if (req.kind == SE_SLICE_INIT) begin
+      slice_aux = rec.f[2];
+    end
+    @(negedge clk_i);
+    se_req_valid = 1'b1;
+    se_req_ahead = queued;
+    se_req       = req;
+    @(posedge clk_i);
+    while (!se_req_ready) @(posedge clk_i);
+    open_rec.push_back(rec);
+    #0.1;
+    se_req_valid = 1'b0;
+    se_req_ahead = 1'b0;
+    se_req       = '0;
+    last_kind    = req.kind;
+    ahead_sent += queued ? 1 : 0;
+  endtask
+
   // Reset while an element is being decoded, then a request in the first
   // cycle after reset and a skip to the next slice
   task automatic reset_during(record_t rec);
@@ -492,10 +646,14 @@ module tb_cabad;
     while (!save_done) @(negedge clk_i);
     @(negedge clk_i);
     save_req = 1'b0;
-    req      = '0;
-    req.kind = SE_SLICE_INIT;
-    req.aux  = 16'($urandom_range(1023));
+    req        = '0;
+    req.kind   = SE_SLICE_INIT;
+    req.aux    = 16'($urandom_range(1023));
+    side_issue = 1'b1;
     issue(req, rsp);
+    @(posedge clk_i);
+    #0.1;
+    side_issue = 1'b0;
     @(negedge clk_i);
     restore_init = 10'(slice_aux);
     restore_req  = 1'b1;
@@ -518,6 +676,7 @@ module tb_cabad;
     if (!$value$plusargs("bslices=%d", b_slices)) b_slices = 0;
     if (!$value$plusargs("mode=%s", mode)) mode = "mixed";
     if (!$value$plusargs("case=%s", case_name)) case_name = "";
+    if (!$value$plusargs("ahead=%d", ahead)) ahead = 0;
     void'($urandom(seed));
     path = $sformatf("build/tb_cabad_%s_%0d_%0d_%0d_%0d", mode, seed, save_mode, backpressure,
                      b_slices);
@@ -545,7 +704,11 @@ module tb_cabad;
     elements     = 0;
     bad_requests = 0;
     se_req_valid = 1'b0;
+    se_req_ahead = 1'b0;
     se_req       = '0;
+    last_kind    = SE_SLICE_INIT;
+    ahead_sent   = 0;
+    side_issue   = 1'b0;
     save_req     = 1'b0;
     restore_req  = 1'b0;
     restore_init = '0;
@@ -567,6 +730,9 @@ module tb_cabad;
           continue;
         end
         skip_to_slice = 0;
+      end
+      if (ahead != 0 && rec.kind != "R") begin
+        wait_open(0);
       end
       unique case (rec.kind)
         "J": begin
@@ -601,7 +767,9 @@ module tb_cabad;
           end
         end
         "R": begin
-          if (resets > 0 && rec.f[0] < 13 && $urandom_range(reset_gap) == 0) begin
+          if (ahead != 0) begin
+            issue_ahead(rec);
+          end else if (resets > 0 && rec.f[0] < 13 && $urandom_range(reset_gap) == 0) begin
             resets--;
             reset_during(rec);
           end else begin
@@ -612,7 +780,24 @@ module tb_cabad;
         end
       endcase
     end
-    busy_cycles = cycles - start_cycle;
+    if (ahead != 0) begin
+      wait_open(0);
+      busy_cycles = cycles - start_cycle;
+      repeat (4) @(posedge clk_i);
+      #0.1;
+      if (ahead_coefs.size() != 0) begin
+        $display("ERROR: %0d coefficients after the last answer", ahead_coefs.size());
+        failed++;
+      end
+      $display("elements sent ahead %0d", ahead_sent);
+      if (ahead_sent == 0) begin
+        $display("ERROR: no element was sent ahead");
+        failed++;
+      end
+    end
+    if (ahead == 0) begin
+      busy_cycles = cycles - start_cycle;
+    end
 
     if (bad_requests != 0) begin
       $display("ERROR: %0d malformed save record requests", bad_requests);
