@@ -80,10 +80,7 @@ module hv_cabad
   logic                      restore_req_q;
 
   logic                      next_valid;
-  elem_t                     next_elem;
-  ctl_t                      next_state;
   logic     [COEF_IDX_W-1:0] next_base;
-  logic     [           1:0] next_prev;
   logic                      ahead_valid;
   elem_t                     ahead_elem;
   ctl_t                      ahead_state;
@@ -520,49 +517,28 @@ module hv_cabad
   // marks, from the ending element or from the last result.
   assign chain = result && ahead_valid;
 
-  // Element that can take over from the one in decode. A request queued in
-  // this cycle is passed on at once, so it can start with the next bins.
-  // In the cycle of a handover the queue holds the element that has just
-  // started, or nothing.
-  always_comb begin
-    ahead_valid = next_valid && !handover;
-    ahead_elem  = next_elem;
-    ahead_state = next_state;
-    ahead_prev  = next_prev;
-    if (queue) begin
-      ahead_valid = 1'b1;
-      ahead_elem  = req_elem;
-      ahead_state = req_state;
-      ahead_prev  = se_req_prev_i;
-    end
-  end
-
-  always_comb begin
-    chain_elem = ahead_elem;
-    for (int n = 0; n < 2; n++) begin
-      if (ahead_prev[n]) begin
-        chain_elem.inc[n] = cur.hist[0];
-      end
-    end
-  end
-
   hv_cabad_next u_next (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
-    .queue_i      (queue && !chain),
+    .queue_i      (queue),
+    .store_i      (queue && !chain),
     .req_elem_i   (req_elem),
     .req_state_i  (req_state),
     .req_base_i   (se_req_i.coef_base),
     .req_prev_i   (se_req_prev_i),
     .take_i       ((chain && next_valid) || handover),
     .flush_i      (abort_i || se_drop_i),
+    .handover_i   (handover),
     .result_i     (result || end_result),
     .result_flag_i(result_state.hist[0]),
+    .end_flag_i   (cur.hist[0]),
     .valid_o      (next_valid),
-    .elem_o       (next_elem),
-    .state_o      (next_state),
     .base_o       (next_base),
-    .prev_o       (next_prev),
+    .ahead_valid_o(ahead_valid),
+    .ahead_elem_o (ahead_elem),
+    .ahead_state_o(ahead_state),
+    .ahead_prev_o (ahead_prev),
+    .chain_elem_o (chain_elem),
     .now_elem_o   (now_elem)
   );
 
