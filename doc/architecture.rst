@@ -741,7 +741,9 @@ cycle of the next one. A macroblock is committed only when the CAVLC
 writer and the CABAD coefficient output are both idle.
 
 The macroblock layer starts its mb_type request in the first cycle that
-the macroblock sequencer spends on the layer, and it reports the
+the macroblock sequencer spends on the layer. After coded_block_pattern
+it goes straight to mb_qp_delta or the residual when
+transform_size_8x8_flag is absent, and it reports the
 macroblock done for one cycle, the cycle that the residual sequencer has
 its last answer in its registers, so the record can leave in the next
 cycle.
@@ -770,20 +772,21 @@ is followed by one that starts at its answer.
 The E-stage bench prints the cycles that the syntax decoder is busy per
 macroblock and the bins that the CABAD decodes per cycle in which the
 syntax decoder waits on it. The figures of the following table were
-printed by ``estage/*`` on the version with the handover and on the
-version before it.
+printed by ``estage/*`` on the version with the handover and the direct
+step after coded_block_pattern, and on the version before them.
 
 ==================  ===========  ===========  ==============  ==============
 Test                Busy before  Busy after   Bins a cycle,   Bins a cycle,
                                               before          after
 ==================  ===========  ===========  ==============  ==============
-``cabac_i``         446.8        420.2        2.05            2.20
-``cabac_i8x8``      393.2        367.8        2.00            2.15
-``cabac_p``         112.8        106.0        1.60            1.78
-``slices_cabac``    220.2        206.6        1.57            1.74
-``constrained``     133.4        124.8        1.76            1.91
-``weighted``        124.2        113.8        1.38            1.61
-``cavlc_i``         215.4        215.4        n/a             n/a
+``cabac_i``         446.8        419.2        2.05            2.20
+``cabac_i8x8``      393.2        366.3        2.00            2.15
+``cabac_p``         112.8        105.2        1.60            1.78
+``slices_cabac``    220.2        206.4        1.57            1.74
+``constrained``     133.4        125.0        1.76            1.91
+``weighted``        124.2        113.6        1.38            1.61
+``cavlc_i``         215.4        214.1        n/a             n/a
+``cavlc_p``         60.1         59.8         n/a             n/a
 ==================  ===========  ===========  ==============  ==============
 
 The CABAD unit bench (``cabad/rate_*``) sends one element at a time, so

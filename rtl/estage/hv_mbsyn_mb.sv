@@ -245,7 +245,21 @@ module hv_mbsyn_mb
   end
 
   // transform_size_8x8_flag of inter macroblocks
-  assign t8x8_present = hdr_i.t8x8_mode && !cur_intra && (cbp_q[3:0] != 4'd0) && !small_parts;
+  logic [5:0] cbp_new;
+  logic       t8x8_after_cbp;
+
+  always_comb begin
+    if (cabac) begin
+      cbp_new = rsp_i.value[5:0];
+    end else if (cur_intra) begin
+      cbp_new = cbp_intra(rsp_i.value[5:0]);
+    end else begin
+      cbp_new = cbp_inter(rsp_i.value[5:0]);
+    end
+  end
+
+  assign t8x8_present   = hdr_i.t8x8_mode && !cur_intra && (cbp_q[3:0] != 4'd0) && !small_parts;
+  assign t8x8_after_cbp = hdr_i.t8x8_mode && !cur_intra && (cbp_new[3:0] != 4'd0) && !small_parts;
 
   // ==========================================================================
   // Own elements of the layer
@@ -577,23 +591,20 @@ module hv_mbsyn_mb
           end
         end
 
+        // transform_size_8x8_flag is skipped at once when it is absent
         M_CBP: begin
           if (rsp_i.done) begin
-            if (cabac) begin
-              cbp_q <= rsp_i.value[5:0];
-            end else if (cur_intra) begin
-              cbp_q <= cbp_intra(rsp_i.value[5:0]);
+            cbp_q <= cbp_new;
+            if (t8x8_after_cbp) begin
+              state_q <= M_T8X8;
             end else begin
-              cbp_q <= cbp_inter(rsp_i.value[5:0]);
+              state_q <= (cbp_new != 6'd0) ? M_QPD : M_RES;
             end
-            state_q <= M_T8X8;
           end
         end
 
         M_T8X8: begin
-          if (!t8x8_present) begin
-            state_q <= (cbp_q != 6'd0) ? M_QPD : M_RES;
-          end else if (rsp_i.done) begin
+          if (rsp_i.done) begin
             t8x8_q  <= rsp_i.value[0];
             state_q <= M_QPD;
           end
@@ -678,6 +689,7 @@ module hv_mbsyn_mb
   // ==========================================================================
 
   `HV_ASSERT(a_one_sequencer, $onehot0({intra_start, pred_start, pcm_start}))
+  `HV_ASSERT(a_t8x8_present, (state_q != M_T8X8) || t8x8_present)
   `HV_ASSERT_KNOWN(a_mb_state_known, state_q)
 
 endmodule
