@@ -48,6 +48,24 @@
                                           value, expected));
   endtask
 
+  // What keeps a backlogged context from the entropy stage
+  function automatic void sched_state_note(int ctx, string label);
+    tb_note($sformatf(
+            "%s: context %0d state %0d, ring %0d, job %0d, record pending %0d, descriptor %0d bad %0d fetching %0d, slot free %0d, room %0d, busy %0d",
+            label, ctx, u_dut.u_sched.cstate[ctx], u_dut.u_sched.ring_busy[ctx],
+            u_dut.u_sched.job_active[ctx], u_dut.u_sched.done_pending[ctx],
+            u_dut.u_sched.desc_loaded[ctx], u_dut.u_sched.desc_bad[ctx],
+            u_dut.u_sched.fetching[ctx], u_dut.u_sched.slot_free_i[ctx], u_dut.u_sched.room_q[ctx],
+            u_dut.u_sched.busy[ctx]));
+    tb_note($sformatf(
+            "%s: context %0d deficit %0d, owed %0d, candidate %0d, runnable %0d; E %s held by %0d; turn %0d (%0d), next %0d (%0d), decision %s",
+            label, ctx, u_dut.u_sched.u_arb.deficit_q[ctx], u_dut.u_sched.u_arb.owed_q[ctx],
+            u_dut.u_sched.cand[ctx], u_dut.u_sched.runnable[ctx], u_dut.u_sched.estate_q.name(),
+            u_dut.u_sched.hold_ctx_q, u_dut.u_sched.u_arb.turn_q,
+            u_dut.u_sched.u_arb.turn_valid_q, u_dut.u_sched.u_arb.next_q,
+            u_dut.u_sched.u_arb.next_valid_q, u_dut.u_sched.dec.name()));
+  endfunction
+
   task automatic report_all(hv_stream_run runs[$]);
     longint unsigned macroblocks;
     macroblocks = 0;
@@ -128,6 +146,9 @@
     int unsigned     step;
     int unsigned     skip_jobs;
     int unsigned     disabled;
+    int unsigned     between;
+    bit              stopped;
+    logic     [31:0] desc_ci;
     hv_stream_run    victim;
     hv_stream_run    neighbour;
     hv_stream_run    clean;
@@ -138,6 +159,7 @@
     if (!$value$plusargs("skip_jobs=%d", skip_jobs)) skip_jobs = 0;
     if (passes > 15) passes = 15;
     disabled = 0;
+    between  = 0;
     regs.write(REG_SWITCH_N, 32'd2);
     regs.write(REG_CTRL, 32'h1);
 
@@ -154,6 +176,7 @@
       neighbour.max_cycles = 64'd1_500_000;
       victim.setup(model.map());
       neighbour.setup(model.map());
+      stopped = 0;
       fork
         neighbour.run();
         victim.run();
@@ -162,18 +185,39 @@
           mon_arm(victim_ctx);
           while (mon_first_late[victim_ctx] == 0 && !victim.done) @(posedge clk);
           repeat (wait_cycles) @(posedge clk);
-          if (!victim.done) ctx_drv[victim_ctx].disable_ctx();
+          if (!victim.done) begin
+            ctx_drv[victim_ctx].disable_ctx();
+            stopped = 1;
+
+            // A disable between two jobs cuts none, so no record ends the run
+            wait_idle(victim_ctx, 400);
+            repeat (4 * victim.poll_gap + 2000) @(posedge clk);
+            victim.abort = 1;
+          end
         end
       join
+      if (!stopped && victim.jobs_ended < victim.job_count) begin
+        sched_state_note(victim_ctx, $sformatf("pass %0d", pass));
+      end
 
-      if (victim.halt_seen != 0) begin
-        disabled++;
-        tb_check(victim.job_result[$][11:8] == JOB_ABORTED, $sformatf(
-                 "pass %0d: context %0d last record %08h, expected status %0d", pass, victim_ctx,
-                 victim.job_result[$], JOB_ABORTED));
+      if (stopped) begin
+        if (victim.halt_seen != 0) begin
+          disabled++;
+          tb_check(victim.job_result[$][11:8] == JOB_ABORTED, $sformatf(
+                   "pass %0d: context %0d last record %08h, expected status %0d", pass,
+                   victim_ctx, victim.job_result[$], JOB_ABORTED));
+        end else begin
+          between++;
+          tb_note($sformatf("pass %0d: context %0d disabled after job %0d ended, before the next started",
+                            pass, victim_ctx, victim.jobs_ended - 1));
+        end
         wait_idle(victim_ctx, 400);
         model.drained(victim_ctx, 1'b0);
         ctx_drv[victim_ctx].check_reg(CREG_STATUS, "STATUS idle after disable");
+        ctx_drv[victim_ctx].read_reg(CREG_DESC_CI, desc_ci);
+        tb_check(desc_ci[15:0] == victim.desc_first + 16'(victim.jobs_ended), $sformatf(
+                 "pass %0d: context %0d DESC_CI %0d after %0d job records from %0d", pass,
+                 victim_ctx, desc_ci[15:0], victim.jobs_ended, victim.desc_first));
       end else begin
         tb_note($sformatf("pass %0d: context %0d ended its jobs before the disable", pass,
                           victim_ctx));
@@ -183,7 +227,8 @@
       neighbour.report();
     end
     tb_check(disabled != 0, "no pass disabled its context in mid-job");
-    tb_note($sformatf("%0d of %0d passes disabled their context in mid-job", disabled, passes));
+    tb_note($sformatf("%0d of %0d passes disabled their context in mid-job, %0d between two jobs",
+                      disabled, passes, between));
 
     clean = make_named(31, victim_name);
     if (clean == null) return;
