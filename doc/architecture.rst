@@ -264,7 +264,10 @@ already taken sends its remaining beats, the entry image unit ends its
 open burst at once, and the CABAD ends its save at the next context
 group. The front end keeps its saved state until the switch is reported,
 so it still takes the job end as it would in a running job, and the
-picture is marked in the DPB as a damaged reference. E sends ``REC_END``
+picture is marked in the DPB as a damaged reference. The picture manager
+reads the image of the granted context at a resume as well as at a new
+job, so this picture end finds the image in its table and does not wait
+for a DRAM read after the stop. E sends ``REC_END``
 for the entry of a slice open at the switch, or for a slice end that the
 syntax decoder had already saved, and then offers the job end. A slice end
 that the syntax decoder still holds, because the stop came before its

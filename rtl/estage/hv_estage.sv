@@ -313,7 +313,7 @@ module hv_estage
     .ctx_cfg_i       (ctx_cfg_i),
     .glb_cfg_i       (glb_cfg_i),
     .drain_i         (drain_i),
-    .grant_valid_i   (grant_valid_i && grant_ready_o && grant_i.new_job),
+    .grant_valid_i   (grant_valid_i && grant_ready_o),
     .grant_ctx_i     (grant_i.ctx),
     .pm_valid_i      (pm_valid),
     .pm_ready_o      (pm_ready),
