@@ -18,6 +18,43 @@
     return longint'(u_dut.u_sched.job_cycles_q[ctx]);
   endfunction
 
+  // Charged cycles from the stop of a context to its job result, and with
+  // +trace the states of E, the front end and the picture manager on the way
+  task automatic trace_stop(hv_stream_run run, string label);
+    int              ctx;
+    string           states;
+    string           now_states;
+    longint unsigned stop_charged;
+    longint unsigned load_cycles;
+    ctx = run.ctx;
+    while ((!u_dut.u_sched.stop_o || !e_holds(ctx)) && !run.done) @(posedge clk);
+    if (run.done) return;
+    stop_charged = charged_now(ctx);
+    load_cycles  = 0;
+    states       = "";
+    while (e_holds(ctx) && !run.done) begin
+      now_states = $sformatf("E %s, front end %s, picture manager %s", e_state_name(),
+                             u_dut.u_estage.u_bsfe.u_ctl.state_q.name(),
+                             u_dut.u_estage.u_picmgr.u_seq.state_q.name());
+      if (trace_on && now_states != states) begin
+        $display("TRACE %s: %0d charged (+%0d) %s, save writes open %0d", label, charged_now(ctx),
+                 charged_now(ctx) - stop_charged, now_states,
+                 u_dut.u_estage.u_ctl.u_port.wr_open_q);
+      end
+      states = now_states;
+      if (u_dut.u_estage.u_picmgr.u_seq.state_q inside
+          {hv_picmgr_pkg::M_LOAD_REQ, hv_picmgr_pkg::M_LOAD_DATA}) begin
+        load_cycles++;
+      end
+      if (u_dut.u_estage.job_done_valid_o && u_dut.u_estage.job_done_ready_i) begin
+        $display("MEASURE stop: %s, job result %0d charged cycles after the stop, %0d of them in the picture manager's image load",
+                 label, charged_now(ctx) - stop_charged, load_cycles);
+        break;
+      end
+      @(posedge clk);
+    end
+  endtask
+
   // Save write responses of a context are held from the start of its flush
   task automatic hold_saves(int ctx);
     u_dram.hold_base   = ctx_drv[ctx].win_base[WIN_WORK];
@@ -92,6 +129,7 @@
       stop_seen = 0;
       fork
         run_together(runs);
+        if (k != 0) trace_stop(runs[0], $sformatf("attempt %0d", k));
         begin
           // First flush of the victim well inside its budget
           while (!runs[0].done) begin
@@ -186,6 +224,7 @@
     ended = 0;
     fork
       run_together(runs);
+      trace_stop(runs[0], "late save error");
       begin
         while (!runs[0].done) begin
           @(posedge clk);

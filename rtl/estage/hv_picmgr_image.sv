@@ -91,9 +91,11 @@ module hv_picmgr_image
   assign load_done_o = load_beat && rsp_i.last;
   assign store_done_o = store_beat && beat_q == 5'(IMG_BEATS - 1);
 
-  // The next request skips the load when its context is still in the table
-  assign hit_o = loaded_q && loaded_ctx_q == next_ctx_i && !drain_i[next_ctx_i]
-              && !fresh_q[next_ctx_i];
+  // The next request skips the load when its context is still in the table,
+  // and when the context is fresh, because its image is then taken as blank
+  // whatever the work window holds
+  assign hit_o = fresh_q[next_ctx_i]
+              || (loaded_q && loaded_ctx_q == next_ctx_i && !drain_i[next_ctx_i]);
 
   // A context starts with an empty DPB when its image was never written and
   // when it has been enabled since its last store. Software may rewrite the
@@ -190,7 +192,7 @@ module hv_picmgr_image
       if (drain_i[loaded_ctx_q]) begin
         loaded_q <= 1'b0;
       end
-      if (load_done_o) begin
+      if (load_done_o || (state_i == M_DISPATCH && blank_o)) begin
         loaded_q     <= 1'b1;
         loaded_ctx_q <= ctx_i;
       end
