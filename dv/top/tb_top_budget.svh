@@ -62,6 +62,14 @@
     u_dram.hold_writes = 1;
   endtask
 
+  // Responses of the entropy-stage save record alone, so that E_FLUSH waits
+  // only for them
+  task automatic hold_e_saves(int ctx);
+    u_dram.hold_base   = ctx_drv[ctx].win_base[WIN_WORK] + longint'(WK_SAVE_E);
+    u_dram.hold_bytes  = longint'(WK_SAVE_R - WK_SAVE_E);
+    u_dram.hold_writes = 1;
+  endtask
+
   // Pair of a victim and a neighbour that makes it yield at every switch point
   function automatic bit make_pair(int ctx, longint unsigned budget, output hv_stream_run runs[$]);
     hv_stream_run victim;
@@ -84,19 +92,22 @@
   // Budget that runs out in the cycle E reports the switch
   // ==========================================================================
 
-  // The save write responses of the victim are held in its first flush and
-  // let go when its charged cycles are the measured response lag short of
-  // the budget, so that the last response turns E_FLUSH into E_SWITCHED in
-  // the cycle the budget runs out. The lag is measured first on a victim
-  // whose budget cannot run out. Each hold lasts longer than the slowest
-  // write response, so every held response is due at the release. Jitter
-  // of the DRAM model only delays the switch, which then meets the stop in
-  // E_FLUSH instead.
+  // The save write responses of the victim are held in its first flush that
+  // still waits for more than one of them, and let go when its charged
+  // cycles are the measured response lag short of the budget, so that the
+  // last response turns E_FLUSH into E_SWITCHED in the cycle the budget runs
+  // out. The lag is measured first on a victim whose budget cannot run out,
+  // released at the same charged count. Each hold lasts longer than the
+  // slowest write response, so every held response is due at the release.
+  // A stop that meets the flush moves the next release one charged cycle
+  // earlier, and a switch before the stop moves it one cycle later.
   task automatic test_switch_stop();
     int unsigned     hold_cycles = 1500;
+    longint unsigned cut         = 9000;
     int unsigned     write_delay;
     int unsigned     attempts;
     longint unsigned lag;
+    longint unsigned lead;
     int unsigned     hits;
     int unsigned     flush_stops;
     if (!$value$plusargs("write_delay=%d", write_delay)) write_delay = 400;
@@ -109,6 +120,7 @@
     regs.write(REG_CTRL, 32'h1);
 
     lag         = 0;
+    lead        = 0;
     hits        = 0;
     flush_stops = 0;
     for (int k = 0; k <= int'(attempts) && hits == 0; k++) begin
@@ -120,7 +132,7 @@
       bit              held;
       bit              stop_seen;
       ctx    = 8 + 2 * k;
-      budget = (k == 0) ? 64'd100_000_000 : 64'd9000;
+      budget = (k == 0) ? 64'd100_000_000 : cut;
       if (!make_pair(ctx, budget, runs)) return;
       foreach (runs[i]) runs[i].setup(model.map());
       held      = 0;
@@ -135,20 +147,29 @@
           while (!runs[0].done) begin
             @(posedge clk);
             if (e_state_name() == "E_FLUSH" && e_holds(ctx) &&
-                charged_now(ctx) + lag + hold_cycles < budget) begin
-              hold_saves(ctx);
+                u_dut.u_estage.u_ctl.u_port.wr_open_q > 1 &&
+                charged_now(ctx) + lag + hold_cycles < cut) begin
+              hold_e_saves(ctx);
               held = 1;
+              if (trace_on) begin
+                $display("TRACE attempt %0d: hold at %0d charged, save writes open %0d", k,
+                         charged_now(ctx), u_dut.u_estage.u_ctl.u_port.wr_open_q);
+              end
               break;
             end
           end
           if (held) begin
             if (k == 0) begin
-              repeat (hold_cycles) @(posedge clk);
+              while (charged_now(ctx) < cut) @(posedge clk);
             end else begin
-              while (charged_now(ctx) + lag < budget) @(posedge clk);
+              while (charged_now(ctx) + lag + lead < budget) @(posedge clk);
             end
             released          = charged_now(ctx);
             u_dram.hold_writes = 0;
+            if (trace_on) begin
+              $display("TRACE attempt %0d: release at %0d charged, E %s, save writes open %0d", k,
+                       released, e_state_name(), u_dut.u_estage.u_ctl.u_port.wr_open_q);
+            end
             while (!runs[0].done) begin
               @(posedge clk);
               if (!e_holds(ctx)) break;
@@ -175,8 +196,10 @@
         $display("MEASURE switch stop: attempt %0d, released at %0d, E_SWITCHED at %0d of a budget of %0d, stop %0d",
                  k, released, switched, budget, stop_seen);
         if (stop_seen) hits++;
+        else if (lead != 0) lead--;
       end else begin
         flush_stops++;
+        lead++;
         $display("MEASURE switch stop: attempt %0d, released at %0d, stopped in the flush", k,
                  released);
       end
