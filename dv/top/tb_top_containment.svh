@@ -301,12 +301,6 @@
     u_dram.store.clear_counters();
     foreach (runs[i]) runs[i].setup(model.map());
     regs.write(REG_CTRL, 32'h1);
-    foreach (runs[i]) begin
-      automatic int k = i;
-      fork
-        trace_stop(runs[k], $sformatf("context %0d", runs[k].ctx));
-      join_none
-    end
     run_together(runs);
     foreach (runs[i]) begin
       tb_check(runs[i].jobs_ended == 1, $sformatf("context %0d: %0d job records", runs[i].ctx,
