@@ -58,27 +58,32 @@ module hv_mvp_lists
   localparam int unsigned SETS = 2;
   localparam int unsigned SET_W = $clog2(SETS);
 
+  // A frame slice has at most 16 active entries per list, so a staged set
+  // holds 16 and an entry past them is dropped. The active lists keep
+  // NUM_REFS, and a non-conforming slice finds its later entries invalid.
+  localparam int unsigned STAGE_REFS = 16;
+
   // ==========================================================================
   // Staged sets
   // ==========================================================================
 
-  logic      [ SETS-1:0]               set_valid_q;
-  logic      [ SETS-1:0]               set_taken_q;
-  logic      [ SETS-1:0][   CTX_W-1:0] set_ctx_q;
-  logic      [ SETS-1:0][SP_TAG_W-1:0] set_tag_q;
-  ref_list_t [ SETS-1:0][         1:0] set_lists_q;
-  logic      [ SETS-1:0]               set_recent_q;
-  logic      [ SETS-1:0][  SLOT_W-1:0] set_recent_slot_q;
-  logic      [SET_W-1:0]               newest_q;
+  logic      [ SETS-1:0]                               set_valid_q;
+  logic      [ SETS-1:0]                               set_taken_q;
+  logic      [ SETS-1:0][   CTX_W-1:0]                 set_ctx_q;
+  logic      [ SETS-1:0][SP_TAG_W-1:0]                 set_tag_q;
+  ref_info_t [ SETS-1:0][         1:0][STAGE_REFS-1:0] set_lists_q;
+  logic      [ SETS-1:0]                               set_recent_q;
+  logic      [ SETS-1:0][  SLOT_W-1:0]                 set_recent_slot_q;
+  logic      [SET_W-1:0]                               newest_q;
 
-  logic      [ SETS-1:0]               fill_hit;
-  logic                                fill_any;
-  logic      [SET_W-1:0]               fill_set;
-  logic      [SET_W-1:0]               alloc_set;
-  logic      [SET_W-1:0]               put_set;
-  logic      [ SETS-1:0]               take_hit;
-  logic                                take_any;
-  logic      [SET_W-1:0]               take_set;
+  logic      [ SETS-1:0]                               fill_hit;
+  logic                                                fill_any;
+  logic      [SET_W-1:0]                               fill_set;
+  logic      [SET_W-1:0]                               alloc_set;
+  logic      [SET_W-1:0]                               put_set;
+  logic      [ SETS-1:0]                               take_hit;
+  logic                                                take_any;
+  logic      [SET_W-1:0]                               take_set;
 
   // An entry joins the open set of its slice or opens one. A new set goes to
   // a free or taken set first, and otherwise replaces the older one, which
@@ -153,13 +158,9 @@ module hv_mvp_lists
         if (ref_i.recent) begin
           set_recent_q[put_set]      <= ref_i.valid;
           set_recent_slot_q[put_set] <= ref_i.slot;
-        end else begin
-          set_lists_q[put_set][ref_i.list][ref_i.idx] <= '{
-            valid: ref_i.valid,
-            long_term: ref_i.long_term,
-            slot: ref_i.slot,
-            poc: ref_i.poc
-          };
+        end else if (ref_i.idx < REFIDX_W'(STAGE_REFS)) begin
+          set_lists_q[put_set][ref_i.list][ref_i.idx[$clog2(STAGE_REFS)-1:0]] <=
+            '{valid: ref_i.valid, long_term: ref_i.long_term, slot: ref_i.slot, poc: ref_i.poc};
         end
       end
     end
@@ -173,7 +174,15 @@ module hv_mvp_lists
 
   // Entries past the active counts of the slice are not references
   always_comb begin
-    take_used = take_any ? set_lists_q[take_set] : active_o;
+    take_used = active_o;
+    if (take_any) begin
+      take_used = '0;
+      for (int l = 0; l < 2; l++) begin
+        for (int i = 0; i < STAGE_REFS; i++) begin
+          take_used[l][i] = set_lists_q[take_set][l][i];
+        end
+      end
+    end
     for (int i = 0; i < NUM_REFS; i++) begin
       if (take_hdr_i.slice_type == SLICE_I || 6'(i) >= take_hdr_i.num_ref_l0) begin
         take_used[0][i].valid = 1'b0;
