@@ -47,20 +47,27 @@ module hv_bsfe_br
   output logic       [OFS_W-1:0] end_ofs_o
 );
 
-  // Room for a full input beside the 40-bit window, so input and takes
+  // Room for a full input beside the 72-bit window, so input and takes
   // can both run every cycle
   localparam int unsigned DEPTH = 8 + LANES;
   localparam int unsigned CNT_W = $clog2(DEPTH + 1);
+  localparam int unsigned VIEW_N = 9;
 
-  rbsp_byte_t              items_q    [DEPTH];
+  rbsp_byte_t              items_q      [DEPTH];
   logic        [CNT_W-1:0] count_q;
   logic        [      2:0] bit_ofs_q;
+  logic        [      5:0] pend_q;
   logic                    past_end_q;
   logic                    overrun_q;
   logic        [OFS_W-1:0] end_ofs_q;
 
-  logic        [     39:0] window;
-  logic        [     39:0] shifted;
+  logic        [      6:0] pos;
+  logic        [      2:0] pos_bits;
+  logic                    past_end;
+  logic                    pend_overrun;
+  logic        [OFS_W-1:0] end_ofs;
+  logic        [     71:0] window;
+  logic        [     71:0] shifted;
   logic                    unused_low;
   logic                    end_in_buf;
   logic        [      3:0] in_zeros;
@@ -69,14 +76,76 @@ module hv_bsfe_br
   logic                    last_valid;
   logic signed [      7:0] rem_bits;
   logic signed [      7:0] ones_q;
-  logic signed [      7:0] rem_after;
+  logic signed [      7:0] ones;
   logic signed [      7:0] ones_after;
-  logic        [      6:0] new_pos;
+  logic                    pend_last;
+  logic        [CNT_W-1:0] pend_pop;
+  logic        [CNT_W-1:0] avail;
   logic        [CNT_W-1:0] pop;
   logic                    pop_last;
   logic                    push;
   logic        [CNT_W-1:0] kept;
-  logic                    overrun;
+
+  // ==========================================================================
+  // Pending take
+  // ==========================================================================
+
+  // A take is registered and applied in the next cycle, so the count from
+  // the syntax decoders ends at a flop. Every output below is formed after
+  // the pending take, as if it had been applied at once.
+  assign pos = {4'b0, bit_ofs_q} + {1'b0, pend_q};
+
+  always_comb begin
+    end_in_buf = 1'b0;
+    for (int i = 0; i < DEPTH; i++) begin
+      end_in_buf = end_in_buf || items_q[i].last;
+    end
+  end
+
+  // Bytes read by the pending take alone. A skip drops the buffer on top of
+  // it, but only in the update, because the skip request depends on the
+  // end flag below.
+  assign pend_last = !past_end_q && end_in_buf && (CNT_W'(pos[6:3]) >= count_q);
+  assign pend_pop  = past_end_q ? '0 : (pend_last ? count_q : CNT_W'(pos[6:3]));
+  assign avail     = count_q - pend_pop;
+  assign past_end  = past_end_q || pend_last;
+
+  always_comb begin
+    pop      = pend_pop;
+    pop_last = pend_last;
+    if (skip_i && !past_end_q) begin
+      pop      = count_q;
+      pop_last = end_in_buf;
+    end
+  end
+
+  assign kept = count_q - pop;
+
+  always_comb begin
+    pos_bits = bit_ofs_q;
+    if (pend_last) begin
+      pos_bits = '0;
+    end else if (!past_end_q) begin
+      pos_bits = pos[2:0];
+    end
+  end
+
+  assign end_ofs = pend_last ? items_q[count_q-1'b1].ofs + 1'b1 : end_ofs_q;
+
+  // A take whose last bit lies beyond the last byte marks the unit as cut
+  // short, which a consumer sees as a truncation rather than a syntax error
+  assign pend_overrun = (pend_q != '0)
+                     && (past_end_q || (end_in_buf && (8'(pos) > 8'({count_q, 3'b000}))));
+
+  always_comb begin
+    ones = ones_q;
+    if (!past_end_q) begin
+      ones = ones_q - $signed({2'b0, pend_q});
+    end
+    if (ones < -8'sd32) begin
+      ones = -8'sd32;
+    end
+  end
 
   // ==========================================================================
   // View
@@ -85,20 +154,13 @@ module hv_bsfe_br
   // Slots at and above count_q are kept empty, so the window and the end
   // flag need no select by the count
   always_comb begin
-    for (int i = 0; i < 5; i++) begin
-      window[39-8*i-:8] = items_q[i].data;
+    for (int i = 0; i < VIEW_N; i++) begin
+      window[71-8*i-:8] = items_q[i].data;
     end
   end
 
-  assign shifted    = window << bit_ofs_q;
-  assign unused_low = ^shifted[7:0];
-
-  always_comb begin
-    end_in_buf = 1'b0;
-    for (int i = 0; i < DEPTH; i++) begin
-      end_in_buf = end_in_buf || items_q[i].last;
-    end
-  end
+  assign shifted    = window << pos;
+  assign unused_low = ^shifted[39:0];
 
   // Distance from the next bit to the last one bit buffered, so the stop
   // bit is known whatever item closes the unit
@@ -121,21 +183,21 @@ module hv_bsfe_br
     end
   end
 
-  assign rem_bits = $signed({1'b0, count_q, 3'b000}) - $signed({5'b0, bit_ofs_q});
+  assign rem_bits = $signed({1'b0, avail, 3'b000}) - $signed({5'b0, pos_bits});
 
   // At least 32 bits after the bit offset
-  assign view_valid_o = past_end_q || end_in_buf || (count_q > CNT_W'(4))
-                     || (count_q == CNT_W'(4) && bit_ofs_q == '0);
+  assign view_valid_o = past_end || end_in_buf || (avail > CNT_W'(4))
+                     || (avail == CNT_W'(4) && pos_bits == '0);
   always_comb begin
     view_o         = '0;
-    view_o.bit_ofs = bit_ofs_q;
-    view_o.overrun = overrun_q;
-    if (past_end_q) begin
+    view_o.bit_ofs = pos_bits;
+    view_o.overrun = overrun_q || pend_overrun;
+    if (past_end) begin
       view_o.at_end = 1'b1;
     end else begin
-      view_o.bits      = shifted[39:8];
-      view_o.more_data = (!end_in_buf && !eager_i) || (ones_q > 8'sd1);
-      view_o.at_end    = end_in_buf && (ones_q <= 8'sd0);
+      view_o.bits      = shifted[71:40];
+      view_o.more_data = (!end_in_buf && !eager_i) || (ones > 8'sd1);
+      view_o.at_end    = end_in_buf && (ones <= 8'sd0);
     end
   end
 
@@ -143,57 +205,26 @@ module hv_bsfe_br
   // Take, skip and fill
   // ==========================================================================
 
-  assign new_pos = {4'b0, bit_ofs_q} + (take_i ? {1'b0, count_i} : 7'd0);
-
   always_comb begin
-    pop      = '0;
-    pop_last = 1'b0;
-    if (skip_i && !past_end_q) begin
-      pop      = count_q;
-      pop_last = end_in_buf;
-    end else if (take_i && !past_end_q) begin
-      if (end_in_buf && (CNT_W'(new_pos[6:3]) >= count_q)) begin
-        pop      = count_q;
-        pop_last = 1'b1;
-      end else begin
-        pop = CNT_W'(new_pos[6:3]);
-      end
-    end
-  end
-
-  assign kept = count_q - pop;
-
-  // A take whose last bit lies beyond the last byte marks the unit as cut
-  // short, which a consumer sees as a truncation rather than a syntax error
-  assign overrun = take_i && (count_i != '0)
-                && (past_end_q || (end_in_buf && (8'(new_pos) > 8'({count_q, 3'b000}))));
-
-  always_comb begin
-    rem_after  = rem_bits;
-    ones_after = ones_q;
-    if (take_i && !past_end_q) begin
-      rem_after  = rem_bits - $signed({2'b0, count_i});
-      ones_after = ones_q - $signed({2'b0, count_i});
-    end
-    if (ones_after < -8'sd32) begin
-      ones_after = -8'sd32;
-    end
+    ones_after = ones;
     if (push && last_valid) begin
-      ones_after = rem_after + last_end - $signed({4'b0, in_zeros});
+      ones_after = rem_bits + last_end - $signed({4'b0, in_zeros});
     end
   end
-  assign in_ready_o   = (count_q <= CNT_W'(DEPTH - LANES)) && !end_in_buf && !past_end_q;
+
+  assign in_ready_o   = (avail <= CNT_W'(DEPTH - LANES)) && !end_in_buf && !past_end;
   assign push         = in_valid_i && in_ready_o;
-  assign past_end_o   = past_end_q;
+  assign past_end_o   = past_end;
   assign popped_o     = pop;
-  assign head_valid_o = (count_q != '0);
-  assign head_o       = items_q[0];
-  assign end_ofs_o    = end_ofs_q;
+  assign head_valid_o = (avail != '0);
+  assign head_o       = items_q[pend_pop];
+  assign end_ofs_o    = end_ofs;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       count_q    <= '0;
       bit_ofs_q  <= '0;
+      pend_q     <= '0;
       past_end_q <= 1'b0;
       overrun_q  <= 1'b0;
       end_ofs_q  <= '0;
@@ -207,6 +238,7 @@ module hv_bsfe_br
       end
       count_q    <= '0;
       bit_ofs_q  <= start_bits_i;
+      pend_q     <= '0;
       past_end_q <= start_past_end_i;
       overrun_q  <= 1'b0;
       end_ofs_q  <= start_end_ofs_i;
@@ -226,16 +258,15 @@ module hv_bsfe_br
           end
         end
       end
-      count_q <= kept + (push ? CNT_W'(in_count_i) : '0);
-      ones_q  <= ones_after;
+      count_q   <= kept + (push ? CNT_W'(in_count_i) : '0);
+      ones_q    <= ones_after;
+      bit_ofs_q <= pop_last ? 3'd0 : pos_bits;
+      pend_q    <= take_i ? count_i : '0;
       if (pop_last) begin
         past_end_q <= 1'b1;
-        bit_ofs_q  <= '0;
         end_ofs_q  <= items_q[count_q-1'b1].ofs + 1'b1;
-      end else if (take_i && !past_end_q) begin
-        bit_ofs_q <= new_pos[2:0];
       end
-      if (overrun) begin
+      if (pend_overrun) begin
         overrun_q <= 1'b1;
       end
       if (next_nal_i) begin
@@ -252,6 +283,7 @@ module hv_bsfe_br
   `HV_ASSERT(a_take_count, !take_i || (count_i <= 6'd32))
   `HV_ASSERT(a_take_valid, !take_i || view_valid_o)
   `HV_ASSERT(a_pop_range, pop <= count_q)
+  `HV_ASSERT(a_skip_alone, !skip_i || !take_i)
   `HV_ASSERT(a_count_range, count_q <= CNT_W'(DEPTH))
   `HV_ASSERT(a_empty_slots, count_q == CNT_W'(DEPTH) || items_q[count_q] == '0)
   `HV_ASSERT(a_in_count, !in_valid_i || (in_count_i != '0 && in_count_i <= LANE_W'(LANES)))
