@@ -58,18 +58,26 @@ module hv_picmgr_table
   // order of any two frames is kept however many pictures are stored.
   localparam int unsigned AGE_W = $clog2(DPB_MAX);
 
-  logic [DPB_MAX-1:0] age_taken;
+  logic [DPB_MAX-1:0] age_taken_d;
+  logic [DPB_MAX-1:0] age_taken_q;
   logic [DPB_MAX-1:0] age_run;
 
+  // The taken ages are computed from the next table and registered, so the
+  // runs come from a flop. With the entries and the runs in one cone, some
+  // nodes are equal only by a pigeonhole argument (16 distinct ages need 16
+  // valid entries), and the SAT sweep of ABC does not finish on them.
   always_comb begin
-    age_taken = '0;
+    age_taken_d = '0;
     for (int e = 0; e < DPB_MAX; e++) begin
-      if (ent_q[e].valid) begin
-        age_taken[ent_q[e].age[AGE_W-1:0]] = 1'b1;
+      if (ent_d[e].valid) begin
+        age_taken_d[ent_d[e].age[AGE_W-1:0]] = 1'b1;
       end
     end
+  end
+
+  always_comb begin
     for (int a = 0; a < DPB_MAX; a++) begin
-      age_run[a] = &(age_taken | ~((DPB_MAX)'((1 << (a + 1)) - 1)));
+      age_run[a] = &(age_taken_q | ~((DPB_MAX)'((1 << (a + 1)) - 1)));
     end
   end
 
@@ -149,10 +157,12 @@ module hv_picmgr_table
       for (int e = 0; e < DPB_ENTRIES; e++) begin
         ent_q[e] <= '0;
       end
+      age_taken_q <= '0;
     end else begin
       for (int e = 0; e < DPB_ENTRIES; e++) begin
         ent_q[e] <= ent_d[e];
       end
+      age_taken_q <= age_taken_d;
     end
   end
 
@@ -184,5 +194,24 @@ module hv_picmgr_table
   end
 
   `HV_ASSERT(a_age_rank, !wr_i.insert || age_ok)
+
+`ifndef SYNTHESIS
+  logic [DPB_MAX-1:0] age_taken_now;
+  logic [DPB_MAX-1:0] age_run_now;
+
+  always_comb begin
+    age_taken_now = '0;
+    for (int e = 0; e < DPB_MAX; e++) begin
+      if (ent_q[e].valid) begin
+        age_taken_now[ent_q[e].age[AGE_W-1:0]] = 1'b1;
+      end
+    end
+    for (int a = 0; a < DPB_MAX; a++) begin
+      age_run_now[a] = &(age_taken_now | ~((DPB_MAX)'((1 << (a + 1)) - 1)));
+    end
+  end
+
+  `HV_ASSERT(a_age_run, age_run == age_run_now)
+`endif
 
 endmodule
