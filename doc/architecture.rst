@@ -848,6 +848,13 @@ set replaced before it was taken and fails when a record later takes the
 context and slice parameter entry of such a set, so every bench that
 contains ``hv_mvp`` checks the argument.
 
+A staged set holds 16 entries per list, which is the most a frame slice
+can make active (H.264 Recommendation, clause 7.4.3), so the two sets
+take 2,496 bits of flip-flops and stay below the macro threshold. An
+entry with a higher index is not staged. The active lists keep 32 entries
+per list, and a non-conforming slice with more than 16 active entries
+finds the later ones invalid.
+
 9.4 Concealment Source
 ----------------------
 
@@ -871,8 +878,8 @@ State                      Size
 Above read ring            8 x 512 bits, flip-flops
 Recent above records       4 x 512 bits, flip-flops
 Co-located entries         4 macroblocks, flip-flops
-Staged list sets           2 x 64 entries of 38 bits, flip-flops
-Active lists               64 entries of 38 bits, flip-flops
+Staged list sets           2 x 32 entries of 39 bits, flip-flops
+Active lists               64 entries of 39 bits, flip-flops
 Concealment source         7 bits, flip-flops
 =========================  ==========================================
 
@@ -990,10 +997,67 @@ which the macro would not yet return. The words are zeroed in the 32
 cycles after reset, before the slave takes its first access.
 
 The configuration of the contexts (384 bits each, 12,288 in all) stays in
-flip-flops. ``hv_sched`` reads the enable, class, weight and completion
-ring size of every context in every cycle, ``hv_picmgr_slot`` reads every
-slot count, and the window bases are read by ``hv_sched``, ``hv_mem``,
-``hv_bsfe``, ``hv_picmgr``, ``hv_estage``, ``hv_rstage`` and ``hv_dbf``
-for different contexts in the same cycle and without a cycle of latency. A
-RAM would need each of these readers to hold the windows of the context it
-works on, taken when the context is granted.
+flip-flops, and ``make synth`` reports it as an array over the threshold.
+Every field but the window sizes is read for every context in every
+cycle, or for several contexts in one cycle without a cycle of latency.
+The fields and their readers are listed in the following table.
+
+===================  ====  ===========================  =============================
+Field                Bits  Readers                      Read
+===================  ====  ===========================  =============================
+Enable               1     ``hv_sched``,                Every context, every cycle
+                           ``hv_picmgr``,
+                           ``hv_picmgr_slot``
+Class and weight     5     ``hv_sched``                 Every context, every cycle
+Ring sizes           8     ``hv_sched``                 Every context, every cycle
+Slot count           6     ``hv_picmgr_slot``,          Every context, every cycle
+                           ``hv_bsfe``
+Ring window bases    56    ``hv_sched``                 Every context, every cycle
+Bitstream window     56    ``hv_sched``                 Every context, every cycle
+Work window base     28    ``hv_dbf``, ``hv_rstage``,   Up to three contexts a cycle,
+                           ``hv_estage``, ``hv_bsfe``,  no latency
+                           ``hv_picmgr``, ``hv_mem``
+Frame window base    28    ``hv_estage``, ``hv_bsfe``,  Own context of each reader,
+                           ``hv_regs``                  no latency
+Slot stride          28    ``hv_estage``,               Own context of each reader,
+                           ``hv_picmgr_limits``,        no latency
+                           ``hv_regs``
+Other window fields  168   ``hv_mem_chk``,              One context and window a
+                           ``hv_picmgr_limits``         request
+===================  ====  ===========================  =============================
+
+The other window fields are the sizes of five windows and the base of
+the output window. Only they (5,376 bits in all) are read one context at
+a time. They can move to a ``hv_ram_1r1w`` of 32 words if the window
+check of ``hv_mem_chk`` presents its context and window one stage earlier
+and ``hv_picmgr_limits`` reads the frame size a cycle before it compares.
+They were not moved, because the other 6,912 bits stay in flip-flops in
+any case and keep the array over the threshold. A RAM for those would
+need each reader to hold the fields of the context it works on, taken
+when the context is granted, and ``hv_sched`` to keep its own copy of the
+arbitration fields.
+
+11.1 Timing Changes
+-------------------
+
+The bit reader of ``hv_bsfe`` registers the count of every take and
+applies it in the next cycle, so ``br_count_o`` of ``hv_cabad`` and
+``hv_cavlc`` ends at a flop of ``hv_bsfe_br``. The view, the end flags,
+the head byte and the end offset are computed from the buffer and the
+pending count, so a consumer sees the same bits as with a take applied at
+once. The view is taken from a window of nine bytes, because a pending
+take of up to 32 bits and a bit offset of up to 7 bits come before the 32
+bits of the view. The bit position after the pending take is registered
+with it, so the view is shifted without an adder in front. The outputs of the reader were compared with those of
+the previous reader, run side by side on the same inputs, over the 45
+tests of ``dv/bsfe`` without a difference.
+
+``hv_picmgr_table`` registers the set of ages taken in the DPB table,
+computed from the next table, and derives the runs of taken ages from
+that flop. With the ages, the runs and the entries in one cone, some
+nodes are equal only because 16 distinct ages need 16 valid entries, and
+the SAT sweep of ABC (``&fraig -x``) did not finish on them, also on the
+table synthesized alone. With the flop, ABC maps the whole of
+``hv_picmgr`` in under two minutes of CPU time. The assertion
+``a_age_run`` checks the runs against those of the current table in every
+cycle.

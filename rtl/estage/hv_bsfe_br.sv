@@ -57,11 +57,11 @@ module hv_bsfe_br
   logic        [CNT_W-1:0] count_q;
   logic        [      2:0] bit_ofs_q;
   logic        [      5:0] pend_q;
+  logic        [      6:0] pos_q;
   logic                    past_end_q;
   logic                    overrun_q;
   logic        [OFS_W-1:0] end_ofs_q;
 
-  logic        [      6:0] pos;
   logic        [      2:0] pos_bits;
   logic                    past_end;
   logic                    pend_overrun;
@@ -92,8 +92,8 @@ module hv_bsfe_br
 
   // A take is registered and applied in the next cycle, so the count from
   // the syntax decoders ends at a flop. Every output below is formed after
-  // the pending take, as if it had been applied at once.
-  assign pos = {4'b0, bit_ofs_q} + {1'b0, pend_q};
+  // the pending take, as if it had been applied at once. The position after
+  // the pending take is registered beside it, so the view needs no adder.
 
   always_comb begin
     end_in_buf = 1'b0;
@@ -105,8 +105,8 @@ module hv_bsfe_br
   // Bytes read by the pending take alone. A skip drops the buffer on top of
   // it, but only in the update, because the skip request depends on the
   // end flag below.
-  assign pend_last = !past_end_q && end_in_buf && (CNT_W'(pos[6:3]) >= count_q);
-  assign pend_pop  = past_end_q ? '0 : (pend_last ? count_q : CNT_W'(pos[6:3]));
+  assign pend_last = !past_end_q && end_in_buf && (CNT_W'(pos_q[6:3]) >= count_q);
+  assign pend_pop  = past_end_q ? '0 : (pend_last ? count_q : CNT_W'(pos_q[6:3]));
   assign avail     = count_q - pend_pop;
   assign past_end  = past_end_q || pend_last;
 
@@ -126,7 +126,7 @@ module hv_bsfe_br
     if (pend_last) begin
       pos_bits = '0;
     end else if (!past_end_q) begin
-      pos_bits = pos[2:0];
+      pos_bits = pos_q[2:0];
     end
   end
 
@@ -135,7 +135,7 @@ module hv_bsfe_br
   // A take whose last bit lies beyond the last byte marks the unit as cut
   // short, which a consumer sees as a truncation rather than a syntax error
   assign pend_overrun = (pend_q != '0)
-                     && (past_end_q || (end_in_buf && (8'(pos) > 8'({count_q, 3'b000}))));
+                     && (past_end_q || (end_in_buf && (8'(pos_q) > 8'({count_q, 3'b000}))));
 
   always_comb begin
     ones = ones_q;
@@ -159,7 +159,7 @@ module hv_bsfe_br
     end
   end
 
-  assign shifted    = window << pos;
+  assign shifted    = window << pos_q;
   assign unused_low = ^shifted[39:0];
 
   // Distance from the next bit to the last one bit buffered, so the stop
@@ -225,6 +225,7 @@ module hv_bsfe_br
       count_q    <= '0;
       bit_ofs_q  <= '0;
       pend_q     <= '0;
+      pos_q      <= '0;
       past_end_q <= 1'b0;
       overrun_q  <= 1'b0;
       end_ofs_q  <= '0;
@@ -239,6 +240,7 @@ module hv_bsfe_br
       count_q    <= '0;
       bit_ofs_q  <= start_bits_i;
       pend_q     <= '0;
+      pos_q      <= {4'b0, start_bits_i};
       past_end_q <= start_past_end_i;
       overrun_q  <= 1'b0;
       end_ofs_q  <= start_end_ofs_i;
@@ -262,6 +264,7 @@ module hv_bsfe_br
       ones_q    <= ones_after;
       bit_ofs_q <= pop_last ? 3'd0 : pos_bits;
       pend_q    <= take_i ? count_i : '0;
+      pos_q     <= {4'b0, pop_last ? 3'd0 : pos_bits} + (take_i ? {1'b0, count_i} : 7'd0);
       if (pop_last) begin
         past_end_q <= 1'b1;
         end_ofs_q  <= items_q[count_q-1'b1].ofs + 1'b1;
@@ -284,6 +287,7 @@ module hv_bsfe_br
   `HV_ASSERT(a_take_valid, !take_i || view_valid_o)
   `HV_ASSERT(a_pop_range, pop <= count_q)
   `HV_ASSERT(a_skip_alone, !skip_i || !take_i)
+  `HV_ASSERT(a_pos_sum, pos_q == {4'b0, bit_ofs_q} + {1'b0, pend_q})
   `HV_ASSERT(a_count_range, count_q <= CNT_W'(DEPTH))
   `HV_ASSERT(a_empty_slots, count_q == CNT_W'(DEPTH) || items_q[count_q] == '0)
   `HV_ASSERT(a_in_count, !in_valid_i || (in_count_i != '0 && in_count_i <= LANE_W'(LANES)))
