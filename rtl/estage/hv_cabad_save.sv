@@ -86,25 +86,34 @@ module hv_cabad_save
   logic        [           4:0] outstanding_q;
   logic                         load_lo_q;
   logic                         load_hi_q;
-  logic                         req_sent_q;
   logic        [           8:0] range_q;
   logic        [           8:0] offset_q;
   logic                         pending_q;
   logic        [NUM_GROUPS-1:0] groups_q;
+  logic        [NUM_GROUPS-1:0] ask_q;
+  logic        [           4:0] ask_group_q;
+  logic                         ask_valid_q;
   logic        [           4:0] next_group;
+  logic        [           4:0] next_ask;
   logic                         any_left;
+  logic                         restoring;
 
-  // Lowest group still to move
+  // Lowest group still to move, and lowest still to request
   always_comb begin
     next_group = '0;
+    next_ask   = '0;
     for (int g = NUM_GROUPS - 1; g >= 0; g--) begin
       if (todo_q[g]) begin
         next_group = 5'(g);
       end
+      if (ask_q[g]) begin
+        next_ask = 5'(g);
+      end
     end
   end
 
-  assign any_left = (todo_q != '0);
+  assign any_left  = (todo_q != '0);
+  assign restoring = state_q inside {RS_NEXT, RS_GRP_RSP, RS_WRITE_LO, RS_WRITE_HI};
 
   // ==========================================================================
   // Memory requests
@@ -112,24 +121,28 @@ module hv_cabad_save
 
   logic [AXI_ADDR_W-1:0] engine_addr;
   logic [AXI_ADDR_W-1:0] group_addr;
+  logic [AXI_ADDR_W-1:0] ask_addr;
   logic [         127:0] engine_beat;
 
   assign engine_addr = base_i + AXI_ADDR_W'(SAVE_ENGINE_OFS);
   assign group_addr  = base_i + AXI_ADDR_W'(SAVE_CONTEXT_OFS) + AXI_ADDR_W'({group_q, 5'd0});
+  assign ask_addr    = base_i + AXI_ADDR_W'(SAVE_CONTEXT_OFS) + AXI_ADDR_W'({ask_group_q, 5'd0});
   assign engine_beat = {32'd0, groups_i, 31'd0, pending_i, 7'd0, offset_i, 7'd0, range_i};
 
   always_comb begin
     rd_req_o      = '0;
     rd_req_o.ctx  = ctx_i;
     rd_req_o.win  = WIN_WORK;
-    rd_req_o.addr = (state_q == RS_ENG_REQ) ? engine_addr : group_addr;
+    rd_req_o.addr = (state_q == RS_ENG_REQ) ? engine_addr : ask_addr;
     rd_req_o.len  = (state_q == RS_ENG_REQ) ? 8'd0 : 8'd1;
     wr_req_o      = rd_req_o;
     wr_req_o.addr = (state_q == SV_ENG_REQ) ? engine_addr : group_addr;
     wr_req_o.len  = (state_q == SV_ENG_REQ) ? 8'd0 : 8'd1;
   end
 
-  assign rd_req_valid_o = (state_q == RS_ENG_REQ) || ((state_q == RS_GRP_RSP) && !req_sent_q);
+  // Group reads are issued back to back once the engine beat names them.
+  // Their beats wait at the port while the store is still initialized.
+  assign rd_req_valid_o = (state_q == RS_ENG_REQ) || (restoring && ask_valid_q);
   assign rd_rsp_ready_o = (state_q == RS_ENG_RSP) || (state_q == RS_GRP_RSP);
   assign wr_req_valid_o = (state_q == SV_ENG_REQ) || (state_q == SV_GRP_REQ);
   assign wr_dat_valid_o = (state_q == SV_ENG_DAT) || ((state_q == SV_GRP_DAT) && !load_hi_q);
@@ -180,11 +193,13 @@ module hv_cabad_save
       outstanding_q <= '0;
       load_lo_q     <= 1'b0;
       load_hi_q     <= 1'b0;
-      req_sent_q    <= 1'b0;
       range_q       <= 9'd510;
       offset_q      <= '0;
       pending_q     <= 1'b1;
       groups_q      <= '0;
+      ask_q         <= '0;
+      ask_group_q   <= '0;
+      ask_valid_q   <= 1'b0;
     end else begin
       load_lo_q <= (state_q == SV_READ_LO);
       load_hi_q <= (state_q == SV_READ_HI);
@@ -195,6 +210,17 @@ module hv_cabad_save
       end
 
       outstanding_q <= outstanding_q + 5'(wr_req_valid_o && wr_req_ready_i) - 5'(wr_rsp_valid_i);
+
+      // Next group read, held until the port takes it
+      if (!restoring) begin
+        ask_valid_q <= 1'b0;
+      end else if (!ask_valid_q || rd_req_ready_i) begin
+        ask_valid_q <= (ask_q != '0);
+        if (ask_q != '0) begin
+          ask_group_q     <= next_ask;
+          ask_q[next_ask] <= 1'b0;
+        end
+      end
 
       unique case (state_q)
         SV_IDLE: begin
@@ -260,21 +286,18 @@ module hv_cabad_save
             pending_q <= rd_rsp_i.data[32] || rd_rsp_i.err;
             groups_q  <= rd_rsp_i.err ? '0 : rd_rsp_i.data[95:64];
             todo_q    <= rd_rsp_i.err ? '0 : rd_rsp_i.data[95:64];
+            ask_q     <= rd_rsp_i.err ? '0 : rd_rsp_i.data[95:64];
             state_q   <= RS_NEXT;
           end
         end
         RS_NEXT: begin
-          beat_q     <= 1'b0;
-          group_q    <= next_group;
-          req_sent_q <= 1'b0;
+          beat_q  <= 1'b0;
+          group_q <= next_group;
           if (!init_busy_i) begin
             state_q <= any_left ? RS_GRP_RSP : RS_DONE;
           end
         end
         RS_GRP_RSP: begin
-          if (rd_req_valid_o && rd_req_ready_i) begin
-            req_sent_q <= 1'b1;
-          end
           if (rd_rsp_valid_i) begin
             beat_data_q <= rd_rsp_i.data;
             state_q     <= RS_WRITE_LO;
@@ -314,5 +337,9 @@ module hv_cabad_save
   `HV_ASSERT_HANDSHAKE(a_wr_req, wr_req_valid_o, wr_req_ready_i, wr_req_o)
   `HV_ASSERT_HANDSHAKE(a_wr_dat, wr_dat_valid_o, wr_dat_ready_i, wr_dat_o)
   `HV_ASSERT(a_outstanding, outstanding_q != 5'd31)
+  `HV_ASSERT(a_ask_ahead, !ask_valid_q || todo_q[ask_group_q])
+  `HV_ASSERT(
+    a_write_in_order,
+    !(rd_rsp_valid_i && state_q == RS_GRP_RSP) || !(ask_q[group_q] || (ask_valid_q && ask_group_q == group_q)))
 
 endmodule
