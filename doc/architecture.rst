@@ -247,9 +247,13 @@ record holds:
   switch its DRAM column already holds the left neighbour's record;
 - the job's charged cycles and counters.
 
-The units write their parts of the save record one after another without
-waiting for write responses. ``hv_estage`` answers each save write to its
-unit as soon as the request is taken and counts the real responses. The
+The units write their parts of the save record at the same time, without
+waiting for write responses. The syntax decoder parks first. The MVP and
+the CABAD save once it has, and the job counters are written after the
+MVP has sent its last record. ``hv_estage_port`` takes one burst at a
+time, lowest unit first, and keeps the write side for that unit until the
+burst's last beat. It answers each save write to its unit as soon as the
+request is taken and counts the real responses. The
 context is saved, and E is released to the scheduler, only when that count
 is zero, so a later restore of the context always reads a complete record.
 E takes no grant while the count is above zero, and the error bit of every
@@ -292,8 +296,9 @@ context that is switched out holds no entry. The same is done at a
 switch between slices while the syntax decoder holds the end of a slice
 that stopped short of the picture end, because the macroblocks after it
 may still have to be concealed under that slice's parameters.
-``hv_estage`` keeps one bit per context that tells the restore to
-allocate the entry again, since the front end has no slice open then.
+``hv_estage`` keeps one bit per context that tells whether the save
+record holds an image, and the restore allocates the entry from that bit
+because the front end is restored at the same time.
 That front end can parse its next slice header while the image is
 loaded, and its table allocation and writes go ahead of those of the
 image.
@@ -310,7 +315,16 @@ Resume reads the save record and the in-progress picture record, allocates
 a new slice parameter entry from the saved image, initializes all 1,024
 CABAC contexts from the slice QP and cabac_init_idc, overwrites the saved
 dirty groups and restores the engine and bit position. Nothing is
-re-parsed. The scheduler names the next context ahead of the switch point,
+re-parsed. The units issue their reads at the same time, and each read
+carries its unit in the request tag, so ``hv_estage_port`` routes every
+beat to its unit. Two orderings remain. The syntax decoder and the MVP
+start once the image unit has allocated the new entry, because they take
+its tag, and the CABAD starts once the syntax decoder is restored, because
+it initializes its contexts from that decoder's slice header. The CABAD
+issues the reads of all its saved groups back to back after the engine
+beat. A stop during a restore starts no further unit except the front end
+and the job counters, which the job end needs, and the job ends once the
+restores already open are complete. The scheduler names the next context ahead of the switch point,
 so its descriptor and first bitstream bytes are fetched while the holder
 runs on.
 
@@ -324,9 +338,8 @@ The syntax decoder takes the above window of the next macroblock ahead
 of that macroblock's switch point, so ``hv_mvp_mem`` keeps the above-left
 motion record of the last window it handed out and saves that one when the
 MVP's next macroblock is the window's. On a resume ``hv_mvp_mem`` starts
-the stream's above reads only once its own save record has been read,
-because the MVP is restored after the syntax decoder and the kept record
-must be in place before the ring reads that column from DRAM.
+the stream's above reads only once the restore has ended, because the
+kept record must be in place before the ring reads that column from DRAM.
 
 5. Memory
 =========

@@ -231,6 +231,9 @@ end marker), also with a slice end held, with write responses 400
 cycles late: a timeout within 100 cycles, every entry freed, no
 grant while a save write is in flight, and the same access unit
 decoded again as a new job equal to the model
+A stop while each unit restores, with write responses 400 cycles   estage/stop_restore
+late: a timeout within 100 cycles with the job's counts, every
+entry freed, and the access unit decoded again as a new job
 Cycle split of the syntax decoder per macroblock, CABAD bins per   estage/* (MEASURE lines)
 cycle and E hold time, printed with every E-stage test
 =================================================================  =======================

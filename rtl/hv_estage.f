@@ -86,4 +86,5 @@ rtl/estage/hv_estage_seq.sv
 rtl/estage/hv_estage_cnt.sv
 rtl/estage/hv_estage_ctl.sv
 rtl/estage/hv_estage_syn.sv
+rtl/estage/hv_estage_front.sv
 rtl/estage/hv_estage.sv

@@ -100,6 +100,7 @@ rtl/estage/hv_estage_seq.sv
 rtl/estage/hv_estage_cnt.sv
 rtl/estage/hv_estage_ctl.sv
 rtl/estage/hv_estage_syn.sv
+rtl/estage/hv_estage_front.sv
 rtl/estage/hv_estage.sv
 rtl/rstage/hv_rstage_pkg.sv
 rtl/rstage/hv_iqit_tx4.sv

@@ -54,14 +54,14 @@ always_comb begin
   // E stage and its units
   unit_blocked[U_E]        = u_dut.u_estage.mb_valid_o && !u_dut.u_estage.mb_ready_i;
   unit_busy[U_E]           = u_dut.u_estage.busy_o;
-  unit_blocked[U_BSFE]     = (u_dut.u_estage.u_bsfe.slice_valid_o &&
-                              !u_dut.u_estage.u_bsfe.slice_ready_i) ||
-                             (u_dut.u_estage.u_bsfe.pm_valid_o &&
-                              !u_dut.u_estage.u_bsfe.pm_ready_i);
-  unit_busy[U_BSFE]        = u_dut.u_estage.u_bsfe.busy_o;
-  unit_blocked[U_PICMGR]   = u_dut.u_estage.u_picmgr.out_valid_o &&
-                             !u_dut.u_estage.u_picmgr.out_ready_i;
-  unit_busy[U_PICMGR]      = u_dut.u_estage.u_picmgr.busy_o;
+  unit_blocked[U_BSFE]     = (u_dut.u_estage.u_front.u_bsfe.slice_valid_o &&
+                              !u_dut.u_estage.u_front.u_bsfe.slice_ready_i) ||
+                             (u_dut.u_estage.u_front.u_bsfe.pm_valid_o &&
+                              !u_dut.u_estage.u_front.u_bsfe.pm_ready_i);
+  unit_busy[U_BSFE]        = u_dut.u_estage.u_front.u_bsfe.busy_o;
+  unit_blocked[U_PICMGR]   = u_dut.u_estage.u_front.u_picmgr.out_valid_o &&
+                             !u_dut.u_estage.u_front.u_picmgr.out_ready_i;
+  unit_busy[U_PICMGR]      = u_dut.u_estage.u_front.u_picmgr.busy_o;
   unit_blocked[U_MBSYN]    = u_dut.u_estage.u_syn.u_mbsyn.syn_valid_o &&
                              !u_dut.u_estage.u_syn.u_mbsyn.syn_ready_i;
   unit_busy[U_MBSYN]       = u_dut.u_estage.u_syn.u_mbsyn.busy_o;

@@ -626,10 +626,10 @@ module tb_estage;
   endfunction
 
   always @(posedge clk_i) begin
-    if (rst_ni && u_dut.pm_valid && u_dut.pm_ready && u_dut.pm_req.kind != hv_bsfe_pkg::PM_SLICE) begin
-      check(header_part(u_dut.pm_req.slice) == '0, $sformatf(
-            "context %0d %s request carries a slice header", u_dut.pm_req.slice.ctx,
-            u_dut.pm_req.kind.name()));
+    if (rst_ni && u_dut.u_front.pm_valid && u_dut.u_front.pm_ready && u_dut.u_front.pm_req.kind != hv_bsfe_pkg::PM_SLICE) begin
+      check(header_part(u_dut.u_front.pm_req.slice) == '0, $sformatf(
+            "context %0d %s request carries a slice header", u_dut.u_front.pm_req.slice.ctx,
+            u_dut.u_front.pm_req.kind.name()));
     end
   end
 
@@ -713,14 +713,20 @@ module tb_estage;
   // with a slice end held in the syntax decoder. The entry of that end is
   // freed once, by E when the end is in the decoder's save record and by
   // the decoder's own flush otherwise.
-  localparam int unsigned PHASES    = 16;
-  localparam int unsigned STOP_SPAN = 100;
+  // With +stop_test=2 the phases are instead the restore of each unit, met
+  // in a resume of the first job.
+  localparam int unsigned PHASES         = 16;
+  localparam int unsigned RESTORE_PHASES = 6;
+  localparam int unsigned STOP_SPAN      = 100;
 
-  string phase_name [PHASES] = '{
+  string phase_name [PHASES + RESTORE_PHASES] = '{
     "YIELD_WAIT", "YIELD_ACK", "E_MARK", "E_MARK_HELD", "U_BSFE", "U_SPIMG", "U_MBSYN", "U_MVP",
     "U_CABAD", "U_CNT", "U_CNT_HELD", "E_FLUSH", "E_FREE", "E_SWITCHED", "U_BSFE_HELD",
-    "U_SPIMG_HELD"
+    "U_SPIMG_HELD", "R_BSFE", "R_SPIMG", "R_MBSYN", "R_MVP", "R_CABAD", "R_CNT"
   };
+
+  int phase_base;
+  int phase_count;
 
   int          cycles;
   int          stop_test;
@@ -747,11 +753,29 @@ module tb_estage;
 
   assign held_now = u_dut.u_syn.u_mbsyn.u_seq.end_held_q || held_switch;
 
+  // Units save and restore at the same time, so a phase names one unit
+  // whose save or restore is open
+  function automatic bit saving(string unit);
+    hv_estage_pkg::unit_e id;
+    for (int u = 0; u < hv_estage_pkg::UNITS; u++) begin
+      id = hv_estage_pkg::unit_e'(u);
+      if (u_dut.u_ctl.u_seq.save_open_q[u] && id.name() == unit) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit restoring(string unit);
+    hv_estage_pkg::unit_e id;
+    for (int u = 0; u < hv_estage_pkg::UNITS; u++) begin
+      id = hv_estage_pkg::unit_e'(u);
+      if (u_dut.u_ctl.u_seq.restore_open_q[u] && id.name() == unit) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   always_comb begin
     string e_state;
-    string e_unit;
     e_state = u_dut.u_ctl.u_seq.state_q.name();
-    e_unit  = u_dut.u_ctl.u_seq.unit_q.name();
     stop_now = 1'b0;
     if (stop_armed && rst_ni && recs_of[stop_ctx] > stop_base) begin
       unique case (phase_name[stop_phase])
@@ -759,13 +783,19 @@ module tb_estage;
         "YIELD_ACK":  stop_now = sp_valid && sp_ack && e_state == "E_RUN";
         "E_MARK":     stop_now = e_state == "E_MARK";
         "E_MARK_HELD": stop_now = e_state == "E_MARK" && held_now;
-        "U_CNT_HELD": stop_now = e_state == "E_SAVE" && e_unit == "U_CNT" && held_now;
-        "U_BSFE_HELD": stop_now = e_state == "E_SAVE" && e_unit == "U_BSFE" && held_now;
-        "U_SPIMG_HELD": stop_now = e_state == "E_SAVE" && e_unit == "U_SPIMG" && held_now;
+        "U_CNT_HELD": stop_now = e_state == "E_SAVE" && saving("U_CNT") && held_now;
+        "U_BSFE_HELD": stop_now = e_state == "E_SAVE" && saving("U_BSFE") && held_now;
+        "U_SPIMG_HELD": stop_now = e_state == "E_SAVE" && saving("U_SPIMG") && held_now;
         "E_FLUSH":    stop_now = e_state == "E_FLUSH";
         "E_FREE":     stop_now = e_state == "E_FREE";
         "E_SWITCHED": stop_now = e_state == "E_SWITCHED";
-        default:      stop_now = e_state == "E_SAVE" && e_unit == phase_name[stop_phase];
+        "R_BSFE":     stop_now = e_state == "E_RESTORE" && restoring("U_BSFE");
+        "R_SPIMG":    stop_now = e_state == "E_RESTORE" && restoring("U_SPIMG");
+        "R_MBSYN":    stop_now = e_state == "E_RESTORE" && restoring("U_MBSYN");
+        "R_MVP":      stop_now = e_state == "E_RESTORE" && restoring("U_MVP");
+        "R_CABAD":    stop_now = e_state == "E_RESTORE" && restoring("U_CABAD");
+        "R_CNT":      stop_now = e_state == "E_RESTORE" && restoring("U_CNT");
+        default:      stop_now = e_state == "E_SAVE" && saving(phase_name[stop_phase]);
       endcase
     end
   end
@@ -797,7 +827,7 @@ module tb_estage;
   always @(negedge clk_i) begin
     if (rst_ni && drain_test != 0 && !drain_hold && !drain_done
         && u_dut.u_ctl.u_seq.state_q.name() == "E_RESTORE"
-        && u_dut.u_ctl.u_seq.unit_q.name() == "U_MBSYN"
+        && u_dut.u_ctl.u_seq.restore_open_q[hv_estage_pkg::U_MBSYN]
         && u_dut.u_ctl.u_spimg.resume_open_q
         && int'(u_dut.u_ctl.u_seq.ctx_q) == drain_ctx) begin
       drain_hold = 1'b1;
@@ -842,7 +872,9 @@ module tb_estage;
     drain_ctx  = 0;
     drain_hold = 1'b0;
     drain_done = 1'b0;
-    if (stop_test != 0) contexts = PHASES;
+    phase_base  = (stop_test == 2) ? PHASES : 0;
+    phase_count = (stop_test == 2) ? RESTORE_PHASES : PHASES;
+    if (stop_test != 0) contexts = phase_count;
     esv_open   = 0;
     stops_seen = 0;
     stop_armed = 0;
@@ -915,7 +947,7 @@ module tb_estage;
       cur_job = next_au[k];
       if (!out_of[k]) first_of[k] = recs_of[c];
       if (stop_test != 0 && !stopped_of[k] && next_au[k] == 0) begin
-        stop_phase = k;
+        stop_phase = phase_base + k;
         stop_ctx   = c;
         stop_base  = recs_of[c];
         stop_armed = 1;
@@ -1043,7 +1075,8 @@ module tb_estage;
       int busy_entries;
       busy_entries = 0;
       for (int e = 0; e < SP_ENTRIES; e++) busy_entries += int'(spt_busy[e]);
-      check(stops_seen == PHASES, $sformatf("%0d of %0d phases stopped", stops_seen, PHASES));
+      check(stops_seen == phase_count, $sformatf("%0d of %0d phases stopped", stops_seen,
+                                                 phase_count));
       check(busy_entries == 0, $sformatf("%0d slice parameter entries still in use", busy_entries));
       check(esv_open == 0, $sformatf("%0d save writes never answered", esv_open));
     end
@@ -1054,9 +1087,9 @@ module tb_estage;
   always_ff @(posedge clk_i) begin
     cycles <= cycles + 1;
     if (cycles > WATCHDOG * contexts) begin
-      $display("ERROR: watchdog expired in job %0d, %0d records, E %s unit %s go %0d, bsfe %s",
-               cur_job, rec_count, u_dut.u_ctl.u_seq.state_q.name(), u_dut.u_ctl.u_seq.unit_q.name(), u_dut.u_ctl.u_seq.unit_go_q,
-               u_dut.u_bsfe.state_q.name());
+      $display("ERROR: watchdog expired in job %0d, %0d records, E %s saves %b restores %b, bsfe %s",
+               cur_job, rec_count, u_dut.u_ctl.u_seq.state_q.name(), u_dut.u_ctl.u_seq.save_open_q, u_dut.u_ctl.u_seq.restore_open_q,
+               u_dut.u_front.u_bsfe.state_q.name());
       $display("RESULT: %0d passed, %0d failed", passed, failed + 1);
       $finish;
     end
@@ -1099,13 +1132,13 @@ module tb_estage;
     end
     if (trace > 1 && rst_ni && (m_rsp_valid[0] && m_rsp_ready[0])) begin
       $display("%0t bsfe beat tag %0d last %0d stop %0d bsfe %s", $time, m_rsp[0].tag, m_rsp[0].last, stop,
-               u_dut.u_bsfe.state_q.name());
+               u_dut.u_front.u_bsfe.state_q.name());
     end
     prev_e <= int'(u_dut.u_ctl.u_seq.state_q);
     if (trace != 0 && rst_ni && (int'(u_dut.u_ctl.u_seq.state_q) != prev_e || sp_ack || switched)) begin
-      $display("%0t E %s unit %s go %0d sp %0d ack %0d yield %0d bsfe %s mbsyn %s", $time,
-               u_dut.u_ctl.u_seq.state_q.name(), u_dut.u_ctl.u_seq.unit_q.name(), u_dut.u_ctl.u_seq.unit_go_q, sp_valid, sp_ack,
-               sp_yield, u_dut.u_bsfe.state_q.name(), u_dut.u_syn.u_mbsyn.u_seq.state_q.name());
+      $display("%0t E %s saves %b restores %b sp %0d ack %0d yield %0d bsfe %s mbsyn %s", $time,
+               u_dut.u_ctl.u_seq.state_q.name(), u_dut.u_ctl.u_seq.save_open_q, u_dut.u_ctl.u_seq.restore_open_q, sp_valid, sp_ack,
+               sp_yield, u_dut.u_front.u_bsfe.state_q.name(), u_dut.u_syn.u_mbsyn.u_seq.state_q.name());
     end
   end
 

@@ -33,6 +33,7 @@ longint unsigned sw_unit_restore [SW_UNITS];
 longint unsigned sw_unit_save_max    [SW_UNITS];
 longint unsigned sw_unit_restore_max [SW_UNITS];
 string           sw_unit_name    [SW_UNITS];
+hv_estage_pkg::unit_e sw_unit_id;
 
 initial begin
   sw_pending     = 0;
@@ -60,7 +61,6 @@ always @(posedge clk) begin
     sw_state_was = "E_IDLE";
   end else if (powered) begin
     automatic string state = u_dut.u_estage.u_ctl.u_seq.state_q.name();
-    automatic int    unit  = int'(u_dut.u_estage.u_ctl.u_seq.unit_q);
 
     if (sw_state_was == "E_RUN" && (state == "E_SAVE" || state == "E_MARK")) begin
       sw_yield_at = top_cycle;
@@ -106,9 +106,14 @@ always @(posedge clk) begin
       end
       sw_pending = 0;
     end
-    if (state == "E_SAVE") sw_unit_save[unit]++;
-    if (state == "E_RESTORE") sw_unit_restore[unit]++;
-    sw_unit_name[unit] = u_dut.u_estage.u_ctl.u_seq.unit_q.name();
+    // Units save and restore at the same time, so each counts the cycles
+    // its own save or restore is open
+    for (int u = 0; u < SW_UNITS; u++) begin
+      if (u_dut.u_estage.u_ctl.u_seq.save_open_q[u]) sw_unit_save[u]++;
+      if (u_dut.u_estage.u_ctl.u_seq.restore_open_q[u]) sw_unit_restore[u]++;
+      sw_unit_id      = hv_estage_pkg::unit_e'(u);
+      sw_unit_name[u] = sw_unit_id.name();
+    end
     sw_state_was = state;
   end
 end

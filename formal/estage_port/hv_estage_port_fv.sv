@@ -31,13 +31,15 @@ module hv_estage_port_fv
   assign rst_ni = started_q;
 
   // ==========================================================================
-  // Port under proof, unit 0 owning it
+  // Port under proof, unit 0 the only writer
   // ==========================================================================
 
   logic      [UNITS-1:0] u_wreq_valid;
   mem_req_t  [UNITS-1:0] u_wreq;
   logic      [UNITS-1:0] u_wdat_valid;
   mem_wdat_t [UNITS-1:0] u_wdat;
+  logic      [UNITS-1:0] unit_wreq_ready_all;
+  logic      [UNITS-1:0] unit_wdat_ready_all;
   logic                  unit_wreq_ready;
   logic                  unit_wdat_ready;
   logic                  esv_wreq_valid;
@@ -61,7 +63,6 @@ module hv_estage_port_fv
   hv_estage_port u_port (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
-    .unit_i           (unit_e'(0)),
     .quit_i           (quit_i),
     .u_req_valid_i    ('0),
     .u_req_i          ('0),
@@ -73,14 +74,15 @@ module hv_estage_port_fv
     .u_wrsp_ready_i   ('1),
     .unit_req_ready_o (),
     .unit_rsp_valid_o (),
-    .unit_wreq_ready_o(unit_wreq_ready),
-    .unit_wdat_ready_o(unit_wdat_ready),
+    .unit_wreq_ready_o(unit_wreq_ready_all),
+    .unit_wdat_ready_o(unit_wdat_ready_all),
     .unit_wrsp_valid_o(),
     .esv_req_valid_o  (),
     .esv_req_ready_i  (1'b0),
     .esv_req_o        (),
     .esv_rsp_valid_i  (1'b0),
     .esv_rsp_ready_o  (),
+    .esv_rsp_i        ('0),
     .esv_wreq_valid_o (esv_wreq_valid),
     .esv_wreq_ready_i (mem_wreq_ready_i),
     .esv_wreq_o       (esv_wreq),
@@ -90,12 +92,16 @@ module hv_estage_port_fv
     .esv_wrsp_valid_i (mem_wrsp_valid_i),
     .esv_wrsp_ready_o (),
     .esv_wrsp_i       ('0),
+    .reads_open_o     (),
     .writes_open_o    (writes_open),
     .answers_owed_o   (),
-    .unit_done_i      (1'b0),
+    .unit_done_i      ('0),
     .err_clear_i      (1'b0),
     .err_o            ()
   );
+
+  assign unit_wreq_ready = unit_wreq_ready_all[0];
+  assign unit_wdat_ready = unit_wdat_ready_all[0];
 
   // ==========================================================================
   // Unit side: a request first shown commits its beats

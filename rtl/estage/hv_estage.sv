@@ -145,16 +145,15 @@ module hv_estage
   // Context of the grant
   // ==========================================================================
 
-  logic  [     CTX_W-1:0] cur_ctx;
-  unit_e                  cur_unit;
-  logic                   e_run;
-  logic                   e_restoring;
-  logic                   e_ending;
-  logic                   e_held;
+  logic [     CTX_W-1:0] cur_ctx;
+  logic                  e_run;
+  logic                  e_restoring;
+  logic                  e_ending;
+  logic                  e_held;
 
-  logic  [AXI_ADDR_W-1:0] work_base;
-  logic  [AXI_ADDR_W-1:0] frame_base;
-  logic  [    PAGE_W-1:0] slot_stride;
+  logic [AXI_ADDR_W-1:0] work_base;
+  logic [AXI_ADDR_W-1:0] frame_base;
+  logic [    PAGE_W-1:0] slot_stride;
 
   assign work_base   = AXI_ADDR_W'(ctx_cfg_i[cur_ctx].win[WIN_WORK].base) << PAGE_SHIFT;
   assign frame_base  = AXI_ADDR_W'(ctx_cfg_i[cur_ctx].win[WIN_FRAME].base) << PAGE_SHIFT;
@@ -182,24 +181,12 @@ module hv_estage
   logic                      slice_end;
   logic                      slice_err;
   logic       [MBADDR_W-1:0] slice_last_mb;
-  logic                      pm_valid;
-  logic                      pm_ready;
-  pm_req_t                   pm_req;
-  logic                      pm_cmd_valid;
-  logic                      pm_cmd_ready;
-  ref_cmd_t                  pm_cmd;
-  logic                      pm_result_valid;
-  pm_rsp_t                   pm_result;
   logic                      ref_valid;
   ref_entry_t                ref_entry;
-  logic       [ NUM_CTX-1:0] bsfe_busy;
-  logic       [ NUM_CTX-1:0] picmgr_busy;
+  logic       [ NUM_CTX-1:0] front_busy;
   logic                      bsfe_alloc_req;
-  logic                      bsfe_free_valid;
-  logic       [SP_TAG_W-1:0] bsfe_free_tag;
   logic                      bsfe_wr_valid;
   sp_wr_t                    bsfe_wr;
-  logic                      bsfe_slice_open;
   logic                      resume_tag_valid;
   logic       [SP_TAG_W-1:0] resume_tag;
 
@@ -219,138 +206,121 @@ module hv_estage
   logic       [   UNITS-1:0] u_wdat_valid;
   mem_wdat_t  [   UNITS-1:0] u_wdat;
   logic       [   UNITS-1:0] u_wrsp_ready;
-  logic                      unit_req_ready;
-  logic                      unit_rsp_valid;
-  logic                      unit_wreq_ready;
-  logic                      unit_wdat_ready;
-  logic                      unit_wrsp_valid;
+  logic       [   UNITS-1:0] unit_req_ready;
+  logic       [   UNITS-1:0] unit_rsp_valid;
+  logic       [   UNITS-1:0] unit_wreq_ready;
+  logic       [   UNITS-1:0] unit_wdat_ready;
+  logic       [   UNITS-1:0] unit_wrsp_valid;
   logic                      end_held;
 
-  hv_bsfe u_bsfe (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .ctx_cfg_i       (ctx_cfg_i),
-    .drain_i         (drain_i),
-    .job_valid_i     (job_valid),
-    .job_ready_o     (job_ready),
-    .job_i           (grant_i),
-    .job_end_valid_o (job_end_valid),
-    .job_end_ready_i (job_end_ready),
-    .job_end_o       (job_end),
-    .stop_i          (stop_i),
-    .sp_valid_o      (bsfe_sp_valid),
-    .sp_o            (bsfe_sp),
-    .sp_ack_i        (sp_ack_i && bsfe_sp_valid && e_run),
-    .sp_yield_i      (sp_yield_i),
-    .save_req_i      (save_req[U_BSFE]),
-    .save_done_o     (save_done[U_BSFE]),
-    .restore_req_i   (restore_req[U_BSFE]),
-    .restore_done_o  (restore_done[U_BSFE]),
-    .sv_req_valid_o  (u_req_valid[U_BSFE]),
-    .sv_req_ready_i  (unit_req_ready && cur_unit == U_BSFE),
-    .sv_req_o        (u_req[U_BSFE]),
-    .sv_rsp_valid_i  (unit_rsp_valid && cur_unit == U_BSFE),
-    .sv_rsp_ready_o  (u_rsp_ready[U_BSFE]),
-    .sv_rsp_i        (esv_rsp_i),
-    .sv_wreq_valid_o (u_wreq_valid[U_BSFE]),
-    .sv_wreq_ready_i (unit_wreq_ready && cur_unit == U_BSFE),
-    .sv_wreq_o       (u_wreq[U_BSFE]),
-    .sv_wdat_valid_o (u_wdat_valid[U_BSFE]),
-    .sv_wdat_ready_i (unit_wdat_ready && cur_unit == U_BSFE),
-    .sv_wdat_o       (u_wdat[U_BSFE]),
-    .sv_wrsp_valid_i (unit_wrsp_valid && cur_unit == U_BSFE),
-    .sv_wrsp_ready_o (u_wrsp_ready[U_BSFE]),
-    .sv_wrsp_i       (esv_wrsp_i),
-    .bs_req_valid_o  (bsfe_req_valid_o),
-    .bs_req_ready_i  (bsfe_req_ready_i),
-    .bs_req_o        (bsfe_req_o),
-    .bs_rsp_valid_i  (bsfe_rsp_valid_i),
-    .bs_rsp_ready_o  (bsfe_rsp_ready_o),
-    .bs_rsp_i        (bsfe_rsp_i),
-    .bs_wreq_valid_o (bsfe_wreq_valid_o),
-    .bs_wreq_ready_i (bsfe_wreq_ready_i),
-    .bs_wreq_o       (bsfe_wreq_o),
-    .bs_wdat_valid_o (bsfe_wdat_valid_o),
-    .bs_wdat_ready_i (bsfe_wdat_ready_i),
-    .bs_wdat_o       (bsfe_wdat_o),
-    .bs_wrsp_valid_i (bsfe_wrsp_valid_i),
-    .bs_wrsp_ready_o (bsfe_wrsp_ready_o),
-    .bs_wrsp_i       (bsfe_wrsp_i),
-    .br_valid_o      (br_valid),
-    .br_view_o       (br_view),
-    .br_take_i       (br_take),
-    .br_count_i      (br_count),
-    .slice_valid_o   (slice_valid),
-    .slice_ready_i   (slice_ready),
-    .slice_o         (slice_hdr),
-    .slice_end_i     (slice_end),
-    .slice_err_i     (slice_err),
-    .slice_last_mb_i (slice_last_mb),
-    .spt_alloc_req_o (bsfe_alloc_req),
-    .spt_alloc_gnt_i (spt_alloc_gnt_i),
-    .spt_alloc_tag_i (spt_alloc_tag_i),
-    .spt_wr_valid_o  (bsfe_wr_valid),
-    .spt_wr_o        (bsfe_wr),
-    .spt_free_valid_o(bsfe_free_valid),
-    .spt_free_tag_o  (bsfe_free_tag),
-    .pm_valid_o      (pm_valid),
-    .pm_ready_i      (pm_ready),
-    .pm_o            (pm_req),
-    .pm_cmd_valid_o  (pm_cmd_valid),
-    .pm_cmd_ready_i  (pm_cmd_ready),
-    .pm_cmd_o        (pm_cmd),
-    .pm_rsp_valid_i  (pm_result_valid),
-    .pm_rsp_i        (pm_result),
-    .ref_valid_i     (ref_valid),
-    .ref_i           (ref_entry),
-    .slice_open_o    (bsfe_slice_open),
-    .busy_o          (bsfe_busy)
+  hv_estage_front u_front (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .ctx_cfg_i        (ctx_cfg_i),
+    .glb_cfg_i        (glb_cfg_i),
+    .drain_i          (drain_i),
+    .grant_take_i     (grant_valid_i && grant_ready_o),
+    .grant_i          (grant_i),
+    .ctx_i            (cur_ctx),
+    .job_valid_i      (job_valid),
+    .job_ready_o      (job_ready),
+    .job_end_valid_o  (job_end_valid),
+    .job_end_ready_i  (job_end_ready),
+    .job_end_o        (job_end),
+    .job_done_valid_i (job_done_valid_o),
+    .job_done_ready_i (job_done_ready_i),
+    .job_done_ctx_i   (job_done_o.ctx),
+    .stop_i           (stop_i),
+    .sp_valid_o       (bsfe_sp_valid),
+    .sp_o             (bsfe_sp),
+    .sp_ack_i         (sp_ack_i && bsfe_sp_valid && e_run),
+    .sp_yield_i       (sp_yield_i),
+    .switched_i       (switched_o),
+    .save_req_i       (save_req[U_BSFE]),
+    .save_done_o      (save_done[U_BSFE]),
+    .restore_req_i    (restore_req[U_BSFE]),
+    .restore_done_o   (restore_done[U_BSFE]),
+    .sv_req_valid_o   (u_req_valid[U_BSFE]),
+    .sv_req_ready_i   (unit_req_ready[U_BSFE]),
+    .sv_req_o         (u_req[U_BSFE]),
+    .sv_rsp_valid_i   (unit_rsp_valid[U_BSFE]),
+    .sv_rsp_ready_o   (u_rsp_ready[U_BSFE]),
+    .sv_rsp_i         (esv_rsp_i),
+    .sv_wreq_valid_o  (u_wreq_valid[U_BSFE]),
+    .sv_wreq_ready_i  (unit_wreq_ready[U_BSFE]),
+    .sv_wreq_o        (u_wreq[U_BSFE]),
+    .sv_wdat_valid_o  (u_wdat_valid[U_BSFE]),
+    .sv_wdat_ready_i  (unit_wdat_ready[U_BSFE]),
+    .sv_wdat_o        (u_wdat[U_BSFE]),
+    .sv_wrsp_valid_i  (unit_wrsp_valid[U_BSFE]),
+    .sv_wrsp_ready_o  (u_wrsp_ready[U_BSFE]),
+    .sv_wrsp_i        (esv_wrsp_i),
+    .br_valid_o       (br_valid),
+    .br_view_o        (br_view),
+    .br_take_i        (br_take),
+    .br_count_i       (br_count),
+    .slice_valid_o    (slice_valid),
+    .slice_ready_i    (slice_ready),
+    .slice_o          (slice_hdr),
+    .slice_end_i      (slice_end),
+    .slice_err_i      (slice_err),
+    .slice_last_mb_i  (slice_last_mb),
+    .ref_valid_o      (ref_valid),
+    .ref_o            (ref_entry),
+    .bsfe_alloc_req_o (bsfe_alloc_req),
+    .spt_alloc_req_i  (spt_alloc_req_o),
+    .spt_alloc_gnt_i  (spt_alloc_gnt_i),
+    .spt_alloc_tag_i  (spt_alloc_tag_i),
+    .bsfe_wr_valid_o  (bsfe_wr_valid),
+    .bsfe_wr_o        (bsfe_wr),
+    .spt_free_valid_o (spt_free_valid_o),
+    .spt_free_tag_o   (spt_free_tag_o),
+    .mb_valid_i       (mb_valid_o),
+    .mb_ready_i       (mb_ready_i),
+    .mb_kind_i        (mb_o.hdr.kind),
+    .mb_tag_i         (mb_o.hdr.sp_tag),
+    .out_valid_o      (out_valid_o),
+    .out_ready_i      (out_ready_i),
+    .out_o            (out_o),
+    .out_ctx_o        (out_ctx_o),
+    .slot_rel_valid_i (slot_rel_valid_i),
+    .slot_rel_ctx_i   (slot_rel_ctx_i),
+    .slot_rel_slot_i  (slot_rel_slot_i),
+    .slot_free_o      (slot_free_o),
+    .slot_held_o      (slot_held_o),
+    .bsfe_req_valid_o (bsfe_req_valid_o),
+    .bsfe_req_ready_i (bsfe_req_ready_i),
+    .bsfe_req_o       (bsfe_req_o),
+    .bsfe_rsp_valid_i (bsfe_rsp_valid_i),
+    .bsfe_rsp_ready_o (bsfe_rsp_ready_o),
+    .bsfe_rsp_i       (bsfe_rsp_i),
+    .bsfe_wreq_valid_o(bsfe_wreq_valid_o),
+    .bsfe_wreq_ready_i(bsfe_wreq_ready_i),
+    .bsfe_wreq_o      (bsfe_wreq_o),
+    .bsfe_wdat_valid_o(bsfe_wdat_valid_o),
+    .bsfe_wdat_ready_i(bsfe_wdat_ready_i),
+    .bsfe_wdat_o      (bsfe_wdat_o),
+    .bsfe_wrsp_valid_i(bsfe_wrsp_valid_i),
+    .bsfe_wrsp_ready_o(bsfe_wrsp_ready_o),
+    .bsfe_wrsp_i      (bsfe_wrsp_i),
+    .pm_req_valid_o   (pm_req_valid_o),
+    .pm_req_ready_i   (pm_req_ready_i),
+    .pm_req_o         (pm_req_o),
+    .pm_rsp_valid_i   (pm_rsp_valid_i),
+    .pm_rsp_ready_o   (pm_rsp_ready_o),
+    .pm_rsp_i         (pm_rsp_i),
+    .pm_wreq_valid_o  (pm_wreq_valid_o),
+    .pm_wreq_ready_i  (pm_wreq_ready_i),
+    .pm_wreq_o        (pm_wreq_o),
+    .pm_wdat_valid_o  (pm_wdat_valid_o),
+    .pm_wdat_ready_i  (pm_wdat_ready_i),
+    .pm_wdat_o        (pm_wdat_o),
+    .pm_wrsp_valid_i  (pm_wrsp_valid_i),
+    .pm_wrsp_ready_o  (pm_wrsp_ready_o),
+    .pm_wrsp_i        (pm_wrsp_i),
+    .busy_o           (front_busy)
   );
 
-  hv_picmgr u_picmgr (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .ctx_cfg_i       (ctx_cfg_i),
-    .glb_cfg_i       (glb_cfg_i),
-    .drain_i         (drain_i),
-    .grant_valid_i   (grant_valid_i && grant_ready_o && grant_i.new_job),
-    .grant_ctx_i     (grant_i.ctx),
-    .pm_valid_i      (pm_valid),
-    .pm_ready_o      (pm_ready),
-    .pm_i            (pm_req),
-    .cmd_valid_i     (pm_cmd_valid),
-    .cmd_ready_o     (pm_cmd_ready),
-    .cmd_i           (pm_cmd),
-    .pm_rsp_valid_o  (pm_result_valid),
-    .pm_rsp_o        (pm_result),
-    .ref_valid_o     (ref_valid),
-    .ref_o           (ref_entry),
-    .out_valid_o     (out_valid_o),
-    .out_ready_i     (out_ready_i),
-    .out_o           (out_o),
-    .out_ctx_o       (out_ctx_o),
-    .slot_rel_valid_i(slot_rel_valid_i),
-    .slot_rel_ctx_i  (slot_rel_ctx_i),
-    .slot_rel_slot_i (slot_rel_slot_i),
-    .slot_free_o     (slot_free_o),
-    .slot_held_o     (slot_held_o),
-    .wk_req_valid_o  (pm_req_valid_o),
-    .wk_req_ready_i  (pm_req_ready_i),
-    .wk_req_o        (pm_req_o),
-    .wk_rsp_valid_i  (pm_rsp_valid_i),
-    .wk_rsp_ready_o  (pm_rsp_ready_o),
-    .wk_rsp_i        (pm_rsp_i),
-    .wk_wreq_valid_o (pm_wreq_valid_o),
-    .wk_wreq_ready_i (pm_wreq_ready_i),
-    .wk_wreq_o       (pm_wreq_o),
-    .wk_wdat_valid_o (pm_wdat_valid_o),
-    .wk_wdat_ready_i (pm_wdat_ready_i),
-    .wk_wdat_o       (pm_wdat_o),
-    .wk_wrsp_valid_i (pm_wrsp_valid_i),
-    .wk_wrsp_ready_o (pm_wrsp_ready_o),
-    .wk_wrsp_i       (pm_wrsp_i),
-    .busy_o          (picmgr_busy)
-  );
 
   // Syntax decoder, CAVLC and CABAD
   logic                        mbsyn_stop;
@@ -413,7 +383,6 @@ module hv_estage
     .resume_tag_i         (resume_tag),
     .cur_tag_o            (cur_tag),
     .end_held_o           (end_held),
-    .unit_i               (cur_unit),
     .sv_req_ready_i       (unit_req_ready),
     .sv_rsp_valid_i       (unit_rsp_valid),
     .sv_rsp_i             (esv_rsp_i),
@@ -503,18 +472,18 @@ module hv_estage
     .resume_tag_valid_i (resume_tag_valid),
     .resume_tag_i       (resume_tag),
     .sv_req_valid_o     (u_req_valid[U_MVP]),
-    .sv_req_ready_i     (unit_req_ready && cur_unit == U_MVP),
+    .sv_req_ready_i     (unit_req_ready[U_MVP]),
     .sv_req_o           (u_req[U_MVP]),
-    .sv_rsp_valid_i     (unit_rsp_valid && cur_unit == U_MVP),
+    .sv_rsp_valid_i     (unit_rsp_valid[U_MVP]),
     .sv_rsp_ready_o     (u_rsp_ready[U_MVP]),
     .sv_rsp_i           (esv_rsp_i),
     .sv_wreq_valid_o    (u_wreq_valid[U_MVP]),
-    .sv_wreq_ready_i    (unit_wreq_ready && cur_unit == U_MVP),
+    .sv_wreq_ready_i    (unit_wreq_ready[U_MVP]),
     .sv_wreq_o          (u_wreq[U_MVP]),
     .sv_wdat_valid_o    (u_wdat_valid[U_MVP]),
-    .sv_wdat_ready_i    (unit_wdat_ready && cur_unit == U_MVP),
+    .sv_wdat_ready_i    (unit_wdat_ready[U_MVP]),
     .sv_wdat_o          (u_wdat[U_MVP]),
-    .sv_wrsp_valid_i    (unit_wrsp_valid && cur_unit == U_MVP),
+    .sv_wrsp_valid_i    (unit_wrsp_valid[U_MVP]),
     .sv_wrsp_ready_o    (u_wrsp_ready[U_MVP]),
     .sv_wrsp_i          (esv_wrsp_i),
     .mv_req_valid_o     (mvp_req_valid_o),
@@ -578,7 +547,6 @@ module hv_estage
     .switched_o        (switched_o),
     .work_base_i       (work_base),
     .ctx_o             (cur_ctx),
-    .unit_o            (cur_unit),
     .run_o             (e_run),
     .restoring_o       (e_restoring),
     .ending_o          (e_ending),
@@ -586,7 +554,6 @@ module hv_estage
     .busy_o            (ctl_busy),
     .cur_tag_i         (cur_tag),
     .end_held_i        (end_held),
-    .bsfe_slice_open_i (bsfe_slice_open),
     .resume_tag_valid_o(resume_tag_valid),
     .resume_tag_o      (resume_tag),
     .bsfe_alloc_req_i  (bsfe_alloc_req),
@@ -651,116 +618,9 @@ module hv_estage
   );
 
   // ==========================================================================
-  // Entry allocated at a restore
-  // ==========================================================================
-
-  // A restore allocates the entry of the saved image before the syntax
-  // decoder's record is read. When the context is drained during the
-  // restore, that record reads as zeros, the decoder takes up no slice, and
-  // no end marker ever names the entry. E therefore keeps the entry until an
-  // end marker of it leaves, and frees it directly after the job result if
-  // none did. No record can name it then, because the pipe is empty.
-  logic                resume_live_q;
-  logic [SP_TAG_W-1:0] resume_entry_q;
-  logic                resume_free_q;
-  logic                resume_alloc;
-  logic                resume_ended;
-  logic                job_done_take;
-
-  assign resume_alloc = spt_alloc_req_o && spt_alloc_gnt_i && !bsfe_alloc_req;
-  assign resume_ended  = mb_valid_o && mb_ready_i && mb_o.hdr.kind == REC_END
-                      && mb_o.hdr.sp_tag == resume_entry_q;
-  assign job_done_take = job_done_valid_o && job_done_ready_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      resume_live_q  <= 1'b0;
-      resume_entry_q <= '0;
-      resume_free_q  <= 1'b0;
-    end else begin
-      resume_free_q <= resume_live_q && !resume_ended && job_done_take;
-      if (resume_alloc) begin
-        resume_live_q  <= 1'b1;
-        resume_entry_q <= spt_alloc_tag_i;
-      end else if (resume_ended || job_done_take) begin
-        resume_live_q <= 1'b0;
-      end
-    end
-  end
-
-  assign spt_free_valid_o = bsfe_free_valid || resume_free_q;
-  assign spt_free_tag_o   = resume_free_q ? resume_entry_q : bsfe_free_tag;
-
-  // ==========================================================================
   // Busy per context
   // ==========================================================================
 
-  assign busy_o           = bsfe_busy | picmgr_busy | (ctl_busy ? (NUM_CTX'(1) << cur_ctx) : '0);
-
-  // ==========================================================================
-  // Assertions
-  // ==========================================================================
-
-`ifndef SYNTHESIS
-  // Slice parameter entries that E has allocated and not yet released, with
-  // their contexts. E releases an entry by its end marker or by a direct
-  // free, once each.
-  logic [SP_ENTRIES-1:0]            entry_live_q;
-  logic [SP_ENTRIES-1:0][CTX_W-1:0] entry_ctx_q;
-  logic [SP_ENTRIES-1:0]            entry_release;
-  logic [SP_ENTRIES-1:0]            entry_kept;
-  logic                             end_out;
-
-  assign end_out = mb_valid_o && mb_ready_i && mb_o.hdr.kind == REC_END;
-
-  always_comb begin
-    entry_release = '0;
-    if (end_out) begin
-      entry_release[mb_o.hdr.sp_tag] = 1'b1;
-    end
-    if (spt_free_valid_o) begin
-      entry_release[spt_free_tag_o] = 1'b1;
-    end
-    entry_kept = entry_live_q & ~entry_release;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      entry_live_q <= '0;
-      entry_ctx_q  <= '0;
-    end else begin
-      entry_live_q <= entry_kept;
-      if (spt_alloc_req_o && spt_alloc_gnt_i) begin
-        entry_live_q[spt_alloc_tag_i] <= 1'b1;
-        entry_ctx_q[spt_alloc_tag_i]  <= cur_ctx;
-      end
-    end
-  end
-
-  function automatic logic ctx_holds(
-    logic [SP_ENTRIES-1:0] live, logic [SP_ENTRIES-1:0][CTX_W-1:0] owner, logic [CTX_W-1:0] ctx);
-    for (int e = 0; e < SP_ENTRIES; e++) begin
-      if (live[e] && owner[e] == ctx) begin
-        return 1'b1;
-      end
-    end
-    return 1'b0;
-  endfunction
-
-  `HV_ASSERT(a_entry_alloc_free,
-             !(spt_alloc_req_o && spt_alloc_gnt_i) || !entry_live_q[spt_alloc_tag_i])
-  `HV_ASSERT(a_entry_end_once, !end_out || entry_live_q[mb_o.hdr.sp_tag])
-  `HV_ASSERT(a_entry_free_once, !spt_free_valid_o || entry_live_q[spt_free_tag_o])
-  `HV_ASSERT(a_entry_one_release,
-             !(end_out && spt_free_valid_o && mb_o.hdr.sp_tag == spt_free_tag_o))
-  `HV_ASSERT(a_entry_rec_live,
-             !(mb_valid_o && mb_o.hdr.kind == REC_MB) || entry_live_q[mb_o.hdr.sp_tag])
-  `HV_ASSERT(a_entry_none_at_done, !$past(job_done_take) || !ctx_holds(entry_kept, entry_ctx_q,
-                                                                       $past(job_done_o.ctx)))
-  `HV_ASSERT(a_entry_none_at_switch, !switched_o || !ctx_holds(entry_kept, entry_ctx_q, cur_ctx))
-`endif
-
-  `HV_ASSERT(a_one_free, !(bsfe_free_valid && resume_free_q))
-  `HV_ASSERT(a_resume_alloc_idle, !resume_alloc || !resume_live_q || resume_ended)
+  assign busy_o = front_busy | (ctl_busy ? (NUM_CTX'(1) << cur_ctx) : '0);
 
 endmodule

@@ -13,7 +13,6 @@ module hv_estage_cnt
 
   input logic [     CTX_W-1:0] ctx_i,
   input logic [AXI_ADDR_W-1:0] addr_i,
-  input logic                  sel_i,
 
   input cnt_rec_t cnt_now_i,
 
@@ -64,8 +63,8 @@ module hv_estage_cnt
     sv_wdat_o.strb  = '1;
     sv_wdat_o.last  = 1'b1;
     sv_wrsp_ready_o = (cnt_state_q == C_WRSP);
-    save_done_o     = (cnt_state_q == C_WRSP) && sv_wrsp_valid_i && sel_i;
-    restore_done_o  = (cnt_state_q == C_RDAT) && sv_rsp_valid_i && sel_i;
+    save_done_o     = (cnt_state_q == C_WRSP) && sv_wrsp_valid_i;
+    restore_done_o  = (cnt_state_q == C_RDAT) && sv_rsp_valid_i;
     idle_o          = (cnt_state_q == C_IDLE);
   end
 

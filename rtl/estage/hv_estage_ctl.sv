@@ -40,18 +40,16 @@ module hv_estage_ctl
   output logic     switched_o,
 
   // Context held and its state
-  input  logic  [AXI_ADDR_W-1:0] work_base_i,
-  output logic  [     CTX_W-1:0] ctx_o,
-  output unit_e                  unit_o,
-  output logic                   run_o,
-  output logic                   restoring_o,
-  output logic                   ending_o,
-  output logic                   held_o,
-  output logic                   busy_o,
-  input  logic  [  SP_TAG_W-1:0] cur_tag_i,
-  input  logic                   bsfe_slice_open_i,
-  output logic                   resume_tag_valid_o,
-  output logic  [  SP_TAG_W-1:0] resume_tag_o,
+  input  logic [AXI_ADDR_W-1:0] work_base_i,
+  output logic [     CTX_W-1:0] ctx_o,
+  output logic                  run_o,
+  output logic                  restoring_o,
+  output logic                  ending_o,
+  output logic                  held_o,
+  output logic                  busy_o,
+  input  logic [  SP_TAG_W-1:0] cur_tag_i,
+  output logic                  resume_tag_valid_o,
+  output logic [  SP_TAG_W-1:0] resume_tag_o,
 
   // Slice parameter table, shared with the front end
   input  logic                  bsfe_alloc_req_i,
@@ -84,11 +82,11 @@ module hv_estage_ctl
   input  mem_wdat_t [UNITS-1:0] u_wdat_i,
   input  logic      [UNITS-1:0] u_wrsp_ready_i,
   /* verilator lint_on UNUSEDSIGNAL */
-  output logic                  unit_req_ready_o,
-  output logic                  unit_rsp_valid_o,
-  output logic                  unit_wreq_ready_o,
-  output logic                  unit_wdat_ready_o,
-  output logic                  unit_wrsp_valid_o,
+  output logic      [UNITS-1:0] unit_req_ready_o,
+  output logic      [UNITS-1:0] unit_rsp_valid_o,
+  output logic      [UNITS-1:0] unit_wreq_ready_o,
+  output logic      [UNITS-1:0] unit_wdat_ready_o,
+  output logic      [UNITS-1:0] unit_wrsp_valid_o,
 
   // Memory clients RD_ESAVE and WR_ESAVE
   output logic      esv_req_valid_o,
@@ -131,9 +129,8 @@ module hv_estage_ctl
   localparam logic [23:0] SPIMG_OFS = WK_SAVE_E + 24'h1800;
 
   logic      [   CTX_W-1:0] cur_ctx;
-  unit_e                    cur_unit;
   logic                     e_held;
-  logic      [ NUM_CTX-1:0] img_held_q;
+  logic      [ NUM_CTX-1:0] img_saved_q;
   logic                     e_quit;
   logic                     writes_open;
   logic                     cnt_idle;
@@ -142,6 +139,8 @@ module hv_estage_ctl
   logic      [SP_TAG_W-1:0] free_tag;
   logic                     img_alloc_req;
   logic                     img_wr_valid;
+  logic                     img_tag_ready;
+  logic                     reads_open;
   sp_wr_t                   img_wr;
 
   // The entry image and job counter units live here, and so do their lanes
@@ -211,64 +210,64 @@ module hv_estage_ctl
 
   assign ctx_o  = cur_ctx;
   assign held_o = e_held;
-  assign unit_o = cur_unit;
 
   // ==========================================================================
   // Slice parameter entry image of a context switched out in mid-slice
   // ==========================================================================
 
   hv_estage_spimg u_spimg (
-    .clk_i             (clk_i),
-    .rst_ni            (rst_ni),
-    .ctx_i             (cur_ctx),
-    .base_i            (work_base_i + AXI_ADDR_W'(SPIMG_OFS)),
-    .save_req_i        (save_req_o[U_SPIMG]),
-    .save_open_i       (mid_slice),
-    .save_tag_i        (free_tag),
-    .save_done_o       (img_save_done),
-    .quit_i            (e_quit),
-    .idle_o            (spimg_idle),
-    .restore_req_i     (restore_req_o[U_SPIMG]),
-    .restore_open_i    (bsfe_slice_open_i || img_held_q[cur_ctx]),
-    .restore_done_o    (img_restore_done),
-    .resume_tag_valid_o(resume_tag_valid_o),
-    .resume_tag_o      (resume_tag_o),
-    .alloc_req_o       (img_alloc_req),
-    .alloc_gnt_i       (spt_alloc_gnt_i && !bsfe_alloc_req_i),
-    .alloc_tag_i       (spt_alloc_tag_i),
-    .rd_valid_o        (spt_rd_valid_o),
-    .rd_ready_i        (spt_rd_ready_i),
-    .rd_o              (spt_rd_o),
-    .rdata_valid_i     (spt_rdata_valid_i),
-    .rdata_i           (spt_rdata_i),
-    .wr_valid_o        (img_wr_valid),
-    .wr_ready_i        (!bsfe_wr_valid_i),
-    .wr_o              (img_wr),
-    .sv_req_valid_o    (img_req_valid),
-    .sv_req_ready_i    (unit_req_ready_o && cur_unit == U_SPIMG),
-    .sv_req_o          (img_req),
-    .sv_rsp_valid_i    (unit_rsp_valid_o && cur_unit == U_SPIMG),
-    .sv_rsp_ready_o    (img_rsp_ready),
-    .sv_rsp_i          (esv_rsp_i),
-    .sv_wreq_valid_o   (img_wreq_valid),
-    .sv_wreq_ready_i   (unit_wreq_ready_o && cur_unit == U_SPIMG),
-    .sv_wreq_o         (img_wreq),
-    .sv_wdat_valid_o   (img_wdat_valid),
-    .sv_wdat_ready_i   (unit_wdat_ready_o && cur_unit == U_SPIMG),
-    .sv_wdat_o         (img_wdat),
-    .sv_wrsp_valid_i   (unit_wrsp_valid_o && cur_unit == U_SPIMG),
-    .sv_wrsp_ready_o   (img_wrsp_ready),
-    .sv_wrsp_i         (esv_wrsp_i)
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .ctx_i              (cur_ctx),
+    .base_i             (work_base_i + AXI_ADDR_W'(SPIMG_OFS)),
+    .save_req_i         (save_req_o[U_SPIMG]),
+    .save_open_i        (mid_slice),
+    .save_tag_i         (free_tag),
+    .save_done_o        (img_save_done),
+    .quit_i             (e_quit),
+    .idle_o             (spimg_idle),
+    .restore_req_i      (restore_req_o[U_SPIMG]),
+    .restore_open_i     (img_saved_q[cur_ctx]),
+    .restore_tag_ready_o(img_tag_ready),
+    .restore_done_o     (img_restore_done),
+    .resume_tag_valid_o (resume_tag_valid_o),
+    .resume_tag_o       (resume_tag_o),
+    .alloc_req_o        (img_alloc_req),
+    .alloc_gnt_i        (spt_alloc_gnt_i && !bsfe_alloc_req_i),
+    .alloc_tag_i        (spt_alloc_tag_i),
+    .rd_valid_o         (spt_rd_valid_o),
+    .rd_ready_i         (spt_rd_ready_i),
+    .rd_o               (spt_rd_o),
+    .rdata_valid_i      (spt_rdata_valid_i),
+    .rdata_i            (spt_rdata_i),
+    .wr_valid_o         (img_wr_valid),
+    .wr_ready_i         (!bsfe_wr_valid_i),
+    .wr_o               (img_wr),
+    .sv_req_valid_o     (img_req_valid),
+    .sv_req_ready_i     (unit_req_ready_o[U_SPIMG]),
+    .sv_req_o           (img_req),
+    .sv_rsp_valid_i     (unit_rsp_valid_o[U_SPIMG]),
+    .sv_rsp_ready_o     (img_rsp_ready),
+    .sv_rsp_i           (esv_rsp_i),
+    .sv_wreq_valid_o    (img_wreq_valid),
+    .sv_wreq_ready_i    (unit_wreq_ready_o[U_SPIMG]),
+    .sv_wreq_o          (img_wreq),
+    .sv_wdat_valid_o    (img_wdat_valid),
+    .sv_wdat_ready_i    (unit_wdat_ready_o[U_SPIMG]),
+    .sv_wdat_o          (img_wdat),
+    .sv_wrsp_valid_i    (unit_wrsp_valid_o[U_SPIMG]),
+    .sv_wrsp_ready_o    (img_wrsp_ready),
+    .sv_wrsp_i          (esv_wrsp_i)
   );
 
-  // Contexts whose image holds the entry of a slice end held by the syntax
-  // decoder. The front end has no slice open then, so the restore needs this
-  // to allocate the entry again.
+  // Contexts whose save record holds an entry image. The restore allocates
+  // the entry from this flag rather than from the front end, because the
+  // front end is restored at the same time.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      img_held_q <= '0;
+      img_saved_q <= '0;
     end else if (save_req_o[U_SPIMG] && img_save_done) begin
-      img_held_q[cur_ctx] <= mid_slice && end_held_i;
+      img_saved_q[cur_ctx] <= mid_slice;
     end
   end
 
@@ -293,7 +292,6 @@ module hv_estage_ctl
     .rst_ni         (rst_ni),
     .ctx_i          (cur_ctx),
     .addr_i         (work_base_i + AXI_ADDR_W'(CNT_OFS)),
-    .sel_i          (cur_unit == U_CNT),
     .cnt_now_i      (cnt_now),
     .save_req_i     (save_req_o[U_CNT]),
     .save_done_o    (cnt_save_done),
@@ -301,23 +299,23 @@ module hv_estage_ctl
     .restore_done_o (cnt_restore_done),
     .idle_o         (cnt_idle),
     .sv_req_valid_o (cnt_req_valid),
-    .sv_req_ready_i (unit_req_ready_o),
+    .sv_req_ready_i (unit_req_ready_o[U_CNT]),
     .sv_req_o       (cnt_req),
-    .sv_rsp_valid_i (unit_rsp_valid_o),
+    .sv_rsp_valid_i (unit_rsp_valid_o[U_CNT]),
     .sv_rsp_ready_o (cnt_rsp_ready),
     .sv_wreq_valid_o(cnt_wreq_valid),
-    .sv_wreq_ready_i(unit_wreq_ready_o),
+    .sv_wreq_ready_i(unit_wreq_ready_o[U_CNT]),
     .sv_wreq_o      (cnt_wreq),
     .sv_wdat_valid_o(cnt_wdat_valid),
-    .sv_wdat_ready_i(unit_wdat_ready_o),
+    .sv_wdat_ready_i(unit_wdat_ready_o[U_CNT]),
     .sv_wdat_o      (cnt_wdat),
-    .sv_wrsp_valid_i(unit_wrsp_valid_o),
+    .sv_wrsp_valid_i(unit_wrsp_valid_o[U_CNT]),
     .sv_wrsp_ready_o(cnt_wrsp_ready)
   );
 
 
   // ==========================================================================
-  // Save record port, owned by one unit at a time
+  // Save record port, shared by the units
   // ==========================================================================
 
   logic save_err;
@@ -327,7 +325,6 @@ module hv_estage_ctl
   hv_estage_port u_port (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
-    .unit_i           (cur_unit),
     .quit_i           (e_quit),
     .u_req_valid_i    (u_req_valid),
     .u_req_i          (u_req),
@@ -347,6 +344,7 @@ module hv_estage_ctl
     .esv_req_o        (esv_req_o),
     .esv_rsp_valid_i  (esv_rsp_valid_i),
     .esv_rsp_ready_o  (esv_rsp_ready_o),
+    .esv_rsp_i        (esv_rsp_i),
     .esv_wreq_valid_o (esv_wreq_valid_o),
     .esv_wreq_ready_i (esv_wreq_ready_i),
     .esv_wreq_o       (esv_wreq_o),
@@ -356,9 +354,10 @@ module hv_estage_ctl
     .esv_wrsp_valid_i (esv_wrsp_valid_i),
     .esv_wrsp_ready_o (esv_wrsp_ready_o),
     .esv_wrsp_i       (esv_wrsp_i),
+    .reads_open_o     (reads_open),
     .writes_open_o    (writes_open),
     .answers_owed_o   (answers_owed),
-    .unit_done_i      (|save_done),
+    .unit_done_i      (save_done),
     .err_clear_i      (grant_valid_i && grant_ready_o),
     .err_o            (save_err)
   );
@@ -412,7 +411,6 @@ module hv_estage_ctl
     .sp_yield_i       (sp_yield_i),
     .switched_o       (switched_o),
     .ctx_o            (cur_ctx),
-    .unit_o           (cur_unit),
     .run_o            (run_o),
     .restoring_o      (restoring_o),
     .ending_o         (ending_o),
@@ -420,7 +418,9 @@ module hv_estage_ctl
     .mid_slice_o      (mid_slice),
     .free_tag_o       (free_tag),
     .cur_tag_i        (cur_tag_i),
+    .tag_ready_i      (img_tag_ready),
     .writes_open_i    (writes_open),
+    .reads_open_i     (reads_open),
     .save_quiet_i     (save_quiet),
     .save_err_i       (save_err),
     .quit_o           (e_quit),

@@ -11,10 +11,9 @@ module hv_estage_port
   input logic clk_i,
   input logic rst_ni,
 
-  input unit_e unit_i,
-  input logic  quit_i,
+  input logic quit_i,
 
-  // Unit side, one owner at a time
+  // Unit side, several units at a time
   input  logic      [UNITS-1:0] u_req_valid_i,
   input  mem_req_t  [UNITS-1:0] u_req_i,
   input  logic      [UNITS-1:0] u_rsp_ready_i,
@@ -23,11 +22,11 @@ module hv_estage_port
   input  logic      [UNITS-1:0] u_wdat_valid_i,
   input  mem_wdat_t [UNITS-1:0] u_wdat_i,
   input  logic      [UNITS-1:0] u_wrsp_ready_i,
-  output logic                  unit_req_ready_o,
-  output logic                  unit_rsp_valid_o,
-  output logic                  unit_wreq_ready_o,
-  output logic                  unit_wdat_ready_o,
-  output logic                  unit_wrsp_valid_o,
+  output logic      [UNITS-1:0] unit_req_ready_o,
+  output logic      [UNITS-1:0] unit_rsp_valid_o,
+  output logic      [UNITS-1:0] unit_wreq_ready_o,
+  output logic      [UNITS-1:0] unit_wdat_ready_o,
+  output logic      [UNITS-1:0] unit_wrsp_valid_o,
 
   // Memory clients RD_ESAVE and WR_ESAVE
   output logic      esv_req_valid_o,
@@ -35,6 +34,7 @@ module hv_estage_port
   output mem_req_t  esv_req_o,
   input  logic      esv_rsp_valid_i,
   output logic      esv_rsp_ready_o,
+  input  mem_rsp_t  esv_rsp_i,
   output logic      esv_wreq_valid_o,
   input  logic      esv_wreq_ready_i,
   output mem_req_t  esv_wreq_o,
@@ -45,29 +45,108 @@ module hv_estage_port
   output logic      esv_wrsp_ready_o,
   input  mem_wrsp_t esv_wrsp_i,
 
-  // Writes in flight, answers owed to units and response errors
-  output logic writes_open_o,
-  output logic answers_owed_o,
-  input  logic unit_done_i,
-  input  logic err_clear_i,
-  output logic err_o
+  // Reads in flight, writes in flight, answers owed and response errors
+  output logic             reads_open_o,
+  output logic             writes_open_o,
+  output logic             answers_owed_o,
+  input  logic [UNITS-1:0] unit_done_i,
+  input  logic             err_clear_i,
+  output logic             err_o
 );
 
   localparam int unsigned OPEN_W = 8;
+  localparam int unsigned UNIT_W = $bits(unit_e);
 
   // ==========================================================================
   // Reads
   // ==========================================================================
 
-  assign esv_req_valid_o  = u_req_valid_i[unit_i];
-  assign esv_req_o        = u_req_i[unit_i];
-  assign esv_rsp_ready_o  = u_rsp_ready_i[unit_i];
-  assign unit_req_ready_o = esv_req_ready_i;
-  assign unit_rsp_valid_o = esv_rsp_valid_i;
+  // The lowest unit asking is chosen, and a request shown to the memory port
+  // keeps its unit until it is taken. The unit rides in the tag, so each
+  // beat is routed back to its unit whatever order the units asked in.
+  unit_e rd_pick;
+  unit_e rd_owner;
+  unit_e rd_held_q;
+  logic  rd_shown_q;
+  unit_e rsp_unit;
+  logic  rd_take;
+
+  always_comb begin
+    rd_pick = U_BSFE;
+    for (int u = UNITS - 1; u >= 0; u--) begin
+      if (u_req_valid_i[u]) begin
+        rd_pick = unit_e'(u);
+      end
+    end
+  end
+
+  assign rd_owner        = rd_shown_q ? rd_held_q : rd_pick;
+  assign esv_req_valid_o = u_req_valid_i[rd_owner];
+  assign rd_take         = esv_req_valid_o && esv_req_ready_i;
+
+  always_comb begin
+    esv_req_o     = u_req_i[rd_owner];
+    esv_req_o.tag = MEM_TAG_W'(rd_owner);
+  end
+
+  always_comb begin
+    unit_req_ready_o           = '0;
+    unit_req_ready_o[rd_owner] = esv_req_ready_i;
+  end
+
+  assign rsp_unit        = unit_e'(esv_rsp_i.tag[UNIT_W-1:0]);
+  assign esv_rsp_ready_o = u_rsp_ready_i[rsp_unit];
+
+  always_comb begin
+    unit_rsp_valid_o           = '0;
+    unit_rsp_valid_o[rsp_unit] = esv_rsp_valid_i;
+  end
+
+  // Read bursts not yet answered in full
+  logic [OPEN_W-1:0] rd_open_q;
+
+  assign reads_open_o = (rd_open_q != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_shown_q <= 1'b0;
+      rd_held_q  <= U_BSFE;
+      rd_open_q  <= '0;
+    end else begin
+      rd_shown_q <= esv_req_valid_o && !esv_req_ready_i;
+      rd_held_q <= rd_owner;
+      rd_open_q  <= rd_open_q + OPEN_W'(rd_take)
+                  - OPEN_W'(esv_rsp_valid_i && esv_rsp_ready_o && esv_rsp_i.last);
+    end
+  end
 
   // ==========================================================================
   // Writes
   // ==========================================================================
+
+  // A burst keeps the write side until both its request and its last beat
+  // are taken, in either order, because the memory unit takes beats in
+  // request order.
+  unit_e wr_pick;
+  unit_e wr_owner;
+  unit_e wr_held_q;
+  logic  wr_busy_q;
+  logic  wr_req_done_q;
+  logic  wr_last_done_q;
+  logic  burst_req_done;
+  logic  burst_last_done;
+  logic  burst_end;
+
+  always_comb begin
+    wr_pick = U_BSFE;
+    for (int u = UNITS - 1; u >= 0; u--) begin
+      if (u_wreq_valid_i[u]) begin
+        wr_pick = unit_e'(u);
+      end
+    end
+  end
+
+  assign wr_owner = wr_busy_q ? wr_held_q : wr_pick;
 
   // After a quit, a write that has not reached the memory port is taken
   // here and dropped, so a unit in the middle of its save ends at once. A
@@ -84,29 +163,59 @@ module hv_estage_port
   logic                     wdat_pass;
   logic                     wreq_take;
   logic                     wdat_take;
+  logic                     owner_wreq_ready;
+  logic                     owner_wdat_ready;
+  logic                     owner_wreq_take;
+  logic                     owner_wdat_take;
 
-  assign wreq_pass         = !quit_i || wreq_shown_q;
-  assign wdat_pass         = !quit_i || wreq_shown_q || (beats_owed_q > 0);
+  assign wreq_pass        = !quit_i || wreq_shown_q;
+  assign wdat_pass        = !quit_i || wreq_shown_q || (beats_owed_q > 0);
 
-  assign esv_wreq_valid_o  = u_wreq_valid_i[unit_i] && wreq_pass;
-  assign esv_wreq_o        = u_wreq_i[unit_i];
-  assign esv_wdat_valid_o  = u_wdat_valid_i[unit_i] && wdat_pass;
-  assign esv_wdat_o        = u_wdat_i[unit_i];
-  assign unit_wreq_ready_o = wreq_pass ? esv_wreq_ready_i : 1'b1;
-  assign unit_wdat_ready_o = wdat_pass ? esv_wdat_ready_i : 1'b1;
+  assign esv_wreq_valid_o = u_wreq_valid_i[wr_owner] && wreq_pass && !wr_req_done_q;
+  assign esv_wreq_o       = u_wreq_i[wr_owner];
+  assign esv_wdat_valid_o = u_wdat_valid_i[wr_owner] && wdat_pass;
+  assign esv_wdat_o       = u_wdat_i[wr_owner];
+  assign owner_wreq_ready = !wr_req_done_q && (wreq_pass ? esv_wreq_ready_i : 1'b1);
+  assign owner_wdat_ready = wdat_pass ? esv_wdat_ready_i : 1'b1;
 
-  assign wreq_take         = esv_wreq_valid_o && esv_wreq_ready_i;
-  assign wdat_take         = esv_wdat_valid_o && esv_wdat_ready_i;
+  always_comb begin
+    unit_wreq_ready_o           = '0;
+    unit_wdat_ready_o           = '0;
+    unit_wreq_ready_o[wr_owner] = owner_wreq_ready;
+    unit_wdat_ready_o[wr_owner] = owner_wdat_ready;
+  end
+
+  assign wreq_take       = esv_wreq_valid_o && esv_wreq_ready_i;
+  assign wdat_take       = esv_wdat_valid_o && esv_wdat_ready_i;
+  assign owner_wreq_take = u_wreq_valid_i[wr_owner] && owner_wreq_ready;
+  assign owner_wdat_take = u_wdat_valid_i[wr_owner] && owner_wdat_ready;
+  assign burst_req_done  = wr_req_done_q || owner_wreq_take;
+  assign burst_last_done = wr_last_done_q || (owner_wdat_take && u_wdat_i[wr_owner].last);
+  assign burst_end       = burst_req_done && burst_last_done;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wreq_shown_q <= 1'b0;
-      beats_owed_q <= '0;
+      wreq_shown_q   <= 1'b0;
+      beats_owed_q   <= '0;
+      wr_busy_q      <= 1'b0;
+      wr_held_q      <= U_BSFE;
+      wr_req_done_q  <= 1'b0;
+      wr_last_done_q <= 1'b0;
     end else begin
       wreq_shown_q <= esv_wreq_valid_o && !esv_wreq_ready_i;
       beats_owed_q <= beats_owed_q
                     + (wreq_take ? OWED_W'(esv_wreq_o.len) + OWED_W'(1) : '0)
                     - OWED_W'(wdat_take);
+      wr_held_q <= wr_owner;
+      if (burst_end) begin
+        wr_busy_q      <= 1'b0;
+        wr_req_done_q  <= 1'b0;
+        wr_last_done_q <= 1'b0;
+      end else begin
+        wr_busy_q      <= wr_busy_q || (u_wreq_valid_i != '0);
+        wr_req_done_q  <= burst_req_done;
+        wr_last_done_q <= burst_last_done;
+      end
     end
   end
 
@@ -118,19 +227,25 @@ module hv_estage_port
   // the units issue their regions back to back instead of waiting a memory
   // round trip per burst. The real responses only decrement the open count
   // and collect the error bit.
-  logic              unit_wreq_take;
-  logic              unit_wrsp_take;
-  logic [OPEN_W-1:0] wr_open_q;
-  logic [OPEN_W-1:0] rsp_owed_q;
-  logic              err_q;
+  logic [ UNITS-1:0]             unit_wreq_take;
+  logic [ UNITS-1:0]             unit_wrsp_take;
+  logic [ UNITS-1:0][OPEN_W-1:0] rsp_owed_q;
+  logic [OPEN_W-1:0]             wr_open_q;
+  logic                          err_q;
 
-  assign unit_wreq_take    = u_wreq_valid_i[unit_i] && unit_wreq_ready_o;
-  assign esv_wrsp_ready_o  = 1'b1;
-  assign unit_wrsp_valid_o = (rsp_owed_q != '0);
-  assign unit_wrsp_take    = unit_wrsp_valid_o && u_wrsp_ready_i[unit_i];
-  assign writes_open_o     = (wr_open_q != '0);
-  assign answers_owed_o    = (rsp_owed_q != '0);
-  assign err_o             = err_q;
+  always_comb begin
+    unit_wreq_take           = '0;
+    unit_wreq_take[wr_owner] = owner_wreq_take;
+    for (int u = 0; u < UNITS; u++) begin
+      unit_wrsp_valid_o[u] = (rsp_owed_q[u] != '0);
+      unit_wrsp_take[u]    = unit_wrsp_valid_o[u] && u_wrsp_ready_i[u];
+    end
+  end
+
+  assign esv_wrsp_ready_o = 1'b1;
+  assign writes_open_o    = (wr_open_q != '0);
+  assign answers_owed_o   = (rsp_owed_q != '0);
+  assign err_o            = err_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -138,8 +253,10 @@ module hv_estage_port
       rsp_owed_q <= '0;
       err_q      <= 1'b0;
     end else begin
-      wr_open_q  <= wr_open_q + OPEN_W'(wreq_take) - OPEN_W'(esv_wrsp_valid_i);
-      rsp_owed_q <= rsp_owed_q + OPEN_W'(unit_wreq_take) - OPEN_W'(unit_wrsp_take);
+      wr_open_q <= wr_open_q + OPEN_W'(wreq_take) - OPEN_W'(esv_wrsp_valid_i);
+      for (int u = 0; u < UNITS; u++) begin
+        rsp_owed_q[u] <= rsp_owed_q[u] + OPEN_W'(unit_wreq_take[u]) - OPEN_W'(unit_wrsp_take[u]);
+      end
       if (esv_wrsp_valid_i && esv_wrsp_i.err) begin
         err_q <= 1'b1;
       end else if (err_clear_i) begin
@@ -148,9 +265,10 @@ module hv_estage_port
     end
   end
 
-  // Save writes carry no tag of their own
+  // Save writes carry no tag of their own, and the units take the read data
   logic unused_rsp;
-  assign unused_rsp = ^esv_wrsp_i.tag;
+  assign unused_rsp = ^{esv_wrsp_i.tag, esv_rsp_i.tag[MEM_TAG_W-1:UNIT_W], esv_rsp_i.data,
+                        esv_rsp_i.err};
 
   // ==========================================================================
   // Assertions
@@ -158,10 +276,15 @@ module hv_estage_port
 
   `HV_ASSERT(a_open_room, !(wreq_take && (&wr_open_q)))
   `HV_ASSERT(a_open_known, !(esv_wrsp_valid_i && !writes_open_o))
-  `HV_ASSERT(a_owed_room, !(unit_wreq_take && (&rsp_owed_q)))
-  `HV_ASSERT(a_owed_at_done, !unit_done_i || (rsp_owed_q == OPEN_W'(unit_wrsp_take)))
-  `HV_ASSERT(
-    a_one_owner,
-    (u_req_valid_i | u_wreq_valid_i) == '0 || ((u_req_valid_i | u_wreq_valid_i) & ~(UNITS'(1) << unit_i)) == '0)
+  `HV_ASSERT(a_read_room, !(rd_take && (&rd_open_q)))
+  `HV_ASSERT(a_rsp_known, !esv_rsp_valid_i || reads_open_o)
+  `HV_ASSERT(a_rsp_unit, !esv_rsp_valid_i || esv_rsp_i.tag < MEM_TAG_W'(UNITS))
+  `HV_ASSERT(a_owed_room, !(owner_wreq_take && (&rsp_owed_q[wr_owner])))
+  `HV_ASSERT_HANDSHAKE(a_esv_req, esv_req_valid_o, esv_req_ready_i, esv_req_o)
+  `HV_ASSERT(a_beats_of_owner, (u_wdat_valid_i & ~(UNITS'(1) << wr_owner)) == '0)
+
+  for (genvar u = 0; u < UNITS; u++) begin : g_owed
+    `HV_ASSERT(a_owed_at_done, !unit_done_i[u] || (rsp_owed_q[u] == OPEN_W'(unit_wrsp_take[u])))
+  end
 
 endmodule

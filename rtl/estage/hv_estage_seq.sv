@@ -42,20 +42,21 @@ module hv_estage_seq
   input  logic     sp_yield_i,
   output logic     switched_o,
 
-  // Context held and unit in save or restore
-  output logic  [   CTX_W-1:0] ctx_o,
-  output unit_e                unit_o,
-  output logic                 run_o,
-  output logic                 restoring_o,
-  output logic                 ending_o,
-  output logic                 held_o,
-  output logic                 mid_slice_o,
-  output logic  [SP_TAG_W-1:0] free_tag_o,
-  input  logic  [SP_TAG_W-1:0] cur_tag_i,
-  input  logic                 writes_open_i,
-  input  logic                 save_quiet_i,
-  input  logic                 save_err_i,
-  output logic                 quit_o,
+  // Context held and its state
+  output logic [   CTX_W-1:0] ctx_o,
+  output logic                run_o,
+  output logic                restoring_o,
+  output logic                ending_o,
+  output logic                held_o,
+  output logic                mid_slice_o,
+  output logic [SP_TAG_W-1:0] free_tag_o,
+  input  logic [SP_TAG_W-1:0] cur_tag_i,
+  input  logic                tag_ready_i,
+  input  logic                writes_open_i,
+  input  logic                reads_open_i,
+  input  logic                save_quiet_i,
+  input  logic                save_err_i,
+  output logic                quit_o,
 
   // Save and restore of each unit
   output logic     [UNITS-1:0] save_req_o,
@@ -102,8 +103,6 @@ module hv_estage_seq
   // ==========================================================================
 
   state_e                state_q;
-  unit_e                 unit_q;
-  logic                  unit_go_q;
   logic   [   CTX_W-1:0] ctx_q;
   logic                  stopped_q;
   logic   [  MBADDR_W:0] mbs_q;
@@ -117,9 +116,20 @@ module hv_estage_seq
   logic                  pipe_idle;
   logic                  quit_now;
   logic                  quitting;
+  logic   [   UNITS-1:0] save_open_q;
+  logic   [   UNITS-1:0] saved_q;
+  logic   [   UNITS-1:0] save_ready;
+  logic   [   UNITS-1:0] save_start;
+  logic   [   UNITS-1:0] saved;
+  logic   [   UNITS-1:0] restore_open_q;
+  logic   [   UNITS-1:0] restored_q;
+  logic   [   UNITS-1:0] restore_ready;
+  logic   [   UNITS-1:0] restore_start;
+  logic   [   UNITS-1:0] restored;
+  logic   [   UNITS-1:0] restore_keep;
+  logic                  restore_end;
 
   assign ctx_o       = ctx_q;
-  assign unit_o      = unit_q;
   assign run_o       = (state_q == E_RUN);
   assign restoring_o = (state_q == E_RESTORE);
   assign ending_o    = (state_q == E_DONE);
@@ -182,22 +192,72 @@ module hv_estage_seq
   end
 
   // ==========================================================================
+  // Save of the units
+  // ==========================================================================
+
+  // The syntax decoder parks first. The MVP and the CABAD save once it has,
+  // so that no macroblock reaches them after their save, and the job
+  // counters are written once the MVP has sent its last record.
+  always_comb begin
+    save_ready          = '1;
+    save_ready[U_MVP]   = saved_q[U_MBSYN];
+    save_ready[U_CABAD] = saved_q[U_MBSYN];
+    save_ready[U_CNT]   = saved_q[U_MBSYN] && saved_q[U_MVP];
+  end
+
+  assign save_start = (state_q == E_SAVE && !quitting) ? (save_ready & ~save_open_q & ~saved_q)
+                                                     : '0;
+  assign saved = saved_q | (save_done_i & save_open_q);
+
+  // ==========================================================================
+  // Restore of the units
+  // ==========================================================================
+
+  // Every unit reads its region at once, but for two orderings. The syntax
+  // decoder and the MVP take the tag of the new entry, so they wait for the
+  // image unit to allocate it. The CABAD initializes its contexts from the
+  // slice header that the syntax decoder restores.
+  always_comb begin
+    restore_ready          = '1;
+    restore_ready[U_MBSYN] = tag_ready_i;
+    restore_ready[U_MVP]   = tag_ready_i;
+    restore_ready[U_CABAD] = restored_q[U_MBSYN];
+  end
+
+  // A stop during the restore starts no further unit but the front end and
+  // the job counters, which the job end needs. The restores already open
+  // run to their end, and the job then ends from the state they leave.
+  always_comb begin
+    restore_keep = '1;
+    if (stop_i || stopped_q) begin
+      restore_keep = (UNITS'(1) << U_BSFE) | (UNITS'(1) << U_CNT);
+    end
+  end
+
+  assign restore_start = (state_q == E_RESTORE)
+                       ? (restore_ready & restore_keep & ~restore_open_q & ~restored_q) : '0;
+  assign restored = restored_q | (restore_done_i & restore_open_q);
+  assign restore_end   = (restored == '1)
+                      || ((restore_keep != '1) && ((restore_open_q & ~restore_done_i) == '0)
+                          && ((restored & restore_keep) == restore_keep));
+
+  // ==========================================================================
   // Sequencer
   // ==========================================================================
 
-  logic unit_done;
   logic job_done_finish;
-
-  assign unit_done = (state_q == E_SAVE) ? save_done_i[unit_q] : restore_done_i[unit_q];
 
   assign job_done_finish = (state_q == E_DONE)
                         && (job_done_taken_q || (job_done_valid_o && job_done_ready_i))
                         && (job_sp_taken_q || (job_sp_valid && sp_ack_i));
 
-  // Save writes of an abandoned save may still be in flight, and the next
-  // context waits for them
-  assign grant_ready_o = (state_q == E_IDLE) && job_ready_i && !writes_open_i;
-  assign job_valid_o = (state_q == E_IDLE) && grant_valid_i && !writes_open_i;
+  // Save writes of an abandoned save may still be in flight. Reads are
+  // counted too, so that no beat of one context reaches the next.
+  logic port_open;
+
+  assign port_open     = writes_open_i || reads_open_i;
+  assign grant_ready_o = (state_q == E_IDLE) && job_ready_i && !port_open;
+  assign job_valid_o   = (state_q == E_IDLE) && grant_valid_i && !port_open;
 
   always_comb begin
     save_req_o    = '0;
@@ -205,16 +265,15 @@ module hv_estage_seq
     // The syntax decoder saves once parked, or when it holds no slice. The
     // front end request stays up until the switch is reported, because a
     // stop before then turns its saved state into the job end.
-    if (unit_go_q && state_q == E_SAVE && !quitting) begin
-      save_req_o[unit_q] = (unit_q != U_MBSYN) || parked_i || !mbsyn_busy_i;
+    if (state_q == E_SAVE && !quitting) begin
+      save_req_o          = save_open_q;
+      save_req_o[U_MBSYN] = save_open_q[U_MBSYN] && (parked_i || !mbsyn_busy_i);
     end
     if ((state_q inside {E_SAVE, E_FLUSH, E_FREE, E_QUIT, E_SWITCHED}) ||
         (state_q == E_DONE && quit_q)) begin
       save_req_o[U_BSFE] = 1'b1;
     end
-    if (unit_go_q && state_q == E_RESTORE) begin
-      restore_req_o[unit_q] = 1'b1;
-    end
+    restore_req_o = restore_open_q;
   end
 
   // Job result, once the last records have left the units
@@ -252,8 +311,6 @@ module hv_estage_seq
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q          <= E_IDLE;
-      unit_q           <= U_BSFE;
-      unit_go_q        <= 1'b0;
       ctx_q            <= '0;
       stopped_q        <= 1'b0;
       mbs_q            <= '0;
@@ -264,7 +321,16 @@ module hv_estage_seq
       job_done_taken_q <= 1'b0;
       job_sp_taken_q   <= 1'b0;
       quit_q           <= 1'b0;
+      restore_open_q   <= '0;
+      restored_q       <= '0;
+      save_open_q      <= '0;
+      saved_q          <= '0;
     end else begin
+      save_open_q <= (state_q == E_SAVE && !quitting) ? ((save_open_q | save_start) & ~saved) : '0;
+      saved_q <= (state_q == E_SAVE) ? saved : '0;
+      restore_open_q <= (restore_open_q | restore_start) & ~restore_done_i;
+      restored_q <= (state_q == E_RESTORE) ? restored : '0;
+
       if (restore_done_i[U_CNT]) begin
         mbs_q       <= cnt_back_i.mbs;
         concealed_q <= cnt_back_i.concealed;
@@ -289,15 +355,12 @@ module hv_estage_seq
 
       case (state_q)
         E_IDLE: begin
-          unit_go_q <= 1'b0;
           if (grant_valid_i && grant_ready_o) begin
             ctx_q     <= grant_ctx_i;
             stopped_q <= 1'b0;
             quit_q    <= 1'b0;
             if (grant_resume_i) begin
-              unit_q    <= U_BSFE;
-              unit_go_q <= 1'b1;
-              state_q   <= E_RESTORE;
+              state_q <= E_RESTORE;
             end else begin
               mbs_q       <= '0;
               concealed_q <= '0;
@@ -307,24 +370,15 @@ module hv_estage_seq
           end
         end
 
-        // Each unit reads its region back in turn
         E_RESTORE: begin
-          if (unit_done) begin
-            unit_go_q <= 1'b1;
-            if (unit_q == U_CNT) begin
-              unit_go_q <= 1'b0;
-              state_q   <= E_RUN;
-            end else begin
-              unit_q <= unit_e'(unit_q + 3'd1);
-            end
+          if (restore_end) begin
+            state_q <= E_RUN;
           end
         end
 
         E_RUN: begin
           if (sp_valid_o && sp_ack_i && sp_yield_i) begin
             state_q     <= mbsyn_sp_valid_i ? E_SAVE : E_MARK;
-            unit_q      <= U_BSFE;
-            unit_go_q   <= mbsyn_sp_valid_i;
             mid_slice_q <= mbsyn_sp_valid_i;
             free_tag_q  <= cur_tag_i;
           end else if (job_end_valid_i) begin
@@ -338,7 +392,6 @@ module hv_estage_seq
         // marker already offered is sent before a quit.
         E_MARK: begin
           if (mark_valid_o && mb_ready_i) begin
-            unit_go_q   <= !quitting;
             mid_slice_q <= end_held_i && !quitting;
             state_q     <= quitting ? E_QUIT : E_SAVE;
           end else if (quitting && !mark_valid_o) begin
@@ -346,17 +399,11 @@ module hv_estage_seq
           end
         end
 
-        // Each unit issues its region in turn; the syntax decoder first parks
         E_SAVE: begin
           if (quit_now) begin
             state_q <= E_QUIT;
-          end else if (unit_done) begin
-            if (unit_q == U_CNT) begin
-              unit_go_q <= 1'b0;
-              state_q   <= E_FLUSH;
-            end else begin
-              unit_q <= unit_e'(unit_q + 3'd1);
-            end
+          end else if (saved == '1) begin
+            state_q <= E_FLUSH;
           end
         end
 
@@ -374,7 +421,6 @@ module hv_estage_seq
         // decoder still holds, because its save did not run, is ended by
         // that decoder's own flush at the job end and is not freed here.
         E_QUIT: begin
-          unit_go_q <= 1'b0;
           if (save_quiet_i) begin
             state_q <= (mid_slice_q && !end_held_i) ? E_FREE : E_DONE;
           end
@@ -419,9 +465,15 @@ module hv_estage_seq
 
   `HV_ASSERT_HANDSHAKE(a_job_done, job_done_valid_o, job_done_ready_i, job_done_o)
   `HV_ASSERT(a_one_sp, !(bsfe_sp_valid_i && mbsyn_sp_valid_i))
-  `HV_ASSERT(a_one_request, $onehot0((save_req_o & ~(UNITS'(1) << U_BSFE)) | restore_req_o))
+  `HV_ASSERT(a_save_once, (save_start & saved_q) == '0)
+  `HV_ASSERT(a_restore_once, (restore_start & restored_q) == '0)
+  `HV_ASSERT(a_restore_done_open, (restore_done_i & ~restore_open_q) == '0)
+  `HV_ASSERT(a_restored_at_run, !(state_q == E_RUN && $past(state_q) == E_RESTORE) || $past
+             (restore_end))
+  `HV_ASSERT(a_no_save_in_restore, (save_req_o & ~(UNITS'(1) << U_BSFE) & restore_open_q) == '0)
+  `HV_ASSERT(a_restore_in_state, restore_open_q == '0 || state_q == E_RESTORE)
   `HV_ASSERT(a_quit_no_save, !(quit_q && ((save_req_o & ~(UNITS'(1) << U_BSFE)) != '0)))
-  `HV_ASSERT(a_grant_quiet, !(grant_valid_i && grant_ready_o) || !writes_open_i)
+  `HV_ASSERT(a_grant_quiet, !(grant_valid_i && grant_ready_o) || !port_open)
   `HV_ASSERT_KNOWN(a_state_known, state_q)
 
 endmodule

@@ -25,6 +25,7 @@ module hv_estage_spimg
   input  logic                restore_req_i,
   input  logic                restore_open_i,
   output logic                restore_done_o,
+  output logic                restore_tag_ready_o,
   output logic                resume_tag_valid_o,
   output logic [SP_TAG_W-1:0] resume_tag_o,
 
@@ -180,16 +181,17 @@ module hv_estage_spimg
     wr_o.row    = 1'b1;
     wr_o.row_hi = load_q[SP_ROW_W-1:32];
   end
-  assign wr_valid_o         = load_full_q;
+  assign wr_valid_o          = load_full_q;
 
-  assign save_done_o        = (state_q == I_DONE) && save_req_i;
-  assign idle_o             = (state_q == I_IDLE);
-  assign restore_done_o     = (state_q == I_DONE) && restore_req_i;
+  assign save_done_o         = (state_q == I_DONE) && save_req_i;
+  assign idle_o              = (state_q == I_IDLE);
+  assign restore_done_o      = (state_q == I_DONE) && restore_req_i;
+  assign restore_tag_ready_o = restore_req_i && (state_q == I_LOAD || state_q == I_DONE);
   // The front end can leave its slice on a stop before the syntax decoder is
   // restored, so the new entry is named from the choice made at the restore
   // start. Otherwise that decoder keeps the saved tag, which is freed already.
-  assign resume_tag_valid_o = resume_open_q;
-  assign resume_tag_o       = tag_q;
+  assign resume_tag_valid_o  = resume_open_q;
+  assign resume_tag_o        = tag_q;
 
   // ==========================================================================
   // Sequencer

@@ -53,30 +53,32 @@ module hv_estage_syn
   output logic [SP_TAG_W-1:0] cur_tag_o,
 
   // Save record port, shared with the other units
-  input  unit_e     unit_i,
-  input  logic      sv_req_ready_i,
-  input  logic      sv_rsp_valid_i,
-  input  mem_rsp_t  sv_rsp_i,
-  input  logic      sv_wreq_ready_i,
-  input  logic      sv_wdat_ready_i,
-  input  logic      sv_wrsp_valid_i,
-  input  mem_wrsp_t sv_wrsp_i,
-  output logic      mbsyn_sv_req_valid_o,
-  output mem_req_t  mbsyn_sv_req_o,
-  output logic      mbsyn_sv_rsp_ready_o,
-  output logic      mbsyn_sv_wreq_valid_o,
-  output mem_req_t  mbsyn_sv_wreq_o,
-  output logic      mbsyn_sv_wdat_valid_o,
-  output mem_wdat_t mbsyn_sv_wdat_o,
-  output logic      mbsyn_sv_wrsp_ready_o,
-  output logic      cabad_sv_req_valid_o,
-  output mem_req_t  cabad_sv_req_o,
-  output logic      cabad_sv_rsp_ready_o,
-  output logic      cabad_sv_wreq_valid_o,
-  output mem_req_t  cabad_sv_wreq_o,
-  output logic      cabad_sv_wdat_valid_o,
-  output mem_wdat_t cabad_sv_wdat_o,
-  output logic      cabad_sv_wrsp_ready_o,
+  // Only the syntax decoder and CABAD lanes are used here
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  logic      [UNITS-1:0] sv_req_ready_i,
+  input  logic      [UNITS-1:0] sv_rsp_valid_i,
+  input  mem_rsp_t              sv_rsp_i,
+  input  logic      [UNITS-1:0] sv_wreq_ready_i,
+  input  logic      [UNITS-1:0] sv_wdat_ready_i,
+  input  logic      [UNITS-1:0] sv_wrsp_valid_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  mem_wrsp_t             sv_wrsp_i,
+  output logic                  mbsyn_sv_req_valid_o,
+  output mem_req_t              mbsyn_sv_req_o,
+  output logic                  mbsyn_sv_rsp_ready_o,
+  output logic                  mbsyn_sv_wreq_valid_o,
+  output mem_req_t              mbsyn_sv_wreq_o,
+  output logic                  mbsyn_sv_wdat_valid_o,
+  output mem_wdat_t             mbsyn_sv_wdat_o,
+  output logic                  mbsyn_sv_wrsp_ready_o,
+  output logic                  cabad_sv_req_valid_o,
+  output mem_req_t              cabad_sv_req_o,
+  output logic                  cabad_sv_rsp_ready_o,
+  output logic                  cabad_sv_wreq_valid_o,
+  output mem_req_t              cabad_sv_wreq_o,
+  output logic                  cabad_sv_wdat_valid_o,
+  output mem_wdat_t             cabad_sv_wdat_o,
+  output logic                  cabad_sv_wrsp_ready_o,
 
   // Bit reader
   input  logic           br_valid_i,
@@ -112,7 +114,6 @@ module hv_estage_syn
 );
 
   logic           mbsyn_stop;
-  unit_e          cur_unit;
   logic           br_valid;
   br_view_t       br_view;
   logic           br_take;
@@ -122,7 +123,6 @@ module hv_estage_syn
   logic           cabad_idle;
 
   assign mbsyn_stop   = stop_i;
-  assign cur_unit     = unit_i;
   assign br_valid     = br_valid_i;
   assign br_view      = br_view_i;
   assign br_take_o    = br_take;
@@ -197,18 +197,18 @@ module hv_estage_syn
     .resume_tag_i       (resume_tag_i),
     .cur_hdr_o          (cur_hdr),
     .sv_req_valid_o     (mbsyn_sv_req_valid_o),
-    .sv_req_ready_i     (sv_req_ready_i && cur_unit == U_MBSYN),
+    .sv_req_ready_i     (sv_req_ready_i[U_MBSYN]),
     .sv_req_o           (mbsyn_sv_req_o),
-    .sv_rsp_valid_i     (sv_rsp_valid_i && cur_unit == U_MBSYN),
+    .sv_rsp_valid_i     (sv_rsp_valid_i[U_MBSYN]),
     .sv_rsp_ready_o     (mbsyn_sv_rsp_ready_o),
     .sv_rsp_i           (sv_rsp_i),
     .sv_wreq_valid_o    (mbsyn_sv_wreq_valid_o),
-    .sv_wreq_ready_i    (sv_wreq_ready_i && cur_unit == U_MBSYN),
+    .sv_wreq_ready_i    (sv_wreq_ready_i[U_MBSYN]),
     .sv_wreq_o          (mbsyn_sv_wreq_o),
     .sv_wdat_valid_o    (mbsyn_sv_wdat_valid_o),
-    .sv_wdat_ready_i    (sv_wdat_ready_i && cur_unit == U_MBSYN),
+    .sv_wdat_ready_i    (sv_wdat_ready_i[U_MBSYN]),
     .sv_wdat_o          (mbsyn_sv_wdat_o),
-    .sv_wrsp_valid_i    (sv_wrsp_valid_i && cur_unit == U_MBSYN),
+    .sv_wrsp_valid_i    (sv_wrsp_valid_i[U_MBSYN]),
     .sv_wrsp_ready_o    (mbsyn_sv_wrsp_ready_o),
     .sv_wrsp_i          (sv_wrsp_i),
     .br_valid_i         (br_valid),
@@ -314,18 +314,18 @@ module hv_estage_syn
     .save_ctx_i     (ctx_i),
     .restore_init_i ({cur_hdr.slice_type, cur_hdr.cabac_init_idc, cur_hdr.slice_qp}),
     .sv_req_valid_o (cabad_sv_req_valid_o),
-    .sv_req_ready_i (sv_req_ready_i && cur_unit == U_CABAD),
+    .sv_req_ready_i (sv_req_ready_i[U_CABAD]),
     .sv_req_o       (cabad_sv_req_o),
-    .sv_rsp_valid_i (sv_rsp_valid_i && cur_unit == U_CABAD),
+    .sv_rsp_valid_i (sv_rsp_valid_i[U_CABAD]),
     .sv_rsp_ready_o (cabad_sv_rsp_ready_o),
     .sv_rsp_i       (sv_rsp_i),
     .sv_wreq_valid_o(cabad_sv_wreq_valid_o),
-    .sv_wreq_ready_i(sv_wreq_ready_i && cur_unit == U_CABAD),
+    .sv_wreq_ready_i(sv_wreq_ready_i[U_CABAD]),
     .sv_wreq_o      (cabad_sv_wreq_o),
     .sv_wdat_valid_o(cabad_sv_wdat_valid_o),
-    .sv_wdat_ready_i(sv_wdat_ready_i && cur_unit == U_CABAD),
+    .sv_wdat_ready_i(sv_wdat_ready_i[U_CABAD]),
     .sv_wdat_o      (cabad_sv_wdat_o),
-    .sv_wrsp_valid_i(sv_wrsp_valid_i && cur_unit == U_CABAD),
+    .sv_wrsp_valid_i(sv_wrsp_valid_i[U_CABAD]),
     .sv_wrsp_ready_o(cabad_sv_wrsp_ready_o),
     .sv_wrsp_i      (sv_wrsp_i),
     .idle_o         (cabad_idle)
