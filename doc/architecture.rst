@@ -54,14 +54,16 @@ Module            Stage    Function
                            ``hv_mbsyn_type``
 ``hv_mvp``        E        Motion-vector prediction, boundary strengths,
                            co-located motion store
-``hv_estage``     E        E-stage wrapper, with the grant, switch point and
-                           save sequencer in ``hv_estage_seq``, the save
-                           record port in ``hv_estage_port``, both with the
-                           entry image and the job counter beat under
-                           ``hv_estage_ctl``, the syntax decoder, CAVLC and
-                           CABAD on one bit reader in ``hv_estage_syn``, and
-                           the one-burst save transfer of the syntax decoder
-                           and the MVP in ``hv_estage_save``
+``hv_estage``     E        E-stage wrapper, with the front end, the picture
+                           manager and the release of slice parameter
+                           entries in ``hv_estage_front``, the grant, switch
+                           point and save sequencer in ``hv_estage_seq``,
+                           the save record port in ``hv_estage_port``, both
+                           with the entry image and the job counter beat
+                           under ``hv_estage_ctl``, the syntax decoder, CAVLC
+                           and CABAD on one bit reader in ``hv_estage_syn``,
+                           and the one-burst save transfer of the syntax
+                           decoder and the MVP in ``hv_estage_save``
 ``hv_iqit``       R        Dequantization and inverse transforms
 ``hv_intra``      R        Intra prediction
 ``hv_mc``         R        Reference cache and interpolation
