@@ -307,8 +307,11 @@ image.
 
 The image holds only the words that an entry uses (words 0 to 279, 70
 rows) and moves one row, a 128-bit beat, a cycle. The save writes it in
-five bursts. The restore issues its five reads at once and writes each
-beat into the new entry as it arrives. The entry is allocated before the
+five bursts. The restore writes each beat into the new entry as it
+arrives. Read beats of the save port return in request order, so a record
+asked for behind the image would wait for up to 70 beats. While any other
+unit still has its restore to finish, the image therefore keeps one 16-beat
+burst in flight, and it issues its remaining bursts at once after that. The entry is allocated before the
 syntax decoder's record is read. When the context is drained during the
 restore, that record reads as zeros, the decoder takes up no slice and no
 end marker names the entry, so E frees it directly after the job result.
@@ -319,7 +322,9 @@ CABAC contexts from the slice QP and cabac_init_idc, overwrites the saved
 dirty groups and restores the engine and bit position. Nothing is
 re-parsed. The units issue their reads at the same time, and each read
 carries its unit in the request tag, so ``hv_estage_port`` routes every
-beat to its unit. Two orderings remain. The syntax decoder and the MVP
+beat to its unit. When several units ask in the same cycle, the port takes
+them in the order job counters, front end, syntax decoder, MVP, CABAD and
+entry image, so the short records go ahead of the image. Two orderings remain. The syntax decoder and the MVP
 start once the image unit has allocated the new entry, because they take
 its tag, and the CABAD starts once the syntax decoder is restored, because
 it initializes its contexts from that decoder's slice header. The CABAD

@@ -135,6 +135,7 @@ module hv_estage_ctl
   logic                     writes_open;
   logic                     cnt_idle;
   logic                     spimg_idle;
+  logic                     restore_wait;
   logic                     mid_slice;
   logic      [SP_TAG_W-1:0] free_tag;
   logic                     img_alloc_req;
@@ -232,6 +233,7 @@ module hv_estage_ctl
     .restore_done_o     (img_restore_done),
     .resume_tag_valid_o (resume_tag_valid_o),
     .resume_tag_o       (resume_tag_o),
+    .read_yield_i       (restore_wait),
     .alloc_req_o        (img_alloc_req),
     .alloc_gnt_i        (spt_alloc_gnt_i && !bsfe_alloc_req_i),
     .alloc_tag_i        (spt_alloc_tag_i),
@@ -413,6 +415,7 @@ module hv_estage_ctl
     .ctx_o            (cur_ctx),
     .run_o            (run_o),
     .restoring_o      (restoring_o),
+    .restore_wait_o   (restore_wait),
     .ending_o         (ending_o),
     .held_o           (e_held),
     .mid_slice_o      (mid_slice),

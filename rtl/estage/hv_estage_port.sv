@@ -61,9 +61,12 @@ module hv_estage_port
   // Reads
   // ==========================================================================
 
-  // The lowest unit asking is chosen, and a request shown to the memory port
-  // keeps its unit until it is taken. The unit rides in the tag, so each
-  // beat is routed back to its unit whatever order the units asked in.
+  // A request shown to the memory port keeps its unit until it is taken.
+  // The unit rides in the tag, so each beat is routed back to its unit.
+  // Beats return in request order, so the short records go first and the
+  // entry image, whose 70 beats fill the response buffer, goes last.
+  localparam unit_e READ_ORDER[UNITS] = '{U_CNT, U_BSFE, U_MBSYN, U_MVP, U_CABAD, U_SPIMG};
+
   unit_e rd_pick;
   unit_e rd_owner;
   unit_e rd_held_q;
@@ -72,10 +75,10 @@ module hv_estage_port
   logic  rd_take;
 
   always_comb begin
-    rd_pick = U_BSFE;
-    for (int u = UNITS - 1; u >= 0; u--) begin
-      if (u_req_valid_i[u]) begin
-        rd_pick = unit_e'(u);
+    rd_pick = U_SPIMG;
+    for (int k = UNITS - 1; k >= 0; k--) begin
+      if (u_req_valid_i[READ_ORDER[k]]) begin
+        rd_pick = READ_ORDER[k];
       end
     end
   end

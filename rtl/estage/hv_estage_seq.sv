@@ -46,6 +46,7 @@ module hv_estage_seq
   output logic [   CTX_W-1:0] ctx_o,
   output logic                run_o,
   output logic                restoring_o,
+  output logic                restore_wait_o,
   output logic                ending_o,
   output logic                held_o,
   output logic                mid_slice_o,
@@ -128,6 +129,7 @@ module hv_estage_seq
   logic   [   UNITS-1:0] restored;
   logic   [   UNITS-1:0] restore_keep;
   logic                  restore_end;
+  logic                  restore_wait_q;
 
   assign ctx_o       = ctx_q;
   assign run_o       = (state_q == E_RUN);
@@ -237,6 +239,10 @@ module hv_estage_seq
   assign restore_start = (state_q == E_RESTORE)
                        ? (restore_ready & restore_keep & ~restore_open_q & ~restored_q) : '0;
   assign restored = restored_q | (restore_done_i & restore_open_q);
+  // Units other than the entry image still to be restored, registered
+  // because it holds back the image reads at the save port
+  assign restore_wait_o = restore_wait_q;
+
   assign restore_end   = (restored == '1)
                       || ((restore_keep != '1) && ((restore_open_q & ~restore_done_i) == '0)
                           && ((restored & restore_keep) == restore_keep));
@@ -323,6 +329,7 @@ module hv_estage_seq
       quit_q           <= 1'b0;
       restore_open_q   <= '0;
       restored_q       <= '0;
+      restore_wait_q   <= 1'b0;
       save_open_q      <= '0;
       saved_q          <= '0;
     end else begin
@@ -330,6 +337,9 @@ module hv_estage_seq
       saved_q <= (state_q == E_SAVE) ? saved : '0;
       restore_open_q <= (restore_open_q | restore_start) & ~restore_done_i;
       restored_q <= (state_q == E_RESTORE) ? restored : '0;
+      restore_wait_q <= (state_q == E_IDLE) ? (grant_valid_i && grant_ready_o && grant_resume_i)
+                      : (state_q == E_RESTORE) && !restore_end
+                        && ((restore_keep & ~restored & ~(UNITS'(1) << U_SPIMG)) != '0);
 
       if (restore_done_i[U_CNT]) begin
         mbs_q       <= cnt_back_i.mbs;

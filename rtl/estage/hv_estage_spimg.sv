@@ -28,6 +28,7 @@ module hv_estage_spimg
   output logic                restore_tag_ready_o,
   output logic                resume_tag_valid_o,
   output logic [SP_TAG_W-1:0] resume_tag_o,
+  input  logic                read_yield_i,
 
   // Slice parameter table
   output logic                  alloc_req_o,
@@ -92,6 +93,8 @@ module hv_estage_spimg
   logic       [ ROW_IDX_W-1:0] wr_row_q;
   logic                        load_full_q;
   logic       [  SP_ROW_W-1:0] load_q;
+  logic       [   CHUNK_W-1:0] chunks_open_q;
+  logic                        req_shown_q;
 
   logic                        fifo_ready;
   logic                        fifo_valid;
@@ -159,7 +162,11 @@ module hv_estage_spimg
   assign sv_wdat_o.last = (beat_q == chunk_last);
   assign sv_wrsp_ready_o = (state_q == I_SAVE_RSP);
 
-  assign sv_req_valid_o = (state_q == I_LOAD) && (req_chunk_q < CHUNK_W'(CHUNKS));
+  // While other units restore, one chunk at a time is read, because beats
+  // return in request order and their records would otherwise wait behind
+  // the whole image
+  assign sv_req_valid_o = (state_q == I_LOAD) && (req_chunk_q < CHUNK_W'(CHUNKS))
+                       && (req_shown_q || !read_yield_i || (chunks_open_q == '0));
   assign sv_rsp_ready_o = (state_q == I_LOAD) && (!load_full_q || load_write);
 
   // ==========================================================================
@@ -210,6 +217,8 @@ module hv_estage_spimg
       wr_row_q      <= '0;
       load_full_q   <= 1'b0;
       load_q        <= '0;
+      chunks_open_q <= '0;
+      req_shown_q   <= 1'b0;
     end else begin
       // Save reads in flight
       in_flight_q <= in_flight_q + 3'(rd_valid_o && rd_ready_i) - 3'(rdata_valid_i);
@@ -221,6 +230,9 @@ module hv_estage_spimg
       if (sv_req_valid_o && sv_req_ready_i) begin
         req_chunk_q <= req_chunk_q + 1'b1;
       end
+      req_shown_q <= sv_req_valid_o && !sv_req_ready_i;
+      chunks_open_q <= chunks_open_q + CHUNK_W'(sv_req_valid_o && sv_req_ready_i)
+                     - CHUNK_W'(load_take && sv_rsp_i.last);
       if (load_take) begin
         load_q <= sv_rsp_i.data;
       end
@@ -298,7 +310,7 @@ module hv_estage_spimg
 
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_img;
-  assign unused_img = ^{sv_rsp_i.tag, sv_rsp_i.err, sv_rsp_i.last, sv_wrsp_i, fifo_ready};
+  assign unused_img = ^{sv_rsp_i.tag, sv_rsp_i.err, sv_wrsp_i, fifo_ready};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ==========================================================================
@@ -311,6 +323,7 @@ module hv_estage_spimg
   `HV_ASSERT(a_reads_in_save, !rdata_valid_i || saving || state_q == I_SAVE_RSP)
   `HV_ASSERT(a_load_in_order, !load_take || state_q == I_LOAD)
   `HV_ASSERT(a_load_rows, !(load_take && !load_write && load_full_q))
+  `HV_ASSERT(a_chunks_open, !(load_take && sv_rsp_i.last && chunks_open_q == '0))
   `HV_ASSERT_HANDSHAKE(a_wreq, sv_wreq_valid_o, sv_wreq_ready_i, sv_wreq_o)
   `HV_ASSERT_HANDSHAKE(a_req, sv_req_valid_o, sv_req_ready_i, sv_req_o)
   `HV_ASSERT_HANDSHAKE(a_wdat, sv_wdat_valid_o, sv_wdat_ready_i, sv_wdat_o)
