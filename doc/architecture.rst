@@ -252,7 +252,11 @@ record holds:
 The units write their parts of the save record at the same time, without
 waiting for write responses. The syntax decoder parks first. The MVP and
 the CABAD save once it has, and the job counters are written after the
-MVP has sent its last record. ``hv_estage_port`` takes one burst at a
+MVP has sent its last record. The MVP writes its record once its motion
+writes are issued, while their responses are still open, and E reports
+the context saved only after those responses are back too, because a
+restored MVP takes every column before its saved address as written.
+``hv_estage_port`` takes one burst at a
 time, lowest unit first, and keeps the write side for that unit until the
 burst's last beat. It answers each save write to its unit as soon as the
 request is taken and counts the real responses. The

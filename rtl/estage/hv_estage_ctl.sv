@@ -436,6 +436,7 @@ module hv_estage_ctl
     .parked_i         (parked_i),
     .end_held_i       (end_held_i),
     .mbsyn_busy_i     (mbsyn_busy_i),
+    .mvp_busy_i       (mvp_busy_i),
     .mvp_work_busy_i  (mvp_work_busy_i),
     .cavlc_busy_i     (cavlc_busy_i),
     .cabad_idle_i     (cabad_idle_i),

@@ -71,6 +71,7 @@ module hv_estage_seq
   input logic             parked_i,
   input logic             end_held_i,
   input logic             mbsyn_busy_i,
+  input logic             mvp_busy_i,
   input logic             mvp_work_busy_i,
   input logic             cavlc_busy_i,
   input logic             cabad_idle_i,
@@ -417,11 +418,12 @@ module hv_estage_seq
           end
         end
 
-        // The context is saved once every write response is back
+        // The context is saved once every write response is back, the
+        // motion writes of the MVP included
         E_FLUSH: begin
           if (quit_now) begin
             state_q <= E_QUIT;
-          end else if (!writes_open_i) begin
+          end else if (!writes_open_i && !mvp_busy_i) begin
             state_q <= mid_slice_q ? E_FREE : E_SWITCHED;
           end
         end

@@ -321,8 +321,11 @@ module hv_mvp
   logic                         aw_ready;
   logic                         cw_valid;
   logic                         cw_ready;
-  logic                         writes_idle;
   logic                         mem_idle;
+  // Read by the syntax decoder bench in its watchdog report
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                         writes_idle;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                         mem_work_idle;
   logic                         set_issued;
   logic        [  MBADDR_W-1:0] set_issued_addr;
@@ -485,7 +488,9 @@ module hv_mvp
   assign save_now.next_addr = next_addr_q;
   assign save_now.tag = active_tag_q;
 
-  assign save_go = (state_q == MS_IDLE) && save_req_i && writes_idle && !out_valid_q && save_idle
+  // The record is written once the motion writes are issued, while their
+  // responses are still open. E waits for them before the switch ends.
+  assign save_go = (state_q == MS_IDLE) && save_req_i && mem_work_idle && !out_valid_q && save_idle
                 && !syn_valid_i;
   assign restore_go = (state_q == MS_IDLE) && restore_req_i && save_idle;
   assign save_done_o = (state_q == MS_SAVE) && save_written;
