@@ -407,6 +407,82 @@ def conceal_slices_stream():
     return bytes(writer.out)
 
 
+def b_far_stream(cabac):
+    # B pictures whose lists both point far past a corner: each P picture
+    # moves the whole picture by one far vector, and the B picture between
+    # it and the one before takes half of that vector forward and half
+    # backward by temporal direct, and the full vector both ways by B_Bi_16x16
+    writer = StreamWriter(WIDTH, HEIGHT, cabac=cabac, poc_type=0, num_ref_frames=2,
+                          max_dec_frame_buffering=2)
+    writer.sps()
+    writer.pps(init_qp=40)
+    writer.slice(picture(2, 0, 0, pcm_picture(110), idr=True, qp=40))
+    vectors = ((-4001, -1203), (3999, -1533), (-2222, 1789), (8191, 2047))
+    for number, vector in enumerate(vectors):
+        back = (-vector[0], -vector[1])
+        p_mbs = [('p16', 0, vector)] + [('p16', 0, (0, 0))] * (WIDTH * HEIGHT - 1)
+        writer.slice(picture(0, number + 1, 16 * (number + 1), p_mbs, qp=40))
+        b_mbs = [('bmb', 3, (), [0, 0], [vector, back])] \
+            + [('direct',), ('skip',), ('bmb', 3, (), [0, 0], [(0, 0), (0, 0)])] * 5
+        writer.slice(picture(1, number + 2, 16 * (number + 1) - 8, b_mbs[:WIDTH * HEIGHT],
+                             ref=0, spatial=number % 2, qp=40))
+    return bytes(writer.out)
+
+
+def b_lt_slices_stream(cabac):
+    # Long-term references in B pictures of two slices with different lists,
+    # direct prediction on 4x4 blocks (direct_8x8_inference_flag 0) and
+    # implicit weights. The IDR picture is long-term. In the first B picture
+    # the upper slice uses temporal direct from a co-located picture with
+    # I_PCM blocks and blocks that refer to the long-term picture, and the
+    # lower slice spatial direct with the long-term picture moved to the
+    # front of list 0. The second B picture follows all of its references.
+    # After a second long-term IDR picture and one P picture, list 1 of the
+    # last B picture equals list 0, so its first two entries swap and
+    # RefPicList1[0] is the long-term picture.
+    writer = StreamWriter(WIDTH, HEIGHT, cabac=cabac, poc_type=0, num_ref_frames=3,
+                          max_dec_frame_buffering=3, direct_8x8_inference=0)
+    writer.sps()
+    writer.pps(init_qp=34, weighted_bipred_idc=2)
+    first = picture(0, 1, 16, mixed(121, '0P0000P00P0000P0'), qp=34)
+    first['mbs'][0] = ('p16', 0, (14, -6))
+    first['mbs'][8] = ('p16', 0, (-9, 11))
+    second = picture(0, 2, 32, mixed(122, '10P1s01P10P01s1P'), num_ref=2, qp=34)
+    second['mbs'][0] = ('p16', 1, (-7, 5))
+    second['mbs'][3] = ('p16', 0, (21, 3))
+    upper = [('direct',), ('bmb', 22, (0, 1, 0, 3), [0, 2, 1, 2], [(3, -2)] * 8),
+             ('skip',), ('bmb', 3, (), [2, 2], [(5, 1), (-4, 2)]),
+             ('direct',), ('bmb', 22, (0, 0, 2, 0), [1, 0], [(-6, 4)] * 4),
+             ('bmb', 1, (), [2], [(2, 2)]), ('skip',)]
+    lower = [('bmb', 3, (), [0, 1], [(8, -3), (-2, 7)]), ('direct',),
+             ('bmb', 22, (3, 0, 0, 0), [0, 1], [(1, 1), (0, -1)]), ('skip',),
+             ('direct',), ('bmb', 2, (), [2], [(4, -4)]), ('skip',),
+             ('bmb', 22, (0, 10, 0, 0), [0, 0, 1, 1], [(2, 0)] * 8)]
+    b_mid = picture(1, 3, 24, upper + lower, ref=0, num_ref=3, num_ref1=3, spatial=0, qp=34)
+    b_late = picture(1, 3, 40, lower + upper, ref=0, num_ref=3, num_ref1=3, spatial=0, qp=34)
+    writer.slice(picture(2, 0, 0, pcm_picture(120), idr=True, long_term=1, qp=34))
+    writer.slice(first)
+    writer.slice(second)
+    writer.slice(b_mid, 0, 8)
+    writer.slice(dict(b_mid, spatial=1, num_ref=2, num_ref1=2, rplm=[(2, 0)]), 8, 16)
+    writer.slice(dict(b_late, spatial=1, num_ref=2, num_ref1=2), 0, 8)
+    writer.slice(dict(b_late, rplm=[(2, 0)]), 8, 16)
+
+    tail_upper = [('direct',), ('bmb', 3, (), [1, 0], [(6, -3), (-5, 2)]), ('skip',),
+                  ('bmb', 22, (0, 3, 0, 1), [0, 1, 1], [(2, -1)] * 4),
+                  ('direct',), ('skip',), ('bmb', 2, (), [1], [(-3, 4)]), ('direct',)]
+    tail_lower = [('bmb', 22, (0, 0, 3, 0), [1, 0], [(4, 4), (-4, 1)]), ('skip',),
+                  ('bmb', 3, (), [0, 0], [(1, -6), (7, 0)]), ('direct',),
+                  ('skip',), ('bmb', 1, (), [1], [(-8, 2)]), ('direct',), ('skip',)]
+    last = picture(1, 2, 32, tail_upper + tail_lower, ref=0, num_ref=2, num_ref1=2,
+                   spatial=0, qp=34)
+    writer.slice(picture(2, 0, 0, pcm_picture(123), idr=True, idr_id=1, long_term=1, qp=34))
+    writer.slice(picture(0, 1, 16, mixed(124, '0P00s0P00P0s00P0'), qp=34))
+    writer.slice(last, 0, 8)
+    writer.slice(dict(last, spatial=1, rplm=[(2, 0)]), 8, 16)
+    return bytes(writer.out)
+
+
 def sps_limit_stream():
     # A job whose SPS is wider than 4096 pixels fails, and the DPB it leaves
     # serves the next picture unchanged
@@ -444,6 +520,10 @@ STREAMS = (
     ('errors_sps', sps_limit_stream, False),
     ('conceal_slices', conceal_slices_stream, False),
     ('gap_b_poc1', gap_b_stream, False),
+    ('b_far_cavlc', lambda: b_far_stream(False), True),
+    ('b_far_cabac', lambda: b_far_stream(True), True),
+    ('b_lt_slices_cavlc', lambda: b_lt_slices_stream(False), True),
+    ('b_lt_slices_cabac', lambda: b_lt_slices_stream(True), True),
 )
 
 
