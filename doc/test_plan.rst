@@ -91,6 +91,20 @@ replays it (``+stress_seed``), and ``+keep`` takes a mask of the drawn
 contexts to run, so that a failure can be reduced without changing the
 rest of the draw.
 
+The full stress draw (``+full``) takes three to eight contexts, and a
+quarter of them decode a damaged stream (the concealment, slice and error
+streams). A context may also get a budget of 40 to 400 charged cycles a
+macroblock, a halt, a disable or a halt followed by a disable in mid-job, or
+software that holds its output slots and releases them in random order at
+random times, with releases of slot numbers beyond SLOTS in between. Up to
+4 percent of the memory bursts wait up to 6,000 cycles longer than the
+drawn latency. Progress is checked in grants. While a context has a posted
+job and software holds none of its slots, the grants to other contexts are
+counted, less one grant per context for each pointer pass that the debt of
+its last hold needs, with that debt taken as twice the hold. The count
+must stay within 4N\ :sup:`2` + 8N for N contexts, the bound proved for the
+arbiter (section 5). The runs also end on the cycle watchdog.
+
 The column *Bench* names the test as ``bench/test`` in ``dv/*/tests.txt``.
 A case whose bench does not exist yet is marked *planned*.
 
@@ -439,6 +453,28 @@ switch at row ends only
 Temporal direct with an intra co-located block: pictures 2 and 3   top/b_temporal
 of ``b_temporal`` are B_Skip pictures whose RefPicList1[0] is an
 intra picture
+Three to eight contexts of the full stress draw (section 1), with  top/stress_full_*
+damaged streams, short budgets, halts, disables and halts
+followed by a disable in mid-job, slots released in random order,
+SWITCH_N 0 to 16 and memory responses with long tails. Every
+picture and record of the other contexts as the model gives it,
+the records of a short-budget context up to its first timeout,
+every timeout within 100 charged cycles of its budget, ERROR, the
+counters, every slot released, every burst inside its issuer's
+windows and the grants to others while a context waits
+SLVERR on a write of the R stage to its above-row state or to its  top/rstage_error_above,
+save record after the first job: status 4 with ERROR bit 9 alone,  top/rstage_error_save
+the earlier jobs as the model, the context halted and decoded
+again from the start on new windows, the neighbours bit-exact
+B pictures whose vectors in both lists point far past each         top/b_far_cavlc,
+corner, by B_Bi_16x16 and by temporal and spatial direct, against  top/b_far_cabac
+ffmpeg
+Long-term references in B pictures of two slices whose lists       top/b_lt_slices_cavlc,
+differ (a modification moves the long-term picture to the front    top/b_lt_slices_cabac
+of list 0), temporal and spatial direct on 4x4 blocks
+(direct_8x8_inference_flag 0) from a co-located picture with
+I_PCM blocks and long-term references, implicit weights, and a
+long-term RefPicList1[0] after list 1 swaps, against ffmpeg
 =================================================================  =======================
 
 3. Conforming Set

@@ -60,6 +60,11 @@ module hv_axi_dram
   int                               gap_percent = 20;
   int unsigned                      write_delay = 0;
 
+  // Long tail: this share of bursts, in parts per thousand, waits up to
+  // tail_latency more cycles
+  int unsigned                      tail_permille = 0;
+  int unsigned                      tail_latency = 0;
+
   // Responses of writes inside this range are held back while hold_writes is set
   bit                               hold_writes = 0;
   longint unsigned                  hold_base = 0;
@@ -85,7 +90,12 @@ module hv_axi_dram
   logic                             early_last         [$];
 
   function automatic longint unsigned pick_latency();
-    return cycle + mean_latency / 2 + ($urandom % (mean_latency + 1));
+    longint unsigned due;
+    due = cycle + mean_latency / 2 + ($urandom % (mean_latency + 1));
+    if (tail_permille != 0 && ($urandom % 1000) < tail_permille) begin
+      due += $urandom % (tail_latency + 1);
+    end
+    return due;
   endfunction
 
   // ==========================================================================

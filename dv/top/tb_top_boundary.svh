@@ -304,6 +304,120 @@
   endtask
 
   // ==========================================================================
+  // Error response to a write of the R stage
+  // ==========================================================================
+
+  // One SLVERR is armed for the first write into the R stage's part of the
+  // work window after the victim's first job record, its above-row state
+  // (+area=above) or its save record (+area=save, with a switch at every
+  // switch point)
+  task automatic test_rstage_write_error();
+    hv_stream_run    victim;
+    hv_stream_run    again;
+    hv_stream_run    runs [$];
+    logic     [31:0] value;
+    longint unsigned work_base;
+    longint unsigned area_offset;
+    longint unsigned area_size;
+    string           area;
+    string           name;
+    int              last;
+    if (!$value$plusargs("area=%s", area)) area = "above";
+    if (!$value$plusargs("stream=%s", name)) name = "cabac_p";
+    case (area)
+      "above": begin
+        area_offset = 64'h1_C000;
+        area_size   = 64'h0_4000;
+        regs.write(REG_SWITCH_N, 32'd16);
+        regs.write(REG_QUANTUM, 32'd2048);
+      end
+      "save": begin
+        area_offset = 64'h1_6000;
+        area_size   = 64'h0_1000;
+        regs.write(REG_SWITCH_N, 32'd1);
+        regs.write(REG_QUANTUM, 32'd32);
+      end
+      default: begin
+        tb_fail($sformatf("unknown +area=%s", area));
+        return;
+      end
+    endcase
+    u_dram.write_delay = 100;
+
+    victim = make_named(11, name);
+    if (victim == null) return;
+    victim.mode       = EXPECT_HALT;
+    victim.halt_bit   = ERR_AXI;
+    victim.job_count  = 3;
+    runs.push_back(victim);
+    runs.push_back(make_named(18, "cavlc_p"));
+    runs.push_back(make_named(29, "cabac_i8x8"));
+    foreach (runs[i]) begin
+      if (runs[i] == null) return;
+      runs[i].max_cycles = 64'd2_000_000;
+      if (i != 0) runs[i].job_count = 2;
+    end
+    u_dram.store.clear_counters();
+    foreach (runs[i]) runs[i].setup(model.map());
+    work_base = ctx_drv[11].win_base[WIN_WORK];
+    regs.write(REG_CTRL, 32'h1);
+
+    fork
+      run_together(runs);
+      begin
+        while (!victim.done && victim.jobs_ended < 1) @(posedge clk);
+        if (!victim.done) u_dram.store.arm_write_error(work_base + area_offset, area_size);
+      end
+    join
+    u_dram.store.error_write_armed = 0;
+
+    tb_check(u_dram.store.error_write_time != 0, $sformatf(
+             "no write of context 11 into work-window offsets 0x%05h to 0x%05h after its first job",
+             area_offset, area_offset + area_size - 1));
+    if (u_dram.store.error_write_time == 0) return;
+    $display("MEASURE R-stage write error: context 11 write at work-window offset 0x%05h answered with an error at cycle %0d",
+             u_dram.store.error_write_addr - work_base, u_dram.store.error_write_time);
+
+    // Earlier jobs as the model, the job in flight halted with the AXI bit alone
+    tb_check(victim.halt_seen == 1, "context 11: no job record of status 4 after the error");
+    last = victim.job_result.size() - 1;
+    for (int i = 0; i < last; i++) begin
+      job_status_e status;
+      status = job_status_e'(victim.job_result[i][11:8]);
+      tb_check(status.name() == victim.stream.job_status[i] &&
+               victim.job_result[i][31:16] == 16'(victim.stream.job_errors[i]), $sformatf(
+               "context 11 job %0d before the error: record %08h, model %s errors %04h", i,
+               victim.job_result[i], victim.stream.job_status[i], victim.stream.job_errors[i]));
+    end
+    if (last >= 0) begin
+      tb_check(victim.job_result[last][11:8] == JOB_HALTED &&
+               victim.job_result[last][31:16] == 16'(32'd1 << ERR_AXI), $sformatf(
+               "context 11 job %0d: record %08h, expected status 4 and errors %04h", last,
+               victim.job_result[last], 16'(32'd1 << ERR_AXI)));
+    end
+    wait_idle(11, 400);
+    model.drained(11, 1'b1);
+    ctx_drv[11].read_reg(CREG_STATUS, value);
+    tb_check(value[1:0] == CTX_HALTED, $sformatf("context 11 STATUS %08h, expected halted", value));
+    check_error_bits(11, 32'd1 << ERR_AXI, "error on an R-stage write");
+    ctx_drv[11].read_reg(CREG_DESC_CI, value);
+    tb_check(value[15:0] == victim.desc_first + 16'(victim.jobs_ended), $sformatf(
+             "context 11: DESC_CI %0d after %0d started jobs from %0d", value[15:0],
+             victim.jobs_ended, victim.desc_first));
+    check_error_bits(18, 32'h0, "cavlc_p");
+    check_error_bits(29, 32'h0, "cabac_i8x8");
+    check_no_request_outside(11, "R-stage error context");
+
+    // Enabled again on new windows, the stream decodes from its start
+    ctx_drv[11].write_reg(CREG_ERROR, 32'hFFFF_FFFF);
+    stress_reenable(victim, 1'b1, again);
+    tb_check(again != null, "context 11 was not enabled again");
+    check_contained("R-stage write error");
+    if (again != null) runs.push_back(again);
+    report_all(runs);
+  endtask
+
+  // ==========================================================================
   // Dispatch
   // ==========================================================================
 
@@ -314,6 +428,7 @@
       "save_slverr":       test_save_slverr();
       "stop_between_jobs": test_stop_between_jobs();
       "open_picture":      test_open_picture();
+      "rstage_write_error": test_rstage_write_error();
       default:             found = 0;
     endcase
   endtask

@@ -17,6 +17,26 @@ int unsigned     sched_yields     [NUM_CTX];
 longint unsigned sched_first_grant[NUM_CTX];
 longint unsigned sched_job_done   [NUM_CTX];
 
+// Grants to other contexts while a context waits with work it can run,
+// counted only while the test watches it. A context may first have to
+// repay the debt of its last hold, one weight * QUANTUM a pointer pass, so
+// the count kept is the grants beyond one per context and pass of that
+// repayment, with the debt taken as twice the hold.
+bit              sched_watch      [NUM_CTX];
+int unsigned     sched_weight     [NUM_CTX];
+int unsigned     sched_quantum;
+int unsigned     sched_contexts;
+int unsigned     sched_wait_grants[NUM_CTX];
+int unsigned     sched_wait_max   [NUM_CTX];
+longint unsigned sched_wait_at    [NUM_CTX];
+longint unsigned sched_hold_cycles[NUM_CTX];
+longint unsigned sched_hold_from;
+int              sched_holder;
+
+// Cycles in which D writes the held macroblock of one context before
+// another context's record
+longint unsigned dbf_flush_other_cycles;
+
 // Cycles of the switch points of a context, kept only when asked for
 bit              sched_sp_log     [NUM_CTX];
 longint unsigned sched_sp_times   [NUM_CTX][$];
@@ -29,11 +49,37 @@ function automatic void sched_arm(int ctx);
   sched_first_grant[ctx]  = 0;
   sched_job_done[ctx]     = 0;
   sched_sp_times[ctx].delete();
+  sched_watch[ctx]       = 0;
+  sched_wait_grants[ctx] = 0;
+  sched_wait_max[ctx]    = 0;
+  sched_wait_at[ctx]     = 0;
+  sched_hold_cycles[ctx] = 0;
+  sched_weight[ctx]      = 1;
+endfunction
+
+function automatic int unsigned sched_wait_excess(int ctx);
+  longint unsigned share;
+  longint unsigned passes;
+  share  = longint'((sched_weight[ctx] == 0) ? 1 : sched_weight[ctx]) *
+           longint'((sched_quantum == 0) ? 1 : sched_quantum);
+  passes = (2 * sched_hold_cycles[ctx] + share - 1) / share + 1;
+  if (longint'(sched_wait_grants[ctx]) <= passes * sched_contexts) return 0;
+  return 32'(longint'(sched_wait_grants[ctx]) - passes * sched_contexts);
+endfunction
+
+function automatic void sched_watch_set(int ctx, bit on);
+  if (on && !sched_watch[ctx]) sched_wait_grants[ctx] = 0;
+  sched_watch[ctx] = on;
 endfunction
 
 initial begin
-  trace_on            = $test$plusargs("trace");
-  sched_interval_from = 0;
+  trace_on               = $test$plusargs("trace");
+  sched_interval_from    = 0;
+  dbf_flush_other_cycles = 0;
+  sched_quantum          = 2048;
+  sched_contexts         = 1;
+  sched_holder           = -1;
+  sched_hold_from        = 0;
   for (int c = 0; c < NUM_CTX; c++) begin
     sched_sp_log[c] = 0;
     sched_arm(c);
@@ -50,6 +96,20 @@ always @(posedge clk) begin
       sched_grants[granted]++;
       if (sched_first_grant[granted] == 0) sched_first_grant[granted] = top_cycle;
       sched_interval_from = top_cycle;
+      if (sched_holder >= 0) sched_hold_cycles[sched_holder] = top_cycle - sched_hold_from;
+      sched_holder    = granted;
+      sched_hold_from = top_cycle;
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (c == granted) begin
+          sched_wait_grants[c] = 0;
+        end else if (sched_watch[c]) begin
+          sched_wait_grants[c]++;
+          if (sched_wait_excess(c) > sched_wait_max[c]) begin
+            sched_wait_max[c] = sched_wait_excess(c);
+            sched_wait_at[c]  = top_cycle;
+          end
+        end
+      end
       if (trace_on) begin
         $display("TRACE %0d grant ctx %0d %s", top_cycle, u_dut.u_estage.grant_i.ctx,
                  u_dut.u_estage.grant_i.resume ? "resume" : "new job");
@@ -86,6 +146,7 @@ always @(posedge clk) begin
       $display("TRACE %0d restored", top_cycle);
     end
     restoring_was = u_dut.u_estage.e_restoring;
+    if (u_dut.u_dbf.u_seq.state_q == hv_dbf_pkg::ST_FLUSH_OTHER) dbf_flush_other_cycles++;
     if (trace_on && u_dut.u_estage.switched_o) begin
       $display("TRACE %0d switched out", top_cycle);
     end
