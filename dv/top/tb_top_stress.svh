@@ -811,6 +811,8 @@
     regs.write(REG_CTRL, 32'h1);
 
     // Every context at once, a stopped one enabled again once it is drained
+    // Forked blocks index the draw by k, because Verilator 5.052 shares a
+    // struct declared in the loop between the copies of a fork
     stress_full_runs = runs;
     foreach (runs[i]) begin
       automatic int            k     = i;
@@ -835,7 +837,7 @@
           stress_side_left[k]++;
           fork
             begin
-              stress_release(runs[k], extra.release_gap, extra.release_seed);
+              stress_release(runs[k], stress_extra[k].release_gap, stress_extra[k].release_seed);
               stress_side_left[k]--;
             end
           join_none
@@ -843,8 +845,9 @@
       end else begin
         fork
           begin
-            stress_stop(runs[k], extra.special != STRESS_DISABLE, extra.stop_job,
-                        extra.stop_delay, stress_stopped_k[k], extra.special == STRESS_DRAIN);
+            stress_stop(runs[k], stress_extra[k].special != STRESS_DISABLE,
+                        stress_extra[k].stop_job, stress_extra[k].stop_delay,
+                        stress_stopped_k[k], stress_extra[k].special == STRESS_DRAIN);
             stress_stop_done[k] = 1;
           end
           stress_full_restart(k);
