@@ -82,3 +82,25 @@ P3     The sweep adds the context and slot of the        Medium    Not fixed, ``
        compare to the compare-stage forward chain,
        neither timed
 =====  ================================================  ========  ==========================================  ==============================
+
+3. Review of the Switch and Decode-Rate Changes
+===============================================
+
+The later changes to the pipeline were read against the interface
+specification and the architecture, case by case: the save and restore
+of every E unit at the same time over the tagged save port, with the
+restore order and the pacing of the image, in full; the picture
+manager's image read at every grant and the bit reader's registered take
+in full; the CABAD handover in full for its new modules and in part for
+the syntax decoder; the new set index of the reference cache and its
+sweep module in full and the tag compare and victim choice in part; and
+the above-row read ahead of the R stage in full for its own diff. The
+cases worked include a stop in the first restore cycle, a stop between
+the image allocation and the syntax decoder's restore, a stop with a save
+write request shown but not taken, two units asking for the write side at
+the end of a burst, an mvd x that fails after its mvd y has started, and
+a read ahead replaced while in flight. No fault was found. Two checks
+were not finished: that the history register of the CABAD still holds
+the coded_block_flag at the end of every residual category when it is
+handed to the next block, and that the above-row write of a finished
+macroblock is in flight by the cycle its record leaves the R-stage queue.

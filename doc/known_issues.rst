@@ -17,19 +17,32 @@ Motion compensation at its budget           ``hv_mc`` interpolates one 4x4 block
                                             interpolation cycles. In its unit bench it
                                             averages about 40 cycles between macroblocks at
                                             150-cycle fills (``mc/b_pyramid_lat150``), at
-                                            least 24, the prediction beats of ``hv_mc_out``
-pnr target                                  Not written
+                                            least 24, the prediction beats of ``hv_mc_out``.
+                                            Through ``hv_top`` the interpolation is not the
+                                            limit (section 3)
+Layout of every unit                        ``make pnr`` is written, but only ``hv_cavlc``
+                                            has been laid out, clean at both corners
+                                            (``make pnr-hv_cavlc``). ``hv_bsfe``, ``hv_mvp``
+                                            and ``hv_intra`` are past 40,000 cells at every
+                                            size and are left out of ``PNR_UNITS`` until
+                                            they are split into clocked parts. The reduced
+                                            sizes of the other large units were not laid
+                                            out, and ``make pnr`` over all units was not run
+Gate-level top-level test                   Not run. The top-level bench runs only under
+                                            Verilator, which does not take the ASAP7 cell
+                                            models, and an Icarus run of about 1.8 million
+                                            cells is too slow for the build machines. The
+                                            reset test from X passes on unit netlists only
+                                            (``make gate-UNIT``)
 Proof that a cache hit never crosses        ``formal/mc`` is bounded to depth 10. The bound
 contexts                                    covers the sweep after reset and the first
                                             windows with their forwards, but no invalidation
                                             or drain sweep followed by a hit, which the
                                             Murphi model and ``mc/sweep_beside`` check
-Whole-design synthesis                      ``make synth-hv_picmgr`` did not finish. Two
-                                            runs were stopped in ABC, one by the 3,600 s
-                                            timeout on a machine at a load near 30, so the
-                                            whole-design timing holds a port-only stub for
-                                            ``hv_picmgr``. ``hv_mc`` was synthesized and is
-                                            linked
+Whole-design synthesis                      ``make synth`` was not run to its end on this
+                                            version. Every unit now synthesizes on its own,
+                                            ``hv_picmgr`` in 930 s, but the last linked
+                                            timing ran with seven units as stubs (section 3)
 ==========================================  ==================================================
 
 2. Failing Tests
@@ -41,41 +54,28 @@ same tests so that CI reports them without failing.
 ======================================  ===========================================================
 Test                                    Reason
 ======================================  ===========================================================
-``top/midrow_end``                      Three contexts whose jobs are cut by budgets of 10,000,
-                                        11,500 and 13,000 charged cycles, with write responses 400
-                                        cycles late. Context 9 passes its budget by 276 charged
-                                        cycles against the bound of 100 (section 3), contexts 8
-                                        and 10 stay within theirs. A stop during a restore waits
-                                        for the restore (section 4)
-``top/late_save_error``                 The job record of a job whose save writes are held is
-                                        right (status 2, error bits 7 and 9), but the job ends
-                                        240 charged cycles past its budget of 4,000
-``top/switch_stop``                     Eight attempts to place a budget run-out in the cycle of
-                                        ``E_SWITCHED`` all met the flush instead, and each job
-                                        passed its budget of 9,000 by 147 to 262 charged cycles.
-                                        The test does not yet move its release by a cycle after
-                                        each miss, so the ``E_SWITCHED`` case is reached only by
-                                        ``estage/stop_phases``
-``top/switch_cost``                     A switch between mid-slice contexts takes 3,418 cycles
-                                        against the budget of 600 (section 3)
-``top/tall_cavlc``,                     MC read traffic of 0.686, 0.659, 0.608, 1.000 and 0.755
-``top/tall_cabac``,                     of an uncached fetch against 0.60 (section 3). Every
-``top/wide_cavlc``,                     picture of these streams is bit-exact
-``top/cabac_zero_words``,
-``top/gap_b_poc1``
-``top/mc_traffic_cavlc_p``,             MC read traffic of 1.000, 0.934 and 0.668 over the first
-``top/mc_traffic_cabac_p``,             two or three pictures (regress set)
-``top/mc_traffic_b_spatial``
-``top/drain_sweep_p``                   Regress set. In pass 13 the victim context 14 (``cavlc_p``)
-                                        ends its jobs 0 and 1 and is never granted again in
-                                        600,000 cycles, while its neighbour decodes all six jobs,
-                                        and pass 14 does the same. The disable never comes,
-                                        because the test waits for a late request of the victim.
-                                        All six descriptors are posted at once. The scheduler
-                                        trace shows no grant of the context after its second job
-                                        end. Whether it waits for a free slot or for another
-                                        condition of the scheduler was not traced. The version
-                                        before the merges fails the same way in pass 14
+``top/switch_stop``                     Eight attempts, each moving the release of the held save
+                                        writes by one charged cycle, tried to place a budget
+                                        run-out in the cycle of ``E_SWITCHED``, and all met the
+                                        flush instead. The held writes are answered in random
+                                        order, so a one-cycle step does not converge. Every job
+                                        ended 6 charged cycles after its stop. The ``E_SWITCHED``
+                                        case is reached only by ``estage/stop_phases``
+``top/switch_cost``                     The save of a mid-slice context takes 365 cycles and the
+                                        restore of an open slice 1,013, 1,378 together against
+                                        the budget of 600 (section 3). On this version the grant
+                                        order no longer puts the two in one switch, so the test
+                                        times the two halves apart and checks their sum
+``estage/stop_restore``                 A stop during the restore of each unit gives the job
+                                        result 163 to 222 cycles after it, against 100, because
+                                        the restores already open run to their end (section 4)
+``top/cabac_zero_words``,               MC read traffic of 1.000, 0.755, 1.000, 0.934 and 0.668
+``top/gap_b_poc1``,                     of an uncached fetch against 0.60, the last three in the
+``top/mc_traffic_cavlc_p``,             regress set. Each equals the bound of a cache that never
+``top/mc_traffic_cabac_p``,             evicts (``dv/mc/mc_traffic.py --bound``, 0.656 for
+``top/mc_traffic_b_spatial``            ``b_spatial``), because the windows of these 64x64 P
+                                        pictures at integer motion overlap little or not at all.
+                                        Every picture is bit-exact
 ``perf/fair_sw0``                       Worst share error 7.0 percent at SWITCH_N 0 against 5,
                                         where one row of ``hd_cabac`` is 10.6 percent of its share
 ``perf/uhd_cavlc``                      Not run to its end on this version (about 3 hours). On the
@@ -89,10 +89,10 @@ Test                                    Reason
 ======================================  ===========================================================
 
 The size-limit tests ``top/wide_cavlc``, ``top/wide_cabac``,
-``top/tall_cavlc`` and ``top/tall_cabac`` are in the CI set. All their
-pictures are bit-exact, at 192 to 315 cycles a macroblock. They found
-that the output record gave a crop width of 0 for a picture 4,096 wide,
-which is fixed.
+``top/tall_cavlc`` and ``top/tall_cabac`` are in the CI set and pass. All
+their pictures are bit-exact, at 191 to 268 cycles a macroblock, with MC
+read traffic of 0.294 to 0.482. ``top/midrow_end``, ``top/late_save_error``
+and ``top/drain_sweep_p`` pass on this version (section 4).
 
 3. Missed Budgets and Targets
 =============================
@@ -105,70 +105,72 @@ printed it.
 Target                                   Required            Measured                         Printed by
 =======================================  ==================  ===============================  ==========================
 Throughput, conforming set               at most 300         Not measured over the whole      ``make perf``
-                                                             set on this version, 244 over
-                                                             its 26 streams below 1920x1080
-                                                             (below)
-MC read traffic of whole P and B         at most 0.60        0.608 to 0.686 on the            ``top/*`` MEASURE mc
-streams through hv_top                                       size-limit streams, 0.755 on     traffic
-                                                             ``gap_b_poc1``, 1.000 with one
-                                                             P picture, 0.927 on
-                                                             ``hd_cabac`` (version before)
-``hv_mc`` busy cycles per inter          64 (bi-predicted    142.6 to 215.9 through hv_top,   ``top/*`` PROFILE mc
+                                                             set on this version (below)
+MC read traffic of whole P and B         at most 0.60        0.668 to 1.000 on five 64x64     ``top/*`` MEASURE mc
+streams through hv_top                                       streams, each at the bound of    traffic,
+                                                             any cache, 0.919 replayed on     ``dv/mc/mc_traffic.py``
+                                                             ``hd_cabac`` (bound 0.616)
+``hv_mc`` busy cycles per inter          64 (bi-predicted    132.4 to 375.9 through hv_top,   ``top/*`` PROFILE mc
 macroblock through hv_top                16x16)              about 40 in the unit bench       busy, ``mc/*``
 ``hv_dbf`` cycles per macroblock         96                  180 with the NV12 copy at        ``dbf/budget_nv12``,
 with the NV12 copy                                           150-cycle responses (85 to 91    ``dbf/budget_*``,
                                                              without it), 214 and 425 at      ``dbf/latency400_*``
                                                              400-cycle responses
-Context switch in mid-slice              600 (architecture)  3,418 through hv_top, up to      ``top/switch_cost``
-                                                             6,113 in ``top/stress_9``
-Setup slack at 333 MHz, slow corner      at least 0          whole design -4,605 ps (28,443   ``make synth``
-                                                             failing endpoints),
-                                                             ``hv_picmgr`` as a stub
-Budget overshoot of a timed-out job      at most 100         up to 276 charged cycles with    ``top/midrow_end``,
-                                         charged cycles      slow write responses, 147 to     ``top/switch_stop``,
-                                                             262 after a stop outside a       ``top/late_save_error``
-                                                             restore
+Context switch in mid-slice              600 (architecture)  1,378 through hv_top (save 365,  ``top/switch_cost``,
+                                                             restore 1,013), 3,347 in         ``top/stress_9``,
+                                                             ``top/stress_9`` and 3,760 in    ``top/midrow_end``
+                                                             ``top/midrow_end`` with slow
+                                                             write responses
+Setup slack at 333 MHz, slow corner      at least 0          ``hv_mc`` -7,397.8 ps (8,672     ``make synth-UNIT``,
+                                                             endpoints) and ``hv_bsfe``       ``make sta-top``
+                                                             -31.4 ps (3) on their own, the
+                                                             whole design not timed with
+                                                             every unit linked
+Budget overshoot of a timed-out job      at most 100         2,908 charged cycles in          ``top/stress_full_1``,
+                                         charged cycles      ``top/stress_full_1`` (a stop    ``estage/stop_restore``
+                                                             during a 3,559-cycle restore
+                                                             with long memory tails), 63 to
+                                                             122 past the bound in
+                                                             ``estage/stop_restore``
 =======================================  ==================  ===============================  ==========================
 
 ``make perf`` was not run over the whole conforming set on this version.
-``make perf PERF_ARGS=--short`` decoded the 26 streams of the set below
-1920x1080 bit-exact at 244 cycles a macroblock on average (193 to 1,121
-per stream, 255 on the version before), with E busy 222, R 113 and D 138
-cycles a macroblock, and the CABAD decoded 1.93 bins a cycle with an
-element open on ``qp0``. ``hd_cabac`` decoded bit-exact at 232.4 cycles a
-macroblock, with the syntax decoder busy for 231 of them
-(``dv/perf/run_perf.py --only hd_cabac``). On the version before the merges of this one it decoded the 1920x1080
-``hd_cabac`` at 235.9 cycles a macroblock (24,480 macroblocks, every
-picture bit-exact) and the 4096x2304 ``max_cabac`` at 211.1 (73,728
-macroblocks, both pictures bit-exact, 27.4 bits a macroblock), and
-``uhd_cavlc`` ran its I and P pictures at 203 and 230 cycles a macroblock.
-These large streams hold most macroblocks of the set. The 64x64 streams
-through ``hv_top`` take 334 (``cavlc_p``) to 643 (``cabac_i``) cycles a
-macroblock on this version, because each 16-macroblock picture carries a
-whole picture start of about 770 cycles (``top/picstart_alone``). On
-``cabac_i`` the CABAD decodes 723 bins a macroblock in 375 engine cycles,
-while the syntax decoder is busy for 447 (``estage/cabac_i``), because
-every CABAC element still costs at least one cycle after its last bin.
-Its unit-bench rates are 1.83, 1.54 and 1.53 bins a cycle.
+It was run on the version before the merges of the switch, CABAD, cache,
+bit reader and R-stage changes of this one, where ``hd_cabac`` decoded
+bit-exact at 232.4 cycles a macroblock and the 4096x2304 ``max_cabac``
+at 208.3 (73,728 macroblocks, both pictures bit-exact). On this version
+``hd_cabac`` decoded at 231.9 on the CABAD change alone, with the syntax
+decoder busy for 231 and the CABAD for 30 cycles a macroblock, so the
+large CABAC streams are held by the syntax decoder's own sequence of each
+macroblock and by the MVP (busy 181), not by the CABAD. The 64x64 streams
+through ``hv_top`` take 337 (``cavlc_p``) to 586 (``cabac_i``) cycles a
+macroblock, because each 16-macroblock picture carries a whole picture
+start of about 790 cycles (``top/picstart_alone``). The CABAD starts a
+queued residual block, intra mode or mvd y component with the bins that
+end the element before it, and the syntax decoder is busy for 419 cycles
+a macroblock on ``estage/cabac_i`` (447 before) while the CABAD decodes
+2.20 bins for each cycle it waits (2.05 before). Its unit-bench rates are
+1.83 (``qp0``), 1.54 and 1.53 one element at a time and 1.63 with the
+elements sent ahead (``cabad/ahead_rate_cabac_i``).
 
-The synthesis figures come from ``make synth-UNIT`` for every unit,
-``make synth-top`` and ``make sta-top`` run one at a time on the version
-before the merges of the R stage, the syntax decoder and the cache sweep.
-Every unit synthesized but ``hv_mc`` met 333 MHz on its own (``hv_bsfe`` +80.5 ps
-the least). All failing endpoints of the whole design with the worst
-slack end at data-macro pins of the reference cache in ``hv_mc``, whose
-read-address nets each drive about 48 macro pins from one gate, and
-whose fill data comes from the reorder buffer of ``hv_mem`` (-2,853 ps).
-The flip-flop endpoints of ``hv_mc`` meet with +615.9 ps. Among the
-flip-flop endpoints of the whole design the worst are ``br_count_o`` of
-``hv_cabad`` into the bit reader of ``hv_bsfe`` (-698 ps), a combinational
-path across the two units that a register would lengthen by a cycle a
-decode, and the context flop of ``hv_bsfe`` into ``hv_sched`` (-309 ps).
-The context of the switch points and job ends of ``hv_bsfe`` now leaves
-from a flop of its own, which took that path from -599 ps. ``hv_mc``
-synthesized in 5,369 s of wall time (645 s of CPU) after its weighting
-was written as one weighted sum per sample, which took Yosys's resource
-sharing pass from over 40 minutes to under one.
+``make synth-UNIT`` was run for every unit but ``hv_dbf``, ``hv_iqit``,
+``hv_cabad``, ``hv_sched`` and ``hv_regs`` after the picture manager, bit
+reader and staged-list changes, and ``make synth`` was not run to its
+end. ``hv_picmgr`` now synthesizes in 930 s and meets 333 MHz (+229.6 ps),
+because the taken-age runs of its DPB table come from a flop, which took
+ABC's SAT sweep from an unfinished run to 21 s. ``hv_mvp`` meets with
++286.0 ps and no array over 4,096 bits. ``br_count_o`` of ``hv_cabad``
+now ends at a flop, because the bit reader registers the count of each
+take and forms its view after the pending take, but the wider view costs
+``hv_bsfe`` -31.4 ps (3 endpoints, from the pending position into the
+VUI parser), a miss after two attempts. ``hv_mc`` on the version before
+the set-index change gave -7,397.8 ps (8,672 endpoints), every one at the
+read-address pins of the cache macros from the window queue, whose nets
+each drive about 48 macro pins. The context path from ``hv_bsfe`` into
+``hv_sched`` already leaves from a flop, and what remains of it is the
+``sp_holder`` compare inside ``hv_sched``. A linked run of ``make
+sta-top`` with seven units as stubs gave -35.6 ps, all inside
+``hv_bsfe``, and is not a figure of the whole design.
 
 The fairness runs give each of four backlogged contexts (two 1920x1080
 streams of weight 4 and 2, two 64x64 streams of weight 1) its share of
@@ -204,16 +206,15 @@ Entropy stage and scheduling
   many short units are read below 16 bits a cycle (reasoned, not
   measured). A trailing zero run inside a unit delays more_rbsp_data by
   about one cycle for every four raw bytes.
-- The syntax decoder queues the next residual block and intra mode behind
-  the element in decode, and the CAVLC decoder starts the coeff_token of a
-  queued block in the cycle after the last code of the block before. A
-  CABAC element still costs at least one cycle after its last bin, and an
-  mvd or mb_qp_delta three, because the first bin of the next element is
-  not prepared during the element before. The syntax decoder is busy for
-  215 cycles a macroblock on ``estage/cavlc_i`` and 447 on
-  ``estage/cabac_i`` (243 and 552 before the queue). ``hv_mbsyn_mb``
-  raises ``done_o`` in two cycles in a row at the end of a residual, which
-  its one reader ignores.
+- The CABAD starts a queued residual block, intra mode or mvd y component
+  with the bins that end the element before it, when the syntax decoder
+  has sent it by then, and otherwise in that element's answer cycle.
+  Other CABAC elements still cost at least two cycles after their last
+  bin, and an mvd that is not queued or an mb_qp_delta three, because
+  the next mvd x, mb_qp_delta after coded_block_pattern, end_of_slice,
+  mb_skip and mb_type are not prepared ahead. The syntax decoder is busy
+  for 419 cycles a macroblock on ``estage/cabac_i`` and 214 on
+  ``estage/cavlc_i``.
 - A CAVLC element or residual block that runs past the end of a cut NAL
   unit is now answered as TRUNCATED and its macroblock is concealed, as
   the model does (``cavlc/cut``, ``top/conceal_p_truncated_res``). A code
@@ -226,16 +227,20 @@ Entropy stage and scheduling
   one element apart.
 - A switch in mid-slice, or between slices while ``hv_mbsyn`` holds a
   slice end, saves the slice parameter entry image and frees the entry,
-  and the resume allocates it again. The image moves the 70 rows of four
-  words that an entry uses, a row a cycle, and its restore issues its five
-  burst reads at once. The units of E still restore one after another, each
-  after a memory round trip, so a switch between mid-slice contexts takes
-  3,418 cycles in ``top/switch_cost`` (restore 2,974) and up to 6,113 in
-  ``top/stress_9``, against the 600 of the architecture. The image takes
-  about 130 to 730 cycles to save and 510 to 1,070 to restore, more than
-  the memory latency and 70 beats give, and that was not traced.
-  ``hv_estage`` keeps the flag that asks for the restore of the image in
-  one flip-flop per context.
+  and the resume allocates it again. The units of E now save and restore
+  at the same time over a save port that routes each read beat to its
+  unit by tag, and the short records are read ahead of the image, whose
+  reads are paced to one burst while other restores are open. A
+  mid-slice save takes 365 cycles and an open-slice restore 1,013 in
+  ``top/switch_cost`` (one whole switch took 1,728 on that change alone,
+  3,418 before). The read
+  beats of the save port return in request order through a response
+  buffer of 32 beats with a round trip of about 190 cycles, which bounds
+  a restore of about 145 beats to roughly 850 cycles (reasoned, not
+  measured), and the CABAD restore waits for the syntax decoder's header
+  and then reads its engine beat and its groups. ``hv_estage`` keeps the
+  flag that asks for the restore of the image in one flip-flop per
+  context.
 - ``hv_mbsyn`` sets MISSING_MB for every macroblock it conceals because no
   slice decoded it: a gap before a slice, the rest of a slice after an
   error including the failing macroblock, and a picture tail. The model
@@ -262,16 +267,12 @@ Entropy stage and scheduling
 - The read ring of ``hv_mvp_mem`` holds eight above records (4,096 bits
   of flip-flops) and reads up to five macroblocks ahead. Its effect at 300
   cycles a macroblock was not measured through ``hv_top``.
-- On a resume ``hv_mvp_mem`` starts the above reads of the syntax
-  decoder's stream only once its own save record has been read, because
-  the kept above-left record must be in place first. The reads no longer
-  overlap the restore of the syntax decoder. In ``top/mc_pair_qcif``,
-  with a switch before nearly every macroblock, context 0 was charged
-  2,514 cycles a macroblock against 2,318 in its run before this hold
-  was added. The ``mvp/switch_*`` tests restore the syntax decoder and
-  the MVP at the same time with the hold tied off, so only
-  ``mvp/resume_*``, ``estage/*`` and ``top/*`` restore them in the order
-  that E uses.
+- E restores the syntax decoder and the MVP at the same time, and
+  ``hv_mvp_mem`` holds the above reads of the syntax decoder's stream
+  until the whole restore has ended, because the kept above-left record
+  must be in place first. The MVP writes its save record once its motion
+  writes are issued, and the switch waits in ``E_FLUSH`` for their
+  responses.
 - ``hv_picmgr`` inserts only the last 32 non-existing frames of a
   frame_num gap. The frames in front of them would leave the DPB through
   the sliding window and the bumping before the current picture, because
@@ -284,16 +285,26 @@ Entropy stage and scheduling
 - A context that was passed over with credit can take the entropy stage
   several times in one round when its jobs are very short, and the bound
   of the assertion ``a_grant_bound`` does not count these grants.
-- A budget that runs out while E restores a context stops the job only
-  after the restore, because the front end needs its restored state to
-  end the picture. A restore reads six save regions one after another, so
-  such a job passes its budget by several memory round trips. This is the
-  overshoot of context 9 in ``top/midrow_end`` (276 charged cycles). Ending
-  the job from on-chip state would need the front end's job-end state and
-  the job counters of every context kept in E. After a stop outside a
-  restore with write responses 400 cycles late the job result still comes
-  147 to 262 charged cycles after the stop (``top/switch_stop``,
-  ``top/late_save_error``), and the cause was not traced.
+- A turn that ends at a job end with credit left is marked as owed only
+  when the next grant goes to the next context of the round. After a
+  grant to a returning, owed or latency context, the next pass sets the
+  context's credit to one quantum instead of adding a quantum to it, where
+  the Harpswell-VDEC Interface Specification, section 5.1, keeps the
+  credit and adds a quantum at each pass up to four. This was found by
+  reading ``hv_sched_arb`` and was not measured. It may explain part of
+  the error of ``perf/fair_sw0`` beyond the granularity of one row.
+- A budget that runs out while E restores a context starts no further
+  unit but the front end and the job counters, and the job ends once the
+  restores already open are complete. ``estage/stop_restore`` gives the
+  job result 163 to 222 cycles after such a stop, against 100, and
+  ``top/midrow_end`` 34 charged cycles past its budget. Abandoning the
+  open reads needs a restore abort in the syntax decoder, the MVP, the
+  CABAD and the image unit, and a job end that keeps the front end's
+  state without its restore. After a stop outside a restore the job
+  result now comes 6 charged cycles later (``top/switch_stop``,
+  ``top/late_save_error``). The 147 to 262 cycles before were spent in
+  the picture manager's read of the DPB image, which now runs at every
+  grant beside the restore.
 - ``estage/stop_phases`` gives each job result 11 to 28 cycles after its
   stop, with one context at a time, in 16 phases that include a stop in
   ``E_SWITCHED`` and stops during the save of the front end and of the
@@ -334,14 +345,26 @@ Reconstruction, deblocking and memory
   sample, 48 multipliers behind one register.
 - ``hv_rstage`` transforms the next macroblock while the one before is
   rebuilt, with the residual banks and the output copy of ``hv_intra`` in
-  RAM. The R stage takes 106 to 176 cycles a macroblock at the D side in
-  the ``rstage/*`` tests (393 on the I_PCM streams), against 152 to 219
-  before. Through ``hv_top`` the 64x64 streams are bound by E and the
-  picture starts, and MC is busy 142.6 to 215.9 cycles per inter
-  macroblock, mostly, by reasoning from the code, while R waits for the
-  above-row read before it rebuilds. The combinational path from
-  ``pix_ready_i`` of D to the read address of the output copy was not
-  timed.
+  RAM, and reads the above row of the next macroblock position before its
+  record arrives. The R stage takes 105 to 155 cycles a macroblock at the
+  D side in the ``rstage/*`` tests. With the read ahead a context five
+  macroblocks wide waits 0 cycles for its above row at 300 cycles a
+  macroblock and 150-cycle responses, against 2,004 without it
+  (``rstage/above_ahead``). In a picture two macroblocks wide the next
+  record reads the bottom row of the one before it, so it still waits
+  (549 cycles over 24 macroblocks), and an inter macroblock still waits
+  for its own above read although only the corner it passes on needs it.
+  The combinational path from ``pix_ready_i`` of D to the read address of
+  the output copy was not timed.
+- MC busy cycles per inter macroblock through ``hv_top`` (132.4 to 375.9,
+  PROFILE mc busy) count the fill latency and the finished predictions
+  held in ``hv_mc_out`` until R reads their 24 beats, because the streams
+  of the top-level tests are bound by E at about 200 charged cycles a
+  macroblock and each record reaches MC only once E has finished it. By
+  a reading of the code, that figure cannot reach the budget of 64 with a
+  fill miss in every macroblock unless motion is sent to MC ahead of the
+  whole record. Interpolation (32 cycles for a bi-predicted 16x16) is not
+  the limit there.
 - The ``hv_mc`` front keeps the slice parameter header only for the next
   macroblock in raster order of the same context and entry, because the
   table gives a new slice its lowest free entry and hv_mc sees no slice
@@ -399,11 +422,15 @@ Reconstruction, deblocking and memory
   that ``hv_mem`` accepts, is the figure of the requirements and is
   checked against 0.60 on every whole P or B stream that the model
   decodes without an error. The older PROFILE mc line counts samples from
-  the design's own records. The traffic rises with the picture width
-  (0.559 at 1280 over three pictures, 0.927 at 1920 on ``hd_cabac``),
-  which by a reading of the set index, not a measurement, repeats every
-  1,024 pixels across, so a wider picture evicts a row's lines before the
-  next row reads them.
+  the design's own records. The set index mixes line column bits with
+  line row bits and the slot and context, so the rows of a wide or tall
+  picture no longer meet in one set (0.476 on ``wide_cavlc`` and 0.482
+  on ``tall_cavlc``, 0.608 and 0.686 before). A replay of the model's
+  dumps through ``dv/mc/mc_traffic.py`` gives the same bytes as
+  ``hv_top`` on every stream tried. ``hd_cabac`` replays at 0.919 against
+  0.616 for a cache that never evicts, because its B picture reads again
+  two references that are each about eight times the cache, and was not
+  run through ``hv_top`` with the new index.
 - The pixel store of ``hv_dbf_store`` is 10,752 bits of flip-flops and
   not RAM. Every pixel has its own register and every access is a choice
   among fixed positions, in eight arrays of at most 2,560 bits (left,
@@ -473,13 +500,13 @@ Testbenches and flow
   drained, so the overlap of the writer with the next block is covered
   only by ``estage/*`` and ``top/*``.
 - Counted without blank and comment lines but with their port lists,
-  ``hv_estage.sv`` (673 lines), ``hv_rstage.sv`` (662),
-  ``hv_picmgr_seq.sv`` (659), ``hv_mc_cache_tags.sv`` (647),
-  ``hv_mvp.sv`` (643), ``hv_intra.sv`` (638), ``hv_cabad.sv`` (633),
-  ``hv_mbsyn_seq.sv`` (630), ``hv_mbsyn_mb.sv`` (606) and ``hv_top.sv``
-  (602) are past the 600-line split guideline, and ``hv_bsfe_parse_sh.sv``,
-  ``hv_bsfe_spw.sv`` and ``hv_bsfe_parse_ps.sv`` are between 587 and 594.
-  The tables and packages are exempt.
+  ``hv_picmgr_seq.sv`` (659 lines), ``hv_mvp.sv`` (645),
+  ``hv_mbsyn_seq.sv`` (630) and ``hv_top.sv`` (602) are past the 600-line
+  split guideline, and ``hv_bsfe_parse_sh.sv``, ``hv_mbsyn_mb.sv``,
+  ``hv_bsfe_spw.sv``, ``hv_cabad.sv`` and ``hv_bsfe_parse_ps.sv`` are
+  between 587 and 594. The tables and packages are exempt.
+  ``hv_estage``, ``hv_rstage``, ``hv_intra``, ``hv_iqit``, ``hv_cabad``,
+  ``hv_mbsyn_mb`` and ``hv_mc_cache_tags`` were split on this version.
 - The E-stage testbench draws the ready patterns of its memory model, its
   output and its switch acknowledgement from one ``$urandom`` stream
   shared by several processes. Verilator evaluates those processes in an
@@ -489,18 +516,22 @@ Testbenches and flow
   site, the split E stage gave the same cycle counts as before the split
   on 12 of the 19 ``estage/*`` tests (the two ``switch_ten`` tests and
   five others were not run that way).
-- The synthesis figures of the README come from the version before the
-  merges of the overlapped R stage, the queued syntax decoder, the cache
-  sweep beside the lookup, the row-wide slice parameter table and the
-  picture manager's image read at the grant. ``make synth`` was not run on
-  this version. ``hv_picmgr`` did not finish synthesis on either version.
+- The synthesis figures of this version (section 3) come from ``make
+  synth-UNIT`` runs on branches of the picture manager, bit reader and
+  staged-list changes, on a machine at a load of 25 to 30. ``hv_mc`` was
+  synthesized before its new set index, and ``hv_dbf``, ``hv_iqit``,
+  ``hv_cabad``, ``hv_sched`` and ``hv_regs`` were not synthesized after
+  the changes of this version. The MVP stages 16 entries per list, the
+  most a frame slice can make active, so a non-conforming slice with more
+  finds the entries past 16 invalid.
 - The picture manager reads a context's DPB image of 400 bytes at every
-  new-job grant when the table holds another context, also for a job that
-  stops before its first request, and builds each reference list by one
-  16-cycle scan of the table per entry (about 80 cycles for a
-  three-reference P slice). A picture start takes 766 cycles on average
-  without a switch (``top/picstart_alone``), most of it in the front end's
-  dependent reads of the access unit, the PPS and the SPS.
+  grant, a resume included, unless the table holds that context already
+  or the context was enabled since its last store, and builds each
+  reference list by one 16-cycle scan of the table per entry (about 80
+  cycles for a three-reference P slice). A picture start takes 786 cycles
+  on average without a switch and 838 after one (``top/picstart_alone``,
+  ``top/picstart_switch``), most of it in the front end's dependent reads
+  of the access unit, the PPS and the SPS.
 - The picture manager testbench has the same shared ``$urandom`` stream
   (the output ready of ``tb_picmgr`` and the ready patterns and latencies
   of its memory model). Moving the write requests of the DPB table into

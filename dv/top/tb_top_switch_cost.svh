@@ -25,6 +25,13 @@ longint unsigned sw_restore_max;
 int unsigned     sw_held_count;
 longint unsigned sw_held_max;
 
+// Halves of switches whose other side is not mid-slice: the save of a
+// context switched out in mid-slice, and the restore of an open slice
+int unsigned     sw_half_save_count;
+longint unsigned sw_half_save_max;
+int unsigned     sw_half_restore_count;
+longint unsigned sw_half_restore_max;
+
 // Cycles of each unit in the save and the restore of the switch being
 // timed, and the most of each over the switches counted
 localparam int SW_UNITS = 6;
@@ -46,6 +53,10 @@ initial begin
   sw_restore_max = 0;
   sw_held_count  = 0;
   sw_held_max    = 0;
+  sw_half_save_count    = 0;
+  sw_half_save_max      = 0;
+  sw_half_restore_count = 0;
+  sw_half_restore_max   = 0;
   for (int u = 0; u < SW_UNITS; u++) begin
     sw_unit_save[u]        = 0;
     sw_unit_restore[u]     = 0;
@@ -86,6 +97,18 @@ always @(posedge clk) begin
     if (sw_pending && sw_state_was == "E_RESTORE" && state == "E_RUN") begin
       automatic longint unsigned cost = top_cycle - sw_yield_at;
       automatic bit in_open = u_dut.u_estage.u_ctl.u_spimg.resume_open_q;
+      if (sw_out_mid) begin
+        sw_half_save_count++;
+        if (sw_switched_at - sw_yield_at > sw_half_save_max) begin
+          sw_half_save_max = sw_switched_at - sw_yield_at;
+        end
+      end
+      if (in_open) begin
+        sw_half_restore_count++;
+        if (top_cycle - sw_grant_at > sw_half_restore_max) begin
+          sw_half_restore_max = top_cycle - sw_grant_at;
+        end
+      end
       if (sw_out_mid && in_open) begin
         sw_count++;
         sw_total += cost;
@@ -139,10 +162,23 @@ function automatic void switch_cost_report();
     $display("MEASURE switch: %0d with a slice end held, %0d cycles most", sw_held_count,
              sw_held_max);
   end
+  // The grant order decides whether a mid-slice save meets an open-slice
+  // restore, so the two halves are also timed apart and added
+  if (sw_half_save_count != 0 && sw_half_restore_count != 0) begin
+    $display("MEASURE switch: halves, mid-slice save %0d most over %0d, open-slice restore %0d most over %0d, sum %0d",
+             sw_half_save_max, sw_half_save_count, sw_half_restore_max, sw_half_restore_count,
+             sw_half_save_max + sw_half_restore_max);
+  end
   if ($value$plusargs("switch_budget=%d", budget)) begin
-    tb_check(sw_count != 0, "no switch between mid-slice contexts to measure");
+    tb_check(sw_count != 0 || (sw_half_save_count != 0 && sw_half_restore_count != 0),
+             "no mid-slice save and no open-slice restore to measure");
     tb_check(sw_max <= longint'(budget), $sformatf(
              "switch between mid-slice contexts took %0d cycles, budget %0d", sw_max, budget));
+    if (sw_half_save_count != 0 && sw_half_restore_count != 0) begin
+      tb_check(sw_half_save_max + sw_half_restore_max <= longint'(budget), $sformatf(
+               "mid-slice save and open-slice restore took %0d cycles, budget %0d",
+               sw_half_save_max + sw_half_restore_max, budget));
+    end
     if (sw_held_count != 0) begin
       tb_check(sw_held_max <= longint'(budget), $sformatf(
                "switch with a slice end held took %0d cycles, budget %0d", sw_held_max, budget));

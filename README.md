@@ -39,13 +39,13 @@ for bit) or against a reference written from the specification.
 |---|---|
 | `hv_regs`, `hv_sched` | Register map with clear-on-read statistics held in RAM, descriptor fetch, WDRR with the latency class and debt rules and the owed credit of a backlogged context that waits, watchdog that stops a job in the cycle its budget runs out, drains with the memory errors in the job record, completion records and ring room |
 | `hv_mem` | Separate read and write queues and ID pools, a context kept busy while its memory error waits for the job record, window checks, bank-pattern XOR, 256-byte bursts, reference-fetch ordering and merging, drains; Murphi model of its messages (`make model`) |
-| `hv_bsfe`, `hv_picmgr` | NAL parsing, emulation prevention four bytes a cycle in headers, slice data and skipped data, SPS, PPS and slice headers, parameter-set tables in the work window, switch points in long NAL data; POC (also of non-existing frames with POC type 1), marking, P and B lists with the concealment source of each slice, bumping, frame slots and the slot-fit check, the DPB image of a context read at its grant and the picture end answered before the image store |
-| `hv_cabad` | Two bins a cycle by branch selection with a context-model cache, every CABAC element of I, P and B macroblocks, dirty-group save and restore |
+| `hv_bsfe`, `hv_picmgr` | NAL parsing, emulation prevention four bytes a cycle in headers, slice data and skipped data, SPS, PPS and slice headers, parameter-set tables in the work window, switch points in long NAL data; POC (also of non-existing frames with POC type 1), marking, P and B lists with the concealment source of each slice, bumping, frame slots and the slot-fit check, the DPB image of a context read at every grant beside the restore and the picture end answered before the image store |
+| `hv_cabad` | Two bins a cycle by branch selection with a context-model cache, every CABAC element of I, P and B macroblocks, a queued residual block, intra mode or mvd y started with the bins that end the element before it, dirty-group save and restore |
 | `hv_cavlc`, `hv_mbsyn` | Every I, P and B macroblock type and sub-macroblock type in both entropy modes, I_PCM, skip runs, errors, concealment of gaps, slice tails and picture tails, the next residual block and intra mode queued behind the element in decode, a queued CAVLC block started in the cycle after the block before, CAVLC coefficient writes overlapped with the next block |
 | `hv_mvp` | P and B motion-vector prediction, spatial and temporal direct, implicit weights, boundary strengths with both lists, co-located motion read ahead from the lists of each slice, concealment from RefPicList0[0] of the slice of the last decoded macroblock kept over a switch, reference lists staged per slice, above records read up to five macroblocks ahead |
-| `hv_estage` | The six E units wired together, with save and restore of every unit and of the slice parameter entry (a row of four words a cycle) at a switch, a save abandoned when a stop or drain meets it, and a held slice end freed in one way with assertions that no entry is freed twice or left behind |
-| `hv_iqit`, `hv_intra`, `hv_rstage` | Dequantization and transforms at 48 cycles a macroblock back to back, the next macroblock transformed while the one before is rebuilt with the residual banks and output copy in RAM, every intra mode, reconstruction of intra, inter, I_PCM and concealed macroblocks |
-| `hv_mc` | Reference cache of 128 sets whose line state (valid bit, context and slot tag, number of the last window) is in one tag RAM word per bank and set, lines held by window numbers, sweeps for slot invalidations and drains beside the lookup of other slots and contexts, a sweep of every line after reset, 64 fills in flight, 6-tap and bilinear interpolation of one 4x4 block a cycle, default, explicit and implicit weights as one weighted sum per sample, copy concealment; Murphi model of the cache pipeline (`make model`) and a bounded proof that a hit stays in its context (`make formal`) |
+| `hv_estage` | The six E units wired together, with save and restore of every unit at the same time over a save port that routes reads by tag, and of the slice parameter entry (a row of four words a cycle) at a switch, a save abandoned when a stop or drain meets it, and a held slice end freed in one way with assertions that no entry is freed twice or left behind |
+| `hv_iqit`, `hv_intra`, `hv_rstage` | Dequantization and transforms at 48 cycles a macroblock back to back, the next macroblock transformed while the one before is rebuilt with the residual banks and output copy in RAM, the above row of the next macroblock position read ahead of its record, every intra mode, reconstruction of intra, inter, I_PCM and concealed macroblocks |
+| `hv_mc` | Reference cache of 128 sets, indexed by line column bits mixed with line row bits, slot and context, whose line state (valid bit, context and slot tag, number of the last window) is in one tag RAM word per bank and set, lines held by window numbers, sweeps for slot invalidations and drains beside the lookup of other slots and contexts, a sweep of every line after reset, 64 fills in flight, 6-tap and bilinear interpolation of one 4x4 block a cycle, default, explicit and implicit weights as one weighted sum per sample, copy concealment; Murphi model of the cache pipeline (`make model`) and a bounded proof that a hit stays in its context (`make formal`) |
 | `hv_dbf` | Deblocking of every edge with BS 1 to 4, tiled frame write-back in the background with up to 16 bursts in flight, above records read four macroblocks ahead, NV12 copy over 4-macroblock strips with any even crop, one beat a cycle |
 
 `hv_top` instantiates every unit above. I, P and B streams decode through
@@ -71,12 +71,16 @@ point are bit-exact as well (`top/mc_pair_b`, `top/mc_pair_qcif`).
 Seeded runs of three to six contexts with random context numbers,
 weights, classes, switch intervals, doorbell times and memory timing,
 some with one context damaged, halted or disabled and enabled again,
-check every picture, record and burst (`top/stress_*`).
-The 1920x1080 `hd_cabac` stream decodes bit-exact through `hv_top` in
-`make perf`, and the 4096x2304 `max_cabac` stream did so on the version
-before the merges of this one. The throughput of the whole conforming set was not measured
-on this version, the MC read traffic
-misses its target on wide pictures, and the failing cases are listed in
+check every picture, record and burst (`top/stress_*`), and a fuller draw
+of up to eight contexts with short budgets, several stops, slots released
+at random and long memory tails runs in the regress set
+(`top/stress_full_*`).
+The 1920x1080 `hd_cabac` stream decodes bit-exact through `hv_top`, and
+the 4096x2304 `max_cabac` stream did so in `make perf` on the version
+before this one. The throughput of the whole conforming set was not
+measured on this version, the MC read traffic misses its target on five
+64x64 streams whose windows barely overlap, a context switch misses its
+budget, and the failing cases are listed in
 [doc/known_issues.rst](doc/known_issues.rst).
 
 ## Measured results
@@ -91,38 +95,41 @@ The following figures were printed by the named tests and make targets.
 | The same with emulation-prevention bytes at every beat offset | 23.5 | at least 16 | `bsfe/ep_align_rate_cavlc` |
 | Front-end skipped NAL data, raw bits per cycle, filler and trailing zero words | 30.9 | at least 16 | `bsfe/rate_skip` |
 | CABAD bins per cycle, residual-heavy intra (qp0), unit bench | 1.83 | at least 1.5 | `cabad/rate_qp0` |
-| CABAD bins per cycle, ffmpeg intra streams, unit bench | 1.53 to 1.54 | at least 1.5 | `cabad/rate_cabac_i`, `cabad/rate_cabac_i8x8` |
+| CABAD bins per cycle, ffmpeg intra streams, unit bench | 1.53 to 1.54 one element at a time, 1.63 with the elements sent ahead as the syntax decoder sends them | at least 1.5 | `cabad/rate_cabac_i`, `cabad/rate_cabac_i8x8`, `cabad/ahead_rate_cabac_i` |
 | CABAD bins per cycle with an element open, qp0 first picture through `hv_top` | 1.93 | at least 1.5 | `make perf` (qp0) |
 | Fairness, worst share error of 4:2:1:1 over 1 million cycles (E-stage model) | 0.35% | within 5% | `sched/fairness` |
 | Fairness through `hv_top`, worst share error of 4:2:1:1 over 1 million cycles, every context backlogged | 4.0% (SWITCH_N 16), 7.0% (SWITCH_N 0, where one row of `hd_cabac` is 10.6% of its share) | within 5% | `make perf` (`fair`, `fair_sw0`) |
 | Latency-class start through `hv_top`, 1920x1080 intra stream preempted | 4,351 cycles (SWITCH_N 16), 15,488 (SWITCH_N 0) | longest row plus 3,000 (26,026 and 26,276) | `make perf` (`latency`, `latency_sw0`) |
 | Latency-class start through `hv_top` behind a 4 MB filler NAL | 2,683 cycles | filler switch interval plus 3,000 (4,576) | `top/filler_latency` |
 | The same, doorbell 9 cycles after a filler switch point | 4,069 cycles | filler switch interval plus 3,000 (4,644) | `top/filler_latency_after` |
-| Picture start through `hv_top`, grant to first macroblock out of E | 766 mean, 795 worst in the same context | at most 1,200 (a quarter of a 16-macroblock picture at 300 cycles a macroblock) | `top/picstart_alone` |
-| The same after a switch from another context | 857 mean, 985 worst | at most 1,200 | `top/picstart_switch` |
-| E cycles of a switch between mid-slice contexts | 3,418 (restore 2,974) | at most 600 (architecture) | `top/switch_cost` |
-| Cycles per macroblock through `hv_top`, the 26 streams of the conforming set below 1920x1080, each decoded alone | 244 (193 to 1,121 per stream), E busy 222, R 113 and D 138 a macroblock | at most 300 over the whole conforming set | `make perf PERF_ARGS=--short` |
-| Cycles per macroblock through `hv_top`, 4096x2304 I and P stream decoded alone | 211.1 (27.4 bits a macroblock), on the version before the merges of this one | at most 300 over the conforming set | `make perf` (`max_cabac`) |
-| The same, 1920x1080 CABAC I, P and B | 232.4, every picture bit-exact, the syntax decoder busy 231 cycles a macroblock | at most 300 over the conforming set | `dv/perf/run_perf.py --only hd_cabac` |
-| Cycles per macroblock through `hv_top`, size-limit streams decoded alone | 192.0 (`wide_cabac`), 211.4 (`wide_cavlc`), 236.3 (`tall_cavlc`), 315.2 (`tall_cabac`) | none | `top/wide_*`, `top/tall_*` (PROFILE ctx) |
-| Cycles per macroblock through `hv_top`, 64x64 streams decoded alone, picture starts included | 334 (`cavlc_p`) to 643 (`cabac_i`), 433 on `cavlc_i`, 382 on `cabac_p`, 380 on `b_pyramid` | none | `top/*` (PROFILE ctx) |
-| Syntax decoder busy cycles per macroblock, E-stage bench, 64x64 intra | 215 (CAVLC), 447 (CABAC) | none | `estage/cavlc_i`, `estage/cabac_i` |
+| Picture start through `hv_top`, grant to first macroblock out of E | 786 mean, 849 worst in the same context | at most 1,200 (a quarter of a 16-macroblock picture at 300 cycles a macroblock) | `top/picstart_alone` |
+| The same after a switch from another context | 838 mean, 943 worst | at most 1,200 | `top/picstart_switch` |
+| E cycles of a switch between mid-slice contexts | 1,378 (a mid-slice save of 365 and an open-slice restore of 1,013), 3,347 most in `top/stress_9` with slow write responses | at most 600 (architecture) | `top/switch_cost`, `top/stress_9` |
+| Charged cycles from a budget run-out to the job result | 6 outside a restore with write responses 400 cycles late, 34 past the budget for a stop during a restore (`top/midrow_end`), 163 to 222 cycles in `estage/stop_restore` | at most 100 | `top/switch_stop`, `top/late_save_error`, `top/midrow_end`, `estage/stop_restore` |
+| Cycles per macroblock through `hv_top`, the 26 streams of the conforming set below 1920x1080, each decoded alone | 244 (193 to 1,121 per stream), E busy 222, R 113 and D 138 a macroblock, on the version before this one | at most 300 over the whole conforming set | `make perf PERF_ARGS=--short` |
+| Cycles per macroblock through `hv_top`, 4096x2304 I and P stream decoded alone | 208.3, both pictures bit-exact, on the version before this one | at most 300 over the conforming set | `make perf` (`max_cabac`) |
+| The same, 1920x1080 CABAC I, P and B | 231.9 on the CABAD change of this version, every picture bit-exact, the syntax decoder busy 231 and the CABAD 30 cycles a macroblock | at most 300 over the conforming set | `dv/perf/run_perf.py --only hd_cabac` |
+| Cycles per macroblock through `hv_top`, size-limit streams decoded alone | 190.8 (`wide_cabac`), 193.6 (`wide_cavlc`), 234.7 (`tall_cavlc`), 267.9 (`tall_cabac`) | none | `top/wide_*`, `top/tall_*` (PROFILE ctx) |
+| Cycles per macroblock through `hv_top`, 64x64 streams decoded alone, picture starts included | 337 (`cavlc_p`) to 586 (`cabac_i`), 423 on `cavlc_i`, 366 on `cabac_p`, 372 on `b_pyramid` | none | `top/*` (PROFILE ctx) |
+| Syntax decoder busy cycles per macroblock, E-stage bench, 64x64 intra | 214 (CAVLC), 419 (CABAC) | none | `estage/cavlc_i`, `estage/cabac_i` |
 | IQ/IT cycles per macroblock, back to back, every class | 48 | 48 (unit budget) | `iqit/*` |
-| R-stage cycles per macroblock at the D side, unit bench | 106 to 176, 393 with I_PCM | none | `rstage/*` |
+| R-stage cycles per macroblock at the D side, unit bench | 105 to 155 | none | `rstage/*` |
 | Deblocking cycles per macroblock, 150-cycle write responses, 16 writes in flight | 85 to 91, 180 with the NV12 copy | 96 (unit budget) | `dbf/budget_*` |
 | The same with 400-cycle write responses | 214, 425 with the NV12 copy | none | `dbf/latency400_*` |
 | MC cycles between macroblocks of one picture in the unit bench | 25.2 to 58.1 on average, 24 to 34 least (`busy_serial` and `busy_lone` excluded) | 64 for a bi-predicted 16x16 (unit budget) | `mc/*` |
-| MC busy cycles per inter macroblock through `hv_top` | 142.6 (`mv_far_cavlc`) to 215.9 (`mc_traffic_b_pyramid`) | none | `top/*` (PROFILE mc busy) |
+| MC busy cycles per inter macroblock through `hv_top` | 132.4 (`mv_far_cavlc`) to 375.9 (`errors_cavlc`), fill latency and held predictions included | none | `top/*` (PROFILE mc busy) |
 | MC read bytes against an uncached fetch of every partition window, B pyramid 64x64 through `hv_top` | 0.460 | at most 0.60 | `top/mc_traffic_b_pyramid` |
-| The same, B pyramid 1280x128 | 0.593 over four pictures, 0.559 over three | at most 0.60 | `top/b_pyramid_wide` (regress), `top/b_pyramid_wide_3` |
-| The same, size-limit streams | 0.569 (`wide_cabac`), 0.608 (`wide_cavlc`), 0.659 (`tall_cabac`), 0.686 (`tall_cavlc`) | at most 0.60 | `top/wide_*`, `top/tall_*` |
-| The same, other whole P and B streams | 0.755 on `gap_b_poc1`, 1.000 on `cabac_zero_words` (one P picture), 0.338 on `b_explicit` | at most 0.60 | `top/*` (MEASURE mc traffic) |
+| The same, B pyramid 1280x128 | 0.584 over four pictures, 0.551 over three | at most 0.60 | `top/b_pyramid_wide` (regress), `top/b_pyramid_wide_3` |
+| The same, size-limit streams | 0.294 (`wide_cabac`), 0.476 (`wide_cavlc`), 0.482 (`tall_cavlc`, `tall_cabac`) | at most 0.60 | `top/wide_*`, `top/tall_*` |
+| The same, other whole P and B streams | 0.755 on `gap_b_poc1` and 1.000 on `cabac_zero_words`, each at the bound of a cache that never evicts, 0.338 on `b_explicit` | at most 0.60 | `top/*` (MEASURE mc traffic), `dv/mc/mc_traffic.py --bound` |
 | MC fill bytes against an uncached fetch, B pyramid 64x64, unit bench | 0.594 | at most 0.60 | `mc/b_pyramid` |
 | Read and write bursts per macroblock with the NV12 copy, `b_pyramid` | 6.1 read, 17.1 write | at most 48 and 24 | `top/bursts_b_pyramid` |
 | Read and write bursts per macroblock without the NV12 copy, `cavlc_p` | 5.3 read, 11.1 write | at most 48 and 24 | `top/bursts_cavlc_p_no_nv12` |
-| Worst setup slack at 333 MHz, ASAP7 slow corner, each unit on its own | `hv_intra` +1,322 ps, `hv_iqit` +1,018, `hv_regs` +533, `hv_sched` +450, `hv_mbsyn` +438, `hv_mem` +356, `hv_dbf` +272, `hv_mvp` +259, `hv_cavlc` +214, `hv_cabad` +102, `hv_bsfe` +81, `hv_mc` -4,605 (at its data-macro pins), `hv_picmgr` not finished | at least 0 | `make synth-UNIT` |
-| Worst setup slack of the whole design, `hv_picmgr` as a stub | -4,605 ps, 28,443 failing endpoints | at least 0 | `make sta-top` |
-| Cells, flip-flops and RAM of the whole design without `hv_picmgr` | 1,812,793 cells, 235,970 flip-flops, 368,324 um2, 562 register-file macros with 4,139,264 bits | none | `syn/summary.py` |
+| Worst setup slack at 333 MHz, ASAP7 slow corner, each unit on its own | `hv_intra` +1,218 ps, `hv_iqit` +1,018, `hv_regs` +533, `hv_sched` +497, `hv_mvp` +286, `hv_cavlc` +263, `hv_picmgr` +230, `hv_mbsyn` +63, `hv_mem` 0, `hv_bsfe` -31.4, `hv_mc` -7,398 (at its macro address pins, before its new set index); `hv_dbf` +272 and `hv_cabad` +102 on the version before | at least 0 | `make synth-UNIT` |
+| Worst setup slack of the whole design | not timed with every unit linked on this version (-4,605 ps on the version before, `hv_picmgr` as a stub) | at least 0 | `make sta-top` |
+| Cells, flip-flops and RAM of the whole design without `hv_picmgr`, version before this one | 1,812,793 cells, 235,970 flip-flops, 368,324 um2, 562 register-file macros with 4,139,264 bits | none | `syn/summary.py` |
+| Layout of `hv_cavlc` at 333 MHz, ASAP7 WC and BC | 7,856 cells, 969.3 um2, setup +295.0 / +1,118.9 ps, hold +11.8 / +18.3 ps, 0 unrouted nets, 0 router DRC violations | no negative slack, 0 unrouted, 0 DRC | `make pnr-hv_cavlc` |
+| Control outputs known after reset from X, gate level | routed `hv_cavlc` (5 outputs), synthesized `hv_sched` (13), `hv_iqit` (6), `hv_intra` (3), `hv_bsfe` (23), `hv_mvp` (17), `hv_mbsyn` (27), `hv_regs` (8) | every control output known | `make gate-UNIT` |
 | `hv_mc` reference cache and window queue | 456 macros (448 128x64, eight 64x64), 3,702,784 bits | none | `make synth-hv_mc` |
 | Line and branch coverage of the CI tests, per unit | 93.6 to 100% of lines and 91.0 to 99.3% of branches in every unit but `hv_mvp` (70.9% and 64.8%), 94.2% and 91.3% over the block, every cover point of the test plan hit but one listed miss | at least 90% | `make coverage` |
 
@@ -131,17 +138,14 @@ through `hv_top` with the DRAM model at a mean latency of 150 cycles and
 70 percent ready on every channel, and prints each stream's cycles and
 bits per macroblock with a busy, starved and blocked profile of E, R and D
 and of each unit inside them, and their average, which it checks against
-300. The whole set was not run on this version. `make perf PERF_ARGS=--short`,
-which leaves out the streams of 1920x1080 and larger, was run on this
-version. It decoded the other 26 streams bit-exact at 244 cycles a
-macroblock on average and fails, as it must, because the average is not
-taken over the whole set, and on the fairness run at SWITCH_N 0.
-`hd_cabac` was decoded on this version on its own. `max_cabac` was
-decoded on the version before the merges of this one, whose design differs in the syntax decoder, the R stage, the cache
-sweep, the slice parameter table, the picture manager and the scheduler.
-The synthesis figures come from `make synth-UNIT`, `make synth-top` and
-`make sta-top` run one at a time on that version as well, with a machine
-at a load near 30 (see [doc/known_issues.rst](doc/known_issues.rst)).
+300. The whole set was not run on this version. On the version before
+it, `make perf` decoded `max_cabac` bit-exact at 208.3 cycles a
+macroblock and `hd_cabac` at 232.4, and `make perf PERF_ARGS=--short`
+decoded the 26 streams below 1920x1080 bit-exact at 244. On this version
+`hd_cabac` was decoded on its own on the CABAD change alone. The
+synthesis figures come from `make synth-UNIT` run on the branches of
+this version's changes, with `hv_mc` before its new set index, on a
+machine at a load near 30 (see [doc/known_issues.rst](doc/known_issues.rst)).
 The per-unit table of cells, flip-flops and macro bits is printed by
 `syn/summary.py`, which `make synth` runs last.
 
@@ -180,9 +184,9 @@ The CI set holds every test of the unit benches and the top-level tests
 above the `[regress]` line of `dv/top/tests.txt`, at least one for each
 feature and design review row of the test plan. `make regress` runs every
 test, with the longer top-level runs, the further seeds, streams and
-variants below that line. On this version it passed 556 of its 571
-tests, and the failures are listed in
-[doc/known_issues.rst](doc/known_issues.rst).
+variants below that line. It was not run in full on this version. On
+the version before it passed 556 of its 571 tests, and the failures are
+listed in [doc/known_issues.rst](doc/known_issues.rst).
 
 `make model` runs the Murphi models (Debian package rumur), outside CI.
 `make synth`, also outside CI, synthesizes the design hierarchically with
@@ -191,6 +195,11 @@ register-file macros. Each unit is synthesized and timed on its own,
 `hv_top` is synthesized with the units as black boxes, and OpenSTA times
 the linked netlists together at 333 MHz ([syn/README.md](syn/README.md)).
 It needs the OpenROAD flow scripts in `FLOW_HOME`.
+`make pnr`, also outside CI, lays out each unit with the OpenROAD flow
+from one configuration and constraint file (`syn/pnr`), unit by unit and
+at reduced sizes past 40,000 cells, checks routing, router DRC and the
+slack at the slow and fast corners, and runs a reset test of the routed
+netlist from X in Icarus ([syn/README.md](syn/README.md), section 5).
 `make perf`, outside CI, runs the conforming set and the scheduling runs
 through `hv_top`. Verilator 5, slang, Verible and Yosys with read_slang
 must be on the path. The test streams in
