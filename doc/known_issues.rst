@@ -69,6 +69,16 @@ Test                                    Reason
 ``estage/stop_restore``                 A stop during the restore of each unit gives the job
                                         result 163 to 222 cycles after it, against 100, because
                                         the restores already open run to their end (section 4)
+``top/stress_full_1``                   Regress set, full stress draw, seed 1. Context 28
+                                        (``weighted``, budget 3,920) ended its job 0 with status
+                                        2 at 6,828 charged cycles, because its budget ran out
+                                        during a restore of 3,559 cycles under long memory tails
+                                        (section 4). Context 27 (``b_pyramid``), halted after its
+                                        job 7 was posted, stayed draining (STATUS 0x12) with 7
+                                        job records and DESC_CI at 8 until the cycle watchdog
+                                        ended the run. Both were seen on a build whose forked
+                                        stop blocks could take another context's draw, and the
+                                        second is being traced (section 4)
 ``top/cabac_zero_words``,               MC read traffic of 1.000, 0.755, 1.000, 0.934 and 0.668
 ``top/gap_b_poc1``,                     of an uncached fetch against 0.60, the last three in the
 ``top/mc_traffic_cavlc_p``,             regress set. Each equals the bound of a cache that never
