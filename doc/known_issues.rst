@@ -70,15 +70,13 @@ Test                                    Reason
                                         result 163 to 222 cycles after it, against 100, because
                                         the restores already open run to their end (section 4)
 ``top/stress_full_1``                   Regress set, full stress draw, seed 1. Context 28
-                                        (``weighted``, budget 3,920) ended its job 0 with status
-                                        2 at 6,828 charged cycles, because its budget ran out
-                                        during a restore of 3,559 cycles under long memory tails
-                                        (section 4). Context 27 (``b_pyramid``), halted after its
-                                        job 7 was posted, stayed draining (STATUS 0x12) with 7
-                                        job records and DESC_CI at 8 until the cycle watchdog
-                                        ended the run. Both were seen on a build whose forked
-                                        stop blocks could take another context's draw, and the
-                                        second is being traced (section 4)
+                                        (``weighted``, latency class, budget 3,920) has its
+                                        budget run out during a restore. The entry image is then
+                                        written into a table entry that the slice's end marker
+                                        has freed, and ``a_write_busy`` of ``hv_sptab`` fails
+                                        (section 4). With that fixed, the job still ends 397
+                                        charged cycles past its budget, because the stop waits
+                                        for the restores already open
 ``top/cabac_zero_words``,               MC read traffic of 1.000, 0.755, 1.000, 0.934 and 0.668
 ``top/gap_b_poc1``,                     of an uncached fetch against 0.60, the last three in the
 ``top/mc_traffic_cavlc_p``,             regress set. Each equals the bound of a cache that never
@@ -136,12 +134,13 @@ Setup slack at 333 MHz, slow corner      at least 0          ``hv_mc`` -7,397.8 
                                                              -31.4 ps (3) on their own, the
                                                              whole design not timed with
                                                              every unit linked
-Budget overshoot of a timed-out job      at most 100         2,908 charged cycles in          ``top/stress_full_1``,
+Budget overshoot of a timed-out job      at most 100         397 charged cycles in            ``top/stress_full_1``,
                                          charged cycles      ``top/stress_full_1`` (a stop    ``estage/stop_restore``
-                                                             during a 3,559-cycle restore
-                                                             with long memory tails), 63 to
-                                                             122 past the bound in
-                                                             ``estage/stop_restore``
+                                                             during a restore with long
+                                                             memory tails, run with the
+                                                             entry-image fix), job results
+                                                             163 to 222 cycles after a stop
+                                                             in ``estage/stop_restore``
 =======================================  ==================  ===============================  ==========================
 
 ``make perf`` was not run over the whole conforming set on this version.
@@ -564,9 +563,28 @@ Testbenches and flow
   macroblocks) hold only small pictures, so the size-limit streams give
   false failures there (291 on ``wide_cavlc`` in ``tb_mvp_direct``, where
   the slots overlap).
-- The cover property ``c_write_error`` of ``hv_rstage_wr`` (an error
-  response to a write of the R stage) is never hit by the CI tests, which
-  ``make coverage`` prints without failing on it.
+- The full stress draw of ``top/stress_full_*`` found two faults that
+  are fixed only after this version. With a budget that runs out during a
+  restore, the end marker of the slice can free the slice parameter entry
+  in D while the entry image is still being written into it, so rows of
+  the image are written into a freed entry that another context may have
+  taken (``a_write_busy`` of ``hv_sptab`` in ``top/stress_full_1``). The
+  read ahead of the R stage can issue a second read for a record it has
+  already taken when a long memory tail fills the record queue, and the
+  beats of that read land in the buffer of the next record of its slot,
+  marked done (``a_ahead_owner`` of ``hv_rstage_above`` in
+  ``top/stress_full_2`` with a halt). The draw also fired
+  ``a_coef_wr_hold`` of ``hv_cabad_coef`` two cycles after a halt. A stop
+  may withdraw a waiting coefficient write there, because the syntax
+  decoder drops the open macroblock in the coefficient buffer in the same
+  cycle, so the assertion is too strict and no coefficient is lost. The
+  draw took a context's stop settings from another context, because
+  Verilator 5.052 shares a struct or string declared in a loop or task
+  between concurrent forked copies, and that is fixed in the bench.
+- The cover property ``c_read_error`` of ``hv_rstage_above`` (an error
+  response to an above-row read) is not hit by the CI tests, which ``make
+  coverage`` prints without failing on it. ``cp_dbf_flush_other`` is not
+  hit either (0 cycles in ``top/stress_full_2``).
 - ``.ci/run`` took 26 minutes (1,566 s) on a fresh clone with an empty
   HOME on an 8-core machine, beside a build of the performance bench at a
   low priority. The size-limit tests, now in the CI set, add about 40
