@@ -34,15 +34,15 @@
     states       = "";
     while (e_holds(ctx) && !run.done) begin
       now_states = $sformatf("E %s, front end %s, picture manager %s", e_state_name(),
-                             u_dut.u_estage.u_bsfe.u_ctl.state_q.name(),
-                             u_dut.u_estage.u_picmgr.u_seq.state_q.name());
+                             u_dut.u_estage.u_front.u_bsfe.u_ctl.state_q.name(),
+                             u_dut.u_estage.u_front.u_picmgr.u_seq.state_q.name());
       if (trace_on && now_states != states) begin
         $display("TRACE %s: %0d charged (+%0d) %s, save writes open %0d", label, charged_now(ctx),
                  charged_now(ctx) - stop_charged, now_states,
                  u_dut.u_estage.u_ctl.u_port.wr_open_q);
       end
       states = now_states;
-      if (u_dut.u_estage.u_picmgr.u_seq.state_q inside
+      if (u_dut.u_estage.u_front.u_picmgr.u_seq.state_q inside
           {hv_picmgr_pkg::M_LOAD_REQ, hv_picmgr_pkg::M_LOAD_DATA}) begin
         load_cycles++;
       end
