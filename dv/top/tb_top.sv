@@ -244,6 +244,7 @@ module tb_top;
   `include "tb_top_sched_monitor.svh"
   `include "tb_top_switch_cost.svh"
   `include "tb_top_mb_trace.svh"
+  `include "tb_top_drain_trace.svh"
   `include "tb_top_mb_dump.svh"
 
   `define HV_PROFILE_NOW top_cycle

@@ -629,6 +629,10 @@
     foreach (stress_ctx[i]) begin
       $display("STRESS   [%0d] context %0d: %s", i, stress_ctx[i].ctx,
                stress_extra_text(stress_extra[i]));
+      if (trace_on) begin
+        $display("TRACE    [%0d] stop draw: job %0d, delay %0d", i, stress_extra[i].stop_job,
+                 stress_extra[i].stop_delay);
+      end
     end
   endfunction
 
@@ -930,6 +934,12 @@
       if ($value$plusargs("quantum=%d", value)) stress_plan.quantum = value;
       if ($value$plusargs("write_delay=%d", value)) stress_plan.write_delay = value;
       if ($value$plusargs("tail_permille=%d", value)) stress_tail_permille = value;
+      if ($value$plusargs("stop_job=%d", value)) begin
+        foreach (stress_extra[i]) stress_extra[i].stop_job = int'(value);
+      end
+      if ($value$plusargs("stop_delay=%d", value)) begin
+        foreach (stress_extra[i]) stress_extra[i].stop_delay = value;
+      end
       if ($value$plusargs("how=%s", how)) begin
         foreach (stress_extra[i]) begin
           if (stress_extra[i].special == STRESS_NONE) continue;
