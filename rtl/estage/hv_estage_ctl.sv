@@ -273,11 +273,29 @@ module hv_estage_ctl
     end
   end
 
+  // Image rows that arrive after a stop or drain are not written. The job
+  // then ends without reading them, and its end marker can free the entry
+  // in D while the rest of the image is still being read back.
+  logic img_stop;
+  logic img_stop_q;
+
+  assign img_stop = img_stop_q || stop_i || drain_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      img_stop_q <= 1'b0;
+    end else if (spimg_idle) begin
+      img_stop_q <= 1'b0;
+    end else if (stop_i || drain_i) begin
+      img_stop_q <= 1'b1;
+    end
+  end
+
   // The image unit allocates and writes while the context is restored. The
   // front end of a context restored between slices can parse the next slice
   // header at that time, and it takes the table first.
   assign spt_alloc_req_o = bsfe_alloc_req_i || img_alloc_req;
-  assign spt_wr_valid_o  = bsfe_wr_valid_i || img_wr_valid;
+  assign spt_wr_valid_o  = bsfe_wr_valid_i || (img_wr_valid && !img_stop);
   assign spt_wr_o        = bsfe_wr_valid_i ? bsfe_wr_i : img_wr;
 
   // ==========================================================================
