@@ -318,6 +318,7 @@ module hv_cabad_coef
                           result_elem_i.max};
 
   `HV_ASSERT(a_fifo_room, !(write && !direct) || fifo_ready)
-  `HV_ASSERT_HANDSHAKE(a_coef_wr, coef_wr_valid_o, coef_wr_ready_i, coef_wr_o)
+  // A stop withdraws a waiting write, because the buffer discards the macroblock
+  `HV_ASSERT_HANDSHAKE_ABORT(a_coef_wr, coef_wr_valid_o, coef_wr_ready_i, coef_wr_o, abort_i)
 
 endmodule
