@@ -83,6 +83,7 @@ module hv_rstage_above
   logic                           ahead_owned_q;
   logic     [  RQ_IDX_W-1:0]      ahead_owner_q;
   logic     [  RQ_DEPTH-1:0]      adopted_q;
+  logic     [  RQ_DEPTH-1:0]      skipped_q;
   logic                           push_mb;
   logic                           push_needed;
   logic                           adopt;
@@ -293,7 +294,11 @@ module hv_rstage_above
   // ==========================================================================
 
   assign beat_take   = rsp_take_i && (rsp_i.tag != RESTORE_TAG) && (rsp_i.tag != AHEAD_TAG);
-  assign skip        = rq_valid_i[ptr_q] && adopted_q[ptr_q];
+  // An adopted record keeps its flag after the skip. With a full queue the
+  // read pointer comes round to the head again, and a record that looked
+  // fresh there would issue a second read whose beats could land in the
+  // next record of its slot.
+  assign skip        = rq_valid_i[ptr_q] && adopted_q[ptr_q] && !skipped_q[ptr_q];
   assign beat_idx    = rsp_i.tag[RQ_IDX_W-1:0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -302,14 +307,16 @@ module hv_rstage_above
       done_q    <= '0;
       beat_q    <= '0;
       adopted_q <= '0;
+      skipped_q <= '0;
     end else begin
       if (push_i) begin
         done_q[tail_i]    <= adopt && ahead_done_q;
         beat_q[tail_i]    <= '0;
         adopted_q[tail_i] <= adopt;
+        skipped_q[tail_i] <= 1'b0;
       end
       if (skip) begin
-        adopted_q[ptr_q] <= 1'b0;
+        skipped_q[ptr_q] <= 1'b1;
         ptr_q            <= ptr_q + 1'b1;
       end else if (candidate && !needed) begin
         done_q[ptr_q] <= 1'b1;
@@ -381,5 +388,6 @@ module hv_rstage_above
   `HV_ASSERT(a_ahead_flight, !ahead_take || ahead_flight_q)
   `HV_ASSERT(a_ahead_owner, !ahead_owned_q || (rq_valid_i[ahead_owner_q] && !done_q[ahead_owner_q]))
   `HV_ASSERT(a_ahead_one, !(adopt && ahead_owned_q))
+  `HV_ASSERT(a_ahead_no_read, !(beat_take && adopted_q[beat_idx]))
 
 endmodule
