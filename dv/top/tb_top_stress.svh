@@ -279,11 +279,8 @@
     int          ctx;
     int unsigned waited;
     logic [31:0] desc_ci;
-    string       action;
     ctx     = victim.ctx;
     stopped = 0;
-    if (halt) action = "halted";
-    else action = "disabled";
     while (victim.jobs_ended < job && !victim.done) @(posedge clk);
     mon_arm(ctx);
     while (mon_first_late[ctx] == 0 && !victim.done) @(posedge clk);
@@ -297,8 +294,10 @@
     stopped = 1;
     if (halt) ctx_drv[ctx].halt();
     else ctx_drv[ctx].disable_ctx();
-    tb_note($sformatf("context %0d %s after %0d of %0d jobs ended", ctx, action,
-                      victim.jobs_ended, victim.job_count));
+    // The action is not held in a string local, because Verilator 5.052
+    // shares string locals between concurrent calls of a task
+    tb_note($sformatf("context %0d %s after %0d of %0d jobs ended", ctx,
+                      halt ? "halted" : "disabled", victim.jobs_ended, victim.job_count));
     if (then_disable) begin
       repeat (1 + delay % 64) @(posedge clk);
       ctx_drv[ctx].disable_ctx();
