@@ -279,11 +279,8 @@
     int          ctx;
     int unsigned waited;
     logic [31:0] desc_ci;
-    string       action;
     ctx     = victim.ctx;
     stopped = 0;
-    if (halt) action = "halted";
-    else action = "disabled";
     while (victim.jobs_ended < job && !victim.done) @(posedge clk);
     mon_arm(ctx);
     while (mon_first_late[ctx] == 0 && !victim.done) @(posedge clk);
@@ -297,8 +294,10 @@
     stopped = 1;
     if (halt) ctx_drv[ctx].halt();
     else ctx_drv[ctx].disable_ctx();
-    tb_note($sformatf("context %0d %s after %0d of %0d jobs ended", ctx, action,
-                      victim.jobs_ended, victim.job_count));
+    // The action is not held in a string local, because Verilator 5.052
+    // shares string locals between concurrent calls of a task
+    tb_note($sformatf("context %0d %s after %0d of %0d jobs ended", ctx,
+                      halt ? "halted" : "disabled", victim.jobs_ended, victim.job_count));
     if (then_disable) begin
       repeat (1 + delay % 64) @(posedge clk);
       ctx_drv[ctx].disable_ctx();
@@ -629,6 +628,10 @@
     foreach (stress_ctx[i]) begin
       $display("STRESS   [%0d] context %0d: %s", i, stress_ctx[i].ctx,
                stress_extra_text(stress_extra[i]));
+      if (trace_on) begin
+        $display("TRACE    [%0d] stop draw: job %0d, delay %0d", i, stress_extra[i].stop_job,
+                 stress_extra[i].stop_delay);
+      end
     end
   endfunction
 
@@ -930,6 +933,12 @@
       if ($value$plusargs("quantum=%d", value)) stress_plan.quantum = value;
       if ($value$plusargs("write_delay=%d", value)) stress_plan.write_delay = value;
       if ($value$plusargs("tail_permille=%d", value)) stress_tail_permille = value;
+      if ($value$plusargs("stop_job=%d", value)) begin
+        foreach (stress_extra[i]) stress_extra[i].stop_job = int'(value);
+      end
+      if ($value$plusargs("stop_delay=%d", value)) begin
+        foreach (stress_extra[i]) stress_extra[i].stop_delay = value;
+      end
       if ($value$plusargs("how=%s", how)) begin
         foreach (stress_extra[i]) begin
           if (stress_extra[i].special == STRESS_NONE) continue;
