@@ -71,12 +71,9 @@ Test                                    Reason
                                         the restores already open run to their end (section 4)
 ``top/stress_full_1``                   Regress set, full stress draw, seed 1. Context 28
                                         (``weighted``, latency class, budget 3,920) has its
-                                        budget run out during a restore. The entry image is then
-                                        written into a table entry that the slice's end marker
-                                        has freed, and ``a_write_busy`` of ``hv_sptab`` fails
-                                        (section 4). With that fixed, the job still ends 397
-                                        charged cycles past its budget, because the stop waits
-                                        for the restores already open
+                                        budget run out during a restore and ends 397 charged
+                                        cycles past it, because the stop waits for the restores
+                                        already open (section 4)
 ``top/cabac_zero_words``,               MC read traffic of 1.000, 0.755, 1.000, 0.934 and 0.668
 ``top/gap_b_poc1``,                     of an uncached fetch against 0.60, the last three in the
 ``top/mc_traffic_cavlc_p``,             regress set. Each equals the bound of a cache that never
@@ -137,8 +134,7 @@ Setup slack at 333 MHz, slow corner      at least 0          ``hv_mc`` -7,397.8 
 Budget overshoot of a timed-out job      at most 100         397 charged cycles in            ``top/stress_full_1``,
                                          charged cycles      ``top/stress_full_1`` (a stop    ``estage/stop_restore``
                                                              during a restore with long
-                                                             memory tails, run with the
-                                                             entry-image fix), job results
+                                                             memory tails), job results
                                                              163 to 222 cycles after a stop
                                                              in ``estage/stop_restore``
 =======================================  ==================  ===============================  ==========================
@@ -563,24 +559,28 @@ Testbenches and flow
   macroblocks) hold only small pictures, so the size-limit streams give
   false failures there (291 on ``wide_cavlc`` in ``tb_mvp_direct``, where
   the slots overlap).
-- The full stress draw of ``top/stress_full_*`` found two faults that
-  are fixed only after this version. With a budget that runs out during a
-  restore, the end marker of the slice can free the slice parameter entry
-  in D while the entry image is still being written into it, so rows of
-  the image are written into a freed entry that another context may have
-  taken (``a_write_busy`` of ``hv_sptab`` in ``top/stress_full_1``). The
-  read ahead of the R stage can issue a second read for a record it has
-  already taken when a long memory tail fills the record queue, and the
-  beats of that read land in the buffer of the next record of its slot,
-  marked done (``a_ahead_owner`` of ``hv_rstage_above`` in
-  ``top/stress_full_2`` with a halt). The draw also fired
+- The full stress draw of ``top/stress_full_*`` found two faults, both
+  fixed. With a budget that ran out during a restore, the end marker of
+  the slice could free the slice parameter entry in D while the entry
+  image was still being written into it (``a_write_busy`` of ``hv_sptab``
+  in ``top/stress_full_1``), and image rows that arrive after a stop or
+  drain are now dropped. The read ahead of the R stage could issue a
+  second read for a record it had already taken when a long memory tail
+  filled the record queue, and the beats of that read landed in the
+  buffer of the next record of its slot, marked done (``a_ahead_owner``
+  of ``hv_rstage_above`` in ``top/stress_full_2`` with a halt), and a
+  taken record now keeps a skipped bit of its own. The draw also fired
   ``a_coef_wr_hold`` of ``hv_cabad_coef`` two cycles after a halt. A stop
   may withdraw a waiting coefficient write there, because the syntax
   decoder drops the open macroblock in the coefficient buffer in the same
-  cycle, so the assertion is too strict and no coefficient is lost. The
-  draw took a context's stop settings from another context, because
-  Verilator 5.052 shares a struct or string declared in a loop or task
-  between concurrent forked copies, and that is fixed in the bench.
+  cycle, so the assertion now allows it, and no coefficient is lost. The
+  halt of ``b_pyramid`` that stayed draining in the first run of
+  ``top/stress_full_1`` drains on this version, with the drawn stop
+  settings and with those of the first run, and its first cause was not
+  found. The first runs took a context's stop settings from another
+  context, because Verilator 5.052 shares a struct or string declared in
+  a loop or task between concurrent forked copies, and that is fixed in
+  the bench.
 - The cover property ``c_read_error`` of ``hv_rstage_above`` (an error
   response to an above-row read) is not hit by the CI tests, which ``make
   coverage`` prints without failing on it. ``cp_dbf_flush_other`` is not
