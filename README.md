@@ -75,12 +75,12 @@ check every picture, record and burst (`top/stress_*`), and a fuller draw
 of up to eight contexts with short budgets, several stops, slots released
 at random and long memory tails runs in the regress set
 (`top/stress_full_*`).
-The 1920x1080 `hd_cabac` stream decodes bit-exact through `hv_top`, and
-the 4096x2304 `max_cabac` stream did so in `make perf` on the version
-before this one. The throughput of the whole conforming set was not
-measured on this version, the MC read traffic misses its target on five
-64x64 streams whose windows barely overlap, a context switch misses its
-budget, and the failing cases are listed in
+The 1920x1080 `hd_cabac` stream decodes bit-exact through `hv_top`. On
+the version before this one `make perf` decoded every stream of the
+conforming set bit-exact, the 4096x2160 and 4096x2304 streams included,
+at 235.9 cycles a macroblock on average. The MC read traffic misses its
+target on five 64x64 streams whose windows barely overlap, a context
+switch misses its budget, and the failing cases are listed in
 [doc/known_issues.rst](doc/known_issues.rst).
 
 ## Measured results
@@ -96,18 +96,18 @@ The following figures were printed by the named tests and make targets.
 | Front-end skipped NAL data, raw bits per cycle, filler and trailing zero words | 30.9 | at least 16 | `bsfe/rate_skip` |
 | CABAD bins per cycle, residual-heavy intra (qp0), unit bench | 1.83 | at least 1.5 | `cabad/rate_qp0` |
 | CABAD bins per cycle, ffmpeg intra streams, unit bench | 1.53 to 1.54 one element at a time, 1.63 with the elements sent ahead as the syntax decoder sends them | at least 1.5 | `cabad/rate_cabac_i`, `cabad/rate_cabac_i8x8`, `cabad/ahead_rate_cabac_i` |
-| CABAD bins per cycle with an element open, qp0 first picture through `hv_top` | 1.93 | at least 1.5 | `make perf` (qp0) |
+| CABAD bins per cycle with an element open, qp0 first picture through `hv_top` | 1.93, on the version before this one | at least 1.5 | `make perf` (qp0) |
 | Fairness, worst share error of 4:2:1:1 over 1 million cycles (E-stage model) | 0.35% | within 5% | `sched/fairness` |
-| Fairness through `hv_top`, worst share error of 4:2:1:1 over 1 million cycles, every context backlogged | 4.0% (SWITCH_N 16), 7.0% (SWITCH_N 0, where one row of `hd_cabac` is 10.6% of its share) | within 5% | `make perf` (`fair`, `fair_sw0`) |
-| Latency-class start through `hv_top`, 1920x1080 intra stream preempted | 4,351 cycles (SWITCH_N 16), 15,488 (SWITCH_N 0) | longest row plus 3,000 (26,026 and 26,276) | `make perf` (`latency`, `latency_sw0`) |
+| Fairness through `hv_top`, worst share error of 4:2:1:1 over 1 million cycles, every context backlogged | 4.0% (SWITCH_N 16), 7.0% (SWITCH_N 0, where one row of `hd_cabac` is 10.6% of its share), on the version before this one | within 5% | `make perf` (`fair`, `fair_sw0`) |
+| Latency-class start through `hv_top`, 1920x1080 intra stream preempted | 4,351 cycles (SWITCH_N 16), 15,488 (SWITCH_N 0), on the version before this one | longest row plus 3,000 (26,026 and 26,276) | `make perf` (`latency`, `latency_sw0`) |
 | Latency-class start through `hv_top` behind a 4 MB filler NAL | 2,683 cycles | filler switch interval plus 3,000 (4,576) | `top/filler_latency` |
 | The same, doorbell 9 cycles after a filler switch point | 4,069 cycles | filler switch interval plus 3,000 (4,644) | `top/filler_latency_after` |
 | Picture start through `hv_top`, grant to first macroblock out of E | 786 mean, 849 worst in the same context | at most 1,200 (a quarter of a 16-macroblock picture at 300 cycles a macroblock) | `top/picstart_alone` |
 | The same after a switch from another context | 838 mean, 943 worst | at most 1,200 | `top/picstart_switch` |
 | E cycles of a switch between mid-slice contexts | 1,378 (a mid-slice save of 365 and an open-slice restore of 1,013), 3,347 most in `top/stress_9` with slow write responses | at most 600 (architecture) | `top/switch_cost`, `top/stress_9` |
 | Charged cycles from a budget run-out to the job result | 6 outside a restore with write responses 400 cycles late, 34 past the budget for a stop during a restore (`top/midrow_end`), 163 to 222 cycles in `estage/stop_restore` | at most 100 | `top/switch_stop`, `top/late_save_error`, `top/midrow_end`, `estage/stop_restore` |
-| Cycles per macroblock through `hv_top`, the 26 streams of the conforming set below 1920x1080, each decoded alone | 244 (193 to 1,121 per stream), E busy 222, R 113 and D 138 a macroblock, on the version before this one | at most 300 over the whole conforming set | `make perf PERF_ARGS=--short` |
-| Cycles per macroblock through `hv_top`, 4096x2304 I and P stream decoded alone | 208.3, both pictures bit-exact, on the version before this one | at most 300 over the conforming set | `make perf` (`max_cabac`) |
+| Cycles per macroblock through `hv_top`, the whole conforming set of 30 streams, each decoded alone | 235.9 (193 to 1,121 per stream, 230,698 macroblocks, every picture bit-exact), E busy 235, R 113 and D 146 a macroblock, on the version before this one | at most 300 | `make perf` |
+| Cycles per macroblock through `hv_top`, 4096x2304 I and P and 4096x2160 I, P and B streams decoded alone | 208.3 (`max_cabac`, 27.4 bits a macroblock) and 260.8 (`uhd_cavlc`, 24.3 bits a macroblock), every picture bit-exact, on the version before this one | at most 300 over the conforming set | `make perf` |
 | The same, 1920x1080 CABAC I, P and B | 231.9 on the CABAD change of this version, every picture bit-exact, the syntax decoder busy 231 and the CABAD 30 cycles a macroblock | at most 300 over the conforming set | `dv/perf/run_perf.py --only hd_cabac` |
 | Cycles per macroblock through `hv_top`, size-limit streams decoded alone | 190.8 (`wide_cabac`), 193.6 (`wide_cavlc`), 234.7 (`tall_cavlc`), 267.9 (`tall_cabac`) | none | `top/wide_*`, `top/tall_*` (PROFILE ctx) |
 | Cycles per macroblock through `hv_top`, 64x64 streams decoded alone, picture starts included | 337 (`cavlc_p`) to 586 (`cabac_i`), 423 on `cavlc_i`, 366 on `cabac_p`, 372 on `b_pyramid` | none | `top/*` (PROFILE ctx) |
@@ -131,18 +131,17 @@ The following figures were printed by the named tests and make targets.
 | Layout of `hv_cavlc` at 333 MHz, ASAP7 WC and BC | 7,856 cells, 969.3 um2, setup +295.0 / +1,118.9 ps, hold +11.8 / +18.3 ps, 0 unrouted nets, 0 router DRC violations | no negative slack, 0 unrouted, 0 DRC | `make pnr-hv_cavlc` |
 | Control outputs known after reset from X, gate level | routed `hv_cavlc` (5 outputs), synthesized `hv_sched` (13), `hv_iqit` (6), `hv_intra` (3), `hv_bsfe` (23), `hv_mvp` (17), `hv_mbsyn` (27), `hv_regs` (8) | every control output known | `make gate-UNIT` |
 | `hv_mc` reference cache and window queue | 456 macros (448 128x64, eight 64x64), 3,702,784 bits | none | `make synth-hv_mc` |
-| Line and branch coverage of the CI tests, per unit | 93.6 to 100% of lines and 91.0 to 99.3% of branches in every unit but `hv_mvp` (70.9% and 64.8%), 94.2% and 91.3% over the block, every cover point of the test plan hit but one listed miss | at least 90% | `make coverage` |
+| Line and branch coverage of the CI tests, per unit | 93.9 to 100% of lines and 91.4 to 99.3% of branches in every unit but `hv_mvp` (71.7% and 65.4%), 94.4% and 91.6% over the block, every cover point of the test plan hit but one listed miss | at least 90% | `make coverage` |
 
 `make perf` decodes the conforming set of the test plan (section 3)
 through `hv_top` with the DRAM model at a mean latency of 150 cycles and
 70 percent ready on every channel, and prints each stream's cycles and
 bits per macroblock with a busy, starved and blocked profile of E, R and D
 and of each unit inside them, and their average, which it checks against
-300. The whole set was not run on this version. On the version before
-it, `make perf` decoded `max_cabac` bit-exact at 208.3 cycles a
-macroblock and `hd_cabac` at 232.4, and `make perf PERF_ARGS=--short`
-decoded the 26 streams below 1920x1080 bit-exact at 244. On this version
-`hd_cabac` was decoded on its own on the CABAD change alone. The
+300. On the version before this one `make perf` decoded all 30 streams
+of the set bit-exact at 235.9 cycles a macroblock and failed only on the
+fairness run at SWITCH_N 0. The whole set was not run on this version,
+where `hd_cabac` was decoded on its own on the CABAD change alone. The
 synthesis figures come from `make synth-UNIT` run on the branches of
 this version's changes, with `hv_mc` before its new set index, on a
 machine at a load near 30 (see [doc/known_issues.rst](doc/known_issues.rst)).
