@@ -104,3 +104,20 @@ were not finished: that the history register of the CABAD still holds
 the coded_block_flag at the end of every residual category when it is
 handed to the next block, and that the above-row write of a finished
 macroblock is in flight by the cycle its record leaves the R-stage queue.
+
+The full stress draw of the top-level bench later found two faults in
+these changes, in parts the reading above did not cover in full. They are
+listed in the following table.
+
+=====  ================================================  ========  ==========================================  ==============================
+ID     Failing case                                      Severity  Fix                                         Covered by
+=====  ================================================  ========  ==========================================  ==============================
+P4     A budget that runs out during a restore lets the  High      Image rows that arrive after a stop or      top/stress_full_1
+       slice's end marker free the parameter entry in              drain are not written to the table
+       D while the image is still written into it
+P5     With the record queue full behind a long memory   High      A taken record keeps a skipped bit of its   top/stress_full_2_halt
+       tail, the above-row read ahead issues a second              own, and ``a_ahead_no_read`` checks it
+       read for a taken record, whose beats land in
+       the next record of its slot, marked done
+=====  ================================================  ========  ==========================================  ==============================
+
