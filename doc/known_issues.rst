@@ -119,8 +119,9 @@ Test                                    Reason
                                         not traced further)
 ======================================  ===========================================================
 
-The size-limit tests ``top/wide_cavlc``, ``top/wide_cabac``,
-``top/tall_cavlc`` and ``top/tall_cabac`` are in the CI set and pass. All
+The size-limit tests ``top/wide_cabac`` and ``top/tall_cavlc`` are in the
+CI set, ``top/wide_cavlc`` and ``top/tall_cabac`` in the regress set, and
+all four pass. All
 their pictures are bit-exact, at 191 to 268 cycles a macroblock, with MC
 read traffic of 0.294 to 0.482. ``top/midrow_end``, ``top/late_save_error``
 and ``top/drain_sweep_p`` pass on this version (section 4).

@@ -693,8 +693,8 @@ the first differing sample against ffmpeg's decode. A stream whose plan or
 reference cannot be read is reported as an error of that stream. The
 expected output of the streams of 1920x1080 and larger is ffmpeg's
 per-frame MD5. The four streams at the size limits keep ffmpeg's decode as
-well and are also decoded in the CI set as ``top/wide_*`` and
-``top/tall_*``.
+well and are also decoded through ``hv_top`` as ``top/wide_*`` and
+``top/tall_*``, one of each entropy mode in the CI set.
 
 A long stream that is not bit-exact is traced in the top-level bench. The
 stream is copied to ``PREFIX.h264``, and the model decodes it with
