@@ -188,7 +188,9 @@ installed, keeps the objects of the test builds for the mutant builds.
 
 The CI set holds every test of the unit benches and the top-level tests
 above the `[regress]` line of `dv/top/tests.txt`, at least one for each
-feature and design review row of the test plan. `make regress` runs every
+feature and each row of the design review table. Some rows of the test
+plan name only tests of the regress set, which are the longer variants
+(size limits, sweeps, further seeds, quanta and entropy modes). `make regress` runs every
 test, with the longer top-level runs, the further seeds, streams and
 variants below that line. It was not run in full on this version. On
 the version before it passed 556 of its 571 tests, and the failures are
