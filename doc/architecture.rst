@@ -283,6 +283,8 @@ record holds:
 - the previous macroblock in decoding order (QP prediction, nonzero
   mb_qp_delta, skip and I_PCM flags), the remaining mb_skip_run and the next
   macroblock address;
+- the error bits of the open slice, with those of a gap concealed in front
+  of it, which the slice end reports for the damaged flag of the picture;
 - the E left-neighbour state and the slice parameter entry image;
 - the motion record above-left of the next macroblock, because by the
   switch its DRAM column already holds the left neighbour's record;

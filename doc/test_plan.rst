@@ -268,6 +268,9 @@ Ten contexts switched out in mid-slice, more than the table has    estage/switch
 entries, each entry image equal to the saved one after a resume
 Gap before a slice concealed in raster order and reported with     mbsyn/gap_cavlc,
 MISSING_MB (S5)                                                    gap_cabac
+Gap reported at the end of the slice after it with a save and      mbsyn/gap_switch,
+restore after every macroblock in between, for a gap concealed     gap_switch_first,
+from a held slice end and at a picture start                       gap_switch_cabac
 First slice of a new job not at macroblock 0, on the frame slot    mbsyn/job_alias,
 and POC of the picture that the last job completed                 job_alias_cabac
 Context switched out while the syntax decoder holds a slice end,   estage/abandon_held,

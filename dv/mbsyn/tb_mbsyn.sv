@@ -1235,8 +1235,14 @@ module tb_mbsyn;
         $finish;
       end
       while (!slice_end) @(negedge clk_i);
-      // A slice after a dropped one reports the gap it concealed
+      // A slice after a dropped one reports the gap it concealed, also when
+      // the context was switched out in between
       gap_only = (drop_slice >= 0) && (err_bits == (ERR_W'(1) << ERR_MISSING_MB));
+      if (drop_slice >= 0 && s == drop_slice + 1 && slices[s].pic == dropped_pic) begin
+        check(slice_err && err_bits[ERR_MISSING_MB],
+              $sformatf("slice %0d after the gap ended with slice error %0d, error bits %h", s,
+                        slice_err, err_bits));
+      end
       if (slice_err && expect_errors != 0) begin
         // The model conceals from the failing macroblock on
         check(pic_has_conceal(slices[s].pic), $sformatf("slice %0d error %h, model conceals nothing",

@@ -369,6 +369,10 @@ module hv_mbsyn
 
   localparam logic [23:0] SAVE_OFS = WK_SAVE_E + 24'h80;
 
+  // The MVP record starts at WK_SAVE_E + 0x200
+  if (SYN_SAVE_BEATS * AXI_DATA_W / 8 > 32'h180) begin : g_save_size
+    $error("hv_mbsyn: the save record runs into the MVP record");
+  end
 
   hv_estage_save #(
     .T    (mbsyn_save_t),

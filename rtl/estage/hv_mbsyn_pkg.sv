@@ -161,6 +161,11 @@ package hv_mbsyn_pkg;
     logic [POC_W-1:0]    pic_poc;
     logic                end_held;
     syn_edge_t           left;
+    // Errors of the open slice
+    logic                err;
+    logic [ERR_W-1:0]    err_bits;
+    logic                slice_err;
+    logic                gap_err;
   } mbsyn_save_t;
 
   /* verilator lint_off UNUSEDPARAM */

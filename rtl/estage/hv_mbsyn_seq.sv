@@ -282,6 +282,10 @@ module hv_mbsyn_seq
     save_now.pic_poc       = pic_poc;
     save_now.end_held      = end_held_q;
     save_now.left          = left_q;
+    save_now.err           = err_q;
+    save_now.err_bits      = err_bits_q;
+    save_now.slice_err     = slice_err_q;
+    save_now.gap_err       = gap_err_q;
   end
 
   assign save_go    = save_req_i && (state_q == ST_PARK || state_q == ST_IDLE) && !syn_valid_i
@@ -743,9 +747,10 @@ module hv_mbsyn_seq
           // ------------------------------------------------------------------
           // Save and restore
           // ------------------------------------------------------------------
-          // The held slice end and the open picture now live in the save
-          // record. They are cleared so that a new job of the next context
-          // does not flush them as its own under a tag that may be reused.
+          // The held slice end, the open picture and the gap error now live in
+          // the save record. They are cleared so that a new job of the next
+          // context does not flush them as its own under a tag that may be
+          // reused.
           ST_SAVE: begin
             if (sv_write_done_i) begin
               end_held_q <= 1'b0;
@@ -768,6 +773,12 @@ module hv_mbsyn_seq
               sp_count_q    <= save_back_i.sp_count;
               end_held_q    <= save_back_i.end_held;
               left_q        <= save_back_i.left;
+              // The error bits come back as well, because the slice end
+              // reports them for the damaged flag of the picture
+              err_q         <= save_back_i.err;
+              err_bits_q    <= save_back_i.err_bits;
+              slice_err_q   <= save_back_i.slice_err;
+              gap_err_q     <= save_back_i.gap_err;
               first_mb_q    <= 1'b0;
               sp_skip_q     <= 1'b1;
               above_have_q  <= 1'b0;
@@ -807,6 +818,7 @@ module hv_mbsyn_seq
   `HV_ASSERT(a_sp_hold, !(sp_valid_o && !sp_ack_i) || (state_q == ST_SP))
   `HV_ASSERT(a_flush_held, !(state_q == ST_FLUSH) || end_held_q)
   `HV_ASSERT(a_no_slice_while_held, !(slice_ready_o && end_held_q))
+  `HV_ASSERT(a_park_not_failed, !(state_q == ST_PARK) || (!err_q && !slice_err_q))
   `HV_ASSERT_KNOWN(a_state_known, state_q)
 
 endmodule
