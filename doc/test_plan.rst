@@ -196,6 +196,11 @@ prevention bytes                                                   bsfe/rate_den
 Skipped NAL data of at least 16 raw bits a cycle with a memory     bsfe/rate_skip
 latency of 150 cycles
 Exp-Golomb of 31 and 32 leading zeros                              bsfe/expg
+Slice headers cut inside a ue(v), se(v), u(n) and flag element     bsfe/cut_header
+and in their last bit, in CAVLC and CABAC slices, each with
+ERROR bits 0 and 4 alone
+Parameter sets cut inside an element, dropped with ERROR bit 4     bsfe/cut_psets
+alone
 SPSs with POC type 1 cycles of 255 entries beside sequence         bsfe/cycle_long
 scaling lists and without them, of 57 and of 130 entries, every
 record field and running sum in the work window

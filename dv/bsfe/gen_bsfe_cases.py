@@ -54,19 +54,31 @@ def default_list(i):
 class Bits:
     def __init__(self):
         self.bits = []
+        # Kind, first bit and end of every element written
+        self.fields = []
 
-    def u(self, n, value):
+    def put(self, n, value):
         for b in range(n - 1, -1, -1):
             self.bits.append((value >> b) & 1)
 
-    def ue(self, value):
-        code = value + 1
+    def golomb(self, kind, code_num):
+        start = len(self.bits)
+        code = code_num + 1
         n = code.bit_length()
-        self.u(n - 1, 0)
-        self.u(n, code)
+        self.put(n - 1, 0)
+        self.put(n, code)
+        self.fields.append((kind, start, len(self.bits)))
+
+    def u(self, n, value):
+        start = len(self.bits)
+        self.put(n, value)
+        self.fields.append(("flag" if n == 1 else "u", start, len(self.bits)))
+
+    def ue(self, value):
+        self.golomb("ue", value)
 
     def se(self, value):
-        self.ue(2 * value - 1 if value > 0 else -2 * value)
+        self.golomb("se", 2 * value - 1 if value > 0 else -2 * value)
 
     def align_zero(self):
         while len(self.bits) % 8:
@@ -164,7 +176,7 @@ def raster(values):
     return out
 
 
-def write_sps(p):
+def write_sps(p, fields=False):
     b = Bits()
     b.u(8, p.get("profile", 100))
     b.u(8, p.get("constraint", 0))
@@ -257,11 +269,13 @@ def write_sps(p):
         b.ue(vui["dpb"])
     else:
         b.u(1, 0)
+    if fields:
+        return b
     b.trailing()
     return b.to_bytes()
 
 
-def write_pps(p):
+def write_pps(p, fields=False):
     b = Bits()
     b.ue(p["id"])
     b.ue(p["sps_id"])
@@ -287,6 +301,8 @@ def write_pps(p):
         else:
             b.u(1, 0)
         b.se(p.get("cqo2", p.get("cqo", 0)))
+    if fields:
+        return b
     b.trailing()
     return b.to_bytes()
 
@@ -350,8 +366,17 @@ class Case:
     def raw(self, data):
         self.add(data)
 
+    def pps_cut(self, p, cut):
+        """PPS whose RBSP keeps its first cut bytes, dropped with ERROR bit 4."""
+        self.add(nal(3, 8, write_pps(p)[:cut]))
+        self.exp.append("NOPPS %d" % p["id"])
+
+    def sps_cut(self, p, cut):
+        self.add(nal(3, 7, write_sps(p)[:cut], long_start=True))
+        self.exp.append("NOSPS %d" % p["id"])
+
     def slice_nal(self, s, payload_bits, zero_words=0, truncate=None, expect=True, density=2,
-                  payload=None):
+                  payload=None, cut=None, dry=False):
         pps = self.pps[s["pps"]]
         sps = self.sps.get(pps["sps_id"], base_sps())
         idr = s.get("idr", 0)
@@ -474,6 +499,8 @@ class Case:
                 b.se(alpha)
                 b.se(beta)
         header_bits = len(b.bits)
+        if dry:
+            return b
         data_start = len(b.bits)
         if cabac:
             while len(b.bits) % 8:
@@ -491,6 +518,8 @@ class Case:
         data = b.bits[data_start:]
         b.trailing()
         rbsp = b.to_bytes() + b"\x00\x00" * zero_words
+        if cut is not None:
+            rbsp = rbsp[:cut]
         unit = nal(ref_idc, 5 if idr else 1, rbsp)
         if truncate is not None:
             unit = unit[:truncate]
@@ -762,9 +791,119 @@ def case_ep_align():
     return c
 
 
+def cut_bytes(b, field, mode):
+    """RBSP bytes to keep for a cut of the given mode at one field, or None.
+
+    "inside" puts a byte boundary inside the field after one of its one
+    bits, so the element starts before the stop bit and runs past the last
+    byte. "start" puts it at the first bit of the field, and "last" one bit
+    before the end of the header, with a one bit of the last field kept.
+    The last kept byte must not be zero, because trailing zero bytes are
+    not part of the unit."""
+    _, start, end = field
+    if mode == "inside":
+        cuts = [k for k in range(start // 8 + 1, (end - 1) // 8 + 1) if 1 in b.bits[start:8 * k]]
+    elif mode == "start":
+        cuts = [start // 8] if start % 8 == 0 else []
+    else:
+        size = len(b.bits)
+        cuts = [size // 8] if size % 8 == 1 and 1 in b.bits[start:size - 1] else []
+    for k in cuts:
+        if k > 0 and any(b.bits[8 * k - 8:8 * k]):
+            return k
+    return None
+
+
+def nth(kind, index):
+    return lambda fields: [f for f in fields if f[0] == kind][index]
+
+
+def case_cut_header():
+    # Slice headers cut inside each kind of element and in their last bit,
+    # each in a job of its own. The first_mb_in_slice or nal_ref_idc of a
+    # slice moves its fields against the byte boundaries until the cut falls
+    # as asked.
+    c = Case("cut_header", 11)
+    c.sps_nal(base_sps(id=0))
+    c.pps_nal(dict(id=174, sps_id=0))
+    c.pps_nal(dict(id=75, sps_id=0, cabac=1))
+    c.pps_nal(dict(id=3, sps_id=0, dbf=0))
+    p_slice = dict(pps=174, type=0, frame_num=0xA5, poc_lsb=0x3C, qpd=2, dbf=(0, 2, -3))
+    align = [dict(first_mb=fm, ref_idc=r) for r in (2, 0) for fm in range(100)]
+    cuts = [
+        ("first_mb_in_slice ue(v)", dict(p_slice), nth("ue", 0), "inside",
+         [dict(first_mb=fm) for fm in range(200, 300)]),
+        ("slice_type ue(v)", dict(p_slice, type=5), nth("ue", 1), "inside", align),
+        ("pic_parameter_set_id ue(v)", dict(p_slice), nth("ue", 2), "inside", align),
+        ("idr_pic_id ue(v) of 16 leading zeros", dict(pps=174, type=7, idr=1, idr_id=65535, poc_lsb=0x3C),
+         nth("ue", 3), "inside", align[:100]),
+        ("cabac_init_idc ue(v)", dict(p_slice, pps=75, init_idc=2), nth("ue", 3), "inside", align),
+        ("frame_num u(8)", dict(p_slice), nth("u", 0), "inside", align),
+        ("pic_order_cnt_lsb u(8)", dict(p_slice), nth("u", 1), "inside", align),
+        ("slice_qp_delta se(v)", dict(p_slice, qpd=13), nth("se", 0), "inside", align),
+        ("slice_beta_offset_div2 se(v)", dict(p_slice, dbf=(0, 1, -5)), nth("se", 2), "inside",
+         align),
+        ("ref_pic_list_modification_flag_l0", dict(p_slice), nth("flag", 1), "start", align),
+        ("no_output_of_prior_pics_flag", dict(pps=174, type=7, idr=1, idr_id=9, poc_lsb=0x3C), nth("flag", 0),
+         "start", align[:100]),
+        ("last bit, CAVLC", dict(p_slice), None, "last", align),
+        ("last bit, CABAC", dict(p_slice, pps=75, init_idc=1), None, "last", align),
+        ("last bit, no deblocking fields", dict(p_slice, pps=3, qpd=-5), None, "last", align),
+    ]
+    for name, s, pick, mode, knobs in cuts:
+        for knob in knobs:
+            t = dict(s, **knob)
+            b = c.slice_nal(t, 0, dry=True)
+            field = b.fields[-1] if pick is None else pick(b.fields)
+            keep = cut_bytes(b, field, mode)
+            if keep is not None:
+                break
+        else:
+            raise ValueError("no cut of " + name)
+        c.exp.append("# %s: element at bit %d to %d, %d of %d header bits kept"
+                     % (name, field[1], field[2], 8 * keep, len(b.bits)))
+        c.slice_nal(t, 0, cut=keep, expect=False)
+        c.job(errors=(1 << ERR_TRUNCATED) | (1 << ERR_HEADER))
+    return c
+
+
+def case_cut_psets():
+    # Parameter sets cut inside an element are dropped with ERROR bit 4 alone
+    c = Case("cut_psets", 12)
+    sps = base_sps(id=0)
+    c.sps_nal(sps)
+    c.pps_nal(dict(id=1, sps_id=0))
+    sets = [
+        ("PPS", "second_chroma_qp_index_offset se(v)", dict(sps_id=0, ext=1, t8=1, cqo=2, cqo2=-9),
+         nth("se", 3)),
+        ("PPS", "num_ref_idx_l0_default_active_minus1 ue(v)", dict(sps_id=0, nl0=9), nth("ue", 3)),
+        ("SPS", "max_dec_frame_buffering ue(v)", base_sps(vui=dict(reorder=2, dpb=12)), None),
+        ("SPS", "pic_width_in_mbs_minus1 ue(v)", base_sps(w=120), nth("ue", 7)),
+    ]
+    for kind, name, p, pick in sets:
+        for ident in range(2, 32):
+            q = dict(p, id=ident)
+            b = write_pps(q, fields=True) if kind == "PPS" else write_sps(q, fields=True)
+            field = b.fields[-1] if pick is None else pick(b.fields)
+            keep = cut_bytes(b, field, "inside")
+            if keep is not None:
+                break
+        else:
+            raise ValueError("no cut of " + name)
+        c.exp.append("# %s %d cut in %s: element at bit %d to %d, %d of %d bits kept"
+                     % (kind, ident, name, field[1], field[2], 8 * keep, len(b.bits)))
+        if kind == "PPS":
+            c.pps_cut(q, keep)
+        else:
+            c.sps_cut(q, keep)
+        c.job(errors=1 << ERR_HEADER)
+    return c
+
+
 def main():
     for case in (case_basic(), case_expg(), case_filler(), case_errors(), case_ep(),
-                 case_dense(), case_dense_cavlc(), case_ep_align(), case_crop(), case_cycle()):
+                 case_dense(), case_dense_cavlc(), case_ep_align(), case_crop(), case_cycle(),
+                 case_cut_header(), case_cut_psets()):
         case.write()
     return 0
 

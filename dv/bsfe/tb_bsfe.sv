@@ -396,6 +396,7 @@ module tb_bsfe;
     string      pps_lines[$];
     string      cyc_lines[$];
     int         nosps[$];
+    int         nopps[$];
     slice_exp_c slices[$];
   endclass
 
@@ -445,6 +446,10 @@ module tb_bsfe;
         int id;
         void'($sscanf(line, "%s %d", key, id));
         j.nosps.push_back(id);
+      end else if (key == "NOPPS") begin
+        int id;
+        void'($sscanf(line, "%s %d", key, id));
+        j.nopps.push_back(id);
       end else if (key == "SLICE") begin
         s = new();
         void'($sscanf(line, "%s %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
@@ -881,6 +886,11 @@ module tb_bsfe;
       sps_rec_t r;
       r = sps_rec_t'(read_record(WORK_ADDR + longint'(WK_SPS) + 256 * j.nosps[k]));
       tb_check(!r.valid, $sformatf("SPS %0d with an error is not stored", j.nosps[k]));
+    end
+    foreach (j.nopps[k]) begin
+      pps_rec_t r;
+      r = pps_rec_t'(read_record(WORK_ADDR + longint'(WK_PPS) + 256 * j.nopps[k]));
+      tb_check(!r.valid, $sformatf("PPS %0d with an error is not stored", j.nopps[k]));
     end
   endtask
 

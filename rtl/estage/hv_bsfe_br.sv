@@ -189,15 +189,20 @@ module hv_bsfe_br
   assign view_valid_o = past_end || end_in_buf || (avail > CNT_W'(4))
                      || (avail == CNT_W'(4) && pos_bits == '0);
   always_comb begin
-    view_o         = '0;
-    view_o.bit_ofs = pos_bits;
-    view_o.overrun = overrun_q || pend_overrun;
+    view_o           = '0;
+    view_o.bit_ofs   = pos_bits;
+    view_o.overrun   = overrun_q || pend_overrun;
+    view_o.bits_left = 6'd32;
     if (past_end) begin
-      view_o.at_end = 1'b1;
+      view_o.at_end    = 1'b1;
+      view_o.bits_left = '0;
     end else begin
       view_o.bits      = shifted[71:40];
       view_o.more_data = (!end_in_buf && !eager_i) || (ones > 8'sd1);
       view_o.at_end    = end_in_buf && (ones <= 8'sd0);
+      if (end_in_buf && rem_bits < 8'sd32) begin
+        view_o.bits_left = (rem_bits < 8'sd0) ? 6'd0 : 6'(rem_bits);
+      end
     end
   end
 
@@ -284,6 +289,7 @@ module hv_bsfe_br
   // ==========================================================================
 
   `HV_ASSERT(a_take_count, !take_i || (count_i <= 6'd32))
+  `HV_ASSERT(a_bits_left, view_o.bits_left <= 6'd32)
   `HV_ASSERT(a_take_valid, !take_i || view_valid_o)
   `HV_ASSERT(a_pop_range, pop <= count_q)
   `HV_ASSERT(a_skip_alone, !skip_i || !take_i)

@@ -315,7 +315,7 @@ module hv_bsfe_ctl
 
   logic unused_ctl;
   assign unused_ctl = ^{job_i.job_seq, job_i.new_job, pm_rsp_i, restore_rec_i, head_i, sps_i,
-                       view_i.more_data, view_i.at_end, view_i.overrun};
+                       view_i.more_data, view_i.at_end, view_i.overrun, view_i.bits_left};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -70,6 +70,7 @@ module hv_bsfe_parse
   logic        [      4:0] long_lz_q;
   logic                    el_bad;
   logic                    el_trunc;
+  logic        [      5:0] el_len;
 
   logic        [      5:0] eg_lz;
   logic                    eg_fits;
@@ -134,6 +135,25 @@ module hv_bsfe_parse
   // Codes of 16 to 31 leading zeros take the prefix first, then the suffix
   assign suffix = view_i.bits >> (6'd32 - {1'b0, long_lz_q});
 
+  // Bits that the element takes from this view. A view of 32 zero bits
+  // needs all 32, so that it is refused as too long only when they are
+  // all inside the unit.
+  always_comb begin
+    if (el_kind == EL_U) begin
+      el_len = el_bits;
+    end else if (long_q) begin
+      el_len = {1'b0, long_lz_q};
+    end else if (eg_fits) begin
+      el_len = eg_len;
+    end else if (eg_lz == 6'd32) begin
+      el_len = 6'd32;
+    end else begin
+      el_len = eg_lz + 6'd1;
+    end
+  end
+
+  // An element that starts after the stop bit or runs past the last byte
+  // is cut, whatever value its bits would give
   always_comb begin
     take_o   = 1'b0;
     count_o  = '0;
@@ -142,7 +162,7 @@ module hv_bsfe_parse
     el_bad   = 1'b0;
     el_trunc = 1'b0;
     if (el_kind != EL_NONE && view_valid_i) begin
-      if (view_i.at_end && !(el_kind == EL_U && el_bits == '0)) begin
+      if ((view_i.at_end || el_len > view_i.bits_left) && !(el_kind == EL_U && el_bits == '0)) begin
         el_trunc = 1'b1;
       end else if (el_kind == EL_U) begin
         el_done = 1'b1;
@@ -364,5 +384,7 @@ module hv_bsfe_parse
   `HV_ASSERT(a_one_table_write, !(sl_we && cycle_we))
   `HV_ASSERT(a_cmd_hold, !(cmd_push && !cmd_in_ready))
   `HV_ASSERT(a_take_valid, !take_o || view_valid_i)
+  `HV_ASSERT(a_take_in_unit, !take_o || (count_o <= view_i.bits_left))
+  `HV_ASSERT(a_trunc_alone, !(el_trunc && (el_done || el_bad || take_o)))
 
 endmodule

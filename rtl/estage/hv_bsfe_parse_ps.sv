@@ -300,9 +300,14 @@ module hv_bsfe_parse_ps
           pps_q.valid <= 1'b1;
           state_d = S_PPS_ID;
         end
-      end else if (el_trunc || el_bad) begin
-        err_q[el_trunc?ERR_TRUNCATED : ERR_SYNTAX] <= 1'b1;
-        err_q[ERR_HEADER]                          <= 1'b1;
+      end else if (el_trunc) begin
+        // ERROR bit 0 names a unit that ended inside a slice, so a cut
+        // parameter set is dropped with the header bit alone
+        err_q[ERR_HEADER] <= 1'b1;
+        state_d = S_DONE;
+      end else if (el_bad) begin
+        err_q[ERR_SYNTAX] <= 1'b1;
+        err_q[ERR_HEADER] <= 1'b1;
         state_d = S_DONE;
       end else if (el_done || state_kind == EL_NONE) begin
         unique case (state_q)

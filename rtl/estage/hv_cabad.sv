@@ -671,7 +671,8 @@ module hv_cabad
   logic unused_inputs;
 
   assign unused_inputs = ^{br_view_i.bits[15:0], br_view_i.bit_ofs, br_view_i.more_data,
-                           br_view_i.at_end, br_view_i.overrun, se_req_i.is_cb};
+                           br_view_i.at_end, br_view_i.overrun, br_view_i.bits_left,
+                           se_req_i.is_cb};
 
   assign coef_busy_o = coef_busy;
 

@@ -100,7 +100,7 @@ module hv_cavlc
   // Block syntax has no alignment checks of its own
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_view;
-  assign unused_view = ^{br_view_i.bit_ofs, br_view_i.more_data};
+  assign unused_view = ^{br_view_i.bit_ofs, br_view_i.more_data, br_view_i.bits_left};
   /* verilator lint_on UNUSEDSIGNAL */
   assign out_free    = !out_valid_q || coef_wr_ready_i;
 

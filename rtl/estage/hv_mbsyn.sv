@@ -406,6 +406,10 @@ module hv_mbsyn
     .sv_wrsp_i      (sv_wrsp_i)
   );
 
+  // A cut unit is found from the overrun flag after the take
+  logic unused_view;
+  assign unused_view = ^br_view_i.bits_left;
+
   // ==========================================================================
   // Assertions
   // ==========================================================================

@@ -603,13 +603,15 @@ package hv_pkg;
   // ==========================================================================
 
   // View of the next RBSP bits, valid while br_valid; a take of n bits
-  // (1 to 32) moves the view on by the next cycle.
+  // (1 to 32) moves the view on by the next cycle. bits_left counts the
+  // bits up to the last byte of the unit and saturates at 32.
   typedef struct packed {
     logic [31:0] bits;
     logic [2:0]  bit_ofs;
     logic        more_data;
     logic        at_end;
     logic        overrun;
+    logic [5:0]  bits_left;
   } br_view_t;
 
   typedef struct packed {logic [5:0] count;} br_take_t;
