@@ -818,13 +818,12 @@ NV12 strips of a draining context. The context reads as idle only when the
 memory unit and every stage report none of its work left.
 
 The front end reads parameter sets and slice headers through one element
-reader. The view of the bit reader carries the number of bits left before
-the last byte of the NAL unit, so an element that would run past that
-byte is refused as truncated in the cycle in which it is decoded, as is
-an element that starts after the stop bit. A slice header cut this way
-sets ERROR bits 0 and 4, and its macroblocks are concealed. A cut
-parameter set is dropped with bit 4 alone, because bit 0 stands for a
-unit that ended inside a slice.
+reader. The view of the bit reader carries the number of bits in front of
+the stop bit of the NAL unit, so an element that needs the stop bit or a
+bit after it is refused as truncated in the cycle in which it is decoded.
+A slice header cut this way sets ERROR bits 0 and 4, and its macroblocks
+are concealed. A cut parameter set is dropped with bit 4 alone, because
+bit 0 stands for a unit that ended inside a slice.
 
 The drain has two phases in ``hv_sched_ctx``. In ``CS_DRAIN`` the context
 waits until none of its work is left, and the memory unit answers its

@@ -798,13 +798,18 @@ def cut_bytes(b, field, mode):
     bits, so the element starts before the stop bit and runs past the last
     byte. "start" puts it at the first bit of the field, and "last" one bit
     before the end of the header, with a one bit of the last field kept.
-    The last kept byte must not be zero, because trailing zero bytes are
-    not part of the unit."""
+    "whole" keeps every bit of a header or set that ends on a one bit at a
+    byte boundary, so that bit stands as the stop bit. The last kept byte
+    must not be zero, because trailing zero bytes are not part of the
+    unit."""
     _, start, end = field
     if mode == "inside":
         cuts = [k for k in range(start // 8 + 1, (end - 1) // 8 + 1) if 1 in b.bits[start:8 * k]]
     elif mode == "start":
         cuts = [start // 8] if start % 8 == 0 else []
+    elif mode == "whole":
+        size = len(b.bits)
+        cuts = [size // 8] if size % 8 == 0 and b.bits[-1] == 1 else []
     else:
         size = len(b.bits)
         cuts = [size // 8] if size % 8 == 1 and 1 in b.bits[start:size - 1] else []
@@ -849,6 +854,7 @@ def case_cut_header():
         ("last bit, CAVLC", dict(p_slice), None, "last", align),
         ("last bit, CABAC", dict(p_slice, pps=75, init_idc=1), None, "last", align),
         ("last bit, no deblocking fields", dict(p_slice, pps=3, qpd=-5), None, "last", align),
+        ("last one bit as the stop bit", dict(p_slice), None, "whole", align),
     ]
     for name, s, pick, mode, knobs in cuts:
         for knob in knobs:
@@ -875,17 +881,21 @@ def case_cut_psets():
     c.pps_nal(dict(id=1, sps_id=0))
     sets = [
         ("PPS", "second_chroma_qp_index_offset se(v)", dict(sps_id=0, ext=1, t8=1, cqo=2, cqo2=-9),
-         nth("se", 3)),
-        ("PPS", "num_ref_idx_l0_default_active_minus1 ue(v)", dict(sps_id=0, nl0=9), nth("ue", 3)),
-        ("SPS", "max_dec_frame_buffering ue(v)", base_sps(vui=dict(reorder=2, dpb=12)), None),
-        ("SPS", "pic_width_in_mbs_minus1 ue(v)", base_sps(w=120), nth("ue", 7)),
+         nth("se", 3), "inside"),
+        ("PPS", "num_ref_idx_l0_default_active_minus1 ue(v)", dict(sps_id=0, nl0=9), nth("ue", 3),
+         "inside"),
+        ("SPS", "max_dec_frame_buffering ue(v)", base_sps(vui=dict(reorder=2, dpb=12)), None,
+         "inside"),
+        ("SPS", "pic_width_in_mbs_minus1 ue(v)", base_sps(w=120), nth("ue", 7), "inside"),
+        ("PPS", "its last one bit as the stop bit",
+         dict(sps_id=0, ext=1, cqo2=-1, scaling=[None] * 5 + ["default"]), None, "whole"),
     ]
-    for kind, name, p, pick in sets:
+    for kind, name, p, pick, mode in sets:
         for ident in range(2, 32):
             q = dict(p, id=ident)
             b = write_pps(q, fields=True) if kind == "PPS" else write_sps(q, fields=True)
             field = b.fields[-1] if pick is None else pick(b.fields)
-            keep = cut_bytes(b, field, "inside")
+            keep = cut_bytes(b, field, mode)
             if keep is not None:
                 break
         else:

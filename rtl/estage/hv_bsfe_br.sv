@@ -200,8 +200,8 @@ module hv_bsfe_br
       view_o.bits      = shifted[71:40];
       view_o.more_data = (!end_in_buf && !eager_i) || (ones > 8'sd1);
       view_o.at_end    = end_in_buf && (ones <= 8'sd0);
-      if (end_in_buf && rem_bits < 8'sd32) begin
-        view_o.bits_left = (rem_bits < 8'sd0) ? 6'd0 : 6'(rem_bits);
+      if (end_in_buf && ones <= 8'sd32) begin
+        view_o.bits_left = (ones <= 8'sd1) ? 6'd0 : 6'(ones - 8'sd1);
       end
     end
   end

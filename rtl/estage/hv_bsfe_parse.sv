@@ -136,8 +136,8 @@ module hv_bsfe_parse
   assign suffix = view_i.bits >> (6'd32 - {1'b0, long_lz_q});
 
   // Bits that the element takes from this view. A view of 32 zero bits
-  // needs all 32, so that it is refused as too long only when they are
-  // all inside the unit.
+  // needs all 32, so that it is refused as too long only when they all
+  // lie in front of the stop bit.
   always_comb begin
     if (el_kind == EL_U) begin
       el_len = el_bits;
@@ -152,8 +152,8 @@ module hv_bsfe_parse
     end
   end
 
-  // An element that starts after the stop bit or runs past the last byte
-  // is cut, whatever value its bits would give
+  // An element that needs the stop bit or a bit after it is cut, whatever
+  // value its bits would give
   always_comb begin
     take_o   = 1'b0;
     count_o  = '0;
@@ -162,7 +162,7 @@ module hv_bsfe_parse
     el_bad   = 1'b0;
     el_trunc = 1'b0;
     if (el_kind != EL_NONE && view_valid_i) begin
-      if ((view_i.at_end || el_len > view_i.bits_left) && !(el_kind == EL_U && el_bits == '0)) begin
+      if (el_len > view_i.bits_left && !(el_kind == EL_U && el_bits == '0)) begin
         el_trunc = 1'b1;
       end else if (el_kind == EL_U) begin
         el_done = 1'b1;
@@ -374,7 +374,8 @@ module hv_bsfe_parse
     .rdata_o(wt_rdata_o)
   );
 
-  assign unused_parse = ^{eg_se, eg_cbp, eg_cbp_err, cmd_count, view_i.bit_ofs, view_i.overrun};
+  assign unused_parse = ^{eg_se, eg_cbp, eg_cbp_err, cmd_count, view_i.bit_ofs, view_i.at_end,
+                         view_i.overrun};
 
   // ==========================================================================
   // Checks

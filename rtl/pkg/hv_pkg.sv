@@ -604,7 +604,7 @@ package hv_pkg;
 
   // View of the next RBSP bits, valid while br_valid; a take of n bits
   // (1 to 32) moves the view on by the next cycle. bits_left counts the
-  // bits up to the last byte of the unit and saturates at 32.
+  // bits in front of the stop bit of the unit and saturates at 32.
   typedef struct packed {
     logic [31:0] bits;
     logic [2:0]  bit_ofs;
