@@ -102,6 +102,19 @@ class BitReader:
     def bits_left(self):
         return self.size - self.pos
 
+    def stop_bit(self):
+        """Position of rbsp_stop_one_bit, the last bit set, or 0 without one."""
+        last = self.size - 1
+        while last >= 0 and not (self.data[last >> 3] >> (7 - (last & 7))) & 1:
+            last -= 1
+        return max(last, 0)
+
+    def limit(self, end):
+        """Ends the data at bit end, so that a later read past it fails."""
+        if end < self.size:
+            self.value >>= self.size - end
+            self.size = end
+
 
 class NalUnit:
     def __init__(self, payload):

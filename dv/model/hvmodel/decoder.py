@@ -185,11 +185,15 @@ class Decoder:
         kind = nal.nal_unit_type
         try:
             if kind == 7:
-                sps = Sps(BitReader(nal.rbsp))
+                reader = BitReader(nal.rbsp)
+                sps = Sps(reader)
+                self.check_before_stop(reader)
                 self.sps[sps.id] = sps
                 self.dump.sps(sps)
             elif kind == 8:
-                pps = Pps(BitReader(nal.rbsp), self.sps)
+                reader = BitReader(nal.rbsp)
+                pps = Pps(reader, self.sps)
+                self.check_before_stop(reader)
                 self.pps[pps.id] = pps
                 self.dump.pps(pps)
             elif kind in VCL_TYPES:
@@ -200,6 +204,13 @@ class Decoder:
             # truncated (Interface Specification, section 9.1)
             if kind in VCL_TYPES and 'past the end of the NAL' in str(exc):
                 self.error_bits |= 1 << ERR_TRUNCATED
+
+    @staticmethod
+    def check_before_stop(reader):
+        # A parameter set whose fields ran into the stop bit was cut short,
+        # and it is dropped like any other set with an error
+        if reader.pos > reader.stop_bit():
+            raise StreamError('read past the end of the NAL unit')
 
     # -----------------------------------------------------------------------
     # Pictures
@@ -284,8 +295,12 @@ class Decoder:
         self.dump.pic(pic)
 
     def slice(self, nal):
+        # The header ends before the stop bit. A header that needs the stop
+        # bit or a later one is cut, which reads as a read past the end.
         reader = BitReader(nal.rbsp)
+        reader.limit(reader.stop_bit())
         hdr = SliceHeader(reader, nal, self.sps, self.pps)
+        reader = BitReader(nal.rbsp, reader.pos)
         if self.job_failed:
             return
         if self.pic is None or hdr.first_mb == 0:
