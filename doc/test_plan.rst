@@ -472,6 +472,22 @@ Gap in front of a later slice, a later slice that fails at its     top/conceal_s
 first macroblock and a picture whose first slice fails at once,    conceal_slices_sw1
 each copied as the model does across a list modification, also
 with a switch at every switch point
+Damaged flag of every output record of 2x3 and 4x3 P pictures of   top/gap_cavlc_sw1_s1,
+four slices, where one or two slices are not sent, so one to six   top/gap_cabac_sw2_s2,
+macroblocks are concealed ahead of the next slice. Three contexts  top/gap_*_sw*_s*
+decode at once with SWITCH_N 1 or 2, and the seed draws QUANTUM
+(64 to 512), the weights and the memory timing. Bit 16 is checked
+against the model and against the job record of its picture
+Slice header of the second, third or fourth slice of a P picture   top/hdr_cut_*
+cut inside and in the last bit of each field from
+first_mb_in_slice to slice_beta_offset_div2, or cut to whole
+bytes, in CAVLC and CABAC. The slice is concealed with ERROR
+0x1011, and every pixel, the job records, ERROR and the
+statistics are checked against the model
+PPS cut inside pic_init_qp_minus26 or                              top/pps_cut_cavlc,
+num_ref_idx_l0_default_active_minus1 and a later slice naming      top/pps_cut_cabac
+it: the set is not stored, so the slice is concealed with ERROR
+0x1010 until the set is sent whole
 Picture start from the grant of a new job to its first             top/picstart_alone,
 macroblock out of E, with and without a switch, printed and        picstart_switch
 checked against a quarter of a 16-macroblock picture at 300

@@ -44,8 +44,8 @@
   task automatic check_error_bits(int ctx, logic [31:0] expected, string label);
     logic [31:0] value;
     ctx_drv[ctx].read_reg(CREG_ERROR, value);
-    tb_check(value == expected, $sformatf("%s: context %0d ERROR %08h, expected %08h", label, ctx,
-                                          value, expected));
+    tb_check_named(value == expected, "error_reg", $sformatf(
+                   "%s: context %0d ERROR %08h, expected %08h", label, ctx, value, expected));
   endtask
 
   // What keeps a backlogged context from the entropy stage

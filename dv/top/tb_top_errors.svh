@@ -322,15 +322,114 @@
   endtask
 
   // ==========================================================================
+  // Damaged flag across switch points
+  // ==========================================================================
+
+  function automatic int unsigned gap_draw(ref int unsigned state, input int unsigned range);
+    state ^= state << 13;
+    state ^= state >> 17;
+    state ^= state << 5;
+    return (range == 0) ? 0 : state % range;
+  endfunction
+
+  // Bit 16 of each output record against the job record of the job that
+  // decoded the picture, which the runner has by the end of the run
+  task automatic check_damaged_records(hv_stream_run run);
+    foreach (run.output_job[i]) begin
+      int          job;
+      logic [31:0] word;
+      bit          expected;
+      job = run.output_job[i];
+      if (job >= run.job_result.size()) begin
+        tb_fail($sformatf("context %0d %s: output %0d names job %0d, which has no record",
+                          run.ctx, run.stream.name, i, job));
+        continue;
+      end
+      word     = run.job_result[job];
+      expected = (word[16+:6] != 0) || (run.record_concealed[job] != 0);
+      tb_check_named(run.output_damaged[i] == expected, "damaged_flag", $sformatf(
+                     "context %0d %s: output %0d (POC %0d, job %0d) damaged flag %0d, job record %08h with %0d concealed",
+                     run.ctx, run.stream.name, i, run.output_poc[i], job, run.output_damaged[i],
+                     word, run.record_concealed[job]));
+    end
+  endtask
+
+  task automatic test_gap_switch();
+    hv_stream_run runs           [$];
+    string        names          [3];
+    int           ctx            [3] = '{1, 14, 27};
+    int unsigned  quantum_choices[4] = '{64, 128, 256, 512};
+    int unsigned  switch_n;
+    int unsigned  seed;
+    int unsigned  state;
+    int unsigned  quantum;
+    logic  [31:0] expected;
+
+    if (!$value$plusargs("stream=%s", names[0])) names[0] = "errors/gap_cavlc";
+    if (!$value$plusargs("s1=%s", names[1])) names[1] = "cavlc_p";
+    if (!$value$plusargs("s2=%s", names[2])) names[2] = "cabac_p";
+    if (!$value$plusargs("switch_n=%d", switch_n)) switch_n = 1;
+    if (!$value$plusargs("gseed=%d", seed)) seed = 1;
+
+    // Quantum, weights and memory timing drawn from the seed
+    state = 32'h6A09_E667 ^ (seed * 32'h9E37_79B9);
+    if (state == 0) state = 1;
+    void'(gap_draw(state, 1));
+    quantum              = quantum_choices[gap_draw(state, 4)];
+    u_dram.mean_latency  = 20 + gap_draw(state, 281);
+    u_dram.ready_percent = 30 + int'(gap_draw(state, 71));
+    u_dram.gap_percent   = int'(gap_draw(state, 51));
+    u_dram.write_delay   = (gap_draw(state, 4) == 0) ? 50 + gap_draw(state, 351) : 0;
+    bus.max_delay        = int'(gap_draw(state, 6));
+    bus.ready_percent    = 30 + int'(gap_draw(state, 71));
+    regs.write(REG_SWITCH_N, 32'(switch_n));
+    regs.write(REG_QUANTUM, 32'(quantum));
+    tb_note($sformatf("gap seed %0d: SWITCH_N %0d, QUANTUM %0d, DRAM latency %0d, ready %0d%%, gap %0d%%, write delay %0d, AXI4-Lite delay %0d, ready %0d%%",
+                      seed, switch_n, quantum, u_dram.mean_latency, u_dram.ready_percent,
+                      u_dram.gap_percent, u_dram.write_delay, bus.max_delay, bus.ready_percent));
+
+    foreach (names[i]) begin
+      hv_stream_run run;
+      run = make_named(ctx[i], names[i]);
+      if (run == null) return;
+      run.weight          = 1 + gap_draw(state, 15);
+      run.poll_gap        = 100 + gap_draw(state, 701);
+      run.max_cycles      = 64'd4_000_000;
+      run.check_stat_jobs = 0;
+      runs.push_back(run);
+    end
+    u_dram.store.clear_counters();
+    foreach (runs[i]) runs[i].setup(model.map());
+    regs.write(REG_CTRL, 32'h1);
+    run_together(runs);
+
+    foreach (runs[i]) begin
+      string label;
+      label = $sformatf("context %0d %s:", runs[i].ctx, runs[i].stream.name);
+      check_damaged_records(runs[i]);
+      expected = '0;
+      for (int j = 0; j < runs[i].job_count; j++) begin
+        expected |= 32'(runs[i].stream.job_errors[j]);
+      end
+      check_error_bits(runs[i].ctx, expected, label);
+      check_stats_against(runs[i].ctx, runs[i], 1'b0, label);
+      check_no_request_outside(runs[i].ctx, label);
+    end
+    check_contained($sformatf("gap seed %0d", seed));
+    report_all(runs);
+  endtask
+
+  // ==========================================================================
   // Dispatch
   // ==========================================================================
 
   task automatic run_error_test(string name, output bit found);
     found = 1;
     case (name)
-      "conceal":   test_conceal();
-      "stats":     test_stats();
-      "regs_busy": test_regs_busy();
-      default:     found = 0;
+      "conceal":    test_conceal();
+      "stats":      test_stats();
+      "regs_busy":  test_regs_busy();
+      "gap_switch": test_gap_switch();
+      default:      found = 0;
     endcase
   endtask

@@ -291,6 +291,9 @@ package tb_top_pkg;
     logic            [15:0] irq_covered;
     int                     output_slot     [$];
     int                     output_poc      [$];
+    int                     output_job      [$];
+    bit                     output_damaged  [$];
+    int                     record_concealed[$];
 
     function new(int ctx, hv_stream stream, hv_ctx_driver drv, hv_reg_agent regs,
                  hv_dram_store dram, virtual hv_axil_if vif, longint unsigned region);
@@ -473,6 +476,9 @@ package tb_top_pkg;
       job_result.delete();
       output_slot.delete();
       output_poc.delete();
+      output_job.delete();
+      output_damaged.delete();
+      record_concealed.delete();
       expected_pics.delete();
       foreach (stream.pic_job[pic]) begin
         if (stream.pic_job[pic] < job_count && stream.pic_frame.exists(pic)) begin
@@ -540,6 +546,7 @@ package tb_top_pkg;
       concealed_total += words[3];
       if (words[0][31:16] != 0) error_jobs++;
       job_result.push_back(words[0]);
+      record_concealed.push_back(int'(words[3]));
       charged_total += charged;
       drv.check_job(words, drv.posted[posted_first+job], desc_first + 16'(job), status,
                     $sformatf("%s job %0d", stream.name, job));
@@ -550,16 +557,17 @@ package tb_top_pkg;
 
       case (mode)
         EXPECT_MODEL: begin
-          tb_check(any_status || status.name() == stream.job_status[job], $sformatf(
-                   "context %0d %s job %0d: status %s, model %s", ctx, stream.name, job,
-                   status.name(), stream.job_status[job]));
-          tb_check(words[2] == stream.job_decoded[job] && words[3] == stream.job_concealed[job],
-                   $sformatf("context %0d %s job %0d: %0d decoded, %0d concealed, model %0d, %0d",
-                             ctx, stream.name, job, words[2], words[3], stream.job_decoded[job],
-                             stream.job_concealed[job]));
-          tb_check(words[0][31:16] == 16'(stream.job_errors[job]), $sformatf(
-                   "context %0d %s job %0d: error bits %04h, model %04h", ctx, stream.name, job,
-                   words[0][31:16], stream.job_errors[job]));
+          tb_check_named(any_status || status.name() == stream.job_status[job], "job_status",
+                         $sformatf("context %0d %s job %0d: status %s, model %s", ctx,
+                                   stream.name, job, status.name(), stream.job_status[job]));
+          tb_check_named(words[2] == stream.job_decoded[job] &&
+                         words[3] == stream.job_concealed[job], "mb_counts", $sformatf(
+                         "context %0d %s job %0d: %0d decoded, %0d concealed, model %0d, %0d",
+                         ctx, stream.name, job, words[2], words[3], stream.job_decoded[job],
+                         stream.job_concealed[job]));
+          tb_check_named(words[0][31:16] == 16'(stream.job_errors[job]), "error_bits",
+                         $sformatf("context %0d %s job %0d: error bits %04h, model %04h", ctx,
+                                   stream.name, job, words[0][31:16], stream.job_errors[job]));
         end
         EXPECT_HALT: begin
           if (words[0][11:8] == JOB_HALTED) begin
@@ -703,6 +711,8 @@ package tb_top_pkg;
       outputs_seen++;
       output_slot.push_back(slot);
       output_poc.push_back(int'(words[1]));
+      output_job.push_back(job);
+      output_damaged.push_back(words[0][16]);
       tb_check(words[4][31:16] == job_tag(0) >> 16 && job < jobs_posted, $sformatf(
                "context %0d: output record tag %08h names no posted job", ctx, words[4]));
       tb_check(slot < slot_count, $sformatf("context %0d: output slot %0d of %0d", ctx, slot,
@@ -730,15 +740,16 @@ package tb_top_pkg;
           // Damaged: a slice error of ERROR bits 0 to 5 or a concealed
           // macroblock, and a removed reference alone does not count
           if (!any_status) begin
-            tb_check(words[0][16] == (((stream.job_errors[stream.pic_job[pic]] & 'h3F) != 0) ||
-                                      (stream.job_concealed[stream.pic_job[pic]] != 0)),
-                     $sformatf("context %0d %s: damaged flag %0d", ctx, label, words[0][16]));
+            tb_check_named(words[0][16] == (((stream.job_errors[stream.pic_job[pic]] & 'h3F) != 0) ||
+                                            (stream.job_concealed[stream.pic_job[pic]] != 0)),
+                           "damaged_flag", $sformatf("context %0d %s: damaged flag %0d", ctx,
+                                                     label, words[0][16]));
           end
           if (words[4] == job_tag(stream.pic_job[pic]) && slot < slot_count) begin
             int errors;
             errors = compare_picture(stream.pic_frame[pic], slot, stream.pic_job[pic], label);
-            tb_check(errors == 0, $sformatf("context %0d %s: %0d samples differ", ctx, label,
-                                            errors));
+            tb_check_named(errors == 0, "pixels", $sformatf("context %0d %s: %0d samples differ",
+                                                            ctx, label, errors));
             if (errors != 0) mismatches++;
             if (errors == 0) tb_note($sformatf("context %0d %s matches", ctx, label));
           end
