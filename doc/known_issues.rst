@@ -117,22 +117,6 @@ Test                                    Reason
                                         returned stale data, but nothing holds R's reference reads
                                         behind D's concealment writes of the same job (reasoned,
                                         not traced further)
-``top/hdr_cut_early_cavlc``,            A slice header cut by the end of its NAL unit is reported
-``top/hdr_cut_early_cabac``,            with ERROR 0x1010 when the stop bit falls inside slice_type
-``top/hdr_cut_tail_cavlc``,             or pic_parameter_set_id, and with 0x1001 when it falls
-``top/hdr_cut_tail_cabac``,             inside disable_deblocking_filter_idc or
-``top/hdr_cut_bytes_cavlc``,            slice_beta_offset_div2, against 0x1011 (Interface
-``top/hdr_cut_bytes_cabac``             Specification, section 9.1). Cuts in first_mb_in_slice,
-                                        frame_num, pic_order_cnt_lsb, the reference fields,
-                                        slice_qp_delta and slice_alpha_c0_offset_div2 are reported
-                                        as 0x1011. Every concealed picture is bit-exact, and the
-                                        counts match the model. The two ``_sw1`` variants of the
-                                        regress set were not run
-``top/pps_cut_cavlc``,                  A PPS cut inside a field adds ERROR bit 0 to its job, which
-``top/pps_cut_cabac``                   then reads 0x1011 against 0x1010, although bit 0 is given
-                                        for a NAL unit that ended inside a slice (Interface
-                                        Specification, section 9.2). The set is not stored, and the
-                                        slice naming it is concealed as the model conceals it
 ======================================  ===========================================================
 
 The size-limit tests ``top/wide_cavlc``, ``top/wide_cabac``,
