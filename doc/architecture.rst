@@ -283,6 +283,8 @@ record holds:
 - the previous macroblock in decoding order (QP prediction, nonzero
   mb_qp_delta, skip and I_PCM flags), the remaining mb_skip_run and the next
   macroblock address;
+- the error bits of the open slice, with those of a gap concealed in front
+  of it, which the slice end reports for the damaged flag of the picture;
 - the E left-neighbour state and the slice parameter entry image;
 - the motion record above-left of the next macroblock, because by the
   switch its DRAM column already holds the left neighbour's record;
@@ -814,6 +816,14 @@ drain at every step of a record, so a record under way stops before its
 next write or output, and D drops the held left macroblock and the open
 NV12 strips of a draining context. The context reads as idle only when the
 memory unit and every stage report none of its work left.
+
+The front end reads parameter sets and slice headers through one element
+reader. The view of the bit reader carries the number of bits in front of
+the stop bit of the NAL unit, so an element that needs the stop bit or a
+bit after it is refused as truncated in the cycle in which it is decoded.
+A slice header cut this way sets ERROR bits 0 and 4, and its macroblocks
+are concealed. A cut parameter set is dropped with bit 4 alone, because
+bit 0 stands for a unit that ended inside a slice.
 
 The drain has two phases in ``hv_sched_ctx``. In ``CS_DRAIN`` the context
 waits until none of its work is left, and the memory unit answers its
