@@ -473,11 +473,14 @@ first macroblock and a picture whose first slice fails at once,    conceal_slice
 each copied as the model does across a list modification, also
 with a switch at every switch point
 Damaged flag of every output record of 2x3 and 4x3 P pictures of   top/gap_cavlc_sw1_s1,
-four slices, where one or two slices are not sent, so one to six   top/gap_cabac_sw2_s2,
-macroblocks are concealed ahead of the next slice. Three contexts  top/gap_*_sw*_s*
-decode at once with SWITCH_N 1 or 2, and the seed draws QUANTUM
-(64 to 512), the weights and the memory timing. Bit 16 is checked
-against the model and against the job record of its picture
+four slices, where one or two slices are not sent, so one to five  top/gap_cabac_sw2_s2,
+macroblocks are concealed ahead of the next slice, which mostly    top/gap_*_sw*_s*
+holds two or more macroblocks. The damaged context has weight 1
+and decodes beside two backlogged P contexts with SWITCH_N 1 or
+2, and the seed draws QUANTUM (64 to 512), their weights (1 to 3)
+and the memory timing. Bit 16 is checked against the model and
+against the job record of its picture, and the damaged context
+must yield inside a picture with a gap
 Slice header of the second, third or fourth slice of a P picture   top/hdr_cut_*
 cut inside and in the last bit of each field from
 first_mb_in_slice to slice_beta_offset_div2, or cut to whole

@@ -148,10 +148,10 @@ def slice_rbsp(writer, index):
     return NalUnit(bytes(writer.out[start + 4:end])).rbsp
 
 
-def gap_stream(width, height, bounds, missing, cabac, seed):
-    """P pictures of fixed slices, where picture n leaves out the slices
-    that missing[n] names. Returns the stream and the concealed addresses
-    per job."""
+def gap_stream(width, height, plan, cabac, seed):
+    """P pictures, each given as the first macroblocks of its slices and the
+    slices left out. Returns the stream and the concealed addresses per
+    job."""
     count = width * height
     writer = CaseWriter(width, height, cabac=cabac, poc_type=0, num_ref_frames=1,
                         max_dec_frame_buffering=1)
@@ -160,7 +160,7 @@ def gap_stream(width, height, bounds, missing, cabac, seed):
     rng = random.Random(seed)
     writer.slice(picture(2, 0, 0, pcm_mbs(seed, count), idr=True))
     gaps = {}
-    for number, left_out in enumerate(missing, start=1):
+    for number, (bounds, left_out) in enumerate(plan, start=1):
         pic = picture(0, number % 16, 2 * number, moving_p(rng, count))
         addrs = []
         for index, (first, last) in enumerate(zip(bounds, bounds[1:] + [count])):
@@ -169,7 +169,9 @@ def gap_stream(width, height, bounds, missing, cabac, seed):
             else:
                 writer.slice(pic, first, last)
         if addrs:
-            gaps[number] = (addrs, f'slices {", ".join(map(str, left_out))} not sent')
+            listed = ' and '.join(map(str, left_out))
+            gaps[number] = (addrs, f'slice{"s" if len(left_out) > 1 else ""} {listed} of '
+                                   f'{bounds} not sent')
     return bytes(writer.out), gaps
 
 
@@ -184,10 +186,9 @@ def header_writer(width, height, cabac, seed):
     return writer
 
 
-def header_picture(rng, number, count, **extra):
-    fields = dict(pps_id=PPS_ID, qp=SLICE_QP, dbf=DBF, num_ref=3, rplm=RPLM if number > 2 else [])
-    fields.update(extra)
-    return picture(0, number, 2 * number, moving_p(rng, count), **fields)
+def header_picture(rng, number, count):
+    return picture(0, number, 2 * number, moving_p(rng, count), pps_id=PPS_ID, qp=SLICE_QP,
+                   dbf=DBF, num_ref=3, rplm=RPLM if number > 2 else [])
 
 
 def header_cut_stream(cuts, cabac, seed, width=4, height=4):
@@ -320,16 +321,22 @@ TAIL = [('slice_qp_delta', 'inside'), ('slice_qp_delta', 'last'),
         ('slice_beta_offset_div2', 'inside'), ('slice_beta_offset_div2', 'last')]
 BYTES = [('bytes', count) for count in range(2, 10)]
 
+# Slice starts and the slices left out of each P picture of the gap
+# streams. The slice after a gap has two or more macroblocks in most
+# pictures, so that a switch point can fall inside it.
+GAP_PLAN = [([0, 1, 3, 5], (1,)), ([0, 1, 3, 5], (1,)), ([0, 1, 3, 5], ()),
+            ([0, 2, 3, 5], (1,)), ([0, 1, 3, 5], (2,)), ([0, 1, 3, 5], (1, 2)),
+            ([0, 2, 3, 5], ()), ([0, 2, 3, 5], (1,)), ([0, 1, 3, 5], (1,)),
+            ([0, 2, 3, 5], (1,))]
+GAP_WIDE_PLAN = [([0, 3, 5, 9], (1,)), ([0, 3, 4, 8], (1,)), ([0, 3, 5, 9], ()),
+                 ([0, 3, 5, 9], (2,)), ([0, 3, 4, 8], (1, 2)), ([0, 3, 4, 8], (1,))]
+
 # Name, builder, errors of each damaged job
 CASES_TABLE = [
-    ('gap_cavlc', lambda: gap_stream(2, 3, [0, 2, 4, 5], [(), (1,), (), (2,), (), (1, 2), (), (1,)],
-                                     False, 61), GAP_ERRORS),
-    ('gap_cabac', lambda: gap_stream(2, 3, [0, 2, 4, 5], [(), (1,), (), (2,), (), (1, 2), (), (1,)],
-                                     True, 62), GAP_ERRORS),
-    ('gap_wide_cavlc', lambda: gap_stream(4, 3, [0, 3, 5, 9], [(1,), (), (2,), (1, 2), ()],
-                                          False, 63), GAP_ERRORS),
-    ('gap_wide_cabac', lambda: gap_stream(4, 3, [0, 3, 5, 9], [(1,), (), (2,), (1, 2), ()],
-                                          True, 64), GAP_ERRORS),
+    ('gap_cavlc', lambda: gap_stream(2, 3, GAP_PLAN, False, 61), GAP_ERRORS),
+    ('gap_cabac', lambda: gap_stream(2, 3, GAP_PLAN, True, 62), GAP_ERRORS),
+    ('gap_wide_cavlc', lambda: gap_stream(4, 3, GAP_WIDE_PLAN, False, 63), GAP_ERRORS),
+    ('gap_wide_cabac', lambda: gap_stream(4, 3, GAP_WIDE_PLAN, True, 64), GAP_ERRORS),
     ('hdr_cut_early_cavlc', lambda: header_cut_stream(EARLY, False, 71), HEADER_CUT_ERRORS),
     ('hdr_cut_early_cabac', lambda: header_cut_stream(EARLY, True, 72), HEADER_CUT_ERRORS),
     ('hdr_cut_refs_cavlc', lambda: header_cut_stream(REFS, False, 73), HEADER_CUT_ERRORS),

@@ -354,24 +354,54 @@
     end
   endtask
 
+  // Yields of one context at switch points inside each of its jobs
+  int          gap_watch_ctx = -1;
+  int          gap_watch_job;
+  int unsigned gap_job_yields[int];
+
+  always @(posedge clk) begin
+    if (rst_n && powered && gap_watch_ctx >= 0) begin
+      if (u_dut.u_estage.sp_valid_o && u_dut.u_estage.sp_ack_i && u_dut.u_estage.sp_yield_i &&
+          u_dut.u_estage.sp_o.kind != SP_JOB_END && int'(u_dut.u_estage.sp_o.ctx) == gap_watch_ctx)
+      begin
+        if (!gap_job_yields.exists(gap_watch_job)) gap_job_yields[gap_watch_job] = 0;
+        gap_job_yields[gap_watch_job]++;
+      end
+      if (u_dut.u_estage.job_done_valid_o && u_dut.u_estage.job_done_ready_i &&
+          int'(u_dut.u_estage.job_done_o.ctx) == gap_watch_ctx) begin
+        gap_watch_job++;
+      end
+    end
+  end
+
   task automatic test_gap_switch();
     hv_stream_run runs           [$];
     string        names          [3];
     int           ctx            [3] = '{1, 14, 27};
+    int           jobs           [3] = '{0, 40, 40};
     int unsigned  quantum_choices[4] = '{64, 128, 256, 512};
     int unsigned  switch_n;
     int unsigned  seed;
     int unsigned  state;
     int unsigned  quantum;
+    int unsigned  gap_weight;
+    int unsigned  yields;
+    int unsigned  gap_jobs;
+    string        per_job;
     logic  [31:0] expected;
 
     if (!$value$plusargs("stream=%s", names[0])) names[0] = "errors/gap_cavlc";
-    if (!$value$plusargs("s1=%s", names[1])) names[1] = "cavlc_p";
-    if (!$value$plusargs("s2=%s", names[2])) names[2] = "cabac_p";
+    if (!$value$plusargs("s1=%s", names[1])) names[1] = "streams/arb_2x2";
+    if (!$value$plusargs("s2=%s", names[2])) names[2] = "streams/arb_3x2";
+    void'($value$plusargs("j1=%d", jobs[1]));
+    void'($value$plusargs("j2=%d", jobs[2]));
     if (!$value$plusargs("switch_n=%d", switch_n)) switch_n = 1;
     if (!$value$plusargs("gseed=%d", seed)) seed = 1;
+    if (!$value$plusargs("gap_weight=%d", gap_weight)) gap_weight = 1;
 
-    // Quantum, weights and memory timing drawn from the seed
+    // Quantum, weights and memory timing drawn from the seed. The damaged
+    // context has the lowest weight and the neighbours hold work for its
+    // whole run, so that it yields inside its short pictures.
     state = 32'h6A09_E667 ^ (seed * 32'h9E37_79B9);
     if (state == 0) state = 1;
     void'(gap_draw(state, 1));
@@ -392,16 +422,23 @@
       hv_stream_run run;
       run = make_named(ctx[i], names[i]);
       if (run == null) return;
-      run.weight          = 1 + gap_draw(state, 15);
-      run.poll_gap        = 100 + gap_draw(state, 701);
+      run.weight          = (i == 0) ? gap_weight : 1 + gap_draw(state, 3);
+      run.poll_gap        = 100 + gap_draw(state, 401);
       run.max_cycles      = 64'd4_000_000;
       run.check_stat_jobs = 0;
+      if (jobs[i] != 0 && jobs[i] < run.job_count) run.job_count = jobs[i];
+      tb_note($sformatf("context %0d %s: %0d jobs, weight %0d, poll gap %0d", ctx[i], names[i],
+                        run.job_count, run.weight, run.poll_gap));
       runs.push_back(run);
     end
     u_dram.store.clear_counters();
     foreach (runs[i]) runs[i].setup(model.map());
+    gap_watch_job = 0;
+    gap_job_yields.delete();
+    gap_watch_ctx = ctx[0];
     regs.write(REG_CTRL, 32'h1);
     run_together(runs);
+    gap_watch_ctx = -1;
 
     foreach (runs[i]) begin
       string label;
@@ -415,6 +452,21 @@
       check_stats_against(runs[i].ctx, runs[i], 1'b0, label);
       check_no_request_outside(runs[i].ctx, label);
     end
+
+    // The case needs a switch inside a picture with a gap
+    yields   = 0;
+    gap_jobs = 0;
+    per_job  = "";
+    for (int j = 0; j < runs[0].job_count; j++) begin
+      if (runs[0].stream.job_concealed[j] == 0) continue;
+      gap_jobs++;
+      yields += gap_job_yields.exists(j) ? gap_job_yields[j] : 0;
+      per_job = {per_job, $sformatf(" %0d:%0d", j, gap_job_yields.exists(j) ? gap_job_yields[j] : 0)};
+    end
+    $display("MEASURE gap yields: %0d inside %0d jobs with concealed macroblocks (job:yields%s)",
+             yields, gap_jobs, per_job);
+    tb_check_named(yields != 0, "gap_yield", $sformatf(
+                   "context %0d never yielded inside a job with concealed macroblocks", ctx[0]));
     check_contained($sformatf("gap seed %0d", seed));
     report_all(runs);
   endtask
