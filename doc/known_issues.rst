@@ -121,12 +121,13 @@ Test                                    Reason
 ``top/gap_cabac_sw2_s2``,               next slice is output with bit 16 (Damaged) of its output
 ``top/gap_*_sw*_s*``                    record clear, against the Interface Specification, section
                                         4.4, while its job record is right (status 1, ERROR 0x1000
-                                        and the concealed count). All 12 runs of the 2x3 streams at
-                                        SWITCH_N 1 and 2 with seeds 1 to 3 fail, on 3 to 6 of their
-                                        8 damaged pictures. Every failing picture has a slice of
-                                        two macroblocks after its gap, so a switch point falls
-                                        inside that slice. The two pictures whose gap is followed
-                                        by a one-macroblock slice never fail
+                                        and the concealed count). Each of the 32 runs fails on 1 to
+                                        6 of its damaged pictures (the 2x3 streams with seeds 1 to
+                                        5 and the 4x3 streams with seeds 3 to 5, CAVLC and CABAC,
+                                        SWITCH_N 1 and 2). Every failing picture has a slice of two
+                                        or more macroblocks after its gap, so a switch point falls
+                                        inside that slice. The two pictures of the 2x3 streams
+                                        whose gap is followed by a one-macroblock slice never fail
 ``top/gap_cavlc_sw2_s3``                Beside the damaged flag, picture 5 of ``errors/gap_cavlc``
                                         differs in the Cb column x = 7 of macroblock 0 (10 samples
                                         by 1 or 2), the left side of the slice edge to macroblock
@@ -139,12 +140,12 @@ Test                                    Reason
 ``top/hdr_cut_tail_cavlc``,             or pic_parameter_set_id, and with 0x1001 when it falls
 ``top/hdr_cut_tail_cabac``,             inside disable_deblocking_filter_idc or
 ``top/hdr_cut_bytes_cavlc``,            slice_beta_offset_div2, against 0x1011 (Interface
-``top/hdr_cut_bytes_cabac``             Specification, section 9.1). Cuts in first_mb_in_slice,
-                                        frame_num, pic_order_cnt_lsb, the reference fields,
-                                        slice_qp_delta and slice_alpha_c0_offset_div2 are reported
-                                        as 0x1011. Every concealed picture is bit-exact, and the
-                                        counts match the model. The two ``_sw1`` variants of the
-                                        regress set were not run
+``top/hdr_cut_bytes_cabac``,            Specification, section 9.1). The same jobs fail with
+``top/hdr_cut_early_cavlc_sw1``,        SWITCH_N 1. Cuts in first_mb_in_slice, frame_num,
+``top/hdr_cut_tail_cabac_sw1``          pic_order_cnt_lsb, the reference fields, slice_qp_delta and
+                                        slice_alpha_c0_offset_div2 are reported as 0x1011. Every
+                                        concealed picture is bit-exact, and the counts match the
+                                        model
 ``top/pps_cut_cavlc``,                  A PPS cut inside a field adds ERROR bit 0 to its job, which
 ``top/pps_cut_cabac``                   then reads 0x1011 against 0x1010, although bit 0 is given
                                         for a NAL unit that ended inside a slice (Interface

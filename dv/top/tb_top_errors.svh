@@ -333,7 +333,8 @@
   endfunction
 
   // Bit 16 of each output record against the job record of the job that
-  // decoded the picture, which the runner has by the end of the run
+  // decoded the picture, which the runner has by the end of the run. The
+  // budget term of bit 16 is left out because these budgets never run out.
   task automatic check_damaged_records(hv_stream_run run);
     foreach (run.output_job[i]) begin
       int          job;
