@@ -628,6 +628,10 @@ or non-existing frame
 Slice header error, or undefined PPS or SPS                Conceal the slice's macroblocks
 NAL unit cut inside its slice header                       Conceal the slice's macroblocks,
                                                            ERROR bits 0 and 4
+SPS or PPS NAL unit cut inside a field                     Dropped with ERROR bit 4. A slice
+                                                           that names its id uses the set
+                                                           stored before under it, or is
+                                                           concealed as for an undefined set
 SPS outside 8-bit 4:2:0 frame coding (chroma_format_idc    Dropped with ERROR bit 4. A slice
 other than 1, a bit depth above 8,                         that names its id uses the SPS
 qpprime_y_zero_transform_bypass_flag 1, or                 stored before under it, or is
