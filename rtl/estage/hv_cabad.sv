@@ -286,6 +286,7 @@ module hv_cabad
   // Save and restore
   logic                             save_start;
   logic                             restore_start;
+  logic                             restore_drop;
   logic                             save_done;
   logic       [NUM_GROUPS-1:0]      saved_groups;
   logic       [     LANES-1:0]      save_re;
@@ -300,6 +301,7 @@ module hv_cabad
     .abort_i       (abort_i),
     .save_i        (save_start),
     .restore_i     (restore_start),
+    .restore_drop_i(restore_drop),
     .init_busy_i   (init_busy),
     .done_o        (save_done),
     .base_i        (save_base_i),
@@ -570,7 +572,13 @@ module hv_cabad
   assign cache_invalidate = init_start;
 
   assign save_start = (mode_q == M_FLUSH) && flush_sent_q && !cache_busy;
-  assign restore_start = (mode_q == M_RUN) && restore_pend_q && seq_idle && !cache_busy;
+  assign restore_start = (mode_q == M_RUN) && restore_pend_q && seq_idle && !cache_busy
+                      && restore_req_i;
+
+  // A request withdrawn before its done drops the restore. The context
+  // initialization it started runs on, and the next slice start or restore
+  // starts it again.
+  assign restore_drop = !restore_req_i && (restore_pend_q || (mode_q == M_RESTORE));
   assign cache_flush = (mode_q == M_FLUSH) && !flush_sent_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -591,6 +599,9 @@ module hv_cabad
       end
       if (restore_req_i && !restore_req_q) begin
         restore_pend_q <= 1'b1;
+      end
+      if (restore_drop) begin
+        restore_pend_q <= 1'b0;
       end
 
       groups_q <= groups_q | group_set;
@@ -629,7 +640,10 @@ module hv_cabad
           end
         end
         default: begin
-          if (save_done) begin
+          if (restore_drop) begin
+            groups_q <= '0;
+            mode_q   <= M_RUN;
+          end else if (save_done) begin
             groups_q <= saved_groups;
             mode_q   <= M_RUN;
           end
@@ -651,7 +665,7 @@ module hv_cabad
     end else begin
       rsp_valid_q    <= rsp_later;
       save_done_o    <= (mode_q == M_SAVE) && save_done;
-      restore_done_o <= (mode_q == M_RESTORE) && save_done;
+      restore_done_o <= (mode_q == M_RESTORE) && save_done && restore_req_i;
       if (result || end_result) begin
         rsp_q <= result_rsp;
       end else if (engine_start) begin

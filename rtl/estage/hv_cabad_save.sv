@@ -14,6 +14,7 @@ module hv_cabad_save
   // Commands from the CABAD control
   input  logic                  save_i,
   input  logic                  restore_i,
+  input  logic                  restore_drop_i,
   input  logic                  abort_i,
   input  logic                  init_busy_i,
   output logic                  done_o,
@@ -319,6 +320,13 @@ module hv_cabad_save
           state_q <= SV_IDLE;
         end
       endcase
+
+      // A dropped restore leaves at once. The save port takes over the
+      // request it has shown and drops the beats still owed.
+      if (restore_drop_i && (restoring || state_q inside {RS_ENG_REQ, RS_ENG_RSP})) begin
+        ask_q   <= '0;
+        state_q <= SV_IDLE;
+      end
     end
   end
 
@@ -333,7 +341,7 @@ module hv_cabad_save
 
   assign unused_rsp = ^{rd_rsp_i.tag, rd_rsp_i.last, wr_rsp_i};
 
-  `HV_ASSERT_HANDSHAKE(a_rd_req, rd_req_valid_o, rd_req_ready_i, rd_req_o)
+  `HV_ASSERT_HANDSHAKE_ABORT(a_rd_req, rd_req_valid_o, rd_req_ready_i, rd_req_o, restore_drop_i)
   `HV_ASSERT_HANDSHAKE(a_wr_req, wr_req_valid_o, wr_req_ready_i, wr_req_o)
   `HV_ASSERT_HANDSHAKE(a_wr_dat, wr_dat_valid_o, wr_dat_ready_i, wr_dat_o)
   `HV_ASSERT(a_outstanding, outstanding_q != 5'd31)

@@ -18,6 +18,7 @@ module hv_estage_save
   // Record out at a save, back at a restore
   input  logic save_go_i,
   input  logic restore_go_i,
+  input  logic restore_drop_i,  // read side only
   input  T     save_i,
   output T     save_o,
   output logic idle_o,
@@ -100,7 +101,7 @@ module hv_estage_save
   assign sv_rsp_ready_o  = (state_q == SV_RDAT);
   assign sv_wrsp_ready_o = (state_q == SV_WRSP);
   assign write_done_o    = (state_q == SV_WRSP) && sv_wrsp_valid_i;
-  assign read_done_o     = (state_q == SV_RDAT) && sv_rsp_valid_i && last_beat;
+  assign read_done_o     = (state_q == SV_RDAT) && sv_rsp_valid_i && last_beat && !restore_drop_i;
 
   // Save transfers are single bursts, and an error response reads as zeros.
   // Write errors are collected by the E stage from the real responses.
@@ -137,9 +138,19 @@ module hv_estage_save
           end
         end
         SV_WRSP: if (sv_wrsp_valid_i) state_q <= SV_IDLE;
-        SV_RREQ: if (sv_req_ready_i) state_q <= SV_RDAT;
+        // A dropped restore leaves at once, and the save port takes over
+        // the request it has shown and the beats still owed
+        SV_RREQ: begin
+          if (restore_drop_i) begin
+            state_q <= SV_IDLE;
+          end else if (sv_req_ready_i) begin
+            state_q <= SV_RDAT;
+          end
+        end
         SV_RDAT: begin
-          if (sv_rsp_valid_i) begin
+          if (restore_drop_i) begin
+            state_q <= SV_IDLE;
+          end else if (sv_rsp_valid_i) begin
             beat_q <= beat_q + 1'b1;
             if (last_beat) begin
               state_q <= SV_IDLE;
@@ -169,6 +180,6 @@ module hv_estage_save
   `HV_ASSERT(a_go_idle, !(save_go_i || restore_go_i) || state_q == SV_IDLE)
   `HV_ASSERT_HANDSHAKE(a_wreq, sv_wreq_valid_o, sv_wreq_ready_i, sv_wreq_o)
   `HV_ASSERT_HANDSHAKE(a_wdat, sv_wdat_valid_o, sv_wdat_ready_i, sv_wdat_o)
-  `HV_ASSERT_HANDSHAKE(a_req, sv_req_valid_o, sv_req_ready_i, sv_req_o)
+  `HV_ASSERT_HANDSHAKE_ABORT(a_req, sv_req_valid_o, sv_req_ready_i, sv_req_o, restore_drop_i)
 
 endmodule

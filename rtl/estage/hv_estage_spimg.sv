@@ -106,6 +106,13 @@ module hv_estage_spimg
   logic       [   CBEAT_W-1:0] chunk_last;
   logic                        load_take;
   logic                        load_write;
+  logic                        restore_drop;
+
+  // A restore whose request is withdrawn before its done is dropped. The
+  // save port takes over the request it has shown and drops the beats
+  // still owed, and an entry already allocated is freed after the job
+  // result.
+  assign restore_drop = !restore_req_i && (state_q == I_ALLOC || state_q == I_LOAD);
 
   // ==========================================================================
   // Table reads, one row to a beat
@@ -230,13 +237,19 @@ module hv_estage_spimg
       if (sv_req_valid_o && sv_req_ready_i) begin
         req_chunk_q <= req_chunk_q + 1'b1;
       end
-      req_shown_q <= sv_req_valid_o && !sv_req_ready_i;
-      chunks_open_q <= chunks_open_q + CHUNK_W'(sv_req_valid_o && sv_req_ready_i)
-                     - CHUNK_W'(load_take && sv_rsp_i.last);
+      req_shown_q <= sv_req_valid_o && !sv_req_ready_i && !restore_drop;
+      if (restore_drop) begin
+        chunks_open_q <= '0;
+      end else begin
+        chunks_open_q <= chunks_open_q + CHUNK_W'(sv_req_valid_o && sv_req_ready_i)
+                       - CHUNK_W'(load_take && sv_rsp_i.last);
+      end
       if (load_take) begin
         load_q <= sv_rsp_i.data;
       end
-      if (load_take) begin
+      if (restore_drop) begin
+        load_full_q <= 1'b0;
+      end else if (load_take) begin
         load_full_q <= 1'b1;
       end else if (load_write) begin
         load_full_q <= 1'b0;
@@ -288,11 +301,15 @@ module hv_estage_spimg
         I_ALLOC: begin
           if (alloc_gnt_i) begin
             tag_q   <= alloc_tag_i;
-            state_q <= I_LOAD;
+            state_q <= restore_drop ? I_IDLE : I_LOAD;
+          end else if (restore_drop) begin
+            state_q <= I_IDLE;
           end
         end
         I_LOAD: begin
-          if (load_write && wr_row_q == ROW_IDX_W'(IMG_ROWS - 1)) begin
+          if (restore_drop) begin
+            state_q <= I_IDLE;
+          end else if (load_write && wr_row_q == ROW_IDX_W'(IMG_ROWS - 1)) begin
             state_q <= I_DONE;
           end
         end
@@ -325,7 +342,8 @@ module hv_estage_spimg
   `HV_ASSERT(a_load_rows, !(load_take && !load_write && load_full_q))
   `HV_ASSERT(a_chunks_open, !(load_take && sv_rsp_i.last && chunks_open_q == '0))
   `HV_ASSERT_HANDSHAKE(a_wreq, sv_wreq_valid_o, sv_wreq_ready_i, sv_wreq_o)
-  `HV_ASSERT_HANDSHAKE(a_req, sv_req_valid_o, sv_req_ready_i, sv_req_o)
+  `HV_ASSERT_HANDSHAKE_ABORT(a_req, sv_req_valid_o, sv_req_ready_i, sv_req_o, restore_drop)
+  `HV_ASSERT(a_load_after_drop, !(load_take && restore_drop))
   `HV_ASSERT_HANDSHAKE(a_wdat, sv_wdat_valid_o, sv_wdat_ready_i, sv_wdat_o)
 
 endmodule

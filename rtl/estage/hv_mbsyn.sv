@@ -380,6 +380,7 @@ module hv_mbsyn
     .addr_i         (work_base_i + AXI_ADDR_W'(SAVE_OFS)),
     .save_go_i      (save_go),
     .restore_go_i   (restore_go),
+    .restore_drop_i (!restore_req_i),
     .save_i         (save_now),
     .save_o         (save_back),
     .idle_o         (sv_idle),

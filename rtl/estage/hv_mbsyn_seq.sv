@@ -754,8 +754,12 @@ module hv_mbsyn_seq
             end
           end
 
+          // A withdrawn request drops the restore, and the decoder stays as
+          // it was before it, holding no slice
           ST_RESTORE: begin
-            if (sv_read_done_i) begin
+            if (!restore_req_i) begin
+              state_q <= ST_IDLE;
+            end else if (sv_read_done_i) begin
               hdr_q <= save_back_i.hdr;
               if (resume_tag_valid_i) begin
                 hdr_q.sp_tag <= resume_tag_i;

@@ -506,6 +506,7 @@ module hv_mvp
     .addr_i         (work_base_i + AXI_ADDR_W'(SAVE_OFS)),
     .save_go_i      (save_go),
     .restore_go_i   (restore_go),
+    .restore_drop_i (!restore_req_i),
     .save_i         (save_now),
     .save_o         (save_back),
     .idle_o         (save_idle),
@@ -732,8 +733,11 @@ module hv_mvp
           end
         end
 
+        // A withdrawn request drops the restore
         MS_RESTORE: begin
-          if (restore_done_o) begin
+          if (!restore_req_i) begin
+            state_q <= MS_IDLE;
+          end else if (restore_done_o) begin
             left_q      <= save_back.left;
             left_l1_q   <= save_back.left_l1;
             next_addr_q <= save_back.next_addr;
