@@ -129,6 +129,7 @@ module hv_bsfe
   logic        [           1:0] nal_ref_idc;
   bsfe_save_t                   save_rec;
   bsfe_save_t                   restore_rec;
+  bsfe_kept_t                   kept;
   logic                         restore_err;
   logic                         save_start;
 
@@ -413,6 +414,9 @@ module hv_bsfe
     .restore_done_o (restore_done_o),
     .restore_rec_o  (restore_rec),
     .restore_err_o  (restore_err),
+    .restore_drop_i ((state_q == T_RESTORE) && !restore_req_i),
+    .kept_ctx_i     ((state_q == T_IDLE) ? job_i.ctx : job_ctx),
+    .kept_o         (kept),
     .req_valid_o    (sv_req_valid_o),
     .req_ready_i    (sv_req_ready_i),
     .req_o          (sv_req_o),
@@ -459,6 +463,7 @@ module hv_bsfe
     .restore_done_i  (restore_done_o),
     .restore_rec_i   (restore_rec),
     .restore_err_i   (restore_err),
+    .kept_i          (kept),
     .view_valid_i    (view_valid),
     .view_i          (view),
     .take_o          (take),

@@ -37,6 +37,7 @@ module hv_bsfe_ctl
   input  logic       restore_done_i,
   input  bsfe_save_t restore_rec_i,
   input  logic       restore_err_i,
+  input  bsfe_kept_t kept_i,
 
   // Byte path
   input  logic                   view_valid_i,
@@ -166,6 +167,14 @@ module hv_bsfe_ctl
   logic                       damaged_now;
 
   assign abort = stop_q || drain_i[ctx_q];
+
+  // A stop drops the restore, and the job ends from the state kept on chip,
+  // because the record read can take any time. E withdraws the request of a
+  // restore already started.
+  logic restore_drop;
+
+  assign restore_drop = ((state_q == T_RESTORE_WAIT) && stop_q && !restore_req_i)
+                     || ((state_q == T_RESTORE) && !restore_req_i);
   assign pic_last_mb = MBADDR_W'(slice_q.width_mbs) * MBADDR_W'(slice_q.height_mbs) - 1'b1;
 
   // ==========================================================================
@@ -348,6 +357,13 @@ module hv_bsfe_ctl
       if (stop_i && state_q != T_IDLE) begin
         stop_q <= 1'b1;
       end
+      if (restore_drop) begin
+        errors_q      <= kept_i.errors;
+        failed_q      <= kept_i.failed;
+        pic_open_q    <= kept_i.pic_open;
+        pic_damaged_q <= kept_i.pic_damaged;
+        pic_full_q    <= kept_i.pic_full;
+      end
       // The job-end record stays as offered, so a drain or fetch error that
       // arrives while it waits for the scheduler is left to the scheduler
       if (drain_i[ctx_q] && state_q != T_IDLE && state_q != T_JOB_END) begin
@@ -390,10 +406,14 @@ module hv_bsfe_ctl
         T_RESTORE_WAIT: begin
           if (restore_req_i) begin
             state_q <= T_RESTORE;
+          end else if (restore_drop) begin
+            state_q <= T_END;
           end
         end
         T_RESTORE: begin
-          if (restore_done_i) begin
+          if (restore_drop) begin
+            state_q <= T_END;
+          end else if (restore_done_i) begin
             errors_q      <= restore_rec_i.errors | (restore_err_i ? ERR_W'(1 << ERR_AXI) : '0);
             failed_q      <= restore_rec_i.failed;
             pic_open_q    <= restore_rec_i.pic_open;
@@ -676,5 +696,6 @@ module hv_bsfe_ctl
   `HV_ASSERT(a_pm_start_taken, !(state_q == T_PM && pm_valid_o) || pm_ready_i)
   `HV_ASSERT(a_no_store_busy, !ps_store || !ps_busy_i)
   `HV_ASSERT_KNOWN(a_state_known, state_q)
+  `HV_ASSERT(a_restore_drop_stopped, !restore_drop || stop_q)
 
 endmodule

@@ -234,6 +234,15 @@ package hv_bsfe_pkg;
     slice_hdr_t          slice;
   } bsfe_save_t;
 
+  // Job-end part of the front-end record, also kept on chip per context
+  typedef struct packed {
+    logic [ERR_W-1:0] errors;
+    logic             failed;
+    logic             pic_open;
+    logic             pic_damaged;
+    logic             pic_full;
+  } bsfe_kept_t;
+
   // ==========================================================================
   // Slice header as parsed
   // ==========================================================================

@@ -22,6 +22,11 @@ module hv_bsfe_save
   output logic       restore_done_o,
   output bsfe_save_t restore_rec_o,
   output logic       restore_err_o,
+  input  logic       restore_drop_i,
+
+  // Job-end state of each context, read one cycle after kept_ctx_i
+  input  logic       [CTX_W-1:0] kept_ctx_i,
+  output bsfe_kept_t             kept_o,
 
   // Work window
   output logic      req_valid_o,
@@ -66,7 +71,7 @@ module hv_bsfe_save
   end
 
   assign restore_rec_o  = bsfe_save_t'(restore_bits[$bits(bsfe_save_t)-1:0]);
-  assign restore_done_o = (state_q == X_RD_DATA) && rsp_valid_i && rsp_i.last;
+  assign restore_done_o = (state_q == X_RD_DATA) && rsp_valid_i && rsp_i.last && !restore_drop_i;
   assign restore_err_o  = rsp_i.err;
   assign save_done_o    = (state_q == X_WR_RSP) && wrsp_valid_i;
 
@@ -112,13 +117,19 @@ module hv_bsfe_save
             state_q <= X_WR_REQ;
           end
         end
+        // A dropped restore leaves at once. The save port keeps a request
+        // it has shown and drops the beats still to come.
         X_RD_REQ: begin
-          if (req_ready_i) begin
+          if (restore_drop_i) begin
+            state_q <= X_IDLE;
+          end else if (req_ready_i) begin
             state_q <= X_RD_DATA;
           end
         end
         X_RD_DATA: begin
-          if (rsp_valid_i) begin
+          if (restore_drop_i) begin
+            state_q <= X_IDLE;
+          end else if (rsp_valid_i) begin
             bits_q[AXI_DATA_W*beat_q+:AXI_DATA_W] <= rsp_i.data;
             beat_q                                <= beat_q + 2'd1;
             if (rsp_i.last) begin
@@ -155,13 +166,44 @@ module hv_bsfe_save
   assign unused_save = ^{wrsp_i, rsp_i.tag, restore_bits};
 
   // ==========================================================================
+  // Job-end state kept on chip
+  // ==========================================================================
+
+  // Written with the snapshot of each save, so that a job stopped during
+  // its restore can end without waiting for the record read
+  bsfe_kept_t kept_now;
+
+  always_comb begin
+    kept_now.errors      = save_rec_i.errors;
+    kept_now.failed      = save_rec_i.failed;
+    kept_now.pic_open    = save_rec_i.pic_open;
+    kept_now.pic_damaged = save_rec_i.pic_damaged;
+    kept_now.pic_full    = save_rec_i.pic_full;
+  end
+
+  hv_ram_1r1w #(
+    .WIDTH($bits(bsfe_kept_t)),
+    .DEPTH(NUM_CTX)
+  ) u_kept (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .we_i   ((state_q == X_IDLE) && save_start_i && !restore_start_i),
+    .waddr_i(ctx_i),
+    .wdata_i(kept_now),
+    .re_i   (1'b1),
+    .raddr_i(kept_ctx_i),
+    .rdata_o(kept_o)
+  );
+
+  // ==========================================================================
   // Checks
   // ==========================================================================
 
-  `HV_ASSERT_HANDSHAKE(a_req, req_valid_o, req_ready_i, req_o)
+  `HV_ASSERT_HANDSHAKE_ABORT(a_req, req_valid_o, req_ready_i, req_o, restore_drop_i)
   `HV_ASSERT_HANDSHAKE(a_wreq, wreq_valid_o, wreq_ready_i, wreq_o)
   `HV_ASSERT_HANDSHAKE(a_wdat, wdat_valid_o, wdat_ready_i, wdat_o)
   `HV_ASSERT(a_start_idle, !(save_start_i || restore_start_i) || state_q == X_IDLE)
   `HV_ASSERT(a_save_fits, $bits(bsfe_save_t) <= SAVE_BEATS * AXI_DATA_W)
+  `HV_ASSERT(a_drop_in_read, !restore_drop_i || state_q inside {X_IDLE, X_RD_REQ, X_RD_DATA})
 
 endmodule
