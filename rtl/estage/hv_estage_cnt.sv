@@ -1,5 +1,5 @@
 // ============================================================================
-// hv_estage_cnt.sv : job counter beat of the E save record
+// hv_estage_cnt.sv : job counters kept on chip per context
 // ============================================================================
 
 `include "hv_assert.svh"
@@ -11,85 +11,65 @@ module hv_estage_cnt
   input logic clk_i,
   input logic rst_ni,
 
-  input logic [     CTX_W-1:0] ctx_i,
-  input logic [AXI_ADDR_W-1:0] addr_i,
+  input logic [CTX_W-1:0] ctx_i,
 
-  input cnt_rec_t cnt_now_i,
+  input  cnt_rec_t cnt_now_i,
+  output cnt_rec_t cnt_back_o,
 
   input  logic save_req_i,
   output logic save_done_o,
   input  logic restore_req_i,
   output logic restore_done_o,
-  output logic idle_o,
-
-  // Save record port
-  output logic      sv_req_valid_o,
-  input  logic      sv_req_ready_i,
-  output mem_req_t  sv_req_o,
-  input  logic      sv_rsp_valid_i,
-  output logic      sv_rsp_ready_o,
-  output logic      sv_wreq_valid_o,
-  input  logic      sv_wreq_ready_i,
-  output mem_req_t  sv_wreq_o,
-  output logic      sv_wdat_valid_o,
-  input  logic      sv_wdat_ready_i,
-  output mem_wdat_t sv_wdat_o,
-  input  logic      sv_wrsp_valid_i,
-  output logic      sv_wrsp_ready_o
+  output logic idle_o
 );
 
-  typedef enum logic [2:0] {
+  // The counters stay on chip rather than in the save record, so that a
+  // restore abandoned by a stop still ends the job with them at once
+  typedef enum logic [1:0] {
     C_IDLE,
-    C_WREQ,
-    C_WDAT,
-    C_WRSP,
-    C_RREQ,
-    C_RDAT
+    C_SAVE,
+    C_RESTORE
   } cnt_state_e;
 
   cnt_state_e cnt_state_q;
 
-  always_comb begin
-    sv_req_o        = '0;
-    sv_req_o.ctx    = ctx_i;
-    sv_req_o.win    = WIN_WORK;
-    sv_req_o.addr   = addr_i;
-    sv_wreq_o       = sv_req_o;
-    sv_req_valid_o  = (cnt_state_q == C_RREQ);
-    sv_rsp_ready_o  = (cnt_state_q == C_RDAT);
-    sv_wreq_valid_o = (cnt_state_q == C_WREQ);
-    sv_wdat_valid_o = (cnt_state_q == C_WDAT);
-    sv_wdat_o.data  = AXI_DATA_W'(cnt_now_i);
-    sv_wdat_o.strb  = '1;
-    sv_wdat_o.last  = 1'b1;
-    sv_wrsp_ready_o = (cnt_state_q == C_WRSP);
-    save_done_o     = (cnt_state_q == C_WRSP) && sv_wrsp_valid_i;
-    restore_done_o  = (cnt_state_q == C_RDAT) && sv_rsp_valid_i;
-    idle_o          = (cnt_state_q == C_IDLE);
-  end
+  hv_ram_1r1w #(
+    .WIDTH($bits(cnt_rec_t)),
+    .DEPTH(NUM_CTX)
+  ) u_table (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .we_i   ((cnt_state_q == C_IDLE) && save_req_i),
+    .waddr_i(ctx_i),
+    .wdata_i(cnt_now_i),
+    .re_i   ((cnt_state_q == C_IDLE) && !save_req_i && restore_req_i),
+    .raddr_i(ctx_i),
+    .rdata_o(cnt_back_o)
+  );
 
+  assign save_done_o    = (cnt_state_q == C_SAVE);
+  assign restore_done_o = (cnt_state_q == C_RESTORE);
+  assign idle_o         = (cnt_state_q == C_IDLE);
+
+  // The requests stay up until their done, which comes one cycle later
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cnt_state_q <= C_IDLE;
     end else begin
-      case (cnt_state_q)
+      unique case (cnt_state_q)
         C_IDLE: begin
           if (save_req_i) begin
-            cnt_state_q <= C_WREQ;
+            cnt_state_q <= C_SAVE;
           end else if (restore_req_i) begin
-            cnt_state_q <= C_RREQ;
+            cnt_state_q <= C_RESTORE;
           end
         end
-        C_WREQ:  if (sv_wreq_ready_i) cnt_state_q <= C_WDAT;
-        C_WDAT:  if (sv_wdat_ready_i) cnt_state_q <= C_WRSP;
-        C_WRSP:  if (sv_wrsp_valid_i) cnt_state_q <= C_IDLE;
-        C_RREQ:  if (sv_req_ready_i) cnt_state_q <= C_RDAT;
-        C_RDAT:  if (sv_rsp_valid_i) cnt_state_q <= C_IDLE;
         default: cnt_state_q <= C_IDLE;
       endcase
     end
   end
 
   `HV_ASSERT_KNOWN(a_cnt_state_known, cnt_state_q)
+  `HV_ASSERT(a_cnt_one_req, !(save_req_i && restore_req_i))
 
 endmodule

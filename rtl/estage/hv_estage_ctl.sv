@@ -125,7 +125,6 @@ module hv_estage_ctl
   output mb_rec_t mb_o
 );
 
-  localparam logic [23:0] CNT_OFS = WK_SAVE_E + 24'h40;
   localparam logic [23:0] SPIMG_OFS = WK_SAVE_E + 24'h1800;
 
   logic      [   CTX_W-1:0] cur_ctx;
@@ -167,14 +166,6 @@ module hv_estage_ctl
   logic                     img_wrsp_ready;
   logic                     cnt_save_done;
   logic                     cnt_restore_done;
-  logic                     cnt_req_valid;
-  mem_req_t                 cnt_req;
-  logic                     cnt_rsp_ready;
-  logic                     cnt_wreq_valid;
-  mem_req_t                 cnt_wreq;
-  logic                     cnt_wdat_valid;
-  mem_wdat_t                cnt_wdat;
-  logic                     cnt_wrsp_ready;
 
   always_comb begin
     save_done             = save_done_i;
@@ -199,14 +190,14 @@ module hv_estage_ctl
     u_wrsp_ready[U_SPIMG] = img_wrsp_ready;
     save_done[U_CNT]      = cnt_save_done;
     restore_done[U_CNT]   = cnt_restore_done;
-    u_req_valid[U_CNT]    = cnt_req_valid;
-    u_req[U_CNT]          = cnt_req;
-    u_rsp_ready[U_CNT]    = cnt_rsp_ready;
-    u_wreq_valid[U_CNT]   = cnt_wreq_valid;
-    u_wreq[U_CNT]         = cnt_wreq;
-    u_wdat_valid[U_CNT]   = cnt_wdat_valid;
-    u_wdat[U_CNT]         = cnt_wdat;
-    u_wrsp_ready[U_CNT]   = cnt_wrsp_ready;
+    u_req_valid[U_CNT]    = 1'b0;
+    u_req[U_CNT]          = '0;
+    u_rsp_ready[U_CNT]    = 1'b0;
+    u_wreq_valid[U_CNT]   = 1'b0;
+    u_wreq[U_CNT]         = '0;
+    u_wdat_valid[U_CNT]   = 1'b0;
+    u_wdat[U_CNT]         = '0;
+    u_wrsp_ready[U_CNT]   = 1'b0;
   end
 
   assign ctx_o  = cur_ctx;
@@ -299,40 +290,24 @@ module hv_estage_ctl
   assign spt_wr_o        = bsfe_wr_valid_i ? bsfe_wr_i : img_wr;
 
   // ==========================================================================
-  // Job counters: one beat of the save record
+  // Job counters
   // ==========================================================================
 
   cnt_rec_t cnt_now;
   cnt_rec_t cnt_back;
 
-  assign cnt_back = cnt_rec_t'(esv_rsp_i.data[$bits(cnt_rec_t)-1:0]);
-
   hv_estage_cnt u_cnt (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
-    .ctx_i          (cur_ctx),
-    .addr_i         (work_base_i + AXI_ADDR_W'(CNT_OFS)),
-    .cnt_now_i      (cnt_now),
-    .save_req_i     (save_req_o[U_CNT]),
-    .save_done_o    (cnt_save_done),
-    .restore_req_i  (restore_req_o[U_CNT]),
-    .restore_done_o (cnt_restore_done),
-    .idle_o         (cnt_idle),
-    .sv_req_valid_o (cnt_req_valid),
-    .sv_req_ready_i (unit_req_ready_o[U_CNT]),
-    .sv_req_o       (cnt_req),
-    .sv_rsp_valid_i (unit_rsp_valid_o[U_CNT]),
-    .sv_rsp_ready_o (cnt_rsp_ready),
-    .sv_wreq_valid_o(cnt_wreq_valid),
-    .sv_wreq_ready_i(unit_wreq_ready_o[U_CNT]),
-    .sv_wreq_o      (cnt_wreq),
-    .sv_wdat_valid_o(cnt_wdat_valid),
-    .sv_wdat_ready_i(unit_wdat_ready_o[U_CNT]),
-    .sv_wdat_o      (cnt_wdat),
-    .sv_wrsp_valid_i(unit_wrsp_valid_o[U_CNT]),
-    .sv_wrsp_ready_o(cnt_wrsp_ready)
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .ctx_i         (cur_ctx),
+    .cnt_now_i     (cnt_now),
+    .cnt_back_o    (cnt_back),
+    .save_req_i    (save_req_o[U_CNT]),
+    .save_done_o   (cnt_save_done),
+    .restore_req_i (restore_req_o[U_CNT]),
+    .restore_done_o(cnt_restore_done),
+    .idle_o        (cnt_idle)
   );
-
 
   // ==========================================================================
   // Save record port, shared by the units
