@@ -64,6 +64,8 @@ module hv_estage_port_fv
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
     .quit_i           (quit_i),
+    .restore_req_i    ('0),
+    .restore_drop_i   ('0),
     .u_req_valid_i    ('0),
     .u_req_i          ('0),
     .u_rsp_ready_i    ('1),

@@ -142,6 +142,7 @@ module hv_estage_ctl
   logic                     img_tag_ready;
   logic                     reads_open;
   sp_wr_t                   img_wr;
+  logic      [   UNITS-1:0] restore_drop;
 
   // The entry image and job counter units live here, and so do their lanes
   logic      [   UNITS-1:0] save_done;
@@ -321,6 +322,8 @@ module hv_estage_ctl
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
     .quit_i           (e_quit),
+    .restore_req_i    (restore_req_o),
+    .restore_drop_i   (restore_drop),
     .u_req_valid_i    (u_req_valid),
     .u_req_i          (u_req),
     .u_rsp_ready_i    (u_rsp_ready),
@@ -424,6 +427,7 @@ module hv_estage_ctl
     .save_done_i      (save_done),
     .restore_req_o    (restore_req_o),
     .restore_done_i   (restore_done),
+    .restore_drop_o   (restore_drop),
     .cnt_now_o        (cnt_now),
     .cnt_back_i       (cnt_back),
     .parked_i         (parked_i),

@@ -13,6 +13,10 @@ module hv_estage_port
 
   input logic quit_i,
 
+  // Restores open, and those a stop drops in this cycle
+  input logic [UNITS-1:0] restore_req_i,
+  input logic [UNITS-1:0] restore_drop_i,
+
   // Unit side, several units at a time
   input  logic      [UNITS-1:0] u_req_valid_i,
   input  mem_req_t  [UNITS-1:0] u_req_i,
@@ -61,18 +65,21 @@ module hv_estage_port
   // Reads
   // ==========================================================================
 
-  // A request shown to the memory port keeps its unit until it is taken.
   // The unit rides in the tag, so each beat is routed back to its unit.
   // Beats return in request order, so the short records go first and the
   // entry image, whose 70 beats fill the response buffer, goes last.
   localparam unit_e READ_ORDER[UNITS] = '{U_CNT, U_BSFE, U_MBSYN, U_MVP, U_CABAD, U_SPIMG};
 
-  unit_e rd_pick;
-  unit_e rd_owner;
-  unit_e rd_held_q;
-  logic  rd_shown_q;
-  unit_e rsp_unit;
-  logic  rd_take;
+  unit_e    rd_pick;
+  unit_e    rd_owner;
+  unit_e    rd_held_q;
+  logic     rd_shown_q;
+  mem_req_t rd_req_q;
+  mem_req_t rd_pick_req;
+  unit_e    rsp_unit;
+  logic     rd_take;
+  logic     rsp_drop;
+  logic     rsp_last;
 
   always_comb begin
     rd_pick = U_SPIMG;
@@ -83,43 +90,69 @@ module hv_estage_port
     end
   end
 
-  assign rd_owner        = rd_shown_q ? rd_held_q : rd_pick;
-  assign esv_req_valid_o = u_req_valid_i[rd_owner];
-  assign rd_take         = esv_req_valid_o && esv_req_ready_i;
-
   always_comb begin
-    esv_req_o     = u_req_i[rd_owner];
-    esv_req_o.tag = MEM_TAG_W'(rd_owner);
+    rd_pick_req     = u_req_i[rd_pick];
+    rd_pick_req.tag = MEM_TAG_W'(rd_pick);
   end
+
+  // A request shown to the memory port is offered from a copy held here
+  // until it is taken, because a dropped restore withdraws its unit's
+  // request at once
+  assign rd_owner        = rd_shown_q ? rd_held_q : rd_pick;
+  assign esv_req_valid_o = rd_shown_q || u_req_valid_i[rd_pick];
+  assign esv_req_o       = rd_shown_q ? rd_req_q : rd_pick_req;
+  assign rd_take         = esv_req_valid_o && esv_req_ready_i;
 
   always_comb begin
     unit_req_ready_o           = '0;
     unit_req_ready_o[rd_owner] = esv_req_ready_i;
   end
 
+  // Beats of a dropped restore are taken here and go to no unit
+  logic [UNITS-1:0] drop_q;
+
   assign rsp_unit        = unit_e'(esv_rsp_i.tag[UNIT_W-1:0]);
-  assign esv_rsp_ready_o = u_rsp_ready_i[rsp_unit];
+  assign rsp_drop        = drop_q[rsp_unit] || restore_drop_i[rsp_unit];
+  assign esv_rsp_ready_o = rsp_drop || u_rsp_ready_i[rsp_unit];
+  assign rsp_last        = esv_rsp_valid_i && esv_rsp_ready_o && esv_rsp_i.last;
 
   always_comb begin
     unit_rsp_valid_o           = '0;
-    unit_rsp_valid_o[rsp_unit] = esv_rsp_valid_i;
+    unit_rsp_valid_o[rsp_unit] = esv_rsp_valid_i && !rsp_drop;
   end
 
-  // Read bursts not yet answered in full
-  logic [OPEN_W-1:0] rd_open_q;
+  // Read bursts of each unit not yet answered in full
+  logic [UNITS-1:0][OPEN_W-1:0] rd_open_q;
+  logic [UNITS-1:0][OPEN_W-1:0] rd_open_d;
+  logic                         rd_shown_d;
+  logic [UNITS-1:0]             rd_owed_d;
 
-  assign reads_open_o = (rd_open_q != '0);
+  always_comb begin
+    rd_shown_d = esv_req_valid_o && !esv_req_ready_i;
+    for (int u = 0; u < UNITS; u++) begin
+      rd_open_d[u] = rd_open_q[u] + OPEN_W'(rd_take && (rd_owner == unit_e'(u)))
+                   - OPEN_W'(rsp_last && (rsp_unit == unit_e'(u)));
+      rd_owed_d[u] = (rd_open_d[u] != '0) || (rd_shown_d && (rd_owner == unit_e'(u)));
+    end
+  end
+
+  assign reads_open_o = (rd_open_q != '0) || rd_shown_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_shown_q <= 1'b0;
       rd_held_q  <= U_BSFE;
+      rd_req_q   <= '0;
       rd_open_q  <= '0;
+      drop_q     <= '0;
     end else begin
-      rd_shown_q <= esv_req_valid_o && !esv_req_ready_i;
-      rd_held_q <= rd_owner;
-      rd_open_q  <= rd_open_q + OPEN_W'(rd_take)
-                  - OPEN_W'(esv_rsp_valid_i && esv_rsp_ready_o && esv_rsp_i.last);
+      rd_shown_q <= rd_shown_d;
+      rd_held_q  <= rd_owner;
+      if (!rd_shown_q) begin
+        rd_req_q <= rd_pick_req;
+      end
+      rd_open_q <= rd_open_d;
+      drop_q    <= (drop_q | restore_drop_i) & rd_owed_d;
     end
   end
 
@@ -279,12 +312,17 @@ module hv_estage_port
 
   `HV_ASSERT(a_open_room, !(wreq_take && (&wr_open_q)))
   `HV_ASSERT(a_open_known, !(esv_wrsp_valid_i && !writes_open_o))
-  `HV_ASSERT(a_read_room, !(rd_take && (&rd_open_q)))
-  `HV_ASSERT(a_rsp_known, !esv_rsp_valid_i || reads_open_o)
+  `HV_ASSERT(a_read_room, !(rd_take && (&rd_open_q[rd_owner])))
+  `HV_ASSERT(a_rsp_known, !esv_rsp_valid_i || (rd_open_q[rsp_unit] != '0))
   `HV_ASSERT(a_rsp_unit, !esv_rsp_valid_i || esv_rsp_i.tag < MEM_TAG_W'(UNITS))
   `HV_ASSERT(a_owed_room, !(owner_wreq_take && (&rsp_owed_q[wr_owner])))
   `HV_ASSERT_HANDSHAKE(a_esv_req, esv_req_valid_o, esv_req_ready_i, esv_req_o)
   `HV_ASSERT(a_beats_of_owner, (u_wdat_valid_i & ~(UNITS'(1) << wr_owner)) == '0)
+
+  for (genvar u = 0; u < UNITS; u++) begin : g_read
+    `HV_ASSERT(a_beat_in_restore, !unit_rsp_valid_o[u] || restore_req_i[u])
+    `HV_ASSERT(a_dropped_asks_none, !(drop_q[u] && u_req_valid_i[u]))
+  end
 
   for (genvar u = 0; u < UNITS; u++) begin : g_owed
     `HV_ASSERT(a_owed_at_done, !unit_done_i[u] || (rsp_owed_q[u] == OPEN_W'(unit_wrsp_take[u])))

@@ -64,6 +64,7 @@ module hv_estage_seq
   input  logic     [UNITS-1:0] save_done_i,
   output logic     [UNITS-1:0] restore_req_o,
   input  logic     [UNITS-1:0] restore_done_i,
+  output logic     [UNITS-1:0] restore_drop_o,
   output cnt_rec_t             cnt_now_o,
   input  cnt_rec_t             cnt_back_i,
 
@@ -129,6 +130,8 @@ module hv_estage_seq
   logic   [   UNITS-1:0] restore_start;
   logic   [   UNITS-1:0] restored;
   logic   [   UNITS-1:0] restore_keep;
+  logic                  restore_drop;
+  logic   [   UNITS-1:0] drop_mask;
   logic                  restore_end;
   logic                  restore_wait_q;
 
@@ -227,26 +230,28 @@ module hv_estage_seq
     restore_ready[U_CABAD] = restored_q[U_MBSYN];
   end
 
-  // A stop during the restore starts no further unit but the front end and
-  // the job counters, which the job end needs. The restores already open
-  // run to their end, and the job then ends from the state they leave.
-  always_comb begin
-    restore_keep = '1;
-    if (stop_i || stopped_q) begin
-      restore_keep = (UNITS'(1) << U_BSFE) | (UNITS'(1) << U_CNT);
-    end
-  end
+  // A stop during the restore starts no further unit but the job counters,
+  // which are read on chip. From the next cycle the request of every other
+  // open restore is withdrawn, and each such unit leaves its restore at
+  // once. The save port drops the read beats still owed to them, and the
+  // front end ends the job from the state it keeps on chip.
+  localparam logic [UNITS-1:0] STOP_KEEP = UNITS'(1) << U_CNT;
+
+  assign restore_keep = (stop_i || stopped_q) ? STOP_KEEP : '1;
+  assign restore_drop = (state_q == E_RESTORE) && stopped_q;
+  assign drop_mask = restore_drop ? ~STOP_KEEP : '0;
 
   assign restore_start = (state_q == E_RESTORE)
                        ? (restore_ready & restore_keep & ~restore_open_q & ~restored_q) : '0;
   assign restored = restored_q | (restore_done_i & restore_open_q);
+  assign restore_drop_o = restore_open_q & drop_mask;
   // Units other than the entry image still to be restored, registered
   // because it holds back the image reads at the save port
   assign restore_wait_o = restore_wait_q;
 
-  assign restore_end   = (restored == '1)
-                      || ((restore_keep != '1) && ((restore_open_q & ~restore_done_i) == '0)
-                          && ((restored & restore_keep) == restore_keep));
+  assign restore_end = (restored == '1)
+                    || (restore_drop && ((restore_open_q & STOP_KEEP & ~restore_done_i) == '0)
+                        && ((restored & STOP_KEEP) == STOP_KEEP));
 
   // ==========================================================================
   // Sequencer
@@ -280,7 +285,7 @@ module hv_estage_seq
         (state_q == E_DONE && quit_q)) begin
       save_req_o[U_BSFE] = 1'b1;
     end
-    restore_req_o = restore_open_q;
+    restore_req_o = restore_open_q & ~drop_mask;
   end
 
   // Job result, once the last records have left the units
@@ -336,7 +341,7 @@ module hv_estage_seq
     end else begin
       save_open_q <= (state_q == E_SAVE && !quitting) ? ((save_open_q | save_start) & ~saved) : '0;
       saved_q <= (state_q == E_SAVE) ? saved : '0;
-      restore_open_q <= (restore_open_q | restore_start) & ~restore_done_i;
+      restore_open_q <= (restore_open_q | restore_start) & ~restore_done_i & ~drop_mask;
       restored_q <= (state_q == E_RESTORE) ? restored : '0;
       restore_wait_q <= (state_q == E_IDLE) ? (grant_valid_i && grant_ready_o && grant_resume_i)
                       : (state_q == E_RESTORE) && !restore_end
@@ -484,6 +489,9 @@ module hv_estage_seq
              (restore_end))
   `HV_ASSERT(a_no_save_in_restore, (save_req_o & ~(UNITS'(1) << U_BSFE) & restore_open_q) == '0)
   `HV_ASSERT(a_restore_in_state, restore_open_q == '0 || state_q == E_RESTORE)
+  `HV_ASSERT(a_drop_stopped, restore_drop_o == '0 || stopped_q)
+  `HV_ASSERT(a_drop_ends_restore,
+             !restore_drop || restore_end || (restore_open_q & STOP_KEEP) != '0)
   `HV_ASSERT(a_quit_no_save, !(quit_q && ((save_req_o & ~(UNITS'(1) << U_BSFE)) != '0)))
   `HV_ASSERT(a_grant_quiet, !(grant_valid_i && grant_ready_o) || !port_open)
   `HV_ASSERT_KNOWN(a_state_known, state_q)
