@@ -174,7 +174,7 @@ module hv_bsfe_ctl
   logic restore_drop;
 
   assign restore_drop = ((state_q == T_RESTORE_WAIT) && stop_q && !restore_req_i)
-                     || ((state_q == T_RESTORE) && !restore_req_i);
+                     || ((state_q == T_RESTORE) && !restore_req_i && !restore_done_i);
   assign pic_last_mb = MBADDR_W'(slice_q.width_mbs) * MBADDR_W'(slice_q.height_mbs) - 1'b1;
 
   // ==========================================================================

@@ -71,7 +71,7 @@ module hv_bsfe_save
   end
 
   assign restore_rec_o  = bsfe_save_t'(restore_bits[$bits(bsfe_save_t)-1:0]);
-  assign restore_done_o = (state_q == X_RD_DATA) && rsp_valid_i && rsp_i.last && !restore_drop_i;
+  assign restore_done_o = (state_q == X_RD_DATA) && rsp_valid_i && rsp_i.last;
   assign restore_err_o  = rsp_i.err;
   assign save_done_o    = (state_q == X_WR_RSP) && wrsp_valid_i;
 
@@ -127,7 +127,7 @@ module hv_bsfe_save
           end
         end
         X_RD_DATA: begin
-          if (restore_drop_i) begin
+          if (restore_drop_i && !restore_done_o) begin
             state_q <= X_IDLE;
           end else if (rsp_valid_i) begin
             bits_q[AXI_DATA_W*beat_q+:AXI_DATA_W] <= rsp_i.data;

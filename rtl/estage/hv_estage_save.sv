@@ -101,7 +101,7 @@ module hv_estage_save
   assign sv_rsp_ready_o  = (state_q == SV_RDAT);
   assign sv_wrsp_ready_o = (state_q == SV_WRSP);
   assign write_done_o    = (state_q == SV_WRSP) && sv_wrsp_valid_i;
-  assign read_done_o     = (state_q == SV_RDAT) && sv_rsp_valid_i && last_beat && !restore_drop_i;
+  assign read_done_o     = (state_q == SV_RDAT) && sv_rsp_valid_i && last_beat;
 
   // Save transfers are single bursts, and an error response reads as zeros.
   // Write errors are collected by the E stage from the real responses.
@@ -139,7 +139,8 @@ module hv_estage_save
         end
         SV_WRSP: if (sv_wrsp_valid_i) state_q <= SV_IDLE;
         // A dropped restore leaves at once, and the save port takes over
-        // the request it has shown and the beats still owed
+        // the request it has shown and the beats still owed. A last beat
+        // in the same cycle still completes the restore.
         SV_RREQ: begin
           if (restore_drop_i) begin
             state_q <= SV_IDLE;
@@ -148,13 +149,11 @@ module hv_estage_save
           end
         end
         SV_RDAT: begin
-          if (restore_drop_i) begin
-            state_q <= SV_IDLE;
-          end else if (sv_rsp_valid_i) begin
+          if (sv_rsp_valid_i) begin
             beat_q <= beat_q + 1'b1;
-            if (last_beat) begin
-              state_q <= SV_IDLE;
-            end
+          end
+          if ((sv_rsp_valid_i && last_beat) || restore_drop_i) begin
+            state_q <= SV_IDLE;
           end
         end
         default: state_q <= SV_IDLE;

@@ -757,7 +757,7 @@ module hv_mbsyn_seq
           // A withdrawn request drops the restore, and the decoder stays as
           // it was before it, holding no slice
           ST_RESTORE: begin
-            if (!restore_req_i) begin
+            if (!restore_req_i && !sv_read_done_i) begin
               state_q <= ST_IDLE;
             end else if (sv_read_done_i) begin
               hdr_q <= save_back_i.hdr;

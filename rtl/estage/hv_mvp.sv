@@ -735,7 +735,7 @@ module hv_mvp
 
         // A withdrawn request drops the restore
         MS_RESTORE: begin
-          if (!restore_req_i) begin
+          if (!restore_req_i && !restore_done_o) begin
             state_q <= MS_IDLE;
           end else if (restore_done_o) begin
             left_q      <= save_back.left;
