@@ -166,7 +166,8 @@ module hv_bsfe_ctl
   logic        [MBADDR_W-1:0] pic_last_mb;
   logic                       damaged_now;
 
-  assign abort = stop_q || drain_i[ctx_q];
+  assign abort       = stop_q || drain_i[ctx_q];
+  assign pic_last_mb = MBADDR_W'(slice_q.width_mbs) * MBADDR_W'(slice_q.height_mbs) - 1'b1;
 
   // A stop drops the restore, and the job ends from the state kept on chip,
   // because the record read can take any time. E withdraws the request of a
@@ -175,7 +176,6 @@ module hv_bsfe_ctl
 
   assign restore_drop = ((state_q == T_RESTORE_WAIT) && stop_q && !restore_req_i)
                      || ((state_q == T_RESTORE) && !restore_req_i && !restore_done_i);
-  assign pic_last_mb = MBADDR_W'(slice_q.width_mbs) * MBADDR_W'(slice_q.height_mbs) - 1'b1;
 
   // ==========================================================================
   // Byte path control
