@@ -42,6 +42,8 @@ module tb_estage;
   logic                    stop_hold;
   logic [NUM_CTX-1:0]      drain_vec;
   mem_rsp_t                esv_rsp;
+  logic                    esv_rsp_valid;
+  logic                    esv_rsp_ready;
   logic                    stop_now;
   logic                    out_valid;
   out_rec_t                out_rec;
@@ -169,8 +171,8 @@ module tb_estage;
     .esv_req_valid_o   (m_req_valid[2]),
     .esv_req_ready_i   (m_req_ready[2]),
     .esv_req_o         (m_req[2]),
-    .esv_rsp_valid_i   (m_rsp_valid[2]),
-    .esv_rsp_ready_o   (m_rsp_ready[2]),
+    .esv_rsp_valid_i   (esv_rsp_valid),
+    .esv_rsp_ready_o   (esv_rsp_ready),
     .esv_rsp_i         (esv_rsp),
     .esv_wreq_valid_o  (m_wreq_valid[2]),
     .esv_wreq_ready_i  (m_wreq_ready[2]),
@@ -843,6 +845,22 @@ module tb_estage;
       esv_rsp.err  = 1'b1;
     end
   end
+
+  // ==========================================================================
+  // Save reads held after a stop
+  // ==========================================================================
+
+  // With +esv_hold=N the read beats of the save port are held for N cycles
+  // from each stop, as a memory with a long read tail would, so a restore
+  // met by the stop cannot end in time by reading its record
+  int esv_hold;
+  bit esv_held;
+
+  initial if (!$value$plusargs("esv_hold=%d", esv_hold)) esv_hold = 0;
+
+  assign esv_held       = (esv_hold != 0) && stop_hold && (cycles - stop_cycle < esv_hold);
+  assign esv_rsp_valid  = m_rsp_valid[2] && !esv_held;
+  assign m_rsp_ready[2] = esv_rsp_ready && !esv_held;
 
   always @(posedge clk_i) begin
     // Save writes in flight on the memory port, none when a grant is taken

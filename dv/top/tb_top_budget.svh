@@ -299,6 +299,63 @@
   endtask
 
   // ==========================================================================
+  // Budget that runs out while E restores from slow reads
+  // ==========================================================================
+
+  // Reads of the victim's E save record come read_delay cycles late, so
+  // after its first switch nearly all of its charged cycles are restores.
+  // The budget runs out in its first restore, and the job record must still
+  // come within the budget bound.
+  task automatic test_restore_stop();
+    hv_stream_run    runs[$];
+    int              ctx;
+    int unsigned     read_delay;
+    longint unsigned budget;
+    string           stop_state;
+    if (!$value$plusargs("read_delay=%d", read_delay)) read_delay = 3000;
+    if (!$value$plusargs("budget=%d", budget)) budget = 64'd4000;
+    u_dram.store.log_enable = 1;
+    regs.write(REG_SWITCH_N, 32'd1);
+    regs.write(REG_QUANTUM, 32'd32);
+    regs.write(REG_CTRL, 32'h1);
+
+    ctx = 8;
+    if (!make_pair(ctx, budget, runs)) return;
+    foreach (runs[i]) runs[i].setup(model.map());
+    u_dram.add_slow_reads(ctx_drv[ctx].win_base[WIN_WORK] + longint'(WK_SAVE_E),
+                          longint'(WK_SAVE_R - WK_SAVE_E), read_delay);
+    stop_state = "";
+    fork
+      run_together(runs);
+      trace_stop(runs[0], "restore stop");
+      begin
+        while (!runs[0].done) begin
+          @(posedge clk);
+          if (u_dut.u_sched.stop_o && e_holds(ctx)) begin
+            stop_state = e_state_name();
+            break;
+          end
+        end
+      end
+    join
+    u_dram.slow_read_base.delete();
+    u_dram.slow_read_bytes.delete();
+    u_dram.slow_read_delay.delete();
+
+    $display("MEASURE restore stop: budget %0d ran out in %s", budget, stop_state);
+    tb_check(stop_state == "E_RESTORE", $sformatf(
+             "context %0d: the budget ran out in %s, not in a restore", ctx,
+             (stop_state == "") ? "no grant" : stop_state));
+    tb_check(runs[0].jobs_ended == 1 && runs[0].job_result.size() != 0 &&
+             runs[0].job_result[0][11:8] == JOB_TIMEOUT, $sformatf(
+             "context %0d: %0d jobs ended, expected one with status 2", ctx, runs[0].jobs_ended));
+    tb_check(runs[1].jobs_ended == runs[1].job_count, "the neighbour did not end its jobs");
+    check_record_order(ctx, "restore stop");
+    check_contained("restore stop");
+    report_all(runs);
+  endtask
+
+  // ==========================================================================
   // Dispatch
   // ==========================================================================
 
@@ -307,6 +364,7 @@
     case (name)
       "switch_stop":      test_switch_stop();
       "late_save_error":  test_late_save_error();
+      "restore_stop":     test_restore_stop();
       default:            found = 0;
     endcase
   endtask
