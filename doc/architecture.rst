@@ -285,8 +285,15 @@ record holds:
   macroblock address;
 - the E left-neighbour state and the slice parameter entry image;
 - the motion record above-left of the next macroblock, because by the
-  switch its DRAM column already holds the left neighbour's record;
-- the job's charged cycles and counters.
+  switch its DRAM column already holds the left neighbour's record.
+
+The job counters (macroblocks decoded and concealed, and the error bits
+of the syntax decoder) are not part of the record. ``hv_estage_cnt`` keeps
+them on chip in one entry per context, written and read in a cycle. The
+front end also keeps on chip, for each context, the part of its record
+that the job end needs: its error bits, the failed flag and the open,
+damaged and full flags of the picture. That copy is written with every
+front-end save, and only an abandoned restore reads it.
 
 The units write their parts of the save record at the same time, without
 waiting for write responses. The syntax decoder parks first. The MVP and
@@ -414,17 +421,40 @@ dirty groups and restores the engine and bit position. Nothing is
 re-parsed. The units issue their reads at the same time, and each read
 carries its unit in the request tag, so ``hv_estage_port`` routes every
 beat to its unit. When several units ask in the same cycle, the port takes
-them in the order job counters, front end, syntax decoder, MVP, CABAD and
-entry image, so the short records go ahead of the image. Two orderings remain. The syntax decoder and the MVP
+them in the order front end, syntax decoder, MVP, CABAD and entry image,
+so the short records go ahead of the image. Two orderings remain. The syntax decoder and the MVP
 start once the image unit has allocated the new entry, because they take
 its tag, and the CABAD starts once the syntax decoder is restored, because
 it initializes its contexts from that decoder's slice header. The CABAD
 issues the reads of all its saved groups back to back after the engine
-beat. A stop during a restore starts no further unit except the front end
-and the job counters, which the job end needs, and the job ends once the
-restores already open are complete. The scheduler names the next context ahead of the switch point,
+beat. The scheduler names the next context ahead of the switch point,
 so its descriptor and first bitstream bytes are fetched while the holder
 runs on.
+
+A stop during a restore abandons it, because the record reads can take
+as long as the memory makes them. Only the job counters are still
+restored after the stop, from their on-chip entry. In the next cycle E
+withdraws the request of every other open restore, and each unit leaves
+its restore at once in the following state:
+
+- The front end takes its job-end state from its on-chip copy and goes
+  to the picture and job end as it would in a running job.
+- The syntax decoder and the MVP return to idle with the state they held
+  before the restore, so the syntax decoder holds no slice.
+- The CABAD returns to idle. Its context initialization runs on and is
+  started again by the next slice start or restore.
+- The entry image unit stops loading. An entry that it has allocated is
+  freed directly after the job result, as after a drain.
+
+``hv_estage_port`` keeps a read request that it has shown to the memory
+port and offers it from its own copy until it is taken, because the unit
+has withdrawn it. Every beat that returns for an abandoned restore is
+taken by the port and dropped, found by the unit in its tag, and no unit
+sees it. Beats that return after the job result are not charged to the
+job. The next grant waits in ``E_IDLE`` until no save-port read or write is
+open, so no beat of the abandoned restore can reach a unit of that grant.
+A unit whose restore is complete at the stop keeps its restored state and
+ends the job from it.
 
 The front end's NAL and slice header registers and its active parameter
 sets are not part of the save record, so after a resume they hold the

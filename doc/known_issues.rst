@@ -66,14 +66,6 @@ Test                                    Reason
                                         the budget of 600 (section 3). On this version the grant
                                         order no longer puts the two in one switch, so the test
                                         times the two halves apart and checks their sum
-``estage/stop_restore``                 A stop during the restore of each unit gives the job
-                                        result 163 to 222 cycles after it, against 100, because
-                                        the restores already open run to their end (section 4)
-``top/stress_full_1``                   Regress set, full stress draw, seed 1. Context 28
-                                        (``weighted``, latency class, budget 3,920) has its
-                                        budget run out during a restore and ends 397 charged
-                                        cycles past it, because the stop waits for the restores
-                                        already open (section 4)
 ``top/order_between_disable``           A disable written 330 cycles after the first of three job
                                         records gives the second job a record although no read of
                                         its access unit is issued before the disable. E takes the
@@ -155,18 +147,12 @@ Setup slack at 333 MHz, slow corner      at least 0          ``hv_mc`` -7,397.8 
                                                              -31.4 ps (3) on their own, the
                                                              whole design not timed with
                                                              every unit linked
-Budget overshoot of a timed-out job      at most 100         397 charged cycles in            ``top/stress_full_1``,
-                                         charged cycles      ``top/stress_full_1`` (a stop    ``estage/stop_restore``
-                                                             during a restore with long
-                                                             memory tails), job results
-                                                             163 to 222 cycles after a stop
-                                                             in ``estage/stop_restore``, up
-                                                             to 538 past the budget for a
-                                                             stop after a picture's last
-                                                             macroblock or in a picture
-                                                             start, which waits for the
-                                                             picture manager's answer
-                                                             (``top/budget_three``)
+Budget overshoot of a timed-out job      at most 100         Up to 538 charged cycles past    ``top/budget_three``
+                                         charged cycles      the budget for a stop after a
+                                                             picture's last macroblock or in
+                                                             a picture start, which waits
+                                                             for the picture manager's
+                                                             answer
 Fairness, 4:2:1:1 with every job         within 5% of each   38.2, 30.5, 15.5 and 15.9% with  ``top/shares``,
 shorter than its context's credit        weight's share      64x64 P jobs, 25.3, 25.4, 24.1   ``top/arb_shares``
                                                              and 25.2% with 3x2 P jobs
@@ -351,14 +337,17 @@ Entropy stage and scheduling
   doubling of the credit of a dry pass keeps the debts bounded, and
   ``top/small_quantum_1`` checks only that every job ends and that E
   answers every switch point at once.
-- A budget that runs out while E restores a context starts no further
-  unit but the front end and the job counters, and the job ends once the
-  restores already open are complete. ``estage/stop_restore`` gives the
-  job result 163 to 222 cycles after such a stop, against 100, and
-  ``top/midrow_end`` 34 charged cycles past its budget. Abandoning the
-  open reads needs a restore abort in the syntax decoder, the MVP, the
-  CABAD and the image unit, and a job end that keeps the front end's
-  state without its restore. After a stop outside a restore the job
+- A budget that runs out while E restores a context abandons the
+  restore, and the job result follows the stop by 14 to 62 cycles in
+  ``estage/stop_restore``, also with the save reads held for 2,000 cycles
+  (``estage/stop_restore_held``). When the syntax decoder and the MVP
+  have finished their restores before the stop, the MVP has already
+  started the above-row reads of the resumed slice, and ``pipe_idle``
+  waits for them. With a fixed memory latency of 300 cycles a stop
+  during the CABAD's restore therefore gives 313 cycles
+  (``estage/stop_restore_held`` run with ``+mem_lat=300``, not a listed
+  test). This is the same wait as that of a stop just after a resume.
+  After a stop outside a restore the job
   result now comes 6 charged cycles later (``top/switch_stop``,
   ``top/late_save_error``). The 147 to 262 cycles before were spent in
   the picture manager's read of the DPB image, which now runs at every

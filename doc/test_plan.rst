@@ -281,6 +281,8 @@ decoded again as a new job equal to the model
 A stop while each unit restores, with write responses 400 cycles   estage/stop_restore
 late: a timeout within 100 cycles with the job's counts, every
 entry freed, and the access unit decoded again as a new job
+The same with the save-port read beats held for 2,000 cycles from  estage/stop_restore_held
+the stop, so that the job ends without its record reads
 Cycle split of the syntax decoder per macroblock, CABAD bins per   estage/* (MEASURE lines)
 cycle and E hold time, printed with every E-stage test
 =================================================================  =======================
@@ -435,6 +437,9 @@ plus 100 charged cycles, and at least 6 of the 10 time out
 Save write answered with SLVERR after a job end cut by the         top/late_save_error
 budget: status 2 with bits 7 and 9, the context halts, the
 neighbour ends its jobs
+Budget that runs out in ``E_RESTORE`` while the reads of the       top/restore_stop
+context's E save record come 3,000 cycles late: status 2 within
+the budget plus 100 charged cycles, the neighbour ends its jobs
 Reset value and access type of every register of every page,       top/regs_all
 configuration refused while enabled (ERR_CONFIG) and taken while
 halted, DRAM_MAP ignored while a context is enabled, the halt

@@ -43,7 +43,7 @@ for bit) or against a reference written from the specification.
 | `hv_cabad` | Two bins a cycle by branch selection with a context-model cache, every CABAC element of I, P and B macroblocks, a queued residual block, intra mode or mvd y started with the bins that end the element before it, dirty-group save and restore |
 | `hv_cavlc`, `hv_mbsyn` | Every I, P and B macroblock type and sub-macroblock type in both entropy modes, I_PCM, skip runs, errors, concealment of gaps, slice tails and picture tails, the next residual block and intra mode queued behind the element in decode, a queued CAVLC block started in the cycle after the block before, CAVLC coefficient writes overlapped with the next block |
 | `hv_mvp` | P and B motion-vector prediction, co-located entries tagged by context and dropped when their bytes are written again, mvd components over the full range of the Recommendation, spatial and temporal direct, implicit weights, boundary strengths with both lists, co-located motion read ahead from the lists of each slice, concealment from RefPicList0[0] of the slice of the last decoded macroblock kept over a switch, reference lists staged per slice, above records read up to five macroblocks ahead |
-| `hv_estage` | The six E units wired together, with save and restore of every unit at the same time over a save port that routes reads by tag, and of the slice parameter entry (a row of four words a cycle) at a switch, a save abandoned when a stop or drain meets it, and a held slice end freed in one way with assertions that no entry is freed twice or left behind |
+| `hv_estage` | The six E units wired together, with save and restore of every unit at the same time over a save port that routes reads by tag, and of the slice parameter entry (a row of four words a cycle) at a switch, a save abandoned when a stop or drain meets it, a restore abandoned when a stop meets it with its late read beats dropped at the save port, and a held slice end freed in one way with assertions that no entry is freed twice or left behind |
 | `hv_iqit`, `hv_intra`, `hv_rstage` | Dequantization and transforms at 48 cycles a macroblock back to back, the next macroblock transformed while the one before is rebuilt with the residual banks and output copy in RAM, the above row of the next macroblock position read ahead of its record, every intra mode, reconstruction of intra, inter, I_PCM and concealed macroblocks |
 | `hv_mc` | Reference cache of 128 sets, indexed by line column bits mixed with line row bits, slot and context, whose line state (valid bit, context and slot tag, number of the last window) is in one tag RAM word per bank and set, lines held by window numbers, sweeps for slot invalidations and drains beside the lookup of other slots and contexts, a sweep of every line after reset, 64 fills in flight, 6-tap and bilinear interpolation of one 4x4 block a cycle, default, explicit and implicit weights as one weighted sum per sample, copy concealment; Murphi model of the cache pipeline (`make model`) and a bounded proof that a hit stays in its context (`make formal`) |
 | `hv_dbf` | Deblocking of every edge with BS 1 to 4, a restore held while a row-end write-out of the left half waits, tiled frame write-back in the background with up to 16 bursts in flight, above records read four macroblocks ahead, NV12 copy over 4-macroblock strips with any even crop, one beat a cycle |
@@ -109,7 +109,7 @@ weight's share, divided by its weight's share.
 | Picture start through `hv_top`, grant to first macroblock out of E | 786 mean, 849 worst in the same context | at most 1,200 (a quarter of a 16-macroblock picture at 300 cycles a macroblock) | `top/picstart_alone` |
 | The same after a switch from another context | 892 mean, 1,133 worst | at most 1,200 | `top/picstart_switch` |
 | E cycles of a switch between mid-slice contexts | 1,378 (a mid-slice save of 365 and an open-slice restore of 1,013), 3,347 most in `top/stress_9` with slow write responses | at most 600 (architecture) | `top/switch_cost`, `top/stress_9` |
-| Charged cycles from a budget run-out to the job result | 6 outside a restore with write responses 400 cycles late, 34 past the budget for a stop during a restore (`top/midrow_end`), 163 to 222 cycles in `estage/stop_restore` | at most 100 | `top/switch_stop`, `top/late_save_error`, `top/midrow_end`, `estage/stop_restore` |
+| Charged cycles from a budget run-out to the job result | 6 outside a restore with write responses 400 cycles late, 35 past the budget in `top/midrow_end`, 5 past the budget for a stop in a restore whose save reads come 3,000 cycles late (`top/restore_stop`), job results 14 to 62 cycles after a stop in each unit's restore, also with the save reads held for 2,000 cycles (`estage/stop_restore`, `estage/stop_restore_held`) | at most 100 | `top/switch_stop`, `top/late_save_error`, `top/midrow_end`, `top/restore_stop`, `estage/stop_restore`, `estage/stop_restore_held` |
 | Cycles per macroblock through `hv_top`, the whole conforming set of 30 streams, each decoded alone | 235.9 (193 to 1,121 per stream, 230,698 macroblocks, every picture bit-exact), E busy 235, R 113 and D 146 a macroblock, on the version before this one | at most 300 | `make perf` |
 | Cycles per macroblock through `hv_top`, 4096x2304 I and P and 4096x2160 I, P and B streams decoded alone | 208.3 (`max_cabac`, 27.4 bits a macroblock) and 260.8 (`uhd_cavlc`, 24.3 bits a macroblock), every picture bit-exact, on the version before this one | at most 300 over the conforming set | `make perf` |
 | The same, 1920x1080 CABAC I, P and B | 231.9 on the CABAD change of this version, every picture bit-exact, the syntax decoder busy 231 and the CABAD 30 cycles a macroblock | at most 300 over the conforming set | `dv/perf/run_perf.py --only hd_cabac` |
