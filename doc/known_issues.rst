@@ -109,24 +109,12 @@ Test                                    Reason
                                         returned stale data, but nothing holds R's reference reads
                                         behind D's concealment writes of the same job (reasoned,
                                         not traced further)
-``top/gap_cavlc_sw1_s1``,               A P picture whose missing slice is concealed ahead of the
-``top/gap_cabac_sw2_s2``,               next slice is output with bit 16 (Damaged) of its output
-``top/gap_*_sw*_s*``                    record clear, against the Interface Specification, section
-                                        4.4, while its job record is right (status 1, ERROR 0x1000
-                                        and the concealed count). Each of the 32 runs fails on 1 to
-                                        6 of its damaged pictures (the 2x3 streams with seeds 1 to
-                                        5 and the 4x3 streams with seeds 3 to 5, CAVLC and CABAC,
-                                        SWITCH_N 1 and 2). Every failing picture has a slice of two
-                                        or more macroblocks after its gap, so a switch point falls
-                                        inside that slice. The two pictures of the 2x3 streams
-                                        whose gap is followed by a one-macroblock slice never fail
-``top/gap_cavlc_sw2_s3``                Beside the damaged flag, picture 5 of ``errors/gap_cavlc``
-                                        differs in the Cb column x = 7 of macroblock 0 (10 samples
-                                        by 1 or 2), the left side of the slice edge to macroblock
-                                        1. The NV12 copy matches the model, but the tiled slot does
-                                        not, so later pictures inherit the difference. The first
-                                        version of this stream showed the same at the slice edge
-                                        between macroblocks 4 and 5 with SWITCH_N 1
+``top/gap_cavlc_sw2_s3``                Regress set. Picture 5 of ``errors/gap_cavlc`` differs in
+                                        the Cb column x = 7 of macroblock 0 (10 samples by 1 or 2),
+                                        the left side of the slice edge to macroblock 1, after a
+                                        concealed gap with SWITCH_N 2. The NV12 copy matches the
+                                        model, but the tiled slot does not, so later pictures
+                                        inherit the difference
 ======================================  ===========================================================
 
 The size-limit tests ``top/wide_cabac`` and ``top/tall_cavlc`` are in the
