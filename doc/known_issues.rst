@@ -328,18 +328,25 @@ Entropy stage and scheduling
   of the assertion ``a_grant_bound`` does not count these grants.
 - When the jobs of every context are shorter than its credit, credit
   limits no context. A holder ends each job with credit and cannot run
-  again until its job record is written and its next descriptor is
-  fetched. E then goes to another context, which keeps E to its own job
-  end, because each pass of the scan gives it credit again. The contexts
-  take about one job each in turn whatever their weights: 25.3, 25.4,
-  24.1 and 25.2 percent of 4:2:1:1 with 3x2 P jobs (``top/arb_shares``)
-  and 38.2, 30.5, 15.5 and 15.9 percent with 64x64 P jobs
-  (``top/shares``), against 50, 25, 12.5 and 12.5. The owed credit of a
-  waiting context grows to four quanta but is used only at a switch point
-  at which the holder has no credit. Meeting the weights needs a round in
-  which a context's credit is not renewed before it is spent, which
-  changes the rules of the Harpswell-VDEC Interface Specification,
-  section 5.1, and was not done.
+  again until its job record is written, its next descriptor is fetched
+  and a frame slot is free, which in ``top/shares`` takes 1,000 to 2,800
+  cycles against jobs of about 1,300 charged cycles. E then goes to
+  another context, which keeps E to its own job end, because each pass of
+  the scan gives it credit again. The contexts take about one job each in
+  turn whatever their weights: 25.3, 25.4, 24.1 and 25.2 percent of
+  4:2:1:1 with 3x2 P jobs (``top/arb_shares``) and 38.2, 30.5, 15.5 and
+  15.9 percent with 64x64 P jobs (``top/shares``), against 50, 25, 12.5
+  and 12.5. Turn rules that keep the owner's turn through the gap between
+  its jobs were tried in this version, with a stand-in that holds E in
+  the gap and gives it back at its first switch point or at its job end.
+  The best figures were a worst share error of 30.9 percent on
+  ``top/shares`` and 59.3 percent on ``top/arb_shares``, none within 5,
+  because a stand-in that yields mid-job pays a save and a restore of
+  about 1,550 cycles and the gap itself stays. These rules were not
+  kept. Meeting the weights needs a context that can start its next job
+  while the record of the one before is written, from a descriptor
+  fetched ahead, which needs a second job entry per context in the
+  scheduler.
 - The shares at QUANTUM values of a few cycles were not measured. The
   doubling of the credit of a dry pass keeps the debts bounded, and
   ``top/small_quantum_1`` checks only that every job ends and that E
