@@ -117,18 +117,25 @@ Test                                    Reason
                                         returned stale data, but nothing holds R's reference reads
                                         behind D's concealment writes of the same job (reasoned,
                                         not traced further)
-``top/budget_bound_refs``              Stops in slice data, with the reference reads of a 4x3 P
+``top/budget_bound_refs``               Stops in slice data, with the reference reads of a 4x3 P
                                         picture 500 cycles slower than the other reads, end up to
                                         648 charged cycles past the budget, against 100 (1,563 for
                                         915, 7 of 12 macroblocks decoded). Every picture of a job
                                         that ended by itself is bit-exact, and the picture of
                                         every stop after a decoded macroblock is output as damaged
-``top/budget_bound_window_refs_1``,    Every budget within 5 cycles of the largest overshoot of
-``top/budget_bound_window_refs_2``     a 120-cycle sweep of the same pictures. Stops end up to
+``top/budget_bound_slices``             Stops in 4x3 P pictures of six 2-macroblock slices, one or
+                                        more at each slice start, end up to 576 charged cycles past
+                                        the budget, against 100 (3,719 for 3,143, 10 of 12
+                                        macroblocks decoded)
+``top/budget_bound_slices_three``       The same beside two clean contexts at SWITCH_N 2: up to
+                                        635 past the budget (2,928 for 2,293, 6 macroblocks
+                                        decoded). Both clean contexts stay bit-exact
+``top/budget_bound_window_refs_1``,     Every budget within 5 cycles of the largest overshoot of
+``top/budget_bound_window_refs_2``      a 120-cycle sweep of the same pictures. Stops end up to
                                         712 charged cycles past the budget on seed 1 (1,692 for
                                         980) and 600 on seed 2 (1,659 for 1,059)
-``top/budget_bound_window_slices_1``,  Every budget within 3 cycles of the stops at two slice
-``top/budget_bound_window_slices_2``   starts of 4x3 P pictures in 2-macroblock slices. Stops
+``top/budget_bound_window_slices_1``,   Every budget within 3 cycles of the stops at two slice
+``top/budget_bound_window_slices_2``    starts of 4x3 P pictures in 2-macroblock slices. Stops
                                         end up to 196 charged cycles past the budget on seed 1
                                         (1,736 for 1,540) and 178 on seed 2 (1,291 for 1,113)
 ======================================  ===========================================================
@@ -170,8 +177,8 @@ Setup slack at 333 MHz, slow corner      at least 0          ``hv_mc`` -7,397.8 
                                                              whole design not timed with
                                                              every unit linked
 Budget overshoot of a timed-out job      at most 100         397 charged cycles in            ``top/stress_full_1``,
-                                         charged cycles      ``top/stress_full_1`` (a stop    ``estage/stop_restore``
-                                                             during a restore with long
+                                         charged cycles      ``top/stress_full_1`` (a stop    ``estage/stop_restore``,
+                                                             during a restore with long       ``top/budget_bound_*``
                                                              memory tails), job results
                                                              163 to 222 cycles after a stop
                                                              in ``estage/stop_restore``, up
@@ -180,7 +187,10 @@ Budget overshoot of a timed-out job      at most 100         397 charged cycles 
                                                              macroblock or in a picture
                                                              start, which waits for the
                                                              picture manager's answer
-                                                             (``top/budget_three``)
+                                                             (``top/budget_three``), and up
+                                                             to 712 for a stop in slice data
+                                                             while reference reads are slow
+                                                             (``top/budget_bound_window_*``)
 Fairness, 4:2:1:1 with every job         within 5% of each   38.2, 30.5, 15.5 and 15.9% with  ``top/shares``,
 shorter than its context's credit        weight's share      64x64 P jobs, 25.3, 25.4, 24.1   ``top/arb_shares``
                                                              and 25.2% with 3x2 P jobs

@@ -606,6 +606,20 @@ tails and 500 cycles more on the frame-store reads. Budgets of
 most stops come in slice data while R waits for reference
 reads. The checks of ``top/budget_sweep``, and a stopped job that
 decoded a macroblock keeps its picture, output as damaged
+The same with P pictures of six 2-macroblock slices, starting      top/budget_bound_slices
+inside rows, at normal memory speed. Budgets of 20 to 95 percent
+of the picture's charge in 180-cycle steps, and up to four more
+halfway between the stops around a slice start that none hit,
+must give a stop at each slice start (a whole number of slices
+decoded)
+The same sweep at weight 15 beside two clean contexts of 3x2 P     top/budget_bound_slices_three
+pictures, SWITCH_N drawn from 1 to 4, so that some stops meet a
+switch. The clean contexts bit-exact
+Every budget within 5 cycles of the largest overshoot of a         top/budget_bound_window_*
+120-cycle sweep of the pictures of ``top/budget_bound_refs``, and
+every budget within 3 cycles of the stops at two slice starts
+drawn at random from a 200-cycle sweep of the pictures in
+2-macroblock slices, each on seeds 1 and 2, with the same checks
 A slice naming an undefined PPS in ten 4-slice P and B pictures,   top/undefined_pps_ones,
 and an SPS outside 8-bit 4:2:0 frame coding as the first SPS of a  top/undefined_pps_random,
 fresh context, over SPS and PPS tables of 0xFF or random bytes.    top/sps_unsupported_ones,
