@@ -251,6 +251,9 @@
     if (!$value$plusargs("anchors=%d", anchor_count)) anchor_count = 8;
     if (!$value$plusargs("weight=%d", weight)) weight = 1;
     if (!$value$plusargs("quantum=%d", quantum)) quantum = 256;
+
+    // A sweep can fail more checks than the usual print limit, and the
+    // expected-failure list accepts a run only when each one is printed
     hv_tb_pkg::fail_print_limit = hv_tb_pkg::fail_stop_limit;
 
     // Memory timing drawn per burst, with long tails
