@@ -115,6 +115,27 @@ Test                                    Reason
                                         concealed gap with SWITCH_N 2. The NV12 copy matches the
                                         model, but the tiled slot does not, so later pictures
                                         inherit the difference
+``top/budget_bound_refs``               Stops in slice data, with the reference reads of a 4x3 P
+                                        picture 500 cycles slower than the other reads, end up to
+                                        648 charged cycles past the budget, against 100 (1,563 for
+                                        915, 7 of 12 macroblocks decoded). Every picture of a job
+                                        that ended by itself is bit-exact, and the picture of
+                                        every stop after a decoded macroblock is output as damaged
+``top/budget_bound_slices``             Stops in 4x3 P pictures of six 2-macroblock slices, one or
+                                        more at each slice start, end up to 576 charged cycles past
+                                        the budget, against 100 (3,719 for 3,143, 10 of 12
+                                        macroblocks decoded)
+``top/budget_bound_slices_three``       The same beside two clean contexts at SWITCH_N 2: up to
+                                        635 past the budget (2,928 for 2,293, 6 macroblocks
+                                        decoded). Both clean contexts stay bit-exact
+``top/budget_bound_window_refs_1``,     Every budget within 5 cycles of the largest overshoot of
+``top/budget_bound_window_refs_2``      a 120-cycle sweep of the same pictures. Stops end up to
+                                        712 charged cycles past the budget on seed 1 (1,692 for
+                                        980) and 600 on seed 2 (1,659 for 1,059)
+``top/budget_bound_window_slices_1``,   Every budget within 3 cycles of the stops at two slice
+``top/budget_bound_window_slices_2``    starts of 4x3 P pictures in 2-macroblock slices. Stops
+                                        end up to 196 charged cycles past the budget on seed 1
+                                        (1,736 for 1,540) and 178 on seed 2 (1,291 for 1,113)
 ======================================  ===========================================================
 
 The size-limit tests ``top/wide_cabac`` and ``top/tall_cavlc`` are in the
