@@ -170,6 +170,8 @@ module tb_dbf;
   int  crop[4];
   int  crop_ovr[4];
   int  cut_after;
+  // Raster address at which every picture also starts a new slice (+split)
+  int  split_at;
   string crop_arg;
   int  nv12_on;
   int  pair_on;
@@ -291,13 +293,26 @@ module tb_dbf;
   int          wr_open = 0;
 
   typedef struct {
-    mem_req_t req;
-    longint   due;
+    mem_req_t    req;
+    longint      due;
+    int unsigned serial;
   } pending_t;
 
   pending_t rd_q[$];
   pending_t wr_q[$];
   mem_req_t wr_cur;
+
+  // With +reorder each write burst lands in memory at its own random time,
+  // as bursts with different AXI IDs do, and its response still follows
+  // the responses of the earlier bursts
+  localparam int unsigned LAND_SLOTS = 64;
+
+  bit                 reorder;
+  int unsigned        wr_serial;
+  logic       [127:0] land_data[LAND_SLOTS][32];
+  logic       [ 15:0] land_strb[LAND_SLOTS][32];
+  bit                 landed[LAND_SLOTS];
+
   int       wr_beat;
   bit       wr_active;
   int       rd_beat;
@@ -323,7 +338,7 @@ module tb_dbf;
   // Reads
   always @(posedge clk) begin
     if (rst_n && req_valid && req_ready) begin
-      rd_q.push_back('{req: req, due: longint'(cycle) + response_delay()});
+      rd_q.push_back('{req: req, due: longint'(cycle) + response_delay(), serial: 0});
     end
     rsp_valid <= 1'b0;
     if (rst_n && rsp_valid && !rsp_ready) begin
@@ -364,18 +379,42 @@ module tb_dbf;
     if (rst_n && wdat_valid && wdat_ready) begin
       check(wr_active, "write data without request");
       if (trace) $display("TRACE %0d: work write %h beat %0d data %h", cycle, wr_cur.addr, wr_beat, wdat.data);
-      for (int b = 0; b < 16; b++) begin
-        if (wdat.strb[b]) dram[longint'(wr_cur.addr) + 16 * wr_beat + b] = wdat.data[8*b +: 8];
+      if (reorder) begin
+        land_data[wr_serial % LAND_SLOTS][wr_beat] = wdat.data;
+        land_strb[wr_serial % LAND_SLOTS][wr_beat] = wdat.strb;
+      end else begin
+        for (int b = 0; b < 16; b++) begin
+          if (wdat.strb[b]) dram[longint'(wr_cur.addr) + 16 * wr_beat + b] = wdat.data[8*b +: 8];
+        end
       end
       check(wdat.last == (wr_beat == int'(wr_cur.len)), "write last flag");
       if (wr_beat == int'(wr_cur.len)) begin
-        wr_q.push_back('{req: wr_cur, due: longint'(cycle) + response_delay()});
+        wr_q.push_back('{req: wr_cur, due: longint'(cycle) + response_delay(), serial: wr_serial});
+        landed[wr_serial % LAND_SLOTS] = !reorder;
+        wr_serial++;
         wr_active = 1'b0;
       end
       wr_beat++;
     end
+
+    // Bursts land in any order
+    foreach (wr_q[i]) begin
+      int unsigned slot;
+      slot = wr_q[i].serial % LAND_SLOTS;
+      if (!landed[slot] && wr_q[i].due <= longint'(cycle)) begin
+        for (int beat = 0; beat <= int'(wr_q[i].req.len); beat++) begin
+          for (int b = 0; b < 16; b++) begin
+            if (land_strb[slot][beat][b]) begin
+              dram[longint'(wr_q[i].req.addr) + 16 * beat + b] = land_data[slot][beat][8*b +: 8];
+            end
+          end
+        end
+        landed[slot] = 1'b1;
+      end
+    end
+
     wrsp_valid <= 1'b0;
-    if (wr_q.size() != 0 && wr_q[0].due <= longint'(cycle)) begin
+    if (wr_q.size() != 0 && landed[wr_q[0].serial % LAND_SLOTS] && wr_q[0].due <= longint'(cycle)) begin
       wrsp_valid <= 1'b1;
       wrsp.tag   <= wr_q[0].req.tag;
       wrsp.err   <= 1'b0;
@@ -511,7 +550,8 @@ module tb_dbf;
     int last_pic[2] = '{-1, -1};
     foreach (mbs[k]) begin
       for (int c = 0; c < 2; c++) begin
-        if (mbs[k].slice != last_slice[c] || mbs[k].pic != last_pic[c]) begin
+        if (mbs[k].slice != last_slice[c] || mbs[k].pic != last_pic[c]
+            || (split_at != 0 && mbs[k].mb_y * width_mbs + mbs[k].mb_x == split_at)) begin
           if (last_slice[c] >= 0) begin
             send_marker(REC_END, tag[c], c);
             tag_count[c]++;
@@ -666,6 +706,7 @@ module tb_dbf;
     if (!$value$plusargs("stream=%s", prefix)) $fatal(1, "+stream= missing");
     if (!$value$plusargs("pictures=%d", pictures)) pictures = 2;
     if (!$value$plusargs("switch=%d", switch_every)) switch_every = 0;
+    if (!$value$plusargs("split=%d", split_at)) split_at = 0;
     if (!$value$plusargs("latency=%d", latency_max)) latency_max = 160;
     if (!$value$plusargs("ready=%d", ready_pct)) ready_pct = 70;
     if (!$value$plusargs("outstanding=%d", wr_limit)) wr_limit = MAX_WR_OUT;
@@ -675,12 +716,14 @@ module tb_dbf;
     if (!$value$plusargs("cut=%d", cut_after)) cut_after = 0;
     pair_on = $test$plusargs("pair");
     trace = $test$plusargs("trace");
+    reorder = $test$plusargs("reorder");
     profile = $test$plusargs("profile");
 
     cycle     = 0;
     passed    = 0;
     failed    = 0;
     wr_active = 1'b0;
+    wr_serial = 0;
     rd_beat   = 0;
     hdr_valid = 1'b0;
     pix_valid = 1'b0;
@@ -725,7 +768,8 @@ module tb_dbf;
       mb_count = 2 * mbs.size();
     end else foreach (mbs[k]) begin
       if (cut_after != 0 && mb_count == cut_after) break;
-      if (mbs[k].slice != last_slice || mbs[k].pic != last_pic) begin
+      if (mbs[k].slice != last_slice || mbs[k].pic != last_pic
+          || (split_at != 0 && mbs[k].mb_y * width_mbs + mbs[k].mb_x == split_at)) begin
         if (last_slice >= 0) begin
           send_marker(REC_END, tag);
           tag = (tag + 1) % SP_ENTRIES;
