@@ -845,7 +845,12 @@ D holds the left macroblock until its right neighbour has filtered it. A
 slice end writes it and the open NV12 strips out, and until then it counts
 as work of its context, so the record of a job that ends in mid-row still
 follows every write of the job (Harpswell-VDEC Interface Specification,
-section 8.1, rule O3).
+section 8.1, rule O3). When a right neighbour follows in a new slice, the
+macroblock is written a second time, and that write-out waits until every
+write of its context has its response. The memory unit gives each burst
+its own AXI ID, and bursts with different IDs may land in any order
+(rule O5), so the first copy could otherwise overwrite the filtered one.
+Assertion ``a_rewrite_answered`` of ``hv_dbf_wb`` checks it.
 
 8. Budgets
 ==========

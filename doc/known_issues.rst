@@ -127,13 +127,6 @@ Test                                    Reason
                                         two macroblocks after its gap, so a switch point falls
                                         inside that slice. The two pictures whose gap is followed
                                         by a one-macroblock slice never fail
-``top/gap_cavlc_sw2_s3``                Beside the damaged flag, picture 5 of ``errors/gap_cavlc``
-                                        differs in the Cb column x = 7 of macroblock 0 (10 samples
-                                        by 1 or 2), the left side of the slice edge to macroblock
-                                        1. The NV12 copy matches the model, but the tiled slot does
-                                        not, so later pictures inherit the difference. The first
-                                        version of this stream showed the same at the slice edge
-                                        between macroblocks 4 and 5 with SWITCH_N 1
 ``top/hdr_cut_early_cavlc``,            A slice header cut by the end of its NAL unit is reported
 ``top/hdr_cut_early_cabac``,            with ERROR 0x1010 when the stop bit falls inside slice_type
 ``top/hdr_cut_tail_cavlc``,             or pic_parameter_set_id, and with 0x1001 when it falls

@@ -305,6 +305,9 @@ Deblocked picture with a switch after every macroblock             dbf/switch
 Two contexts with a switch after every macroblock and writes       dbf/pair_row_end
 answered 400 cycles late two at a time: a restore never changes
 the macroblock of a row-end write-out
+A macroblock written at a slice end in mid-row is written again    dbf/slice_edge_rewrite
+only after its first write-out is answered, write bursts landing
+in memory in any order
 NV12 copy of a cropped picture                                     dbf/nv12
 NV12 copy with a left crop of 22 pixels                            dbf/nv12_crop
 Job cut in mid-row with 400-cycle write responses: every write     dbf/end_mid_row

@@ -373,6 +373,7 @@ module hv_dbf
     .nv_cap_x_o     (nv_cap_x),
     .nv_cap_y_o     (nv_cap_y),
     .wb_idle_i      (wb_idle),
+    .wr_busy_i      (wr_busy),
     .wb_start_o     (wb_start),
     .wb_start_main_o(wb_start_main),
     .wb_mode_o      (wb_mode),

@@ -19,6 +19,7 @@ module hv_dbf_bg
   input logic                           late_i,
   input logic                           row_end_i,
   input logic     [CTX_W-1:0]           ctx_i,
+  input logic                           left_written_i,
   input logic     [MBX_W-1:0]           left_x_i,
   input logic     [MBY_W-1:0]           left_y_i,
   input logic     [      2:0][QP_W-1:0] left_qp_i,
@@ -29,15 +30,16 @@ module hv_dbf_bg
   input dbf_geo_t                       cur_geo_i,
 
   // Writer commands
-  input  logic                 wb_idle_i,
-  output logic                 start_o,
-  output wb_mode_e             mode_o,
-  output logic     [CTX_W-1:0] ctx_o,
-  output dbf_geo_t             geo_o,
-  output logic     [MBX_W-1:0] x_o,
-  output logic     [MBY_W-1:0] y_o,
-  output logic     [    127:0] meta_o,
-  output logic                 parked_o,
+  input  logic                   wb_idle_i,
+  input  logic     [NUM_CTX-1:0] wr_busy_i,
+  output logic                   start_o,
+  output wb_mode_e               mode_o,
+  output logic     [  CTX_W-1:0] ctx_o,
+  output dbf_geo_t               geo_o,
+  output logic     [  MBX_W-1:0] x_o,
+  output logic     [  MBY_W-1:0] y_o,
+  output logic     [      127:0] meta_o,
+  output logic                   parked_o,
 
   // Above-row columns not yet written
   // NV12 capture and emission after each write-out
@@ -78,6 +80,7 @@ module hv_dbf_bg
   logic                            late_q;
   logic                            row_q;
   logic                            parked_q;
+  logic                            rewrite_q;
   logic      [CTX_W-1:0]           ctx_q;
   logic      [MBX_W-1:0]           left_x_q;
   logic      [MBY_W-1:0]           left_y_q;
@@ -117,6 +120,7 @@ module hv_dbf_bg
       late_q     <= 1'b0;
       row_q      <= 1'b0;
       parked_q   <= 1'b0;
+      rewrite_q  <= 1'b0;
       ctx_q      <= '0;
       left_x_q   <= '0;
       left_y_q   <= '0;
@@ -139,6 +143,7 @@ module hv_dbf_bg
             flush_q    <= flush_i;
             late_q     <= late_i;
             row_q      <= row_end_i;
+            rewrite_q  <= flush_i && left_written_i;
             ctx_q      <= ctx_i;
             left_x_q   <= left_x_i;
             left_y_q   <= left_y_i;
@@ -221,9 +226,13 @@ module hv_dbf_bg
   // Writer command of the current job
   // ==========================================================================
 
+  // A left macroblock already written at its slice end is written again
+  // only when every write of its context is answered. Bursts with other
+  // AXI IDs land in any order, so the older copy could otherwise land last.
   always_comb begin
     start_o = wb_idle_i && nv_idle_i
-           && ((state_q == BG_FLUSH) || (state_q == BG_LATE) || (state_q == BG_ROW));
+           && ((state_q == BG_FLUSH) || (state_q == BG_LATE) || (state_q == BG_ROW))
+           && !((state_q == BG_FLUSH) && rewrite_q && wr_busy_i[ctx_q]);
     mode_o = WM_FLUSH_EARLY;
     ctx_o = ctx_q;
     geo_o = left_geo_q;

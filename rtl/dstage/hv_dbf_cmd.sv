@@ -46,15 +46,16 @@ module hv_dbf_cmd
   output logic [MBY_W-1:0] nv_cap_y_o,
 
   // Tile writer command
-  input  logic                 wb_idle_i,
-  output logic                 wb_start_o,
-  output logic                 wb_start_main_o,
-  output wb_mode_e             wb_mode_o,
-  output logic     [CTX_W-1:0] wb_ctx_o,
-  output dbf_geo_t             wb_geo_o,
-  output logic     [MBX_W-1:0] wb_x_o,
-  output logic     [MBY_W-1:0] wb_y_o,
-  output logic     [    127:0] wb_meta_o,
+  input  logic                   wb_idle_i,
+  input  logic     [NUM_CTX-1:0] wr_busy_i,
+  output logic                   wb_start_o,
+  output logic                   wb_start_main_o,
+  output wb_mode_e               wb_mode_o,
+  output logic     [  CTX_W-1:0] wb_ctx_o,
+  output dbf_geo_t               wb_geo_o,
+  output logic     [  MBX_W-1:0] wb_x_o,
+  output logic     [  MBY_W-1:0] wb_y_o,
+  output logic     [      127:0] wb_meta_o,
 
   // Background write-out
   output logic                 bg_launch_o,
@@ -151,8 +152,9 @@ module hv_dbf_cmd
     end
     unique case (state_i)
       ST_FLUSH_OTHER, ST_END_FLUSH: begin
-        wb_start_main_o = wb_idle_i && held_i.valid && !bg_busy_o && !drain_i[held_i.ctx];
-        wb_mode_o       = (held_i.y == held_i.geo.height - 1'b1) ? WM_FLUSH_FULL : WM_FLUSH_EARLY;
+        wb_start_main_o = wb_idle_i && held_i.valid && !bg_busy_o && !drain_i[held_i.ctx]
+                       && !(held_i.written && wr_busy_i[held_i.ctx]);
+        wb_mode_o = (held_i.y == held_i.geo.height - 1'b1) ? WM_FLUSH_FULL : WM_FLUSH_EARLY;
       end
       ST_SAVE: begin
         wb_start_main_o = wb_idle_i && held_i.valid && !bg_busy_o && !drain_i[held_i.ctx];
@@ -191,6 +193,7 @@ module hv_dbf_cmd
     .late_i         (mb_y_i != '0),
     .row_end_i      (last_col_i),
     .ctx_i          (ctx_i),
+    .left_written_i (held_i.written),
     .left_x_i       (held_i.x),
     .left_y_i       (held_i.y),
     .left_qp_i      ({held_i.qp_cr, held_i.qp_cb, held_i.qp_y}),
@@ -200,6 +203,7 @@ module hv_dbf_cmd
     .cur_qp_i       (cur_qp_i),
     .cur_geo_i      (geo_i),
     .wb_idle_i      (wb_idle_i),
+    .wr_busy_i      (wr_busy_i),
     .start_o        (bg_start),
     .mode_o         (bg_wb_mode),
     .ctx_o          (bg_wb_ctx),
@@ -228,8 +232,5 @@ module hv_dbf_cmd
     .busy_ctx_o     (bg_busy_ctx_o),
     .live_o         (bg_live_o)
   );
-
-  logic unused_fields;
-  assign unused_fields = held_i.written;
 
 endmodule

@@ -327,4 +327,65 @@ module hv_dbf_wb
   `HV_ASSERT_HANDSHAKE(a_wreq, wreq_valid_o, wreq_ready_i, wreq_o)
   `HV_ASSERT_HANDSHAKE(a_wdat, wdat_valid_o, wdat_ready_i, wdat_o)
 
+`ifndef SYNTHESIS
+  // Last macroblock write-out and the request count that ends it. The
+  // client answers in request order, so the write-out is answered once the
+  // response count has reached that mark.
+  logic              check_start;
+  logic              check_pending;
+  logic              check_active_q;
+  logic              check_open_q;
+  logic [       7:0] check_issued_q;
+  logic [       7:0] check_answered_q;
+  logic [       7:0] check_mark_q;
+  logic [ CTX_W-1:0] check_ctx_q;
+  logic [SLOT_W-1:0] check_slot_q;
+  logic [ MBX_W-1:0] check_x_q;
+  logic [ MBY_W-1:0] check_y_q;
+
+  assign check_start   = start_i && ((mode_i == WM_FLUSH_EARLY) || (mode_i == WM_FLUSH_FULL));
+  assign check_pending = check_open_q && (check_active_q || (check_answered_q != check_mark_q));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_active_q   <= 1'b0;
+      check_open_q     <= 1'b0;
+      check_issued_q   <= '0;
+      check_answered_q <= '0;
+      check_mark_q     <= '0;
+      check_ctx_q      <= '0;
+      check_slot_q     <= '0;
+      check_x_q        <= '0;
+      check_y_q        <= '0;
+    end else begin
+      check_issued_q   <= check_issued_q + 8'(wreq_fire || ext_fire_i);
+      check_answered_q <= check_answered_q + 8'(wrsp_fire);
+      if (check_active_q && wreq_fire) begin
+        check_mark_q <= check_issued_q + 1'b1;
+      end
+      if (check_start) begin
+        check_active_q <= 1'b1;
+        check_open_q   <= 1'b1;
+        check_ctx_q    <= ctx_i;
+        check_slot_q   <= geo_i.slot;
+        check_x_q      <= mb_x_i;
+        check_y_q      <= mb_y_i;
+      end else begin
+        if (check_active_q && (state_q == W_IDLE)) begin
+          check_active_q <= 1'b0;
+        end
+        if (!check_pending) begin
+          check_open_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Bursts with different AXI IDs land in any order, so a second write-out
+  // of a macroblock before the first is answered can leave the older copy
+  `HV_ASSERT(
+    a_rewrite_answered,
+    !(check_start && check_pending && (check_ctx_q == ctx_i) && (check_slot_q == geo_i.slot) && (check_x_q == mb_x_i) && (check_y_q == mb_y_i)))
+`endif
+
 endmodule
