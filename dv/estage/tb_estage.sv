@@ -71,6 +71,7 @@ module tb_estage;
   logic                    mb_valid;
   logic                    mb_ready;
   mb_rec_t                 mb;
+  logic [E2R_CNT_W-1:0]    e2r_count;
   logic [NUM_CTX-1:0]      busy;
 
   logic [3:0]              m_req_valid;
@@ -136,6 +137,7 @@ module tb_estage;
     .mb_valid_o        (mb_valid),
     .mb_ready_i        (mb_ready),
     .mb_o              (mb),
+    .e2r_count_i       (e2r_count),
     .bsfe_req_valid_o  (m_req_valid[0]),
     .bsfe_req_ready_i  (m_req_ready[0]),
     .bsfe_req_o        (m_req[0]),
@@ -472,6 +474,7 @@ module tb_estage;
   int cur_coefs [$];
   int slot_coefs [$][$];
   int slots_used;
+  int e2r_fill;
 
   assign coef_wr_ready = (slots_used < COEF_SLOTS);
 
@@ -540,8 +543,15 @@ module tb_estage;
     automatic bit busy_next [SP_ENTRIES] = spt_busy;
     if (!rst_ni) begin
       slots_used = 0;
+      e2r_fill   = 0;
+      mb_ready  <= 1'b0;
+      e2r_count <= '0;
     end else begin
-      mb_ready <= ($urandom_range(99) < out_pct);
+      // The E-to-R buffer: R takes a record in out_pct percent of the cycles
+      if (mb_valid && mb_ready) e2r_fill++;
+      if (e2r_fill > 0 && $urandom_range(99) < out_pct) e2r_fill--;
+      mb_ready  <= (e2r_fill < E2R_DEPTH);
+      e2r_count <= E2R_CNT_W'(e2r_fill);
       if (coef_wr_valid && coef_wr_ready) begin
         cur_coefs.push_back(int'(coef_wr.idx) * 65536 + (int'(coef_wr.level) & 32'hFFFF));
       end

@@ -65,9 +65,10 @@ module hv_estage
   output logic     coef_discard_o,
 
   // Records to R
-  output logic    mb_valid_o,
-  input  logic    mb_ready_i,
-  output mb_rec_t mb_o,
+  output logic                    mb_valid_o,
+  input  logic                    mb_ready_i,
+  output mb_rec_t                 mb_o,
+  input  logic    [E2R_CNT_W-1:0] e2r_count_i,
 
   // Memory clients RD_BSFE and WR_BSFE
   output logic      bsfe_req_valid_o,
@@ -438,6 +439,7 @@ module hv_estage
   mb_rec_t mvp_mb;
   logic    mvp_busy;
   logic    mvp_work_busy;
+  logic    mvp_rec_busy;
 
   hv_mvp u_mvp (
     .clk_i              (clk_i),
@@ -502,7 +504,8 @@ module hv_estage
     .mv_wrsp_ready_o    (mvp_wrsp_ready_o),
     .mv_wrsp_i          (mvp_wrsp_i),
     .busy_o             (mvp_busy),
-    .work_busy_o        (mvp_work_busy)
+    .work_busy_o        (mvp_work_busy),
+    .rec_busy_o         (mvp_rec_busy)
   );
 
   // ==========================================================================
@@ -605,6 +608,7 @@ module hv_estage
     .mbsyn_busy_i      (mbsyn_busy),
     .mvp_busy_i        (mvp_busy),
     .mvp_work_busy_i   (mvp_work_busy),
+    .mvp_rec_busy_i    (mvp_rec_busy),
     .cavlc_busy_i      (cavlc_busy),
     .cabad_idle_i      (cabad_idle),
     .mbsyn_err_valid_i (mbsyn_err_valid),
@@ -614,7 +618,8 @@ module hv_estage
     .mvp_mb_i          (mvp_mb),
     .mb_valid_o        (mb_valid_o),
     .mb_ready_i        (mb_ready_i),
-    .mb_o              (mb_o)
+    .mb_o              (mb_o),
+    .e2r_count_i       (e2r_count_i)
   );
 
   // ==========================================================================

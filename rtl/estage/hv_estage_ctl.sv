@@ -111,18 +111,20 @@ module hv_estage_ctl
   input logic             mbsyn_busy_i,
   input logic             mvp_busy_i,
   input logic             mvp_work_busy_i,
+  input logic             mvp_rec_busy_i,
   input logic             cavlc_busy_i,
   input logic             cabad_idle_i,
   input logic             mbsyn_err_valid_i,
   input logic [ERR_W-1:0] mbsyn_err_i,
 
   // Records to R
-  input  logic    mvp_mb_valid_i,
-  output logic    mvp_mb_ready_o,
-  input  mb_rec_t mvp_mb_i,
-  output logic    mb_valid_o,
-  input  logic    mb_ready_i,
-  output mb_rec_t mb_o
+  input  logic                    mvp_mb_valid_i,
+  output logic                    mvp_mb_ready_o,
+  input  mb_rec_t                 mvp_mb_i,
+  output logic                    mb_valid_o,
+  input  logic                    mb_ready_i,
+  output mb_rec_t                 mb_o,
+  input  logic    [E2R_CNT_W-1:0] e2r_count_i
 );
 
   localparam logic [23:0] CNT_OFS = WK_SAVE_E + 24'h40;
@@ -393,11 +395,21 @@ module hv_estage_ctl
   mb_rec_t mark;
   logic    rec_mb;
   logic    rec_conceal;
+  logic    spare_open;
+  logic    spare_free;
+  logic    mb_room;
+  logic    mb_take_ready;
 
-  assign mb_valid_o     = mvp_mb_valid_i || mark_valid;
+  // A record of a running job is offered only while the normal entries have
+  // room. After a stop the spare entries are open as well.
+  assign mb_room        = (e2r_count_i < E2R_CNT_W'(E2R_NORMAL)) || spare_open;
+  assign spare_free     = (e2r_count_i <= E2R_CNT_W'(E2R_NORMAL));
+  assign mb_take_ready  = mb_ready_i && mb_room;
+
+  assign mb_valid_o     = (mvp_mb_valid_i || mark_valid) && mb_room;
   assign mb_o           = mvp_mb_valid_i ? mvp_mb_i : mark;
-  assign mvp_mb_ready_o = mb_ready_i;
-  assign rec_mb         = mvp_mb_valid_i && mb_ready_i && mvp_mb_i.hdr.kind == REC_MB;
+  assign mvp_mb_ready_o = mb_take_ready;
+  assign rec_mb         = mvp_mb_valid_i && mb_take_ready && mvp_mb_i.hdr.kind == REC_MB;
   assign rec_conceal    = rec_mb && mvp_mb_i.mbc == MBC_CONCEAL;
 
   // ==========================================================================
@@ -456,12 +468,15 @@ module hv_estage_ctl
     .mbsyn_busy_i     (mbsyn_busy_i),
     .mvp_busy_i       (mvp_busy_i),
     .mvp_work_busy_i  (mvp_work_busy_i),
+    .mvp_rec_busy_i   (mvp_rec_busy_i),
     .cavlc_busy_i     (cavlc_busy_i),
     .cabad_idle_i     (cabad_idle_i),
     .mbsyn_err_valid_i(mbsyn_err_valid_i),
     .mbsyn_err_i      (mbsyn_err_i),
     .mvp_mb_valid_i   (mvp_mb_valid_i),
-    .mb_ready_i       (mb_ready_i),
+    .mb_ready_i       (mb_take_ready),
+    .spare_open_o     (spare_open),
+    .spare_free_i     (spare_free),
     .rec_mb_i         (rec_mb),
     .rec_conceal_i    (rec_conceal),
     .mark_valid_o     (mark_valid),
@@ -480,6 +495,12 @@ module hv_estage_ctl
   // ==========================================================================
 
   `HV_ASSERT_HANDSHAKE(a_mb_out, mb_valid_o, mb_ready_i, mb_o)
+
+  // Room of the E-to-R buffer: a running job stays in the normal entries,
+  // and a record of a stopped job never waits for R
+  `HV_ASSERT(a_e2r_normal,
+             !(mb_valid_o && mb_ready_i && !spare_open) || (e2r_count_i < E2R_CNT_W'(E2R_NORMAL)))
+  `HV_ASSERT(a_e2r_spare_room, !(spare_open && (mvp_mb_valid_i || mark_valid)) || mb_ready_i)
   `HV_ASSERT(a_table_write_order, !(bsfe_wr_valid_i && img_wr_valid) || (spt_wr_o == bsfe_wr_i))
 
 endmodule

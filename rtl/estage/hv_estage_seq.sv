@@ -73,6 +73,7 @@ module hv_estage_seq
   input logic             mbsyn_busy_i,
   input logic             mvp_busy_i,
   input logic             mvp_work_busy_i,
+  input logic             mvp_rec_busy_i,
   input logic             cavlc_busy_i,
   input logic             cabad_idle_i,
   input logic             mbsyn_err_valid_i,
@@ -81,6 +82,8 @@ module hv_estage_seq
   // Records to R
   input  logic    mvp_mb_valid_i,
   input  logic    mb_ready_i,
+  output logic    spare_open_o,
+  input  logic    spare_free_i,
   input  logic    rec_mb_i,
   input  logic    rec_conceal_i,
   output logic    mark_valid_o,
@@ -169,7 +172,7 @@ module hv_estage_seq
   end
 
   assign mark_valid_o = (state_q == E_MARK || state_q == E_FREE)
-                     && !mvp_mb_valid_i && !mvp_work_busy_i && !mbsyn_busy_i;
+                     && !mvp_mb_valid_i && !mvp_rec_busy_i && !mbsyn_busy_i;
 
   // ==========================================================================
   // Switch points
@@ -261,10 +264,16 @@ module hv_estage_seq
   // Save writes of an abandoned save may still be in flight. Reads are
   // counted too, so that no beat of one context reaches the next.
   logic port_open;
+  logic grant_wait;
 
   assign port_open     = writes_open_i || reads_open_i;
-  assign grant_ready_o = (state_q == E_IDLE) && job_ready_i && !port_open;
-  assign job_valid_o   = (state_q == E_IDLE) && grant_valid_i && !port_open;
+
+  // The job result waits neither for the memory work of the MVP nor for R
+  // to empty the spare entries of the E-to-R buffer, so the next grant does
+  assign grant_wait    = port_open || mvp_work_busy_i || !spare_free_i;
+
+  assign grant_ready_o = (state_q == E_IDLE) && job_ready_i && !grant_wait;
+  assign job_valid_o   = (state_q == E_IDLE) && grant_valid_i && !grant_wait;
 
   always_comb begin
     save_req_o    = '0;
@@ -284,7 +293,7 @@ module hv_estage_seq
   end
 
   // Job result, once the last records have left the units
-  assign pipe_idle        = !mbsyn_busy_i && !mvp_work_busy_i && !mvp_mb_valid_i && !cavlc_busy_i
+  assign pipe_idle        = !mbsyn_busy_i && !mvp_rec_busy_i && !mvp_mb_valid_i && !cavlc_busy_i
                          && cabad_idle_i && save_quiet_i;
   assign job_done_valid_o = (state_q == E_DONE) && job_end_valid_i && pipe_idle
                          && !job_done_taken_q;
@@ -469,7 +478,10 @@ module hv_estage_seq
     end
   end
 
-  assign switched_o = (state_q == E_SWITCHED) && !stop_i;
+  assign switched_o   = (state_q == E_SWITCHED) && !stop_i;
+
+  // Records of a stopped job may take the spare entries of the E-to-R buffer
+  assign spare_open_o = (state_q != E_IDLE) && (stop_i || stopped_q);
 
   // ==========================================================================
   // Assertions
@@ -486,6 +498,7 @@ module hv_estage_seq
   `HV_ASSERT(a_restore_in_state, restore_open_q == '0 || state_q == E_RESTORE)
   `HV_ASSERT(a_quit_no_save, !(quit_q && ((save_req_o & ~(UNITS'(1) << U_BSFE)) != '0)))
   `HV_ASSERT(a_grant_quiet, !(grant_valid_i && grant_ready_o) || !port_open)
+  `HV_ASSERT(a_grant_spare, !(grant_valid_i && grant_ready_o) || spare_free_i)
   `HV_ASSERT_KNOWN(a_state_known, state_q)
 
 endmodule

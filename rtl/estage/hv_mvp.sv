@@ -87,7 +87,8 @@ module hv_mvp
   input  mem_wrsp_t mv_wrsp_i,
 
   output logic busy_o,
-  output logic work_busy_o
+  output logic work_busy_o,
+  output logic rec_busy_o
 );
 
   typedef enum logic [2:0] {
@@ -774,6 +775,9 @@ module hv_mvp
   // Busy apart from issued writes that wait for their responses, which E
   // need not wait for at a job end
   assign work_busy_o = (state_q != MS_IDLE) || out_valid_q || !mem_work_idle || !save_idle;
+
+  // A record or a save still inside, apart from the reads and writes in flight
+  assign rec_busy_o  = (state_q != MS_IDLE) || out_valid_q || !save_idle;
 
   // ==========================================================================
   // Assertions

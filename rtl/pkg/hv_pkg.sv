@@ -45,7 +45,13 @@ package hv_pkg;
   // Buffers between stages
   // ==========================================================================
 
-  localparam int unsigned E2R_DEPTH = 8;
+  // A running job fills at most E2R_NORMAL entries. The spare entries take
+  // what a stopped job still holds inside E (two MVP records, the syntax
+  // decoder output and three end markers), so its end never waits for R.
+  localparam int unsigned E2R_NORMAL = 8;
+  localparam int unsigned E2R_SPARE = 6;
+  localparam int unsigned E2R_DEPTH = E2R_NORMAL + E2R_SPARE;
+  localparam int unsigned E2R_CNT_W = $clog2(E2R_DEPTH + 1);
   localparam int unsigned R2D_DEPTH = 2;
   localparam int unsigned SP_ENTRIES = 8;
   localparam int unsigned SP_TAG_W = 3;
@@ -56,7 +62,7 @@ package hv_pkg;
   localparam int unsigned SP_ROWS = SP_WORDS / SP_ROW_WORDS;
 
   // Coefficient buffer: 8 slots of 384 coefficients, read 8 at a time
-  localparam int unsigned COEF_SLOTS = E2R_DEPTH;
+  localparam int unsigned COEF_SLOTS = 8;
   localparam int unsigned COEF_SLOT_W = 3;
   localparam int unsigned COEF_PER_MB = 384;
   localparam int unsigned COEF_IDX_W = 9;

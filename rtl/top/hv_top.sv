@@ -433,12 +433,13 @@ module hv_top
     .release_i (coef_release)
   );
 
-  logic    e_mb_valid;
-  logic    e_mb_ready;
-  mb_rec_t e_mb;
-  logic    r_mb_valid;
-  logic    r_mb_ready;
-  mb_rec_t r_mb;
+  logic                    e_mb_valid;
+  logic                    e_mb_ready;
+  mb_rec_t                 e_mb;
+  logic                    r_mb_valid;
+  logic                    r_mb_ready;
+  mb_rec_t                 r_mb;
+  logic    [E2R_CNT_W-1:0] e2r_count;
 
   hv_fifo #(
     .T    (mb_rec_t),
@@ -453,13 +454,11 @@ module hv_top
     .out_valid_o(r_mb_valid),
     .out_ready_i(r_mb_ready),
     .out_data_o (r_mb),
-    .count_o    ()
+    .count_o    (e2r_count)
   );
 
   // Records per context in the E-to-R buffer, and the one E offers, count as
   // work of R, so no job record is written ahead of its macroblocks
-  localparam int unsigned E2R_CNT_W = $clog2(E2R_DEPTH + 1);
-
   logic [NUM_CTX-1:0][E2R_CNT_W-1:0] e2r_count_q;
   logic                              e2r_push;
   logic                              e2r_pop;
@@ -540,6 +539,7 @@ module hv_top
     .mb_valid_o       (e_mb_valid),
     .mb_ready_i       (e_mb_ready),
     .mb_o             (e_mb),
+    .e2r_count_i      (e2r_count),
     .bsfe_req_valid_o (rd_req_valid[RD_BSFE]),
     .bsfe_req_ready_i (rd_req_ready[RD_BSFE]),
     .bsfe_req_o       (rd_req[RD_BSFE]),
