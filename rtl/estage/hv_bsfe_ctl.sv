@@ -92,6 +92,7 @@ module hv_bsfe_ctl
   input  logic                      pm_ready_i,
   input  logic                      pm_idle_i,
   output logic                      pm_drop_o,
+  output logic                      pm_leave_o,
   input  logic                      pm_rsp_valid_i,
   input  pm_rsp_t                   pm_rsp_i,
   output logic                      spw_start_o,
@@ -233,6 +234,15 @@ module hv_bsfe_ctl
   // A slice start abandoned before its answer is dropped by the picture
   // manager, which then leaves the context's DPB as it was
   assign pm_drop_o = (state_q == T_PM_WAIT) && abort && !pm_rsp_valid_i;
+
+  // A stopped job ends once its picture end is handed over, and the answer
+  // is dropped by the front end's holder. Its marking and bumping then run
+  // after the job result, and the job record waits for them.
+  logic pm_leave;
+
+  assign pm_leave = stop_q && (((state_q == T_END) && end_open_q && pm_ready_i)
+                               || ((state_q == T_END_WAIT) && !pm_rsp_valid_i));
+  assign pm_leave_o = pm_leave;
 
   // Damaged picture: slice errors, or macroblocks that no slice sent before
   // the job end, which are concealed then or cut off by the stop
@@ -615,10 +625,15 @@ module hv_bsfe_ctl
             end_open_q <= 1'b0;
             state_q    <= T_END_WAIT;
           end
+          if (pm_leave) begin
+            pic_open_q    <= 1'b0;
+            pic_damaged_q <= 1'b0;
+            state_q       <= T_JOB_END;
+          end
         end
         T_END_WAIT: begin
-          if (pm_rsp_valid_i) begin
-            errors_q      <= errors_q | pm_rsp_i.errors;
+          if (pm_rsp_valid_i || pm_leave) begin
+            errors_q      <= errors_q | (pm_rsp_valid_i ? pm_rsp_i.errors : '0);
             pic_open_q    <= 1'b0;
             pic_damaged_q <= 1'b0;
             state_q       <= T_JOB_END;

@@ -140,7 +140,13 @@ module hv_estage_front
   logic                    pm_ready;
   logic                    pm_idle;
   logic                    pm_drop;
+  logic                    pm_leave;
   pm_req_t                 pm_req;
+  logic                    mgr_valid;
+  logic                    mgr_ready;
+  logic                    mgr_idle;
+  pm_req_t                 mgr_req;
+  logic                    mgr_result_valid;
   logic                    pm_cmd_valid;
   logic                    pm_cmd_ready;
   ref_cmd_t                pm_cmd;
@@ -222,6 +228,7 @@ module hv_estage_front
     .pm_ready_i      (pm_ready),
     .pm_idle_i       (pm_idle),
     .pm_drop_o       (pm_drop),
+    .pm_leave_o      (pm_leave),
     .pm_o            (pm_req),
     .pm_cmd_valid_o  (pm_cmd_valid),
     .pm_cmd_ready_i  (pm_cmd_ready),
@@ -242,15 +249,15 @@ module hv_estage_front
     .drain_i         (drain_i),
     .grant_valid_i   (grant_take_i),
     .grant_ctx_i     (grant_i.ctx),
-    .pm_valid_i      (pm_valid),
-    .pm_ready_o      (pm_ready),
-    .pm_idle_o       (pm_idle),
+    .pm_valid_i      (mgr_valid),
+    .pm_ready_o      (mgr_ready),
+    .pm_idle_o       (mgr_idle),
     .pm_drop_i       (pm_drop),
-    .pm_i            (pm_req),
+    .pm_i            (mgr_req),
     .cmd_valid_i     (pm_cmd_valid),
     .cmd_ready_o     (pm_cmd_ready),
     .cmd_i           (pm_cmd),
-    .pm_rsp_valid_o  (pm_result_valid),
+    .pm_rsp_valid_o  (mgr_result_valid),
     .pm_rsp_o        (pm_result),
     .ref_valid_o     (ref_valid_o),
     .ref_o           (ref_o),
@@ -280,6 +287,62 @@ module hv_estage_front
     .wk_wrsp_i       (pm_wrsp_i),
     .busy_o          (picmgr_busy)
   );
+
+  // ==========================================================================
+  // Picture end holder
+  // ==========================================================================
+
+  // Picture ends and flushes reach the picture manager through one register,
+  // so a stopped job can end before the picture manager takes its request.
+  // A slice start goes straight through, and only while the holder is empty
+  // and owes no answer, so that every answer is matched to its request.
+  logic    end_full_q;
+  pm_req_t end_req_q;
+  logic    end_owed_q;
+  logic    end_left_q;
+  logic    end_offer;
+  logic    end_take;
+  logic    end_sent;
+  logic    end_answer;
+
+  assign end_offer       = pm_valid && (pm_req.kind != PM_SLICE);
+  assign end_take        = end_offer && !end_full_q && !end_owed_q;
+  assign end_sent        = end_full_q && mgr_ready;
+  assign end_answer      = end_owed_q && mgr_result_valid;
+
+  assign mgr_valid       = end_full_q || (pm_valid && !end_offer);
+  assign mgr_req         = end_full_q ? end_req_q : pm_req;
+  assign pm_ready        = end_offer ? (!end_full_q && !end_owed_q) : mgr_ready;
+  assign pm_idle         = mgr_idle && !end_full_q && !end_owed_q;
+
+  // The answer of a picture end whose job has left is dropped
+  assign pm_result_valid = mgr_result_valid && !(end_answer && end_left_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      end_full_q <= 1'b0;
+      end_req_q  <= '0;
+      end_owed_q <= 1'b0;
+      end_left_q <= 1'b0;
+    end else begin
+      if (end_take) begin
+        end_full_q <= 1'b1;
+        end_req_q  <= pm_req;
+      end else if (end_sent) begin
+        end_full_q <= 1'b0;
+      end
+      if (end_sent) begin
+        end_owed_q <= 1'b1;
+      end else if (end_answer) begin
+        end_owed_q <= 1'b0;
+      end
+      if (end_answer) begin
+        end_left_q <= 1'b0;
+      end else if (pm_leave) begin
+        end_left_q <= 1'b1;
+      end
+    end
+  end
 
   // ==========================================================================
   // Entry allocated at a restore
@@ -320,9 +383,11 @@ module hv_estage_front
   end
 
   assign spt_free_valid_o = bsfe_free_valid || resume_free_q;
-  assign spt_free_tag_o   = resume_free_q ? resume_entry_q : bsfe_free_tag;
+  assign spt_free_tag_o = resume_free_q ? resume_entry_q : bsfe_free_tag;
 
-  assign busy_o           = bsfe_busy | picmgr_busy;
+  // A picture end in the holder keeps its context busy, so the job record
+  // follows the output records of its bumping
+  assign busy_o = bsfe_busy | picmgr_busy | (end_full_q ? (NUM_CTX'(1) << end_req_q.slice.ctx) : '0);
 
   // ==========================================================================
   // Assertions
@@ -386,6 +451,8 @@ module hv_estage_front
 `endif
 
   `HV_ASSERT(a_one_free, !(bsfe_free_valid && resume_free_q))
+  `HV_ASSERT(a_end_leave_owed, !pm_leave || end_take || end_full_q || end_owed_q)
+  `HV_ASSERT(a_start_no_end, !(pm_valid && !end_offer) || (!end_full_q && !end_owed_q))
   `HV_ASSERT(a_resume_alloc_idle, !resume_alloc || !resume_live_q || resume_ended)
 
 endmodule

@@ -681,7 +681,7 @@ module hv_sched
 
   `HV_ASSERT_HANDSHAKE_ABORT(a_grant, grant_valid_o, grant_ready_i, grant_o, !offer_ok)
   `HV_ASSERT(a_grant_ready_ctx, !grant_valid_o || (active[grant_o.ctx] && !leave[grant_o.ctx]))
-  `HV_ASSERT(a_out_job, !out_valid_i || job_active[out_ctx_i])
+  `HV_ASSERT(a_out_job, !out_valid_i || job_active[out_ctx_i] || done_pending[out_ctx_i])
   `HV_ASSERT(a_grant_active, !(grant_valid_o && !$past(grant_valid_o)) || active[grant_o.ctx])
   `HV_ASSERT_KNOWN(a_grant_known, grant_valid_o)
   `HV_ASSERT_KNOWN(a_stop_known, stop_o)
