@@ -599,6 +599,10 @@ cycles past its budget, its picture is output as damaged, a stop
 at budget 0 leaves no picture, every other picture bit-exact
 Two contexts with P budgets of 200 to 2,500 cycles beside a clean  top/budget_three
 context: the same checks, the clean context bit-exact, status 0
+One context of 4x3 pictures whose frame-window reads wait 3,000    top/budget_slow_ref
+cycles more, so R keeps the E-to-R buffer full. A P job with half
+the charge of the first P job as its budget stops with at most 100
+charged cycles past it, every other picture bit-exact
 A slice naming an undefined PPS in ten 4-slice P and B pictures,   top/undefined_pps_ones,
 and an SPS outside 8-bit 4:2:0 frame coding as the first SPS of a  top/undefined_pps_random,
 fresh context, over SPS and PPS tables of 0xFF or random bytes.    top/sps_unsupported_ones,

@@ -55,6 +55,54 @@
     end
   endtask
 
+  // ==========================================================================
+  // Budget stops
+  // ==========================================================================
+
+  // With +stoptrace every state change of E, the front end, the picture
+  // manager, the syntax decoder and the MVP between a budget stop and its job
+  // result, with the charged cycles since the stop and the records in the
+  // E-to-R buffer
+  bit              stoptrace_on;
+  bit              stoptrace_open;
+  int              stoptrace_ctx;
+  longint unsigned stoptrace_from;
+  string           stoptrace_states;
+
+  initial stoptrace_on = $test$plusargs("stoptrace");
+
+  always @(posedge clk) begin
+    if (rst_n && powered && stoptrace_on) begin
+      string now_states;
+      if (!stoptrace_open && u_dut.u_sched.stop_o) begin
+        stoptrace_open   = 1;
+        stoptrace_ctx    = int'(u_dut.u_sched.hold_ctx_q);
+        stoptrace_from   = longint'(u_dut.u_sched.job_cycles_q[stoptrace_ctx]);
+        stoptrace_states = "";
+      end
+      if (stoptrace_open) begin
+        now_states = $sformatf("E %s, front end %s, picture manager %s, syntax %s, MVP %s",
+                               u_dut.u_estage.u_ctl.u_seq.state_q.name(),
+                               u_dut.u_estage.u_front.u_bsfe.u_ctl.state_q.name(),
+                               u_dut.u_estage.u_front.u_picmgr.u_seq.state_q.name(),
+                               u_dut.u_estage.u_syn.u_mbsyn.u_seq.state_q.name(),
+                               u_dut.u_estage.u_mvp.state_q.name());
+        if (now_states != stoptrace_states) begin
+          $display("STOPTRACE %0d context %0d +%0d charged: %s, E-to-R %0d", top_cycle,
+                   stoptrace_ctx,
+                   longint'(u_dut.u_sched.job_cycles_q[stoptrace_ctx]) - stoptrace_from,
+                   now_states, u_dut.u_e2r.count_o);
+        end
+        stoptrace_states = now_states;
+        if (u_dut.u_estage.job_done_valid_o && u_dut.u_estage.job_done_ready_i) begin
+          $display("STOPTRACE %0d context %0d job result +%0d charged", top_cycle, stoptrace_ctx,
+                   longint'(u_dut.u_sched.job_cycles_q[stoptrace_ctx]) - stoptrace_from);
+          stoptrace_open = 0;
+        end
+      end
+    end
+  end
+
   // Save write responses of a context are held from the start of its flush
   task automatic hold_saves(int ctx);
     u_dram.hold_base   = ctx_drv[ctx].win_base[WIN_WORK];
