@@ -166,6 +166,35 @@ def budget_stream(width, height, pairs):
     return bytes(writer.out)
 
 
+def moving_refs(rng, count, refs, spread=32):
+    """P macroblocks that all read a reference, spread over refs frames."""
+    return [('p16', rng.randrange(refs), (rng.randrange(-spread, spread + 1),
+                                          rng.randrange(-spread, spread + 1)))
+            for _ in range(count)]
+
+
+def budget_refs_stream(width, height, groups, slice_mbs, seed):
+    # Each group is an IDR picture and three P pictures. The third P picture
+    # reads two reference frames and is followed by the next IDR picture, so
+    # a damaged third picture is never read. Slices of slice_mbs macroblocks
+    # start anywhere in a row.
+    count = width * height
+    writer = StreamWriter(width, height, cabac=False, poc_type=2, num_ref_frames=2,
+                          max_dec_frame_buffering=3)
+    writer.sps()
+    writer.pps(init_qp=30, num_ref_l0=2)
+    rng = random.Random(seed)
+    for index in range(groups):
+        writer.slice(picture(2, 0, 0, pcm_mbs(seed + index, count), idr=True,
+                             idr_id=index % 2))
+        for number in range(1, 4):
+            refs = min(number, 2)
+            pic = picture(0, number, 0, moving_refs(rng, count, refs), num_ref=refs)
+            for first in range(0, count, slice_mbs):
+                writer.slice(pic, first, min(first + slice_mbs, count))
+    return bytes(writer.out)
+
+
 # ---------------------------------------------------------------------------
 # Undefined and undecodable parameter sets
 # ---------------------------------------------------------------------------
@@ -400,6 +429,8 @@ STREAMS = (
     ('budget_2x1', lambda: budget_stream(2, 1, 16), SpecDecoder, None),
     ('budget_3x2', lambda: budget_stream(3, 2, 16), SpecDecoder, None),
     ('budget_4x3', lambda: budget_stream(4, 3, 16), SpecDecoder, None),
+    ('budget_refs_4x3', lambda: budget_refs_stream(4, 3, 4, 12, 44), SpecDecoder, None),
+    ('budget_slices_4x3', lambda: budget_refs_stream(4, 3, 4, 2, 45), SpecDecoder, None),
     ('undefined_pps', undefined_pps_stream, SpecDecoder, None),
     ('sps_high422', lambda: unsupported_sps_stream('high422'), SpecDecoder, None),
     ('sps_depth10', lambda: unsupported_sps_stream('depth10'), SpecDecoder, None),
