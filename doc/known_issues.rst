@@ -117,6 +117,12 @@ Test                                    Reason
                                         returned stale data, but nothing holds R's reference reads
                                         behind D's concealment writes of the same job (reasoned,
                                         not traced further)
+``top/budget_bound_refs``              Stops in slice data, with the reference reads of a 4x3 P
+                                        picture 500 cycles slower than the other reads, end up to
+                                        648 charged cycles past the budget, against 100 (1,563 for
+                                        915, 7 of 12 macroblocks decoded). Every picture of a job
+                                        that ended by itself is bit-exact, and the picture of
+                                        every stop after a decoded macroblock is output as damaged
 ======================================  ===========================================================
 
 The size-limit tests ``top/wide_cavlc``, ``top/wide_cabac``,

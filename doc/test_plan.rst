@@ -603,6 +603,13 @@ One context of 4x3 pictures whose frame-window reads wait 3,000    top/budget_sl
 cycles more, so R keeps the E-to-R buffer full. A P job with half
 the charge of the first P job as its budget stops with at most 100
 charged cycles past it, every other picture bit-exact
+One context alone, 4x3 P pictures whose macroblocks all read       top/budget_bound_refs
+two reference frames, memory latency drawn per burst with long
+tails and 500 cycles more on the frame-store reads. Budgets of
+45 to 100 percent of the picture's charge in 60-cycle steps, so
+most stops come in slice data while R waits for reference
+reads. The checks of ``top/budget_sweep``, and a stopped job that
+decoded a macroblock keeps its picture, output as damaged
 A slice naming an undefined PPS in ten 4-slice P and B pictures,   top/undefined_pps_ones,
 and an SPS outside 8-bit 4:2:0 frame coding as the first SPS of a  top/undefined_pps_random,
 fresh context, over SPS and PPS tables of 0xFF or random bytes.    top/sps_unsupported_ones,
