@@ -281,6 +281,9 @@ decoded again as a new job equal to the model
 A stop while each unit restores, with write responses 400 cycles   estage/stop_restore
 late: a timeout within 100 cycles with the job's counts, every
 entry freed, and the access unit decoded again as a new job
+A stop while the E-to-R buffer holds 8 records and the MVP offers   estage/stop_r_held
+one more, with R taking no record until 2,000 cycles after the
+stop: a timeout within 100 cycles with the job's counts
 Cycle split of the syntax decoder per macroblock, CABAD bins per   estage/* (MEASURE lines)
 cycle and E hold time, printed with every E-stage test
 =================================================================  =======================
@@ -599,10 +602,6 @@ cycles past its budget, its picture is output as damaged, a stop
 at budget 0 leaves no picture, every other picture bit-exact
 Two contexts with P budgets of 200 to 2,500 cycles beside a clean  top/budget_three
 context: the same checks, the clean context bit-exact, status 0
-One context of 4x3 pictures whose frame-window reads wait 3,000    top/budget_slow_ref
-cycles more, so R keeps the E-to-R buffer full. A P job with half
-the charge of the first P job as its budget stops with at most 100
-charged cycles past it, every other picture bit-exact
 One context alone, 4x3 P pictures whose macroblocks all read       top/budget_bound_refs
 two reference frames, memory latency drawn per burst with long
 tails and 500 cycles more on the frame-store reads. Budgets of

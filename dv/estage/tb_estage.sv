@@ -475,6 +475,7 @@ module tb_estage;
   int slot_coefs [$][$];
   int slots_used;
   int e2r_fill;
+  bit r_hold;
 
   assign coef_wr_ready = (slots_used < COEF_SLOTS);
 
@@ -549,7 +550,7 @@ module tb_estage;
     end else begin
       // The E-to-R buffer: R takes a record in out_pct percent of the cycles
       if (mb_valid && mb_ready) e2r_fill++;
-      if (e2r_fill > 0 && $urandom_range(99) < out_pct) e2r_fill--;
+      if (e2r_fill > 0 && !r_hold && $urandom_range(99) < out_pct) e2r_fill--;
       mb_ready  <= (e2r_fill < E2R_DEPTH);
       e2r_count <= E2R_CNT_W'(e2r_fill);
       if (coef_wr_valid && coef_wr_ready) begin
@@ -724,15 +725,18 @@ module tb_estage;
   // freed once, by E when the end is in the decoder's save record and by
   // the decoder's own flush otherwise.
   // With +stop_test=2 the phases are instead the restore of each unit, met
-  // in a resume of the first job.
+  // in a resume of the first job. With +stop_test=3 R takes no record in the
+  // first job until R_HOLD_SPAN cycles after its stop, which comes once the
+  // buffer holds E2R_NORMAL records and the MVP offers one more.
   localparam int unsigned PHASES         = 16;
   localparam int unsigned RESTORE_PHASES = 6;
   localparam int unsigned STOP_SPAN      = 100;
+  localparam int unsigned R_HOLD_SPAN    = 2000;
 
-  string phase_name [PHASES + RESTORE_PHASES] = '{
+  string phase_name [PHASES + RESTORE_PHASES + 1] = '{
     "YIELD_WAIT", "YIELD_ACK", "E_MARK", "E_MARK_HELD", "U_BSFE", "U_SPIMG", "U_MBSYN", "U_MVP",
     "U_CABAD", "U_CNT", "U_CNT_HELD", "E_FLUSH", "E_FREE", "E_SWITCHED", "U_BSFE_HELD",
-    "U_SPIMG_HELD", "R_BSFE", "R_SPIMG", "R_MBSYN", "R_MVP", "R_CABAD", "R_CNT"
+    "U_SPIMG_HELD", "R_BSFE", "R_SPIMG", "R_MBSYN", "R_MVP", "R_CABAD", "R_CNT", "R_HELD"
   };
 
   int phase_base;
@@ -797,6 +801,7 @@ module tb_estage;
         "U_BSFE_HELD": stop_now = e_state == "E_SAVE" && saving("U_BSFE") && held_now;
         "U_SPIMG_HELD": stop_now = e_state == "E_SAVE" && saving("U_SPIMG") && held_now;
         "E_FLUSH":    stop_now = e_state == "E_FLUSH";
+        "R_HELD":     stop_now = e_state == "E_RUN" && e2r_fill >= E2R_NORMAL && u_dut.u_mvp.mb_valid_o;
         "E_FREE":     stop_now = e_state == "E_FREE";
         "E_SWITCHED": stop_now = e_state == "E_SWITCHED";
         "R_BSFE":     stop_now = e_state == "E_RESTORE" && restoring("U_BSFE");
@@ -808,6 +813,11 @@ module tb_estage;
         default:      stop_now = e_state == "E_SAVE" && saving(phase_name[stop_phase]);
       endcase
     end
+  end
+
+  always_comb begin
+    r_hold = (stop_test == 3) && stop_armed
+          && (!stop_hold || (cycles - stop_cycle < longint'(R_HOLD_SPAN)));
   end
 
   // The stop is driven at the falling edge from the state of the cycle, as
@@ -882,8 +892,8 @@ module tb_estage;
     drain_ctx  = 0;
     drain_hold = 1'b0;
     drain_done = 1'b0;
-    phase_base  = (stop_test == 2) ? PHASES : 0;
-    phase_count = (stop_test == 2) ? RESTORE_PHASES : PHASES;
+    phase_base  = (stop_test == 2) ? PHASES : (stop_test == 3) ? PHASES + RESTORE_PHASES : 0;
+    phase_count = (stop_test == 2) ? RESTORE_PHASES : (stop_test == 3) ? 1 : PHASES;
     if (stop_test != 0) contexts = phase_count;
     esv_open   = 0;
     stops_seen = 0;

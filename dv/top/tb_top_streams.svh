@@ -320,31 +320,6 @@
   endtask
 
   // ==========================================================================
-  // Budget that runs out while R waits for slow reference reads
-  // ==========================================================================
-
-  // Every read of the frame window waits 3,000 cycles more, so R holds the
-  // E-to-R buffer full through most of each P job. The P job after the second
-  // IDR gets half the charge of the first P job and must stop within the
-  // bound, while its last records still wait for R.
-  task automatic test_budget_slow_ref();
-    hv_stream_run    run;
-    longint unsigned budgets [$];
-    budget_expect_e  expects [$];
-    int              stops;
-    run = make_named(4, "streams/budget_4x3");
-    if (run == null) return;
-    run.setup(model.map());
-    u_dram.add_slow_reads(run.drv.win_base[WIN_FRAME], run.drv.win_size[WIN_FRAME], 3000);
-    regs.write(REG_CTRL, 32'h1);
-    budgets = '{NO_BUDGET, NO_BUDGET, NO_BUDGET, 64'd50, NO_BUDGET};
-    expects = '{BUDGET_ENDS, BUDGET_ENDS, BUDGET_ENDS, BUDGET_STOPS, BUDGET_ENDS};
-    budget_drive(run, budgets, expects, 1'b1, stops);
-    tb_check(stops == 1, $sformatf("%0d jobs timed out, expected 1", stops));
-    check_contained("budget slow reference reads");
-  endtask
-
-  // ==========================================================================
   // Undefined PPS and undecodable SPS over filled tables
   // ==========================================================================
 
@@ -656,7 +631,6 @@
     case (name)
       "budget_sweep":      test_budget_sweep();
       "budget_three":      test_budget_three();
-      "budget_slow_ref":   test_budget_slow_ref();
       "undefined_pps":     test_undefined_pps();
       "sps_unsupported":   test_sps_unsupported();
       "colocated_restart": test_colocated_restart();
