@@ -47,6 +47,7 @@
   hv_mvp u_mvp (
     .clk_i               (clk_i),
     .rst_ni              (rst_ni),
+    .stop_i              (1'b0),
     .ctx_i               (5'd3),
     .work_base_i         (40'h10_0000),
     .frame_base_i        (40'h80_0000),

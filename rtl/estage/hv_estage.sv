@@ -444,6 +444,7 @@ module hv_estage
   hv_mvp u_mvp (
     .clk_i              (clk_i),
     .rst_ni             (rst_ni),
+    .stop_i             (stop_i),
     .ctx_i              (cur_ctx),
     .work_base_i        (work_base),
     .frame_base_i       (frame_base),

@@ -11,6 +11,7 @@ module hv_mvp
 (
   input logic clk_i,
   input logic rst_ni,
+  input logic stop_i,
 
   // Context and windows
   input logic [     CTX_W-1:0] ctx_i,
@@ -335,8 +336,15 @@ module hv_mvp
   logic        [AXI_ADDR_W-1:0] col_addr;
 
   assign col_addr = col_base_q + AXI_ADDR_W'({mb_addr_q, 7'd0});
-  assign aw_valid = (state_q == MS_OUT) && is_mb && !(out_valid_q && !mb_ready_i) && cw_ready;
-  assign cw_valid = (state_q == MS_OUT) && is_mb && !(out_valid_q && !mb_ready_i) && aw_ready;
+
+  // After a budget stop a record leaves without its motion writes, whose
+  // queue can wait for write responses. The stopped picture decodes no row
+  // below, and its co-located motion is that of a damaged reference.
+  logic out_writes;
+
+  assign out_writes = is_mb && !stop_i;
+  assign aw_valid = (state_q == MS_OUT) && out_writes && !(out_valid_q && !mb_ready_i) && cw_ready;
+  assign cw_valid = (state_q == MS_OUT) && out_writes && !(out_valid_q && !mb_ready_i) && aw_ready;
 
   // ==========================================================================
   // Co-located motion and direct prediction
@@ -718,7 +726,7 @@ module hv_mvp
           if (!out_valid_q || mb_ready_i) begin
             if (!is_mb) begin
               state_q <= MS_IDLE;
-            end else if (aw_ready && cw_ready) begin
+            end else if (!out_writes || (aw_ready && cw_ready)) begin
               left_q      <= right;
               left_l1_q   <= right_l1;
               next_addr_q <= mb_addr_q + 1'b1;
@@ -753,7 +761,8 @@ module hv_mvp
 
   logic emit;
 
-  assign emit = (state_q == MS_OUT) && (!out_valid_q || mb_ready_i) && (!is_mb || (aw_ready && cw_ready));
+  assign emit = (state_q == MS_OUT) && (!out_valid_q || mb_ready_i)
+             && (!out_writes || (aw_ready && cw_ready));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -787,6 +796,6 @@ module hv_mvp
   `HV_ASSERT(a_syn_idle, !(syn_valid_i && syn_ready_o) || state_q == MS_IDLE)
   `HV_ASSERT(a_skip_one_part, !(state_q == MS_PART && (skip || direct16)) || part_idx_q == '0)
   `HV_ASSERT(a_l1_found, !(state_q == MS_BS && is_mb && !conceal && win_q.b_valid) || l1_hit)
-  `HV_ASSERT(a_out_pair, !(emit && is_mb) || (aw_ready && cw_ready))
+  `HV_ASSERT(a_out_pair, !(emit && out_writes) || (aw_ready && cw_ready))
 
 endmodule
