@@ -113,14 +113,14 @@ stage writes its left state to its save record.
 
 The buffers between stages are listed in the following table.
 
-========================  =========  ==========================================
-Buffer                    Depth      Contents
-========================  =========  ==========================================
-E to R                    8 records  Macroblock records and markers
-Coefficient buffer        8 slots    384 coefficients of 16 bits per slot
-R to D                    2 records  ``rd_hdr_t`` and 24 pixel beats per record
-Slice parameter table     8 entries  128 rows of four 32-bit words per entry
-========================  =========  ==========================================
+========================  ==========  ==========================================
+Buffer                    Depth       Contents
+========================  ==========  ==========================================
+E to R                    14 records  Macroblock records and markers
+Coefficient buffer        8 slots     384 coefficients of 16 bits per slot
+R to D                    2 records   ``rd_hdr_t`` and 24 pixel beats per record
+Slice parameter table     8 entries   128 rows of four 32-bit words per entry
+========================  ==========  ==========================================
 
 The coefficient buffer is written one coefficient a cycle by the CABAD or
 CAVLC at raster positions, and read eight coefficients a cycle by R.
@@ -128,6 +128,14 @@ Coefficients not written in a macroblock read as zero, so E writes only
 nonzero levels. A slot is committed with the macroblock record and released
 by R. Eight slots let E run a few macroblocks ahead of R and D, so that E
 does not wait on their ordinary variation.
+
+A running job fills at most 8 entries of the E-to-R buffer. The other 6
+are kept for a job whose budget has run out. Such a job can still hold two
+records in the MVP and one in the syntax decoder's output register, and it
+sends up to three end markers after the stop (two from the syntax decoder
+and one from the sequencer), so its records leave E without waiting for R.
+E takes no grant while the buffer holds more than 8 records, which gives
+every job all 6 spare entries.
 
 The slice parameter table holds what R and D need per slice and is too
 large to carry per macroblock: picture geometry, crop, weights, scaling
@@ -326,8 +334,16 @@ is released once, by an end marker or a direct free, and that none is
 left to a context that is switched out or whose job has ended. The write
 responses still in flight are counted down after the job end, so they are
 not charged to the job, and the next grant waits for them. At a job end
-E does not wait for the MVP writes in flight either, and the record
-follows them through the scheduler's wait for the context's writes.
+E does not wait for the reads and motion writes that the MVP has in
+flight either. The next grant waits for them as well, and the record
+follows the writes through the scheduler's wait for the context's writes.
+After the stop the MVP sends its last records without their above and
+co-located writes, because a full write queue waits for write responses.
+No row below is decoded in the stopped picture, and the missing
+co-located motion belongs to a picture that is kept only as a damaged
+reference. The job result therefore waits only for the records of the
+units to leave E, which the spare entries of the E-to-R buffer let them do
+at once.
 
 A stop also reaches E in ``E_SWITCHED``, the cycle in which a complete
 save is reported. E then withholds the switch and goes to the job end,
@@ -358,12 +374,25 @@ it is taken, so the exits are placed where no request is open:
   damaged flag latched in the first. The picture manager takes a request
   whose context is in its table while the write response of its last
   store is still open, and the store of that request waits for the
-  response, so the picture end after a picture start does not wait for a
-  DRAM write. The front end waits for the answer to the picture end, which
-  comes after marking and bumping and reads no memory.
+  response. Picture ends and flushes reach the picture manager through a
+  one-entry holder in ``hv_estage_front``, which takes the request at
+  once. After a stop the front end ends the job in that cycle, or in the
+  cycle the stop reaches it in ``T_END_WAIT``, and the holder drops the
+  answer. Marking, bumping and the image store then
+  run after the job result. The holder and the picture manager keep the
+  context busy, so the scheduler takes the output records of the bumping
+  before it writes the job record, and the context's next job starts
+  after that record. A context granted in the meantime has its image read
+  after that picture end, and the wait is charged to that context. The
+  errors of the dropped answer do not reach the job record. Slice starts
+  are offered only while the holder is empty and owes no answer, so every
+  answer is matched to its request.
 - A slice offered to the syntax decoder stays offered. The syntax decoder
   takes it under a stop and ends it at once, and its end marker frees the
-  entry.
+  entry. The end marker of the slice before, and the records that the MVP
+  still holds, leave through the spare entries of the E-to-R buffer, so
+  the syntax decoder is idle to take the slice a few cycles after the
+  stop.
 - A parameter-set store or load that is under way when the job ends
   finishes in the background, with the context, address and PPS number it
   started with, and ``busy_o`` names that context. A store is left only

@@ -59,7 +59,7 @@ Test                                    Reason
                                         run-out in the cycle of ``E_SWITCHED``, and all met the
                                         flush instead. The held writes are answered in random
                                         order, so a one-cycle step does not converge. Every job
-                                        ended 6 charged cycles after its stop. The ``E_SWITCHED``
+                                        ended 2 charged cycles after its stop. The ``E_SWITCHED``
                                         case is reached only by ``estage/stop_phases``
 ``top/switch_cost``                     The save of a mid-slice context takes 365 cycles and the
                                         restore of an open slice 1,013, 1,378 together against
@@ -101,28 +101,22 @@ Test                                    Reason
                                         NV12 captures, emissions and write-outs follow one another
                                         in the background write-out and each strip line pays about
                                         4 to 6 cycles of setup
-``top/budget_sweep``                    Stops in a picture start or after the picture's last
-                                        macroblock end up to 159 charged cycles past the budget,
-                                        against 100 (section 4)
-``top/budget_three``                    Stops end up to 538 charged cycles past the budget, against
-                                        100. Every job of the clean context is bit-exact
-``top/front_stop_trio``                 Stops end up to 427 charged cycles past the budget, against
-                                        100 (2,586 for 2,159, 1,258 for 1,100, 1,074 for 950). The clean context
-                                        stays bit-exact. After context 15's job 4 is stopped before
-                                        its first macroblock, its next job conceals that picture in
-                                        slot 0 and issues reference reads of slot 0 while the
+``top/budget_three``                    Three stops that meet a restore end 249, 297 and 573
+                                        charged cycles past the budget, against 100, because the
+                                        restores already open run to their end (section 4). The
+                                        other 16 stops end within 65, and every job of the clean
+                                        context is bit-exact
+``top/front_stop_trio``                 After a job of context 9 is stopped before its first
+                                        macroblock, its next job conceals that picture in slot 0
+                                        and issues reference reads of slot 0 while the
                                         concealment's co-located writes (offset 0x1800 onwards) have
                                         no response, which the DRAM model's slot order check
-                                        reports. The bytes read and written differ, so no read
+                                        reports (context 15 before the stop changes of this
+                                        version). The bytes read and written differ, so no read
                                         returned stale data, but nothing holds R's reference reads
                                         behind D's concealment writes of the same job (reasoned,
-                                        not traced further)
-``top/budget_bound_refs``              Stops in slice data, with the reference reads of a 4x3 P
-                                        picture 500 cycles slower than the other reads, end up to
-                                        648 charged cycles past the budget, against 100 (1,563 for
-                                        915, 7 of 12 macroblocks decoded). Every picture of a job
-                                        that ended by itself is bit-exact, and the picture of
-                                        every stop after a decoded macroblock is output as damaged
+                                        not traced further). Every stop ends within its budget
+                                        bound, and the clean context stays bit-exact
 ======================================  ===========================================================
 
 The size-limit tests ``top/wide_cavlc``, ``top/wide_cabac``,
@@ -161,18 +155,15 @@ Setup slack at 333 MHz, slow corner      at least 0          ``hv_mc`` -7,397.8 
                                                              -31.4 ps (3) on their own, the
                                                              whole design not timed with
                                                              every unit linked
-Budget overshoot of a timed-out job      at most 100         397 charged cycles in            ``top/stress_full_1``,
-                                         charged cycles      ``top/stress_full_1`` (a stop    ``estage/stop_restore``
-                                                             during a restore with long
-                                                             memory tails), job results
-                                                             163 to 222 cycles after a stop
-                                                             in ``estage/stop_restore``, up
-                                                             to 538 past the budget for a
-                                                             stop after a picture's last
-                                                             macroblock or in a picture
-                                                             start, which waits for the
-                                                             picture manager's answer
-                                                             (``top/budget_three``)
+Budget overshoot of a timed-out job      at most 100         For stops during a restore:      ``top/stress_full_1``,
+                                         charged cycles      397 charged cycles in            ``estage/stop_restore``,
+                                                             ``top/stress_full_1`` (long      ``top/budget_three``
+                                                             memory tails, not run on this
+                                                             version), job results 160 to
+                                                             206 cycles after a stop in
+                                                             ``estage/stop_restore`` and up
+                                                             to 573 past the budget in
+                                                             ``top/budget_three``
 Fairness, 4:2:1:1 with every job         within 5% of each   38.2, 30.5, 15.5 and 15.9% with  ``top/shares``,
 shorter than its context's credit        weight's share      64x64 P jobs, 25.3, 25.4, 24.1   ``top/arb_shares``
                                                              and 25.2% with 3x2 P jobs
@@ -365,26 +356,30 @@ Entropy stage and scheduling
   open reads needs a restore abort in the syntax decoder, the MVP, the
   CABAD and the image unit, and a job end that keeps the front end's
   state without its restore. After a stop outside a restore the job
-  result now comes 6 charged cycles later (``top/switch_stop``,
+  result comes 2 charged cycles later (``top/switch_stop``,
   ``top/late_save_error``). The 147 to 262 cycles before were spent in
   the picture manager's read of the DPB image, which now runs at every
   grant beside the restore.
-- ``estage/stop_phases`` gives each job result 11 to 28 cycles after its
+- ``estage/stop_phases`` gives each job result 3 to 31 cycles after its
   stop, with one context at a time, in 16 phases that include a stop in
   ``E_SWITCHED`` and stops during the save of the front end and of the
   image with a slice end held. The slice table asserts that no entry is
   freed twice, that records name a live entry and that no entry is left to
   a context at its switch or job end.
-- A stop in the front end drops a slice start that the picture manager
-  has not answered, but the picture end of a picture already started
-  still waits for the picture manager's answer, which follows marking,
-  bumping and the output records that bumping writes. The front end
-  cannot leave before the answer, because the scheduler takes output
-  records only while the job is active (``a_out_job`` of ``hv_sched``
-  fired on a trial build that did). Stops after the picture's last
-  macroblock end up to 159 charged cycles past the budget in
-  ``top/budget_sweep``, and mid-picture stops up to 772 in
-  ``top/budget_three``, where the time after the stop was not traced.
+- The picture end of a stopped job is answered after the job result, and
+  the errors of that answer (ERROR bits 4 and 11 from marking and
+  bumping) are not in its job record. The picture manager finishes that
+  picture end before it reads the image of the next granted context, and
+  the wait is charged to that context.
+- Some waits between a stop and the job result are left. A B macroblock
+  in the MVP waits for its co-located reads before its record leaves,
+  which depends on the memory. Neither B streams nor stops during a
+  co-located read were run with a budget on this version. Two internal
+  waits remain, seen in traces of ``top/front_stop_trio``. A stop in the
+  slice parameter write of a slice start waits for the write to end (82
+  charged cycles to the job result), and a stop that meets the syntax
+  decoder in ``ST_CINIT`` most likely waits for the CABAD's context
+  initialization (94, not traced further).
 - ``top/conceal_slices`` and ``top/conceal_slices_sw1`` fail on this
   version with a read of the entropy above-row state (work window offset
   0x18040) that overlaps a write without response, during job 4 of

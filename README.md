@@ -39,11 +39,11 @@ for bit) or against a reference written from the specification.
 |---|---|
 | `hv_regs`, `hv_sched` | Register map with clear-on-read statistics held in RAM, descriptor fetch, WDRR with the latency class and debt rules and the owed credit of a backlogged context that waits or leaves E with credit, E never left idle at a switch point at any QUANTUM, watchdog that stops a job in the cycle its budget runs out, drains that start no job, end idle or halted only when no transaction of the context remains and give an ended job status 5 (4) when its records were still in R or D, records and data waiting between E and R counted as work of their context, drains with the memory errors in the job record, completion records and ring room |
 | `hv_mem` | Separate read and write queues and ID pools, a write held until every earlier work-window read of its bytes has returned, every taken write issued also while its context drains, a context kept busy while its memory error waits for the job record, window checks, bank-pattern XOR, 256-byte bursts, reference-fetch ordering and merging, drains; Murphi model of its messages (`make model`) |
-| `hv_bsfe`, `hv_picmgr` | NAL parsing, emulation prevention four bytes a cycle in headers, slice data and skipped data, SPS, PPS and slice headers, parameter-set tables in the work window with the SPS and PPS ids stored since the enable kept on chip, POC type 1 cycles of up to 255 entries, stops in every front-end state with no offer withdrawn, the damaged flag from the picture's coverage, switch points in long NAL data; POC (also of non-existing frames with POC type 1), marking, P and B lists with the concealment source of each slice, bumping, frame slots and the slot-fit check, the DPB image of a context read at every grant beside the restore and the picture end answered before the image store |
+| `hv_bsfe`, `hv_picmgr` | NAL parsing, emulation prevention four bytes a cycle in headers, slice data and skipped data, SPS, PPS and slice headers, parameter-set tables in the work window with the SPS and PPS ids stored since the enable kept on chip, POC type 1 cycles of up to 255 entries, stops in every front-end state with no offer withdrawn, the damaged flag from the picture's coverage, switch points in long NAL data; POC (also of non-existing frames with POC type 1), marking, P and B lists with the concealment source of each slice, bumping, frame slots and the slot-fit check, the DPB image of a context read at every grant beside the restore, the picture end answered before the image store and that of a stopped job handed over without waiting for its answer |
 | `hv_cabad` | Two bins a cycle by branch selection with a context-model cache, every CABAC element of I, P and B macroblocks, a queued residual block, intra mode or mvd y started with the bins that end the element before it, dirty-group save and restore |
 | `hv_cavlc`, `hv_mbsyn` | Every I, P and B macroblock type and sub-macroblock type in both entropy modes, I_PCM, skip runs, errors, concealment of gaps, slice tails and picture tails, the next residual block and intra mode queued behind the element in decode, a queued CAVLC block started in the cycle after the block before, CAVLC coefficient writes overlapped with the next block |
 | `hv_mvp` | P and B motion-vector prediction, co-located entries tagged by context and dropped when their bytes are written again, mvd components over the full range of the Recommendation, spatial and temporal direct, implicit weights, boundary strengths with both lists, co-located motion read ahead from the lists of each slice, concealment from RefPicList0[0] of the slice of the last decoded macroblock kept over a switch, reference lists staged per slice, above records read up to five macroblocks ahead |
-| `hv_estage` | The six E units wired together, with save and restore of every unit at the same time over a save port that routes reads by tag, and of the slice parameter entry (a row of four words a cycle) at a switch, a save abandoned when a stop or drain meets it, and a held slice end freed in one way with assertions that no entry is freed twice or left behind |
+| `hv_estage` | The six E units wired together, with save and restore of every unit at the same time over a save port that routes reads by tag, and of the slice parameter entry (a row of four words a cycle) at a switch, a save abandoned when a stop or drain meets it, spare entries of the E-to-R buffer that take the last records of a stopped job, and a held slice end freed in one way with assertions that no entry is freed twice or left behind |
 | `hv_iqit`, `hv_intra`, `hv_rstage` | Dequantization and transforms at 48 cycles a macroblock back to back, the next macroblock transformed while the one before is rebuilt with the residual banks and output copy in RAM, the above row of the next macroblock position read ahead of its record, every intra mode, reconstruction of intra, inter, I_PCM and concealed macroblocks |
 | `hv_mc` | Reference cache of 128 sets, indexed by line column bits mixed with line row bits, slot and context, whose line state (valid bit, context and slot tag, number of the last window) is in one tag RAM word per bank and set, lines held by window numbers, sweeps for slot invalidations and drains beside the lookup of other slots and contexts, a sweep of every line after reset, 64 fills in flight, 6-tap and bilinear interpolation of one 4x4 block a cycle, default, explicit and implicit weights as one weighted sum per sample, copy concealment; Murphi model of the cache pipeline (`make model`) and a bounded proof that a hit stays in its context (`make formal`) |
 | `hv_dbf` | Deblocking of every edge with BS 1 to 4, a restore held while a row-end write-out of the left half waits, tiled frame write-back in the background with up to 16 bursts in flight, above records read four macroblocks ahead, NV12 copy over 4-macroblock strips with any even crop, one beat a cycle |
@@ -109,7 +109,7 @@ weight's share, divided by its weight's share.
 | Picture start through `hv_top`, grant to first macroblock out of E | 786 mean, 849 worst in the same context | at most 1,200 (a quarter of a 16-macroblock picture at 300 cycles a macroblock) | `top/picstart_alone` |
 | The same after a switch from another context | 892 mean, 1,133 worst | at most 1,200 | `top/picstart_switch` |
 | E cycles of a switch between mid-slice contexts | 1,378 (a mid-slice save of 365 and an open-slice restore of 1,013), 3,347 most in `top/stress_9` with slow write responses | at most 600 (architecture) | `top/switch_cost`, `top/stress_9` |
-| Charged cycles from a budget run-out to the job result | 6 outside a restore with write responses 400 cycles late, 34 past the budget for a stop during a restore (`top/midrow_end`), 163 to 222 cycles in `estage/stop_restore` | at most 100 | `top/switch_stop`, `top/late_save_error`, `top/midrow_end`, `estage/stop_restore` |
+| Charged cycles from a budget run-out to the job result | Outside a restore: 3 to 31 cycles after the stop in `estage/stop_phases`, 5 with R holding a full E-to-R buffer, 2 with write responses 400 cycles late, 4 to 25 in `top/front_stop_trio`, at most 52 past the budget in `top/budget_sweep` and 9 in `top/budget_bound_refs` (14 of 15 stops in slice data). During a restore: 160 to 206 cycles in `estage/stop_restore`, up to 573 past the budget in `top/budget_three` | at most 100 | `estage/stop_phases`, `estage/stop_r_held`, `top/switch_stop`, `top/late_save_error`, `top/front_stop_trio` (`+stoptrace`), `top/budget_sweep`, `top/budget_bound_refs`, `estage/stop_restore`, `top/budget_three` |
 | Cycles per macroblock through `hv_top`, the whole conforming set of 30 streams, each decoded alone | 235.9 (193 to 1,121 per stream, 230,698 macroblocks, every picture bit-exact), E busy 235, R 113 and D 146 a macroblock, on the version before this one | at most 300 | `make perf` |
 | Cycles per macroblock through `hv_top`, 4096x2304 I and P and 4096x2160 I, P and B streams decoded alone | 208.3 (`max_cabac`, 27.4 bits a macroblock) and 260.8 (`uhd_cavlc`, 24.3 bits a macroblock), every picture bit-exact, on the version before this one | at most 300 over the conforming set | `make perf` |
 | The same, 1920x1080 CABAC I, P and B | 231.9 on the CABAD change of this version, every picture bit-exact, the syntax decoder busy 231 and the CABAD 30 cycles a macroblock | at most 300 over the conforming set | `dv/perf/run_perf.py --only hd_cabac` |
