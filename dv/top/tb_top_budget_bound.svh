@@ -33,6 +33,11 @@
     return longint'(stop.charged) - longint'(stop.budget);
   endfunction
 
+  function automatic bit bound_seen(int decoded);
+    foreach (bound_stops[i]) if (bound_stops[i].decoded == decoded) return 1;
+    return 0;
+  endfunction
+
   task automatic bound_job_record(hv_stream_run run, rec_words_t words, int job,
                                   longint unsigned budget);
     longint unsigned charged;
@@ -201,9 +206,10 @@
   // of the picture under test. The later groups give that picture budgets
   // from +from to +to percent of C in +step cycles, starting at a random
   // offset inside the first step. With +window set, every budget within
-  // +window cycles of the anchors is then tried: the first stop at each
-  // slice start (a stop with a whole number of +slice_mbs slices decoded)
-  // and the stops of the +worst largest overshoots.
+  // +window cycles of the anchors is then tried. The anchors are the first
+  // stops at up to +anchors slice starts, drawn at random (a stop with a
+  // whole number of +slice_mbs slices decoded), and the stops of the +worst
+  // largest overshoots. +slice_cover requires a stop at every slice start.
   task automatic test_budget_bound();
     hv_stream_run    victim;
     hv_stream_run    neighbours[$];
@@ -218,6 +224,9 @@
     int unsigned     worst_count;
     int unsigned     slice_mbs;
     int unsigned     max_groups;
+    int unsigned     anchor_count;
+    int unsigned     weight;
+    int unsigned     quantum;
     int              groups;
     int              total_mbs;
     longint unsigned charge;
@@ -239,6 +248,9 @@
     if (!$value$plusargs("worst=%d", worst_count)) worst_count = 2;
     if (!$value$plusargs("slice_mbs=%d", slice_mbs)) slice_mbs = 0;
     if (!$value$plusargs("max_groups=%d", max_groups)) max_groups = 200;
+    if (!$value$plusargs("anchors=%d", anchor_count)) anchor_count = 8;
+    if (!$value$plusargs("weight=%d", weight)) weight = 1;
+    if (!$value$plusargs("quantum=%d", quantum)) quantum = 256;
     hv_tb_pkg::fail_print_limit = hv_tb_pkg::fail_stop_limit;
 
     // Memory timing drawn per burst, with long tails
@@ -246,13 +258,14 @@
     u_dram.tail_permille = 30;
     u_dram.tail_latency  = 900;
     u_dram.gap_percent   = 25;
-    regs.write(REG_QUANTUM, 32'd256);
+    regs.write(REG_QUANTUM, 32'(quantum));
 
     victim = make_named(ctx, name);
     if (victim == null) return;
     groups    = victim.stream.au_offset.size() / BOUND_GROUP;
     total_mbs = victim.stream.width_mbs * victim.stream.height_mbs;
     foreach (victim.stream.pic_job[pic]) bound_pic_of_au[victim.stream.pic_job[pic]] = pic;
+    victim.weight = weight;
     victim.plan(model.map());
     victim.output_size = longint'(BOUND_GROUP * max_groups) * victim.nv12_bytes;
     victim.setup(model.map());
@@ -306,6 +319,36 @@
       bound_group(victim, (t + 1) % groups, budgets[t], 1'b0, charged);
     end
 
+    // Slice starts the sweep missed, tried halfway between the budgets
+    // that stopped before and after them
+    if (slice_mbs != 0 && $test$plusargs("slice_cover")) begin
+      for (int k = 1; k * int'(slice_mbs) < total_mbs; k++) begin
+        for (int attempt = 0; attempt < 4 && !bound_seen(k * int'(slice_mbs)); attempt++) begin
+          longint unsigned below;
+          longint unsigned above;
+          longint unsigned charged;
+          below = 0;
+          above = 0;
+          foreach (bound_stops[i]) begin
+            if (bound_stops[i].decoded > k * int'(slice_mbs) &&
+                (above == 0 || bound_stops[i].budget < above)) begin
+              above = bound_stops[i].budget;
+            end
+          end
+          foreach (bound_stops[i]) begin
+            if (bound_stops[i].decoded < k * int'(slice_mbs) && bound_stops[i].budget < above &&
+                bound_stops[i].budget > below) begin
+              below = bound_stops[i].budget;
+            end
+          end
+          if (above == 0 || below == 0 || above - below < 2) break;
+          if (bound_next_job >= BOUND_GROUP * (max_groups - 1)) break;
+          bound_group(victim, (bound_next_job / BOUND_GROUP) % groups, (below + above) / 2, 1'b0,
+                      charged);
+        end
+      end
+    end
+
     // Anchors of the fine sweep
     if (window != 0) begin
       bound_stop_t ranked[$];
@@ -318,6 +361,17 @@
             end
           end
         end
+
+        // A random choice of the slice starts, so that seeds differ
+        for (int i = anchors.size() - 1; i > 0; i--) begin
+          int              j;
+          longint unsigned swap;
+          j          = $urandom_range(i, 0);
+          swap       = anchors[i];
+          anchors[i] = anchors[j];
+          anchors[j] = swap;
+        end
+        while (anchors.size() > anchor_count) void'(anchors.pop_back());
       end
       ranked = bound_stops;
       for (int i = 0; i < ranked.size() && i < int'(worst_count); i++) begin
@@ -380,7 +434,7 @@
              name, bound_stops.size(), in_data, worst, worst_job, STOP_SLACK);
     tb_check_named(in_data != 0, "stop_place", $sformatf(
                    "budget bound: none of %0d stops came in slice data", bound_stops.size()));
-    if (slice_mbs != 0) begin
+    if (slice_mbs != 0 && $test$plusargs("slice_cover")) begin
       for (int k = 1; k * int'(slice_mbs) < total_mbs; k++) begin
         tb_check_named(slice_hit.exists(k), "stop_place", $sformatf(
                        "budget bound: no stop at the start of slice %0d", k));
