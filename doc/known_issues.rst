@@ -117,14 +117,6 @@ Test                                    Reason
                                         behind D's concealment writes of the same job (reasoned,
                                         not traced further). Every stop ends within its budget
                                         bound, and the clean context stays bit-exact
-``top/budget_bound_window_refs_1``,     Every budget within 5 cycles of the largest overshoot of
-``top/budget_bound_window_refs_2``      a 120-cycle sweep of the same pictures. Stops end up to
-                                        712 charged cycles past the budget on seed 1 (1,692 for
-                                        980) and 600 on seed 2 (1,659 for 1,059)
-``top/budget_bound_window_slices_1``,   Every budget within 3 cycles of the stops at two slice
-``top/budget_bound_window_slices_2``    starts of 4x3 P pictures in 2-macroblock slices. Stops
-                                        end up to 196 charged cycles past the budget on seed 1
-                                        (1,736 for 1,540) and 178 on seed 2 (1,291 for 1,113)
 ======================================  ===========================================================
 
 The size-limit tests ``top/wide_cavlc``, ``top/wide_cabac``,
