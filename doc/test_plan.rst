@@ -291,6 +291,9 @@ late: a timeout within 100 cycles with the job's counts, every
 entry freed, and the access unit decoded again as a new job
 The same with the save-port read beats held for 2,000 cycles from  estage/stop_restore_held
 the stop, so that the job ends without its record reads
+A stop while the E-to-R buffer holds 8 records and the MVP offers   estage/stop_r_held
+one more, with R taking no record until 2,000 cycles after the
+stop: a timeout within 100 cycles with the job's counts
 Cycle split of the syntax decoder per macroblock, CABAD bins per   estage/* (MEASURE lines)
 cycle and E hold time, printed with every E-stage test
 =================================================================  =======================
