@@ -216,6 +216,19 @@ The following weaknesses were found by the tests, by ``make synth``,
 
 Entropy stage and scheduling
 
+- After a stopped job gives its result, the next grant waits until R has
+  taken the records in the spare entries of the E-to-R buffer and the
+  MVP's memory work of the stopped job has ended. These cycles are
+  charged to no context, so a context whose jobs time out can hold E
+  idle for the time R takes to empty the spare entries after each stop.
+  The idle time was not measured.
+- The read-drop path of the save port (beats of an abandoned restore) is
+  checked only by simulation assertions. The ``formal/estage_port``
+  harness ties the new drop inputs off.
+- In ``top/budget_bound_refs`` a few stops late in a picture decoded no
+  macroblock (a budget of 1,395 charged cycles where a budget of 1,335 on
+  the same picture had decoded 10). The memory timing differs between the
+  two jobs, and the case was not traced.
 - An SPS with frame_mbs_only_flag 0 is dropped with ERROR bit 4, so a
   progressive stream coded under such an SPS is not decoded (field and
   MBAFF coding are later work). The frame_mbs_only handling left in
@@ -413,6 +426,14 @@ Entropy stage and scheduling
 
 Reconstruction, deblocking and memory
 
+- Two writes of the same bytes with different AXI IDs may land in either
+  order. D now holds the second write-out of a macroblock written at its
+  slice end until the first is answered. Two other cases were found by
+  reading and are not handled or tested: two outstanding above-row
+  writes of the same column in pictures up to 8 macroblocks wide, where
+  the record in between is taken from the on-chip ring, and two save
+  records of one context outstanding at once, because the save wait
+  ends at the first save's response.
 - The memory unit holds a write behind the work-window reads accepted
   before it. A read and a write of the same bytes accepted in the same
   cycle count as simultaneous, so that write does not wait, and a client
@@ -562,6 +583,11 @@ Reconstruction, deblocking and memory
 
 Testbenches and flow
 
+- The NV12 check of the deblocking bench fails on the second and later
+  pictures of a run, with or without the changes of this version, so
+  NV12 runs of that bench use one picture. Its pair mode with
+  ``b_pyramid_qcif`` at 400-cycle latency reaches its 5 million cycle
+  watchdog on seeds 2 and 3. Neither was traced.
 - ``.ci/run`` took 2,152 s on 8 cores on this version against the half
   hour that CI aims at (1,339 s on the version before). The new top-level
   tests of this version added about 2,000 test seconds, the longest
