@@ -93,12 +93,13 @@ Test                                    Reason
                                         NV12 captures, emissions and write-outs follow one another
                                         in the background write-out and each strip line pays about
                                         4 to 6 cycles of setup
-``top/budget_three``                    Three stops that meet a restore end 249, 297 and 573
-                                        charged cycles past the budget, against 100, because the
-                                        restores already open run to their end (section 4). The
-                                        other 16 stops end within 65, and every job of the clean
-                                        context is bit-exact
-``top/front_stop_trio``                 After a job of context 9 is stopped before its first
+``top/front_stop_trio``                 A stop of context 9 in the slice start of a CABAC slice,
+                                        with the syntax decoder in ``ST_CINIT``, ends 105 charged
+                                        cycles past its budget (985 for 880) against 100. The
+                                        syntax decoder and the MVP are idle 2 cycles after the
+                                        stop and the job result waits about 100 cycles more, most
+                                        likely for the CABAD's context initialization (not traced
+                                        further). After a job of context 9 is stopped before its first
                                         macroblock, its next job conceals that picture in slot 0
                                         and issues reference reads of slot 0 while the
                                         concealment's co-located writes (offset 0x1800 onwards) have
@@ -107,8 +108,8 @@ Test                                    Reason
                                         version). The bytes read and written differ, so no read
                                         returned stale data, but nothing holds R's reference reads
                                         behind D's concealment writes of the same job (reasoned,
-                                        not traced further). Every stop ends within its budget
-                                        bound, and the clean context stays bit-exact
+                                        not traced further). Every other stop ends within its
+                                        budget bound, and the clean context stays bit-exact
 ======================================  ===========================================================
 
 The size-limit tests ``top/wide_cabac`` and ``top/tall_cavlc`` are in the
@@ -148,12 +149,10 @@ Setup slack at 333 MHz, slow corner      at least 0          ``hv_mc`` -7,397.8 
                                                              -31.4 ps (3) on their own, the
                                                              whole design not timed with
                                                              every unit linked
-Budget overshoot of a timed-out job      at most 100         Up to 538 charged cycles past    ``top/budget_three``
-                                         charged cycles      the budget for a stop after a
-                                                             picture's last macroblock or in
-                                                             a picture start, which waits
-                                                             for the picture manager's
-                                                             answer
+Budget overshoot of a timed-out job      at most 100         105 charged cycles past the      ``top/front_stop_trio``
+                                         charged cycles      budget for a stop in a CABAC
+                                                             slice start, every other stop
+                                                             of the budget tests at most 80
 Fairness, 4:2:1:1 with every job         within 5% of each   38.2, 30.5, 15.5 and 15.9% with  ``top/shares``,
 shorter than its context's credit        weight's share      64x64 P jobs, 25.3, 25.4, 24.1   ``top/arb_shares``
                                                              and 25.2% with 3x2 P jobs
@@ -359,21 +358,11 @@ Entropy stage and scheduling
   ``top/small_quantum_1`` checks only that every job ends and that E
   answers every switch point at once.
 - A budget that runs out while E restores a context abandons the
-  restore, and the job result follows the stop by 14 to 62 cycles in
+  restore, and the job result follows the stop by 5 cycles in
   ``estage/stop_restore``, also with the save reads held for 2,000 cycles
-  (``estage/stop_restore_held``). When the syntax decoder and the MVP
-  have finished their restores before the stop, the MVP has already
-  started the above-row reads of the resumed slice, and ``pipe_idle``
-  waits for them. With a fixed memory latency of 300 cycles a stop
-  during the CABAD's restore therefore gives 313 cycles
-  (``estage/stop_restore_held`` run with ``+mem_lat=300``, not a listed
-  test). This is the same wait as that of a stop just after a resume.
-  After a stop outside a restore the job
-  result now comes 6 charged cycles later (``top/switch_stop``,
-  ``top/late_save_error``). The 147 to 262 cycles before were spent in
-  the picture manager's read of the DPB image, which now runs at every
-  grant beside the restore.
-- ``estage/stop_phases`` gives each job result 3 to 31 cycles after its
+  (``estage/stop_restore_held``, 5 cycles also at a fixed memory latency
+  of 300, a run outside the test list).
+- ``estage/stop_phases`` gives each job result 3 to 27 cycles after its
   stop, with one context at a time, in 16 phases that include a stop in
   ``E_SWITCHED`` and stops during the save of the front end and of the
   image with a slice end held. The slice table asserts that no entry is
@@ -392,7 +381,7 @@ Entropy stage and scheduling
   slice parameter write of a slice start waits for the write to end (82
   charged cycles to the job result), and a stop that meets the syntax
   decoder in ``ST_CINIT`` most likely waits for the CABAD's context
-  initialization (94, not traced further).
+  initialization (94 and 104 charged cycles, not traced further).
 - ``top/conceal_slices`` and ``top/conceal_slices_sw1`` fail on this
   version with a read of the entropy above-row state (work window offset
   0x18040) that overlaps a write without response, during job 4 of
