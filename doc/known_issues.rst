@@ -382,12 +382,6 @@ Entropy stage and scheduling
   charged cycles to the job result), and a stop that meets the syntax
   decoder in ``ST_CINIT`` most likely waits for the CABAD's context
   initialization (94 and 104 charged cycles, not traced further).
-- ``top/conceal_slices`` and ``top/conceal_slices_sw1`` fail on this
-  version with a read of the entropy above-row state (work window offset
-  0x18040) that overlaps a write without response, during job 4 of
-  ``conceal_slices``. The cause was not found, and whether the earlier
-  picture ends of this version expose it was not checked. They are not
-  in ``dv/xfail.txt``.
 - A dropped slice start lets a frame_num gap that the picture manager has
   begun to insert run to its end. The inserted frames and the output
   records of their bumping stay, although the job has no picture

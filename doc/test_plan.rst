@@ -694,10 +694,7 @@ signal. Every top-level test fails when any of the following is seen:
 The context of a burst is the one whose registered window holds it. The
 plusarg ``+no_order_check`` switches the last three checks off. A write
 issued while an earlier read of overlapping bytes has not returned all its
-data fails the order tests (``top/order_*``) and any test run with
-``+war_check``. It is not on in the other tests, because
-``top/conceal_slices_sw1`` fails it on this version (Harpswell-VDEC
-Known Issues, section 4).
+data fails every top-level test.
 
 3. Conforming Set
 =================
