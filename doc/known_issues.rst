@@ -221,6 +221,10 @@ Entropy stage and scheduling
   charged to no context, so a context whose jobs time out can hold E
   idle for the time R takes to empty the spare entries after each stop.
   The idle time was not measured.
+- The E-to-R buffer holds 14 records, 8 for a running job and 6 spare
+  ones for the last records of a stopped job, and the per-context tables
+  of the job counters and of the front end's job-end state are new RAMs.
+  None of them was synthesized on this version.
 - The read-drop path of the save port (beats of an abandoned restore) is
   checked only by simulation assertions. The ``formal/estage_port``
   harness ties the new drop inputs off.
