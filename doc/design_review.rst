@@ -177,4 +177,21 @@ T12    After a job stopped before its first              Medium    Not fixed, li
        macroblock, the next job conceals that picture
        in its slot and reads the slot as reference
        while the concealment's writes are unanswered
+T13    A timed-out job passed its budget by up to 712    High      Spare E-to-R entries take the last records  top/budget_bound_refs, top/budget_bound_slices, top/budget_bound_slices_three, top/budget_sweep, estage/stop_r_held (a stop in a CABAC slice start still 105 past: top/front_stop_trio)
+       charged cycles while R waited for slow reference            of a stopped job, the picture end is held
+       reads or a slice waited for the syntax decoder              for the picture manager, and the next
+                                                                   grant waits uncharged for the MVP's
+                                                                   memory work
+T14    A stop during a restore waited for the restore    High      The open restores are abandoned, their      estage/stop_restore, estage/stop_restore_held, top/restore_stop, top/budget_three
+       reads, up to 3,073 charged cycles past the                  late beats dropped at the save port, and
+       budget with slow memory                                     the job ends from counters and front-end
+                                                                   state kept on chip
+T15    A concealed gap lost its damaged mark when the    Medium    The error state of the open slice is part   mbsyn/gap_switch, mbsyn/gap_switch_cabac, top/gap_cavlc_sw1_s1, top/gap_cabac_sw2_s2
+       context was switched out before the next slice              of the syntax decoder's save record
+       ended
+T16    A NAL unit cut inside its slice header gave       Low       An element that needs the stop bit or a     bsfe/cut_header, bsfe/cut_psets, top/hdr_cut_early_cavlc, top/hdr_cut_tail_cabac, top/hdr_cut_bytes_cavlc, top/pps_cut_cavlc
+       HEADER alone or TRUNCATED alone                             bit after it is a truncation
+T17    A macroblock written at its slice end was         High      The second write-out waits until every      dbf/slice_edge_rewrite, top/gap_cavlc_sw2_s3
+       written again after its edge filter, and the                write of its context is answered
+       unfiltered copy could land last
 =====  ================================================  ========  ==========================================  ==============================
