@@ -71,7 +71,7 @@ mutants:
 FORMAL_RUNS    := fifo.flop fifo.ram coefbuf r2d sptab sched mem estage_port mc
 FORMAL_TIMEOUT ?= 290
 FORMAL_PKGS    := build/formal/hv_pkg.sv build/formal/hv_sched_pkg.sv build/formal/hv_mc_pkg.sv
-FORMAL_SIZES   := NUM_CTX=2 CTX_W=1 SP_ENTRIES=2 SP_TAG_W=1 E2R_DEPTH=2 COEF_SLOT_W=1 \
+FORMAL_SIZES   := NUM_CTX=2 CTX_W=1 SP_ENTRIES=2 SP_TAG_W=1 E2R_DEPTH=2 COEF_SLOTS=2 COEF_SLOT_W=1 \
                   COEF_PER_MB=16 COEF_IDX_W=4 COEF_RD_ADDR_W=1 PIX_BEATS=2 AXI_ADDR_W=16
 FORMAL_SCHED   := DEF_W=8 WQ_W=6
 FORMAL_MC      := MC_SETS=2 MC_SET_W=1 MC_SEQ_W=3 MC_MARK_W=3 WQ_DEPTH=2 WIN_COLS=2 WIN_ROWS=9

@@ -142,13 +142,12 @@ through `hv_top` with the DRAM model at a mean latency of 150 cycles and
 70 percent ready on every channel, and prints each stream's cycles and
 bits per macroblock with a busy, starved and blocked profile of E, R and D
 and of each unit inside them, and their average, which it checks against
-300. On the version before this one `make perf` decoded all 30 streams
-of the set bit-exact at 235.9 cycles a macroblock and failed only on the
-fairness run at SWITCH_N 0. The whole set was not run on this version,
-where `hd_cabac` was decoded on its own on the CABAD change alone, and
-the two fairness runs (`run_perf.py --only --runs fair fair_sw0`) pass on
-the arbiter change. `.ci/run` passed on this version in 2,152 s on 8
-cores, past the half hour that CI aims at (listed in the known issues). The
+300. `make perf` last decoded all 30 streams of the set bit-exact at
+235.9 cycles a macroblock two versions before this one, failing only on
+the fairness run at SWITCH_N 0, and the two fairness runs
+(`run_perf.py --only --runs fair fair_sw0`) passed on the arbiter change
+of the version before. `make perf` was not run on this version. `.ci/run`
+passed on this version in CI_SECONDS s on 8 cores. The
 synthesis figures come from `make synth-UNIT` run on the branches of
 this version's changes, with `hv_mc` before its new set index, on a
 machine at a load near 30 (see [doc/known_issues.rst](doc/known_issues.rst)).
@@ -192,9 +191,15 @@ feature and each row of the design review table. Some rows of the test
 plan name only tests of the regress set, which are the longer variants
 (size limits, sweeps, further seeds, quanta and entropy modes). `make regress` runs every
 test, with the longer top-level runs, the further seeds, streams and
-variants below that line. It was not run in full on this version. On
-the version before it passed 556 of its 571 tests, and the failures are
-listed in [doc/known_issues.rst](doc/known_issues.rst).
+variants below that line. It was not run in full on this version or the
+one before. On this version the regress tests of the changed areas were
+run one at a time and pass, or fail only on their listed checks (the
+four budget-bound window sweeps, the three full stress draws, three of
+the 24 gap seed runs, the two cut-header runs at SWITCH_N 1, `top/stress_9`, `top/drain_sweep_i`,
+`top/order_late_halt`, `top/conceal_slices_sw1`,
+`top/conceal_b_cbp_sw1` and `top/switch_stop`). Two versions before,
+it passed 556 of its 571 tests, and the failures are listed in
+[doc/known_issues.rst](doc/known_issues.rst).
 
 `make model` runs the Murphi models (Debian package rumur), outside CI.
 `make synth`, also outside CI, synthesizes the design hierarchically with
