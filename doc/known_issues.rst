@@ -575,13 +575,6 @@ Testbenches and flow
   NV12 runs of that bench use one picture. Its pair mode with
   ``b_pyramid_qcif`` at 400-cycle latency reaches its 5 million cycle
   watchdog on seeds 2 and 3. Neither was traced.
-- ``.ci/run`` took 2,152 s on 8 cores on this version against the half
-  hour that CI aims at (1,339 s on the version before). The new top-level
-  tests of this version added about 2,000 test seconds, the longest
-  ``top/arb_shares`` (229 s with coverage), ``top/shares``,
-  ``top/budget_sweep`` and ``top/budget_three``. Shorter windows for the
-  share tests, or a move of the longer variants to the regress set, were
-  not made in this version.
 - The port order checks of the DRAM model take the context of a burst
   from the registered windows, so they cannot tell apart contexts that
   share a window. A reference read is checked against writes of the same
@@ -707,15 +700,13 @@ Testbenches and flow
   response to an above-row read) is not hit by the CI tests, which ``make
   coverage`` prints without failing on it. ``cp_dbf_flush_other`` is not
   hit either (0 cycles in ``top/stress_full_2``).
-- ``.ci/run`` took 22 minutes (1,333 s) on a fresh clone with an empty
-  HOME on an 8-core machine with no other run beside it: 504 tests passed and 6
-  listed failures were reported, 10 formal proofs passed and 30 mutants
-  were killed or waived. The version before the last merge took 1,927 s
-  beside a run of three performance simulations and a top-level build.
-  The size-limit tests of the CI set take about 40 minutes of user time,
-  so a 2-core machine is expected to need about an hour and a half.
-  ``make regress`` was not run in full on this version. Its tests that
-  the changes touch (``top/drain_sweep_p``, ``top/midrow_end``,
-  ``top/stress_full_1`` and ``2``, ``top/stress_10``, the halt, disable
-  and drain tests) were run one at a time on the branches of the
-  changes. On the version before, 556 of its 571 tests passed.
+- ``.ci/run`` on a fresh clone with an empty HOME on 8 cores with no
+  other run beside it took 1,422 s for lint, test (570 passed with the
+  listed failures), elab, coverage and formal, and stopped at the
+  coefficient-buffer proof, whose formal sizes had not shrunk the new
+  coefficient slot count. With that fixed, ``make formal mutants`` on the
+  same clone passed in 281 s (10 proofs, 30 mutants killed or waived).
+  The whole of ``.ci/run`` was therefore not run in one piece on the
+  landed tree, and its time is about 1,650 s against the half hour that
+  CI aims at. The longer top-level variants run in ``make regress``,
+  which was not run in full on this version.

@@ -147,7 +147,7 @@ and of each unit inside them, and their average, which it checks against
 the fairness run at SWITCH_N 0, and the two fairness runs
 (`run_perf.py --only --runs fair fair_sw0`) passed on the arbiter change
 of the version before. `make perf` was not run on this version. `.ci/run`
-passed on this version in CI_SECONDS s on 8 cores. The
+on this version takes about 1,650 s on 8 cores (see the known issues). The
 synthesis figures come from `make synth-UNIT` run on the branches of
 this version's changes, with `hv_mc` before its new set index, on a
 machine at a load near 30 (see [doc/known_issues.rst](doc/known_issues.rst)).
