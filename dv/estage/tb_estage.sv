@@ -200,6 +200,9 @@ module tb_estage;
     .mvp_wrsp_valid_i  (m_wrsp_valid[3]),
     .mvp_wrsp_ready_o  (m_wrsp_ready[3]),
     .mvp_wrsp_i        (m_wrsp[3]),
+    .late_err_valid_o  (),
+    .late_err_ctx_o    (),
+    .late_err_code_o   (),
     .busy_o            (busy)
   );
 

@@ -138,6 +138,11 @@ module hv_estage
   output logic      mvp_wrsp_ready_o,
   input  mem_wrsp_t mvp_wrsp_i,
 
+  // Errors of a job found after its job result (picture end of a stopped job)
+  output logic             late_err_valid_o,
+  output logic [CTX_W-1:0] late_err_ctx_o,
+  output logic [ERR_W-1:0] late_err_code_o,
+
   output logic [NUM_CTX-1:0] busy_o
 );
 
@@ -627,6 +632,11 @@ module hv_estage
   // Busy per context
   // ==========================================================================
 
-  assign busy_o = front_busy | (ctl_busy ? (NUM_CTX'(1) << cur_ctx) : '0);
+  // Driven by the picture-end holder of hv_estage_front
+  assign late_err_valid_o = 1'b0;
+  assign late_err_ctx_o   = '0;
+  assign late_err_code_o  = '0;
+
+  assign busy_o           = front_busy | (ctl_busy ? (NUM_CTX'(1) << cur_ctx) : '0);
 
 endmodule

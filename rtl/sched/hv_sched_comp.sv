@@ -30,6 +30,7 @@ module hv_sched_comp
   input logic [NUM_CTX-1:0][ IDX_W-1:0] job_idx_i,
   input logic [NUM_CTX-1:0][ CYC_W-1:0] job_cycles_i,
   input logic [NUM_CTX-1:0][ ERR_W-1:0] job_err_i,
+  input logic [NUM_CTX-1:0][ ERR_W-1:0] late_err_i,
   input logic [NUM_CTX-1:0]             cut_i,
   input logic [NUM_CTX-1:0]             cut_halt_i,
 
@@ -242,7 +243,10 @@ module hv_sched_comp
 
   always_comb begin
     sum_final        = sum_rdata;
-    sum_final.errors = sum_rdata.errors | job_err_i[wr_ctx_q];
+    sum_final.errors = sum_rdata.errors | job_err_i[wr_ctx_q] | late_err_i[wr_ctx_q];
+    if ((sum_rdata.status == JOB_OK) && (late_err_i[wr_ctx_q] != '0)) begin
+      sum_final.status = JOB_CONCEALED;
+    end
     if ((sum_rdata.status inside {JOB_OK, JOB_CONCEALED}) && (job_err_i[wr_ctx_q] != '0)) begin
       sum_final.status = JOB_HALTED;
     end

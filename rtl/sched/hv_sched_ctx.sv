@@ -18,6 +18,12 @@ module hv_sched_ctx
   input logic     [  CTX_W-1:0] mem_err_ctx_i,
   input logic     [  ERR_W-1:0] mem_err_code_i,
 
+  // Errors that E finds for a job after its job result, such as those of
+  // the picture end of a stopped job
+  input logic             late_err_valid_i,
+  input logic [CTX_W-1:0] late_err_ctx_i,
+  input logic [ERR_W-1:0] late_err_code_i,
+
   // Descriptors and what may start
   input logic               load_valid_i,
   input logic [  CTX_W-1:0] load_ctx_i,
@@ -62,7 +68,8 @@ module hv_sched_ctx
   output logic                              sum_we_o,
   output logic     [  CTX_W-1:0]            sum_ctx_o,
   output job_sum_t                          sum_o,
-  output logic     [NUM_CTX-1:0][ERR_W-1:0] job_err_o
+  output logic     [NUM_CTX-1:0][ERR_W-1:0] job_err_o,
+  output logic     [NUM_CTX-1:0][ERR_W-1:0] late_err_o
 );
 
   ctx_fsm_e [NUM_CTX-1:0]            cstate_q;
@@ -88,17 +95,18 @@ module hv_sched_ctx
   end
 
 
-  logic [NUM_CTX-1:0] halt_now;
-  logic [NUM_CTX-1:0] leave;
-  logic [NUM_CTX-1:0] quiet;
-  logic [NUM_CTX-1:0] drained;
-  logic [NUM_CTX-1:0] fail_ready;
-  logic [NUM_CTX-1:0] cut_write;
-  logic [NUM_CTX-1:0] halt_done_q;
-  logic [NUM_CTX-1:0] win_err_q;
-  logic [NUM_CTX-1:0] axi_err_q;
-  logic [    CTX_W:0] cut_pick;
-  logic [    CTX_W:0] fail_pick;
+  logic [NUM_CTX-1:0]            halt_now;
+  logic [NUM_CTX-1:0]            leave;
+  logic [NUM_CTX-1:0]            quiet;
+  logic [NUM_CTX-1:0]            drained;
+  logic [NUM_CTX-1:0]            fail_ready;
+  logic [NUM_CTX-1:0]            cut_write;
+  logic [NUM_CTX-1:0]            halt_done_q;
+  logic [NUM_CTX-1:0]            win_err_q;
+  logic [NUM_CTX-1:0]            axi_err_q;
+  logic [NUM_CTX-1:0][ERR_W-1:0] late_err_q;
+  logic [    CTX_W:0]            cut_pick;
+  logic [    CTX_W:0]            fail_pick;
 
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
@@ -215,6 +223,7 @@ module hv_sched_ctx
       halt_done_q    <= '0;
       win_err_q      <= '0;
       axi_err_q      <= '0;
+      late_err_q     <= '0;
     end else begin
       halt_done_q <= '0;
       for (int c = 0; c < NUM_CTX; c++) begin
@@ -280,12 +289,17 @@ module hv_sched_ctx
           win_err_q[c] <= win_err_q[c] || mem_err_code_i[ERR_WINDOW];
           axi_err_q[c] <= axi_err_q[c] || mem_err_code_i[ERR_AXI];
         end
+        if (late_err_valid_i && (late_err_ctx_i == CTX_W'(c)) &&
+            (job_active_q[c] || done_pending_q[c])) begin
+          late_err_q[c] <= late_err_q[c] | late_err_code_i;
+        end
 
         if ((start_i && (hold_ctx_i == CTX_W'(c))) || fail_write_o[c]) begin
           job_active_q[c] <= !fail_write_o[c];
           fired_q[c]      <= 1'b0;
           win_err_q[c]    <= 1'b0;
           axi_err_q[c]    <= 1'b0;
+          late_err_q[c]   <= '0;
           job_idx_q[c]    <= desc_ci_q[c];
           desc_ci_q[c]    <= desc_ci_q[c] + 1'b1;
         end
@@ -318,6 +332,7 @@ module hv_sched_ctx
   assign leave_o        = leave;
   assign cut_o          = cut_q;
   assign cut_halt_o     = cut_halt_q;
+  assign late_err_o     = late_err_q;
 
   // ==========================================================================
   // Assertions

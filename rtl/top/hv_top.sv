@@ -155,6 +155,9 @@ module hv_top
   logic                                           mem_err_valid;
   logic       [         CTX_W-1:0]                mem_err_ctx;
   logic       [         ERR_W-1:0]                mem_err_code;
+  logic                                           late_err_valid;
+  logic       [         CTX_W-1:0]                late_err_ctx;
+  logic       [         ERR_W-1:0]                late_err_code;
 
   // Scheduler to E stage
   logic                                           grant_valid;
@@ -255,6 +258,9 @@ module hv_top
     .mem_err_valid_i  (mem_err_valid),
     .mem_err_ctx_i    (mem_err_ctx),
     .mem_err_code_i   (mem_err_code),
+    .late_err_valid_i (late_err_valid),
+    .late_err_ctx_i   (late_err_ctx),
+    .late_err_code_i  (late_err_code),
     .slot_free_i      (slot_free),
     .grant_valid_o    (grant_valid),
     .grant_ready_i    (grant_ready),
@@ -600,6 +606,9 @@ module hv_top
     .mvp_wrsp_valid_i (wrsp_valid[WR_MVP]),
     .mvp_wrsp_ready_o (wrsp_ready[WR_MVP]),
     .mvp_wrsp_i       (wrsp[WR_MVP]),
+    .late_err_valid_o (late_err_valid),
+    .late_err_ctx_o   (late_err_ctx),
+    .late_err_code_o  (late_err_code),
     .busy_o           (estage_busy)
   );
 
