@@ -141,6 +141,8 @@ def build(name, build_root, rtl_root, jobs):
 def run_one(name, test, args, build_root, rtl_root, seed, timeout):
     mdir = os.path.join(build_root, name)
     os.makedirs(mdir, exist_ok=True)
+    # Benches write their vector files under build/ of the tree they run in
+    os.makedirs(os.path.join(rtl_root, "build"), exist_ok=True)
     log = os.path.join(mdir, f"{test}.log")
     if args and args[0] == "py":
         cmd = [sys.executable] + args[1:]
