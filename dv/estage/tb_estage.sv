@@ -75,6 +75,11 @@ module tb_estage;
   mb_rec_t                 mb;
   logic [E2R_CNT_W-1:0]    e2r_count;
   logic [NUM_CTX-1:0]      busy;
+  logic                    esv_wreq_valid;
+  logic                    esv_wreq_ready;
+  int                      esv_wreq_hold;
+  int                      wreq_age;
+  bit                      wreq_due;
 
   logic [3:0]              m_req_valid;
   logic [3:0]              m_req_ready;
@@ -176,8 +181,8 @@ module tb_estage;
     .esv_rsp_valid_i   (esv_rsp_valid),
     .esv_rsp_ready_o   (esv_rsp_ready),
     .esv_rsp_i         (esv_rsp),
-    .esv_wreq_valid_o  (m_wreq_valid[2]),
-    .esv_wreq_ready_i  (m_wreq_ready[2]),
+    .esv_wreq_valid_o  (esv_wreq_valid),
+    .esv_wreq_ready_i  (esv_wreq_ready),
     .esv_wreq_o        (m_wreq[2]),
     .esv_wdat_valid_o  (m_wdat_valid[2]),
     .esv_wdat_ready_i  (m_wdat_ready[2]),
@@ -733,15 +738,22 @@ module tb_estage;
   // in a resume of the first job. With +stop_test=3 R takes no record in the
   // first job until R_HOLD_SPAN cycles after its stop, which comes once the
   // buffer holds E2R_NORMAL records and the MVP offers one more.
+  // With +stop_test=4 each unit's save write waits at the memory port when
+  // the stop comes, and with +stop_test=5 the CABAD initializes its
+  // contexts, in a restore or in a slice start.
   localparam int unsigned PHASES         = 16;
   localparam int unsigned RESTORE_PHASES = 6;
+  localparam int unsigned WRITE_PHASES   = 5;
+  localparam int unsigned INIT_PHASES    = 2;
   localparam int unsigned STOP_SPAN      = 100;
   localparam int unsigned R_HOLD_SPAN    = 2000;
+  localparam int unsigned ALL_PHASES     = PHASES + RESTORE_PHASES + 1 + WRITE_PHASES + INIT_PHASES;
 
-  string phase_name [PHASES + RESTORE_PHASES + 1] = '{
+  string phase_name [ALL_PHASES] = '{
     "YIELD_WAIT", "YIELD_ACK", "E_MARK", "E_MARK_HELD", "U_BSFE", "U_SPIMG", "U_MBSYN", "U_MVP",
     "U_CABAD", "U_CNT", "U_CNT_HELD", "E_FLUSH", "E_FREE", "E_SWITCHED", "U_BSFE_HELD",
-    "U_SPIMG_HELD", "R_BSFE", "R_SPIMG", "R_MBSYN", "R_MVP", "R_CABAD", "R_CNT", "R_HELD"
+    "U_SPIMG_HELD", "R_BSFE", "R_SPIMG", "R_MBSYN", "R_MVP", "R_CABAD", "R_CNT", "R_HELD",
+    "W_BSFE", "W_SPIMG", "W_MBSYN", "W_MVP", "W_CABAD", "R_CABAD_INIT", "S_CINIT"
   };
 
   int phase_base;
@@ -815,6 +827,19 @@ module tb_estage;
         "R_MVP":      stop_now = e_state == "E_RESTORE" && restoring("U_MVP");
         "R_CABAD":    stop_now = e_state == "E_RESTORE" && restoring("U_CABAD");
         "R_CNT":      stop_now = e_state == "E_RESTORE" && restoring("U_CNT");
+        "W_BSFE", "W_SPIMG", "W_MBSYN", "W_MVP", "W_CABAD": begin
+          stop_now = e_state == "E_SAVE" && esv_wreq_valid && wreq_age >= 2
+                  && {"U_", phase_name[stop_phase].substr(2, phase_name[stop_phase].len() - 1)}
+                     == u_dut.u_ctl.u_port.wr_owner.name();
+        end
+        "R_CABAD_INIT": begin
+          stop_now = e_state == "E_RESTORE" && restoring("U_CABAD")
+                  && u_dut.u_syn.u_cabad.u_ctxinit.busy_o;
+        end
+        "S_CINIT": begin
+          stop_now = e_state == "E_RUN" && u_dut.u_syn.u_mbsyn.u_seq.state_q.name() == "ST_CINIT"
+                  && u_dut.u_syn.u_cabad.u_ctxinit.busy_o;
+        end
         default:      stop_now = e_state == "E_SAVE" && saving(phase_name[stop_phase]);
       endcase
     end
@@ -885,6 +910,27 @@ module tb_estage;
   assign esv_rsp_valid  = m_rsp_valid[2] && !esv_held;
   assign m_rsp_ready[2] = esv_rsp_ready && !esv_held;
 
+  // ==========================================================================
+  // Save write requests held at the memory port
+  // ==========================================================================
+
+  // With +esv_wreq_hold=N the memory takes a save write request only once it
+  // has been offered for N cycles, as the memory unit does when the earlier
+  // writes of the client have taken every completion slot
+  initial if (!$value$plusargs("esv_wreq_hold=%d", esv_wreq_hold)) esv_wreq_hold = 0;
+
+  assign wreq_due        = (wreq_age >= esv_wreq_hold);
+  assign m_wreq_valid[2] = esv_wreq_valid && wreq_due;
+  assign esv_wreq_ready  = m_wreq_ready[2] && wreq_due;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni || !esv_wreq_valid || esv_wreq_ready) begin
+      wreq_age <= 0;
+    end else begin
+      wreq_age <= wreq_age + 1;
+    end
+  end
+
   always @(posedge clk_i) begin
     // Save writes in flight on the memory port, none when a grant is taken
     if (rst_ni && m_wreq_valid[2] && m_wreq_ready[2]) esv_open++;
@@ -913,8 +959,16 @@ module tb_estage;
     drain_ctx  = 0;
     drain_hold = 1'b0;
     drain_done = 1'b0;
-    phase_base  = (stop_test == 2) ? PHASES : (stop_test == 3) ? PHASES + RESTORE_PHASES : 0;
-    phase_count = (stop_test == 2) ? RESTORE_PHASES : (stop_test == 3) ? 1 : PHASES;
+    unique case (stop_test)
+      2:       begin phase_base = PHASES; phase_count = RESTORE_PHASES; end
+      3:       begin phase_base = PHASES + RESTORE_PHASES; phase_count = 1; end
+      4:       begin phase_base = PHASES + RESTORE_PHASES + 1; phase_count = WRITE_PHASES; end
+      5: begin
+        phase_base  = PHASES + RESTORE_PHASES + 1 + WRITE_PHASES;
+        phase_count = INIT_PHASES;
+      end
+      default: begin phase_base = 0; phase_count = PHASES; end
+    endcase
     if (stop_test != 0) contexts = phase_count;
     esv_open   = 0;
     stops_seen = 0;
@@ -1039,6 +1093,9 @@ module tb_estage;
                 $sformatf("context %0d stopped job counts %0d and %0d macroblocks for %0d records",
                           c, job_done.result.mbs_decoded, job_done.result.mbs_concealed,
                           recs_of[c] - first_of[k]));
+          check(!u_dut.u_syn.u_cabad.u_ctxinit.busy_o, $sformatf(
+                "[stop_init] context %0d stopped at %s: CABAD context initialization runs at the job result",
+                c, phase_name[stop_phase]));
           check(cycles - stop_cycle <= STOP_SPAN, $sformatf(
                 "[stop_bound] context %0d stopped at %s: job result %0d cycles after the stop", c,
                 phase_name[stop_phase], cycles - stop_cycle));

@@ -204,11 +204,22 @@ module hv_estage_port_fv
     end
   end
 
-  // Once every beat and request has left the unit, the memory holds
-  // exactly the beats of the requests it took
+  // Once every beat and request has left the unit and the port offers
+  // nothing more, the memory holds exactly the beats of the requests it took
   always_ff @(posedge clk_i) begin
-    if (rst_ni && !wreq_valid_i && (beats_q == committed_q) && !wdat_valid_i) begin
+    if (rst_ni && !wreq_valid_i && (beats_q == committed_q) && !wdat_valid_i && !esv_wreq_valid
+        && !esv_wdat_valid) begin
       a_beats_match : assert (owed_q == '0);
+    end
+  end
+
+  // After a quit the unit never waits for the memory
+  always_ff @(posedge clk_i) begin
+    if (rst_ni && quit_i && wdat_valid_i) begin
+      a_quit_beat_taken : assert (unit_wdat_ready);
+    end
+    if (rst_ni && quit_i && wreq_valid_i && (len_count_q == (req_held_q ? 2'd1 : 2'd0))) begin
+      a_quit_req_taken : assert (unit_wreq_ready);
     end
   end
 

@@ -344,6 +344,7 @@ module hv_bsfe
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
     .start_i      (spw_start),
+    .abort_i      (abort),
     .entry_i      (entry),
     .sh_i         (sh),
     .nal_ref_idc_i(nal_ref_idc),

@@ -12,6 +12,7 @@ module hv_bsfe_spw
   input logic rst_ni,
 
   input  logic                     start_i,
+  input  logic                     abort_i,
   input  logic      [SP_TAG_W-1:0] entry_i,
   input  sh_info_t                 sh_i,
   input  logic      [         1:0] nal_ref_idc_i,
@@ -495,6 +496,11 @@ module hv_bsfe_spw
           state_q <= W_IDLE;
         end
       endcase
+
+      // A stop ends the entry here, since the front end frees it at once
+      if (abort_i && state_q != W_IDLE && state_q != W_DONE) begin
+        state_q <= W_DONE;
+      end
     end
   end
 

@@ -260,6 +260,7 @@ module hv_cabad
 
   // Context initialization
   logic                         init_start;
+  logic                         init_abort;
   slice_type_e                  init_slice;
   logic        [      1:0]      init_idc;
   logic        [ QP_W-1:0]      init_qp;
@@ -273,6 +274,7 @@ module hv_cabad
     .clk_i  (clk_i),
     .rst_ni (rst_ni),
     .start_i(init_start),
+    .abort_i(init_abort),
     .slice_i(init_slice),
     .idc_i  (init_idc),
     .qp_i   (init_qp),
@@ -575,10 +577,13 @@ module hv_cabad
   assign restore_start = (mode_q == M_RUN) && restore_pend_q && seq_idle && !cache_busy
                       && restore_req_i;
 
-  // A request withdrawn before its done drops the restore. The context
-  // initialization it started runs on, and the next slice start or restore
-  // starts it again.
+  // A request withdrawn before its done drops the restore. A stop or a
+  // dropped restore also ends the context initialization at once, because
+  // the job ends and its result must not wait for the 128 store words. The
+  // store is then left part written, which is safe only because every slice
+  // start and every restore initializes it again before the first bin.
   assign restore_drop = !restore_req_i && (restore_pend_q || (mode_q == M_RESTORE));
+  assign init_abort = abort_i || restore_drop;
   assign cache_flush = (mode_q == M_FLUSH) && !flush_sent_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -624,7 +629,7 @@ module hv_cabad
           end
         end
         M_INIT: begin
-          if (init_done) begin
+          if (init_done || abort_i) begin
             mode_q <= M_RUN;
           end
         end
@@ -654,7 +659,7 @@ module hv_cabad
 
   // Responses
   assign rsp_later = ((result || end_result) && !result_now) || engine_start || unsupported
-                  || ((mode_q == M_INIT) && init_done);
+                  || ((mode_q == M_INIT) && init_done && !abort_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

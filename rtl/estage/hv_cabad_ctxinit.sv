@@ -12,6 +12,7 @@ module hv_cabad_ctxinit
   input logic rst_ni,
 
   input  logic                   start_i,
+  input  logic                   abort_i,
   input  slice_type_e            slice_i,
   input  logic        [     1:0] idc_i,
   input  logic        [QP_W-1:0] qp_i,
@@ -51,10 +52,12 @@ module hv_cabad_ctxinit
       out_word_q  <= '0;
       mn_q        <= '0;
     end else begin
-      out_valid_q <= run_q;
+      out_valid_q <= run_q && !abort_i;
       out_word_q  <= word_q;
       mn_q        <= mn;
-      if (start_i) begin
+      if (abort_i) begin
+        run_q <= 1'b0;
+      end else if (start_i) begin
         run_q   <= 1'b1;
         word_q  <= '0;
         model_q <= (slice_i == SLICE_I) ? 2'd0 : 2'd1 + idc_i;
@@ -93,5 +96,6 @@ module hv_cabad_ctxinit
   end
 
   `HV_ASSERT(a_start_idle, !start_i || !busy_o)
+  `HV_ASSERT(a_abort_quiet, abort_i |=> !busy_o)
 
 endmodule

@@ -184,19 +184,23 @@ module hv_estage_port
 
   assign wr_owner = wr_busy_q ? wr_held_q : wr_pick;
 
-  // After a quit, a write that has not reached the memory port is taken
-  // here and dropped, so a unit in the middle of its save ends at once. A
-  // request already shown to the memory port must stay until it is taken,
-  // and its beats pass with it. The memory unit takes beats ahead of their
-  // request, so the beats still owed are counted rather than flagged per
-  // burst, and a beat passes after a quit while any are owed or while a
-  // shown request waits.
+  // After a quit every request and beat of a unit is taken at once and
+  // dropped, so no unit waits for the memory. A request already shown to
+  // the memory port stays offered from its copy here until it is taken, and
+  // a beat shown likewise. The beats still owed to the requests that the
+  // memory took are then sent from here with no byte strobe set, because
+  // the record of the abandoned save is never read. The memory unit may
+  // take beats ahead of their request, so the beats owed are counted, not
+  // flagged per burst.
   localparam int unsigned OWED_W = AXI_LEN_W + 3;
 
   logic                     wreq_shown_q;
+  logic                     wdat_shown_q;
+  mem_req_t                 wreq_q;
+  mem_wdat_t                wdat_q;
+  mem_wdat_t                fill_beat;
   logic signed [OWED_W-1:0] beats_owed_q;
-  logic                     wreq_pass;
-  logic                     wdat_pass;
+  logic                     fill_valid;
   logic                     wreq_take;
   logic                     wdat_take;
   logic                     owner_wreq_ready;
@@ -204,15 +208,20 @@ module hv_estage_port
   logic                     owner_wreq_take;
   logic                     owner_wdat_take;
 
-  assign wreq_pass        = !quit_i || wreq_shown_q;
-  assign wdat_pass        = !quit_i || wreq_shown_q || (beats_owed_q > 0);
+  always_comb begin
+    fill_beat      = '0;
+    fill_beat.last = (beats_owed_q == OWED_W'(1));
+  end
 
-  assign esv_wreq_valid_o = u_wreq_valid_i[wr_owner] && wreq_pass && !wr_req_done_q;
-  assign esv_wreq_o       = u_wreq_i[wr_owner];
-  assign esv_wdat_valid_o = u_wdat_valid_i[wr_owner] && wdat_pass;
-  assign esv_wdat_o       = u_wdat_i[wr_owner];
-  assign owner_wreq_ready = !wr_req_done_q && (wreq_pass ? esv_wreq_ready_i : 1'b1);
-  assign owner_wdat_ready = wdat_pass ? esv_wdat_ready_i : 1'b1;
+  assign fill_valid = wdat_shown_q || (beats_owed_q > 0);
+
+  assign esv_wreq_valid_o = wreq_shown_q || (u_wreq_valid_i[wr_owner] && !quit_i && !wr_req_done_q);
+  assign esv_wreq_o = wreq_shown_q ? wreq_q : u_wreq_i[wr_owner];
+  assign esv_wdat_valid_o = quit_i ? fill_valid : u_wdat_valid_i[wr_owner];
+  assign esv_wdat_o       = (quit_i && !wdat_shown_q) ? fill_beat
+                          : wdat_shown_q ? wdat_q : u_wdat_i[wr_owner];
+  assign owner_wreq_ready = !wr_req_done_q && (quit_i || esv_wreq_ready_i);
+  assign owner_wdat_ready = quit_i || esv_wdat_ready_i;
 
   always_comb begin
     unit_wreq_ready_o           = '0;
@@ -232,6 +241,9 @@ module hv_estage_port
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wreq_shown_q   <= 1'b0;
+      wdat_shown_q   <= 1'b0;
+      wreq_q         <= '0;
+      wdat_q         <= '0;
       beats_owed_q   <= '0;
       wr_busy_q      <= 1'b0;
       wr_held_q      <= U_BSFE;
@@ -239,6 +251,9 @@ module hv_estage_port
       wr_last_done_q <= 1'b0;
     end else begin
       wreq_shown_q <= esv_wreq_valid_o && !esv_wreq_ready_i;
+      wdat_shown_q <= esv_wdat_valid_o && !esv_wdat_ready_i;
+      wreq_q <= esv_wreq_o;
+      wdat_q <= esv_wdat_o;
       beats_owed_q <= beats_owed_q
                     + (wreq_take ? OWED_W'(esv_wreq_o.len) + OWED_W'(1) : '0)
                     - OWED_W'(wdat_take);
@@ -279,9 +294,11 @@ module hv_estage_port
   end
 
   assign esv_wrsp_ready_o = 1'b1;
-  assign writes_open_o    = (wr_open_q != '0);
-  assign answers_owed_o   = (rsp_owed_q != '0);
-  assign err_o            = err_q;
+  // A request or beat still owed to the memory after a quit counts as open,
+  // so the next grant waits for it
+  assign writes_open_o = (wr_open_q != '0) || wreq_shown_q || wdat_shown_q || (beats_owed_q != '0);
+  assign answers_owed_o = (rsp_owed_q != '0);
+  assign err_o = err_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

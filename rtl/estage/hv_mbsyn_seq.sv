@@ -750,12 +750,16 @@ module hv_mbsyn_seq
           // The held slice end, the open picture and the gap error now live in
           // the save record. They are cleared so that a new job of the next
           // context does not flush them as its own under a tag that may be
-          // reused.
+          // reused. A stop abandons the save at once and keeps them, so a
+          // held slice end is flushed at the job end as after a stop before
+          // the save. The record transfer still open ends at the save port.
           ST_SAVE: begin
             if (sv_write_done_i) begin
               end_held_q <= 1'b0;
               gap_err_q  <= 1'b0;
               state_q    <= ST_IDLE;
+            end else if (stop_i) begin
+              state_q <= ST_IDLE;
             end
           end
 
