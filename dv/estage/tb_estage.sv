@@ -77,6 +77,9 @@ module tb_estage;
   logic [NUM_CTX-1:0]      busy;
   logic                    esv_wreq_valid;
   logic                    esv_wreq_ready;
+  logic                    late_err_valid;
+  logic [CTX_W-1:0]        late_err_ctx;
+  logic [ERR_W-1:0]        late_err_code;
   int                      esv_wreq_hold;
   int                      wreq_age;
   bit                      wreq_due;
@@ -205,9 +208,9 @@ module tb_estage;
     .mvp_wrsp_valid_i  (m_wrsp_valid[3]),
     .mvp_wrsp_ready_o  (m_wrsp_ready[3]),
     .mvp_wrsp_i        (m_wrsp[3]),
-    .late_err_valid_o  (),
-    .late_err_ctx_o    (),
-    .late_err_code_o   (),
+    .late_err_valid_o  (late_err_valid),
+    .late_err_ctx_o    (late_err_ctx),
+    .late_err_code_o   (late_err_code),
     .busy_o            (busy)
   );
 
@@ -702,6 +705,7 @@ module tb_estage;
   endtask
 
   bit stopped_of [NUM_CTX];
+  bit job_stopped [NUM_CTX];
 
   // Software releases every output slot before its next descriptor
   task automatic release_slots(int c);
@@ -854,8 +858,9 @@ module tb_estage;
   // the other inputs are, so that it meets a step of one cycle
   always @(negedge clk_i) begin
     if (rst_ni && stop_now && !stop_hold) begin
-      stop_hold  = 1'b1;
-      stop_cycle = cycles;
+      stop_hold             = 1'b1;
+      stop_cycle            = cycles;
+      job_stopped[stop_ctx] = 1'b1;
     end
     stop = stop_hold;
   end
@@ -937,6 +942,50 @@ module tb_estage;
     if (rst_ni && m_wrsp_valid[2] && m_wrsp_ready[2]) esv_open--;
     if (rst_ni && stop_test != 0 && grant_valid && grant_ready) begin
       check(esv_open == 0, $sformatf("grant taken with %0d save writes in flight", esv_open));
+    end
+  end
+
+  // ==========================================================================
+  // Errors of a dropped picture-end answer
+  // ==========================================================================
+
+  // With +late_err=1 the picture manager's answer to a picture end whose job
+  // has left carries ERROR bit 11, as marking gives it when a reference over
+  // the limit is removed. The holder drops that answer, so the error must
+  // leave on the late error port for a context still busy.
+  int late_err_test;
+  int late_errs;
+  int dropped_answers;
+  bit late_force;
+
+  initial begin
+    if (!$value$plusargs("late_err=%d", late_err_test)) late_err_test = 0;
+    late_errs       = 0;
+    dropped_answers = 0;
+    late_force      = 0;
+  end
+
+  always @(negedge clk_i) begin
+    if (late_err_test != 0 && rst_ni && u_dut.u_front.end_left_q
+        && (u_dut.u_front.end_full_q || u_dut.u_front.end_owed_q)) begin
+      if (!late_force) force u_dut.u_front.u_picmgr.errors_q[ERR_DPB_OVERFLOW] = 1'b1;
+      late_force = 1;
+    end else if (late_force) begin
+      release u_dut.u_front.u_picmgr.errors_q[ERR_DPB_OVERFLOW];
+      late_force = 0;
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (rst_ni && u_dut.u_front.end_answer && u_dut.u_front.end_left_q) dropped_answers++;
+    if (rst_ni && late_err_valid) begin
+      late_errs++;
+      check(late_err_code[ERR_DPB_OVERFLOW], $sformatf(
+            "[late_err] context %0d late errors %h without bit 11", late_err_ctx, late_err_code));
+      check(busy[late_err_ctx], $sformatf("[late_err] context %0d late errors while not busy",
+                                          late_err_ctx));
+      check(job_stopped[late_err_ctx], $sformatf(
+            "[late_err] context %0d late errors without a stopped job", late_err_ctx));
     end
   end
 
@@ -1048,6 +1097,7 @@ module tb_estage;
         stop_armed = 1;
       end
       grant_job(next_au[k], out_of[k], c);
+      if (!out_of[k]) job_stopped[c] = 0;
       forever begin
         @(negedge clk_i);
         if (switched && !stop_now && !stop_hold) begin
@@ -1177,6 +1227,14 @@ module tb_estage;
                                                  phase_count));
       check(busy_entries == 0, $sformatf("%0d slice parameter entries still in use", busy_entries));
       check(esv_open == 0, $sformatf("%0d save writes never answered", esv_open));
+    end
+    if (late_err_test != 0) begin
+      check(dropped_answers > 0, "[late_err] no picture-end answer was dropped");
+      check(late_errs == dropped_answers, $sformatf(
+            "[late_err] %0d late error reports for %0d dropped picture-end answers", late_errs,
+            dropped_answers));
+      $display("MEASURE late errors: %0d reports for %0d dropped picture-end answers", late_errs,
+               dropped_answers);
     end
     $display("RESULT: %0d passed, %0d failed", passed, failed);
     $finish;

@@ -324,6 +324,9 @@ module hv_estage
     .pm_wrsp_valid_i  (pm_wrsp_valid_i),
     .pm_wrsp_ready_o  (pm_wrsp_ready_o),
     .pm_wrsp_i        (pm_wrsp_i),
+    .late_err_valid_o (late_err_valid_o),
+    .late_err_ctx_o   (late_err_ctx_o),
+    .late_err_code_o  (late_err_code_o),
     .busy_o           (front_busy)
   );
 
@@ -632,11 +635,9 @@ module hv_estage
   // Busy per context
   // ==========================================================================
 
-  // Driven by the picture-end holder of hv_estage_front
-  assign late_err_valid_o = 1'b0;
-  assign late_err_ctx_o   = '0;
-  assign late_err_code_o  = '0;
+  assign busy_o = front_busy | (ctl_busy ? (NUM_CTX'(1) << cur_ctx) : '0);
 
-  assign busy_o           = front_busy | (ctl_busy ? (NUM_CTX'(1) << cur_ctx) : '0);
+  // The scheduler adds late errors to the pending record of a busy context
+  `HV_ASSERT(a_late_err_busy, !late_err_valid_o || busy_o[late_err_ctx_o])
 
 endmodule

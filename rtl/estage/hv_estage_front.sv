@@ -129,6 +129,11 @@ module hv_estage_front
   output logic      pm_wrsp_ready_o,
   input  mem_wrsp_t pm_wrsp_i,
 
+  // Errors of a dropped picture-end answer
+  output logic             late_err_valid_o,
+  output logic [CTX_W-1:0] late_err_ctx_o,
+  output logic [ERR_W-1:0] late_err_code_o,
+
   output logic [NUM_CTX-1:0] busy_o
 );
 
@@ -305,18 +310,22 @@ module hv_estage_front
   logic    end_sent;
   logic    end_answer;
 
-  assign end_offer       = pm_valid && (pm_req.kind != PM_SLICE);
-  assign end_take        = end_offer && !end_full_q && !end_owed_q;
-  assign end_sent        = end_full_q && mgr_ready;
-  assign end_answer      = end_owed_q && mgr_result_valid;
+  assign end_offer        = pm_valid && (pm_req.kind != PM_SLICE);
+  assign end_take         = end_offer && !end_full_q && !end_owed_q;
+  assign end_sent         = end_full_q && mgr_ready;
+  assign end_answer       = end_owed_q && mgr_result_valid;
 
-  assign mgr_valid       = end_full_q || (pm_valid && !end_offer);
-  assign mgr_req         = end_full_q ? end_req_q : pm_req;
-  assign pm_ready        = end_offer ? (!end_full_q && !end_owed_q) : mgr_ready;
-  assign pm_idle         = mgr_idle && !end_full_q && !end_owed_q;
+  assign mgr_valid        = end_full_q || (pm_valid && !end_offer);
+  assign mgr_req          = end_full_q ? end_req_q : pm_req;
+  assign pm_ready         = end_offer ? (!end_full_q && !end_owed_q) : mgr_ready;
+  assign pm_idle          = mgr_idle && !end_full_q && !end_owed_q;
 
-  // The answer of a picture end whose job has left is dropped
-  assign pm_result_valid = mgr_result_valid && !(end_answer && end_left_q);
+  // The answer of a picture end whose job has left is dropped, and its
+  // errors go to the scheduler for that job's record
+  assign pm_result_valid  = mgr_result_valid && !(end_answer && end_left_q);
+  assign late_err_valid_o = end_answer && end_left_q && (pm_result.errors != '0);
+  assign late_err_ctx_o   = end_req_q.slice.ctx;
+  assign late_err_code_o  = pm_result.errors;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -385,9 +394,11 @@ module hv_estage_front
   assign spt_free_valid_o = bsfe_free_valid || resume_free_q;
   assign spt_free_tag_o = resume_free_q ? resume_entry_q : bsfe_free_tag;
 
-  // A picture end in the holder keeps its context busy, so the job record
-  // follows the output records of its bumping
-  assign busy_o = bsfe_busy | picmgr_busy | (end_full_q ? (NUM_CTX'(1) << end_req_q.slice.ctx) : '0);
+  // A picture end in the holder or not yet answered keeps its context busy,
+  // so the job record follows the output records of its bumping and the
+  // errors of its answer
+  assign busy_o = bsfe_busy | picmgr_busy
+               | ((end_full_q || end_owed_q) ? (NUM_CTX'(1) << end_req_q.slice.ctx) : '0);
 
   // ==========================================================================
   // Assertions
