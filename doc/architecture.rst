@@ -324,11 +324,16 @@ real response goes into the job's record.
 The scheduler keeps the stop up while E saves a job whose budget has run
 out, and a drain of the held context acts the same way. E then abandons
 the save at whatever step it has reached before it reports the switch.
-No unit starts its save after the stop. A save write that has not reached
-the memory port is taken and dropped by ``hv_estage_port``, a burst
-already taken sends its remaining beats, the entry image unit ends its
-open burst at once, and the CABAD ends its save at the next context
-group. The front end keeps its saved state until the switch is reported,
+No unit starts its save after the stop, and no unit waits for the memory
+in a save it has begun. ``hv_estage_port`` takes every save write
+request and beat of a unit at once and drops it. A request that the
+memory port has already been shown is offered from the port's own copy
+until it is taken, and so is a beat. The beats still owed to the
+requests that the memory has taken are sent by the port with every byte
+strobe clear, because the record of an abandoned save is never read.
+The syntax decoder leaves ``ST_SAVE`` at once and keeps a held slice
+end, the entry image unit ends its open burst at once, and the CABAD
+ends its save at the next context group. The front end keeps its saved state until the switch is reported,
 so it still takes the job end as it would in a running job, and the
 picture is marked in the DPB as a damaged reference. The picture manager
 reads the image of the granted context at a resume as well as at a new
@@ -340,9 +345,10 @@ that the syntax decoder still holds, because the stop came before its
 save, is concealed and ended by that decoder at the job end, so E does
 not free it as well. ``hv_estage`` asserts that every entry it allocates
 is released once, by an end marker or a direct free, and that none is
-left to a context that is switched out or whose job has ended. The write
-responses still in flight are counted down after the job end, so they are
-not charged to the job, and the next grant waits for them. At a job end
+left to a context that is switched out or whose job has ended. The
+requests, beats and write responses still owed at the save port are
+counted down after the job end, so they are not charged to the job, and
+the next grant waits for them. At a job end
 E does not wait for the reads and motion writes that the MVP has in
 flight either. The next grant waits for them as well, and the record
 follows the writes through the scheduler's wait for the context's writes.
@@ -371,7 +377,9 @@ it is taken, so the exits are placed where no request is open:
   which that unit is idle and has no store response open (``pm_idle``),
   so it is taken in the cycle it is offered. A stop before then ends the
   job. A stop after it and before the answer drops the request
-  (``pm_drop``). The picture manager finishes the step it is in (an image
+  (``pm_drop``). A stop during the slice parameter write of the entry
+  ends the write at once, and the front end frees the entry. The picture
+  manager finishes the step it is in (an image
   read, a scan, a list modification, the limits or the POC read) and then
   stops. For the first slice of a picture it gives back entry 16, the open
   picture and the last reference slot and writes the image, so the DPB is
@@ -388,17 +396,24 @@ it is taken, so the exits are placed where no request is open:
   once. After a stop the front end ends the job in that cycle, or in the
   cycle the stop reaches it in ``T_END_WAIT``, and the holder drops the
   answer. Marking, bumping and the image store then
-  run after the job result. The holder and the picture manager keep the
-  context busy, so the scheduler takes the output records of the bumping
+  run after the job result. The holder keeps the context busy until the
+  answer arrives and the picture manager keeps it busy through the
+  bumping, so the scheduler takes the output records of the bumping
   before it writes the job record, and the context's next job starts
   after that record. A context granted in the meantime has its image read
   after that picture end, and the wait is charged to that context. The
-  errors of the dropped answer do not reach the job record. Slice starts
-  are offered only while the holder is empty and owes no answer, so every
-  answer is matched to its request.
+  error bits of the dropped answer (ERROR bit 11 of marking, for
+  example) leave E on ``late_err_valid_o``, ``late_err_ctx_o`` and
+  ``late_err_code_o``. The scheduler adds them to the record of the
+  context's pending job and to the ERROR register with that record, as
+  for an error of a running job. ``hv_estage`` asserts that they name a
+  context that it still reports busy. Slice starts are offered only
+  while the holder is empty and owes no answer, so every answer is
+  matched to its request.
 - A slice offered to the syntax decoder stays offered. The syntax decoder
   takes it under a stop and ends it at once, and its end marker frees the
-  entry. The end marker of the slice before, and the records that the MVP
+  entry. A stop also ends the CABAD's context initialization of a slice
+  start, and the CABAD sends no answer for it. The end marker of the slice before, and the records that the MVP
   still holds, leave through the spare entries of the E-to-R buffer, so
   the syntax decoder is idle to take the slice a few cycles after the
   stop.
@@ -472,8 +487,10 @@ its restore at once in the following state:
   to the picture and job end as it would in a running job.
 - The syntax decoder and the MVP return to idle with the state they held
   before the restore, so the syntax decoder holds no slice.
-- The CABAD returns to idle. Its context initialization runs on and is
-  started again by the next slice start or restore.
+- The CABAD returns to idle and ends its context initialization. The
+  context store is left part written, which no slice reads, because
+  every slice start and every restore initializes all 1,024 contexts
+  before the first bin.
 - The entry image unit stops loading. An entry that it has allocated is
   freed directly after the job result, as after a drain.
 

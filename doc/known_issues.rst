@@ -372,20 +372,13 @@ Entropy stage and scheduling
   image with a slice end held. The slice table asserts that no entry is
   freed twice, that records name a live entry and that no entry is left to
   a context at its switch or job end.
-- The picture end of a stopped job is answered after the job result, and
-  the errors of that answer (ERROR bits 4 and 11 from marking and
-  bumping) are not in its job record. The picture manager finishes that
-  picture end before it reads the image of the next granted context, and
-  the wait is charged to that context.
+- The picture end of a stopped job is answered after the job result. The
+  picture manager finishes that picture end before it reads the image of
+  the next granted context, and the wait is charged to that context.
 - Some waits between a stop and the job result are left. A B macroblock
   in the MVP waits for its co-located reads before its record leaves,
   which depends on the memory. Neither B streams nor stops during a
-  co-located read were run with a budget on this version. Two internal
-  waits remain, seen in traces of ``top/front_stop_trio``. A stop in the
-  slice parameter write of a slice start waits for the write to end (82
-  charged cycles to the job result), and a stop that meets the syntax
-  decoder in ``ST_CINIT`` most likely waits for the CABAD's context
-  initialization (94 and 104 charged cycles, not traced further).
+  co-located read were run with a budget on this version.
 - A dropped slice start lets a frame_num gap that the picture manager has
   begun to insert run to its end. The inserted frames and the output
   records of their bumping stay, although the job has no picture

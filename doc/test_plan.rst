@@ -294,6 +294,19 @@ the stop, so that the job ends without its record reads
 A stop while the E-to-R buffer holds 8 records and the MVP offers   estage/stop_r_held
 one more, with R taking no record until 2,000 cycles after the
 stop: a timeout within 100 cycles with the job's counts
+A stop while the save write of each unit (front end, entry image,  estage/stop_save_held
+syntax decoder in ``ST_SAVE``, MVP, CABAD) waits at the memory
+port, which takes each save write request 400 cycles after it is
+shown: a timeout within 100 cycles, no grant while a save write
+is in flight, and every write answered
+A stop while the CABAD initializes its contexts in a restore and   estage/stop_cabad_init
+in a slice start: a timeout within 100 cycles, and no
+initialization running at the job result
+A stop at each step of a switch, with the picture manager's        estage/stop_late_err
+answer to every dropped picture end carrying ERROR bit 11 (set by
+the bench): one late error report with bit 11 for each dropped
+answer, each for a context that E reports busy and whose job was
+stopped
 Cycle split of the syntax decoder per macroblock, CABAD bins per   estage/* (MEASURE lines)
 cycle and E hold time, printed with every E-stage test
 =================================================================  =======================
