@@ -395,8 +395,11 @@ it is taken, so the exits are placed where no request is open:
   one-entry holder in ``hv_estage_front``, which takes the request at
   once. After a stop the front end ends the job in that cycle, or in the
   cycle the stop reaches it in ``T_END_WAIT``, and the holder drops the
-  answer. Marking, bumping and the image store then
-  run after the job result. The holder keeps the context busy until the
+  answer. A stopped job's picture end that finds the holder still busy
+  with the request of another context is parked in a one-entry store of
+  its context and enters the holder ahead of any new request, so that
+  job also ends at once. Marking, bumping and the image store run after
+  the job result. The holder keeps the context busy until the
   answer arrives and the picture manager keeps it busy through the
   bumping, so the scheduler takes the output records of the bumping
   before it writes the job record, and the context's next job starts
@@ -408,8 +411,8 @@ it is taken, so the exits are placed where no request is open:
   context's pending job and to the ERROR register with that record, as
   for an error of a running job. ``hv_estage`` asserts that they name a
   context that it still reports busy. Slice starts are offered only
-  while the holder is empty and owes no answer, so every answer is
-  matched to its request.
+  while the holder is empty, owes no answer and has nothing parked, so
+  every answer is matched to its request.
 - A slice offered to the syntax decoder stays offered. The syntax decoder
   takes it under a stop and ends it at once, and its end marker frees the
   entry. A stop also ends the CABAD's context initialization of a slice

@@ -302,6 +302,11 @@ is in flight, and every write answered
 A stop while the CABAD initializes its contexts in a restore and   estage/stop_cabad_init
 in a slice start: a timeout within 100 cycles, and no
 initialization running at the job result
+Two contexts taking turns, with the picture manager's stores       estage/stop_end_held
+taken 600 cycles after they are shown: a stop while the picture
+manager stores a picture start, then a stop of the other context
+in its resume while the holder still has the first picture end,
+each a timeout within 100 cycles with its late error reported
 A stop at each step of a switch, with the picture manager's        estage/stop_late_err
 answer to every dropped picture end carrying ERROR bit 11 (set by
 the bench): one late error report with bit 11 for each dropped

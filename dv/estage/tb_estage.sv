@@ -83,6 +83,11 @@ module tb_estage;
   int                      esv_wreq_hold;
   int                      wreq_age;
   bit                      wreq_due;
+  logic                    pm_wreq_valid;
+  logic                    pm_wreq_ready;
+  int                      pm_wreq_hold;
+  int                      pm_wreq_age;
+  bit                      pm_wreq_due;
 
   logic [3:0]              m_req_valid;
   logic [3:0]              m_req_ready;
@@ -169,8 +174,8 @@ module tb_estage;
     .pm_rsp_valid_i    (m_rsp_valid[1]),
     .pm_rsp_ready_o    (m_rsp_ready[1]),
     .pm_rsp_i          (m_rsp[1]),
-    .pm_wreq_valid_o   (m_wreq_valid[1]),
-    .pm_wreq_ready_i   (m_wreq_ready[1]),
+    .pm_wreq_valid_o   (pm_wreq_valid),
+    .pm_wreq_ready_i   (pm_wreq_ready),
     .pm_wreq_o         (m_wreq[1]),
     .pm_wdat_valid_o   (m_wdat_valid[1]),
     .pm_wdat_ready_i   (m_wdat_ready[1]),
@@ -687,8 +692,12 @@ module tb_estage;
     end
   end
 
+  bit resumed_now;
+  bit pic_saved [NUM_CTX];
+
   task automatic grant_job(int n, bit resume, int ctx = CTX);
     @(negedge clk_i);
+    resumed_now          = resume;
     grant                = '0;
     grant.ctx            = CTX_W'(ctx);
     grant.new_job        = !resume;
@@ -744,20 +753,27 @@ module tb_estage;
   // buffer holds E2R_NORMAL records and the MVP offers one more.
   // With +stop_test=4 each unit's save write waits at the memory port when
   // the stop comes, and with +stop_test=5 the CABAD initializes its
-  // contexts, in a restore or in a slice start.
+  // contexts, in a restore or in a slice start. With +stop_test=6 two
+  // contexts take turns at every switch. The second is stopped while the
+  // picture manager stores its picture start, so its picture end stays in
+  // the holder of hv_estage_front, and the first is stopped in its next
+  // resume with its picture open.
   localparam int unsigned PHASES         = 16;
   localparam int unsigned RESTORE_PHASES = 6;
   localparam int unsigned WRITE_PHASES   = 5;
   localparam int unsigned INIT_PHASES    = 2;
+  localparam int unsigned PARK_PHASES    = 2;
   localparam int unsigned STOP_SPAN      = 100;
   localparam int unsigned R_HOLD_SPAN    = 2000;
-  localparam int unsigned ALL_PHASES     = PHASES + RESTORE_PHASES + 1 + WRITE_PHASES + INIT_PHASES;
+  localparam int unsigned ALL_PHASES     = PHASES + RESTORE_PHASES + 1 + WRITE_PHASES + INIT_PHASES
+                                        + PARK_PHASES;
 
   string phase_name [ALL_PHASES] = '{
     "YIELD_WAIT", "YIELD_ACK", "E_MARK", "E_MARK_HELD", "U_BSFE", "U_SPIMG", "U_MBSYN", "U_MVP",
     "U_CABAD", "U_CNT", "U_CNT_HELD", "E_FLUSH", "E_FREE", "E_SWITCHED", "U_BSFE_HELD",
     "U_SPIMG_HELD", "R_BSFE", "R_SPIMG", "R_MBSYN", "R_MVP", "R_CABAD", "R_CNT", "R_HELD",
-    "W_BSFE", "W_SPIMG", "W_MBSYN", "W_MVP", "W_CABAD", "R_CABAD_INIT", "S_CINIT"
+    "W_BSFE", "W_SPIMG", "W_MBSYN", "W_MVP", "W_CABAD", "R_CABAD_INIT", "S_CINIT",
+    "S_END_HELD", "S_PM_STORE"
   };
 
   int phase_base;
@@ -839,6 +855,15 @@ module tb_estage;
         "R_CABAD_INIT": begin
           stop_now = e_state == "E_RESTORE" && restoring("U_CABAD")
                   && u_dut.u_syn.u_cabad.u_ctxinit.busy_o;
+        end
+        "S_PM_STORE": begin
+          stop_now = e_state == "E_RUN" && u_dut.u_front.u_bsfe.pic_open && pic_saved[ctx_ids[0]]
+                  && u_dut.u_front.u_picmgr.u_seq.state_q.name() == "M_STORE_REQ";
+        end
+        "S_END_HELD": begin
+          stop_now = e_state == "E_RUN" && resumed_now && u_dut.u_front.u_bsfe.pic_open
+                  && (u_dut.u_front.end_full_q || u_dut.u_front.end_owed_q)
+                  && int'(u_dut.u_front.end_req_q.slice.ctx) != stop_ctx;
         end
         "S_CINIT": begin
           stop_now = e_state == "E_RUN" && u_dut.u_syn.u_mbsyn.u_seq.state_q.name() == "ST_CINIT"
@@ -936,6 +961,22 @@ module tb_estage;
     end
   end
 
+  // +pm_wreq_hold=N does the same for the picture manager's stores, which
+  // keeps the picture manager from taking the next picture end
+  initial if (!$value$plusargs("pm_wreq_hold=%d", pm_wreq_hold)) pm_wreq_hold = 0;
+
+  assign pm_wreq_due     = (pm_wreq_age >= pm_wreq_hold);
+  assign m_wreq_valid[1] = pm_wreq_valid && pm_wreq_due;
+  assign pm_wreq_ready   = m_wreq_ready[1] && pm_wreq_due;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni || !pm_wreq_valid || pm_wreq_ready) begin
+      pm_wreq_age <= 0;
+    end else begin
+      pm_wreq_age <= pm_wreq_age + 1;
+    end
+  end
+
   always @(posedge clk_i) begin
     // Save writes in flight on the memory port, none when a grant is taken
     if (rst_ni && m_wreq_valid[2] && m_wreq_ready[2]) esv_open++;
@@ -976,7 +1017,12 @@ module tb_estage;
     end
   end
 
+  int parked_ends;
+
+  initial parked_ends = 0;
+
   always @(posedge clk_i) begin
+    if (rst_ni && u_dut.u_front.park_take) parked_ends++;
     if (rst_ni && u_dut.u_front.end_answer && u_dut.u_front.end_left_q) dropped_answers++;
     if (rst_ni && late_err_valid) begin
       late_errs++;
@@ -1015,6 +1061,10 @@ module tb_estage;
       5: begin
         phase_base  = PHASES + RESTORE_PHASES + 1 + WRITE_PHASES;
         phase_count = INIT_PHASES;
+      end
+      6: begin
+        phase_base  = PHASES + RESTORE_PHASES + 1 + WRITE_PHASES + INIT_PHASES;
+        phase_count = PARK_PHASES;
       end
       default: begin phase_base = 0; phase_count = PHASES; end
     endcase
@@ -1093,8 +1143,14 @@ module tb_estage;
       if (stop_test != 0 && !stopped_of[k] && next_au[k] == 0) begin
         stop_phase = phase_base + k;
         stop_ctx   = c;
-        stop_base  = recs_of[c];
+        // The turns of +stop_test=6 stop a resume before its next record
+        stop_base  = (stop_test == 6) ? recs_of[c] - 1 : recs_of[c];
         stop_armed = 1;
+      end
+      // A new job waits for the context to be idle, as the scheduler writes
+      // the job record before it, so late errors find their stopped job
+      if (late_err_test != 0 && !out_of[k]) begin
+        while (busy[c]) @(negedge clk_i);
       end
       grant_job(next_au[k], out_of[k], c);
       if (!out_of[k]) job_stopped[c] = 0;
@@ -1102,6 +1158,7 @@ module tb_estage;
         @(negedge clk_i);
         if (switched && !stop_now && !stop_hold) begin
           switches++;
+          pic_saved[c] = u_dut.u_front.u_bsfe.pic_open;
           out_of[k] = 1;
           // A context switched out with a held slice end is never resumed,
           // as when it is drained while out
@@ -1112,7 +1169,7 @@ module tb_estage;
           repeat ($urandom_range(30)) @(negedge clk_i);
           // A stop test resumes the same context, so that at most one
           // context holds slice parameter entries
-          if (contexts == 1 || stop_test != 0) begin
+          if (contexts == 1 || (stop_test != 0 && stop_test != 6)) begin
             grant_job(next_au[k], 1, c);
           end else begin
             break;
@@ -1233,8 +1290,8 @@ module tb_estage;
       check(late_errs == dropped_answers, $sformatf(
             "[late_err] %0d late error reports for %0d dropped picture-end answers", late_errs,
             dropped_answers));
-      $display("MEASURE late errors: %0d reports for %0d dropped picture-end answers", late_errs,
-               dropped_answers);
+      $display("MEASURE late errors: %0d reports for %0d dropped picture-end answers, %0d parked",
+               late_errs, dropped_answers, parked_ends);
     end
     $display("RESULT: %0d passed, %0d failed", passed, failed);
     $finish;

@@ -94,6 +94,7 @@ module hv_bsfe_ctl
   input  logic                      pm_idle_i,
   output logic                      pm_drop_o,
   output logic                      pm_leave_o,
+  output logic                      pm_stop_o,
   input  logic                      pm_rsp_valid_i,
   input  pm_rsp_t                   pm_rsp_i,
   output logic                      spw_start_o,
@@ -252,6 +253,7 @@ module hv_bsfe_ctl
   assign pm_leave = stop_q && (((state_q == T_END) && end_open_q && pm_ready_i)
                                || ((state_q == T_END_WAIT) && !pm_rsp_valid_i));
   assign pm_leave_o = pm_leave;
+  assign pm_stop_o = stop_q;
 
   // Damaged picture: slice errors, or macroblocks that no slice sent before
   // the job end, which are concealed then or cut off by the stop

@@ -146,6 +146,7 @@ module hv_estage_front
   logic                    pm_idle;
   logic                    pm_drop;
   logic                    pm_leave;
+  logic                    pm_stop;
   pm_req_t                 pm_req;
   logic                    mgr_valid;
   logic                    mgr_ready;
@@ -234,6 +235,7 @@ module hv_estage_front
     .pm_idle_i       (pm_idle),
     .pm_drop_o       (pm_drop),
     .pm_leave_o      (pm_leave),
+    .pm_stop_o       (pm_stop),
     .pm_o            (pm_req),
     .pm_cmd_valid_o  (pm_cmd_valid),
     .pm_cmd_ready_i  (pm_cmd_ready),
@@ -310,15 +312,58 @@ module hv_estage_front
   logic    end_sent;
   logic    end_answer;
 
+  // A stopped job's picture end that finds the holder busy is parked here,
+  // one for each context, so the job ends without waiting for the picture
+  // manager. Parked requests enter the holder ahead of a new offer.
+  typedef struct packed {
+    pm_kind_e    kind;
+    logic        first;
+    logic        eos;
+    logic        damaged;
+    logic [31:0] tag;
+    logic [5:0]  slot_count;
+  } parked_t;
+
+  logic    [NUM_CTX-1:0] park_q;
+  parked_t [NUM_CTX-1:0] parked_q;
+  logic                  park_take;
+  logic                  park_load;
+  logic    [  CTX_W-1:0] park_pick;
+  pm_req_t               park_req;
+  logic                  holder_free;
+
+  always_comb begin
+    park_pick = '0;
+    for (int c = NUM_CTX - 1; c >= 0; c--) begin
+      if (park_q[c]) begin
+        park_pick = CTX_W'(c);
+      end
+    end
+  end
+
+  always_comb begin
+    park_req                  = '0;
+    park_req.kind             = parked_q[park_pick].kind;
+    park_req.first            = parked_q[park_pick].first;
+    park_req.eos              = parked_q[park_pick].eos;
+    park_req.damaged          = parked_q[park_pick].damaged;
+    park_req.slice.ctx        = park_pick;
+    park_req.slice.tag        = parked_q[park_pick].tag;
+    park_req.slice.slot_count = parked_q[park_pick].slot_count;
+  end
+
+  assign holder_free      = !end_full_q && !end_owed_q;
+  assign park_load        = holder_free && (park_q != '0);
   assign end_offer        = pm_valid && (pm_req.kind != PM_SLICE);
-  assign end_take         = end_offer && !end_full_q && !end_owed_q;
+  assign end_take         = end_offer && holder_free && !park_load;
+  assign park_take        = end_offer && pm_stop && !end_take;
   assign end_sent         = end_full_q && mgr_ready;
   assign end_answer       = end_owed_q && mgr_result_valid;
 
   assign mgr_valid        = end_full_q || (pm_valid && !end_offer);
   assign mgr_req          = end_full_q ? end_req_q : pm_req;
-  assign pm_ready         = end_offer ? (!end_full_q && !end_owed_q) : mgr_ready;
-  assign pm_idle          = mgr_idle && !end_full_q && !end_owed_q;
+  assign pm_ready         = end_offer ? (end_take || park_take) : mgr_ready;
+  assign pm_idle          = mgr_idle && holder_free && (park_q == '0);
 
   // The answer of a picture end whose job has left is dropped, and its
   // errors go to the scheduler for that job's record
@@ -333,8 +378,14 @@ module hv_estage_front
       end_req_q  <= '0;
       end_owed_q <= 1'b0;
       end_left_q <= 1'b0;
+      park_q     <= '0;
+      parked_q   <= '0;
     end else begin
-      if (end_take) begin
+      if (park_load) begin
+        end_full_q        <= 1'b1;
+        end_req_q         <= park_req;
+        park_q[park_pick] <= 1'b0;
+      end else if (end_take) begin
         end_full_q <= 1'b1;
         end_req_q  <= pm_req;
       end else if (end_sent) begin
@@ -345,10 +396,23 @@ module hv_estage_front
       end else if (end_answer) begin
         end_owed_q <= 1'b0;
       end
-      if (end_answer) begin
+      if (park_load) begin
+        end_left_q <= 1'b1;
+      end else if (end_answer) begin
         end_left_q <= 1'b0;
       end else if (pm_leave) begin
         end_left_q <= 1'b1;
+      end
+      if (park_take) begin
+        park_q[pm_req.slice.ctx] <= 1'b1;
+        parked_q[pm_req.slice.ctx] <= '{
+          kind: pm_req.kind,
+          first: pm_req.first,
+          eos: pm_req.eos,
+          damaged: pm_req.damaged,
+          tag: pm_req.slice.tag,
+          slot_count: pm_req.slice.slot_count
+        };
       end
     end
   end
@@ -397,7 +461,7 @@ module hv_estage_front
   // A picture end in the holder or not yet answered keeps its context busy,
   // so the job record follows the output records of its bumping and the
   // errors of its answer
-  assign busy_o = bsfe_busy | picmgr_busy
+  assign busy_o = bsfe_busy | picmgr_busy | park_q
                | ((end_full_q || end_owed_q) ? (NUM_CTX'(1) << end_req_q.slice.ctx) : '0);
 
   // ==========================================================================
@@ -462,7 +526,10 @@ module hv_estage_front
 `endif
 
   `HV_ASSERT(a_one_free, !(bsfe_free_valid && resume_free_q))
-  `HV_ASSERT(a_end_leave_owed, !pm_leave || end_take || end_full_q || end_owed_q)
+  `HV_ASSERT(a_end_leave_owed, !pm_leave || end_take || park_take || end_full_q || end_owed_q)
+  `HV_ASSERT(a_park_once, !park_take || !park_q[pm_req.slice.ctx])
+  `HV_ASSERT(a_park_not_held,
+             !park_take || !(end_full_q || end_owed_q) || end_req_q.slice.ctx != pm_req.slice.ctx)
   `HV_ASSERT(a_start_no_end, !(pm_valid && !end_offer) || (!end_full_q && !end_owed_q))
   `HV_ASSERT(a_resume_alloc_idle, !resume_alloc || !resume_live_q || resume_ended)
 
