@@ -93,23 +93,18 @@ Test                                    Reason
                                         NV12 captures, emissions and write-outs follow one another
                                         in the background write-out and each strip line pays about
                                         4 to 6 cycles of setup
-``top/front_stop_trio``                 A stop of context 9 in the slice start of a CABAC slice,
-                                        with the syntax decoder in ``ST_CINIT``, ends 105 charged
-                                        cycles past its budget (985 for 880) against 100. The
-                                        syntax decoder and the MVP are idle 2 cycles after the
-                                        stop and the job result waits about 100 cycles more, most
-                                        likely for the CABAD's context initialization (not traced
-                                        further). After a job of context 9 is stopped before its first
+``top/front_stop_trio``                 After a job of context 9 or 15 is stopped before its first
                                         macroblock, its next job conceals that picture in slot 0
                                         and issues reference reads of slot 0 while the
                                         concealment's co-located writes (offset 0x1800 onwards) have
                                         no response, which the DRAM model's slot order check
-                                        reports (context 15 before the stop changes of this
-                                        version). The bytes read and written differ, so no read
+                                        reports. The bytes read and written differ, so no read
                                         returned stale data, but nothing holds R's reference reads
                                         behind D's concealment writes of the same job (reasoned,
-                                        not traced further). Every other stop ends within its
-                                        budget bound, and the clean context stays bit-exact
+                                        not traced further). Every stop ends within its budget
+                                        bound, the stop in a CABAC slice start of context 9 at 886
+                                        charged cycles for 880, and the clean context stays
+                                        bit-exact
 ======================================  ===========================================================
 
 The size-limit tests ``top/wide_cabac`` and ``top/tall_cavlc`` are in the
@@ -149,10 +144,6 @@ Setup slack at 333 MHz, slow corner      at least 0          ``hv_mc`` -7,397.8 
                                                              -31.4 ps (3) on their own, the
                                                              whole design not timed with
                                                              every unit linked
-Budget overshoot of a timed-out job      at most 100         105 charged cycles past the      ``top/front_stop_trio``
-                                         charged cycles      budget for a stop in a CABAC
-                                                             slice start, every other stop
-                                                             of the budget tests at most 80
 Fairness, 4:2:1:1 with every job         within 5% of each   38.2, 30.5, 15.5 and 15.9% with  ``top/shares``,
 shorter than its context's credit        weight's share      64x64 P jobs, 25.3, 25.4, 24.1   ``top/arb_shares``
                                                              and 25.2% with 3x2 P jobs
