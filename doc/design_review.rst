@@ -194,4 +194,14 @@ T16    A NAL unit cut inside its slice header gave       Low       An element th
 T17    A macroblock written at its slice end was         High      The second write-out waits until every      dbf/slice_edge_rewrite, top/gap_cavlc_sw2_s3
        written again after its edge filter, and the                write of its context is answered
        unfiltered copy could land last
+T18    A budget stop waited for unit steps that depend   High      Not fixed, listed in the known issues       top/stop_colocated_cavlc, top/stop_colocated_cabac, top/stop_save_three, top/stop_slices_cabac_three, top/front_stop_trio
+       on the memory: direct macroblocks of a B picture
+       waiting for co-located reads 1,090 cycles late
+       (up to 3,622 charged cycles past the budget), a
+       switch save waiting for its write response (304)
+       and a CABAC slice start (125)
+T19    The errors of a stopped job's picture end         Medium    Not fixed, listed in the known issues       top/stop_marking_refs1, top/stop_marking_refs2
+       reached neither its job record nor ERROR, so a
+       marking that removed a reference left no ERROR
+       bit 11
 =====  ================================================  ========  ==========================================  ==============================

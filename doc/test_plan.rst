@@ -37,6 +37,10 @@ check is widened from -8192..8191 to -16384..16383 quarter samples, the
 range that two legal horizontal vectors give (H.264 Recommendation, Table
 A-1), because the model refuses the larger mvd as the design does.
 
+The streams of the budget stop tests (``dv/tests/cases/stop``) are written
+by ``dv/gen/make_stop_streams.py`` with the same writer, and their expected
+values come from the model with the two rules of the hostile streams.
+
 The concealment streams (``dv/tests/cases/conceal``) are ffmpeg streams
 damaged at one slice data element by ``dv/gen/make_conceal_streams.py``.
 Their expected values come from the model, and the generator checks each
@@ -658,6 +662,38 @@ Every budget within 5 cycles of the largest overshoot of a         top/budget_bo
 every budget within 3 cycles of the stops at two slice starts
 drawn at random from a 200-cycle sweep of the pictures in
 2-macroblock slices, each on seeds 1 and 2, with the same checks
+One context alone, groups of an IDR picture, a P picture and two   top/stop_colocated_cavlc,
+non-reference B pictures of 4x2 macroblocks (CAVLC, spatial        top/stop_colocated_cabac
+direct) and 4x3 macroblocks (CABAC, temporal direct), DPB of 3
+frames, 2 reference frames. Memory at 140 to 160 cycles, and the
+reads of the co-located motion area of every frame slot 1,090
+cycles later. Budgets on the second B picture of each group from
+35 percent of its charge, so that stops meet direct macroblocks
+waiting for their co-located reads. The checks of
+``top/budget_bound_refs``, and each job that ends on its own has
+the model's status, error bits and counts
+The same with 4x2 CABAC and spatial direct, 4x3 CAVLC with the     top/stop_colocated_cabac_spatial,
+co-located reads 400 cycles late, 2x2 at 1,200 cycles, and every   top/stop_colocated_cavlc_temporal,
+budget within 5 cycles of the two largest overshoots of the 4x2    top/stop_colocated_2x2,
+CAVLC sweep                                                        top/stop_colocated_window
+3x2 P pictures beside two clean contexts of 2x1 P pictures,        top/stop_save_three,
+QUANTUM 64, SWITCH_N drawn from 1 to 4, write responses 300        top/stop_save_three_sweep,
+cycles late, budgets of 33 to 45 percent of the picture's charge   top/stop_save_three_slow
+(25 to 60 in the regress set), where the first switch save of the
+job falls. The same checks. Whether a stop met a save is not
+checked. In the regress set also 4x3 P pictures beside 3x2 ones
+with write responses 700 cycles late
+The sweep of ``top/budget_bound_slices_three`` over CABAC P        top/stop_slices_cabac_three,
+pictures in 2-macroblock slices, with every budget within 3        top/stop_slices_cabac_three_2
+cycles of the stops at two (four) slice starts
+3x2 P pictures with one reference frame and 4x3 P pictures with    top/stop_marking_refs1,
+two, the last P picture of each group with adaptive marking and    top/stop_marking_refs2,
+only the end command, so that its marking removes the oldest       top/stop_marking_refs1_2
+reference (ERROR bit 11). Budgets on that picture from 66 percent
+of its charge, where its slice data lies. A stopped job that
+decoded a macroblock carries bits 7 and 11 and status 2, and
+ERROR, read 3,000 cycles after the last record of each group and
+then cleared, holds the bits that the group's records must carry
 A slice naming an undefined PPS in ten 4-slice P and B pictures,   top/undefined_pps_ones,
 and an SPS outside 8-bit 4:2:0 frame coding as the first SPS of a  top/undefined_pps_random,
 fresh context, over SPS and PPS tables of 0xFF or random bytes.    top/sps_unsupported_ones,

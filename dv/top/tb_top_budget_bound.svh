@@ -6,8 +6,9 @@
   // Victim groups
   // ==========================================================================
 
-  // Access units of a group: an IDR picture, two P pictures and the P
-  // picture under test, which reads two reference frames
+  // Access units of a group: an IDR picture, two further pictures and the
+  // picture under test, which no later picture of the group reads (a P
+  // picture of two reference frames, or a non-reference B picture)
   localparam int BOUND_GROUP = 4;
 
   typedef struct {
@@ -18,16 +19,18 @@
     int              status;
   } bound_stop_t;
 
-  int          bound_au        [int];
-  logic [15:0] bound_index     [int];
-  bit          bound_stopped   [int];
-  bit          bound_whole     [int];
-  int          bound_decoded   [int];
-  int          bound_outputs   [int];
-  bit          bound_damaged   [int];
-  bound_stop_t bound_stops     [$];
-  int          bound_next_job  = 0;
-  int          bound_pic_of_au [int];
+  int          bound_au         [int];
+  logic [15:0] bound_index      [int];
+  bit          bound_stopped    [int];
+  bit          bound_whole      [int];
+  int          bound_decoded    [int];
+  int          bound_outputs    [int];
+  bit          bound_damaged    [int];
+  bound_stop_t bound_stops      [$];
+  int          bound_next_job   = 0;
+  int          bound_pic_of_au  [int];
+  logic [15:0] bound_errors_due = '0;
+  int unsigned bound_error_gap  = 0;
 
   function automatic longint bound_past(bound_stop_t stop);
     return longint'(stop.charged) - longint'(stop.budget);
@@ -44,15 +47,20 @@
     int              au;
     int              status;
     logic     [15:0] errors;
+    logic     [15:0] model_errors;
+    job_status_e     named;
     string           label;
-    au      = bound_au[job];
-    charged = charged_of(words);
-    status  = int'(words[0][11:8]);
-    errors  = words[0][31:16];
-    label   = $sformatf("context %0d %s job %0d (unit %0d)", run.ctx, run.stream.name, job, au);
+    au           = bound_au[job];
+    charged      = charged_of(words);
+    status       = int'(words[0][11:8]);
+    named        = job_status_e'(words[0][11:8]);
+    errors       = words[0][31:16];
+    model_errors = 16'(run.stream.job_errors[au]);
+    label        = $sformatf("context %0d %s job %0d (unit %0d)", run.ctx, run.stream.name, job, au);
     tb_check(words[1] == run.job_tag(job) && words[6][15:0] == bound_index[job] && words[7] == 0,
              $sformatf("%s: record tag %08h, index %0d, word 7 %08h", label, words[1],
                        words[6][15:0], words[7]));
+    bound_errors_due |= errors;
     bound_stopped[job] = (status == JOB_TIMEOUT);
     bound_decoded[job] = int'(words[2]);
     bound_whole[job]   = (status == JOB_TIMEOUT) && words[2] == run.stream.job_decoded[au];
@@ -68,16 +76,29 @@
       $display("MEASURE budget bound: %s budget %0d, %0d charged (%0d past), %0d decoded, %0d concealed, errors %04h",
                label, budget, charged, longint'(charged) - longint'(budget), words[2], words[3],
                errors);
-      tb_check(errors[ERR_TIMEOUT] && (errors & ~16'h1080) == 0, $sformatf(
+      tb_check(errors[ERR_TIMEOUT] && (errors & ~16'h1880) == 0, $sformatf(
                "%s: timeout with errors %04h, expected bit 7", label, errors));
+
+      // A stop in slice data leaves a picture, whose marking runs
+      if (words[2] != 0 && model_errors[ERR_DPB_OVERFLOW]) begin
+        bound_errors_due[ERR_DPB_OVERFLOW] = 1'b1;
+        tb_check_named(errors[ERR_DPB_OVERFLOW], "stop_errors", $sformatf(
+                       "%s: stopped after %0d decoded with errors %04h, its marking removes a reference (bit 11)",
+                       label, words[2], errors));
+      end else if (!model_errors[ERR_DPB_OVERFLOW]) begin
+        tb_check(!errors[ERR_DPB_OVERFLOW], $sformatf(
+                 "%s: timeout with errors %04h, the model removes no reference", label, errors));
+      end
       tb_check_named(charged >= budget && charged <= budget + STOP_SLACK, "budget_bound",
                      $sformatf("%s: timed out after %0d charged cycles, budget %0d, bound %0d",
                                label, charged, budget, budget + STOP_SLACK));
     end else begin
-      tb_check(status == JOB_OK && errors == 0 && words[3] == 0 &&
-               words[2] == run.stream.job_decoded[au], $sformatf(
-               "%s: status %0d, errors %04h, %0d decoded, %0d concealed, model %0d decoded",
-               label, status, errors, words[2], words[3], run.stream.job_decoded[au]));
+      tb_check(named.name() == run.stream.job_status[au] &&
+               errors == model_errors && words[2] == run.stream.job_decoded[au] &&
+               words[3] == run.stream.job_concealed[au], $sformatf(
+               "%s: status %0d, errors %04h, %0d decoded, %0d concealed, model %s, %04h, %0d, %0d",
+               label, status, errors, words[2], words[3], run.stream.job_status[au], model_errors,
+               run.stream.job_decoded[au], run.stream.job_concealed[au]));
       tb_check(charged <= budget, $sformatf("%s: %0d charged cycles over a budget of %0d", label,
                                             charged, budget));
     end
@@ -102,8 +123,13 @@
     if (!bound_stopped[owner]) begin
       int pic;
       int errors;
-      pic = bound_pic_of_au[bound_au[owner]];
-      tb_check(!words[0][16], $sformatf("%s: damaged flag on a clean picture", label));
+      int au;
+      bit damaged;
+      au      = bound_au[owner];
+      pic     = bound_pic_of_au[au];
+      damaged = (run.stream.job_errors[au] & 'h3F) != 0 || run.stream.job_concealed[au] != 0;
+      tb_check(words[0][16] == damaged, $sformatf("%s: damaged flag %0d, model %0d", label,
+                                                  words[0][16], damaged));
       tb_check(words[1] == 32'(run.stream.pic_poc[pic]), $sformatf(
                "%s: POC %0d, model %0d", label, $signed(words[1]), run.stream.pic_poc[pic]));
       errors = run.compare_picture(run.stream.pic_frame[pic], slot, owner, label);
@@ -173,6 +199,41 @@
         return;
       end
     end
+
+    // ERROR against the bits due from the group, then cleared
+    if (bound_error_gap != 0) begin
+      logic [31:0] value;
+      repeat (bound_error_gap) @(posedge clk);
+      run.drv.read_reg(CREG_ERROR, value);
+      tb_check_named(value == 32'(bound_errors_due), "error_reg", $sformatf(
+                     "context %0d group %0d: ERROR %08h %0d cycles after the last job record, expected %04h",
+                     run.ctx, group, value, bound_error_gap, bound_errors_due));
+      run.drv.write_reg(CREG_ERROR, value);
+      bound_errors_due = '0;
+    end
+  endtask
+
+  // Extra latency of the reads of the co-located motion area of every
+  // frame slot, taken in 4 KB pieces so that each piece keeps its place
+  // under the bank pattern of its slot
+  task automatic bound_slow_colocated(hv_stream_run run, int unsigned delay);
+    longint unsigned mbs;
+    mbs = longint'(run.stream.width_mbs * run.stream.height_mbs);
+    for (int slot = 0; slot < run.slot_count; slot++) begin
+      longint unsigned first;
+      longint unsigned stop;
+      first = run.drv.win_base[WIN_FRAME] + longint'(slot) * run.slot_stride + 384 * mbs;
+      stop  = first + 128 * mbs;
+      while (first < stop) begin
+        longint unsigned piece;
+        piece = ((first | 64'hFFF) + 1 < stop) ? (first | 64'hFFF) + 1 - first : stop - first;
+        u_dram.add_slow_reads(longint'(swizzle(AXI_ADDR_W'(first), SLOT_W'(slot), model.map())),
+                              piece, delay);
+        first += piece;
+      end
+    end
+    tb_note($sformatf("budget bound: co-located reads of %0d slots %0d cycles late", run.slot_count,
+                      delay));
   endtask
 
   // A job that ended by itself has one clean picture, and a stopped job
@@ -227,6 +288,11 @@
     int unsigned     anchor_count;
     int unsigned     weight;
     int unsigned     quantum;
+    int unsigned     slow_colocated;
+    int unsigned     latency_low;
+    int unsigned     latency_span;
+    int unsigned     write_delay;
+    string           neighbour;
     int              groups;
     int              total_mbs;
     longint unsigned charge;
@@ -251,6 +317,10 @@
     if (!$value$plusargs("anchors=%d", anchor_count)) anchor_count = 8;
     if (!$value$plusargs("weight=%d", weight)) weight = 1;
     if (!$value$plusargs("quantum=%d", quantum)) quantum = 256;
+    if (!$value$plusargs("slow_colocated=%d", slow_colocated)) slow_colocated = 0;
+    if (!$value$plusargs("write_delay=%d", write_delay)) write_delay = 0;
+    if (!$value$plusargs("neighbour=%s", neighbour)) neighbour = "streams/arb_3x2";
+    if (!$value$plusargs("error_gap=%d", bound_error_gap)) bound_error_gap = 0;
 
     // A sweep can fail more checks than the usual print limit, and the
     // expected-failure list accepts a run only when each one is printed
@@ -261,6 +331,15 @@
     u_dram.tail_permille = 30;
     u_dram.tail_latency  = 900;
     u_dram.gap_percent   = 25;
+    u_dram.write_delay   = write_delay;
+
+    // Or a narrow window without tails, as +latency_low and +latency_span give
+    if ($value$plusargs("latency_low=%d", latency_low)) begin
+      if (!$value$plusargs("latency_span=%d", latency_span)) latency_span = 20;
+      u_dram.latency_low   = latency_low;
+      u_dram.latency_span  = latency_span;
+      u_dram.tail_permille = 0;
+    end
     regs.write(REG_QUANTUM, 32'(quantum));
 
     victim = make_named(ctx, name);
@@ -276,6 +355,7 @@
       u_dram.add_slow_reads(victim.drv.win_base[WIN_FRAME], victim.drv.win_size[WIN_FRAME],
                             slow_read);
     end
+    if (slow_colocated != 0) bound_slow_colocated(victim, slow_colocated);
 
     // Clean neighbours, with switch points inside rows
     if ($test$plusargs("neighbours")) begin
@@ -284,7 +364,7 @@
       regs.write(REG_SWITCH_N, 32'(switch_n));
       foreach (neighbour_ctx[i]) begin
         hv_stream_run run;
-        run = make_named(neighbour_ctx[i], "streams/arb_3x2");
+        run = make_named(neighbour_ctx[i], neighbour);
         if (run == null) return;
         run.max_cycles = 64'd100_000_000;
         run.setup(model.map());
@@ -445,9 +525,9 @@
     end
     bound_check_pictures(victim);
     ctx_drv[ctx].read_reg(CREG_ERROR, error_bits);
-    tb_check(error_bits[ERR_TIMEOUT] == (bound_stops.size() != 0) && (error_bits & ~32'h1080) == 0,
-             $sformatf("budget bound: context %0d ERROR %08h after %0d stops", ctx, error_bits,
-                       bound_stops.size()));
+    tb_check_named(error_bits == 32'(bound_errors_due), "error_reg", $sformatf(
+                   "budget bound: context %0d ERROR %08h after %0d stops, expected %04h",
+                   ctx, error_bits, bound_stops.size(), bound_errors_due));
     foreach (neighbours[i]) check_error_bits(neighbours[i].ctx, 32'd0, "budget bound neighbour");
     check_contained("budget bound");
     victim.report();
