@@ -348,11 +348,20 @@ flight either. The next grant waits for them as well, and the record
 follows the writes through the scheduler's wait for the context's writes.
 After the stop the MVP sends its last records without their above and
 co-located writes, because a full write queue waits for write responses.
-No row below is decoded in the stopped picture, and the missing
-co-located motion belongs to a picture that is kept only as a damaged
-reference. The job result therefore waits only for the records of the
-units to leave E, which the spare entries of the E-to-R buffer let them do
-at once.
+It issues no further read, and a direct macroblock whose co-located entry
+is not loaded goes on without it and takes every co-located block as
+intra. Spatial direct then sets no colZeroFlag, and temporal direct
+predicts zero vectors from index 0 of both lists, in CAVLC and CABAC
+slices alike. No row below is decoded in the stopped picture, and the
+missing co-located motion belongs to a picture that is kept only as a
+damaged reference. The reads in flight at the stop are taken and dropped
+when they return. A co-located entry in flight is marked stale and ends
+without data, and a slot of the above-row ring in flight is emptied and
+does not take its beats. Under a stop every record leaves the MVP within
+64 cycles of the stop or of its arrival, whichever is later, not counting
+the cycles in which R holds a record back. The job result therefore waits
+only for the records of the units to leave E, which the spare entries of
+the E-to-R buffer let them do at once.
 
 A stop also reaches E in ``E_SWITCHED``, the cycle in which a complete
 save is reported. E then withholds the switch and goes to the job end,

@@ -40,6 +40,9 @@ module tb_mvp_direct;
   logic         mb_ready;
   mb_rec_t      mb_rec;
   logic         busy;
+  logic         work_busy;
+  logic         rec_busy;
+  logic         stop;
 
   logic         hold;
   logic         save_req;
@@ -77,7 +80,7 @@ module tb_mvp_direct;
   hv_mvp u_mvp (
     .clk_i               (clk_i),
     .rst_ni              (rst_ni),
-    .stop_i              (1'b0),
+    .stop_i              (stop),
     .ctx_i               (5'd3),
     .work_base_i         (40'h10_0000),
     .frame_base_i        (40'(FRAME_BASE)),
@@ -137,7 +140,9 @@ module tb_mvp_direct;
     .mv_wrsp_valid_i     (mv_wrsp_valid),
     .mv_wrsp_ready_o     (mv_wrsp_ready),
     .mv_wrsp_i           (mv_wrsp),
-    .busy_o              (busy)
+    .busy_o              (busy),
+    .work_busy_o         (work_busy),
+    .rec_busy_o          (rec_busy)
   );
 
   // ==========================================================================
@@ -404,10 +409,52 @@ module tb_mvp_direct;
       mb_ready <= ($urandom_range(99) < 70);
       if (mb_valid && mb_ready && mb_rec.hdr.kind == REC_MB) begin
         rec_count <= rec_count + 1;
-        check_rec(mb_rec);
+        if (stop) begin
+          check_legal(mb_rec);
+        end else begin
+          check_rec(mb_rec);
+        end
       end
     end
   end
+
+  // Records that leave under a stop may lack their co-located motion, so
+  // they are checked only for what R needs: a prediction in every 8x8
+  // block and a reference index of the slice's lists with its slot
+  int stop_slice;
+  int stop_records;
+
+  function automatic int list_slot(int s, int list, int idx);
+    foreach (ref_lines[i]) begin
+      if (ref_lines[i].pic == slices[s].pic && ref_lines[i].slice == slices[s].number
+          && ref_lines[i].list == list && ref_lines[i].idx == idx) begin
+        return ref_lines[i].slot;
+      end
+    end
+    return -1;
+  endfunction
+
+  task automatic check_legal(mb_rec_t rec);
+    string where;
+    bit    inter;
+    where = $sformatf("pic %0d mb %0d under the stop", slices[stop_slice].pic,
+                      int'(rec.hdr.mb_y) * width_mbs + int'(rec.hdr.mb_x));
+    inter = rec.mbc inside {MBC_P, MBC_P_SKIP, MBC_B, MBC_B_SKIP};
+    stop_records++;
+    if (!inter) return;
+    for (int k = 0; k < 4; k++) begin
+      check(rec.pred_flag[0][k] || rec.pred_flag[1][k],
+            $sformatf("%s %s: 8x8 %0d predicts from no list", where, rec.mbc.name(), k));
+      for (int l = 0; l < 2; l++) begin
+        int slot;
+        if (!rec.pred_flag[l][k]) continue;
+        slot = list_slot(stop_slice, l, int'(rec.ref_idx[l][k]));
+        check(slot >= 0 && int'(rec.ref_slot[l][k]) == slot,
+              $sformatf("%s %s: list %0d 8x8 %0d ref %0d slot %0d, list slot %0d", where,
+                        rec.mbc.name(), l, k, rec.ref_idx[l][k], rec.ref_slot[l][k], slot));
+      end
+    end
+  endtask
 
   // ==========================================================================
   // DRAM model: random latency and backpressure
@@ -415,6 +462,8 @@ module tb_mvp_direct;
 
   logic [AXI_DATA_W-1:0] dram [longint];
   mem_req_t              rd_queue[$];
+  int                    rd_due[$];
+  int                    rd_taken[$];
   int                    rd_beat;
   int                    rd_wait;
   mem_req_t              wr_queue[$];
@@ -440,7 +489,12 @@ module tb_mvp_direct;
       mv_wreq_ready <= ($urandom_range(99) < 60);
       mv_wdat_ready <= ($urandom_range(99) < 70);
 
-      if (mv_req_valid && mv_req_ready) rd_queue.push_back(mv_req);
+      // Reads return in request order, so a late read holds back those behind it
+      if (mv_req_valid && mv_req_ready) begin
+        rd_queue.push_back(mv_req);
+        rd_due.push_back(cycles + (!late_on ? 0 : mv_req.win == WIN_FRAME ? late_col : late_above));
+        rd_taken.push_back(cycles);
+      end
       if (mv_wreq_valid && mv_wreq_ready) wr_queue.push_back(mv_wreq);
 
       if (mv_wdat_valid && mv_wdat_ready) begin
@@ -475,12 +529,14 @@ module tb_mvp_direct;
         mv_rsp_valid <= 1'b0;
         if (rd_beat == int'(rd_queue[0].len)) begin
           void'(rd_queue.pop_front());
+          void'(rd_due.pop_front());
+          void'(rd_taken.pop_front());
           rd_beat <= 0;
           rd_wait <= $urandom_range(40);
         end else begin
           rd_beat <= rd_beat + 1;
         end
-      end else if (!mv_rsp_valid && rd_queue.size() != 0) begin
+      end else if (!mv_rsp_valid && rd_queue.size() != 0 && cycles >= rd_due[0]) begin
         if (rd_wait == 0) begin
           mv_rsp_valid <= 1'b1;
           mv_rsp.data  <= dram_read(longint'(rd_queue[0].addr) + 16 * rd_beat);
@@ -613,6 +669,8 @@ module tb_mvp_direct;
   int         ahead;
   above_win_t windows[$];
 
+  bit cut;
+
   task automatic run_slice(int s, int next_first);
     int last;
     int addrs[$];
@@ -631,7 +689,8 @@ module tb_mvp_direct;
     fork
       begin
         foreach (addrs[i]) begin
-          while (windows.size() >= ahead || !above_valid) @(negedge clk_i);
+          while ((windows.size() >= ahead || !above_valid) && !cut) @(negedge clk_i);
+          if (cut) break;
           above_ready = 1'b1;
           windows.push_back(above_win);
           @(negedge clk_i);
@@ -665,9 +724,104 @@ module tb_mvp_direct;
           @(negedge clk_i);
           syn_valid = 1'b0;
           mb_count++;
+          if (slices[s].pic == stop_pic && addrs[i] >= stop_mb && !stopped) begin
+            stop_slice = s;
+            try_stop(addrs[i]);
+            if (stopped) break;
+          end
         end
+        cut = 1'b1;
       end
     join
+    cut = 1'b0;
+  endtask
+
+  // ==========================================================================
+  // Budget stop
+  // ==========================================================================
+
+  // With +stop_pic=P the stop comes in picture P, at the first macroblock
+  // from +stop_mb on that waits STOP_WAIT cycles for its co-located motion.
+  // From the start of that picture to the end of the stop, reads of the
+  // frame window are answered +late_col cycles late and above-row reads
+  // +late_above cycles late.
+  localparam int unsigned STOP_WAIT   = 100;
+  localparam int unsigned STOP_CYCLES = 64;
+
+  int stop_pic;
+  int stop_mb;
+  int stop_above;
+  int late_col;
+  int late_above;
+  bit late_on;
+  bit stopped;
+  int stop_count;
+  int col_missing;
+  bit col_waiting;
+
+  // Direct macroblocks that leave their co-located wait without the data
+  always_ff @(posedge clk_i) begin
+    col_waiting <= rst_ni && u_mvp.u_direct.phase_q == u_mvp.u_direct.DP_WAIT
+                && u_mvp.u_direct.cl_state_i != hv_mvp_pkg::CE_READY;
+    if (col_waiting && u_mvp.u_direct.phase_q != u_mvp.u_direct.DP_WAIT && stop) begin
+      col_missing <= col_missing + 1;
+    end
+  end
+
+  // With +stop_above=1 the stop comes instead while the window of the next
+  // macroblock is not ready and the memory holds the co-located read back
+  // behind an above-row read taken STOP_WAIT cycles before
+  function automatic bit above_late();
+    return !above_valid && rd_queue.size() != 0 && rd_queue[0].win == WIN_WORK
+        && cycles - rd_taken[0] >= int'(STOP_WAIT);
+  endfunction
+
+  task automatic try_stop(int addr);
+    int held;
+    held = 0;
+    while (u_mvp.state_q != u_mvp.MS_IDLE) begin
+      held = (u_mvp.u_direct.phase_q == u_mvp.u_direct.DP_WAIT) ? held + 1 : 0;
+      if (stop_above == 0 ? held >= STOP_WAIT : held >= 10 && above_late()) begin
+        apply_stop(addr);
+        return;
+      end
+      @(negedge clk_i);
+    end
+  endtask
+
+  // The stop stays up until the job result, which waits for the last
+  // record, as E holds it. The MVP's count leaves out the cycles in which
+  // R holds a record back.
+  task automatic apply_stop(int addr);
+    int mvp_cycles;
+    int all_cycles;
+    int grant_cycles;
+    $display("stop in pic %0d at mb %0d, next window %0s, %0d above reads open",
+             slices[stop_slice].pic, addr, above_valid ? "ready" : "not ready",
+             u_mvp.u_mem.rd_inflight_q);
+    stop       = 1'b1;
+    stopped    = 1'b1;
+    stop_count++;
+    mvp_cycles = 0;
+    all_cycles = 0;
+    while (rec_busy && all_cycles < 20_000) begin
+      if (!(mb_valid && !mb_ready)) mvp_cycles++;
+      all_cycles++;
+      @(negedge clk_i);
+    end
+    $display("MEASURE stop to last record: %0d cycles, %0d of them the MVP's", all_cycles,
+             mvp_cycles);
+    check(mvp_cycles <= STOP_CYCLES, $sformatf("last record %0d MVP cycles after the stop, bound %0d",
+                                               mvp_cycles, STOP_CYCLES));
+    repeat (4) @(negedge clk_i);
+    stop    = 1'b0;
+    late_on = 1'b0;
+    grant_cycles = 0;
+    while (work_busy) begin
+      grant_cycles++;
+      @(negedge clk_i);
+    end
+    $display("MEASURE grant wait after the job result: %0d cycles", grant_cycles);
   endtask
 
   // With +switch=N the context is saved and restored before every Nth
@@ -816,6 +970,11 @@ module tb_mvp_direct;
       @(negedge clk_i);
       syn_valid = 1'b0;
       mb_count++;
+      if (slices[s].pic == stop_pic && addrs[i] >= stop_mb && !stopped) begin
+        stop_slice = s;
+        try_stop(addrs[i]);
+        if (stopped) break;
+      end
     end
   endtask
 
@@ -842,6 +1001,11 @@ module tb_mvp_direct;
     if (!$value$plusargs("ahead=%d", ahead)) ahead = 2;
     if (!$value$plusargs("switch=%d", switch_every)) switch_every = 0;
     if (!$value$plusargs("early=%d", early)) early = 0;
+    if (!$value$plusargs("stop_pic=%d", stop_pic)) stop_pic = -1;
+    if (!$value$plusargs("stop_mb=%d", stop_mb)) stop_mb = 0;
+    if (!$value$plusargs("stop_above=%d", stop_above)) stop_above = 0;
+    if (!$value$plusargs("late_col=%d", late_col)) late_col = 0;
+    if (!$value$plusargs("late_above=%d", late_above)) late_above = 0;
     void'($urandom(seed));
     load_slices();
     load_mbs();
@@ -852,6 +1016,8 @@ module tb_mvp_direct;
     syn_valid = 1'b0; syn = '0; syn_above = '0; syn_hdr = '0; pic_start = 1'b0;
     ref_valid = 1'b0; ref_entry = '0; ref_hdr = '0; above_start_valid = 1'b0; above_start = '0;
     above_ready = 1'b0;
+    stop = 1'b0; stopped = 1'b0; late_on = 1'b0; stop_count = 0; stop_records = 0;
+    col_missing = 0; stop_slice = 0; cut = 1'b0;
     repeat (5) @(posedge clk_i);
     rst_ni = 1'b1;
 
@@ -859,11 +1025,13 @@ module tb_mvp_direct;
     for (int s = 0; s < n_slices; s++) begin
       int next_first;
       if (!mbrefs.exists(slices[s].pic * 65536 + int'(slices[s].hdr.first_mb))) break;
+      if (stopped && slices[s].pic == stop_pic) continue;
       next_first = (s + 1 < n_slices && slices[s + 1].pic == slices[s].pic)
                  ? int'(slices[s + 1].hdr.first_mb) : 0;
       tag_pic[slices[s].hdr.sp_tag] = slices[s].pic;
       // Records of the previous slice leave before its tag is reused
       while (busy || mb_valid) @(negedge clk_i);
+      if (slices[s].pic == stop_pic) late_on = 1'b1;
       // With early set, the lists of the next slice follow those of this
       // slice before its first macroblock, as when the front end parses the
       // next slice header ahead of the MVP
@@ -891,6 +1059,12 @@ module tb_mvp_direct;
     if (switch_every > 0) begin
       $display("%0d neighbour records checked in the windows", window_checks);
       check(switch_count > 0 && window_checks > 0, "no switch or no window checked");
+    end
+    if (stop_pic >= 0) begin
+      $display("%0d records under the stop, %0d direct macroblocks without co-located data",
+               stop_records, col_missing);
+      check(stop_count == 1, "no stop at a co-located wait");
+      check(col_missing > 0, "no direct macroblock left without its co-located data");
     end
     if (col_waits > 0) begin
       $display("MEASURE co-located wait: %0d cycles over %0d macroblocks", col_cycles, col_waits);

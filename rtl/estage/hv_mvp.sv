@@ -375,6 +375,7 @@ module hv_mvp
   hv_mvp_direct u_direct (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
+    .stop_i       (stop_i),
     .frame_base_i (frame_base_i),
     .slot_stride_i(slot_stride_i),
     .pic_mbs_i    (pic_mbs),
@@ -414,6 +415,7 @@ module hv_mvp
   hv_mvp_mem u_mem (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
+    .stop_i           (stop_i),
     .ctx_i            (ctx_i),
     .work_base_i      (work_base_i),
     .pic_start_i      (pic_start_i),
@@ -793,6 +795,32 @@ module hv_mvp
   assign rec_busy_o  = (state_q != MS_IDLE) || out_valid_q || !save_idle;
 
   // ==========================================================================
+  // Records after a stop
+  // ==========================================================================
+
+  // Cycles that a stop waits for the records held here, apart from those in
+  // which R holds a record back. Without memory waits the longest record,
+  // temporal direct with implicit weights, stays well below the bound.
+  localparam int unsigned STOP_CYCLES = 64;
+
+  logic                             stop_hold;
+  logic [$clog2(STOP_CYCLES+1)-1:0] stop_wait_q;
+
+  assign stop_hold = (state_q inside {MS_DIRECT, MS_PART, MS_WEIGHT, MS_BS, MS_OUT}) || out_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stop_wait_q <= '0;
+    end else if (!stop_i || accept) begin
+      stop_wait_q <= '0;
+    end else if (stop_hold && !(out_valid_q && !mb_ready_i) && stop_wait_q <= STOP_CYCLES[$bits(
+        stop_wait_q
+      )-1:0]) begin
+      stop_wait_q <= stop_wait_q + 1'b1;
+    end
+  end
+
+  // ==========================================================================
   // Assertions
   // ==========================================================================
 
@@ -801,5 +829,6 @@ module hv_mvp
   `HV_ASSERT(a_skip_one_part, !(state_q == MS_PART && (skip || direct16)) || part_idx_q == '0)
   `HV_ASSERT(a_l1_found, !(state_q == MS_BS && is_mb && !conceal && win_q.b_valid) || l1_hit)
   `HV_ASSERT(a_out_pair, !(emit && out_writes) || (aw_ready && cw_ready))
+  `HV_ASSERT(a_stop_records, stop_wait_q <= STOP_CYCLES[$bits(stop_wait_q)-1:0])
 
 endmodule

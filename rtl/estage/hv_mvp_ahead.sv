@@ -11,6 +11,7 @@ module hv_mvp_ahead
 ) (
   input logic clk_i,
   input logic rst_ni,
+  input logic stop_i,
 
   // Macroblock taken, its slice and the co-located picture
   input logic                  take_i,
@@ -48,7 +49,7 @@ module hv_mvp_ahead
   logic [AXI_ADDR_W-1:0] base_q;
   logic                  run_load;
 
-  assign run_load = run_q && base_ok_q && !busy_i && mb_q < pic_mbs_i;
+  assign run_load = run_q && base_ok_q && !busy_i && !stop_i && mb_q < pic_mbs_i;
 
   // The base waits a cycle for the lists of a new slice
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -58,6 +59,8 @@ module hv_mvp_ahead
       left_q    <= '0;
       mb_q      <= '0;
       base_q    <= '0;
+    end else if (stop_i) begin
+      run_q <= 1'b0;
     end else if (take_i) begin
       run_q     <= b_slice_i;
       base_ok_q <= 1'b0;
@@ -100,7 +103,7 @@ module hv_mvp_ahead
   logic        [AXI_ADDR_W-1:0] next_ofs_q;
   logic                         next_load;
 
-  assign next_load = (next_q == NX_LOAD) && !busy_i && !run_load;
+  assign next_load = (next_q == NX_LOAD) && !busy_i && !run_load && !stop_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -112,6 +115,9 @@ module hv_mvp_ahead
       next_mbs_q    <= '0;
       next_base_q   <= '0;
       next_ofs_q    <= '0;
+      // A staged slice met by a stop belongs to the stopped job
+    end else if (stop_i) begin
+      next_q <= NX_IDLE;
     end else if (next_valid_i) begin
       next_q        <= NX_SIZE;
       next_mb_q     <= next_mb_i;
@@ -150,5 +156,6 @@ module hv_mvp_ahead
   assign load_slot_o = run_load ? col_slot_i : next_slot_q;
 
   `HV_ASSERT(a_one_load, !(run_load && next_load))
+  `HV_ASSERT(a_stop_no_load, !(stop_i && load_o))
 
 endmodule

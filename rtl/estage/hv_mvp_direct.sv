@@ -10,6 +10,7 @@ module hv_mvp_direct
 (
   input logic clk_i,
   input logic rst_ni,
+  input logic stop_i,
 
   // Picture and slice
   input logic      [AXI_ADDR_W-1:0] frame_base_i,
@@ -68,6 +69,17 @@ module hv_mvp_direct
     DP_TEMP
   } phase_e;
 
+  function automatic col_mb_t col_intra();
+    col_mb_t value;
+    value = '0;
+    for (int k = 0; k < 4; k++) begin
+      value.entry[k].intra = 1'b1;
+    end
+    return value;
+  endfunction
+
+  localparam col_mb_t COL_INTRA = col_intra();
+
   phase_e                         phase_q;
   logic    [AXI_ADDR_W-1:0]       col_addr_q;
   col_mb_t                        col_q;
@@ -87,7 +99,7 @@ module hv_mvp_direct
   logic    [AXI_ADDR_W-1:0]       pf_addr;
   logic    [    SLOT_W-1:0]       pf_slot;
 
-  assign own_load  = (phase_q == DP_WAIT);
+  assign own_load  = (phase_q == DP_WAIT) && !stop_i;
   assign cl_load_o = own_load || pf_load;
   assign cl_mb_o   = own_load ? mb_i : pf_mb;
   assign cl_addr_o = own_load ? col_addr_q : pf_addr;
@@ -96,6 +108,7 @@ module hv_mvp_direct
   hv_mvp_ahead u_ahead (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
+    .stop_i       (stop_i),
     .take_i       (take_i),
     .b_slice_i    (take_b_i),
     .mb_i         (take_mb_i),
@@ -218,9 +231,13 @@ module hv_mvp_direct
           phase_q <= DP_WAIT;
         end
 
+        // After a stop the macroblock goes on without a co-located read.
+        // Every co-located block is then taken as intra, so spatial direct
+        // has no colZeroFlag and temporal direct gives zero vectors with
+        // index 0 in both lists.
         DP_WAIT: begin
-          if (cl_state_i == CE_READY) begin
-            col_q <= cl_data_i;
+          if (cl_state_i == CE_READY || stop_i) begin
+            col_q <= (cl_state_i == CE_READY) ? cl_data_i : COL_INTRA;
             if (spatial_i) begin
               phase_q <= DP_SREF;
             end else begin

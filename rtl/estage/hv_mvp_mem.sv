@@ -11,6 +11,7 @@ module hv_mvp_mem
 (
   input logic                  clk_i,
   input logic                  rst_ni,
+  input logic                  stop_i,
   input logic [     CTX_W-1:0] ctx_i,
   input logic [AXI_ADDR_W-1:0] work_base_i,
 
@@ -117,7 +118,7 @@ module hv_mvp_mem
   // A start that comes while E restores its units waits for this unit's
   // save record. The syntax decoder is restored first, and the kept
   // above-left record must be in place before the ring reads that column.
-  assign start_go  = (start_valid_i || start_pend_q) && (!hold_i || restored_q);
+  assign start_go  = (start_valid_i || start_pend_q) && (!hold_i || restored_q) && !stop_i;
   assign start_now = start_valid_i ? start_i : start_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -129,7 +130,7 @@ module hv_mvp_mem
       if (start_valid_i) begin
         start_q <= start_i;
       end
-      start_pend_q <= (start_valid_i || start_pend_q) && !start_go;
+      start_pend_q <= (start_valid_i || start_pend_q) && !start_go && !stop_i;
       restored_q   <= hold_i && (restored_q || keep_set_i);
     end
   end
@@ -143,6 +144,7 @@ module hv_mvp_mem
 
   logic     [    RING-1:0]                           slot_valid_q;
   logic     [    RING-1:0]                           slot_busy_q;
+  logic     [    RING-1:0]                           slot_drop_q;
   saddr_t   [    RING-1:0]                           slot_tag_q;
   logic     [    RING-1:0][                     1:0] slot_beat_q;
   logic     [    RING-1:0][REC_BEATS*AXI_DATA_W-1:0] slot_data_q;
@@ -190,7 +192,7 @@ module hv_mvp_mem
     ce_pick  = '0;
     for (int e = COL_ENTRIES - 1; e >= 0; e--) begin
       if (ce_state_q[e] == CE_NEED && !col_dirty[ce_slot_q[e]]) begin
-        ce_issue = !req_valid_q;
+        ce_issue = !req_valid_q && !stop_i;
         ce_pick  = 2'(e);
       end
     end
@@ -211,7 +213,8 @@ module hv_mvp_mem
     end
   end
 
-  assign ring_ok    = running_q && !restart_wait_q && !start_go && !start_pend_q && (rd_next_q >= 0)
+  assign ring_ok    = running_q && !stop_i && !restart_wait_q && !start_go && !start_pend_q
+                   && (rd_next_q >= 0)
                    && (rd_next_q - horizon < saddr_t'(RING))
                    && !slot_busy_q[rd_slot]
                    && (!slot_valid_q[rd_slot] || slot_tag_q[rd_slot] < horizon);
@@ -513,7 +516,9 @@ module hv_mvp_mem
   // An entry in flight is never taken over, so its data stays its own. A
   // write of its bytes drops a loaded entry and marks a read in flight as
   // stale, and a stale read ends without data, because an entry is only
-  // valid for the picture that wrote the slot before the read.
+  // valid for the picture that wrote the slot before the read. A stop marks
+  // every read in flight stale in the same way and drops the reads not yet
+  // issued, because the stopped job takes no more co-located motion.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ce_state_q <= {COL_ENTRIES{CE_NONE}};
@@ -528,8 +533,11 @@ module hv_mvp_mem
         if (ce_written[e] && ce_state_q[e] == CE_READY) begin
           ce_state_q[e] <= CE_NONE;
         end
-        if (ce_written[e] && ce_state_q[e] == CE_FLIGHT) begin
+        if ((ce_written[e] || stop_i) && ce_state_q[e] == CE_FLIGHT) begin
           ce_stale_q[e] <= 1'b1;
+        end
+        if (stop_i && ce_state_q[e] == CE_NEED) begin
+          ce_state_q[e] <= CE_NONE;
         end
       end
       if (cl_load_i && !cl_match && ce_state_q[cl_index] != CE_FLIGHT
@@ -548,7 +556,7 @@ module hv_mvp_mem
       if (ce_rsp) begin
         ce_beat_q[ce_rsp_index] <= ce_beat_q[ce_rsp_index] + 1'b1;
         if (mv_rsp_i.last) begin
-          ce_state_q[ce_rsp_index] <= (ce_stale_q[ce_rsp_index] || ce_written[ce_rsp_index])
+          ce_state_q[ce_rsp_index] <= (ce_stale_q[ce_rsp_index] || ce_written[ce_rsp_index] || stop_i)
                                     ? CE_NONE : CE_READY;
           ce_stale_q[ce_rsp_index] <= 1'b0;
         end
@@ -557,7 +565,7 @@ module hv_mvp_mem
   end
 
   always_ff @(posedge clk_i) begin
-    if (ce_rsp) begin
+    if (ce_rsp && !ce_stale_q[ce_rsp_index] && !stop_i) begin
       ce_data_q[ce_rsp_index][ce_beat_q[ce_rsp_index]*AXI_DATA_W+:AXI_DATA_W] <= mv_rsp_i.data;
     end
   end
@@ -592,13 +600,19 @@ module hv_mvp_mem
       restart_wait_q <= 1'b0;
       slot_valid_q   <= '0;
       slot_busy_q    <= '0;
+      slot_drop_q    <= '0;
       slot_tag_q     <= '0;
       slot_beat_q    <= '0;
       rd_next_q      <= '0;
       rd_x_q         <= '0;
       rd_inflight_q  <= '0;
     end else begin
-      if (start_go) begin
+      // Reads in flight at a stop are counted back and their beats dropped
+      if (stop_i) begin
+        running_q    <= 1'b0;
+        slot_valid_q <= '0;
+        slot_drop_q  <= slot_drop_q | slot_busy_q;
+      end else if (start_go) begin
         width_q        <= start_now.width_mbs;
         cur_x_q        <= start_now.mb_x;
         cur_y_q        <= start_now.mb_y;
@@ -646,6 +660,7 @@ module hv_mvp_mem
         slot_beat_q[rsp_slot] <= slot_beat_q[rsp_slot] + 1'b1;
         if (mv_rsp_i.last) begin
           slot_busy_q[rsp_slot] <= 1'b0;
+          slot_drop_q[rsp_slot] <= 1'b0;
         end
       end
 
@@ -660,7 +675,7 @@ module hv_mvp_mem
   end
 
   always_ff @(posedge clk_i) begin
-    if (rsp_fire) begin
+    if (rsp_fire && !slot_drop_q[rsp_slot] && !stop_i) begin
       slot_data_q[rsp_slot][slot_beat_q[rsp_slot]*AXI_DATA_W+:AXI_DATA_W] <= mv_rsp_i.data;
     end
     if (fwd_fill) begin
@@ -735,5 +750,11 @@ module hv_mvp_mem
   `HV_ASSERT(a_col_stale, ce_stale_ok)
   `HV_ASSERT(a_inflight_max, rd_inflight_q <= (RING_W + 1)'(RING))
   `HV_ASSERT(a_start_once, !(start_valid_i && start_pend_q))
+  `HV_ASSERT(a_stop_no_read, !(stop_i && (ce_issue || rd_fire || fwd_fill || cl_load_i)))
+  `HV_ASSERT(a_drop_busy, (slot_drop_q & ~slot_busy_q) == '0)
+  `HV_ASSERT(a_drop_ring, (rsp_fire && (stop_i || slot_drop_q[rsp_slot])) |=> !slot_valid_q[$past
+                          (rsp_slot)])
+  `HV_ASSERT(a_drop_col, (ce_rsp && (stop_i || ce_stale_q[ce_rsp_index])) |=> ce_state_q[$past
+                         (ce_rsp_index)] != CE_READY)
 
 endmodule
