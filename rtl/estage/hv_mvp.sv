@@ -799,23 +799,22 @@ module hv_mvp
   // ==========================================================================
 
   // Cycles that a stop waits for the records held here, apart from those in
-  // which R holds a record back. Without memory waits the longest record,
-  // temporal direct with implicit weights, stays well below the bound.
+  // which R holds a record back
   localparam int unsigned STOP_CYCLES = 64;
+  localparam int unsigned STOP_W = $clog2(STOP_CYCLES + 2);
 
-  logic                             stop_hold;
-  logic [$clog2(STOP_CYCLES+1)-1:0] stop_wait_q;
+  logic              stop_hold;
+  logic [STOP_W-1:0] stop_wait_q;
 
-  assign stop_hold = (state_q inside {MS_DIRECT, MS_PART, MS_WEIGHT, MS_BS, MS_OUT}) || out_valid_q;
+  assign stop_hold = ((state_q inside {MS_DIRECT, MS_PART, MS_WEIGHT, MS_BS, MS_OUT}) || out_valid_q)
+                  && !(out_valid_q && !mb_ready_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stop_wait_q <= '0;
     end else if (!stop_i || accept) begin
       stop_wait_q <= '0;
-    end else if (stop_hold && !(out_valid_q && !mb_ready_i) && stop_wait_q <= STOP_CYCLES[$bits(
-        stop_wait_q
-      )-1:0]) begin
+    end else if (stop_hold && stop_wait_q <= STOP_W'(STOP_CYCLES)) begin
       stop_wait_q <= stop_wait_q + 1'b1;
     end
   end
@@ -829,6 +828,6 @@ module hv_mvp
   `HV_ASSERT(a_skip_one_part, !(state_q == MS_PART && (skip || direct16)) || part_idx_q == '0)
   `HV_ASSERT(a_l1_found, !(state_q == MS_BS && is_mb && !conceal && win_q.b_valid) || l1_hit)
   `HV_ASSERT(a_out_pair, !(emit && out_writes) || (aw_ready && cw_ready))
-  `HV_ASSERT(a_stop_records, stop_wait_q <= STOP_CYCLES[$bits(stop_wait_q)-1:0])
+  `HV_ASSERT(a_stop_records, stop_wait_q <= STOP_W'(STOP_CYCLES))
 
 endmodule

@@ -115,8 +115,8 @@ module hv_mvp_ahead
       next_mbs_q    <= '0;
       next_base_q   <= '0;
       next_ofs_q    <= '0;
-      // A staged slice met by a stop belongs to the stopped job
     end else if (stop_i) begin
+      // A staged slice met by a stop belongs to the stopped job
       next_q <= NX_IDLE;
     end else if (next_valid_i) begin
       next_q        <= NX_SIZE;
