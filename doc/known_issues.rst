@@ -88,18 +88,6 @@ Test                                    Reason
                                         to another context (section 4)
 ``top/arb_shares``                      The same with 3x2 P jobs over 600,000 cycles: 25.3,
                                         25.4, 24.1 and 25.2 percent (section 4)
-``top/stop_colocated_cavlc``,           A stop while direct macroblocks of a B picture wait for
-``top/stop_colocated_cabac``            their co-located reads, answered 1,090 cycles late, ends
-                                        up to 2,485 (4x2 CAVLC) and 1,024 (4x3 CABAC) charged
-                                        cycles past its budget against 100, because the job result
-                                        waits for the MVP's reads
-``top/stop_save_three``                 A stop during a switch save, with write responses 300
-                                        cycles late, ends 231 charged cycles past its budget,
-                                        because E waits for the syntax decoder's save write
-                                        response
-``top/stop_marking_refs1``,             A stopped job whose marking removes a reference has
-``top/stop_marking_refs2``              errors 0x0080 in its record and in ERROR, without bit 11,
-                                        because the errors of its picture end are dropped
 ``dbf/budget_nv12``                     180 cycles a macroblock with the NV12 copy at 150-cycle
                                         write responses, against the budget of 96, because the
                                         NV12 captures, emissions and write-outs follow one another
@@ -378,10 +366,11 @@ Entropy stage and scheduling
 - The picture end of a stopped job is answered after the job result. The
   picture manager finishes that picture end before it reads the image of
   the next granted context, and the wait is charged to that context.
-- Some waits between a stop and the job result are left. A B macroblock
-  in the MVP waits for its co-located reads before its record leaves,
-  which depends on the memory. Neither B streams nor stops during a
-  co-located read were run with a budget on this version.
+- A stop during a parameter-set store whose request or data beats are
+  already offered to the memory ends the job only once the memory unit
+  has taken them, because the scaling-list beats are read from the
+  parser. The store waits for no write response there, so the wait is
+  set by the memory unit's queues (reasoned from the code, not tested).
 - A dropped slice start lets a frame_num gap that the picture manager has
   begun to insert run to its end. The inserted frames and the output
   records of their bumping stay, although the job has no picture
