@@ -158,7 +158,7 @@ T6     A B picture took co-located motion left from      High      Entries tagge
        the picture its list-1 slot held before                     their bytes are written again, and a read
                                                                    of a slot with open co-located writes
                                                                    waits
-T7     A budget stop withdrew or changed offers of the   High      Stop exits in every front-end state         top/budget_sweep, top/budget_three, top/front_stop_trio (overshoot still failing, section 2 of the known issues)
+T7     A budget stop withdrew or changed offers of the   High      Stop exits in every front-end state         top/budget_sweep, top/budget_three, top/front_stop_trio
        front end, another context's next job then                  without a withdrawn offer, a dropped
        failed, and a stop in a picture start overshot              slice start, and parameter-set operations
        its budget by about 800 cycles                              that keep their context
@@ -177,7 +177,7 @@ T12    After a job stopped before its first              Medium    Not fixed, li
        macroblock, the next job conceals that picture
        in its slot and reads the slot as reference
        while the concealment's writes are unanswered
-T13    A timed-out job passed its budget by up to 712    High      Spare E-to-R entries take the last records  top/budget_bound_refs, top/budget_bound_slices, top/budget_bound_slices_three, top/budget_sweep, estage/stop_r_held (a stop in a CABAC slice start still 105 past: top/front_stop_trio)
+T13    A timed-out job passed its budget by up to 712    High      Spare E-to-R entries take the last records  top/budget_bound_refs, top/budget_bound_slices, top/budget_bound_slices_three, top/budget_sweep, estage/stop_r_held, top/front_stop_trio
        charged cycles while R waited for slow reference            of a stopped job, the picture end is held
        reads or a slice waited for the syntax decoder              for the picture manager, and the next
                                                                    grant waits uncharged for the MVP's
@@ -194,14 +194,14 @@ T16    A NAL unit cut inside its slice header gave       Low       An element th
 T17    A macroblock written at its slice end was         High      The second write-out waits until every      dbf/slice_edge_rewrite, top/gap_cavlc_sw2_s3
        written again after its edge filter, and the                write of its context is answered
        unfiltered copy could land last
-T18    A budget stop waited for unit steps that depend   High      Not fixed, listed in the known issues       top/stop_colocated_cavlc, top/stop_colocated_cabac, top/stop_save_three, top/stop_slices_cabac_three, top/front_stop_trio
-       on the memory: direct macroblocks of a B picture
-       waiting for co-located reads 1,090 cycles late
-       (up to 3,622 charged cycles past the budget), a
-       switch save waiting for its write response (304)
-       and a CABAC slice start (125)
-T19    The errors of a stopped job's picture end         Medium    Not fixed, listed in the known issues       top/stop_marking_refs1, top/stop_marking_refs2
-       reached neither its job record nor ERROR, so a
-       marking that removed a reference left no ERROR
-       bit 11
+T18    A budget stop waited for unit steps that depend   High      Under a stop the MVP issues no read and     top/stop_colocated_cavlc, top/stop_colocated_cabac, top/stop_save_three, top/stop_slices_cabac_three, top/front_stop_trio, mvp/stop_col_spatial, estage/stop_save_held, estage/stop_cabad_init
+       on the memory: direct macroblocks of a B picture            takes a missing co-located entry as intra,
+       waiting for co-located reads 1,090 cycles late              the save port takes every request of a
+       (up to 3,622 charged cycles past the budget), a             unit at once after a quit, ``ST_SAVE``
+       switch save waiting for its write response (304)            exits at a stop, and the CABAD's context
+       and a CABAC slice start (125)                               initialization stops
+T19    The errors of a stopped job's picture end         Medium    The holder reports the errors of a          top/stop_marking_refs1, top/stop_marking_refs2, estage/stop_late_err
+       reached neither its job record nor ERROR, so a              dropped picture-end answer on a late error
+       marking that removed a reference left no ERROR              port, and the scheduler adds them to the
+       bit 11                                                      pending record
 =====  ================================================  ========  ==========================================  ==============================

@@ -88,40 +88,22 @@ Test                                    Reason
                                         to another context (section 4)
 ``top/arb_shares``                      The same with 3x2 P jobs over 600,000 cycles: 25.3,
                                         25.4, 24.1 and 25.2 percent (section 4)
-``top/stop_colocated_cavlc``,           A stop while direct macroblocks of a B picture wait for
-``top/stop_colocated_cabac``            their co-located reads, answered 1,090 cycles late, ends
-                                        up to 2,485 (4x2 CAVLC) and 1,024 (4x3 CABAC) charged
-                                        cycles past its budget against 100, because the job result
-                                        waits for the MVP's reads
-``top/stop_save_three``                 A stop during a switch save, with write responses 300
-                                        cycles late, ends 231 charged cycles past its budget,
-                                        because E waits for the syntax decoder's save write
-                                        response
-``top/stop_marking_refs1``,             A stopped job whose marking removes a reference has
-``top/stop_marking_refs2``              errors 0x0080 in its record and in ERROR, without bit 11,
-                                        because the errors of its picture end are dropped
 ``dbf/budget_nv12``                     180 cycles a macroblock with the NV12 copy at 150-cycle
                                         write responses, against the budget of 96, because the
                                         NV12 captures, emissions and write-outs follow one another
                                         in the background write-out and each strip line pays about
                                         4 to 6 cycles of setup
-``top/front_stop_trio``                 A stop of context 9 in the slice start of a CABAC slice,
-                                        with the syntax decoder in ``ST_CINIT``, ends 105 charged
-                                        cycles past its budget (985 for 880) against 100. The
-                                        syntax decoder and the MVP are idle 2 cycles after the
-                                        stop and the job result waits about 100 cycles more, most
-                                        likely for the CABAD's context initialization (not traced
-                                        further). After a job of context 9 is stopped before its first
+``top/front_stop_trio``                 After a job of context 9 is stopped before its first
                                         macroblock, its next job conceals that picture in slot 0
                                         and issues reference reads of slot 0 while the
                                         concealment's co-located writes (offset 0x1800 onwards) have
                                         no response, which the DRAM model's slot order check
-                                        reports (context 15 before the stop changes of this
-                                        version). The bytes read and written differ, so no read
-                                        returned stale data, but nothing holds R's reference reads
-                                        behind D's concealment writes of the same job (reasoned,
-                                        not traced further). Every other stop ends within its
-                                        budget bound, and the clean context stays bit-exact
+                                        reports (context 15 in the runs of this version). The bytes
+                                        read and written differ, so no read returned stale data,
+                                        but nothing holds R's reference reads behind D's
+                                        concealment writes of the same job (reasoned, not traced
+                                        further). Every stop ends within its budget bound, and the
+                                        clean context stays bit-exact
 ======================================  ===========================================================
 
 The size-limit tests ``top/wide_cabac`` and ``top/tall_cavlc`` are in the
@@ -161,10 +143,6 @@ Setup slack at 333 MHz, slow corner      at least 0          ``hv_mc`` -7,397.8 
                                                              -31.4 ps (3) on their own, the
                                                              whole design not timed with
                                                              every unit linked
-Budget overshoot of a timed-out job      at most 100         105 charged cycles past the      ``top/front_stop_trio``
-                                         charged cycles      budget for a stop in a CABAC
-                                                             slice start, every other stop
-                                                             of the budget tests at most 80
 Fairness, 4:2:1:1 with every job         within 5% of each   38.2, 30.5, 15.5 and 15.9% with  ``top/shares``,
 shorter than its context's credit        weight's share      64x64 P jobs, 25.3, 25.4, 24.1   ``top/arb_shares``
                                                              and 25.2% with 3x2 P jobs
@@ -387,10 +365,6 @@ Entropy stage and scheduling
 - The picture end of a stopped job is answered after the job result. The
   picture manager finishes that picture end before it reads the image of
   the next granted context, and the wait is charged to that context.
-- Some waits between a stop and the job result are left. A B macroblock
-  in the MVP waits for its co-located reads before its record leaves,
-  which depends on the memory. Neither B streams nor stops during a
-  co-located read were run with a budget on this version.
 - A dropped slice start lets a frame_num gap that the picture manager has
   begun to insert run to its end. The inserted frames and the output
   records of their bumping stay, although the job has no picture
