@@ -683,12 +683,13 @@ reads of the co-located motion area of every frame slot 1,090
 cycles later. Budgets on the second B picture of each group from
 35 percent of its charge, so that stops meet direct macroblocks
 waiting for their co-located reads. The checks of
-``top/budget_bound_refs``, and each job that ends on its own has
-the model's status, error bits and counts
+``top/budget_bound_refs``, each job that ends on its own has the
+model's status, error bits and counts, and a stopped picture output
+as clean matches the model
 The same with 4x2 CABAC and spatial direct, 4x3 CAVLC with the     top/stop_colocated_cabac_spatial,
-co-located reads 400 cycles late, 2x2 at 1,200 cycles, and every   top/stop_colocated_cavlc_temporal,
-budget within 5 cycles of the two largest overshoots of the 4x2    top/stop_colocated_2x2,
-CAVLC sweep                                                        top/stop_colocated_window
+co-located reads 400 cycles late, 2x2 at 1,200 cycles from 60     top/stop_colocated_cavlc_temporal,
+percent of the charge, and every budget within 5 cycles of the     top/stop_colocated_2x2,
+two largest overshoots of the 4x2 CAVLC sweep                      top/stop_colocated_window
 3x2 P pictures beside two clean contexts of 2x1 P pictures,        top/stop_save_three,
 QUANTUM 64, SWITCH_N drawn from 1 to 4, write responses 300        top/stop_save_three_sweep,
 cycles late, budgets of 33 to 45 percent of the picture's charge   top/stop_save_three_slow

@@ -134,6 +134,15 @@
                "%s: POC %0d, model %0d", label, $signed(words[1]), run.stream.pic_poc[pic]));
       errors = run.compare_picture(run.stream.pic_frame[pic], slot, owner, label);
       tb_check(errors == 0, $sformatf("%s: %0d samples differ from the model", label, errors));
+    end else if (!words[0][16] && bound_pic_of_au.exists(bound_au[owner])) begin
+      // A stopped job's picture output as clean must be the model's
+      int pic;
+      int errors;
+      pic    = bound_pic_of_au[bound_au[owner]];
+      errors = run.compare_picture(run.stream.pic_frame[pic], slot, owner, label);
+      tb_check_named(errors == 0, "stop_pixels", $sformatf(
+                     "%s: stopped after its last macroblock and output as clean, %0d samples differ from the model",
+                     label, errors));
     end
     run.drv.write_reg(CREG_SLOT_REL, 32'(slot));
   endtask
