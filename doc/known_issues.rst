@@ -93,17 +93,18 @@ Test                                    Reason
                                         NV12 captures, emissions and write-outs follow one another
                                         in the background write-out and each strip line pays about
                                         4 to 6 cycles of setup
-``top/front_stop_trio``                 After a job of context 9 is stopped before its first
+``top/front_stop_trio``                 After a job of context 9 or 15 is stopped before its first
                                         macroblock, its next job conceals that picture in slot 0
                                         and issues reference reads of slot 0 while the
                                         concealment's co-located writes (offset 0x1800 onwards) have
                                         no response, which the DRAM model's slot order check
-                                        reports (context 15 in the runs of this version). The bytes
-                                        read and written differ, so no read returned stale data,
-                                        but nothing holds R's reference reads behind D's
-                                        concealment writes of the same job (reasoned, not traced
-                                        further). Every stop ends within its budget bound, and the
-                                        clean context stays bit-exact
+                                        reports. The bytes read and written differ, so no read
+                                        returned stale data, but nothing holds R's reference reads
+                                        behind D's concealment writes of the same job (reasoned,
+                                        not traced further). Every stop ends within its budget
+                                        bound, the stop in a CABAC slice start of context 9 at 886
+                                        charged cycles for 880, and the clean context stays
+                                        bit-exact
 ======================================  ===========================================================
 
 The size-limit tests ``top/wide_cabac`` and ``top/tall_cavlc`` are in the
