@@ -677,6 +677,16 @@ cycles. At 600,000 one job (about 1,300 charged cycles) is under
 Two backlogged contexts of 2x2 P pictures (one with ``_alone``)    top/arb_quantum_*
 at QUANTUM 0, 1 and 2: every record within 4 times (2 times
 alone) the longest job time of a lone context at QUANTUM 2048
+P pictures 1 to 3 macroblocks wide and 3 to 5 rows, CAVLC and      top/waw_one_cavlc,
+CABAC, with skips, I_PCM and 16x16 vectors on two reference        top/waw_one_cabac,
+frames, in one context or in three contexts at SWITCH_N 1 or 2     top/waw_three_sw1,
+and QUANTUM 64. Reads are answered in 40 to 200 cycles, and        top/waw_one_p*,
+write responses come 10 to 1,500 cycles after the last data        top/waw_three_sw2,
+beat, drawn log-uniformly, with IDs answered in any order. Every   top/waw_three_sw*_s*
+picture and record against the model, every burst inside the
+windows of its issuer, the port order checks (below), and no
+read that returns bytes of a write that a later issued write of
+them has replaced (check ``stale_read``)
 =================================================================  =======================
 
 The DRAM model checks the order of the bursts at the AXI4 master port
@@ -684,6 +694,9 @@ The DRAM model checks the order of the bursts at the AXI4 master port
 signal. Every top-level test fails when any of the following is seen:
 
 - a read issued while a write of overlapping bytes has no response
+- a write issued while a write of another AXI ID that shares a byte with
+  it has no response (check ``write_order``), because the memory may land
+  the two in either order. Bytes are shared where both strobes are set
 - a write into a completion window while a write of the same context into
   its frame-store, work or output window has no response
 - a read of a frame slot while a write of the same context into that slot
@@ -691,10 +704,12 @@ signal. Every top-level test fails when any of the following is seen:
 - a write into a frame slot that an output record has named and that
   software has not yet released through SLOT_REL
 
-The context of a burst is the one whose registered window holds it. The
-plusarg ``+no_order_check`` switches the last three checks off. A write
-issued while an earlier read of overlapping bytes has not returned all its
-data fails every top-level test.
+The DRAM model holds the data of a write burst until its response is
+given, and only then does the data land. The context of a burst is the one
+whose registered window holds it. The plusarg ``+no_order_check`` switches
+the last three checks off. A write issued while an earlier read of
+overlapping bytes has not returned all its data fails every top-level
+test.
 
 3. Conforming Set
 =================

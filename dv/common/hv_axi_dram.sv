@@ -65,6 +65,12 @@ module hv_axi_dram
   int unsigned                      latency_low = 0;
   int unsigned                      latency_span = 0;
 
+  // With write_high set, every write response waits write_low to
+  // write_high cycles after its last data beat instead, drawn log-uniformly
+  // so that short and long waits are both common
+  int unsigned                      write_low = 0;
+  int unsigned                      write_high = 0;
+
   // Long tail: this share of bursts, in parts per thousand, waits up to
   // tail_latency more cycles
   int unsigned                      tail_permille = 0;
@@ -82,6 +88,17 @@ module hv_axi_dram
   bit                               check_war = 0;
   bit                               check_order = 0;
   int unsigned                      report_limit = 20;
+
+  // A write over bytes of an unanswered write of another AXI ID, which
+  // AXI4 may land in either order (Interface Specification, section 8.1)
+  bit                               check_waw = 0;
+
+  // Count the writes over beats last written under another ID, and the
+  // reads whose data differs from what the writes would have left had
+  // they landed in issue order
+  bit                               write_stats = 0;
+  longint unsigned                  rewrite_count = 0;
+  longint unsigned                  stale_reads = 0;
 
   // Fixed latency of mean_latency cycles for every burst, the oldest ready
   // burst served first, and the ready share of the read address channel
@@ -114,8 +131,12 @@ module hv_axi_dram
   int unsigned                      max_writes_seen = 0;
   int unsigned                      war_reports = 0;
   int unsigned                      order_reports = 0;
+  int unsigned                      waw_reports = 0;
   longint unsigned                  war_count = 0;
   longint unsigned                  order_count = 0;
+  longint unsigned                  waw_count = 0;
+  logic            [  AXI_ID_W-1:0] last_write_id      [bit [AXI_ADDR_W-5:0]];
+  logic            [AXI_DATA_W-1:0] issue_image        [bit [AXI_ADDR_W-5:0]];
   longint unsigned                  last_issue[NUM_CTX];
 
   hv_dram_burst                     read_list          [$];
@@ -126,8 +147,15 @@ module hv_axi_dram
   logic            [AXI_STRB_W-1:0] early_strb         [$];
   logic                             early_last         [$];
 
-  function automatic longint unsigned pick_latency();
+  function automatic longint unsigned pick_latency(bit write = 0);
     longint unsigned due;
+    if (write && write_high != 0) begin
+      real spread;
+      spread = $ln(real'(write_high) / real'((write_low == 0) ? 1 : write_low));
+      due = cycle + longint'(real'((write_low == 0) ? 1 : write_low) *
+                             $exp(spread * real'($urandom) / 4294967296.0));
+      return due;
+    end
     if (fixed_latency) return cycle + mean_latency;
     if (latency_span != 0) due = cycle + latency_low + ($urandom % (latency_span + 1));
     else due = cycle + mean_latency / 2 + ($urandom % (mean_latency + 1));
@@ -215,6 +243,13 @@ module hv_axi_dram
     if (order_reports <= report_limit) tb_fail(what);
   endfunction
 
+  function automatic void waw_fail(string what);
+    waw_count++;
+    waw_reports++;
+    // Past the limit a failure is only counted, as the run has failed already
+    if (waw_reports <= report_limit) tb_fail(what);
+  endfunction
+
   function automatic void war_fail(string what);
     war_count++;
     war_reports++;
@@ -247,6 +282,114 @@ module hv_axi_dram
                  "[war] DRAM: write at 0x%010h, %0d beats, issued at cycle %0d while the read at 0x%010h, %0d beats, issued at cycle %0d has returned %0d beats",
                  write.addr, write.len + 1, cycle, pending[i].addr, pending[i].len + 1,
                  pending[i].issued, pending[i].beat));
+        return;
+      end
+    end
+  endfunction
+
+  // Writes of other IDs over the addresses of a new write, still unanswered
+  // at its address handshake. Their data is complete before its own, as
+  // write data follows the address order.
+  function automatic void note_earlier_writes(hv_dram_burst write);
+    hv_dram_burst pending[$];
+    pending = write_list;
+    foreach (resp_list[i]) pending.push_back(resp_list[i]);
+    foreach (pending[i]) begin
+      if (pending[i].id != write.id && overlaps(pending[i], write.addr, write.len + 1)) begin
+        write.earlier.push_back(pending[i]);
+      end
+    end
+  endfunction
+
+  // A write must not share a byte with an earlier unanswered write of
+  // another ID, because the memory may land the two in either order. Bytes
+  // are shared when both strobes are set. One report per write.
+  function automatic void check_write_after_write(hv_dram_burst write);
+    foreach (write.earlier[k]) begin
+      hv_dram_burst    first;
+      longint unsigned shared;
+      longint unsigned differs;
+      byte unsigned    old_byte;
+      byte unsigned    new_byte;
+      bit              found_shared;
+      bit              found_differs;
+      first         = write.earlier[k];
+      found_shared  = 0;
+      found_differs = 0;
+      for (int unsigned i = 0; i <= write.len && !found_differs; i++) begin
+        longint unsigned addr;
+        longint unsigned beat;
+        addr = longint'(write.addr) + 16 * i;
+        if (addr < longint'(first.addr)) continue;
+        beat = (addr - longint'(first.addr)) / 16;
+        if (beat > first.len || beat >= first.data.size()) continue;
+        for (int b = 0; b < AXI_STRB_W && !found_differs; b++) begin
+          if (!write.strb[i][b] || !first.strb[beat][b]) continue;
+          if (!found_shared) shared = addr + b;
+          found_shared = 1;
+          if (write.data[i][8*b+:8] != first.data[beat][8*b+:8]) begin
+            found_differs = 1;
+            differs       = addr + b;
+            old_byte      = first.data[beat][8*b+:8];
+            new_byte      = write.data[i][8*b+:8];
+          end
+        end
+      end
+      if (!found_shared) continue;
+      waw_fail($sformatf(
+               "[write_order] DRAM: cycle %0d, write at 0x%010h, %0d beats, ID %0d, issued at cycle %0d over bytes of the write at 0x%010h, %0d beats, ID %0d, issued at cycle %0d and %s; %s",
+               cycle, write.addr, write.len + 1, write.id, write.issued, first.addr,
+               first.len + 1, first.id, first.issued,
+               (first.answered == 0) ? "still unanswered" :
+                                       $sformatf("answered at cycle %0d", first.answered),
+               found_differs ? $sformatf("first differing byte at 0x%010h, %02h then %02h",
+                                         differs, old_byte, new_byte) :
+                               $sformatf("no shared byte differs, the first at 0x%010h",
+                                         shared)));
+      return;
+    end
+  endfunction
+
+  function automatic void count_rewrite(hv_dram_burst write);
+    bit counted;
+    counted = 0;
+    for (int unsigned i = 0; i <= write.len; i++) begin
+      logic [AXI_ADDR_W-1:0] addr;
+      addr = write.addr + AXI_ADDR_W'(16 * i);
+      if (!counted && last_write_id.exists(addr[AXI_ADDR_W-1:4]) &&
+          last_write_id[addr[AXI_ADDR_W-1:4]] != write.id) begin
+        rewrite_count++;
+        counted = 1;
+      end
+      last_write_id[addr[AXI_ADDR_W-1:4]] = write.id;
+    end
+  endfunction
+
+  function automatic void note_issue_image(hv_dram_burst write);
+    for (int unsigned i = 0; i <= write.len; i++) begin
+      logic [AXI_ADDR_W-1:0] addr;
+      logic [AXI_DATA_W-1:0] merged;
+      addr   = write.addr + AXI_ADDR_W'(16 * i);
+      merged = issue_image.exists(addr[AXI_ADDR_W-1:4]) ? issue_image[addr[AXI_ADDR_W-1:4]] :
+                                                           store.read_beat(addr);
+      for (int b = 0; b < AXI_STRB_W; b++) begin
+        if (write.strb[i][b]) merged[8*b+:8] = write.data[i][8*b+:8];
+      end
+      issue_image[addr[AXI_ADDR_W-1:4]] = merged;
+    end
+  endfunction
+
+  function automatic void count_stale(hv_dram_burst read);
+    for (int unsigned i = 0; i <= read.len; i++) begin
+      logic [AXI_ADDR_W-1:0] addr;
+      addr = read.addr + AXI_ADDR_W'(16 * i);
+      if (issue_image.exists(addr[AXI_ADDR_W-1:4]) &&
+          issue_image[addr[AXI_ADDR_W-1:4]] != read.data[i]) begin
+        stale_reads++;
+        if (stale_reads <= report_limit) begin
+          tb_note($sformatf("DRAM: cycle %0d, read at 0x%010h, %0d beats, returns at 0x%010h the data of a write issued before the last one there",
+                            cycle, read.addr, read.len + 1, addr));
+        end
         return;
       end
     end
@@ -342,9 +485,10 @@ module hv_axi_dram
   endfunction
 
   final begin
-    if (war_reports > report_limit || order_reports > report_limit) begin
-      $display("NOTE: DRAM ordering checks failed %0d times (write over a read) and %0d times (record or reference order), the first %0d of each shown",
-               war_count, order_count, report_limit);
+    if (war_reports > report_limit || order_reports > report_limit ||
+        waw_reports > report_limit) begin
+      $display("NOTE: DRAM ordering checks failed %0d times (write over a read), %0d times (record or reference order) and %0d times (write over an unanswered write), the first %0d of each shown",
+               war_count, order_count, waw_count, report_limit);
     end
   end
 
@@ -360,6 +504,8 @@ module hv_axi_dram
       early_data.delete();
       early_strb.delete();
       early_last.delete();
+      last_write_id.delete();
+      issue_image.delete();
       read_cur   = null;
       reads_out  = 0;
       writes_out = 0;
@@ -415,6 +561,7 @@ module hv_axi_dram
         for (int unsigned i = 0; i <= arlen_i; i++) begin
           burst.data.push_back(store.read_beat(araddr_i + 16 * i));
         end
+        if (write_stats) count_stale(burst);
         read_list.push_back(burst);
       end
 
@@ -473,6 +620,8 @@ module hv_axi_dram
         port_owner(burst, 1'b1);
         if (check_war) check_write_after_read(burst);
         if (check_order) check_write_order(burst);
+        if (check_waw) note_earlier_writes(burst);
+        if (write_stats) count_rewrite(burst);
         write_list.push_back(burst);
       end
 
@@ -499,14 +648,19 @@ module hv_axi_dram
                   ));
         end
         if (burst.data.size() == burst.len + 1) begin
-          burst.ready_at = pick_latency() + write_delay + burst.extra;
+          if (check_waw) check_write_after_write(burst);
+          if (write_stats) note_issue_image(burst);
+          burst.earlier.delete();
+          burst.ready_at = pick_latency(1'b1) + write_delay + burst.extra;
           if (burst.port_win == WIN_COMP) note_records(burst);
           resp_list.push_back(burst);
           void'(write_list.pop_front());
         end
       end
 
-      // Write response, with the data landing in DRAM as it is given
+      // Write response. The data of a burst is held until its response is
+      // given and lands in DRAM only then, as a memory that answers IDs out
+      // of order may do.
       if (bvalid_o && bready_i) begin
         int index;
         index = -1;
@@ -519,6 +673,7 @@ module hv_axi_dram
                              resp_list[index].strb[i]);
           end
         end
+        resp_list[index].answered = cycle;
         store.note_write_done(resp_list[index].addr, cycle);
         if (resp_list[index].resp != RESP_OKAY) error_responses++;
         if (resp_list[index].port_win == WIN_COMP) note_record_done(resp_list[index]);

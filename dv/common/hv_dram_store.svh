@@ -460,6 +460,11 @@ class hv_dram_burst;
   int                               slot     = -1;
   longint unsigned                  issued;
   int unsigned                      extra;
+
+  // Write only: cycle of its response, and the unanswered writes of other
+  // IDs over its addresses when it was issued
+  longint unsigned                  answered;
+  hv_dram_burst                     earlier  [$];
 endclass
 
 // One record write of the completion window

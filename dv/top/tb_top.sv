@@ -651,6 +651,7 @@ module tb_top;
   `include "tb_top_front_stop.svh"
   `include "tb_top_streams.svh"
   `include "tb_top_budget_bound.svh"
+  `include "tb_top_waw.svh"
 
   // ==========================================================================
   // Main
@@ -672,6 +673,9 @@ module tb_top;
     u_dram.check_order = !$test$plusargs("no_order_check");
     u_dram.check_war   = !$test$plusargs("no_order_check");
 
+    // Writes over unanswered writes of another ID, in every test
+    u_dram.check_waw = 1;
+
     repeat (10) @(posedge clk);
     #1 rst_n = 1'b1;
     model.reset();
@@ -691,6 +695,7 @@ module tb_top;
     if (!found) run_front_stop_test(test_name, found);
     if (!found) run_streams_test(test_name, found);
     if (!found) run_budget_bound_test(test_name, found);
+    if (!found) run_waw_test(test_name, found);
     if (!found)
     case (test_name)
       "reg_smoke":   test_reg_smoke();
