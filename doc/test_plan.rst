@@ -680,11 +680,11 @@ alone) the longest job time of a lone context at QUANTUM 2048
 P pictures 1 to 3 macroblocks wide and 3 to 5 rows, CAVLC and      top/waw_one_cavlc,
 CABAC, with skips, I_PCM and 16x16 vectors on two reference        top/waw_one_cabac,
 frames, in one context or in three contexts at SWITCH_N 1 or 2     top/waw_three_sw1,
-and QUANTUM 64. Reads are answered in 40 to 200 cycles, and        top/waw_one_p*,
-write responses come 10 to 1,500 cycles after the last data        top/waw_three_sw2,
-beat, drawn log-uniformly, with IDs answered in any order. Every   top/waw_three_sw*_s*
+and QUANTUM 64. Reads are answered in 40 to 200 cycles, and        top/waw_three_cabac_sw2,
+write responses come 10 to 1,500 cycles after the last data        top/waw_one_p*,
+beat, drawn log-uniformly, with IDs answered in any order. Every   top/waw_three_sw2*,
 picture and record against the model, every burst inside the
-windows of its issuer, the port order checks (below), and no
+windows of its issuer, the port order checks (below), and no       top/waw_three_sw1_s2
 read that returns bytes of a write that a later issued write of
 them has replaced (check ``stale_read``)
 =================================================================  =======================
