@@ -368,6 +368,93 @@ module tb_mem;
   end
 
   // ==========================================================================
+  // Write bursts at the port
+  // ==========================================================================
+
+  typedef struct {
+    logic [AXI_ID_W-1:0]   id;
+    logic [AXI_ADDR_W-1:0] addr;
+    int unsigned           beats;
+    longint unsigned       issued;
+    longint unsigned       answered;
+  } port_write_t;
+
+  longint unsigned port_cycle = 0;
+  port_write_t     port_log        [$];
+  int unsigned     port_open       [$];
+  int unsigned     overlap_reports = 0;
+
+  function automatic bit bursts_overlap(port_write_t first, port_write_t second);
+    longint unsigned first_end;
+    longint unsigned second_end;
+    first_end  = longint'(first.addr) + 16 * first.beats;
+    second_end = longint'(second.addr) + 16 * second.beats;
+    return (longint'(first.addr) < second_end) && (longint'(second.addr) < first_end);
+  endfunction
+
+  // AXI4 orders only bursts of one ID, so a burst that overlaps an earlier
+  // one without its response may land first whatever its ID
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_open.delete();
+    end else begin
+      port_cycle++;
+      if (awvalid === 1'b1 && awready === 1'b1) begin
+        port_write_t burst;
+        burst.id       = awid;
+        burst.addr     = awaddr;
+        burst.beats    = int'(awlen) + 1;
+        burst.issued   = port_cycle;
+        burst.answered = 0;
+        foreach (port_open[i]) begin
+          port_write_t earlier;
+          earlier = port_log[port_open[i]];
+          if (bursts_overlap(earlier, burst)) begin
+            overlap_reports++;
+            if (overlap_reports <= 10) begin
+              tb_fail($sformatf(
+                      {
+                        "[write_overlap] write at 0x%010h, %0d beats, ID %0d issued at cycle %0d ",
+                        "over the write at 0x%010h, %0d beats, ID %0d issued at cycle %0d without response"
+                      },
+                      burst.addr,
+                      burst.beats,
+                      burst.id,
+                      burst.issued,
+                      earlier.addr,
+                      earlier.beats,
+                      earlier.id,
+                      earlier.issued
+                      ));
+            end
+          end
+        end
+        port_log.push_back(burst);
+        port_open.push_back(port_log.size() - 1);
+      end
+      if (bvalid === 1'b1 && bready === 1'b1) begin
+        int found;
+        found = -1;
+        for (int i = 0; i < port_open.size() && found < 0; i++) begin
+          if (port_log[port_open[i]].id == bid) found = i;
+        end
+        if (found >= 0) begin
+          port_log[port_open[found]].answered = port_cycle;
+          port_open.delete(found);
+        end
+      end
+    end
+  end
+
+  // Latest burst of the log at an address, of any length when beats is 0
+  function automatic int find_burst(logic [AXI_ADDR_W-1:0] addr, int unsigned beats = 0);
+    for (int i = port_log.size() - 1; i >= 0; i--) begin
+      if (port_log[i].addr == addr && (beats == 0 || port_log[i].beats == beats)) return i;
+    end
+    return -1;
+  endfunction
+
+  // ==========================================================================
   // Setup
   // ==========================================================================
 
@@ -665,6 +752,142 @@ module tb_mem;
     run_cycles(8000);
   endtask
 
+  // Directed write of random data with every strobe set
+  function automatic mem_txn make_write(int ctx, win_e win, logic [AXI_ADDR_W-1:0] addr, int len,
+                                        int slot = -1);
+    mem_txn txn;
+    txn          = new();
+    txn.req      = '0;
+    txn.req.ctx  = CTX_W'(ctx);
+    txn.req.win  = win;
+    txn.req.addr = addr;
+    txn.req.len  = AXI_LEN_W'(len);
+    if (slot >= 0) begin
+      txn.req.swz  = 1'b1;
+      txn.req.slot = SLOT_W'(slot);
+    end
+    txn.final_addr = txn.req.swz ? swizzle(addr, txn.req.slot, map) : addr;
+    for (int i = 0; i <= len; i++) begin
+      logic [AXI_DATA_W-1:0] data;
+      for (int w = 0; w < AXI_DATA_W / 32; w++) data[32*w+:32] = $urandom;
+      txn.data.push_back(data);
+      txn.strb.push_back('1);
+    end
+    return txn;
+  endfunction
+
+  // Burst of the port log that starts at an address, once issued or answered
+  task automatic wait_burst(logic [AXI_ADDR_W-1:0] addr, bit answered, int unsigned limit,
+                            output int index, input int unsigned beats = 0);
+    int unsigned waited;
+    waited = 0;
+    index  = find_burst(addr, beats);
+    while ((index < 0 || (answered && port_log[index].answered == 0)) && waited < limit) begin
+      @(posedge clk);
+      waited++;
+      index = find_burst(addr, beats);
+    end
+  endtask
+
+  task automatic hold_responses(logic [AXI_ADDR_W-1:0] addr, int unsigned bytes);
+    u_dram.hold_base  = longint'(addr);
+    u_dram.hold_bytes = bytes;
+    u_dram.hold_writes = 1;
+  endtask
+
+  function automatic void check_after(string what, int earlier, int later);
+    if (earlier < 0 || later < 0) begin
+      tb_fail($sformatf("[write_order] %s: burst not seen at the port (%0d, %0d)", what, earlier,
+                        later));
+      return;
+    end
+    tb_check(port_log[earlier].answered != 0 &&
+             port_log[later].issued > port_log[earlier].answered,
+             $sformatf(
+             "[write_order] %s: burst at 0x%010h ID %0d issued at cycle %0d, the one at 0x%010h ID %0d answered at cycle %0d",
+             what,
+             port_log[later].addr,
+             port_log[later].id,
+             port_log[later].issued,
+             port_log[earlier].addr,
+             port_log[earlier].id,
+             port_log[earlier].answered
+             ));
+  endfunction
+
+  // Overlapping writes under different IDs with the response of the first
+  // held back, in one client, in two clients through the bank XOR, and over
+  // a request of four bursts
+  task automatic test_write_after_write();
+    logic [AXI_ADDR_W-1:0] base;
+    mem_txn                first;
+    mem_txn                beside;
+    mem_txn                second;
+    int                    first_at;
+    int                    beside_at;
+    int                    second_at;
+    int                    piece_at;
+    int                    tail_at;
+
+    dram_timing(40, 100, 0);
+    for (int i = 0; i < NUM_WR_CLIENTS; i++) wr_cfg[i].ready_percent = 100;
+
+    // One client, a write beside the held one and a write over it
+    base = AXI_ADDR_W'(win_origin(0, WIN_WORK) + 64'h1000);
+    hold_responses(base, 16);
+    first = make_write(0, WIN_WORK, base, 3);
+    wr_script[0].push_back(first);
+    wait_burst(base, 0, 500, first_at);
+    beside = make_write(0, WIN_WORK, base + 64, 3);
+    second = make_write(0, WIN_WORK, base + 32, 1);
+    wr_script[0].push_back(beside);
+    wr_script[0].push_back(second);
+    wait_burst(base + 64, 1, 500, beside_at);
+    tb_check(beside_at >= 0 && port_log[beside_at].answered != 0,
+             "[write_beside] the write beside a held write got no response within 500 cycles");
+    run_cycles(1000);
+    tb_check(find_burst(base + 32) < 0,
+             "[write_order] the write over a held write was issued before its response");
+    u_dram.hold_writes = 0;
+    wait_burst(base + 32, 1, 2000, second_at);
+    check_after("one client", first_at, second_at);
+
+    // Two clients, frame slots 1 and 2 placing both writes on the same bytes
+    base   = AXI_ADDR_W'(win_origin(1, WIN_FRAME) + 64'h2_0100);
+    first  = make_write(1, WIN_FRAME, base, 7, 1);
+    second = make_write(1, WIN_FRAME, (base ^ (AXI_ADDR_W'(3) << map.bank_lo)) + 32, 1, 2);
+    tb_check(second.final_addr == first.final_addr + 32, $sformatf(
+             "bank XOR places the second write at 0x%010h, not 0x%010h",
+             second.final_addr,
+             first.final_addr + 32
+             ));
+    hold_responses(first.final_addr, 16);
+    wr_script[2].push_back(first);
+    wait_burst(first.final_addr, 0, 500, first_at);
+    wr_script[5].push_back(second);
+    run_cycles(1000);
+    u_dram.hold_writes = 0;
+    wait_burst(second.final_addr, 1, 2000, second_at);
+    check_after("two clients", first_at, second_at);
+
+    // Four bursts of one request, the third held, and a write over its end
+    base  = AXI_ADDR_W'(win_origin(2, WIN_OUTPUT) + 64'h3000);
+    hold_responses(base + 'h200, 16);
+    first = make_write(2, WIN_OUTPUT, base + 'hC0, 39);
+    wr_script[3].push_back(first);
+    wait_burst(base + 'h300, 0, 500, first_at, 4);
+    second = make_write(2, WIN_OUTPUT, base + 'h2F0, 1);
+    wr_script[4].push_back(second);
+    run_cycles(1000);
+    u_dram.hold_writes = 0;
+    wait_burst(base + 'h2F0, 1, 2000, second_at);
+    wait_burst(base + 'h300, 1, 2000, tail_at, 1);
+    wait_burst(base + 'h200, 1, 10, piece_at);
+    check_after("third burst of four", piece_at, second_at);
+    check_after("fourth burst of four", first_at, tail_at);
+    run_cycles(200);
+  endtask
+
   // ==========================================================================
   // Main
   // ==========================================================================
@@ -686,6 +909,7 @@ module tb_mem;
       "axi_error": test_axi_error();
       "limits":    test_limits();
       "reset":     test_reset();
+      "write_after_write": test_write_after_write();
       default:     tb_fail($sformatf("unknown test %s", test_name));
     endcase
 

@@ -145,4 +145,7 @@ package tb_mem_pkg;
     logic        [AXI_STRB_W-1:0] strb       [$];
   endclass
 
+  // Writes placed by a directed test, taken ahead of random traffic
+  mem_txn wr_script[NUM_WR_CLIENTS][$];
+
 endpackage

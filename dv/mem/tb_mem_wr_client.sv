@@ -202,7 +202,16 @@ module tb_mem_wr_client
         end
       end
 
-      if (pending == null && cfg.active && (cfg.ctx_mask & ~draining) != 0 &&
+      if (pending == null && wr_script[CLIENT].size() != 0 && !outstanding.exists(next_tag)) begin
+        mem_txn txn;
+        txn = wr_script[CLIENT].pop_front();
+        txn.req.tag = next_tag;
+        txn.may_err = tainted[txn.req.ctx];
+        pending = txn;
+        outstanding[txn.req.tag] = txn;
+        data_queue.push_back(txn);
+        next_tag++;
+      end else if (pending == null && cfg.active && (cfg.ctx_mask & ~draining) != 0 &&
           outstanding.size() < cfg.max_out && chance(
               cfg.req_percent
           ) && !outstanding.exists(
