@@ -52,6 +52,9 @@ package hv_mem_pkg;
   localparam int unsigned TRK_CNT_W = $clog2(TRK_DEPTH + 1);
   localparam int unsigned BEAT_ADDR_W = AXI_ADDR_W - BEAT_SHIFT;
 
+  // Write bursts on the port that a later write of the same bytes waits for
+  localparam int unsigned SPAN_BLOCK_W = AXI_ADDR_W - BLOCK_SHIFT;
+
   // Per-context count of requests inside the unit
   localparam int unsigned CTX_CNT_W = 8;
 
@@ -126,6 +129,18 @@ package hv_mem_pkg;
     logic [BEAT_ADDR_W-1:0] lo;
     logic [BEAT_ADDR_W:0]   hi;
   } trk_range_t;
+
+  // Bytes of a write burst at the port: its 256-byte block and its beats in
+  // the block, end excluded
+  typedef struct packed {
+    logic [SPAN_BLOCK_W-1:0] block;
+    logic [BEAT_SHIFT-1:0]   lo;
+    logic [BEAT_SHIFT:0]     hi;
+  } wr_span_t;
+
+  function automatic logic spans_overlap(input wr_span_t a, input wr_span_t b);
+    return (a.block == b.block) && ({1'b0, a.lo} < b.hi) && ({1'b0, b.lo} < a.hi);
+  endfunction
 
   // Write queue entry
   typedef struct packed {

@@ -98,6 +98,9 @@ module hv_mem_wr
   logic                                                           drop;
   logic                                                           step;
   logic                                                           finish;
+  logic      [    AXI_ADDR_W-1:0]                                 swz_cur;
+  logic      [    AXI_ADDR_W-1:0]                                 aw_addr;
+  logic                                                           overlap_held;
 
   // Data buffers
   logic      [NUM_WR_CLIENTS-1:0]                                 dat_in_ready;
@@ -351,7 +354,7 @@ module hv_mem_wr
              && (CNT_W'(dat_count[cur_q.client]) - CNT_W'(claimed_q[cur_q.client])
                  >= CNT_W'(piece_beats))
              && ord_in_ready
-             && (drop || (id_avail && aw_in_ready && !held));
+             && (drop || (id_avail && aw_in_ready && !held && !overlap_held));
 
   assign finish = step && (cur_left_q == REQ_BEATS_W'(piece_beats));
   assign wq_take = wq_valid && (!cur_valid_q || finish);
@@ -371,6 +374,9 @@ module hv_mem_wr
       cur_left_q  <= cur_left_q - REQ_BEATS_W'(piece_beats);
     end
   end
+
+  assign swz_cur = swizzle(cur_q.pattern, glb_cfg_i.dram_map.bank_lo);
+  assign aw_addr = cur_q.addr ^ swz_cur;
 
   assign ord_in = '{
       client: cur_q.client,
@@ -394,6 +400,88 @@ module hv_mem_wr
     .out_data_o (ord),
     .count_o    ()
   );
+
+  // ==========================================================================
+  // Write after write: a burst waits for earlier bursts of its bytes
+  // ==========================================================================
+
+  // Bursts of different IDs may land in either order, so a burst is issued
+  // only when no burst of its bytes is still without its B response. The
+  // match of the next burst against the span table is registered a cycle
+  // ahead, and the burst issued in that cycle is added by a direct compare.
+  logic     [SPAN_BLOCK_W-1:0] next_block_q;
+  logic                        next_queued;
+  logic     [  AXI_ADDR_W-1:0] head_addr;
+  logic     [   REQ_BEATS_W:0] head_end;
+  logic     [ REQ_BEATS_W-1:0] rest;
+  wr_span_t                    cur_span;
+  wr_span_t                    piece_span;
+  wr_span_t                    queue_span;
+  wr_span_t                    next_span;
+  wr_span_t [  MAX_WR_OUT-1:0] span_q;
+  logic     [  MAX_WR_OUT-1:0] span_hit;
+  logic                        issue_hit;
+  logic     [  MAX_WR_OUT-1:0] next_hit;
+  logic     [  MAX_WR_OUT-1:0] cur_hit_q;
+
+  // Burst at the head of the issue stage
+  assign cur_span.block = aw_addr[AXI_ADDR_W-1:BLOCK_SHIFT];
+  assign cur_span.lo = aw_addr[BLOCK_SHIFT-1:BEAT_SHIFT];
+  assign cur_span.hi = (BEAT_SHIFT + 1)'(aw_addr[BLOCK_SHIFT-1:BEAT_SHIFT]) + piece_beats;
+
+  // Following piece of the request, which starts a block
+  assign rest = cur_left_q - REQ_BEATS_W'(room);
+  assign piece_span.block = next_block_q ^ swz_cur[AXI_ADDR_W-1:BLOCK_SHIFT];
+  assign piece_span.lo = '0;
+  assign piece_span.hi    = (rest >= REQ_BEATS_W'(PIECE_BEATS)) ? (BEAT_SHIFT + 1)'(PIECE_BEATS)
+                                                                : (BEAT_SHIFT + 1)'(rest);
+
+  // First piece of the request at the queue head
+  assign head_addr = wq_head.addr ^ swizzle(wq_head.pattern, glb_cfg_i.dram_map.bank_lo);
+  assign head_end         = (REQ_BEATS_W + 1)'(head_addr[BLOCK_SHIFT-1:BEAT_SHIFT])
+                          + (REQ_BEATS_W + 1)'(wq_head.len) + 1'b1;
+  assign queue_span.block = head_addr[AXI_ADDR_W-1:BLOCK_SHIFT];
+  assign queue_span.lo = head_addr[BLOCK_SHIFT-1:BEAT_SHIFT];
+  assign queue_span.hi    = (head_end >= (REQ_BEATS_W + 1)'(PIECE_BEATS))
+                          ? (BEAT_SHIFT + 1)'(PIECE_BEATS) : (BEAT_SHIFT + 1)'(head_end);
+
+  assign next_queued = !cur_valid_q || (cur_left_q <= REQ_BEATS_W'(room));
+  assign next_span = next_queued ? queue_span : piece_span;
+
+  // Unanswered bursts that the next burst overlaps
+  for (genvar i = 0; i < MAX_WR_OUT; i++) begin : g_span
+    assign span_hit[i] = spans_overlap(next_span, span_q[i]);
+  end
+
+  assign issue_hit    = spans_overlap(next_span, cur_span);
+  assign next_hit     = (span_hit & ~id_free_q & ~id_release) | (issue_hit ? id_alloc : '0);
+  assign overlap_held = (cur_hit_q != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      span_q       <= '0;
+      cur_hit_q    <= '0;
+      next_block_q <= '0;
+    end else begin
+      if (step && !drop) begin
+        span_q[id_new] <= cur_span;
+      end
+
+      if (wq_take || (step && !finish)) begin
+        cur_hit_q <= next_hit;
+      end else if (step) begin
+        cur_hit_q <= '0;
+      end else begin
+        cur_hit_q <= cur_hit_q & ~id_release;
+      end
+
+      if (wq_take) begin
+        next_block_q <= wq_head.addr[AXI_ADDR_W-1:BLOCK_SHIFT] + 1'b1;
+      end else if (step) begin
+        next_block_q <= next_block_q + 1'b1;
+      end
+    end
+  end
 
   // ==========================================================================
   // ID pool and AW channel
@@ -430,22 +518,16 @@ module hv_mem_wr
     .T    (aw_t),
     .DEPTH(2)
   ) u_aw (
-    .clk_i(clk_i),
-    .rst_ni(rst_ni),
-    .flush_i(1'b0),
-    .in_valid_i(step && !drop),
-    .in_ready_o(aw_in_ready),
-    .in_data_i(
-    '{
-      id: id_new,
-      addr: cur_q.addr ^ swizzle(cur_q.pattern, glb_cfg_i.dram_map.bank_lo),
-      len: AXI_LEN_W'(piece_beats - 1'b1)
-    }
-    ),
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .flush_i    (1'b0),
+    .in_valid_i (step && !drop),
+    .in_ready_o (aw_in_ready),
+    .in_data_i  ('{id: id_new, addr: aw_addr, len: AXI_LEN_W'(piece_beats - 1'b1)}),
     .out_valid_o(m_axi_awvalid_o),
     .out_ready_i(m_axi_awready_i),
-    .out_data_o(aw_out),
-    .count_o()
+    .out_data_o (aw_out),
+    .count_o    ()
   );
 
   assign m_axi_awid_o   = AXI_ID_W'(aw_out.id);
@@ -525,7 +607,8 @@ module hv_mem_wr
   end
 
   logic unused_wr;
-  assign unused_wr = ^{m_axi_bresp_i[0], chk.ref_fetch, chk.work, cur_q.len, wq_count};
+  assign unused_wr = ^{m_axi_bresp_i[0], chk.ref_fetch, chk.work, cur_q.len, wq_count,
+                       head_addr[BEAT_SHIFT-1:0]};
 
   // ==========================================================================
   // Checks
@@ -542,9 +625,49 @@ module hv_mem_wr
   `HV_ASSERT(a_outstanding_max, int'(inflight_q) <= MAX_WR_OUT)
   `HV_ASSERT(a_wait_slot, (wq_wr_ptr_q - wq_rd_ptr_q) == wq_count[WQ_PTR_W-1:0])
   `HV_COVER(c_write_held, cur_valid_q && held)
+  `HV_COVER(c_write_overlap_held, cur_valid_q && !drop && overlap_held)
+  `HV_ASSERT(a_hit_busy, (cur_hit_q & id_free_q) == '0)
   `HV_ASSERT_HANDSHAKE(a_aw, m_axi_awvalid_o, m_axi_awready_i, aw_out)
   `HV_ASSERT_HANDSHAKE(a_w, m_axi_wvalid_o, m_axi_wready_i, w_out)
   `HV_ASSERT_KNOWN(a_aw_valid_known, m_axi_awvalid_o)
   `HV_ASSERT_KNOWN(a_w_valid_known, m_axi_wvalid_o)
+
+`ifndef SYNTHESIS
+  // Bursts on the AXI port without their B response, kept apart from the
+  // span table
+  logic     [MAX_WR_OUT-1:0] port_open_q;
+  wr_span_t [MAX_WR_OUT-1:0] port_span_q;
+  wr_span_t                  port_span;
+  logic     [MAX_WR_OUT-1:0] port_clash;
+  logic     [MAX_WR_OUT-1:0] table_clash;
+
+  assign port_span.block = m_axi_awaddr_o[AXI_ADDR_W-1:BLOCK_SHIFT];
+  assign port_span.lo = m_axi_awaddr_o[BLOCK_SHIFT-1:BEAT_SHIFT];
+  assign port_span.hi    = (BEAT_SHIFT + 1)'(m_axi_awaddr_o[BLOCK_SHIFT-1:BEAT_SHIFT])
+                         + (BEAT_SHIFT + 1)'(m_axi_awlen_o) + 1'b1;
+
+  for (genvar i = 0; i < MAX_WR_OUT; i++) begin : g_port_clash
+    assign port_clash[i]  = port_open_q[i] && spans_overlap(port_span, port_span_q[i]);
+    assign table_clash[i] = !id_free_q[i] && spans_overlap(cur_span, span_q[i]);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      port_open_q <= '0;
+      port_span_q <= '0;
+    end else begin
+      if (m_axi_bvalid_i && bready_q) begin
+        port_open_q[WR_ID_W'(m_axi_bid_i)] <= 1'b0;
+      end
+      if (m_axi_awvalid_o && m_axi_awready_i) begin
+        port_open_q[aw_out.id] <= 1'b1;
+        port_span_q[aw_out.id] <= port_span;
+      end
+    end
+  end
+
+  `HV_ASSERT(a_no_overlap_issue, !(m_axi_awvalid_o && m_axi_awready_i) || (port_clash == '0))
+  `HV_ASSERT(a_issue_clear, !(step && !drop) || (table_clash == '0))
+`endif
 
 endmodule
