@@ -510,8 +510,9 @@ AXI ID pools (32 and 16). A read is issued only after its response space is
 reserved in the client's response buffer, so the R channel is never
 backpressured and a full write queue can block only writers. Reference
 reads are grouped by DRAM bank before issue and contiguous misses of one
-plane are merged into one burst. Bursts are split at 4 KB boundaries. The
-window check runs on the final address.
+plane are merged into one burst. Bursts are split at 256-byte boundaries,
+so a burst is 1 to 16 beats and never crosses 4 KB. The window check runs on
+the final address.
 
 Each write client has a completion ring with one entry per request, and
 its write responses are returned in request order. The ring has 16
@@ -540,6 +541,21 @@ requests in the check pipeline. Other reads, reference fetches included,
 never wait for the table. A held write holds the write queue behind it,
 which relies on every client taking its read responses without waiting
 for a write response.
+
+Write bursts of different AXI IDs may land in memory in either order, so a
+write burst is issued only when no earlier write burst of any of its bytes
+is still without its response, whatever its ID, client or window.
+``hv_mem_wr`` keeps the span of every unanswered burst at the port (its
+256-byte block and its beats in the block) in flip-flops per write ID. The
+burst that comes next to the head of the issue stage is compared with them
+a cycle ahead and the result is registered, and the burst issued in that
+cycle is compared with it directly, so bursts that overlap nothing still
+issue one a cycle. The compare is per 16-byte beat, so writes of different
+bytes of one beat also wait for each other. A held burst holds the write
+path behind it. The burst it waits for is already past the issue stage with
+all its data, so its response needs nothing from the block. This serves
+every unit that writes the same bytes twice, such as the above-row states
+of E, R and D and the save records of a context.
 
 Reference frames are tiled column by column inside each macroblock, so the
 eight luma units of an 8-pixel column are one 128-byte run and a window's

@@ -556,6 +556,8 @@ O4    Every request completes to the unit that issued it, also while its
       context is halting or being disabled
 O5    Within one AXI ID, responses are expected in issue order, and nothing
       more is assumed
+O6    A write of bytes that an earlier write of the block covers is issued
+      only after that write's response, whatever the AXI IDs of the two
 ====  ======================================================================
 
 8.2 Requests that meet
