@@ -886,6 +886,37 @@ module tb_mem;
     check_after("third burst of four", piece_at, second_at);
     check_after("fourth burst of four", first_at, tail_at);
     run_cycles(200);
+
+    // One-beat writes of one block, beside each other and all unanswered,
+    // queued while the port is closed, then issued one a cycle
+    dram_timing(200, 0, 0);
+    u_dram.fixed_latency = 1;
+    base = AXI_ADDR_W'(win_origin(3, WIN_WORK) + 64'h4000);
+    begin
+      int unsigned taken;
+      int          first_new;
+      int unsigned gaps;
+      first_new = port_log.size();
+      taken = 0;
+      foreach (wr_issued[i]) taken -= wr_issued[i];
+      for (int i = 0; i < 14; i++) wr_script[i % NUM_WR_CLIENTS].push_back(
+            make_write(3, WIN_WORK, base + AXI_ADDR_W'(16 * i), 0));
+      run_cycles(300);
+      foreach (wr_issued[i]) taken += wr_issued[i];
+      u_dram.ready_percent = 100;
+      run_cycles(100);
+      gaps = 0;
+      for (int i = first_new + 1; i < first_new + int'(taken); i++) begin
+        if (i >= port_log.size() || port_log[i].issued != port_log[i-1].issued + 1) gaps++;
+      end
+      tb_note($sformatf("%0d one-beat bursts held in the unit, %0d issued late", taken, gaps));
+      tb_check(taken >= 8 && gaps == 0, $sformatf(
+               "[write_rate] %0d of the %0d bursts held in the unit were not issued in the cycle after the one before",
+               gaps,
+               taken
+               ));
+    end
+    u_dram.fixed_latency = 0;
   endtask
 
   // ==========================================================================
