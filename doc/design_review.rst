@@ -132,7 +132,8 @@ designer of the unit and checked against the test that found the fault and
 a test of the unit's own bench. The port order checks of the DRAM model
 (records after their data writes, reference reads after the writes of
 their slot, no read over an unanswered write, no write over an unanswered
-read) now run in every top-level test.
+read, no write over an unanswered write of another AXI ID) now run in
+every top-level test.
 
 =====  ================================================  ========  ==========================================  ==============================
 ID     Failing case                                      Severity  Fix                                         Covered by
@@ -194,4 +195,10 @@ T16    A NAL unit cut inside its slice header gave       Low       An element th
 T17    A macroblock written at its slice end was         High      The second write-out waits until every      dbf/slice_edge_rewrite, top/gap_cavlc_sw2_s3
        written again after its edge filter, and the                write of its context is answered
        unfiltered copy could land last
+T18    In pictures 1 to 3 macroblocks wide, two writes   High      The memory unit issues a write burst only   mem/write_after_write, top/waw_one_cavlc, top/waw_three_sw1, top/waw_three_cabac_sw2, the write-order check of every top-level test
+       of one column's entropy above-row state were                when no unanswered burst shares a 16-byte
+       unanswered at once under different AXI IDs. A               beat with it, whatever its ID
+       memory that landed the older one last made a
+       clean CABAC stream fail with SKIP_RUN after a
+       switch
 =====  ================================================  ========  ==========================================  ==============================
