@@ -413,14 +413,10 @@ Entropy stage and scheduling
 
 Reconstruction, deblocking and memory
 
-- Two writes of the same bytes with different AXI IDs may land in either
-  order. D now holds the second write-out of a macroblock written at its
-  slice end until the first is answered. Two other cases were found by
-  reading and are not handled or tested: two outstanding above-row
-  writes of the same column in pictures up to 8 macroblocks wide, where
-  the record in between is taken from the on-chip ring, and two save
-  records of one context outstanding at once, because the save wait
-  ends at the first save's response.
+- A write burst waits at the head of the write path while an earlier
+  burst of any of its beats has no response (Harpswell-VDEC Architecture,
+  section 5), and every write behind it waits too. The cost of such holds
+  on throughput was not measured through ``make perf``.
 - The memory unit holds a write behind the work-window reads accepted
   before it. A read and a write of the same bytes accepted in the same
   cycle count as simultaneous, so that write does not wait, and a client
