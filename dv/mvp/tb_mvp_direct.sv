@@ -912,7 +912,9 @@ module tb_mvp_direct;
   endtask
 
   // E restores the syntax decoder before the MVP, so the stream restarts
-  // while the MVP's own restore is still to come
+  // while the MVP's own restore is still to come. E leaves E_RESTORE at the
+  // earliest on the edge that ends the MVP's restore, so the request and
+  // the hold stay up through the cycle of restore_done.
   task automatic switch_out_and_in(int resume_addr);
     save_req = 1'b1;
     while (!save_done) @(negedge clk_i);
@@ -923,6 +925,7 @@ module tb_mvp_direct;
     repeat ($urandom_range(200)) @(negedge clk_i);
     restore_req = 1'b1;
     while (!restore_done) @(negedge clk_i);
+    @(negedge clk_i);
     restore_req = 1'b0;
     repeat ($urandom_range(20)) @(negedge clk_i);
     hold = 1'b0;
