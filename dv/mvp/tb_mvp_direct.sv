@@ -826,8 +826,11 @@ module tb_mvp_direct;
 
   // With +switch=N the context is saved and restored before every Nth
   // macroblock of a slice, after the window of that macroblock was taken,
-  // as the syntax decoder takes it before it meets the switch point
+  // as the syntax decoder takes it before it meets the switch point. With
+  // +untaken=P, P percent of the switches come before the window is taken,
+  // as when the window is not ready in the cycle the decoder meets the point.
   int switch_every;
+  int untaken;
   int early;
   int switch_count;
 
@@ -955,12 +958,17 @@ module tb_mvp_direct;
       end else begin
         last_decoded[slices[s].pic] = s;
       end
-      take_window(win);
-      if (i > 0 && i % switch_every == 0) begin
-        // The window taken is dropped and the stream restarts at the same macroblock
-        repeat ($urandom_range(40)) @(negedge clk_i);
+      if (i > 0 && i % switch_every == 0 && untaken > 0 && $urandom_range(99) < untaken) begin
         switch_out_and_in(addrs[i]);
         take_window(win);
+      end else begin
+        take_window(win);
+        if (i > 0 && i % switch_every == 0) begin
+          // The window taken is dropped and the stream restarts at the same macroblock
+          repeat ($urandom_range(40)) @(negedge clk_i);
+          switch_out_and_in(addrs[i]);
+          take_window(win);
+        end
       end
       check_window(win, s, addrs[i]);
       repeat ($urandom_range(3)) @(negedge clk_i);
@@ -1003,6 +1011,7 @@ module tb_mvp_direct;
     if (!$value$plusargs("conceal=%d", conceal_every)) conceal_every = 0;
     if (!$value$plusargs("ahead=%d", ahead)) ahead = 2;
     if (!$value$plusargs("switch=%d", switch_every)) switch_every = 0;
+    if (!$value$plusargs("untaken=%d", untaken)) untaken = 0;
     if (!$value$plusargs("early=%d", early)) early = 0;
     if (!$value$plusargs("stop_pic=%d", stop_pic)) stop_pic = -1;
     if (!$value$plusargs("stop_mb=%d", stop_mb)) stop_mb = 0;
