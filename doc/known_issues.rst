@@ -208,10 +208,22 @@ Entropy stage and scheduling
 
 - After a stopped job gives its result, the next grant waits until R has
   taken the records in the spare entries of the E-to-R buffer and the
-  MVP's memory work of the stopped job has ended. These cycles are
-  charged to no context, so a context whose jobs time out can hold E
-  idle for the time R takes to empty the spare entries after each stop.
-  The idle time was not measured.
+  MVP's memory work of the stopped job has ended, the reads it dropped
+  included. These cycles are charged to no context, so a context whose
+  jobs time out can hold E idle for that time after each stop. With
+  co-located reads answered 1,090 cycles late the wait is about 1,000 to
+  1,070 cycles in ``mvp/stop_col_spatial`` and ``mvp/stop_col_temporal``.
+  It was not measured through ``hv_top``.
+- A drain reaches the syntax decoder but not the stop input of the MVP,
+  so a B macroblock of a drained context still waits for its co-located
+  read before the drain ends (reasoned from the code, not run).
+- The parked picture ends of ``hv_estage_front`` (one entry per context)
+  add about 700 flip-flops, and the save port now keeps copies of the
+  requests that it answers after a stop. Neither was synthesized.
+- ``top/stop_save_three`` sweeps budgets across the first switch save of
+  its context, but nothing checks that a stop met the save. Before the
+  save path could be left at a stop, 2 of its 8 budgets met one, so a
+  change of timing could leave the case untested.
 - The E-to-R buffer holds 14 records, 8 for a running job and 6 spare
   ones for the last records of a stopped job, and the per-context tables
   of the job counters and of the front end's job-end state are new RAMs.
@@ -400,8 +412,19 @@ Reconstruction, deblocking and memory
 
 - A write burst waits at the head of the write path while an earlier
   burst of any of its beats has no response (Harpswell-VDEC Architecture,
-  section 5), and every write behind it waits too. The cost of such holds
-  on throughput was not measured through ``make perf``.
+  section 5), and every write behind it waits too. Beats are compared
+  whole, so writes to different bytes of one 16-byte beat also wait for
+  each other. The cost of such holds on throughput was not measured
+  through ``make perf``, and the rule is checked by simulation assertions
+  and the port check of the top-level bench, not by a proof.
+- The port check of the top-level bench (``[write_order]``) flags
+  overlapping writes of different AXI IDs only. The clash check of
+  ``mem/random`` let one client issue a 1-beat and a 6-beat write of the
+  same beat, and why it missed them was not traced.
+- The MVP in ``tb_mvp`` (the mbsyn bench built with the MVP) has its hold
+  input tied low, so its stream can start before the MVP's restore ends,
+  which E never allows. Its switch tests do not exercise the kept
+  above-left record in E's order, which ``mvp/resume_*`` do.
 - The memory unit holds a write behind the work-window reads accepted
   before it. A read and a write of the same bytes accepted in the same
   cycle count as simultaneous, so that write does not wait, and a client
