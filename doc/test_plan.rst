@@ -460,8 +460,8 @@ work on it: status 5 (4 for a halt), then idle (halted)            top/drain_aft
 Disable or halt when D takes the first macroblock of the third     top/drain_idle_reads,
 row, reads answered 200 to 600 cycles late: STATUS read back to    top/drain_idle_reads_halt
 back shows idle (halted) only with no transaction of the context
-open, and no read of it is issued after the drain began its record
-wait
+open, and no read of it is issued after the drain began its
+record wait
 Budget that runs out in the cycle of ``E_SWITCHED``, placed by     top/switch_stop
 holding the save write responses until the measured lag before
 the budget, with write responses delayed 400 cycles
@@ -607,8 +607,8 @@ P pictures of a level 4.0 stream whose vectors alternate between   top/mvd_wide_
 two opposite picture corners, so the horizontal mvd reaches 16383  top/mvd_wide_cabac
 quarter samples, against the model
 B pictures of 2x1 macroblocks, one reference frame and three       top/b_slot_reuse
-slots, whose RefPicList1[0] takes the slot of a co-located picture
-read before, against the model
+slots, whose RefPicList1[0] takes the slot of a co-located
+picture read before, against the model
 A context disabled after a B picture that read slot 1 and enabled  top/col_drain
 again on the same windows with a new stream of the same size,
 whose first B picture reads slot 1 after its P picture wrote it,
@@ -689,11 +689,11 @@ cycles later. Budgets on the second B picture of each group from
 35 percent of its charge, so that stops meet direct macroblocks
 waiting for their co-located reads. The checks of
 ``top/budget_bound_refs``, each job that ends on its own has the
-model's status, error bits and counts, and a stopped picture output
-as clean matches the model
+model's status, error bits and counts, and a stopped picture
+output as clean matches the model
 The same with 4x2 CABAC and spatial direct, 4x3 CAVLC with the     top/stop_colocated_cabac_spatial,
-co-located reads 400 cycles late, 2x2 at 1,200 cycles from 60     top/stop_colocated_cavlc_temporal,
-percent of the charge, and every budget within 5 cycles of the     top/stop_colocated_2x2,
+co-located reads 400 cycles late, 2x2 at 1,200 cycles from         top/stop_colocated_cavlc_temporal,
+60 percent of the charge, and every budget within 5 cycles of      top/stop_colocated_2x2,
 two largest overshoots of the 4x2 CAVLC sweep                      top/stop_colocated_window
 3x2 P pictures beside two clean contexts of 2x1 P pictures,        top/stop_save_three,
 QUANTUM 64, SWITCH_N drawn from 1 to 4, write responses 300        top/stop_save_three_sweep,
