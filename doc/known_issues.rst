@@ -61,8 +61,8 @@ Test                                    Reason
                                         order, so a one-cycle step does not converge. Every job
                                         ended 2 charged cycles after its stop. The ``E_SWITCHED``
                                         case is reached only by ``estage/stop_phases``
-``top/switch_cost``                     The save of a mid-slice context takes 365 cycles and the
-                                        restore of an open slice 1,013, 1,378 together against
+``top/switch_cost``                     The save of a mid-slice context takes 843 cycles and the
+                                        restore of an open slice 1,344, 2,187 together against
                                         the budget of 600 (section 3). On this version the grant
                                         order no longer puts the two in one switch, so the test
                                         times the two halves apart and checks their sum
@@ -82,12 +82,12 @@ Test                                    Reason
                                         Every picture is bit-exact
 ``top/shares``                          Four backlogged contexts weighted 4:2:1:1 with 64x64 P
                                         jobs of about 2,000 charged cycles at QUANTUM 2048 get
-                                        38.2, 30.5, 15.5 and 15.9 percent over a window of
-                                        237,793 cycles, against 50, 25, 12.5 and 12.5 within 5
+                                        37.7, 31.4, 15.3 and 15.6 percent over a window of
+                                        239,289 cycles, against 50, 25, 12.5 and 12.5 within 5
                                         percent. Each job end of the weight-4 context hands E
                                         to another context (section 4)
-``top/arb_shares``                      The same with 3x2 P jobs over 600,000 cycles: 25.3,
-                                        25.4, 24.1 and 25.2 percent (section 4)
+``top/arb_shares``                      The same with 3x2 P jobs over 600,000 cycles: 26.6,
+                                        24.8, 24.2 and 24.5 percent (section 4)
 ``dbf/budget_nv12``                     180 cycles a macroblock with the NV12 copy at 150-cycle
                                         write responses, against the budget of 96, because the
                                         NV12 captures, emissions and write-outs follow one another
@@ -134,8 +134,8 @@ macroblock through hv_top                16x16)              about 40 in the uni
 with the NV12 copy                                           150-cycle responses (85 to 91    ``dbf/budget_*``,
                                                              without it), 214 and 425 at      ``dbf/latency400_*``
                                                              400-cycle responses
-Context switch in mid-slice              600 (architecture)  1,378 through hv_top (save 365,  ``top/switch_cost``,
-                                                             restore 1,013), 3,347 in         ``top/stress_9``,
+Context switch in mid-slice              600 (architecture)  2,187 through hv_top (save 843,  ``top/switch_cost``,
+                                                             restore 1,344), 3,347 in         ``top/stress_9``,
                                                              ``top/stress_9`` and 3,760 in    ``top/midrow_end``
                                                              ``top/midrow_end`` with slow
                                                              write responses
@@ -144,9 +144,9 @@ Setup slack at 333 MHz, slow corner      at least 0          ``hv_mc`` -7,397.8 
                                                              -31.4 ps (3) on their own, the
                                                              whole design not timed with
                                                              every unit linked
-Fairness, 4:2:1:1 with every job         within 5% of each   38.2, 30.5, 15.5 and 15.9% with  ``top/shares``,
-shorter than its context's credit        weight's share      64x64 P jobs, 25.3, 25.4, 24.1   ``top/arb_shares``
-                                                             and 25.2% with 3x2 P jobs
+Fairness, 4:2:1:1 with every job         within 5% of each   37.7, 31.4, 15.3 and 15.6% with  ``top/shares``,
+shorter than its context's credit        weight's share      64x64 P jobs, 26.6, 24.8, 24.2   ``top/arb_shares``
+                                                             and 24.5% with 3x2 P jobs
 =======================================  ==================  ===============================  ==========================
 
 ``make perf`` decoded the whole conforming set on the version before the
@@ -296,9 +296,8 @@ Entropy stage and scheduling
   at the same time over a save port that routes each read beat to its
   unit by tag, and the short records are read ahead of the image, whose
   reads are paced to one burst while other restores are open. A
-  mid-slice save takes 365 cycles and an open-slice restore 1,013 in
-  ``top/switch_cost`` (one whole switch took 1,728 on that change alone,
-  3,418 before). The read
+  mid-slice save takes 843 cycles and an open-slice restore 1,344 in
+  ``top/switch_cost`` on this version. The read
   beats of the save port return in request order through a response
   buffer of 32 beats with a round trip of about 190 cycles, which bounds
   a restore of about 145 beats to roughly 850 cycles (reasoned, not
@@ -346,9 +345,9 @@ Entropy stage and scheduling
   cycles against jobs of about 1,300 charged cycles. E then goes to
   another context, which keeps E to its own job end, because each pass of
   the scan gives it credit again. The contexts take about one job each in
-  turn whatever their weights: 25.3, 25.4, 24.1 and 25.2 percent of
-  4:2:1:1 with 3x2 P jobs (``top/arb_shares``) and 38.2, 30.5, 15.5 and
-  15.9 percent with 64x64 P jobs (``top/shares``), against 50, 25, 12.5
+  turn whatever their weights: 26.6, 24.8, 24.2 and 24.5 percent of
+  4:2:1:1 with 3x2 P jobs (``top/arb_shares``) and 37.7, 31.4, 15.3 and
+  15.6 percent with 64x64 P jobs (``top/shares``), against 50, 25, 12.5
   and 12.5. Turn rules that keep the owner's turn through the gap between
   its jobs were tried in this version, with a stand-in that holds E in
   the gap and gives it back at its first switch point or at its job end.
