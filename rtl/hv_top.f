@@ -12,6 +12,7 @@ rtl/sched/hv_sched_fetch.sv
 rtl/sched/hv_sched_comp.sv
 rtl/sched/hv_sched_ctx.sv
 rtl/sched/hv_sched.sv
+rtl/sched/hv_sched_fence.sv
 rtl/regs/hv_regs.sv
 rtl/estage/hv_bsfe_pkg.sv
 rtl/estage/hv_bsfe_expg.sv

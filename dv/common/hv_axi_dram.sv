@@ -117,6 +117,8 @@ module hv_axi_dram
   longint unsigned                  war_count = 0;
   longint unsigned                  order_count = 0;
   longint unsigned                  last_issue[NUM_CTX];
+  // Issue cycle of the last job record of each context
+  longint unsigned                  job_record_issue[NUM_CTX];
 
   hv_dram_burst                     read_list          [$];
   hv_dram_burst                     read_cur;
@@ -252,8 +254,12 @@ module hv_axi_dram
     end
   endfunction
 
-  // Record write: every data write of the context issued before it has its
-  // response. Frame-slot write: the slot is not named by an output record
+  // Record write: every data write of the context issued before the job
+  // record of the job before has its response. A job starts at the earliest
+  // while the record of the job before it is pending, so each write issued
+  // before that record belongs to this job or an earlier one. Whether the
+  // job's later writes are answered is checked by the pixels that its records
+  // find final. Frame-slot write: the slot is not named by an output record
   // that software still holds.
   function automatic void check_write_order(hv_dram_burst write);
     hv_dram_burst pending[$];
@@ -264,7 +270,8 @@ module hv_axi_dram
       pending = write_list;
       foreach (resp_list[i]) pending.push_back(resp_list[i]);
       foreach (pending[i]) begin
-        if (pending[i].port_ctx == ctx && data_window(pending[i].port_win)) begin
+        if (pending[i].port_ctx == ctx && data_window(pending[i].port_win) &&
+            pending[i].issued < job_record_issue[ctx]) begin
           order_fail($sformatf(
                      "[record_order] DRAM: record write of context %0d at 0x%010h issued at cycle %0d while its data write at 0x%010h (window %0d, issued at cycle %0d) has no response",
                      ctx, write.addr, cycle, pending[i].addr, pending[i].port_win,
@@ -313,6 +320,9 @@ module hv_axi_dram
       entry.done_time = 0;
       entry.resp      = write.resp;
       if (record_log) records.push_back(entry);
+      if (entry.word0[7:0] == REC_TYPE_JOB && write.port_ctx >= 0) begin
+        job_record_issue[write.port_ctx] = write.issued;
+      end
       if (entry.word0[7:0] == REC_TYPE_OUTPUT && write.port_ctx >= 0) begin
         store.slot_final[write.port_ctx][entry.word0[12:8]]      = 1;
         store.slot_final_time[write.port_ctx][entry.word0[12:8]] = write.issued;
@@ -364,6 +374,7 @@ module hv_axi_dram
       reads_out  = 0;
       writes_out = 0;
       for (int c = 0; c < NUM_CTX; c++) last_issue[c] = 0;
+      for (int c = 0; c < NUM_CTX; c++) job_record_issue[c] = 0;
       awready_o <= 1'b0;
       wready_o  <= 1'b0;
       arready_o <= 1'b0;

@@ -30,6 +30,6 @@ bind hv_sched hv_sched_cover u_cover (
   .rst_ni   (rst_ni),
   .saving_i (estate_q == ES_SAVE),
   .stop_i   (stop_q),
-  .waiting_i(active & ring_busy & ~job_active & ~done_pending),
+  .waiting_i(active & ring_busy & ~job_active & ~rec_two),
   .room_i   (room_q)
 );

@@ -138,6 +138,8 @@ module tb_dbf;
     .dbf_wrsp_valid_i (wrsp_valid),
     .dbf_wrsp_ready_o (wrsp_ready),
     .dbf_wrsp_i       (wrsp),
+    .job_mark_valid_o (),
+    .job_mark_ctx_o   (),
     .busy_o           (busy)
   );
 

@@ -238,7 +238,7 @@ module tb_perf;
             wait_idle[c]++;
           end else if (u_dut.u_sched.ready_now[c]) begin
             wait_runnable[c]++;
-          end else if (u_dut.u_sched.done_pending[c]) begin
+          end else if (u_dut.u_sched.rec_two[c]) begin
             wait_record[c]++;
           end else if (!u_dut.u_sched.slot_free_i[c]) begin
             wait_slot[c]++;

@@ -77,6 +77,8 @@ module tb_sched;
   logic                                    job_done_valid;
   logic                                    job_done_ready;
   job_done_t                               job_done;
+  logic                                    fence_valid;
+  logic       [  CTX_W-1:0]                fence_ctx;
   logic                                    stop;
   logic                                    out_valid;
   logic                                    out_ready;
@@ -200,6 +202,8 @@ module tb_sched;
       .job_done_valid_i (job_done_valid),
       .job_done_ready_o (job_done_ready),
       .job_done_i       (job_done),
+      .fence_valid_i    (fence_valid),
+      .fence_ctx_i      (fence_ctx),
       .stop_o           (stop),
       .out_valid_i      (out_valid),
       .out_ready_o      (out_ready),
@@ -249,7 +253,9 @@ module tb_sched;
       .out_ctx_o       (out_ctx),
       .drain_i         (drain),
       .busy_o          (estage_busy),
-      .wr_pending_o    (wr_pending)
+      .wr_pending_o    (wr_pending),
+      .fence_valid_o   (fence_valid),
+      .fence_ctx_o     (fence_ctx)
   );
 
   tb_sched_mem u_mem (
@@ -616,6 +622,8 @@ module tb_sched;
       "mem_error":      test_mem_error();
       "irq_stats":      test_irq_stats();
       "drain_race":     test_drain_race();
+      "record_ahead":   test_record_ahead();
+      "drain_two":      test_drain_two();
       default:          tb_fail($sformatf("unknown test %s", test_name));
     endcase
 

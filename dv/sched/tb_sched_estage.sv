@@ -29,7 +29,11 @@ module tb_sched_estage
     input  logic      [NUM_CTX-1:0] drain_i,
 
     output logic [NUM_CTX-1:0] busy_o,
-    output logic [NUM_CTX-1:0] wr_pending_o
+    output logic [NUM_CTX-1:0] wr_pending_o,
+
+    // Job boundary once the job's data writes are answered
+    output logic             fence_valid_o,
+    output logic [CTX_W-1:0] fence_ctx_o
 );
 
   typedef enum logic [2:0] {
@@ -64,6 +68,11 @@ module tb_sched_estage
   bit                          in_header;
   int unsigned                 job_count    [NUM_CTX];
   longint unsigned             pending_until[NUM_CTX];
+  logic            [     15:0] fence_queue  [NUM_CTX][$];
+
+  function automatic int job_key(int c, logic [15:0] index);
+    return c * 65536 + int'(index);
+  endfunction
 
   // ==========================================================================
   // Job end: expected records for the completion ring
@@ -161,6 +170,9 @@ module tb_sched_estage
       out_ctx_o        <= '0;
       busy_o           <= '0;
       wr_pending_o     <= '0;
+      fence_valid_o    <= 1'b0;
+      fence_ctx_o      <= '0;
+      for (int c = 0; c < NUM_CTX; c++) fence_queue[c].delete();
     end else begin
       now++;
       switched_o <= 1'b0;
@@ -201,6 +213,8 @@ module tb_sched_estage
               desc[ctx]       = grant_i.desc;
               desc_index[ctx] = next_desc_index[ctx];
               next_desc_index[ctx]++;
+              job_data_until[job_key(ctx, desc_index[ctx])] = 0;
+              if (fence_queue[ctx].size() != 0) early_starts++;
               mbs_done[ctx]     = 0;
               mbs_total[ctx]    = grant_i.desc.length;
               headers_left[ctx] = header_points;
@@ -251,7 +265,14 @@ module tb_sched_estage
             mbs_done[ctx]++;
             since_switch[ctx]++;
             if (first_mb_time[ctx] == 0) first_mb_time[ctx] = now;
-            pending_until[ctx] = now + urange(50, write_tail_max);
+            begin
+              longint unsigned tail;
+              tail = now + urange(50, write_tail_max);
+              if (tail > pending_until[ctx]) pending_until[ctx] = tail;
+              if (tail > job_data_until[job_key(ctx, desc_index[ctx])]) begin
+                job_data_until[job_key(ctx, desc_index[ctx])] = tail;
+              end
+            end
             if (drain_i[ctx]) begin
               begin_end(halt_intent[ctx] ? JOB_HALTED : JOB_ABORTED, drain_errors[ctx]);
             end else if (mbs_done[ctx] >= mbs_total[ctx]) begin
@@ -335,6 +356,7 @@ module tb_sched_estage
           if (job_done_valid_o && job_done_ready_i) begin
             job_done_valid_o <= 1'b0;
             result_taken = 1;
+            fence_queue[ctx].push_back(desc_index[ctx]);
           end
           if (sp_valid_o && sp_ack_i) begin
             sp_valid_o <= 1'b0;
@@ -353,8 +375,21 @@ module tb_sched_estage
         default: state = E_IDLE;
       endcase
 
+      // One boundary a cycle, the oldest job of the first context whose
+      // writes are all answered
+      fence_valid_o <= 1'b0;
       for (int c = 0; c < NUM_CTX; c++) begin
-        wr_pending_o[c] <= (pending_until[c] > now);
+        if (fence_queue[c].size() != 0 && job_data_until[job_key(c, fence_queue[c][0])] <= now) begin
+          void'(fence_queue[c].pop_front());
+          fence_valid_o <= 1'b1;
+          fence_ctx_o   <= CTX_W'(c);
+          fences_sent++;
+          break;
+        end
+      end
+
+      for (int c = 0; c < NUM_CTX; c++) begin
+        wr_pending_o[c] <= (pending_until[c] > now) || (fence_queue[c].size() != 0);
         data_pending[c] = (pending_until[c] > now);
       end
     end

@@ -53,6 +53,26 @@ module tb_sched_mem
   int unsigned     o3_violations = 0;
 
   // ==========================================================================
+  // A job record follows every data write of its own job
+  // ==========================================================================
+
+  function automatic void check_job_data(port_txn_t txn);
+    int          key;
+    logic [15:0] index;
+    if (txn.data[0][7:0] != REC_TYPE_JOB) return;
+    index = txn.data[1][79:64];
+    key   = int'(txn.req.ctx) * 65536 + int'(index);
+    if (job_data_until.exists(key) && job_data_until[key] > now) begin
+      o3_violations++;
+      tb_fail($sformatf(
+              "job record of context %0d descriptor %0d written while its data writes lack responses",
+              txn.req.ctx,
+              index
+              ));
+    end
+  endfunction
+
+  // ==========================================================================
   // Window of the issuing context
   // ==========================================================================
 
@@ -139,14 +159,6 @@ module tb_sched_mem
       if (wreq_valid_i && wreq_ready_o) begin
         port_txn_t txn;
         check_window(wreq_i, 1'b1);
-        if (data_pending_i[wreq_i.ctx]) begin
-          o3_violations++;
-          tb_fail($sformatf(
-                  "record write of context %0d at 0x%010h while its data writes lack responses",
-                  wreq_i.ctx,
-                  wreq_i.addr
-                  ));
-        end
         txn.req      = wreq_i;
         txn.ready_at = 0;
         txn.beat     = 0;
@@ -166,6 +178,7 @@ module tb_sched_mem
                    "record write beat with a wrong last flag");
           if (writes[index].data.size() == writes[index].req.len + 1) begin
             writes[index].ready_at = cycle + urange(latency_min, latency_max);
+            check_job_data(writes[index]);
           end
         end
       end

@@ -63,6 +63,11 @@ package tb_sched_pkg;
   // ==========================================================================
 
   longint unsigned now = 0;
+
+  // Last data write answer of each job, by context and descriptor index
+  longint unsigned job_data_until[int];
+  longint unsigned fences_sent = 0;
+  longint unsigned early_starts = 0;
   longint unsigned charged[NUM_CTX];
   longint unsigned grants[NUM_CTX];
   longint unsigned jobs_started[NUM_CTX];

@@ -677,10 +677,10 @@ task automatic test_late_error();
 
   post_job(5, 12);
   for (int wait_cycles = 0; wait_cycles < 200000; wait_cycles++) begin
-    if (u_sched.done_pending[5] && data_pending[5]) break;
+    if (u_sched.rec_any[5] && data_pending[5]) break;
     run_cycles(1);
   end
-  if (!(u_sched.done_pending[5] && data_pending[5])) begin
+  if (!(u_sched.rec_any[5] && data_pending[5])) begin
     tb_fail("context 5 never waited for its writes after its job end");
     return;
   end
@@ -996,4 +996,95 @@ task automatic test_drain_race();
   grant_ready_percent = 4;
   for (int k = 0; k < 8; k++) drain_race_trial(2, k >= 4, k[0]);
   $display("drain_race: %0d late starts", race_late_starts);
+endtask
+
+// ============================================================================
+// Next job while the record before is pending
+// ============================================================================
+
+// Time from each job end to the grant of the context's next job
+longint unsigned restart_end  [NUM_CTX];
+longint unsigned restart_worst[NUM_CTX];
+longint unsigned restarts     [NUM_CTX];
+
+always @(posedge clk) begin
+  if (rst_n) begin
+    if (job_done_valid && job_done_ready) restart_end[job_done.ctx] = now;
+    if (grant_valid && grant_ready && grant.new_job && restart_end[grant.ctx] != 0) begin
+      if (now - restart_end[grant.ctx] > restart_worst[grant.ctx]) begin
+        restart_worst[grant.ctx] = now - restart_end[grant.ctx];
+      end
+      restarts[grant.ctx]++;
+      restart_end[grant.ctx] = 0;
+    end
+  end
+end
+
+// Jobs of 1,600 cycles whose data writes are answered up to 1,000 cycles
+// after their last macroblock. Each job starts from a descriptor read ahead,
+// and the records still come in ring order after their own job's writes.
+task automatic test_record_ahead();
+  bit ok;
+  regs.write(REG_CTRL, 32'h1);
+  setup_ctx(4, 1'b0, 1, 10, 40);
+  write_tail_max = 1000;
+  consumer_mask  = 32'h10;
+  consumer_on    = 1;
+  for (int j = 0; j < 12; j++) post_job(4, 40);
+  wait_jobs(4, 12, 400000, ok);
+  tb_check(ok, $sformatf("context 4 completed %0d of 12 jobs", jobs_ended[4]));
+  run_cycles(20000);
+  $display("record_ahead: %0d jobs started behind a pending record, worst restart %0d cycles",
+           early_starts, restart_worst[4]);
+  tb_check(early_starts >= 6, $sformatf(
+           "%0d of 11 jobs started while the record before was pending, expected 6 or more",
+           early_starts));
+  tb_check(restart_worst[4] < 200, $sformatf(
+           "next job granted %0d cycles after a job end, limit 200", restart_worst[4]));
+  tb_check(expected_rec[4].size() == 0, "records of the jobs were not all written");
+  tb_check(comp_pi[4] == 16'd24, $sformatf("COMP_PI %0d after 12 jobs, expected 24", comp_pi[4]));
+endtask
+
+// A halt and a disable while one job waits for its record and the next one
+// runs: both jobs get their records, the running one status 4 or 5
+task automatic drain_two_trial(int c, bit halt);
+  bit              ok;
+  logic     [31:0] ci;
+  longint unsigned limit;
+
+  setup_ctx(c, 1'b0, 1, 10, 40);
+  for (int j = 0; j < 4; j++) post_job(c, 30);
+  limit = now + 200000;
+  while (!(u_estage.in_job[c] && (u_estage.fence_queue[c].size() != 0) && jobs_started[c] >= 2) &&
+         now < limit) begin
+    @(posedge clk);
+  end
+  tb_check(now < limit, $sformatf("context %0d never ran a job behind a pending record", c));
+  tb_check(expected_rec[c].size() != 0, $sformatf("context %0d: no record pending", c));
+
+  halt_intent[c] = halt;
+  if (halt) ctx_drv[c].halt();
+  else ctx_drv[c].disable_ctx();
+  wait_idle(32'(1) << c, 200000, ok);
+  tb_check(ok, $sformatf("context %0d did not drain", c));
+  model.drained(c, halt);
+  ctx_drv[c].check_reg(CREG_STATUS, halt ? "STATUS after a halt" : "STATUS after a disable");
+  ctx_drv[c].read_reg(CREG_DESC_CI, ci);
+  tb_check(ci[15:0] == 16'(jobs_started[c]), $sformatf(
+           "context %0d DESC_CI %0d after the drain, %0d jobs were started", c, ci[15:0],
+           jobs_started[c]));
+  run_cycles(5000);
+  tb_check(expected_rec[c].size() == 0, $sformatf("context %0d: records of started jobs missing",
+                                                  c));
+  tb_check(comp_pi[c] == 16'(2 * jobs_started[c] - 1), $sformatf(
+           "context %0d COMP_PI %0d after %0d jobs", c, comp_pi[c], jobs_started[c]));
+endtask
+
+task automatic test_drain_two();
+  regs.write(REG_CTRL, 32'h1);
+  write_tail_max = 3000;
+  consumer_mask  = 32'h30;
+  consumer_on    = 1;
+  drain_two_trial(4, 1'b1);
+  drain_two_trial(5, 1'b0);
 endtask

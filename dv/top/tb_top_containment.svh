@@ -53,7 +53,7 @@
     tb_note($sformatf(
             "%s: context %0d state %0d, ring %0d, job %0d, record pending %0d, descriptor %0d bad %0d fetching %0d, slot free %0d, room %0d, busy %0d",
             label, ctx, u_dut.u_sched.cstate[ctx], u_dut.u_sched.ring_busy[ctx],
-            u_dut.u_sched.job_active[ctx], u_dut.u_sched.done_pending[ctx],
+            u_dut.u_sched.job_active[ctx], u_dut.u_sched.rec_any[ctx],
             u_dut.u_sched.desc_loaded[ctx], u_dut.u_sched.desc_bad[ctx],
             u_dut.u_sched.fetching[ctx], u_dut.u_sched.slot_free_i[ctx], u_dut.u_sched.room_q[ctx],
             u_dut.u_sched.busy[ctx]));

@@ -152,7 +152,7 @@
       begin
         race_wait_job_done(ctx);
         repeat (20) @(posedge clk);
-        tb_check(u_dut.u_sched.done_pending[ctx] && !u_dut.u_sched.job_active[ctx] &&
+        tb_check(u_dut.u_sched.rec_any[ctx] && !u_dut.u_sched.job_active[ctx] &&
                  (u_dut.rstage_busy[ctx] || u_dut.dstage_busy[ctx]), $sformatf(
                  "context %0d: R and D not working on the ended job at the %s", ctx, how));
         if (halt) ctx_drv[ctx].halt();

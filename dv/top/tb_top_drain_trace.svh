@@ -22,9 +22,9 @@ always @(posedge clk) begin
              u_dut.wr_pending[c],
              u_dut.u_sched.comp_active && (int'(u_dut.u_sched.comp_ctx) == c)};
       if (state inside {hv_sched_pkg::CS_DRAIN, hv_sched_pkg::CS_FINISH} && now != draintrace_last[c]) begin
-        $display("DRAINTRACE %0d ctx %0d %s in_e %b fetching %b busy E %b R %b D %b mem %b wr %b comp %b job_active %b done_pending %b",
+        $display("DRAINTRACE %0d ctx %0d %s in_e %b fetching %b busy E %b R %b D %b mem %b wr %b comp %b job_active %b record pending %b",
                  top_cycle, c, state.name(), now[7], now[6], now[5], now[4], now[3], now[2], now[1],
-                 now[0], u_dut.u_sched.job_active[c], u_dut.u_sched.done_pending[c]);
+                 now[0], u_dut.u_sched.job_active[c], u_dut.u_sched.rec_any[c]);
       end
       draintrace_last[c] = now;
     end

@@ -50,6 +50,10 @@ module hv_dbf
   output logic      dbf_wrsp_ready_o,
   input  mem_wrsp_t dbf_wrsp_i,
 
+  // Job marker taken once the writes before it are offered
+  output logic             job_mark_valid_o,
+  output logic [CTX_W-1:0] job_mark_ctx_o,
+
   output logic [NUM_CTX-1:0] busy_o
 );
 
@@ -485,6 +489,9 @@ module hv_dbf
   assign sp_free_valid_o = dispatch && (head.hdr.kind == REC_END);
   assign sp_free_tag_o = head.hdr.sp_tag;
 
+  assign job_mark_valid_o = dispatch && (head.hdr.kind == REC_JOB);
+  assign job_mark_ctx_o = head.hdr.ctx;
+
   // ==========================================================================
   // Sequencer
   // ==========================================================================
@@ -552,6 +559,9 @@ module hv_dbf
 
   `HV_ASSERT(a_one_writer, !(wb_wreq_valid && nv_wreq_valid) && !(wb_wdat_valid && nv_wdat_valid))
   `HV_ASSERT(a_pix_order, !((state == ST_LOAD) && hq_valid && (head.hdr.kind != REC_MB)))
+  `HV_ASSERT(
+    a_job_mark_written,
+    !job_mark_valid_o || !(held.valid && (held.ctx == head.hdr.ctx) && !held.written && !drain_i[held.ctx]))
   `HV_ASSERT(a_rsp_only_waiting, !dbf_rsp_valid_i || dbf_rsp_ready_o)
   `HV_ASSERT_HANDSHAKE(a_req, dbf_req_valid_o, dbf_req_ready_i, dbf_req_o)
   `HV_ASSERT_HANDSHAKE(a_sp_rd, sp_rd_valid_o, sp_rd_ready_i, sp_rd_o)

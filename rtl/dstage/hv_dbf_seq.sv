@@ -103,6 +103,7 @@ module hv_dbf_seq
   logic                     pend_stale;
   logic                     pend_drop;
   logic                     hold_for_bg;
+  logic                     job_wait;
 
   assign ctx = head_i.hdr.ctx;
   assign mb_x = head_i.hdr.mb_x;
@@ -122,8 +123,12 @@ module hv_dbf_seq
   // steps, because the strips and settings must not change under it
   assign hold_for_bg = (head_i.hdr.kind != REC_MB) || !geo_valid_i
                     || (geo_tag_i != head_i.hdr.sp_tag) || (geo_ctx_i != ctx);
+  // A job marker leaves only once every write before it is offered, because
+  // its record waits for the answers counted from here
+  assign job_wait = (head_i.hdr.kind == REC_JOB) && !(wb_idle_i && nv_idle_i && !bg_busy_i);
+
   assign dispatch_o = (state_q == ST_IDLE) && hq_valid_i && !pend_drop
-                   && !(bg_hold_i && hold_for_bg);
+                   && !(bg_hold_i && hold_for_bg) && !job_wait;
 
   // ==========================================================================
   // Sequencer
@@ -160,8 +165,11 @@ module hv_dbf_seq
         ST_IDLE: begin
           if (pend_drop) begin
             pend_valid_q <= 1'b0;
-          end else if (hq_valid_i && !(bg_hold_i && hold_for_bg)) begin
+          end else if (hq_valid_i && !(bg_hold_i && hold_for_bg) && !job_wait) begin
             unique case (head_i.hdr.kind)
+              REC_JOB: begin
+                state_q <= ST_POP;
+              end
               // Open NV12 strips go out at a slice end as well, because the
               // job may end there and its record must follow their writes
               REC_END: begin

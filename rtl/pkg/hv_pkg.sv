@@ -386,7 +386,8 @@ package hv_pkg;
   typedef enum logic [1:0] {
     REC_MB     = 2'd0,
     REC_END    = 2'd1,
-    REC_SWITCH = 2'd2
+    REC_SWITCH = 2'd2,
+    REC_JOB    = 2'd3
   } rec_kind_e;
 
   typedef enum logic [1:0] {

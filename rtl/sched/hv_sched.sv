@@ -62,6 +62,8 @@ module hv_sched
   input  logic                  job_done_valid_i,
   output logic                  job_done_ready_o,
   input  job_done_t             job_done_i,
+  input  logic                  fence_valid_i,
+  input  logic      [CTX_W-1:0] fence_ctx_i,
   output logic                  stop_o,
   input  logic                  out_valid_i,
   output logic                  out_ready_o,
@@ -105,7 +107,13 @@ module hv_sched
   logic     [NUM_CTX-1:0][IDX_W-1:0] comp_pi;
   logic     [NUM_CTX-1:0]            desc_loaded;
   logic     [NUM_CTX-1:0]            job_active;
-  logic     [NUM_CTX-1:0]            done_pending;
+  logic     [NUM_CTX-1:0]            rec_any;
+  logic     [NUM_CTX-1:0]            rec_two;
+  logic     [NUM_CTX-1:0]            rec_fenced;
+  logic     [NUM_CTX-1:0]            rec_next;
+  logic     [NUM_CTX-1:0]            rec_entry;
+  logic     [NUM_CTX-1:0]            fetch_free;
+  logic     [NUM_CTX-1:0][IDX_W-1:0] rec_idx;
   logic     [NUM_CTX-1:0]            room_q;
   logic     [NUM_CTX-1:0][CYC_W-1:0] job_cycles_q;
 
@@ -146,7 +154,6 @@ module hv_sched
   logic     [NUM_CTX-1:0]            fetching;
   logic     [NUM_CTX-1:0]            desc_bad;
   logic     [NUM_CTX-1:0]            enable_rise;
-  logic     [NUM_CTX-1:0]            fail_write;
   logic     [NUM_CTX-1:0]            need_fetch;
   logic                              charge;
 
@@ -166,9 +173,11 @@ module hv_sched
     end
   end
 
+  // A job may start while the record of the one before is pending, once E
+  // has no work of that job left
   assign backlogged = active & (ring_busy | job_active);
-  assign startable  = active & ring_busy & ~job_active & ~done_pending & slot_free_i & room_q &
-                      {NUM_CTX{glb_enable_i}};
+  assign startable  = active & ring_busy & ~job_active & ~rec_two & ~(rec_any & estage_busy_i) &
+                      slot_free_i & room_q & {NUM_CTX{glb_enable_i}};
   assign ready_now  = (active & job_active & {NUM_CTX{glb_enable_i}}) |
                       (startable & desc_loaded & ~desc_bad);
   assign runnable = ready_now & ~in_e;
@@ -177,7 +186,7 @@ module hv_sched
   assign want = cand | (holding & job_active & active & {NUM_CTX{estate_q == ES_RUN}});
   assign busy = estage_busy_i | rstage_busy_i | dstage_busy_i | mem_busy_i | wr_pending_i;
   assign work = rstage_busy_i | dstage_busy_i;
-  assign need_fetch = active & ring_busy & ~desc_loaded & ~job_active & ~done_pending;
+  assign need_fetch = active & ring_busy & ~desc_loaded & fetch_free;
 
   // The arbiter sees the sets a cycle late, and a grant is checked against
   // the current state before it is presented.
@@ -193,16 +202,19 @@ module hv_sched
     end
   end
 
-  // Completion ring room, a cycle late, which only delays a start
+  // Completion ring room, a cycle late, which only delays a start. A job
+  // whose record is pending keeps its own share of the room.
   logic [NUM_CTX-1:0] room;
 
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
       logic [IDX_W:0] size;
       logic [IDX_W:0] used;
+      logic [IDX_W:0] need;
       size    = (IDX_W + 1)'(1) << ctx_cfg_i[c].comp_ring_log2;
       used    = (IDX_W + 1)'(comp_pi[c] - comp_ci_i[c]);
-      room[c] = (size >= (IDX_W + 1)'(JOB_RECORDS)) && (used <= size - (IDX_W + 1)'(JOB_RECORDS));
+      need    = rec_any[c] ? (IDX_W + 1)'(2 * JOB_RECORDS) : (IDX_W + 1)'(JOB_RECORDS);
+      room[c] = (size >= need) && (used <= size - need);
     end
   end
 
@@ -297,6 +309,11 @@ module hv_sched
 
   assign e_read = (estate_q == ES_FREE) && (dec == DEC_GRANT);
 
+  // A resume reads the running job's entry, a new job the next descriptor
+  logic read_entry;
+
+  assign read_entry = job_active[dec_ctx] ? job_idx[dec_ctx][0] : desc_ci[dec_ctx][0];
+
   hv_sched_fetch u_fetch (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
@@ -312,6 +329,7 @@ module hv_sched
     .load_err_o      (load_err),
     .rd_en_i         (e_read || tag_rd),
     .rd_ctx_i        (e_read ? dec_ctx : tag_ctx),
+    .rd_entry_i      (e_read ? read_entry : rec_entry[tag_ctx]),
     .rd_desc_o       (rd_desc),
     .desc_req_valid_o(desc_req_valid_o),
     .desc_req_ready_i(desc_req_ready_i),
@@ -325,6 +343,7 @@ module hv_sched
   // Completion writer
   // ==========================================================================
 
+  logic                                grant_take;
   logic       [NUM_CTX-1:0]            writable;
   logic                                comp_active;
   logic       [  CTX_W-1:0]            comp_ctx;
@@ -332,15 +351,22 @@ module hv_sched
   comp_done_t                          comp_info;
   logic                                sum_we;
   logic       [  CTX_W-1:0]            sum_ctx;
+  logic                                sum_entry;
   job_sum_t                            sum;
 
   logic       [NUM_CTX-1:0][ERR_W-1:0] job_err;
   logic       [NUM_CTX-1:0][ERR_W-1:0] late_err;
 
+  // The oldest record of a context is written once every R and D write of
+  // its job is answered. With the next job started, E has none of its work
+  // left. Otherwise, and in a drain, the whole context must be quiet.
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
-      writable[c] = done_pending[c] && !busy[c] && !in_e[c] &&
-                    ((cstate[c] == CS_ACTIVE) || (cstate[c] == CS_FINISH));
+      writable[c] = rec_any[c] && (
+                    ((cstate[c] == CS_ACTIVE) && rec_fenced[c] &&
+                     (rec_next[c] || (!busy[c] && !in_e[c]))) ||
+                    (((cstate[c] == CS_ACTIVE) || (cstate[c] == CS_FINISH)) &&
+                     !busy[c] && !in_e[c]));
     end
   end
 
@@ -353,13 +379,17 @@ module hv_sched
     .out_ctx_i        (out_ctx_i),
     .sum_we_i         (sum_we),
     .sum_ctx_i        (sum_ctx),
+    .sum_entry_i      (sum_entry),
     .sum_i            (sum),
+    .start_i          (grant_take && grant_q.new_job),
+    .start_ctx_i      (hold_ctx_q),
+    .start_behind_i   (rec_any[hold_ctx_q]),
     .eligible_i       (writable),
     .ring_base_i      (comp_base),
     .ring_log2_i      (comp_log2),
     .comp_pi_i        (comp_pi),
-    .job_idx_i        (job_idx),
-    .job_cycles_i     (job_cycles_q),
+    .rec_idx_i        (rec_idx),
+    .rec_entry_i      (rec_entry),
     .job_err_i        (job_err),
     .late_err_i       (late_err),
     .cut_i            (cut),
@@ -390,7 +420,6 @@ module hv_sched
   logic done_take;
   logic done_holder;
   logic release_e;
-  logic grant_take;
   logic offer_ok;
 
   assign job_done_ready_o = 1'b1;
@@ -517,11 +546,6 @@ module hv_sched
       end else if (charge) begin
         job_cycles_q[hold_ctx_q] <= hold_cycles + 1'b1;
       end
-      for (int c = 0; c < NUM_CTX; c++) begin
-        if (fail_write[c]) begin
-          job_cycles_q[c] <= '0;
-        end
-      end
       expired_q <= charge && !grant_take && spent_next;
     end
   end
@@ -604,6 +628,10 @@ module hv_sched
     .timed_out_i     (timed_out),
     .done_take_i     (done_take),
     .job_done_i      (job_done_i),
+    .charge_i        (charge),
+    .cycles_i        (job_cycles_q),
+    .fence_valid_i   (fence_valid_i),
+    .fence_ctx_i     (fence_ctx_i),
     .comp_active_i   (comp_active),
     .comp_ctx_i      (comp_ctx),
     .comp_done_i     (comp_done),
@@ -611,18 +639,24 @@ module hv_sched
     .cstate_o        (cstate),
     .enable_rise_o   (enable_rise),
     .job_active_o    (job_active),
-    .done_pending_o  (done_pending),
+    .rec_any_o       (rec_any),
+    .rec_two_o       (rec_two),
+    .rec_fenced_o    (rec_fenced),
+    .rec_next_o      (rec_next),
+    .rec_entry_o     (rec_entry),
+    .fetch_free_o    (fetch_free),
     .desc_loaded_o   (desc_loaded),
     .desc_ci_o       (desc_ci),
     .comp_pi_o       (comp_pi),
     .job_idx_o       (job_idx),
-    .fail_write_o    (fail_write),
+    .rec_idx_o       (rec_idx),
     .halt_done_o     (halt_done),
     .leave_o         (leave),
     .cut_o           (cut),
     .cut_halt_o      (cut_halt),
     .sum_we_o        (sum_we),
     .sum_ctx_o       (sum_ctx),
+    .sum_entry_o     (sum_entry),
     .sum_o           (sum),
     .job_err_o       (job_err),
     .late_err_o      (late_err)
@@ -657,7 +691,7 @@ module hv_sched
       stat_ctx_o     <= comp_ctx;
       stat_mbs_o     <= comp_info.mbs_decoded;
       stat_conceal_o <= comp_info.mbs_concealed;
-      stat_cycles_o  <= job_cycles_q[comp_ctx];
+      stat_cycles_o  <= comp_info.cycles;
       stat_error_o   <= (comp_info.errors != '0);
     end
   end
@@ -690,7 +724,7 @@ module hv_sched
 
   `HV_ASSERT_HANDSHAKE_ABORT(a_grant, grant_valid_o, grant_ready_i, grant_o, !offer_ok)
   `HV_ASSERT(a_grant_ready_ctx, !grant_valid_o || (active[grant_o.ctx] && !leave[grant_o.ctx]))
-  `HV_ASSERT(a_out_job, !out_valid_i || job_active[out_ctx_i] || done_pending[out_ctx_i])
+  `HV_ASSERT(a_out_job, !out_valid_i || job_active[out_ctx_i] || rec_any[out_ctx_i])
   `HV_ASSERT(a_grant_active, !(grant_valid_o && !$past(grant_valid_o)) || active[grant_o.ctx])
   `HV_ASSERT_KNOWN(a_grant_known, grant_valid_o)
   `HV_ASSERT_KNOWN(a_stop_known, stop_o)

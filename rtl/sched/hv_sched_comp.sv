@@ -17,18 +17,24 @@ module hv_sched_comp
   input  out_rec_t             out_i,
   input  logic     [CTX_W-1:0] out_ctx_i,
 
-  // Job summaries, one per context
+  // Job summaries, one per job entry
   input logic                 sum_we_i,
   input logic     [CTX_W-1:0] sum_ctx_i,
+  input logic                 sum_entry_i,
   input job_sum_t             sum_i,
+
+  // Job start behind a pending record, which splits the output records
+  input logic             start_i,
+  input logic [CTX_W-1:0] start_ctx_i,
+  input logic             start_behind_i,
 
   // Contexts whose records may be written, and what goes in them
   input logic [NUM_CTX-1:0]             eligible_i,
   input logic [NUM_CTX-1:0][PAGE_W-1:0] ring_base_i,
   input logic [NUM_CTX-1:0][       3:0] ring_log2_i,
   input logic [NUM_CTX-1:0][ IDX_W-1:0] comp_pi_i,
-  input logic [NUM_CTX-1:0][ IDX_W-1:0] job_idx_i,
-  input logic [NUM_CTX-1:0][ CYC_W-1:0] job_cycles_i,
+  input logic [NUM_CTX-1:0][ IDX_W-1:0] rec_idx_i,
+  input logic [NUM_CTX-1:0]             rec_entry_i,
   input logic [NUM_CTX-1:0][ ERR_W-1:0] job_err_i,
   input logic [NUM_CTX-1:0][ ERR_W-1:0] late_err_i,
   input logic [NUM_CTX-1:0]             cut_i,
@@ -63,28 +69,56 @@ module hv_sched_comp
   // Output record queues
   // ==========================================================================
 
+  // One ring of MAX_OUT_PER_JOB entries per context. The records of a job
+  // that starts behind a pending record queue behind those of the pending
+  // job, and older_q counts the pending job's share.
   logic [   NUM_CTX-1:0][OUT_CNT_W-1:0] out_count_q;
+  logic [   NUM_CTX-1:0][OUT_CNT_W-1:0] out_head_q;
+  logic [   NUM_CTX-1:0][OUT_CNT_W-1:0] older_q;
+  logic [   NUM_CTX-1:0]                older_valid_q;
   logic                                 out_take;
   logic [OUT_ADDR_W-1:0]                out_waddr;
   logic                                 wr_active_q;
   logic [     CTX_W-1:0]                wr_ctx_q;
   logic                                 finish;
+  logic [ OUT_CNT_W-1:0]                out_total_q;
+  logic [ OUT_CNT_W-1:0]                head_q;
+
+  function automatic logic [OUT_CNT_W-1:0] ring_add(input logic [OUT_CNT_W-1:0] base,
+                                                    input logic [OUT_CNT_W-1:0] offset);
+    logic [OUT_CNT_W:0] sum;
+    sum = (OUT_CNT_W + 1)'(base) + (OUT_CNT_W + 1)'(offset);
+    if (sum >= (OUT_CNT_W + 1)'(MAX_OUT_PER_JOB)) begin
+      sum = sum - (OUT_CNT_W + 1)'(MAX_OUT_PER_JOB);
+    end
+    return OUT_CNT_W'(sum);
+  endfunction
 
   assign out_ready_o = (out_count_q[out_ctx_i] != OUT_CNT_W'(MAX_OUT_PER_JOB)) &&
                        !(wr_active_q && (wr_ctx_q == out_ctx_i));
   assign out_take = out_valid_i && out_ready_o;
-  assign out_waddr   = OUT_ADDR_W'(out_ctx_i) * OUT_ADDR_W'(MAX_OUT_PER_JOB) +
-                       OUT_ADDR_W'(out_count_q[out_ctx_i]);
+  assign out_waddr = OUT_ADDR_W'(out_ctx_i) * OUT_ADDR_W'(MAX_OUT_PER_JOB) + OUT_ADDR_W'(ring_add(
+    out_head_q[out_ctx_i], out_count_q[out_ctx_i]
+  ));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      out_count_q <= '0;
+      out_count_q   <= '0;
+      out_head_q    <= '0;
+      older_q       <= '0;
+      older_valid_q <= '0;
     end else begin
       if (out_take) begin
         out_count_q[out_ctx_i] <= out_count_q[out_ctx_i] + 1'b1;
       end
+      if (start_i && start_behind_i && !(finish && (wr_ctx_q == start_ctx_i))) begin
+        older_valid_q[start_ctx_i] <= 1'b1;
+        older_q[start_ctx_i]       <= out_count_q[start_ctx_i];
+      end
       if (finish) begin
-        out_count_q[wr_ctx_q] <= '0;
+        out_count_q[wr_ctx_q]   <= out_count_q[wr_ctx_q] - out_total_q;
+        out_head_q[wr_ctx_q]    <= ring_add(head_q, out_total_q);
+        older_valid_q[wr_ctx_q] <= 1'b0;
       end
     end
   end
@@ -94,8 +128,8 @@ module hv_sched_comp
   // ==========================================================================
 
   wr_fsm_e                 state_q;
-  logic    [OUT_CNT_W-1:0] out_total_q;
   logic    [OUT_CNT_W-1:0] idx_q;
+  logic                    entry_q;
   logic                    capture_q;
   logic                    req_sent_q;
   logic    [          1:0] beat_q;
@@ -145,6 +179,8 @@ module hv_sched_comp
       wr_active_q <= 1'b0;
       wr_ctx_q    <= '0;
       out_total_q <= '0;
+      head_q      <= '0;
+      entry_q     <= 1'b0;
       idx_q       <= '0;
       capture_q   <= 1'b0;
       req_sent_q  <= 1'b0;
@@ -158,7 +194,9 @@ module hv_sched_comp
           if (start) begin
             wr_active_q <= 1'b1;
             wr_ctx_q    <= pick_ctx;
-            out_total_q <= out_count_q[pick_ctx];
+            out_total_q <= older_valid_q[pick_ctx] ? older_q[pick_ctx] : out_count_q[pick_ctx];
+            head_q      <= out_head_q[pick_ctx];
+            entry_q     <= rec_entry_i[pick_ctx];
             idx_q       <= '0;
             base_q      <= ring_base_i[pick_ctx];
             mask_q      <= IDX_W'((32'd1 << ring_log2_i[pick_ctx]) - 1);
@@ -213,27 +251,29 @@ module hv_sched_comp
     .WIDTH($bits(out_rec_t)),
     .DEPTH(OUT_DEPTH)
   ) u_out_ram (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .we_i   (out_take),
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .we_i(out_take),
     .waddr_i(out_waddr),
     .wdata_i(out_i),
-    .re_i   (read_go && !is_job_rec),
-    .raddr_i(OUT_ADDR_W'(wr_ctx_q) * OUT_ADDR_W'(MAX_OUT_PER_JOB) + OUT_ADDR_W'(idx_q)),
+    .re_i(read_go && !is_job_rec),
+    .raddr_i(OUT_ADDR_W'(wr_ctx_q) * OUT_ADDR_W'(MAX_OUT_PER_JOB) + OUT_ADDR_W'(ring_add(
+      head_q, idx_q
+    ))),
     .rdata_o(out_rdata)
   );
 
   hv_ram_1r1w #(
     .WIDTH($bits(job_sum_t)),
-    .DEPTH(NUM_CTX)
+    .DEPTH(2 * NUM_CTX)
   ) u_sum_ram (
     .clk_i  (clk_i),
     .rst_ni (rst_ni),
     .we_i   (sum_we_i),
-    .waddr_i(sum_ctx_i),
+    .waddr_i({sum_ctx_i, sum_entry_i}),
     .wdata_i(sum_i),
     .re_i   (read_go && is_job_rec),
-    .raddr_i(wr_ctx_q),
+    .raddr_i({wr_ctx_q, entry_q}),
     .rdata_o(sum_rdata)
   );
 
@@ -259,8 +299,8 @@ module hv_sched_comp
 
   always_ff @(posedge clk_i) begin
     if (capture_q) begin
-      rec_q <= is_job_rec ? pack_job_rec(sum_final, tag_i, job_cycles_i[wr_ctx_q],
-                                         job_idx_i[wr_ctx_q]) : pack_out_rec(out_rdata);
+      rec_q <= is_job_rec ? pack_job_rec(sum_final, tag_i, rec_idx_i[wr_ctx_q]) :
+        pack_out_rec(out_rdata);
     end
   end
 
@@ -313,6 +353,7 @@ module hv_sched_comp
   // ==========================================================================
 
   logic [ ERR_W-1:0] errors_q;
+  logic [ CYC_W-1:0] cycles_q;
   logic [MBADDR_W:0] mbs_q;
   logic [MBADDR_W:0] concealed_q;
   logic              rsp_err_q;
@@ -320,12 +361,14 @@ module hv_sched_comp
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       errors_q    <= '0;
+      cycles_q    <= '0;
       mbs_q       <= '0;
       concealed_q <= '0;
       rsp_err_q   <= 1'b0;
     end else begin
       if (capture_q && is_job_rec) begin
         errors_q    <= sum_final.errors;
+        cycles_q    <= sum_rdata.cycles;
         mbs_q       <= sum_rdata.mbs_decoded;
         concealed_q <= sum_rdata.mbs_concealed;
       end
@@ -345,6 +388,7 @@ module hv_sched_comp
     done_info_o.errors[ERR_AXI] = errors_q[ERR_AXI] || rsp_err_q;
     done_info_o.mbs_decoded     = mbs_q;
     done_info_o.mbs_concealed   = concealed_q;
+    done_info_o.cycles          = cycles_q;
   end
 
   assign done_o = finish;
@@ -359,6 +403,9 @@ module hv_sched_comp
   `HV_ASSERT(a_out_bound, out_count_q[out_ctx_i] <= OUT_CNT_W'(MAX_OUT_PER_JOB))
   `HV_ASSERT(a_eligible_idle, !start || !wr_active_q)
   `HV_ASSERT(a_pick_eligible, (pick_onehot & ~eligible_i) == '0)
+  `HV_ASSERT(
+    a_older_split,
+    !older_valid_q[wr_ctx_q] || !wr_active_q || (older_q[wr_ctx_q] <= out_count_q[wr_ctx_q]))
   `HV_ASSERT_KNOWN(a_wreq_known, comp_wreq_valid_o)
   `HV_ASSERT_KNOWN(a_wdat_known, comp_wdat_valid_o)
 

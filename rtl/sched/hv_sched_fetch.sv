@@ -26,6 +26,7 @@ module hv_sched_fetch
   // Descriptor store read, data one cycle after the enable
   input  logic                  rd_en_i,
   input  logic      [CTX_W-1:0] rd_ctx_i,
+  input  logic                  rd_entry_i,
   output job_desc_t             rd_desc_o,
 
   // Memory read client
@@ -105,7 +106,7 @@ module hv_sched_fetch
           ring_base_i[pick_ctx_q], ring_log2_i[pick_ctx_q], desc_ci_i[pick_ctx_q]
         );
         req_q.len <= AXI_LEN_W'(1);
-        req_q.tag <= MEM_TAG_W'(pick_ctx_q);
+        req_q.tag <= MEM_TAG_W'({desc_ci_i[pick_ctx_q][0], pick_ctx_q});
       end else if (req_done) begin
         req_valid_q <= 1'b0;
       end
@@ -120,9 +121,12 @@ module hv_sched_fetch
   // Outstanding fetches
   // ==========================================================================
 
+  // Entry of the descriptor in its context, the low bit of its index
   logic [CTX_W-1:0] rsp_ctx;
+  logic             rsp_entry;
 
-  assign rsp_ctx = desc_rsp_i.tag[CTX_W-1:0];
+  assign rsp_ctx   = desc_rsp_i.tag[CTX_W-1:0];
+  assign rsp_entry = desc_rsp_i.tag[CTX_W];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -169,18 +173,20 @@ module hv_sched_fetch
   // Bitstream range against its window, checked on beat 0
   // ==========================================================================
 
-  logic                  range_valid_q;
-  logic [     CTX_W-1:0] range_ctx_q;
-  logic [AXI_ADDR_W-1:0] range_addr_q;
-  logic [          31:0] range_len_q;
-  logic                  bound_valid_q;
-  logic [     CTX_W-1:0] bound_ctx_q;
-  logic [  AXI_ADDR_W:0] start_q;
-  logic [  AXI_ADDR_W:0] end_q;
-  logic [  AXI_ADDR_W:0] win_lo_q;
-  logic [  AXI_ADDR_W:0] win_hi_q;
-  logic [   NUM_CTX-1:0] bad_q;
-  logic [  AXI_ADDR_W:0] win_lo;
+  logic                       range_valid_q;
+  logic [     CTX_W-1:0]      range_ctx_q;
+  logic                       range_entry_q;
+  logic                       bound_entry_q;
+  logic [AXI_ADDR_W-1:0]      range_addr_q;
+  logic [          31:0]      range_len_q;
+  logic                       bound_valid_q;
+  logic [     CTX_W-1:0]      bound_ctx_q;
+  logic [  AXI_ADDR_W:0]      start_q;
+  logic [  AXI_ADDR_W:0]      end_q;
+  logic [  AXI_ADDR_W:0]      win_lo_q;
+  logic [  AXI_ADDR_W:0]      win_hi_q;
+  logic [   NUM_CTX-1:0][1:0] bad_q;
+  logic [  AXI_ADDR_W:0]      win_lo;
 
   assign win_lo = (AXI_ADDR_W + 1)'({bs_win_i[range_ctx_q].base, 12'd0});
 
@@ -190,6 +196,8 @@ module hv_sched_fetch
     if (!rst_ni) begin
       range_valid_q <= 1'b0;
       range_ctx_q   <= '0;
+      range_entry_q <= 1'b0;
+      bound_entry_q <= 1'b0;
       range_addr_q  <= '0;
       range_len_q   <= '0;
       bound_valid_q <= 1'b0;
@@ -202,28 +210,37 @@ module hv_sched_fetch
     end else begin
       range_valid_q <= desc_rsp_valid_i && !desc_rsp_i.last;
       if (desc_rsp_valid_i && !desc_rsp_i.last) begin
-        range_ctx_q  <= rsp_ctx;
-        range_addr_q <= {desc_rsp_i.data[39:32], desc_rsp_i.data[31:0]};
-        range_len_q  <= desc_rsp_i.data[95:64];
+        range_ctx_q   <= rsp_ctx;
+        range_entry_q <= rsp_entry;
+        range_addr_q  <= {desc_rsp_i.data[39:32], desc_rsp_i.data[31:0]};
+        range_len_q   <= desc_rsp_i.data[95:64];
       end
       bound_valid_q <= range_valid_q;
       if (range_valid_q) begin
-        bound_ctx_q <= range_ctx_q;
-        start_q     <= (AXI_ADDR_W + 1)'(range_addr_q);
-        end_q       <= (AXI_ADDR_W + 1)'(range_addr_q) + (AXI_ADDR_W + 1)'(range_len_q);
-        win_lo_q    <= win_lo;
-        win_hi_q    <= win_lo + (AXI_ADDR_W + 1)'({bs_win_i[range_ctx_q].size, 12'd0});
+        bound_ctx_q   <= range_ctx_q;
+        bound_entry_q <= range_entry_q;
+        start_q       <= (AXI_ADDR_W + 1)'(range_addr_q);
+        end_q         <= (AXI_ADDR_W + 1)'(range_addr_q) + (AXI_ADDR_W + 1)'(range_len_q);
+        win_lo_q      <= win_lo;
+        win_hi_q      <= win_lo + (AXI_ADDR_W + 1)'({bs_win_i[range_ctx_q].size, 12'd0});
       end
       if (bound_valid_q) begin
-        bad_q[bound_ctx_q] <= (start_q < win_lo_q) || (end_q > win_hi_q);
+        bad_q[bound_ctx_q][bound_entry_q] <= (start_q < win_lo_q) || (end_q > win_hi_q);
       end
     end
   end
 
-  assign bad_o = bad_q;
+  // The flag of the next descriptor, the one that a start or a failure takes
+  always_comb begin
+    for (int c = 0; c < NUM_CTX; c++) begin
+      bad_o[c] = bad_q[c][desc_ci_i[c][0]];
+    end
+  end
 
   // ==========================================================================
-  // Descriptor store, beat 0 and beat 1 of each context
+  // Descriptor store, beat 0 and beat 1 of two entries per context. A job
+  // keeps its entry while it runs and until its record is written, and the
+  // next descriptor is read ahead into the other one.
   // ==========================================================================
 
   logic [127:0] rd_lo;
@@ -231,29 +248,29 @@ module hv_sched_fetch
 
   hv_ram_1r1w #(
     .WIDTH(128),
-    .DEPTH(NUM_CTX)
+    .DEPTH(2 * NUM_CTX)
   ) u_desc_lo (
     .clk_i  (clk_i),
     .rst_ni (rst_ni),
     .we_i   (desc_rsp_valid_i && !desc_rsp_i.last),
-    .waddr_i(rsp_ctx),
+    .waddr_i({rsp_ctx, rsp_entry}),
     .wdata_i(desc_rsp_i.data),
     .re_i   (rd_en_i),
-    .raddr_i(rd_ctx_i),
+    .raddr_i({rd_ctx_i, rd_entry_i}),
     .rdata_o(rd_lo)
   );
 
   hv_ram_1r1w #(
     .WIDTH(128),
-    .DEPTH(NUM_CTX)
+    .DEPTH(2 * NUM_CTX)
   ) u_desc_hi (
     .clk_i  (clk_i),
     .rst_ni (rst_ni),
     .we_i   (rsp_last),
-    .waddr_i(rsp_ctx),
+    .waddr_i({rsp_ctx, rsp_entry}),
     .wdata_i(desc_rsp_i.data),
     .re_i   (rd_en_i),
-    .raddr_i(rd_ctx_i),
+    .raddr_i({rd_ctx_i, rd_entry_i}),
     .rdata_o(rd_hi)
   );
 

@@ -83,12 +83,13 @@ package hv_sched_pkg;
   // Records
   // ==========================================================================
 
-  // Kept per context from job_done until the job record is written
+  // Kept per job entry from the job end until the job record is written
   typedef struct packed {
     job_status_e       status;
     logic [ERR_W-1:0]  errors;
     logic [MBADDR_W:0] mbs_decoded;
     logic [MBADDR_W:0] mbs_concealed;
+    logic [CYC_W-1:0]  cycles;
   } job_sum_t;
 
   // Completion of a job's records, reported to the context table
@@ -97,6 +98,7 @@ package hv_sched_pkg;
     logic [ERR_W-1:0]   errors;
     logic [MBADDR_W:0]  mbs_decoded;
     logic [MBADDR_W:0]  mbs_concealed;
+    logic [CYC_W-1:0]   cycles;
   } comp_done_t;
 
   function automatic job_desc_t unpack_desc(input logic [255:0] raw);
@@ -126,7 +128,6 @@ package hv_sched_pkg;
   endfunction
 
   function automatic logic [255:0] pack_job_rec(input job_sum_t sum, input logic [31:0] tag,
-                                                input logic [CYC_W-1:0] cycles,
                                                 input logic [IDX_W-1:0] desc_idx);
     logic [7:0][31:0] word;
     word    = '0;
@@ -134,8 +135,8 @@ package hv_sched_pkg;
     word[1] = tag;
     word[2] = 32'(sum.mbs_decoded);
     word[3] = 32'(sum.mbs_concealed);
-    word[4] = cycles[31:0];
-    word[5] = {16'd0, cycles[47:32]};
+    word[4] = sum.cycles[31:0];
+    word[5] = {16'd0, sum.cycles[47:32]};
     word[6] = {16'd0, desc_idx};
     return word;
   endfunction

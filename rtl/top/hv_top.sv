@@ -171,6 +171,11 @@ module hv_top
   logic                                           job_done_valid;
   logic                                           job_done_ready;
   job_done_t                                      job_done;
+  logic                                           sched_done_valid;
+  logic                                           sched_done_ready;
+  logic                                           fence_valid;
+  logic       [         CTX_W-1:0]                fence_ctx;
+  logic       [       NUM_CTX-1:0]                fence_busy;
   logic                                           stop;
   logic                                           out_valid;
   logic                                           out_ready;
@@ -251,7 +256,7 @@ module hv_top
     .drain_o          (drain),
     .mem_drain_o      (mem_drain),
     .estage_busy_i    (estage_busy),
-    .rstage_busy_i    (rstage_busy | e2r_busy),
+    .rstage_busy_i    (rstage_busy | e2r_busy | fence_busy),
     .dstage_busy_i    (dstage_busy),
     .mem_busy_i       (mem_busy),
     .wr_pending_i     (wr_pending),
@@ -270,9 +275,11 @@ module hv_top
     .sp_ack_o         (sp_ack),
     .sp_yield_o       (sp_yield),
     .switched_i       (switched),
-    .job_done_valid_i (job_done_valid),
-    .job_done_ready_o (job_done_ready),
+    .job_done_valid_i (sched_done_valid),
+    .job_done_ready_o (sched_done_ready),
     .job_done_i       (job_done),
+    .fence_valid_i    (fence_valid),
+    .fence_ctx_i      (fence_ctx),
     .stop_o           (stop),
     .out_valid_i      (out_valid),
     .out_ready_o      (out_ready),
@@ -439,37 +446,52 @@ module hv_top
     .release_i (coef_release)
   );
 
+  // Job markers have entries of their own behind those of E
+  localparam int unsigned MARK_SLOTS = 2;
+  localparam int unsigned BUF_DEPTH = E2R_DEPTH + MARK_SLOTS;
+  localparam int unsigned BUF_CNT_W = $clog2(BUF_DEPTH + 1);
+
   logic                    e_mb_valid;
   logic                    e_mb_ready;
   mb_rec_t                 e_mb;
+  logic                    buf_valid;
+  logic                    buf_ready;
+  mb_rec_t                 buf_rec;
+  logic                    buf_out_valid;
+  logic                    buf_out_ready;
+  logic                    head_hold;
   logic                    r_mb_valid;
   logic                    r_mb_ready;
   mb_rec_t                 r_mb;
+  logic    [BUF_CNT_W-1:0] buf_count;
   logic    [E2R_CNT_W-1:0] e2r_count;
 
   hv_fifo #(
     .T    (mb_rec_t),
-    .DEPTH(E2R_DEPTH)
+    .DEPTH(BUF_DEPTH)
   ) u_e2r (
     .clk_i      (clk_i),
     .rst_ni     (rst_n),
     .flush_i    (1'b0),
-    .in_valid_i (e_mb_valid),
-    .in_ready_o (e_mb_ready),
-    .in_data_i  (e_mb),
-    .out_valid_o(r_mb_valid),
-    .out_ready_i(r_mb_ready),
+    .in_valid_i (buf_valid),
+    .in_ready_o (buf_ready),
+    .in_data_i  (buf_rec),
+    .out_valid_o(buf_out_valid),
+    .out_ready_i(buf_out_ready),
     .out_data_o (r_mb),
-    .count_o    (e2r_count)
+    .count_o    (buf_count)
   );
+
+  assign r_mb_valid    = buf_out_valid && !head_hold;
+  assign buf_out_ready = r_mb_ready && !head_hold;
 
   // Records per context in the E-to-R buffer, and the one E offers, count as
   // work of R, so no job record is written ahead of its macroblocks
-  logic [NUM_CTX-1:0][E2R_CNT_W-1:0] e2r_count_q;
+  logic [NUM_CTX-1:0][BUF_CNT_W-1:0] e2r_count_q;
   logic                              e2r_push;
   logic                              e2r_pop;
 
-  assign e2r_push = e_mb_valid && e_mb_ready;
+  assign e2r_push = buf_valid && buf_ready;
   assign e2r_pop  = r_mb_valid && r_mb_ready;
 
   always_ff @(posedge clk_i or negedge rst_n) begin
@@ -478,7 +500,7 @@ module hv_top
     end else begin
       for (int c = 0; c < NUM_CTX; c++) begin
         case ({
-          e2r_push && (e_mb.hdr.ctx == CTX_W'(c)), e2r_pop && (r_mb.hdr.ctx == CTX_W'(c))
+          e2r_push && (buf_rec.hdr.ctx == CTX_W'(c)), e2r_pop && (r_mb.hdr.ctx == CTX_W'(c))
         })
           2'b10:   e2r_count_q[c] <= e2r_count_q[c] + 1'b1;
           2'b01:   e2r_count_q[c] <= e2r_count_q[c] - 1'b1;
@@ -616,12 +638,16 @@ module hv_top
   // R stage
   // ==========================================================================
 
-  logic    rd_hdr_valid;
-  logic    rd_hdr_ready;
-  rd_hdr_t rd_hdr;
-  logic    rd_pix_valid;
-  logic    rd_pix_ready;
-  rd_pix_t rd_pix;
+  logic                rd_hdr_valid;
+  logic                rd_hdr_ready;
+  logic                d_hdr_valid;
+  logic                d_hdr_ready;
+  logic                d_mark_valid;
+  logic    [CTX_W-1:0] d_mark_ctx;
+  rd_hdr_t             rd_hdr;
+  logic                rd_pix_valid;
+  logic                rd_pix_ready;
+  rd_pix_t             rd_pix;
 
   hv_rstage u_rstage (
     .clk_i              (clk_i),
@@ -685,8 +711,8 @@ module hv_top
     .rst_ni          (rst_n),
     .ctx_cfg_i       (ctx_cfg),
     .drain_i         (drain),
-    .hdr_valid_i     (rd_hdr_valid),
-    .hdr_ready_o     (rd_hdr_ready),
+    .hdr_valid_i     (d_hdr_valid),
+    .hdr_ready_o     (d_hdr_ready),
     .hdr_i           (rd_hdr),
     .pix_valid_i     (rd_pix_valid),
     .pix_ready_o     (rd_pix_ready),
@@ -713,7 +739,58 @@ module hv_top
     .dbf_wrsp_valid_i(wrsp_valid[WR_DBF]),
     .dbf_wrsp_ready_o(wrsp_ready[WR_DBF]),
     .dbf_wrsp_i      (wrsp[WR_DBF]),
+    .job_mark_valid_o(d_mark_valid),
+    .job_mark_ctx_o  (d_mark_ctx),
     .busy_o          (dstage_busy)
+  );
+
+  // ==========================================================================
+  // Job boundaries
+  // ==========================================================================
+
+  hv_sched_fence #(
+    .FIFO_DEPTH(E2R_DEPTH),
+    .MARK_SLOTS(MARK_SLOTS)
+  ) u_fence (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_n),
+    .e_done_valid_i(job_done_valid),
+    .e_done_ready_o(job_done_ready),
+    .e_done_ctx_i  (job_done.ctx),
+    .s_done_valid_o(sched_done_valid),
+    .s_done_ready_i(sched_done_ready),
+    .e_mb_valid_i  (e_mb_valid),
+    .e_mb_ready_o  (e_mb_ready),
+    .e_mb_i        (e_mb),
+    .buf_valid_o   (buf_valid),
+    .buf_ready_i   (buf_ready),
+    .buf_o         (buf_rec),
+    .buf_count_i   (buf_count),
+    .e_count_o     (e2r_count),
+    .head_valid_i  (buf_out_valid),
+    .head_kind_i   (r_mb.hdr.kind),
+    .head_ctx_i    (r_mb.hdr.ctx),
+    .head_pop_i    (e2r_pop),
+    .head_hold_o   (head_hold),
+    .r_hdr_valid_i (rd_hdr_valid),
+    .r_hdr_ready_o (rd_hdr_ready),
+    .r_hdr_kind_i  (rd_hdr.hdr.kind),
+    .r_hdr_ctx_i   (rd_hdr.hdr.ctx),
+    .d_hdr_valid_o (d_hdr_valid),
+    .d_hdr_ready_i (d_hdr_ready),
+    .r_wreq_valid_i(wreq_valid[WR_INTRA]),
+    .r_wreq_ready_i(wreq_ready[WR_INTRA]),
+    .r_wrsp_valid_i(wrsp_valid[WR_INTRA]),
+    .r_wrsp_ready_i(wrsp_ready[WR_INTRA]),
+    .d_wreq_valid_i(wreq_valid[WR_DBF]),
+    .d_wreq_ready_i(wreq_ready[WR_DBF]),
+    .d_wrsp_valid_i(wrsp_valid[WR_DBF]),
+    .d_wrsp_ready_i(wrsp_ready[WR_DBF]),
+    .d_mark_valid_i(d_mark_valid),
+    .d_mark_ctx_i  (d_mark_ctx),
+    .fence_valid_o (fence_valid),
+    .fence_ctx_o   (fence_ctx),
+    .busy_o        (fence_busy)
   );
 
   // ==========================================================================
@@ -723,6 +800,6 @@ module hv_top
   `HV_ASSERT_KNOWN(a_irq_known, irq_o)
   `HV_ASSERT(a_no_arvalid_in_reset, rst_n || !m_axi_arvalid_o)
   `HV_ASSERT(a_e2r_count, !e2r_pop || (e2r_count_q[r_mb.hdr.ctx] != '0))
-  `HV_ASSERT(a_e2r_room, !e2r_push || (e2r_count_q[e_mb.hdr.ctx] != E2R_CNT_W'(E2R_DEPTH)))
+  `HV_ASSERT(a_e2r_room, !e2r_push || (e2r_count_q[buf_rec.hdr.ctx] != BUF_CNT_W'(BUF_DEPTH)))
 
 endmodule
