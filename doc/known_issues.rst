@@ -88,6 +88,10 @@ Test                                    Reason
                                         to another context (section 4)
 ``top/arb_shares``                      The same with 3x2 P jobs over 600,000 cycles: 25.3,
                                         25.4, 24.1 and 25.2 percent (section 4)
+``top/jobs_shares``                     The same with 3x2 P jobs, CAVLC on two contexts and CABAC
+                                        on two, four descriptors posted, over 80,057 cycles of
+                                        STAT_CYC counts: 21.3, 26.0, 24.5 and 28.1 percent
+                                        (section 4)
 ``dbf/budget_nv12``                     180 cycles a macroblock with the NV12 copy at 150-cycle
                                         write responses, against the budget of 96, because the
                                         NV12 captures, emissions and write-outs follow one another
@@ -154,8 +158,8 @@ Budget overshoot of a timed-out job      at most 100         105 charged cycles 
                                                              slice start, every other stop
                                                              of the budget tests at most 80
 Fairness, 4:2:1:1 with every job         within 5% of each   38.2, 30.5, 15.5 and 15.9% with  ``top/shares``,
-shorter than its context's credit        weight's share      64x64 P jobs, 25.3, 25.4, 24.1   ``top/arb_shares``
-                                                             and 25.2% with 3x2 P jobs
+shorter than its context's credit        weight's share      64x64 P jobs, 25.3, 25.4, 24.1   ``top/arb_shares``,
+                                                             and 25.2% with 3x2 P jobs        ``top/jobs_shares``
 =======================================  ==================  ===============================  ==========================
 
 ``make perf`` decoded the whole conforming set on the version before the

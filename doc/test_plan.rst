@@ -677,6 +677,34 @@ cycles. At 600,000 one job (about 1,300 charged cycles) is under
 Two backlogged contexts of 2x2 P pictures (one with ``_alone``)    top/arb_quantum_*
 at QUANTUM 0, 1 and 2: every record within 4 times (2 times
 alone) the longest job time of a lone context at QUANTUM 2048
+Four backlogged contexts weighted 4:2:1:1 as in                    top/jobs_shares,
+``top/arb_shares``, CAVLC on two and CABAC on two, with exactly    top/jobs_shares_1m
+four descriptors posted and two frame slots beyond the DPB on
+every context. Each share of the STAT_CYC counts within 5
+percent of its weight's share over 80,000 cycles, and over 1
+million cycles in the regress set, with more than 90 percent of
+the window charged
+One context decoding 3x2 P pictures back to back, its descriptor   top/jobs_order,
+ring full. Every output record lies between the job record         top/jobs_order_neighbour,
+before the model's outputting job and that job's own record, each  top/jobs_order_ring
+record reaches the DRAM model only when the slot and NV12 copy it
+describes hold the model's pixels, and every NV12 copy is intact
+at the end. Also beside a weight-1 neighbour, and with a 32-entry
+completion ring read every 12,000 cycles, where each job must
+start with room for 18 records beyond those of the jobs before it
+A halt or a disable 0 to 1,500 cycles after the first bitstream    top/jobs_drain_halt,
+read of a job of 4x3 P pictures. Every job whose access unit was   top/jobs_drain_disable,
+read has a record, the jobs ahead of the last the model's status,  top/jobs_drain_*_sweep
+the last status 4 or 5 or its own, and DESC_CI stays at the first
+job without a record. Three passes, twelve in the regress set
+The last of six 4x3 P jobs with a budget of 400 charged cycles     top/jobs_budget,
+(900 in the regress set): status 2 and ERROR bit 7 within 100      top/jobs_budget_900
+cycles past the budget, and the jobs before it with the model's
+status, pixels and record order
+A latency-class 3x2 job posted 0 to 1,500 cycles after a           top/jobs_latency,
+normal-class context of 4x3 P jobs reads an access unit. Its       top/jobs_latency_sweep
+first frame-slot write follows the doorbell by at most one row of
+the 4x3 stream plus 3,000 cycles more than alone
 =================================================================  =======================
 
 The DRAM model checks the order of the bursts at the AXI4 master port

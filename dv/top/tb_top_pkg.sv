@@ -265,6 +265,8 @@ package tb_top_pkg;
     bit                     nv12_enable     = 1;
     bit                     keep_held       = 0;
     int                     halt_bit        = ERR_WINDOW;
+    int unsigned            desc_log2       = 4;
+    int unsigned            comp_log2       = 6;
 
     // Progress
     bit                     abort;
@@ -294,6 +296,8 @@ package tb_top_pkg;
     int                     output_job      [$];
     bit                     output_damaged  [$];
     int                     record_concealed[$];
+    rec_words_t             taken           [$];
+    logic            [15:0] taken_index     [$];
 
     function new(int ctx, hv_stream stream, hv_ctx_driver drv, hv_reg_agent regs,
                  hv_dram_store dram, virtual hv_axil_if vif, longint unsigned region);
@@ -343,7 +347,7 @@ package tb_top_pkg;
       drv.set_window(WIN_WORK, region + 64'h0020_0000, 64'h0004_0000);
       drv.set_window(WIN_OUTPUT, region + 64'h0100_0000, output_size);
       drv.set_window(WIN_FRAME, region + 64'h0800_0000, frame_size);
-      drv.configure(4, 6, slot_count, slot_stride, latency, weight);
+      drv.configure(desc_log2, comp_log2, slot_count, slot_stride, latency, weight);
 
       // Bitstream, with the tail of the last beat zeroed
       for (int unsigned offset = 0; offset < stream.data.size(); offset += 16) begin
@@ -479,6 +483,8 @@ package tb_top_pkg;
       output_job.delete();
       output_damaged.delete();
       record_concealed.delete();
+      taken.delete();
+      taken_index.delete();
       expected_pics.delete();
       foreach (stream.pic_job[pic]) begin
         if (stream.pic_job[pic] < job_count && stream.pic_frame.exists(pic)) begin
@@ -520,6 +526,8 @@ package tb_top_pkg;
     endtask
 
     task automatic take_record(rec_words_t words);
+      taken.push_back(words);
+      taken_index.push_back(record_index);
       case (words[0][7:0])
         REC_TYPE_OUTPUT: take_output(words);
         REC_TYPE_JOB:    take_job(words);
