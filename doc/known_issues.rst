@@ -90,8 +90,9 @@ Test                                    Reason
                                         25.4, 24.1 and 25.2 percent (section 4)
 ``top/jobs_shares``                     The same with 3x2 P jobs, CAVLC on two contexts and CABAC
                                         on two, four descriptors posted, over 80,057 cycles of
-                                        STAT_CYC counts: 21.3, 26.0, 24.5 and 28.1 percent
-                                        (section 4)
+                                        STAT_CYC counts: 21.3, 26.0, 24.5 and 28.1 percent, and
+                                        25.8, 31.3, 19.3 and 23.6 over 1,000,050 cycles in
+                                        ``top/jobs_shares_1m`` (section 4)
 ``dbf/budget_nv12``                     180 cycles a macroblock with the NV12 copy at 150-cycle
                                         write responses, against the budget of 96, because the
                                         NV12 captures, emissions and write-outs follow one another

@@ -689,9 +689,11 @@ ring full. Every output record lies between the job record         top/jobs_orde
 before the model's outputting job and that job's own record, each  top/jobs_order_ring
 record reaches the DRAM model only when the slot and NV12 copy it
 describes hold the model's pixels, and every NV12 copy is intact
-at the end. Also beside a weight-1 neighbour, and with a 32-entry
-completion ring read every 12,000 cycles, where each job must
-start with room for 18 records beyond those of the jobs before it
+at the end. Also beside a weight-1 neighbour with the copy enabled
+in every other descriptor only (no byte may land in the area of a
+job without it), and with a 32-entry completion ring read every
+20,000 cycles and 20 frame slots, where each job must start with
+room for 18 records beyond those of the jobs before it
 A halt or a disable 0 to 1,500 cycles after the first bitstream    top/jobs_drain_halt,
 read of a job of 4x3 P pictures. Every job whose access unit was   top/jobs_drain_disable,
 read has a record, the jobs ahead of the last the model's status,  top/jobs_drain_*_sweep

@@ -208,7 +208,7 @@
               run.stream.pic_job.exists(outputs)) begin
             int errors;
             errors = jobs_slot_errors(run, run.stream.pic_frame[outputs], slot) +
-                     (run.nv12_enable ? jobs_nv12_errors(run, run.stream.pic_frame[outputs],
+                     (run.nv12_on(run.stream.pic_job[outputs]) ? jobs_nv12_errors(run, run.stream.pic_frame[outputs],
                                                          run.stream.pic_job[outputs]) : 0);
             jobs_final_seen++;
             if (errors != 0) begin
@@ -226,7 +226,7 @@
             bit held;
             int errors;
             held   = 0;
-            errors = run.nv12_enable ? jobs_nv12_errors(run, frame_of_job[jobs], jobs) : 0;
+            errors = run.nv12_on(jobs) ? jobs_nv12_errors(run, frame_of_job[jobs], jobs) : 0;
             for (int slot = 0; slot < run.slot_count && !held; slot++) begin
               held = (jobs_slot_errors(run, frame_of_job[jobs], slot) == 0);
             end
@@ -253,23 +253,40 @@
   endfunction
 
   // Every NV12 copy at the end of a run, so that no later job of the
-  // context wrote into the copy of an earlier one
+  // context wrote into the copy of an earlier one, and no byte of the area
+  // of a job whose descriptor leaves the copy off
   function automatic void jobs_nv12_check(hv_stream_run run, int jobs, string label);
     int bad;
-    bad = 0;
+    int stray;
+    bad   = 0;
+    stray = 0;
     foreach (run.stream.pic_job[pic]) begin
       int job;
       job = run.stream.pic_job[pic];
-      if (job < jobs && run.stream.pic_frame.exists(pic)) begin
+      if (job < jobs && run.stream.pic_frame.exists(pic) && run.nv12_on(job)) begin
         if (jobs_nv12_errors(run, run.stream.pic_frame[pic], job) != 0) begin
           bad++;
           if (bad <= 4) tb_note($sformatf("%s: NV12 copy of job %0d differs at the end", label, job));
         end
       end
     end
-    tb_check_named(bad == 0, "nv12_copy", $sformatf(
-                   "%s: %0d NV12 copies of %0d jobs differ at the end of the run", label, bad,
-                   jobs));
+    for (int job = 0; job < jobs; job++) begin
+      if (!run.nv12_on(job)) begin
+        int written;
+        written = 0;
+        for (longint unsigned addr = run.nv12_addr(job); addr < run.nv12_addr(job + 1); addr += 16) begin
+          if (u_dram.store.beats.exists(addr[AXI_ADDR_W-1:4])) written++;
+        end
+        if (written != 0) begin
+          stray++;
+          if (stray <= 4) tb_note($sformatf("%s: %0d beats written in the NV12 area of job %0d, whose copy is off",
+                                            label, written, job));
+        end
+      end
+    end
+    tb_check_named(bad == 0 && stray == 0, "nv12_copy", $sformatf(
+                   "%s: %0d NV12 copies of %0d jobs differ at the end of the run, %0d areas of jobs without a copy written",
+                   label, bad, jobs, stray));
   endfunction
 
   // ==========================================================================
@@ -291,10 +308,12 @@
   function automatic void jobs_room_check(hv_stream_run run, longint unsigned log_start,
                                           string label);
     int          bad;
+    int          least;
     int unsigned entries;
     logic [15:0] next_free;
     entries = 1 << run.comp_log2;
     bad     = 0;
+    least   = int'(entries);
     if (run.taken_index.size() == 0) return;
     next_free = run.taken_index[0];
     for (int job = 0; job < run.jobs_ended; job++) begin
@@ -304,6 +323,7 @@
         int          room;
         consumed = 16'(jobs_comp_ci_log[jobs_first_read[job] - log_start]);
         room     = int'(16'(consumed + 16'(entries) - next_free));
+        if (room < least) least = room;
         if (room < 18) begin
           bad++;
           if (bad <= 4) begin
@@ -318,6 +338,8 @@
         end
       end
     end
+    $display("MEASURE %s: least completion-ring room at a job start %0d records of %0d", label,
+             least, entries);
     tb_check_named(bad == 0, "ring_room", $sformatf(
                    "%s: %0d jobs started without room for 18 records in the completion ring",
                    label, bad));
@@ -444,8 +466,9 @@
   // One context with its descriptor ring kept full. Checks the order of its
   // records, the pixels behind every record when it is written, the room
   // of the completion ring at every job start and every NV12 copy at the
-  // end. With +comp_log2=5 and a slow poll the ring is nearly full at most
-  // job starts.
+  // end. With +comp_log2=5, a slow poll and slots enough for several
+  // pictures held, the ring is nearly full at most job starts. With
+  // +nv12_every=2 every other descriptor leaves its copy off.
   task automatic test_jobs_order();
     hv_stream_run    run;
     hv_stream_run    other;
@@ -467,6 +490,8 @@
     run = make_named(5, name);
     if (run == null) return;
     if ($value$plusargs("jobs=%d", jobs)) run.job_count = jobs;
+    void'($value$plusargs("nv12_every=%d", run.nv12_every));
+    void'($value$plusargs("slots=%d", run.slot_count));
     order_spread_units(run.stream);
     run.bitstream_size = ((64'(run.stream.data.size()) + 64'hFFFFF) / 64'h100000) * 64'h100000;
     run.comp_log2      = comp_log2;

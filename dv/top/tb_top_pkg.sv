@@ -263,6 +263,7 @@ package tb_top_pkg;
     int unsigned            post_batch      = 0;
     int unsigned            start_delay     = 0;
     bit                     nv12_enable     = 1;
+    int unsigned            nv12_every      = 1;
     bit                     keep_held       = 0;
     int                     halt_bit        = ERR_WINDOW;
     int unsigned            desc_log2       = 4;
@@ -313,6 +314,11 @@ package tb_top_pkg;
 
     function logic [31:0] job_tag(int job);
       return {8'(ctx), 8'hA5, 16'(job)};
+    endfunction
+
+    // NV12 copy of every nv12_every-th job only
+    function bit nv12_on(int job);
+      return nv12_enable && (nv12_every <= 1 || job % nv12_every == 0);
     endfunction
 
     function longint unsigned nv12_addr(int job);
@@ -451,7 +457,7 @@ package tb_top_pkg;
         desc.budget      = 32'((budgets.size() != 0) ? budgets[jobs_posted % budgets.size()] : budget);
         desc.tag         = job_tag(jobs_posted);
         desc.eos         = (jobs_posted == job_count - 1);
-        desc.nv12_en     = nv12_enable;
+        desc.nv12_en     = nv12_on(jobs_posted);
         desc.nv12_addr   = AXI_ADDR_W'(nv12_addr(jobs_posted));
         desc.nv12_stride = 16'(nv12_stride);
         drv.write_desc(desc);
@@ -683,7 +689,7 @@ package tb_top_pkg;
             addr     = swizzle(AXI_ADDR_W'(slot_base + tile_offset(plane, px, py)), SLOT_W'(slot),
                                drv.regs.model.map());
             tiled    = read_byte(addr);
-            if (!nv12_enable) begin
+            if (!nv12_on(job)) begin
               linear = expected;
             end else if (plane == 0) begin
               linear = read_byte(nv12_base + longint'(y) * nv12_stride + x);
