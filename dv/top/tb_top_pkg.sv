@@ -263,8 +263,11 @@ package tb_top_pkg;
     int unsigned            post_batch      = 0;
     int unsigned            start_delay     = 0;
     bit                     nv12_enable     = 1;
+    int unsigned            nv12_every      = 1;
     bit                     keep_held       = 0;
     int                     halt_bit        = ERR_WINDOW;
+    int unsigned            desc_log2       = 4;
+    int unsigned            comp_log2       = 6;
 
     // Progress
     bit                     abort;
@@ -294,6 +297,8 @@ package tb_top_pkg;
     int                     output_job      [$];
     bit                     output_damaged  [$];
     int                     record_concealed[$];
+    rec_words_t             taken           [$];
+    logic            [15:0] taken_index     [$];
 
     function new(int ctx, hv_stream stream, hv_ctx_driver drv, hv_reg_agent regs,
                  hv_dram_store dram, virtual hv_axil_if vif, longint unsigned region);
@@ -309,6 +314,11 @@ package tb_top_pkg;
 
     function logic [31:0] job_tag(int job);
       return {8'(ctx), 8'hA5, 16'(job)};
+    endfunction
+
+    // NV12 copy of every nv12_every-th job only
+    function bit nv12_on(int job);
+      return nv12_enable && (nv12_every <= 1 || job % nv12_every == 0);
     endfunction
 
     function longint unsigned nv12_addr(int job);
@@ -343,7 +353,7 @@ package tb_top_pkg;
       drv.set_window(WIN_WORK, region + 64'h0020_0000, 64'h0004_0000);
       drv.set_window(WIN_OUTPUT, region + 64'h0100_0000, output_size);
       drv.set_window(WIN_FRAME, region + 64'h0800_0000, frame_size);
-      drv.configure(4, 6, slot_count, slot_stride, latency, weight);
+      drv.configure(desc_log2, comp_log2, slot_count, slot_stride, latency, weight);
 
       // Bitstream, with the tail of the last beat zeroed
       for (int unsigned offset = 0; offset < stream.data.size(); offset += 16) begin
@@ -447,7 +457,7 @@ package tb_top_pkg;
         desc.budget      = 32'((budgets.size() != 0) ? budgets[jobs_posted % budgets.size()] : budget);
         desc.tag         = job_tag(jobs_posted);
         desc.eos         = (jobs_posted == job_count - 1);
-        desc.nv12_en     = nv12_enable;
+        desc.nv12_en     = nv12_on(jobs_posted);
         desc.nv12_addr   = AXI_ADDR_W'(nv12_addr(jobs_posted));
         desc.nv12_stride = 16'(nv12_stride);
         drv.write_desc(desc);
@@ -479,6 +489,8 @@ package tb_top_pkg;
       output_job.delete();
       output_damaged.delete();
       record_concealed.delete();
+      taken.delete();
+      taken_index.delete();
       expected_pics.delete();
       foreach (stream.pic_job[pic]) begin
         if (stream.pic_job[pic] < job_count && stream.pic_frame.exists(pic)) begin
@@ -520,6 +532,8 @@ package tb_top_pkg;
     endtask
 
     task automatic take_record(rec_words_t words);
+      taken.push_back(words);
+      taken_index.push_back(record_index);
       case (words[0][7:0])
         REC_TYPE_OUTPUT: take_output(words);
         REC_TYPE_JOB:    take_job(words);
@@ -675,7 +689,7 @@ package tb_top_pkg;
             addr     = swizzle(AXI_ADDR_W'(slot_base + tile_offset(plane, px, py)), SLOT_W'(slot),
                                drv.regs.model.map());
             tiled    = read_byte(addr);
-            if (!nv12_enable) begin
+            if (!nv12_on(job)) begin
               linear = expected;
             end else if (plane == 0) begin
               linear = read_byte(nv12_base + longint'(y) * nv12_stride + x);
