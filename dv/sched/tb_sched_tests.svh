@@ -961,10 +961,11 @@ task automatic drain_race_trial(int c, bit at_grant, bit halt);
   race_ctx     = c;
   for (int j = 0; j < 3; j++) post_job(c, 4);
 
-  // The first job's record, then the second job's descriptor read or grant
+  // The first job's start, then the second job's descriptor read, which is
+  // read ahead, or its grant
   limit = now + 100000;
-  while (comp_pi[c] == 0 && now < limit) @(posedge clk);
-  tb_check(comp_pi[c] != 0, $sformatf("context %0d wrote no record of its first job", c));
+  while (jobs_started[c] == 0 && now < limit) @(posedge clk);
+  tb_check(jobs_started[c] != 0, $sformatf("context %0d started no job", c));
   if (at_grant) begin
     while (!(grant_valid && !grant_ready && grant.new_job && int'(grant.ctx) == c) && now < limit)
       @(posedge clk);

@@ -71,7 +71,8 @@ module hv_sched_arb_formal
     .hold_sp_i   (hold_sp),
     .dec_o       (dec),
     .dec_ctx_o   (dec_ctx),
-    .commit_i    (commit)
+    .commit_i    (commit),
+    .credit_o    ()
   );
 
   // ==========================================================================

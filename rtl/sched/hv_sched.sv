@@ -261,6 +261,25 @@ module hv_sched
   // first slice would otherwise end its preemption before any macroblock.
   assign start_keep = start_q && (sp_i.kind inside {SP_NAL, SP_BYTES});
 
+  // Turn kept at a job end
+  // A holder that ends its job with credit keeps E for its next job, which
+  // waits only for E to finish the job before. E is offered to the arbiter as
+  // if the holder stood at a switch point, so a latency-class start still
+  // comes first. The keep ends when the next job is granted, when the next
+  // job waits for anything else (four cycles of grace, since the ready terms
+  // are registered) and after KEEP_CYCLES at the latest.
+  localparam int unsigned KEEP_CYCLES = 1024;
+  localparam int unsigned KEEP_W = $clog2(KEEP_CYCLES + 1);
+
+  logic [NUM_CTX-1:0] credit;
+  logic               keep_q;
+  logic [ KEEP_W-1:0] keep_count_q;
+  logic [        2:0] keep_grace_q;
+  logic               keep_free;
+  logic               keep_set;
+  logic               keep_go;
+  logic               keep_end;
+
   hv_sched_arb u_arb (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
@@ -274,10 +293,11 @@ module hv_sched
     .want_i      (want_q),
     .charge_i    (charge),
     .hold_ctx_i  (hold_ctx_q),
-    .hold_sp_i   (hold_sp),
+    .hold_sp_i   (hold_sp || keep_free),
     .dec_o       (dec),
     .dec_ctx_o   (dec_ctx),
-    .commit_i    (commit)
+    .commit_i    (commit),
+    .credit_o    (credit)
   );
 
   // ==========================================================================
@@ -307,12 +327,15 @@ module hv_sched
     end
   end
 
-  assign e_read = (estate_q == ES_FREE) && (dec == DEC_GRANT);
+  assign e_read = (estate_q == ES_FREE) && (keep_q ? keep_go : (dec == DEC_GRANT));
 
   // A resume reads the running job's entry, a new job the next descriptor
-  logic read_entry;
+  logic             read_entry;
 
-  assign read_entry = job_active[dec_ctx] ? job_idx[dec_ctx][0] : desc_ci[dec_ctx][0];
+  logic [CTX_W-1:0] grant_ctx;
+
+  assign grant_ctx  = keep_q ? hold_ctx_q : dec_ctx;
+  assign read_entry = job_active[grant_ctx] ? job_idx[grant_ctx][0] : desc_ci[grant_ctx][0];
 
   hv_sched_fetch u_fetch (
     .clk_i           (clk_i),
@@ -328,7 +351,7 @@ module hv_sched
     .load_ctx_o      (load_ctx),
     .load_err_o      (load_err),
     .rd_en_i         (e_read || tag_rd),
-    .rd_ctx_i        (e_read ? dec_ctx : tag_ctx),
+    .rd_ctx_i        (e_read ? grant_ctx : tag_ctx),
     .rd_entry_i      (e_read ? read_entry : rec_entry[tag_ctx]),
     .rd_desc_o       (rd_desc),
     .desc_req_valid_o(desc_req_valid_o),
@@ -436,7 +459,7 @@ module hv_sched
   always_comb begin
     commit = 1'b0;
     if (estate_q == ES_FREE) begin
-      commit = (dec == DEC_GRANT);
+      commit = keep_q ? keep_go : (dec == DEC_GRANT);
     end else if (hold_sp && !start_keep && !done_holder) begin
       commit = (dec == DEC_CONTINUE);
     end
@@ -456,7 +479,11 @@ module hv_sched
       sp_yield_q <= 1'b0;
       unique case (estate_q)
         ES_FREE: begin
-          if (dec == DEC_GRANT) begin
+          if (keep_q) begin
+            if (keep_go) begin
+              estate_q <= ES_LOAD;
+            end
+          end else if (dec == DEC_GRANT) begin
             hold_ctx_q <= dec_ctx;
             estate_q   <= ES_LOAD;
           end
@@ -517,9 +544,40 @@ module hv_sched
   end
 
   assign grant_valid_o = (estate_q == ES_GRANT) && offer_ok;
-  assign grant_o       = grant_q;
-  assign sp_ack_o      = sp_ack_q;
-  assign sp_yield_o    = sp_yield_q;
+
+  assign keep_set = done_holder && active[hold_ctx_q] && !leave[hold_ctx_q] && credit[hold_ctx_q] &&
+                    ring_busy[hold_ctx_q] && !rec_any[hold_ctx_q] && glb_enable_i;
+  assign keep_free = keep_q && (estate_q == ES_FREE);
+  assign keep_go = keep_free && (dec == DEC_CONTINUE) && ready_now[hold_ctx_q] && !leave[hold_ctx_q];
+  assign keep_end = keep_free && ((dec == DEC_GRANT) || !active[hold_ctx_q] || leave[hold_ctx_q] ||
+                                  !credit[hold_ctx_q] || (keep_grace_q == 3'd4) ||
+                                  (keep_count_q == KEEP_W'(KEEP_CYCLES)));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      keep_q       <= 1'b0;
+      keep_count_q <= '0;
+      keep_grace_q <= '0;
+    end else begin
+      if (keep_set) begin
+        keep_q       <= 1'b1;
+        keep_count_q <= '0;
+        keep_grace_q <= '0;
+      end else if (keep_go || keep_end) begin
+        keep_q <= 1'b0;
+      end else if (keep_free) begin
+        keep_count_q <= keep_count_q + 1'b1;
+        if (!estage_busy_i[hold_ctx_q] && !ready_now[hold_ctx_q]) begin
+          keep_grace_q <= keep_grace_q + 1'b1;
+        end else begin
+          keep_grace_q <= '0;
+        end
+      end
+    end
+  end
+  assign grant_o    = grant_q;
+  assign sp_ack_o   = sp_ack_q;
+  assign sp_yield_o = sp_yield_q;
 
   // ==========================================================================
   // Charged cycles and watchdog
@@ -734,5 +792,7 @@ module hv_sched
     a_run_exit,
     ((estate_q == ES_RUN) && run_exit && !done_holder) |=> (estate_q inside {ES_SAVE, ES_END}))
   `HV_ASSERT_KNOWN(a_ack_known, sp_ack_o)
+  `HV_ASSERT(a_keep_free, !keep_q || (estate_q == ES_FREE))
+  `HV_ASSERT(a_keep_bound, keep_count_q <= KEEP_W'(KEEP_CYCLES))
 
 endmodule

@@ -27,9 +27,10 @@ module hv_sched_arb
   input logic [CTX_W-1:0] hold_ctx_i,
   input logic             hold_sp_i,
 
-  output sched_dec_e             dec_o,
-  output logic       [CTX_W-1:0] dec_ctx_o,
-  input  logic                   commit_i
+  output sched_dec_e               dec_o,
+  output logic       [  CTX_W-1:0] dec_ctx_o,
+  input  logic                     commit_i,
+  output logic       [NUM_CTX-1:0] credit_o
 );
 
   // ==========================================================================
@@ -219,6 +220,7 @@ module hv_sched_arb
   end
 
   assign dec_ctx_o = pick_ctx;
+  assign credit_o  = def_pos;
 
   logic commit_grant;
   logic commit_turn;
