@@ -33,7 +33,9 @@ Module            Stage    Function
 ``hv_sched``      Control  Context table, descriptor fetch, records, WDRR
                            arbitration of E, latency class, watchdog, drains,
                            with the context states, job starts and job
-                           summaries in ``hv_sched_ctx``
+                           summaries in ``hv_sched_ctx``, and the job
+                           markers and per-job write fence in
+                           ``hv_sched_fence``
 ``hv_mem``        Shared   AXI4 master, read and write queues, window checks,
                            bank ordering, burst merging, response routing
 ``hv_bsfe``       E        Bitstream prefetch, start codes, emulation
@@ -273,6 +275,44 @@ setting it to one quantum. When no context that is due E can run yet,
 the holder keeps E at its switch point, and a free E goes to a context
 that can run, those with credit first, in a round-robin order of its own.
 
+A holder that ends its job with credit keeps E for its next job. For up to
+1,024 cycles after the job end the scheduler shows the arbiter the holder
+as if it stood at a switch point, and grants it again once its next job is
+ready. A latency-class contender still takes E first. The keep ends early
+when the next job waits four cycles for anything other than E's work of
+the ended job (``estage_busy``), and the holder is then owed like any
+holder that left E with credit.
+
+Each context has two job entries in ``hv_sched_ctx``, picked by the low bit
+of the descriptor index. One holds the job that runs or ran last, the
+other the job before it while that job's records are pending. The
+descriptor store of ``hv_sched_fetch`` and the summary RAM of
+``hv_sched_comp`` have the same two entries per context. The job record
+takes its tag from the descriptor entry, so the next descriptor is read
+ahead into the other entry as soon as that entry has no record pending. A
+new job may start with one record pending once E has none of that job's
+work left, and the room that it needs in the completion ring counts the
+records of both jobs. The output records of a context queue in a ring of
+17 entries, and the count of those that belong to the pending job is taken
+when the next job starts. Window, AXI and late E errors go to the oldest
+job without a record.
+
+The record of a job waits for its R and D writes through a job marker.
+``hv_sched_fence`` puts a ``REC_JOB`` record of the context into the
+E-to-R buffer after each job end, in two entries of the buffer that E does
+not count. R passes it to D like the other markers. D takes it only once
+its write-back, write-out and NV12 units are idle, so every D write before
+it is offered. Each write client answers in request order, so the fence
+takes the count of R and D writes that are open or offered when the marker
+passes and waits for that many answers of each. The record of the job is
+then written once E has none of its work left, which the start of the next
+job implies. Records of the next job of the same context wait at the head
+of the E-to-R buffer until that fence, because their reference reads may
+name the slot that the job before is still writing (Harpswell-VDEC
+Interface Specification, section 8.1, rule O2). The wait holds R for
+every context, and it lasts as long as D takes to finish the job before
+and its writes take to be answered.
+
 At picture start, after slot allocation, the picture manager writes the
 in-progress picture record to the work window, so picture-start actions
 run once per picture however often the picture is switched out. Marking
@@ -391,7 +431,7 @@ it is taken, so the exits are placed where no request is open:
   run after the job result. The holder and the picture manager keep the
   context busy, so the scheduler takes the output records of the bumping
   before it writes the job record, and the context's next job starts
-  after that record. A context granted in the meantime has its image read
+  only after that work. A context granted in the meantime has its image read
   after that picture end, and the wait is charged to that context. The
   errors of the dropped answer do not reach the job record. Slice starts
   are offered only while the holder is empty and owes no answer, so every
@@ -905,10 +945,11 @@ writes or in the memory unit keeps its own status. D's busy also covers its writ
 macroblocks were all issued to memory is cut too when the drain finds D
 waiting for their responses.
 
-The job record waits until the context is busy nowhere. Besides the busy
-outputs of the units, ``hv_top`` counts the records of each context in
-the E-to-R buffer and the record that E offers to it, and adds them to
-R's busy.
+In a drain the job records wait until the context is busy nowhere, and so
+does the record of a job whose context has no later job started. Besides
+the busy outputs of the units, ``hv_top`` counts the records of each
+context in the E-to-R buffer and the record that E offers to it, and adds
+them to R's busy, with the markers and fences of ``hv_sched_fence``.
 
 D holds the left macroblock until its right neighbour has filtered it. A
 slice end writes it and the open NV12 strips out, and until then it counts

@@ -218,12 +218,16 @@ equal, and full when they differ by the ring size. The windows must hold
 their rings.
 
 Software posts a job by writing its descriptor and then writing DESC_PI.
-The block takes descriptors in ring order, one job at a time per context,
-and moves DESC_CI when it has read one. A job is started only when the
-completion ring has room for its job record and for 17 output records (the
-most one job can produce), measured against COMP_CI. A context whose
-completion ring lacks that room stays backlogged and is not granted the
-engine, so records are never overwritten before software has read them.
+The block takes descriptors in ring order and moves DESC_CI when it starts
+a job from one. A context runs one job at a time, and its next descriptor
+is read while the job before it runs. The next job can start while the
+records of the job before it are still pending, but not while those of two
+jobs are. A job is started only when the completion ring has room for its
+job record and for 17 output records (the most one job can produce), and
+for as many again when the records of the job before it are pending,
+measured against COMP_CI. A context whose completion ring lacks that room
+stays backlogged and is not granted the engine, so records are never
+overwritten before software has read them.
 
 4.2 Job descriptor
 ------------------
@@ -311,10 +315,20 @@ record is visible, and they are not changed while the slot is held.
 4.5 Completion order and interrupt
 ----------------------------------
 
-The records of a job are written only after every data write of the
-context has received its write response. Output records come first, then
-the job record. COMP_PI moves after the write response of the last record,
-and the context's IRQ_STATUS bit is set after that. A record whose write is
+The records of a job are written only after every data write of the job
+has received its write response. The next job of the context may already
+be running and writing. Output records come first, then the job record,
+and the records of a context's jobs are written in job order. COMP_PI
+moves after the write response of the last record, and the context's
+IRQ_STATUS bit is set after that.
+
+A window or AXI error that arrives while the records of a job are pending
+is reported in that job's record, also when the failing write belongs to
+the next job. A halt or disable that meets a running job while the records
+of the job before it are pending writes the records of both jobs in job
+order. The running job has status 4 or 5, and the job before it keeps its
+own status unless R or D still held some of its macroblocks, which the
+drain drops, in which case it has status 4 or 5 as well. A record whose write is
 answered with SLVERR or DECERR still counts in COMP_PI, and the context
 halts with ERROR bit 9. ``irq_o`` is high while
 any bit of IRQ_STATUS AND IRQ_ENABLE is set. IRQ_STATUS bit *c* is also set
@@ -357,9 +371,18 @@ The next pass therefore adds twice as much, up to 128 * weight * QUANTUM,
 and the pass after one that found such a context adds weight * QUANTUM
 again.
 
-A backlogged context that cannot run yet, because its previous job record
-is still pending or it has no free slot, is credited when the pointer
-reaches it. It keeps that credit while it stays backlogged, as does a
+A holder whose job ends with credit left keeps the engine and starts its
+next job, once that job's descriptor is read and it has a free slot and
+completion-ring room (section 4.1). The engine first finishes the work of
+the ended job. The holder is treated as a holder at a switch point, so a latency-class start
+(section 5.2) still comes first. When its next job waits for anything else
+for more than four cycles, or for more than 1,024 cycles in all, the
+holder leaves the engine like any holder whose turn ends at a job end with
+credit left.
+
+A backlogged context that cannot run yet, because the engine still has
+work of its previous job, the records of two jobs are pending or it has no
+free slot, is credited when the pointer reaches it. It keeps that credit while it stays backlogged, as does a
 context whose turn ends at a job end with credit left. Each later pass of
 the pointer adds weight * QUANTUM to the credit of such a waiting context,
 up to 4 * weight * QUANTUM, because the rounds that repay the debt of the

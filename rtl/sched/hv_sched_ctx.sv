@@ -198,12 +198,13 @@ module hv_sched_ctx
   end
 
   // Memory errors belong to the oldest job without a record, so a job that
-  // ends behind a pending record leaves them to that record
+  // ends behind a pending record leaves them to that record. A drain that
+  // an error started gives its bits to both records.
   logic [NUM_CTX-1:0] own_err;
 
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
-      own_err[c] = !rec_q[c][!run_entry[c]];
+      own_err[c] = !rec_q[c][!run_entry[c]] || !active[c];
     end
   end
 
