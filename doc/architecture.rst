@@ -287,10 +287,11 @@ Each context has two job entries in ``hv_sched_ctx``, picked by the low bit
 of the descriptor index. One holds the job that runs or ran last, the
 other the job before it while that job's records are pending. The
 descriptor store of ``hv_sched_fetch`` and the summary RAM of
-``hv_sched_comp`` have the same two entries per context. The job record
-takes its tag from the descriptor entry, so the next descriptor is read
-ahead into the other entry as soon as that entry has no record pending. A
-new job may start with one record pending once E has none of that job's
+``hv_sched_comp`` have the same two entries per context. The summary keeps
+the job's tag, so the next descriptor is read ahead into the other entry
+while the job runs, also when that entry's job still has its record
+pending. Only a failed descriptor, whose record reads its tag from the
+store, keeps its entry until that record is written. A new job may start with one record pending once E has none of that job's
 work left, and the room that it needs in the completion ring counts the
 records of both jobs. The output records of a context queue in a ring of
 17 entries, and the count of those that belong to the pending job is taken

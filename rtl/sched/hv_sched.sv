@@ -682,6 +682,7 @@ module hv_sched
     .busy_i          (busy),
     .work_i          (work),
     .start_i         (grant_take && grant_q.new_job),
+    .start_tag_i     (grant_q.desc.tag),
     .hold_ctx_i      (hold_ctx_q),
     .timed_out_i     (timed_out),
     .done_take_i     (done_take),

@@ -38,6 +38,7 @@ module hv_sched_ctx
 
   // Job start, budget and end in E
   input logic                               start_i,
+  input logic      [       31:0]            start_tag_i,
   input logic      [  CTX_W-1:0]            hold_ctx_i,
   input logic                               timed_out_i,
   input logic                               done_take_i,
@@ -96,6 +97,8 @@ module hv_sched_ctx
   logic     [NUM_CTX-1:0][      1:0] rec_q;
   logic     [NUM_CTX-1:0][      1:0] fenced_q;
   logic     [NUM_CTX-1:0][      1:0] cut_q;
+  logic     [NUM_CTX-1:0][      1:0] failed_q;
+  logic     [NUM_CTX-1:0][     31:0] run_tag_q;
   logic     [NUM_CTX-1:0]            fired_q;
   logic     [NUM_CTX-1:0]            active;
   logic     [NUM_CTX-1:0]            enable_rise;
@@ -222,6 +225,8 @@ module hv_sched_ctx
       sum_o.mbs_decoded = job_done_i.result.mbs_decoded;
       sum_o.mbs_concealed = job_done_i.result.mbs_concealed;
       sum_o.cycles = cycles_i[job_done_i.ctx] + CYC_W'(charge_i && (hold_ctx_i == job_done_i.ctx));
+      sum_o.tag_kept = 1'b1;
+      sum_o.tag = run_tag_q[job_done_i.ctx];
       if (fired[job_done_i.ctx]) begin
         sum_o.errors[ERR_TIMEOUT] = 1'b1;
       end
@@ -243,11 +248,13 @@ module hv_sched_ctx
         end
       end
     end else if (cut_pick[CTX_W]) begin
-      sum_we_o     = 1'b1;
-      sum_ctx_o    = cut_pick[CTX_W-1:0];
-      sum_entry_o  = run_entry[sum_ctx_o];
-      sum_o.status = cut_halt_q[sum_ctx_o] ? JOB_HALTED : JOB_ABORTED;
-      sum_o.cycles = cycles_i[sum_ctx_o];
+      sum_we_o       = 1'b1;
+      sum_ctx_o      = cut_pick[CTX_W-1:0];
+      sum_entry_o    = run_entry[sum_ctx_o];
+      sum_o.status   = cut_halt_q[sum_ctx_o] ? JOB_HALTED : JOB_ABORTED;
+      sum_o.cycles   = cycles_i[sum_ctx_o];
+      sum_o.tag_kept = 1'b1;
+      sum_o.tag      = run_tag_q[sum_ctx_o];
       if (fired[sum_ctx_o]) begin
         sum_o.errors[ERR_TIMEOUT] = 1'b1;
       end
@@ -278,6 +285,8 @@ module hv_sched_ctx
       rec_q         <= '0;
       fenced_q      <= '0;
       cut_q         <= '0;
+      failed_q      <= '0;
+      run_tag_q     <= '0;
       fired_q       <= '0;
       halt_done_q   <= '0;
       win_err_q     <= '0;
@@ -296,6 +305,7 @@ module hv_sched_ctx
               job_active_q[c]  <= 1'b0;
               rec_q[c]         <= '0;
               fenced_q[c]      <= '0;
+              failed_q[c]      <= '0;
               cut_q[c]         <= '0;
               fired_q[c]       <= 1'b0;
             end else if (enable_fall[c]) begin
@@ -358,12 +368,16 @@ module hv_sched_ctx
         // Record written, its entry is free
         if (comp_done_i && (comp_ctx_i == CTX_W'(c))) begin
           rec_q[c][rec_entry[c]]    <= 1'b0;
+          failed_q[c][rec_entry[c]] <= 1'b0;
           fenced_q[c][rec_entry[c]] <= 1'b0;
           cut_q[c][rec_entry[c]]    <= 1'b0;
-          win_err_q[c]              <= 1'b0;
-          axi_err_q[c]              <= 1'b0;
           late_err_q[c]             <= '0;
-          comp_pi_q[c]              <= comp_pi_q[c] + IDX_W'(comp_records_i);
+          // A drain that the error started reports it in every record
+          if (active[c]) begin
+            win_err_q[c] <= 1'b0;
+            axi_err_q[c] <= 1'b0;
+          end
+          comp_pi_q[c] <= comp_pi_q[c] + IDX_W'(comp_records_i);
         end
 
         // Start of a job, or a failed one, from the next descriptor
@@ -382,7 +396,15 @@ module hv_sched_ctx
           end
         end
         if (fail_write[c]) begin
-          rec_q[c][desc_ci_q[c][0]] <= 1'b1;
+          rec_q[c][desc_ci_q[c][0]]    <= 1'b1;
+          failed_q[c][desc_ci_q[c][0]] <= 1'b1;
+        end
+        // The summary keeps the tag, so the descriptor entry of a job whose
+        // record is pending can take the next descriptor but one. A failed
+        // descriptor's record reads its tag from the store, so its entry is
+        // kept until then.
+        if (start_i && (hold_ctx_i == CTX_W'(c))) begin
+          run_tag_q[c] <= start_tag_i;
         end
         if (timed_out_i && (hold_ctx_i == CTX_W'(c))) begin
           fired_q[c] <= 1'b1;
@@ -414,7 +436,7 @@ module hv_sched_ctx
       rec_fenced_o[c] = fenced_q[c][rec_entry[c]];
       rec_next_o[c]   = rec_q[c][rec_entry[c]] && (job_active_q[c] || rec_q[c][!rec_entry[c]]);
       rec_idx_o[c]    = (rec_entry[c] == run_entry[c]) ? job_idx_q[c] : job_idx_q[c] - 1'b1;
-      fetch_free_o[c] = !rec_q[c][desc_ci_q[c][0]];
+      fetch_free_o[c] = !(rec_q[c][desc_ci_q[c][0]] && failed_q[c][desc_ci_q[c][0]]);
       cut_o[c]        = cut_q[c][rec_entry[c]];
     end
   end

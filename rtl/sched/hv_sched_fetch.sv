@@ -239,8 +239,8 @@ module hv_sched_fetch
 
   // ==========================================================================
   // Descriptor store, beat 0 and beat 1 of two entries per context. A job
-  // keeps its entry while it runs and until its record is written, and the
-  // next descriptor is read ahead into the other one.
+  // keeps its entry while it runs, and the next descriptor is read ahead
+  // into the other one.
   // ==========================================================================
 
   logic [127:0] rd_lo;

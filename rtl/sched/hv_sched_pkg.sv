@@ -90,6 +90,8 @@ package hv_sched_pkg;
     logic [MBADDR_W:0] mbs_decoded;
     logic [MBADDR_W:0] mbs_concealed;
     logic [CYC_W-1:0]  cycles;
+    logic              tag_kept;
+    logic [31:0]       tag;
   } job_sum_t;
 
   // Completion of a job's records, reported to the context table
@@ -132,7 +134,7 @@ package hv_sched_pkg;
     logic [7:0][31:0] word;
     word    = '0;
     word[0] = {sum.errors, 4'd0, sum.status, REC_TYPE_JOB};
-    word[1] = tag;
+    word[1] = sum.tag_kept ? sum.tag : tag;
     word[2] = 32'(sum.mbs_decoded);
     word[3] = 32'(sum.mbs_concealed);
     word[4] = sum.cycles[31:0];
