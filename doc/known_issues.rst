@@ -80,19 +80,16 @@ Test                                    Reason
 ``top/mc_traffic_b_spatial``            ``b_spatial``), because the windows of these 64x64 P
                                         pictures at integer motion overlap little or not at all.
                                         Every picture is bit-exact
-``top/shares``                          Four backlogged contexts weighted 4:2:1:1 with 64x64 P
-                                        jobs of about 2,000 charged cycles at QUANTUM 2048 get
-                                        38.2, 30.5, 15.5 and 15.9 percent over a window of
-                                        237,793 cycles, against 50, 25, 12.5 and 12.5 within 5
-                                        percent. Each job end of the weight-4 context hands E
-                                        to another context (section 4)
-``top/arb_shares``                      The same with 3x2 P jobs over 600,000 cycles: 25.3,
-                                        25.4, 24.1 and 25.2 percent (section 4)
+``top/arb_shares``                      Four backlogged contexts weighted 4:2:1:1 with
+                                        ``streams/arb_3x2`` jobs over 600,000 cycles get 33.8,
+                                        30.4, 17.9 and 17.9 percent, against 50, 25, 12.5 and
+                                        12.5 within 5 percent (section 4)
 ``top/jobs_shares``                     The same with 3x2 P jobs, CAVLC on two contexts and CABAC
-                                        on two, four descriptors posted, over 80,057 cycles of
-                                        STAT_CYC counts: 21.3, 26.0, 24.5 and 28.1 percent, and
-                                        25.8, 31.3, 19.3 and 23.6 over 1,000,050 cycles in
-                                        ``top/jobs_shares_1m`` (section 4)
+                                        on two, four descriptors posted and two slots beyond the
+                                        DPB, over 80,073 cycles of STAT_CYC counts: 52.3, 26.3,
+                                        13.1 and 8.4 percent. Over 1,000,071 cycles
+                                        (``top/jobs_shares_1m``) the same input gives 50.0, 25.0,
+                                        12.7 and 12.3 percent and passes (section 4)
 ``dbf/budget_nv12``                     180 cycles a macroblock with the NV12 copy at 150-cycle
                                         write responses, against the budget of 96, because the
                                         NV12 captures, emissions and write-outs follow one another
@@ -158,9 +155,10 @@ Budget overshoot of a timed-out job      at most 100         105 charged cycles 
                                          charged cycles      budget for a stop in a CABAC
                                                              slice start, every other stop
                                                              of the budget tests at most 80
-Fairness, 4:2:1:1 with every job         within 5% of each   38.2, 30.5, 15.5 and 15.9% with  ``top/shares``,
-shorter than its context's credit        weight's share      64x64 P jobs, 25.3, 25.4, 24.1   ``top/arb_shares``,
-                                                             and 25.2% with 3x2 P jobs        ``top/jobs_shares``
+Fairness, 4:2:1:1 with every job         within 5% of each   33.8, 30.4, 17.9 and 17.9% with  ``top/arb_shares``,
+shorter than its context's credit        weight's share      ``streams/arb_3x2`` jobs, 52.3,  ``top/jobs_shares``
+                                                             26.3, 13.1 and 8.4% with 3x2 P
+                                                             jobs over 80,073 cycles
 =======================================  ==================  ===============================  ==========================
 
 ``make perf`` decoded the whole conforming set on the version before the
@@ -341,27 +339,25 @@ Entropy stage and scheduling
 - A context that was passed over with credit can take the entropy stage
   several times in one round when its jobs are very short, and the bound
   of the assertion ``a_grant_bound`` does not count these grants.
-- When the jobs of every context are shorter than its credit, credit
-  limits no context. A holder ends each job with credit and cannot run
-  again until its job record is written, its next descriptor is fetched
-  and a frame slot is free, which in ``top/shares`` takes 1,000 to 2,800
-  cycles against jobs of about 1,300 charged cycles. E then goes to
-  another context, which keeps E to its own job end, because each pass of
-  the scan gives it credit again. The contexts take about one job each in
-  turn whatever their weights: 25.3, 25.4, 24.1 and 25.2 percent of
-  4:2:1:1 with 3x2 P jobs (``top/arb_shares``) and 38.2, 30.5, 15.5 and
-  15.9 percent with 64x64 P jobs (``top/shares``), against 50, 25, 12.5
-  and 12.5. Turn rules that keep the owner's turn through the gap between
-  its jobs were tried in this version, with a stand-in that holds E in
-  the gap and gives it back at its first switch point or at its job end.
-  The best figures were a worst share error of 30.9 percent on
-  ``top/shares`` and 59.3 percent on ``top/arb_shares``, none within 5,
-  because a stand-in that yields mid-job pays a save and a restore of
-  about 1,550 cycles and the gap itself stays. These rules were not
-  kept. Meeting the weights needs a context that can start its next job
-  while the record of the one before is written, from a descriptor
-  fetched ahead, which needs a second job entry per context in the
-  scheduler.
+- When the jobs of every context are shorter than its credit, a holder
+  keeps E for its next job, which starts while the record of the job
+  before is pending. ``top/shares`` (64x64 P jobs) and
+  ``top/jobs_shares_1m`` (3x2 P jobs over 1,000,071 cycles) meet the
+  weights. Two cases still miss them. Over the 80,073 cycles of
+  ``top/jobs_shares`` a weight-1 context completes about nine jobs, so one
+  job more or less moves its share by 1.1 points against a tolerance of
+  0.6 (52.3, 26.3, 13.1 and 8.4 percent). ``top/arb_shares`` gives 33.8,
+  30.4, 17.9 and 17.9 percent with ``streams/arb_3x2``, which runs with
+  one frame slot beyond the DPB and the bench's default descriptor ring.
+  The wait that ends the holder's keep there was not traced. The keep
+  holds E free for about 195 cycles a job end on 3x2 P jobs, mostly for
+  E's work of the ended job, so ``top/jobs_shares`` charges 90.0 percent
+  of its window.
+- The records of a context's next job wait at the head of the E-to-R
+  buffer until the job before has its fence, which holds R for every
+  context for as long as D takes to finish that job and its writes take
+  to be answered. Its effect on the cycles per macroblock of
+  ``make perf`` was not measured.
 - The shares at QUANTUM values of a few cycles were not measured. The
   doubling of the credit of a dry pass keeps the debts bounded, and
   ``top/small_quantum_1`` checks only that every job ends and that E
