@@ -71,7 +71,7 @@ Test                                    Reason
                                         its access unit is issued before the disable. E takes the
                                         job's grant in the cycles between the register write and
                                         the disable reaching the scheduler
-``top/order_between_halt``              A halt written 3 to 7 cycles before the second job's first
+``top/order_between_halt``              A halt written 3 to 8 cycles before the second job's first
                                         bitstream read gives that job a record, for the same reason
 ``top/cabac_zero_words``,               MC read traffic of 1.000, 0.755, 1.000, 0.934 and 0.668
 ``top/gap_b_poc1``,                     of an uncached fetch against 0.60, the last three in the
