@@ -104,6 +104,8 @@ module tb_sched_smoke;
   logic                          sp_yield;
   logic                          switched;
   logic                          job_done_valid;
+  logic                          fence_valid = 1'b0;
+  logic [CTX_W-1:0]              fence_ctx = '0;
   logic                          job_done_ready;
   job_done_t                     job_done;
   logic                          stop;
@@ -223,6 +225,8 @@ module tb_sched_smoke;
     .job_done_valid_i  (job_done_valid),
     .job_done_ready_o  (job_done_ready),
     .job_done_i        (job_done),
+    .fence_valid_i     (fence_valid),
+    .fence_ctx_i       (fence_ctx),
     .stop_o            (stop),
     .out_valid_i       (out_valid),
     .out_ready_o       (out_ready),
@@ -853,6 +857,12 @@ module tb_sched_smoke;
   // ==========================================================================
 
   always @(posedge clk) cycle <= cycle + 1;
+
+  // The bench has no R or D, so a job's boundary follows its job end
+  always @(posedge clk) begin
+    fence_valid <= rst_n && job_done_valid && job_done_ready;
+    fence_ctx   <= job_done.ctx;
+  end
 
   initial begin
     passed        = 0;
