@@ -565,6 +565,10 @@
       int              trigger_job;
       int              delay;
       int unsigned     records;
+      longint unsigned stop_cycle;
+      longint unsigned record_cycle;
+      longint unsigned dram_offset;
+      int              seen;
       int              last;
       logic     [31:0] value;
       string           label;
@@ -600,6 +604,8 @@
             begin
               while (!jobs_first_read.exists(trigger_job) && !run.done) @(posedge clk);
               repeat (delay) @(posedge clk);
+              stop_cycle  = top_cycle;
+              dram_offset = top_cycle - u_dram.cycle;
               if (how == "halt") run.drv.halt();
               else run.drv.disable_ctx();
               wait_idle(run.ctx, 400);
@@ -651,6 +657,21 @@
       run.drv.read_reg(CREG_STATUS, value);
       tb_check(value[1:0] == ((how == "halt") ? CTX_HALTED : 2'd0), $sformatf(
                "%s: STATUS %08h after the stop", label, value));
+      // Whether the stop met a job waiting for its record, in testbench
+      // cycles
+      record_cycle = 0;
+      seen         = 0;
+      foreach (u_dram.records[i]) begin
+        if (u_dram.records[i].ctx == run.ctx && u_dram.records[i].word0[7:0] == REC_TYPE_JOB) begin
+          if (seen == trigger_job - 1) record_cycle = u_dram.records[i].aw_time + dram_offset;
+          seen++;
+        end
+      end
+      $display("MEASURE %s: stop at cycle %0d, job %0d read its unit at %0d, record of job %0d issued at %0d%s",
+               label, stop_cycle, trigger_job, jobs_first_read.exists(trigger_job) ?
+               jobs_first_read[trigger_job] : 0, trigger_job - 1, record_cycle,
+               (record_cycle > stop_cycle) ? ", after the stop" : "");
+
       jobs_check_order(run, out_job, label);
       jobs_final_check(label);
       check_contained(label);
