@@ -685,26 +685,34 @@ percent of its weight's share over 80,000 cycles, and over 1
 million cycles in the regress set, with more than 90 percent of
 the window charged
 One context decoding 3x2 P pictures back to back, its descriptor   top/jobs_order,
-ring full. Every output record lies between the job record         top/jobs_order_neighbour,
-before the model's outputting job and that job's own record, each  top/jobs_order_ring
-record reaches the DRAM model only when the slot and NV12 copy it
+ring full. Every output record lies between the job record before  top/jobs_order_neighbour,
+the model's outputting job and that job's own record, each record  top/jobs_order_ring,
+reaches the DRAM model only when the slot and NV12 copy it         top/jobs_order_slow
 describes hold the model's pixels, and every NV12 copy is intact
-at the end. Also beside a weight-1 neighbour with the copy enabled
-in every other descriptor only (no byte may land in the area of a
-job without it), and with a 32-entry completion ring read every
-20,000 cycles and 20 frame slots, where each job must start with
-room for 18 records beyond those of the jobs before it
+at the end. Also with writes answered 1,200 cycles late, beside a
+weight-1 neighbour with the copy enabled in every other
+descriptor only (no byte may land in the area of a job without
+it), and with a 32-entry completion ring read every 20,000 cycles
+and 20 frame slots, where each job must start with room for 18
+records beyond those of the jobs before it
 A halt or a disable 0 to 1,500 cycles after the first bitstream    top/jobs_drain_halt,
-read of a job of 4x3 P pictures. Every job whose access unit was   top/jobs_drain_disable,
-read has a record, the jobs ahead of the last the model's status,  top/jobs_drain_*_sweep
-the last status 4 or 5 or its own, and DESC_CI stays at the first
-job without a record. Three passes, twelve in the regress set
+read of a job of 4x3 P pictures, with every write answered 1,200   top/jobs_drain_disable,
+cycles late so that the job before still waits for its record.     top/jobs_drain_slverr,
+Every job whose access unit was read has a record, the jobs ahead  top/jobs_drain_*_sweep
+of the last the model's status, the last status 4 or 5 or its
+own, and DESC_CI stays at the first job without a record. Also
+SLVERR on a write of that job's NV12 copy, after which the jobs
+before it keep the model's status and error bits and it and every
+later job has status 4 and ERROR bit 9. Three passes, ten or
+twelve in the regress set
 The last of six 4x3 P jobs with a budget of 400 charged cycles     top/jobs_budget,
-(900 in the regress set): status 2 and ERROR bit 7 within 100      top/jobs_budget_900
-cycles past the budget, and the jobs before it with the model's
-status, pixels and record order
+(900 in the regress set), writes answered 1,200 cycles late:       top/jobs_budget_900
+status 2 and ERROR bit 7 within 100 cycles past the budget, and
+the jobs before it with the model's status, pixels and record
+order
 A latency-class 3x2 job posted 0 to 1,500 cycles after a           top/jobs_latency,
-normal-class context of 4x3 P jobs reads an access unit. Its       top/jobs_latency_sweep
+normal-class context of 4x3 P jobs reads an access unit, writes    top/jobs_latency_sweep
+answered 1,200 cycles late. Its
 first frame-slot write follows the doorbell by at most one row of
 the 4x3 stream plus 3,000 cycles more than alone
 =================================================================  =======================

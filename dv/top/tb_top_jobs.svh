@@ -41,6 +41,20 @@
   endfunction
 
   // ==========================================================================
+  // Memory timing
+  // ==========================================================================
+
+  // Bursts answered 140 to 160 cycles after issue. +write_delay holds every
+  // write response longer, so that a job's record waits while the next job
+  // of the context runs.
+  function automatic void jobs_memory();
+    int unsigned delay;
+    u_dram.latency_low  = 140;
+    u_dram.latency_span = 20;
+    if ($value$plusargs("write_delay=%d", delay)) u_dram.write_delay = delay;
+  endfunction
+
+  // ==========================================================================
   // Model output order
   // ==========================================================================
 
@@ -371,8 +385,7 @@
 
     if (!$value$plusargs("window=%d", window)) window = 64'd80_000;
     times = 1 + int'(window / 64'd200_000);
-    u_dram.latency_low  = 140;
-    u_dram.latency_span = 20;
+    jobs_memory();
     regs.write(REG_SWITCH_N, 32'd16);
     regs.write(REG_QUANTUM, 32'd2048);
     foreach (ctx[i]) begin
@@ -483,8 +496,7 @@
     if (!$value$plusargs("stream=%s", name)) name = "jobs/p3x2_cavlc";
     if (!$value$plusargs("comp_log2=%d", comp_log2)) comp_log2 = 6;
     if (!$value$plusargs("poll=%d", poll)) poll = 60;
-    u_dram.latency_low  = 140;
-    u_dram.latency_span = 20;
+    jobs_memory();
     u_dram.record_log   = 1;
     jobs_out_jobs(name, out_job);
     run = make_named(5, name);
@@ -546,7 +558,10 @@
   // wait for its records. Every job whose unit was read needs a record, the
   // last one status 4 or 5 unless its macroblocks were all written, the
   // ones before it the model's status, and DESC_CI must stay at the first
-  // job without a record.
+  // job without a record. With +how=slverr a write of that job's NV12 copy
+  // is answered with SLVERR instead. The jobs before it keep the model's
+  // status and error bits, and it and any job after it get status 4 and
+  // ERROR bit 9.
   task automatic test_jobs_drain();
     string           how;
     int              passes;
@@ -575,8 +590,7 @@
       bit              stop;
 
       if (pass != 0) order_reset();
-      u_dram.latency_low  = 140;
-      u_dram.latency_span = 20;
+      jobs_memory();
       u_dram.record_log   = 1;
       trigger_job = 2 + $urandom_range(0, 5);
       delay       = $urandom_range(0, span);
@@ -607,7 +621,8 @@
               stop_cycle  = top_cycle;
               dram_offset = top_cycle - u_dram.cycle;
               if (how == "halt") run.drv.halt();
-              else run.drv.disable_ctx();
+              else if (how == "disable") run.drv.disable_ctx();
+              else u_dram.store.arm_write_error(run.nv12_addr(trigger_job), run.nv12_bytes);
               wait_idle(run.ctx, 400);
               run.abort = 1;
             end
@@ -629,7 +644,19 @@
       foreach (run.job_result[j]) begin
         job_status_e status;
         status = job_status_e'(run.job_result[j][11:8]);
-        if (j < last) begin
+        if (how == "slverr") begin
+          if (j < trigger_job) begin
+            tb_check_named(status.name() == run.stream.job_status[j] &&
+                           run.job_result[j][31:16] == 16'(run.stream.job_errors[j]), "error_owner",
+                           $sformatf("%s: job %0d ahead of the failed write has record word 0 %08h, model %s with errors %04h",
+                                     label, j, run.job_result[j], run.stream.job_status[j],
+                                     run.stream.job_errors[j]));
+          end else begin
+            tb_check_named(status == JOB_HALTED && run.job_result[j][16+ERR_AXI], "job_status",
+                           $sformatf("%s: job %0d at or after the failed write has record word 0 %08h, expected status 4 and bit 9",
+                                     label, j, run.job_result[j]));
+          end
+        end else if (j < last) begin
           tb_check_named(status.name() == run.stream.job_status[j], "job_status", $sformatf(
                          "%s: job %0d ahead of the stop has status %s, model %s", label, j,
                          status.name(), run.stream.job_status[j]));
@@ -644,6 +671,14 @@
         end
       end
 
+      if (how == "slverr") begin
+        tb_check(!u_dram.store.error_write_armed && last >= trigger_job, $sformatf(
+                 "%s: the write error armed on the NV12 copy of job %0d was %0s, %0d job records",
+                 label, trigger_job, u_dram.store.error_write_armed ? "never taken" : "taken",
+                 run.jobs_ended));
+        u_dram.store.error_write_armed = 0;
+      end
+
       // Started jobs and DESC_CI
       foreach (jobs_first_read[job]) begin
         tb_check_named(job <= last, "job_start", $sformatf(
@@ -655,7 +690,7 @@
                      "%s: DESC_CI %0d after the stop, %0d job records from %0d", label,
                      value[15:0], run.jobs_ended, run.desc_first));
       run.drv.read_reg(CREG_STATUS, value);
-      tb_check(value[1:0] == ((how == "halt") ? CTX_HALTED : 2'd0), $sformatf(
+      tb_check(value[1:0] == ((how == "disable") ? 2'd0 : CTX_HALTED), $sformatf(
                "%s: STATUS %08h after the stop", label, value));
       // Whether the stop met a job waiting for its record, in testbench
       // cycles
@@ -695,8 +730,7 @@
 
     if (!$value$plusargs("jobs=%d", jobs)) jobs = 6;
     if (!$value$plusargs("budget=%d", budget)) budget = 400;
-    u_dram.latency_low  = 140;
-    u_dram.latency_span = 20;
+    jobs_memory();
     u_dram.record_log   = 1;
     jobs_out_jobs("jobs/p4x3_cavlc", out_job);
     run = make_named(7, "jobs/p4x3_cavlc");
@@ -760,8 +794,7 @@
 
     if (!$value$plusargs("passes=%d", passes)) passes = 3;
     if (!$value$plusargs("span=%d", span)) span = 1500;
-    u_dram.latency_low  = 140;
-    u_dram.latency_span = 20;
+    jobs_memory();
 
     // Alone
     lone = make_named(12, "jobs/p3x2_cabac");
@@ -789,8 +822,7 @@
       bit              stop;
 
       order_reset();
-      u_dram.latency_low  = 140;
-      u_dram.latency_span = 20;
+      jobs_memory();
       trigger_job = 2 + $urandom_range(0, 5);
       delay       = $urandom_range(0, span);
       normal = make_named(6, "jobs/p4x3_cavlc");
