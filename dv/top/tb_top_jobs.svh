@@ -359,6 +359,26 @@
                    label, bad));
   endfunction
 
+  // Jobs whose first bitstream read came before the job record of the job
+  // ahead of them was issued
+  function automatic void jobs_pair_count(hv_stream_run run, string label);
+    longint unsigned record_issue[$];
+    longint unsigned offset;
+    int              pairs;
+    offset = top_cycle - u_dram.cycle;
+    foreach (u_dram.records[i]) begin
+      if (u_dram.records[i].ctx == run.ctx && u_dram.records[i].word0[7:0] == REC_TYPE_JOB) begin
+        record_issue.push_back(u_dram.records[i].aw_time + offset);
+      end
+    end
+    pairs = 0;
+    for (int job = 1; job < record_issue.size(); job++) begin
+      if (jobs_first_read.exists(job) && jobs_first_read[job] < record_issue[job-1]) pairs++;
+    end
+    $display("MEASURE %s: %0d of %0d jobs read their access unit before the record of the job ahead",
+             label, pairs, record_issue.size() - 1);
+  endfunction
+
   // ==========================================================================
   // Weighted shares with short jobs
   // ==========================================================================
@@ -503,6 +523,7 @@
     if (run == null) return;
     if ($value$plusargs("jobs=%d", jobs)) run.job_count = jobs;
     void'($value$plusargs("nv12_every=%d", run.nv12_every));
+    run.slot_count = run.stream.dpb_size + 2;
     void'($value$plusargs("slots=%d", run.slot_count));
     order_spread_units(run.stream);
     run.bitstream_size = ((64'(run.stream.data.size()) + 64'hFFFFF) / 64'h100000) * 64'h100000;
@@ -539,6 +560,7 @@
     join
     jobs_comp_ci_on = 0;
 
+    jobs_pair_count(run, "job order");
     jobs_check_order(run, out_job, "job order");
     jobs_final_check("job order");
     jobs_room_check(run, log_start, "job order");
@@ -601,6 +623,7 @@
       run.mode       = EXPECT_ANY;
       run.poll_gap   = 60;
       run.max_cycles = 64'd1_000_000;
+      run.slot_count = run.stream.dpb_size + 2;
       run.setup(model.map());
       jobs_unit_spacing = 64'(run.stream.au_offset[1]);
       jobs_watch_ctx    = run.ctx;
@@ -739,6 +762,7 @@
     run.mode      = EXPECT_ANY;
     for (int j = 0; j < jobs; j++) run.budgets.push_back((j == jobs - 1) ? 64'(budget) : 64'd400_000);
     run.poll_gap   = 60;
+    run.slot_count = run.stream.dpb_size + 2;
     run.setup(model.map());
     regs.write(REG_CTRL, 32'h1);
     stop = 0;
@@ -829,9 +853,11 @@
       urgent = make_named(12, "jobs/p3x2_cabac");
       if (normal == null || urgent == null) return;
       order_spread_units(normal.stream);
+      u_dram.record_log = 1;
       normal.poll_gap  = 60;
       urgent.job_count = 1;
       urgent.latency   = 1;
+      normal.slot_count = normal.stream.dpb_size + 2;
       normal.setup(model.map());
       urgent.setup(model.map());
       jobs_unit_spacing = 64'(normal.stream.au_offset[1]);
@@ -863,6 +889,7 @@
       tb_check_named(jobs_first_slot_write != 0 && taken <= bound, "start_bound", $sformatf(
                      "latency pass %0d: %0d cycles from the doorbell to the first frame-slot write, bound %0d",
                      pass, taken, bound));
+      jobs_pair_count(normal, $sformatf("latency pass %0d", pass));
       normal.report();
       urgent.report();
       check_contained($sformatf("latency pass %0d", pass));
