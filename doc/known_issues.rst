@@ -88,11 +88,24 @@ Test                                    Reason
                                         to another context (section 4)
 ``top/arb_shares``                      The same with 3x2 P jobs over 600,000 cycles: 25.3,
                                         25.4, 24.1 and 25.2 percent (section 4)
-``top/jobs_shares``                     The same with 3x2 P jobs, CAVLC on two contexts and CABAC
-                                        on two, four descriptors posted, over 80,057 cycles of
-                                        STAT_CYC counts: 21.3, 26.0, 24.5 and 28.1 percent, and
-                                        25.8, 31.3, 19.3 and 23.6 over 1,000,050 cycles in
-                                        ``top/jobs_shares_1m`` (section 4)
+``top/jobs_shares``                     Four backlogged contexts weighted 4:2:1:1 with 3x2 P jobs,
+                                        CAVLC on two and CABAC on two, four descriptors posted,
+                                        get 50.8, 28.9, 11.1 and 9.2 percent of the STAT_CYC
+                                        counts over 80,060 cycles, with 89.2 percent of the
+                                        window charged against more than 90. Over 1,000,050
+                                        cycles (``top/jobs_shares_1m``) they are 50.1, 25.0,
+                                        12.5 and 12.4 percent, within the requirement
+``top/jobs_drain_halt``,                A halt or a disable while a job whose macroblocks are all
+``top/jobs_drain_disable``              written waits for its record, and the next job of the
+                                        context runs, gives that job status 4 (5) instead of its
+                                        own status 0. The job that runs gets status 4 (5) as it
+                                        should
+``top/jobs_latency_slow``               With every write answered 1,200 cycles late, a
+                                        latency-class job's first frame-slot write follows its
+                                        doorbell by 15,700 to 16,373 cycles against 9,489 to
+                                        9,525 (alone 4,374 cycles, one row of the preempted 4x3
+                                        stream about 2,130, plus 3,000). The version before the
+                                        two job entries per context gives the same figures
 ``dbf/budget_nv12``                     180 cycles a macroblock with the NV12 copy at 150-cycle
                                         write responses, against the budget of 96, because the
                                         NV12 captures, emissions and write-outs follow one another

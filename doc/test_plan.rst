@@ -711,8 +711,8 @@ status 2 and ERROR bit 7 within 100 cycles past the budget, and
 the jobs before it with the model's status, pixels and record
 order
 A latency-class 3x2 job posted 0 to 1,500 cycles after a           top/jobs_latency,
-normal-class context of 4x3 P jobs reads an access unit, writes    top/jobs_latency_sweep
-answered 1,200 cycles late. Its
+normal-class context of 4x3 P jobs reads an access unit, also      top/jobs_latency_slow,
+with writes answered 1,200 cycles late. Its                        top/jobs_latency_sweep
 first frame-slot write follows the doorbell by at most one row of
 the 4x3 stream plus 3,000 cycles more than alone
 =================================================================  =======================

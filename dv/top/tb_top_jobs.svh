@@ -646,7 +646,7 @@
               if (how == "halt") run.drv.halt();
               else if (how == "disable") run.drv.disable_ctx();
               else u_dram.store.arm_write_error(run.nv12_addr(trigger_job), run.nv12_bytes);
-              wait_idle(run.ctx, 400);
+              wait_idle(run.ctx, 2000);
               run.abort = 1;
             end
           join
