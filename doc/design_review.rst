@@ -194,12 +194,9 @@ T16    A NAL unit cut inside its slice header gave       Low       An element th
 T17    A macroblock written at its slice end was         High      The second write-out waits until every      dbf/slice_edge_rewrite, top/gap_cavlc_sw2_s3
        written again after its edge filter, and the                write of its context is answered
        unfiltered copy could land last
-T18    Four contexts weighted 4:2:1:1 with 3x2 P jobs    High      A context starts its next job from a        top/jobs_shares_1m, top/jobs_shares (80,060 cycles still failing, section 2 of the known issues)
+T18    Four contexts weighted 4:2:1:1 with 3x2 P jobs    High      A context starts its next job from a        top/jobs_shares_1m, top/jobs_shares (80,073 cycles still failing, section 2 of the known issues)
        shorter than the credit got 21.3, 26.0, 24.5                descriptor read ahead while the record of
        and 28.1 percent of STAT_CYC, because a context             the job before is pending, and a holder
        ending a job with credit gave E away until its              that ends a job with credit keeps E for
        record was written                                          its next job
-T19    A halt or a disable while a finished job waits    High      Not fixed, listed in the known issues       top/jobs_drain_halt, top/jobs_drain_disable
-       for its record and the next job runs gives the
-       finished job status 4 or 5
 =====  ================================================  ========  ==========================================  ==============================

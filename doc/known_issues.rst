@@ -90,16 +90,11 @@ Test                                    Reason
                                         25.4, 24.1 and 25.2 percent (section 4)
 ``top/jobs_shares``                     Four backlogged contexts weighted 4:2:1:1 with 3x2 P jobs,
                                         CAVLC on two and CABAC on two, four descriptors posted,
-                                        get 50.8, 28.9, 11.1 and 9.2 percent of the STAT_CYC
-                                        counts over 80,060 cycles, with 89.2 percent of the
-                                        window charged against more than 90. Over 1,000,050
-                                        cycles (``top/jobs_shares_1m``) they are 50.1, 25.0,
-                                        12.5 and 12.4 percent, within the requirement
-``top/jobs_drain_halt``,                A halt or a disable while a job whose macroblocks are all
-``top/jobs_drain_disable``              written waits for its record, and the next job of the
-                                        context runs, gives that job status 4 (5) instead of its
-                                        own status 0. The job that runs gets status 4 (5) as it
-                                        should
+                                        get 52.3, 26.3, 13.1 and 8.4 percent of the STAT_CYC
+                                        counts over 80,073 cycles, with 90.0 percent of the
+                                        window charged. Over 1,000,050 cycles
+                                        (``top/jobs_shares_1m``) they are 50.1, 25.0, 12.5 and
+                                        12.4 percent, within the requirement
 ``top/jobs_latency_slow``               With every write answered 1,200 cycles late, a
                                         latency-class job's first frame-slot write follows its
                                         doorbell by 15,700 to 16,373 cycles against 9,489 to

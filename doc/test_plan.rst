@@ -696,15 +696,18 @@ it), and with a 32-entry completion ring read every 20,000 cycles
 and 20 frame slots, where each job must start with room for 18
 records beyond those of the jobs before it
 A halt or a disable 0 to 1,500 cycles after the first bitstream    top/jobs_drain_halt,
-read of a job of 4x3 P pictures, with every write answered 1,200   top/jobs_drain_disable,
-cycles late so that the job before still waits for its record.     top/jobs_drain_slverr,
-Every job whose access unit was read has a record, the jobs ahead  top/jobs_drain_*_sweep
-of the last the model's status, the last status 4 or 5 or its
-own, and DESC_CI stays at the first job without a record. Also
-SLVERR on a write of that job's NV12 copy, after which the jobs
-before it keep the model's status and error bits and it and every
-later job has status 4 and ERROR bit 9. Three passes, ten or
-twelve in the regress set
+read of a job of 4x3 P pictures, with two frame slots beyond the   top/jobs_drain_disable,
+DPB and every write answered 1,200 cycles late so that the job     top/jobs_drain_slverr,
+before still waits for its records. Every job whose access unit    top/jobs_drain_*_sweep
+was read has a record, the last status 4 or 5 or its own, the one
+before it its own status unless its picture is short in memory,
+earlier jobs the model's status, and DESC_CI stays at the first
+job without a record. Also SLVERR on a write of the running job's
+NV12 copy, after which it and every later job has status 4 and
+ERROR bit 9, the job before it the model's status or status 4 and
+bit 9 (its records may be pending), and earlier jobs the model's
+status and error bits. Three passes, ten or twelve in the regress
+set
 The last of six 4x3 P jobs with a budget of 400 charged cycles     top/jobs_budget,
 (900 in the regress set), writes answered 1,200 cycles late:       top/jobs_budget_900
 status 2 and ERROR bit 7 within 100 cycles past the budget, and

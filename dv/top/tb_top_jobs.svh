@@ -580,10 +580,12 @@
   // wait for its records. Every job whose unit was read needs a record, the
   // last one status 4 or 5 unless its macroblocks were all written, the
   // ones before it the model's status, and DESC_CI must stay at the first
-  // job without a record. With +how=slverr a write of that job's NV12 copy
-  // is answered with SLVERR instead. The jobs before it keep the model's
-  // status and error bits, and it and any job after it get status 4 and
-  // ERROR bit 9.
+  // job without a record. A job whose records were pending at the stop
+  // keeps its status unless its picture is short in memory. With
+  // +how=slverr a write of that job's NV12 copy is answered with SLVERR
+  // instead. It and any job after it get status 4 and ERROR bit 9, the job
+  // before it the model's status or, when its records were pending, status
+  // 4 and bit 9, and earlier jobs the model's status and error bits.
   task automatic test_jobs_drain();
     string           how;
     int              passes;
@@ -666,23 +668,53 @@
                                                   run.jobs_ended));
       foreach (run.job_result[j]) begin
         job_status_e status;
+        bit          own;
         status = job_status_e'(run.job_result[j][11:8]);
+        own    = status.name() == run.stream.job_status[j] &&
+                 run.job_result[j][31:16] == 16'(run.stream.job_errors[j]);
         if (how == "slverr") begin
-          if (j < trigger_job) begin
-            tb_check_named(status.name() == run.stream.job_status[j] &&
-                           run.job_result[j][31:16] == 16'(run.stream.job_errors[j]), "error_owner",
-                           $sformatf("%s: job %0d ahead of the failed write has record word 0 %08h, model %s with errors %04h",
-                                     label, j, run.job_result[j], run.stream.job_status[j],
-                                     run.stream.job_errors[j]));
+          if (j < trigger_job - 1) begin
+            tb_check_named(own, "job_status", $sformatf(
+                           "%s: job %0d ahead of the failed write has record word 0 %08h, model %s with errors %04h",
+                           label, j, run.job_result[j], run.stream.job_status[j],
+                           run.stream.job_errors[j]));
+          end else if (j == trigger_job - 1) begin
+            // The error may arrive while this job's records are pending
+            tb_check_named(own || (status == JOB_HALTED && run.job_result[j][16+ERR_AXI]),
+                           "job_status", $sformatf(
+                           "%s: job %0d before the failed write has record word 0 %08h, expected the model's or status 4 and bit 9",
+                           label, j, run.job_result[j]));
           end else begin
             tb_check_named(status == JOB_HALTED && run.job_result[j][16+ERR_AXI], "job_status",
                            $sformatf("%s: job %0d at or after the failed write has record word 0 %08h, expected status 4 and bit 9",
                                      label, j, run.job_result[j]));
           end
-        end else if (j < last) begin
+        end else if (j < last - 1) begin
           tb_check_named(status.name() == run.stream.job_status[j], "job_status", $sformatf(
                          "%s: job %0d ahead of the stop has status %s, model %s", label, j,
                          status.name(), run.stream.job_status[j]));
+        end else if (j == last - 1) begin
+          // A job whose records were pending keeps its own status unless
+          // the drain dropped some of its macroblocks, which leaves its
+          // picture short in memory
+          bit whole;
+          whole = 0;
+          if (run.stream.pic_frame.exists(j)) begin
+            whole = (jobs_nv12_errors(run, run.stream.pic_frame[j], j) == 0);
+            if (whole) begin
+              bit held;
+              held = 0;
+              for (int slot = 0; slot < run.slot_count && !held; slot++) begin
+                held = (jobs_slot_errors(run, run.stream.pic_frame[j], slot) == 0);
+              end
+              whole = held;
+            end
+          end
+          tb_check_named(status.name() == run.stream.job_status[j] ||
+                         (status == stop_status && !whole), "job_status", $sformatf(
+                         "%s: job %0d before the last has status %s with its picture %0s in memory, model %s",
+                         label, j, status.name(), whole ? "whole" : "short",
+                         run.stream.job_status[j]));
         end else begin
           tb_check_named(status == stop_status || status.name() == run.stream.job_status[j],
                          "job_status", $sformatf("%s: last job %0d has status %s, expected %s or %s",
