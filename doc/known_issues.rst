@@ -92,15 +92,16 @@ Test                                    Reason
                                         CAVLC on two and CABAC on two, four descriptors posted,
                                         get 52.3, 26.3, 13.1 and 8.4 percent of the STAT_CYC
                                         counts over 80,073 cycles, with 90.0 percent of the
-                                        window charged. Over 1,000,050 cycles
-                                        (``top/jobs_shares_1m``) they are 50.1, 25.0, 12.5 and
-                                        12.4 percent, within the requirement
+                                        window charged. Over 1,000,071 cycles
+                                        (``top/jobs_shares_1m``) they are 50.0, 25.0, 12.7 and
+                                        12.3 percent, within the requirement
 ``top/jobs_latency_slow``               With every write answered 1,200 cycles late, a
                                         latency-class job's first frame-slot write follows its
-                                        doorbell by 15,700 to 16,373 cycles against 9,489 to
-                                        9,525 (alone 4,374 cycles, one row of the preempted 4x3
-                                        stream about 2,130, plus 3,000). The version before the
-                                        two job entries per context gives the same figures
+                                        doorbell by 19,572 to 22,722 cycles against 12,551 to
+                                        12,659 (alone 4,374 cycles, one row of the preempted 4x3
+                                        stream about 5,200 charged cycles, plus 3,000). The
+                                        version before the two job entries per context misses as
+                                        well, by 15,772 to 16,378 against about 9,240
 ``dbf/budget_nv12``                     180 cycles a macroblock with the NV12 copy at 150-cycle
                                         write responses, against the budget of 96, because the
                                         NV12 captures, emissions and write-outs follow one another
