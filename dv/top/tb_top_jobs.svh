@@ -41,6 +41,20 @@
   endfunction
 
   // ==========================================================================
+  // Memory timing
+  // ==========================================================================
+
+  // Bursts answered 140 to 160 cycles after issue. +write_delay holds every
+  // write response longer, so that a job's record waits while the next job
+  // of the context runs.
+  function automatic void jobs_memory();
+    int unsigned delay;
+    u_dram.latency_low  = 140;
+    u_dram.latency_span = 20;
+    if ($value$plusargs("write_delay=%d", delay)) u_dram.write_delay = delay;
+  endfunction
+
+  // ==========================================================================
   // Model output order
   // ==========================================================================
 
@@ -345,6 +359,26 @@
                    label, bad));
   endfunction
 
+  // Jobs whose first bitstream read came before the job record of the job
+  // ahead of them was issued
+  function automatic void jobs_pair_count(hv_stream_run run, string label);
+    longint unsigned record_issue[$];
+    longint unsigned offset;
+    int              pairs;
+    offset = top_cycle - u_dram.cycle;
+    foreach (u_dram.records[i]) begin
+      if (u_dram.records[i].ctx == run.ctx && u_dram.records[i].word0[7:0] == REC_TYPE_JOB) begin
+        record_issue.push_back(u_dram.records[i].aw_time + offset);
+      end
+    end
+    pairs = 0;
+    for (int job = 1; job < record_issue.size(); job++) begin
+      if (jobs_first_read.exists(job) && jobs_first_read[job] < record_issue[job-1]) pairs++;
+    end
+    $display("MEASURE %s: %0d of %0d jobs read their access unit before the record of the job ahead",
+             label, pairs, record_issue.size() - 1);
+  endfunction
+
   // ==========================================================================
   // Weighted shares with short jobs
   // ==========================================================================
@@ -371,8 +405,7 @@
 
     if (!$value$plusargs("window=%d", window)) window = 64'd80_000;
     times = 1 + int'(window / 64'd200_000);
-    u_dram.latency_low  = 140;
-    u_dram.latency_span = 20;
+    jobs_memory();
     regs.write(REG_SWITCH_N, 32'd16);
     regs.write(REG_QUANTUM, 32'd2048);
     foreach (ctx[i]) begin
@@ -483,14 +516,14 @@
     if (!$value$plusargs("stream=%s", name)) name = "jobs/p3x2_cavlc";
     if (!$value$plusargs("comp_log2=%d", comp_log2)) comp_log2 = 6;
     if (!$value$plusargs("poll=%d", poll)) poll = 60;
-    u_dram.latency_low  = 140;
-    u_dram.latency_span = 20;
+    jobs_memory();
     u_dram.record_log   = 1;
     jobs_out_jobs(name, out_job);
     run = make_named(5, name);
     if (run == null) return;
     if ($value$plusargs("jobs=%d", jobs)) run.job_count = jobs;
     void'($value$plusargs("nv12_every=%d", run.nv12_every));
+    run.slot_count = run.stream.dpb_size + 2;
     void'($value$plusargs("slots=%d", run.slot_count));
     order_spread_units(run.stream);
     run.bitstream_size = ((64'(run.stream.data.size()) + 64'hFFFFF) / 64'h100000) * 64'h100000;
@@ -527,6 +560,7 @@
     join
     jobs_comp_ci_on = 0;
 
+    jobs_pair_count(run, "job order");
     jobs_check_order(run, out_job, "job order");
     jobs_final_check("job order");
     jobs_room_check(run, log_start, "job order");
@@ -546,7 +580,12 @@
   // wait for its records. Every job whose unit was read needs a record, the
   // last one status 4 or 5 unless its macroblocks were all written, the
   // ones before it the model's status, and DESC_CI must stay at the first
-  // job without a record.
+  // job without a record. A job whose records were pending at the stop
+  // keeps its status unless its picture is short in memory. With
+  // +how=slverr a write of that job's NV12 copy is answered with SLVERR
+  // instead. It and any job after it get status 4 and ERROR bit 9, the job
+  // before it the model's status or, when its records were pending, status
+  // 4 and bit 9, and earlier jobs the model's status and error bits.
   task automatic test_jobs_drain();
     string           how;
     int              passes;
@@ -565,14 +604,17 @@
       int              trigger_job;
       int              delay;
       int unsigned     records;
+      longint unsigned stop_cycle;
+      longint unsigned record_cycle;
+      longint unsigned dram_offset;
+      int              seen;
       int              last;
       logic     [31:0] value;
       string           label;
       bit              stop;
 
       if (pass != 0) order_reset();
-      u_dram.latency_low  = 140;
-      u_dram.latency_span = 20;
+      jobs_memory();
       u_dram.record_log   = 1;
       trigger_job = 2 + $urandom_range(0, 5);
       delay       = $urandom_range(0, span);
@@ -583,6 +625,7 @@
       run.mode       = EXPECT_ANY;
       run.poll_gap   = 60;
       run.max_cycles = 64'd1_000_000;
+      run.slot_count = run.stream.dpb_size + 2;
       run.setup(model.map());
       jobs_unit_spacing = 64'(run.stream.au_offset[1]);
       jobs_watch_ctx    = run.ctx;
@@ -600,9 +643,12 @@
             begin
               while (!jobs_first_read.exists(trigger_job) && !run.done) @(posedge clk);
               repeat (delay) @(posedge clk);
+              stop_cycle  = top_cycle;
+              dram_offset = top_cycle - u_dram.cycle;
               if (how == "halt") run.drv.halt();
-              else run.drv.disable_ctx();
-              wait_idle(run.ctx, 400);
+              else if (how == "disable") run.drv.disable_ctx();
+              else u_dram.store.arm_write_error(run.nv12_addr(trigger_job), run.nv12_bytes);
+              wait_idle(run.ctx, 2000);
               run.abort = 1;
             end
           join
@@ -622,11 +668,53 @@
                                                   run.jobs_ended));
       foreach (run.job_result[j]) begin
         job_status_e status;
+        bit          own;
         status = job_status_e'(run.job_result[j][11:8]);
-        if (j < last) begin
+        own    = status.name() == run.stream.job_status[j] &&
+                 run.job_result[j][31:16] == 16'(run.stream.job_errors[j]);
+        if (how == "slverr") begin
+          if (j < trigger_job - 1) begin
+            tb_check_named(own, "job_status", $sformatf(
+                           "%s: job %0d ahead of the failed write has record word 0 %08h, model %s with errors %04h",
+                           label, j, run.job_result[j], run.stream.job_status[j],
+                           run.stream.job_errors[j]));
+          end else if (j == trigger_job - 1) begin
+            // The error may arrive while this job's records are pending
+            tb_check_named(own || (status == JOB_HALTED && run.job_result[j][16+ERR_AXI]),
+                           "job_status", $sformatf(
+                           "%s: job %0d before the failed write has record word 0 %08h, expected the model's or status 4 and bit 9",
+                           label, j, run.job_result[j]));
+          end else begin
+            tb_check_named(status == JOB_HALTED && run.job_result[j][16+ERR_AXI], "job_status",
+                           $sformatf("%s: job %0d at or after the failed write has record word 0 %08h, expected status 4 and bit 9",
+                                     label, j, run.job_result[j]));
+          end
+        end else if (j < last - 1) begin
           tb_check_named(status.name() == run.stream.job_status[j], "job_status", $sformatf(
                          "%s: job %0d ahead of the stop has status %s, model %s", label, j,
                          status.name(), run.stream.job_status[j]));
+        end else if (j == last - 1) begin
+          // A job whose records were pending keeps its own status unless
+          // the drain dropped some of its macroblocks, which leaves its
+          // picture short in memory
+          bit whole;
+          whole = 0;
+          if (run.stream.pic_frame.exists(j)) begin
+            whole = (jobs_nv12_errors(run, run.stream.pic_frame[j], j) == 0);
+            if (whole) begin
+              bit held;
+              held = 0;
+              for (int slot = 0; slot < run.slot_count && !held; slot++) begin
+                held = (jobs_slot_errors(run, run.stream.pic_frame[j], slot) == 0);
+              end
+              whole = held;
+            end
+          end
+          tb_check_named(status.name() == run.stream.job_status[j] ||
+                         (status == stop_status && !whole), "job_status", $sformatf(
+                         "%s: job %0d before the last has status %s with its picture %0s in memory, model %s",
+                         label, j, status.name(), whole ? "whole" : "short",
+                         run.stream.job_status[j]));
         end else begin
           tb_check_named(status == stop_status || status.name() == run.stream.job_status[j],
                          "job_status", $sformatf("%s: last job %0d has status %s, expected %s or %s",
@@ -636,6 +724,14 @@
                    run.job_result[j][16+ERR_TIMEOUT] == 0, $sformatf(
                    "%s: last job %0d has error bits %04h", label, j, run.job_result[j][31:16]));
         end
+      end
+
+      if (how == "slverr") begin
+        tb_check(!u_dram.store.error_write_armed && last >= trigger_job, $sformatf(
+                 "%s: the write error armed on the NV12 copy of job %0d was %0s, %0d job records",
+                 label, trigger_job, u_dram.store.error_write_armed ? "never taken" : "taken",
+                 run.jobs_ended));
+        u_dram.store.error_write_armed = 0;
       end
 
       // Started jobs and DESC_CI
@@ -649,8 +745,23 @@
                      "%s: DESC_CI %0d after the stop, %0d job records from %0d", label,
                      value[15:0], run.jobs_ended, run.desc_first));
       run.drv.read_reg(CREG_STATUS, value);
-      tb_check(value[1:0] == ((how == "halt") ? CTX_HALTED : 2'd0), $sformatf(
+      tb_check(value[1:0] == ((how == "disable") ? 2'd0 : CTX_HALTED), $sformatf(
                "%s: STATUS %08h after the stop", label, value));
+      // Whether the stop met a job waiting for its record, in testbench
+      // cycles
+      record_cycle = 0;
+      seen         = 0;
+      foreach (u_dram.records[i]) begin
+        if (u_dram.records[i].ctx == run.ctx && u_dram.records[i].word0[7:0] == REC_TYPE_JOB) begin
+          if (seen == trigger_job - 1) record_cycle = u_dram.records[i].aw_time + dram_offset;
+          seen++;
+        end
+      end
+      $display("MEASURE %s: stop at cycle %0d, job %0d read its unit at %0d, record of job %0d issued at %0d%s",
+               label, stop_cycle, trigger_job, jobs_first_read.exists(trigger_job) ?
+               jobs_first_read[trigger_job] : 0, trigger_job - 1, record_cycle,
+               (record_cycle > stop_cycle) ? ", after the stop" : "");
+
       jobs_check_order(run, out_job, label);
       jobs_final_check(label);
       check_contained(label);
@@ -674,8 +785,7 @@
 
     if (!$value$plusargs("jobs=%d", jobs)) jobs = 6;
     if (!$value$plusargs("budget=%d", budget)) budget = 400;
-    u_dram.latency_low  = 140;
-    u_dram.latency_span = 20;
+    jobs_memory();
     u_dram.record_log   = 1;
     jobs_out_jobs("jobs/p4x3_cavlc", out_job);
     run = make_named(7, "jobs/p4x3_cavlc");
@@ -684,6 +794,7 @@
     run.mode      = EXPECT_ANY;
     for (int j = 0; j < jobs; j++) run.budgets.push_back((j == jobs - 1) ? 64'(budget) : 64'd400_000);
     run.poll_gap   = 60;
+    run.slot_count = run.stream.dpb_size + 2;
     run.setup(model.map());
     regs.write(REG_CTRL, 32'h1);
     stop = 0;
@@ -739,8 +850,7 @@
 
     if (!$value$plusargs("passes=%d", passes)) passes = 3;
     if (!$value$plusargs("span=%d", span)) span = 1500;
-    u_dram.latency_low  = 140;
-    u_dram.latency_span = 20;
+    jobs_memory();
 
     // Alone
     lone = make_named(12, "jobs/p3x2_cabac");
@@ -768,17 +878,18 @@
       bit              stop;
 
       order_reset();
-      u_dram.latency_low  = 140;
-      u_dram.latency_span = 20;
+      jobs_memory();
       trigger_job = 2 + $urandom_range(0, 5);
       delay       = $urandom_range(0, span);
       normal = make_named(6, "jobs/p4x3_cavlc");
       urgent = make_named(12, "jobs/p3x2_cabac");
       if (normal == null || urgent == null) return;
       order_spread_units(normal.stream);
+      u_dram.record_log = 1;
       normal.poll_gap  = 60;
       urgent.job_count = 1;
       urgent.latency   = 1;
+      normal.slot_count = normal.stream.dpb_size + 2;
       normal.setup(model.map());
       urgent.setup(model.map());
       jobs_unit_spacing = 64'(normal.stream.au_offset[1]);
@@ -810,6 +921,7 @@
       tb_check_named(jobs_first_slot_write != 0 && taken <= bound, "start_bound", $sformatf(
                      "latency pass %0d: %0d cycles from the doorbell to the first frame-slot write, bound %0d",
                      pass, taken, bound));
+      jobs_pair_count(normal, $sformatf("latency pass %0d", pass));
       normal.report();
       urgent.report();
       check_contained($sformatf("latency pass %0d", pass));
