@@ -742,6 +742,47 @@ picture and record against the model, every burst inside the
 windows of its issuer, the port order checks (below), and no       top/waw_three_sw1_s2
 read that returns bytes of a write that a later issued write of
 them has replaced (check ``stale_read``)
+Four backlogged contexts weighted 4:2:1:1 as in                    top/jobs_shares,
+``top/arb_shares``, CAVLC on two and CABAC on two, with exactly    top/jobs_shares_1m
+four descriptors posted and two frame slots beyond the DPB on
+every context. Each share of the STAT_CYC counts within 5
+percent of its weight's share over 80,000 cycles, and over 1
+million cycles in the regress set, with more than 90 percent of
+the window charged
+One context decoding 3x2 P pictures back to back, its descriptor   top/jobs_order,
+ring full. Every output record lies between the job record before  top/jobs_order_neighbour,
+the model's outputting job and that job's own record, each record  top/jobs_order_ring,
+reaches the DRAM model only when the slot and NV12 copy it         top/jobs_order_slow
+describes hold the model's pixels, and every NV12 copy is intact
+at the end. Also with writes answered 1,200 cycles late, beside a
+weight-1 neighbour with the copy enabled in every other
+descriptor only (no byte may land in the area of a job without
+it), and with a 32-entry completion ring read every 20,000 cycles
+and 20 frame slots, where each job must start with room for 18
+records beyond those of the jobs before it
+A halt or a disable 0 to 1,500 cycles after the first bitstream    top/jobs_drain_halt,
+read of a job of 4x3 P pictures, with two frame slots beyond the   top/jobs_drain_disable,
+DPB and every write answered 1,200 cycles late so that the job     top/jobs_drain_slverr,
+before still waits for its records. Every job whose access unit    top/jobs_drain_*_sweep
+was read has a record, the last status 4 or 5 or its own, the one
+before it its own status unless its picture is short in memory,
+earlier jobs the model's status, and DESC_CI stays at the first
+job without a record. Also SLVERR on a write of the running job's
+NV12 copy, after which it and every later job has status 4 and
+ERROR bit 9, the job before it the model's status or status 4 and
+bit 9 (its records may be pending), and earlier jobs the model's
+status and error bits. Three passes, ten or twelve in the regress
+set
+The last of six 4x3 P jobs with a budget of 400 charged cycles     top/jobs_budget,
+(900 in the regress set), writes answered 1,200 cycles late:       top/jobs_budget_900
+status 2 and ERROR bit 7 within 100 cycles past the budget, and
+the jobs before it with the model's status, pixels and record
+order
+A latency-class 3x2 job posted 0 to 1,500 cycles after a           top/jobs_latency,
+normal-class context of 4x3 P jobs reads an access unit, also      top/jobs_latency_slow,
+with writes answered 1,200 cycles late. Its                        top/jobs_latency_sweep
+first frame-slot write follows the doorbell by at most one row of
+the 4x3 stream plus 3,000 cycles more than alone
 =================================================================  =======================
 
 The DRAM model checks the order of the bursts at the AXI4 master port

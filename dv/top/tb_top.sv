@@ -652,6 +652,7 @@ module tb_top;
   `include "tb_top_streams.svh"
   `include "tb_top_budget_bound.svh"
   `include "tb_top_waw.svh"
+  `include "tb_top_jobs.svh"
 
   // ==========================================================================
   // Main
@@ -696,6 +697,7 @@ module tb_top;
     if (!found) run_streams_test(test_name, found);
     if (!found) run_budget_bound_test(test_name, found);
     if (!found) run_waw_test(test_name, found);
+    if (!found) run_jobs_test(test_name, found);
     if (!found)
     case (test_name)
       "reg_smoke":   test_reg_smoke();

@@ -62,6 +62,8 @@ module hv_sched
   input  logic                  job_done_valid_i,
   output logic                  job_done_ready_o,
   input  job_done_t             job_done_i,
+  input  logic                  fence_valid_i,
+  input  logic      [CTX_W-1:0] fence_ctx_i,
   output logic                  stop_o,
   input  logic                  out_valid_i,
   output logic                  out_ready_o,
@@ -105,7 +107,13 @@ module hv_sched
   logic     [NUM_CTX-1:0][IDX_W-1:0] comp_pi;
   logic     [NUM_CTX-1:0]            desc_loaded;
   logic     [NUM_CTX-1:0]            job_active;
-  logic     [NUM_CTX-1:0]            done_pending;
+  logic     [NUM_CTX-1:0]            rec_any;
+  logic     [NUM_CTX-1:0]            rec_two;
+  logic     [NUM_CTX-1:0]            rec_fenced;
+  logic     [NUM_CTX-1:0]            rec_next;
+  logic     [NUM_CTX-1:0]            rec_entry;
+  logic     [NUM_CTX-1:0]            fetch_free;
+  logic     [NUM_CTX-1:0][IDX_W-1:0] rec_idx;
   logic     [NUM_CTX-1:0]            room_q;
   logic     [NUM_CTX-1:0][CYC_W-1:0] job_cycles_q;
 
@@ -146,7 +154,6 @@ module hv_sched
   logic     [NUM_CTX-1:0]            fetching;
   logic     [NUM_CTX-1:0]            desc_bad;
   logic     [NUM_CTX-1:0]            enable_rise;
-  logic     [NUM_CTX-1:0]            fail_write;
   logic     [NUM_CTX-1:0]            need_fetch;
   logic                              charge;
 
@@ -166,9 +173,11 @@ module hv_sched
     end
   end
 
+  // A job may start while the record of the one before is pending, once E
+  // has no work of that job left
   assign backlogged = active & (ring_busy | job_active);
-  assign startable  = active & ring_busy & ~job_active & ~done_pending & slot_free_i & room_q &
-                      {NUM_CTX{glb_enable_i}};
+  assign startable  = active & ring_busy & ~job_active & ~rec_two & ~(rec_any & estage_busy_i) &
+                      slot_free_i & room_q & {NUM_CTX{glb_enable_i}};
   assign ready_now  = (active & job_active & {NUM_CTX{glb_enable_i}}) |
                       (startable & desc_loaded & ~desc_bad);
   assign runnable = ready_now & ~in_e;
@@ -177,7 +186,7 @@ module hv_sched
   assign want = cand | (holding & job_active & active & {NUM_CTX{estate_q == ES_RUN}});
   assign busy = estage_busy_i | rstage_busy_i | dstage_busy_i | mem_busy_i | wr_pending_i;
   assign work = rstage_busy_i | dstage_busy_i;
-  assign need_fetch = active & ring_busy & ~desc_loaded & ~job_active & ~done_pending;
+  assign need_fetch = active & ring_busy & ~desc_loaded & fetch_free;
 
   // The arbiter sees the sets a cycle late, and a grant is checked against
   // the current state before it is presented.
@@ -193,16 +202,19 @@ module hv_sched
     end
   end
 
-  // Completion ring room, a cycle late, which only delays a start
+  // Completion ring room, a cycle late, which only delays a start. A job
+  // whose record is pending keeps its own share of the room.
   logic [NUM_CTX-1:0] room;
 
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
       logic [IDX_W:0] size;
       logic [IDX_W:0] used;
+      logic [IDX_W:0] need;
       size    = (IDX_W + 1)'(1) << ctx_cfg_i[c].comp_ring_log2;
       used    = (IDX_W + 1)'(comp_pi[c] - comp_ci_i[c]);
-      room[c] = (size >= (IDX_W + 1)'(JOB_RECORDS)) && (used <= size - (IDX_W + 1)'(JOB_RECORDS));
+      need    = rec_any[c] ? (IDX_W + 1)'(2 * JOB_RECORDS) : (IDX_W + 1)'(JOB_RECORDS);
+      room[c] = (size >= need) && (used <= size - need);
     end
   end
 
@@ -249,6 +261,25 @@ module hv_sched
   // first slice would otherwise end its preemption before any macroblock.
   assign start_keep = start_q && (sp_i.kind inside {SP_NAL, SP_BYTES});
 
+  // Turn kept at a job end
+  // A holder that ends its job with credit keeps E for its next job, which
+  // waits only for E to finish the job before. E is offered to the arbiter as
+  // if the holder stood at a switch point, so a latency-class start still
+  // comes first. The keep ends when the next job is granted, when the next
+  // job waits for anything else (four cycles of grace, since the ready terms
+  // are registered) and after KEEP_CYCLES at the latest.
+  localparam int unsigned KEEP_CYCLES = 1024;
+  localparam int unsigned KEEP_W = $clog2(KEEP_CYCLES + 1);
+
+  logic [NUM_CTX-1:0] credit;
+  logic               keep_q;
+  logic [ KEEP_W-1:0] keep_count_q;
+  logic [        2:0] keep_grace_q;
+  logic               keep_free;
+  logic               keep_set;
+  logic               keep_go;
+  logic               keep_end;
+
   hv_sched_arb u_arb (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
@@ -262,10 +293,11 @@ module hv_sched
     .want_i      (want_q),
     .charge_i    (charge),
     .hold_ctx_i  (hold_ctx_q),
-    .hold_sp_i   (hold_sp),
+    .hold_sp_i   (hold_sp || keep_free),
     .dec_o       (dec),
     .dec_ctx_o   (dec_ctx),
-    .commit_i    (commit)
+    .commit_i    (commit),
+    .credit_o    (credit)
   );
 
   // ==========================================================================
@@ -295,7 +327,15 @@ module hv_sched
     end
   end
 
-  assign e_read = (estate_q == ES_FREE) && (dec == DEC_GRANT);
+  assign e_read = (estate_q == ES_FREE) && (keep_q ? keep_go : (dec == DEC_GRANT));
+
+  // A resume reads the running job's entry, a new job the next descriptor
+  logic             read_entry;
+
+  logic [CTX_W-1:0] grant_ctx;
+
+  assign grant_ctx  = keep_q ? hold_ctx_q : dec_ctx;
+  assign read_entry = job_active[grant_ctx] ? job_idx[grant_ctx][0] : desc_ci[grant_ctx][0];
 
   hv_sched_fetch u_fetch (
     .clk_i           (clk_i),
@@ -311,7 +351,8 @@ module hv_sched
     .load_ctx_o      (load_ctx),
     .load_err_o      (load_err),
     .rd_en_i         (e_read || tag_rd),
-    .rd_ctx_i        (e_read ? dec_ctx : tag_ctx),
+    .rd_ctx_i        (e_read ? grant_ctx : tag_ctx),
+    .rd_entry_i      (e_read ? read_entry : rec_entry[tag_ctx]),
     .rd_desc_o       (rd_desc),
     .desc_req_valid_o(desc_req_valid_o),
     .desc_req_ready_i(desc_req_ready_i),
@@ -325,6 +366,7 @@ module hv_sched
   // Completion writer
   // ==========================================================================
 
+  logic                                grant_take;
   logic       [NUM_CTX-1:0]            writable;
   logic                                comp_active;
   logic       [  CTX_W-1:0]            comp_ctx;
@@ -332,15 +374,22 @@ module hv_sched
   comp_done_t                          comp_info;
   logic                                sum_we;
   logic       [  CTX_W-1:0]            sum_ctx;
+  logic                                sum_entry;
   job_sum_t                            sum;
 
   logic       [NUM_CTX-1:0][ERR_W-1:0] job_err;
   logic       [NUM_CTX-1:0][ERR_W-1:0] late_err;
 
+  // The oldest record of a context is written once every R and D write of
+  // its job is answered. With the next job started, E has none of its work
+  // left. Otherwise, and in a drain, the whole context must be quiet.
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
-      writable[c] = done_pending[c] && !busy[c] && !in_e[c] &&
-                    ((cstate[c] == CS_ACTIVE) || (cstate[c] == CS_FINISH));
+      writable[c] = rec_any[c] && (
+                    ((cstate[c] == CS_ACTIVE) && rec_fenced[c] &&
+                     (rec_next[c] || (!busy[c] && !in_e[c]))) ||
+                    (((cstate[c] == CS_ACTIVE) || (cstate[c] == CS_FINISH)) &&
+                     !busy[c] && !in_e[c]));
     end
   end
 
@@ -353,13 +402,17 @@ module hv_sched
     .out_ctx_i        (out_ctx_i),
     .sum_we_i         (sum_we),
     .sum_ctx_i        (sum_ctx),
+    .sum_entry_i      (sum_entry),
     .sum_i            (sum),
+    .start_i          (grant_take && grant_q.new_job),
+    .start_ctx_i      (hold_ctx_q),
+    .start_behind_i   (rec_any[hold_ctx_q]),
     .eligible_i       (writable),
     .ring_base_i      (comp_base),
     .ring_log2_i      (comp_log2),
     .comp_pi_i        (comp_pi),
-    .job_idx_i        (job_idx),
-    .job_cycles_i     (job_cycles_q),
+    .rec_idx_i        (rec_idx),
+    .rec_entry_i      (rec_entry),
     .job_err_i        (job_err),
     .late_err_i       (late_err),
     .cut_i            (cut),
@@ -390,7 +443,6 @@ module hv_sched
   logic done_take;
   logic done_holder;
   logic release_e;
-  logic grant_take;
   logic offer_ok;
 
   assign job_done_ready_o = 1'b1;
@@ -407,7 +459,7 @@ module hv_sched
   always_comb begin
     commit = 1'b0;
     if (estate_q == ES_FREE) begin
-      commit = (dec == DEC_GRANT);
+      commit = keep_q ? keep_go : (dec == DEC_GRANT);
     end else if (hold_sp && !start_keep && !done_holder) begin
       commit = (dec == DEC_CONTINUE);
     end
@@ -427,7 +479,11 @@ module hv_sched
       sp_yield_q <= 1'b0;
       unique case (estate_q)
         ES_FREE: begin
-          if (dec == DEC_GRANT) begin
+          if (keep_q) begin
+            if (keep_go) begin
+              estate_q <= ES_LOAD;
+            end
+          end else if (dec == DEC_GRANT) begin
             hold_ctx_q <= dec_ctx;
             estate_q   <= ES_LOAD;
           end
@@ -488,9 +544,40 @@ module hv_sched
   end
 
   assign grant_valid_o = (estate_q == ES_GRANT) && offer_ok;
-  assign grant_o       = grant_q;
-  assign sp_ack_o      = sp_ack_q;
-  assign sp_yield_o    = sp_yield_q;
+
+  assign keep_set = done_holder && active[hold_ctx_q] && !leave[hold_ctx_q] && credit[hold_ctx_q] &&
+                    ring_busy[hold_ctx_q] && !rec_any[hold_ctx_q] && glb_enable_i;
+  assign keep_free = keep_q && (estate_q == ES_FREE);
+  assign keep_go = keep_free && (dec == DEC_CONTINUE) && ready_now[hold_ctx_q] && !leave[hold_ctx_q];
+  assign keep_end = keep_free && ((dec == DEC_GRANT) || !active[hold_ctx_q] || leave[hold_ctx_q] ||
+                                  !credit[hold_ctx_q] || (keep_grace_q == 3'd4) ||
+                                  (keep_count_q == KEEP_W'(KEEP_CYCLES)));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      keep_q       <= 1'b0;
+      keep_count_q <= '0;
+      keep_grace_q <= '0;
+    end else begin
+      if (keep_set) begin
+        keep_q       <= 1'b1;
+        keep_count_q <= '0;
+        keep_grace_q <= '0;
+      end else if (keep_go || keep_end) begin
+        keep_q <= 1'b0;
+      end else if (keep_free) begin
+        keep_count_q <= keep_count_q + 1'b1;
+        if (!estage_busy_i[hold_ctx_q] && !ready_now[hold_ctx_q]) begin
+          keep_grace_q <= keep_grace_q + 1'b1;
+        end else begin
+          keep_grace_q <= '0;
+        end
+      end
+    end
+  end
+  assign grant_o    = grant_q;
+  assign sp_ack_o   = sp_ack_q;
+  assign sp_yield_o = sp_yield_q;
 
   // ==========================================================================
   // Charged cycles and watchdog
@@ -516,11 +603,6 @@ module hv_sched
         job_cycles_q[hold_ctx_q] <= '0;
       end else if (charge) begin
         job_cycles_q[hold_ctx_q] <= hold_cycles + 1'b1;
-      end
-      for (int c = 0; c < NUM_CTX; c++) begin
-        if (fail_write[c]) begin
-          job_cycles_q[c] <= '0;
-        end
       end
       expired_q <= charge && !grant_take && spent_next;
     end
@@ -600,10 +682,15 @@ module hv_sched
     .busy_i          (busy),
     .work_i          (work),
     .start_i         (grant_take && grant_q.new_job),
+    .start_tag_i     (grant_q.desc.tag),
     .hold_ctx_i      (hold_ctx_q),
     .timed_out_i     (timed_out),
     .done_take_i     (done_take),
     .job_done_i      (job_done_i),
+    .charge_i        (charge),
+    .cycles_i        (job_cycles_q),
+    .fence_valid_i   (fence_valid_i),
+    .fence_ctx_i     (fence_ctx_i),
     .comp_active_i   (comp_active),
     .comp_ctx_i      (comp_ctx),
     .comp_done_i     (comp_done),
@@ -611,18 +698,24 @@ module hv_sched
     .cstate_o        (cstate),
     .enable_rise_o   (enable_rise),
     .job_active_o    (job_active),
-    .done_pending_o  (done_pending),
+    .rec_any_o       (rec_any),
+    .rec_two_o       (rec_two),
+    .rec_fenced_o    (rec_fenced),
+    .rec_next_o      (rec_next),
+    .rec_entry_o     (rec_entry),
+    .fetch_free_o    (fetch_free),
     .desc_loaded_o   (desc_loaded),
     .desc_ci_o       (desc_ci),
     .comp_pi_o       (comp_pi),
     .job_idx_o       (job_idx),
-    .fail_write_o    (fail_write),
+    .rec_idx_o       (rec_idx),
     .halt_done_o     (halt_done),
     .leave_o         (leave),
     .cut_o           (cut),
     .cut_halt_o      (cut_halt),
     .sum_we_o        (sum_we),
     .sum_ctx_o       (sum_ctx),
+    .sum_entry_o     (sum_entry),
     .sum_o           (sum),
     .job_err_o       (job_err),
     .late_err_o      (late_err)
@@ -657,7 +750,7 @@ module hv_sched
       stat_ctx_o     <= comp_ctx;
       stat_mbs_o     <= comp_info.mbs_decoded;
       stat_conceal_o <= comp_info.mbs_concealed;
-      stat_cycles_o  <= job_cycles_q[comp_ctx];
+      stat_cycles_o  <= comp_info.cycles;
       stat_error_o   <= (comp_info.errors != '0);
     end
   end
@@ -690,7 +783,7 @@ module hv_sched
 
   `HV_ASSERT_HANDSHAKE_ABORT(a_grant, grant_valid_o, grant_ready_i, grant_o, !offer_ok)
   `HV_ASSERT(a_grant_ready_ctx, !grant_valid_o || (active[grant_o.ctx] && !leave[grant_o.ctx]))
-  `HV_ASSERT(a_out_job, !out_valid_i || job_active[out_ctx_i] || done_pending[out_ctx_i])
+  `HV_ASSERT(a_out_job, !out_valid_i || job_active[out_ctx_i] || rec_any[out_ctx_i])
   `HV_ASSERT(a_grant_active, !(grant_valid_o && !$past(grant_valid_o)) || active[grant_o.ctx])
   `HV_ASSERT_KNOWN(a_grant_known, grant_valid_o)
   `HV_ASSERT_KNOWN(a_stop_known, stop_o)
@@ -700,5 +793,7 @@ module hv_sched
     a_run_exit,
     ((estate_q == ES_RUN) && run_exit && !done_holder) |=> (estate_q inside {ES_SAVE, ES_END}))
   `HV_ASSERT_KNOWN(a_ack_known, sp_ack_o)
+  `HV_ASSERT(a_keep_free, !keep_q || (estate_q == ES_FREE))
+  `HV_ASSERT(a_keep_bound, keep_count_q <= KEEP_W'(KEEP_CYCLES))
 
 endmodule
