@@ -51,24 +51,28 @@ module hv_sched
   input  logic [NUM_CTX-1:0] slot_free_i,
 
   // E stage
-  output logic                  grant_valid_o,
-  input  logic                  grant_ready_i,
-  output grant_t                grant_o,
-  input  logic                  sp_valid_i,
-  input  sp_req_t               sp_i,
-  output logic                  sp_ack_o,
-  output logic                  sp_yield_o,
-  input  logic                  switched_i,
-  input  logic                  job_done_valid_i,
-  output logic                  job_done_ready_o,
-  input  job_done_t             job_done_i,
-  input  logic                  fence_valid_i,
-  input  logic      [CTX_W-1:0] fence_ctx_i,
-  output logic                  stop_o,
-  input  logic                  out_valid_i,
-  output logic                  out_ready_o,
-  input  out_rec_t              out_i,
-  input  logic      [CTX_W-1:0] out_ctx_i,
+  output logic                    grant_valid_o,
+  input  logic                    grant_ready_i,
+  output grant_t                  grant_o,
+  input  logic                    sp_valid_i,
+  input  sp_req_t                 sp_i,
+  output logic                    sp_ack_o,
+  output logic                    sp_yield_o,
+  input  logic                    switched_i,
+  input  logic                    job_done_valid_i,
+  output logic                    job_done_ready_o,
+  input  job_done_t               job_done_i,
+  input  logic                    fence_valid_i,
+  input  logic      [  CTX_W-1:0] fence_ctx_i,
+  // The job before the running one still has R or D writes without their
+  // responses, so the running job's reference reads wait. It rises two
+  // cycles after the job end and falls two cycles after the fence.
+  output logic      [NUM_CTX-1:0] fence_wait_o,
+  output logic                    stop_o,
+  input  logic                    out_valid_i,
+  output logic                    out_ready_o,
+  input  out_rec_t                out_i,
+  input  logic      [  CTX_W-1:0] out_ctx_i,
 
   // Memory read client RD_SCHED
   output logic     desc_req_valid_o,
@@ -579,6 +583,20 @@ module hv_sched
   assign sp_ack_o   = sp_ack_q;
   assign sp_yield_o = sp_yield_q;
 
+  // A job's first frame-store read comes many cycles after its grant, so the
+  // wait of the MVP's reads leaves from a flop
+  logic [NUM_CTX-1:0] fence_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fence_wait_q <= '0;
+    end else begin
+      fence_wait_q <= rec_any & ~rec_fenced;
+    end
+  end
+
+  assign fence_wait_o = fence_wait_q;
+
   // ==========================================================================
   // Charged cycles and watchdog
   // ==========================================================================
@@ -794,6 +812,11 @@ module hv_sched
     ((estate_q == ES_RUN) && run_exit && !done_holder) |=> (estate_q inside {ES_SAVE, ES_END}))
   `HV_ASSERT_KNOWN(a_ack_known, sp_ack_o)
   `HV_ASSERT(a_keep_free, !keep_q || (estate_q == ES_FREE))
+  // The wait of the MVP's reads is up before the next job of the context
+  // can take E
+  `HV_ASSERT(
+    a_fence_wait_early,
+    !(grant_take && grant_q.new_job && rec_any[hold_ctx_q] && !rec_fenced[hold_ctx_q]) || fence_wait_q[hold_ctx_q])
   `HV_ASSERT(a_keep_bound, keep_count_q <= KEEP_W'(KEEP_CYCLES))
 
 endmodule

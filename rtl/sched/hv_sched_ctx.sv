@@ -135,19 +135,19 @@ module hv_sched_ctx
   end
 
 
-  logic [NUM_CTX-1:0]            halt_now;
-  logic [NUM_CTX-1:0]            leave;
-  logic [NUM_CTX-1:0]            quiet;
-  logic [NUM_CTX-1:0]            drained;
-  logic [NUM_CTX-1:0]            fail_ready;
-  logic [NUM_CTX-1:0]            cut_write;
-  logic [NUM_CTX-1:0]            fail_write;
-  logic [NUM_CTX-1:0]            halt_done_q;
-  logic [NUM_CTX-1:0]            win_err_q;
-  logic [NUM_CTX-1:0]            axi_err_q;
-  logic [NUM_CTX-1:0][ERR_W-1:0] late_err_q;
-  logic [    CTX_W:0]            cut_pick;
-  logic [    CTX_W:0]            fail_pick;
+  logic [NUM_CTX-1:0]                 halt_now;
+  logic [NUM_CTX-1:0]                 leave;
+  logic [NUM_CTX-1:0]                 quiet;
+  logic [NUM_CTX-1:0]                 drained;
+  logic [NUM_CTX-1:0]                 fail_ready;
+  logic [NUM_CTX-1:0]                 cut_write;
+  logic [NUM_CTX-1:0]                 fail_write;
+  logic [NUM_CTX-1:0]                 halt_done_q;
+  logic [NUM_CTX-1:0]                 win_err_q;
+  logic [NUM_CTX-1:0]                 axi_err_q;
+  logic [NUM_CTX-1:0][1:0][ERR_W-1:0] late_err_q;
+  logic [    CTX_W:0]                 cut_pick;
+  logic [    CTX_W:0]                 fail_pick;
 
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
@@ -361,17 +361,19 @@ module hv_sched_ctx
           win_err_q[c] <= win_err_q[c] || mem_err_code_i[ERR_WINDOW];
           axi_err_q[c] <= axi_err_q[c] || mem_err_code_i[ERR_AXI];
         end
+        // A late error of E belongs to the job that E ran last, since the
+        // next job starts only once E has no work of that job left
         if (late_err_valid_i && (late_err_ctx_i == CTX_W'(c)) && (job_active_q[c] || rec_any[c])) begin
-          late_err_q[c] <= late_err_q[c] | late_err_code_i;
+          late_err_q[c][run_entry[c]] <= late_err_q[c][run_entry[c]] | late_err_code_i;
         end
 
         // Record written, its entry is free
         if (comp_done_i && (comp_ctx_i == CTX_W'(c))) begin
-          rec_q[c][rec_entry[c]]    <= 1'b0;
-          failed_q[c][rec_entry[c]] <= 1'b0;
-          fenced_q[c][rec_entry[c]] <= 1'b0;
-          cut_q[c][rec_entry[c]]    <= 1'b0;
-          late_err_q[c]             <= '0;
+          rec_q[c][rec_entry[c]]      <= 1'b0;
+          failed_q[c][rec_entry[c]]   <= 1'b0;
+          fenced_q[c][rec_entry[c]]   <= 1'b0;
+          cut_q[c][rec_entry[c]]      <= 1'b0;
+          late_err_q[c][rec_entry[c]] <= '0;
           // A drain that the error started reports it in every record
           if (active[c]) begin
             win_err_q[c] <= 1'b0;
@@ -382,17 +384,17 @@ module hv_sched_ctx
 
         // Start of a job, or a failed one, from the next descriptor
         if ((start_i && (hold_ctx_i == CTX_W'(c))) || fail_write[c]) begin
-          job_active_q[c]              <= !fail_write[c];
-          desc_loaded_q[c]             <= 1'b0;
-          fired_q[c]                   <= 1'b0;
-          job_idx_q[c]                 <= desc_ci_q[c];
-          desc_ci_q[c]                 <= desc_ci_q[c] + 1'b1;
-          cut_q[c][desc_ci_q[c][0]]    <= 1'b0;
-          fenced_q[c][desc_ci_q[c][0]] <= fail_write[c];
+          job_active_q[c]                <= !fail_write[c];
+          desc_loaded_q[c]               <= 1'b0;
+          fired_q[c]                     <= 1'b0;
+          job_idx_q[c]                   <= desc_ci_q[c];
+          desc_ci_q[c]                   <= desc_ci_q[c] + 1'b1;
+          cut_q[c][desc_ci_q[c][0]]      <= 1'b0;
+          fenced_q[c][desc_ci_q[c][0]]   <= fail_write[c];
+          late_err_q[c][desc_ci_q[c][0]] <= '0;
           if (!rec_any[c]) begin
-            win_err_q[c]  <= 1'b0;
-            axi_err_q[c]  <= 1'b0;
-            late_err_q[c] <= '0;
+            win_err_q[c] <= 1'b0;
+            axi_err_q[c] <= 1'b0;
           end
         end
         if (fail_write[c]) begin
@@ -438,6 +440,7 @@ module hv_sched_ctx
       rec_idx_o[c]    = (rec_entry[c] == run_entry[c]) ? job_idx_q[c] : job_idx_q[c] - 1'b1;
       fetch_free_o[c] = !(rec_q[c][desc_ci_q[c][0]] && failed_q[c][desc_ci_q[c][0]]);
       cut_o[c]        = cut_q[c][rec_entry[c]];
+      late_err_o[c]   = late_err_q[c][rec_entry[c]];
     end
   end
   assign desc_loaded_o = desc_loaded_q;
@@ -447,7 +450,6 @@ module hv_sched_ctx
   assign halt_done_o   = halt_done_q;
   assign leave_o       = leave;
   assign cut_halt_o    = cut_halt_q;
-  assign late_err_o    = late_err_q;
 
   // ==========================================================================
   // Assertions

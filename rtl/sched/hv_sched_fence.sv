@@ -283,6 +283,9 @@ module hv_sched_fence
   `HV_ASSERT(a_r_open, !r_rsp || (r_open_q != '0))
   `HV_ASSERT(a_d_open, !d_rsp || (d_open_q != '0))
   `HV_ASSERT(a_open_room, !open_push || (open_q[head_ctx_i] != 2'd3))
+  // The marker of a job enters the buffer ahead of every record of the
+  // context's next job, which the hold at the head relies on
+  `HV_ASSERT(a_mark_first, !(e_mb_valid_i && mark_valid_q && (e_mb_i.hdr.ctx == mark_ctx_q)))
   `HV_ASSERT(a_marks_room, !mark_push || (buf_count_i < CNT_W'(FIFO_DEPTH + MARK_SLOTS)))
 
 endmodule

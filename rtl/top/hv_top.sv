@@ -176,6 +176,7 @@ module hv_top
   logic                                           fence_valid;
   logic       [         CTX_W-1:0]                fence_ctx;
   logic       [       NUM_CTX-1:0]                fence_busy;
+  logic       [       NUM_CTX-1:0]                fence_wait;
   logic                                           stop;
   logic                                           out_valid;
   logic                                           out_ready;
@@ -280,6 +281,7 @@ module hv_top
     .job_done_i       (job_done),
     .fence_valid_i    (fence_valid),
     .fence_ctx_i      (fence_ctx),
+    .fence_wait_o     (fence_wait),
     .stop_o           (stop),
     .out_valid_i      (out_valid),
     .out_ready_o      (out_ready),
@@ -457,9 +459,8 @@ module hv_top
   logic                    buf_valid;
   logic                    buf_ready;
   mb_rec_t                 buf_rec;
-  logic                    buf_out_valid;
-  logic                    buf_out_ready;
   logic                    head_hold;
+  logic                    r_in_ready;
   logic                    r_mb_valid;
   logic                    r_mb_ready;
   mb_rec_t                 r_mb;
@@ -476,14 +477,15 @@ module hv_top
     .in_valid_i (buf_valid),
     .in_ready_o (buf_ready),
     .in_data_i  (buf_rec),
-    .out_valid_o(buf_out_valid),
-    .out_ready_i(buf_out_ready),
+    .out_valid_o(r_mb_valid),
+    .out_ready_i(r_mb_ready),
     .out_data_o (r_mb),
     .count_o    (buf_count)
   );
 
-  assign r_mb_valid    = buf_out_valid && !head_hold;
-  assign buf_out_ready = r_mb_ready && !head_hold;
+  // Records of a context's next job wait at the head until the job before
+  // has its fence (hv_sched_fence)
+  assign r_mb_ready = r_in_ready && !head_hold;
 
   // Records per context in the E-to-R buffer, and the one E offers, count as
   // work of R, so no job record is written ahead of its macroblocks
@@ -519,6 +521,18 @@ module hv_top
   // ==========================================================================
   // E stage
   // ==========================================================================
+
+  // The MVP's co-located reads of a job may name the slot that the job
+  // before it in the same context is still writing, so its frame-store reads
+  // of a context wait while that job has R or D writes without their
+  // responses (Interface Specification, section 8.1, rule O2)
+  logic mvp_req_valid;
+  logic mvp_req_ready;
+  logic mvp_req_hold;
+
+  assign mvp_req_hold         = fence_wait[rd_req[RD_MVP].ctx] && (rd_req[RD_MVP].win == WIN_FRAME);
+  assign rd_req_valid[RD_MVP] = mvp_req_valid && !mvp_req_hold;
+  assign mvp_req_ready        = rd_req_ready[RD_MVP] && !mvp_req_hold;
 
   hv_estage u_estage (
     .clk_i            (clk_i),
@@ -613,8 +627,8 @@ module hv_top
     .esv_wrsp_valid_i (wrsp_valid[WR_ESAVE]),
     .esv_wrsp_ready_o (wrsp_ready[WR_ESAVE]),
     .esv_wrsp_i       (wrsp[WR_ESAVE]),
-    .mvp_req_valid_o  (rd_req_valid[RD_MVP]),
-    .mvp_req_ready_i  (rd_req_ready[RD_MVP]),
+    .mvp_req_valid_o  (mvp_req_valid),
+    .mvp_req_ready_i  (mvp_req_ready),
     .mvp_req_o        (rd_req[RD_MVP]),
     .mvp_rsp_valid_i  (rd_rsp_valid[RD_MVP]),
     .mvp_rsp_ready_o  (rd_rsp_ready[RD_MVP]),
@@ -655,8 +669,8 @@ module hv_top
     .ctx_cfg_i          (ctx_cfg),
     .drain_i            (drain),
     .busy_o             (rstage_busy),
-    .mb_valid_i         (r_mb_valid),
-    .mb_ready_o         (r_mb_ready),
+    .mb_valid_i         (r_mb_valid && !head_hold),
+    .mb_ready_o         (r_in_ready),
     .mb_i               (r_mb),
     .coef_rd_avail_i    (coef_rd_avail),
     .coef_rd_en_o       (coef_rd_en),
@@ -767,7 +781,7 @@ module hv_top
     .buf_o         (buf_rec),
     .buf_count_i   (buf_count),
     .e_count_o     (e2r_count),
-    .head_valid_i  (buf_out_valid),
+    .head_valid_i  (r_mb_valid),
     .head_kind_i   (r_mb.hdr.kind),
     .head_ctx_i    (r_mb.hdr.ctx),
     .head_pop_i    (e2r_pop),
