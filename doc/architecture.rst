@@ -295,8 +295,10 @@ store, keeps its entry until that record is written. A new job may start with on
 work left, and the room that it needs in the completion ring counts the
 records of both jobs. The output records of a context queue in a ring of
 17 entries, and the count of those that belong to the pending job is taken
-when the next job starts. Window, AXI and late E errors go to the oldest
-job without a record.
+when the next job starts. Window and AXI errors go to the oldest job
+without a record. A late E error goes to the job that E ran last, which
+is the newest job of the context, because the next job starts only once E
+has none of that job's work left.
 
 The record of a job waits for its R and D writes through a job marker.
 ``hv_sched_fence`` puts a ``REC_JOB`` record of the context into the
@@ -310,9 +312,15 @@ then written once E has none of its work left, which the start of the next
 job implies. Records of the next job of the same context wait at the head
 of the E-to-R buffer until that fence, because their reference reads may
 name the slot that the job before is still writing (Harpswell-VDEC
-Interface Specification, section 8.1, rule O2). The wait holds R for
-every context, and it lasts as long as D takes to finish the job before
-and its writes take to be answered.
+Interface Specification, section 8.1, rule O2). ``hv_top`` holds the MVP's
+frame-store reads of the context until the same fence, because the
+co-located motion of a direct macroblock may lie in that slot, and
+``fence_wait_o`` of the scheduler gives the contexts whose job before the
+running one is not yet fenced. The wait at the head holds R for every
+context, and it lasts as long as D takes to finish the job before and its
+writes take to be answered. E goes on with the next job meanwhile, until
+its share of the buffer is full or the MVP waits for a read, and those
+cycles are charged to the next job like any other wait of E.
 
 At picture start, after slot allocation, the picture manager writes the
 in-progress picture record to the work window, so picture-start actions

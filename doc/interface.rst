@@ -359,7 +359,10 @@ software releases one.
 
 Only the entropy stage is arbitrated. A context's charged cycles are the
 cycles during which it holds the entropy stage, including its save and
-restore. Each context has a weight (SCHED[7:4]) and a signed deficit. When
+restore. A job that starts while the job before it in the same context
+still has writes without their responses also holds the entropy stage
+while it waits for them (section 8.1, rule O2), and those cycles are
+charged to it. Each context has a weight (SCHED[7:4]) and a signed deficit. When
 the round-robin pointer reaches a backlogged context its deficit grows by
 weight * QUANTUM, capped at that amount, and the context keeps the engine
 at switch points while its deficit is positive. Charged cycles are

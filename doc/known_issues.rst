@@ -61,8 +61,8 @@ Test                                    Reason
                                         order, so a one-cycle step does not converge. Every job
                                         ended 2 charged cycles after its stop. The ``E_SWITCHED``
                                         case is reached only by ``estage/stop_phases``
-``top/switch_cost``                     The save of a mid-slice context takes 843 cycles and the
-                                        restore of an open slice 1,344, 2,187 together against
+``top/switch_cost``                     The save of a mid-slice context takes 522 cycles and the
+                                        restore of an open slice 1,033, 1,555 together against
                                         the budget of 600 (section 3). On this version the grant
                                         order no longer puts the two in one switch, so the test
                                         times the two halves apart and checks their sum
@@ -70,7 +70,9 @@ Test                                    Reason
                                         records gives the second job a record although no read of
                                         its access unit is issued before the disable. E takes the
                                         job's grant in the cycles between the register write and
-                                        the disable reaching the scheduler
+                                        the disable reaching the scheduler. It passed in this
+                                        version's runs of the CI set, with the descriptor read
+                                        ahead moving the grant; the race stays
 ``top/order_between_halt``              A halt written 3 to 8 cycles before the second job's first
                                         bitstream read gives that job a record, for the same reason
 ``top/cabac_zero_words``,               MC read traffic of 1.000, 0.755, 1.000, 0.934 and 0.668
@@ -80,24 +82,49 @@ Test                                    Reason
 ``top/mc_traffic_b_spatial``            ``b_spatial``), because the windows of these 64x64 P
                                         pictures at integer motion overlap little or not at all.
                                         Every picture is bit-exact
-``top/arb_shares``                      Four backlogged contexts weighted 4:2:1:1 with
-                                        ``streams/arb_3x2`` jobs over 600,000 cycles get 33.8,
-                                        30.4, 17.9 and 17.9 percent, against 50, 25, 12.5 and
-                                        12.5 within 5 percent (section 4)
+``top/arb_shares``                      Four contexts weighted 4:2:1:1 with ``streams/arb_3x2``
+                                        jobs over 600,000 cycles get 35.7, 29.8, 17.0 and 17.6
+                                        percent, against 50, 25, 12.5 and 12.5 within 5 percent
+                                        (section 4). The stream has a DPB of one picture and the
+                                        test gives each context two frame slots, so a job finds
+                                        its slot free only once software has read the record of
+                                        the job before and released the slot the job before
+                                        referenced, about 1,840 cycles after E ends that job. A
+                                        trace of the version before this one bounds the
+                                        weight-4 context at 1,254 charged cycles of every 3,093
+                                        (40.5 percent) whatever the turn rules, unless E were
+                                        left idle for it. ``top/jobs_shares_1m`` runs the same
+                                        kind of jobs with two slots beyond the DPB and meets the
+                                        weights
 ``top/jobs_shares``                     Four backlogged contexts weighted 4:2:1:1 with 3x2 P jobs,
                                         CAVLC on two and CABAC on two, four descriptors posted,
-                                        get 52.3, 26.3, 13.1 and 8.4 percent of the STAT_CYC
-                                        counts over 80,073 cycles, with 90.0 percent of the
-                                        window charged. Over 1,000,071 cycles
-                                        (``top/jobs_shares_1m``) they are 50.0, 25.0, 12.7 and
-                                        12.3 percent, within the requirement
+                                        get 53.1, 25.4, 11.0 and 10.5 percent of the STAT_CYC
+                                        counts over 80,074 cycles, 91.9 percent of them charged.
+                                        The window holds four and a half WDRR rounds of 16,384
+                                        charged cycles, the part round at its end goes first to
+                                        the weight-4 context, and STAT_CYC counts a job only at
+                                        its record, about 1.2 points of a weight-1 share a job
+                                        against a tolerance of 0.6. Over the 1 million cycles of
+                                        the requirement (``top/jobs_shares_1m``) the same input
+                                        meets the weights
 ``top/jobs_latency_slow``               With every write answered 1,200 cycles late, a
                                         latency-class job's first frame-slot write follows its
-                                        doorbell by 19,572 to 22,722 cycles against 12,551 to
-                                        12,659 (alone 4,374 cycles, one row of the preempted 4x3
+                                        doorbell by 21,336 to 22,667 cycles against 12,563 to
+                                        12,656 (alone 4,374 cycles, one row of the preempted 4x3
                                         stream about 5,200 charged cycles, plus 3,000). The
                                         version before the two job entries per context misses as
                                         well, by 15,772 to 16,378 against about 9,240
+``top/budget_bound_slices``             No stop of the sweep lands at the start of slice 1 (two
+                                        macroblocks of the 4x3 picture), which the test checks
+                                        as ``stop_place``. The victim's jobs are posted back to
+                                        back, so each starts while R and D still finish the job
+                                        before, and E waits for that job's fence once its share
+                                        of the E-to-R buffer is full, charged (section 4). The
+                                        picture under test takes 7,020 charged cycles against
+                                        3,699 on the version before the two job entries per
+                                        context, and the stops of the sweep from 20 to 95 percent
+                                        of it fall from the fourth decoded macroblock on. Every
+                                        stop ends within 11 cycles of its budget
 ``dbf/budget_nv12``                     180 cycles a macroblock with the NV12 copy at 150-cycle
                                         write responses, against the budget of 96, because the
                                         NV12 captures, emissions and write-outs follow one another
@@ -114,7 +141,10 @@ Test                                    Reason
                                         not traced further). Every stop ends within its budget
                                         bound, the stop in a CABAC slice start of context 9 at 886
                                         charged cycles for 880, and the clean context stays
-                                        bit-exact
+                                        bit-exact. It passed in this version's runs of the CI
+                                        set, where the MVP's frame-store reads of the next job
+                                        wait for the fence of the job before; whether that or a
+                                        change of timing removed the report was not traced
 ======================================  ===========================================================
 
 The size-limit tests ``top/wide_cabac`` and ``top/tall_cavlc`` are in the
@@ -144,8 +174,8 @@ macroblock through hv_top                16x16)              about 40 in the uni
 with the NV12 copy                                           150-cycle responses (85 to 91    ``dbf/budget_*``,
                                                              without it), 214 and 425 at      ``dbf/latency400_*``
                                                              400-cycle responses
-Context switch in mid-slice              600 (architecture)  2,187 through hv_top (save 843,  ``top/switch_cost``,
-                                                             restore 1,344), 3,347 in         ``top/stress_9``,
+Context switch in mid-slice              600 (architecture)  1,555 through hv_top (save 522,  ``top/switch_cost``,
+                                                             restore 1,033), 3,347 in         ``top/stress_9``,
                                                              ``top/stress_9`` and 3,760 in    ``top/midrow_end``
                                                              ``top/midrow_end`` with slow
                                                              write responses
@@ -154,10 +184,9 @@ Setup slack at 333 MHz, slow corner      at least 0          ``hv_mc`` -7,397.8 
                                                              -31.4 ps (3) on their own, the
                                                              whole design not timed with
                                                              every unit linked
-Fairness, 4:2:1:1 with every job         within 5% of each   33.8, 30.4, 17.9 and 17.9% with  ``top/arb_shares``,
-shorter than its context's credit        weight's share      ``streams/arb_3x2`` jobs, 52.3,  ``top/jobs_shares``
-                                                             26.3, 13.1 and 8.4% with 3x2 P
-                                                             jobs over 80,073 cycles
+Fairness, 4:2:1:1 with jobs shorter      within 5% of each   35.7, 29.8, 17.0 and 17.6% with  ``top/arb_shares``
+than the credit and a job's slot free    weight's share      ``streams/arb_3x2`` jobs
+only after the record of the job before
 =======================================  ==================  ===============================  ==========================
 
 ``make perf`` decoded the whole conforming set on the version before the
@@ -307,7 +336,7 @@ Entropy stage and scheduling
   at the same time over a save port that routes each read beat to its
   unit by tag, and the short records are read ahead of the image, whose
   reads are paced to one burst while other restores are open. A
-  mid-slice save takes 843 cycles and an open-slice restore 1,344 in
+  mid-slice save takes 522 cycles and an open-slice restore 1,033 in
   ``top/switch_cost`` on this version. The read
   beats of the save port return in request order through a response
   buffer of 32 beats with a round trip of about 190 cycles, which bounds
@@ -349,25 +378,20 @@ Entropy stage and scheduling
 - A context that was passed over with credit can take the entropy stage
   several times in one round when its jobs are very short, and the bound
   of the assertion ``a_grant_bound`` does not count these grants.
-- When the jobs of every context are shorter than its credit, a holder
-  keeps E for its next job, which starts while the record of the job
-  before is pending. ``top/shares`` (64x64 P jobs) and
-  ``top/jobs_shares_1m`` (3x2 P jobs over 1,000,071 cycles) meet the
-  weights. Two cases still miss them. Over the 80,073 cycles of
-  ``top/jobs_shares`` a weight-1 context completes about nine jobs, so one
-  job more or less moves its share by 1.1 points against a tolerance of
-  0.6 (52.3, 26.3, 13.1 and 8.4 percent). ``top/arb_shares`` gives 33.8,
-  30.4, 17.9 and 17.9 percent with ``streams/arb_3x2``, which runs with
-  one frame slot beyond the DPB and the bench's default descriptor ring.
-  The wait that ends the holder's keep there was not traced. The keep
-  holds E free for about 195 cycles a job end on 3x2 P jobs, mostly for
-  E's work of the ended job, so ``top/jobs_shares`` charges 90.0 percent
-  of its window.
-- The records of a context's next job wait at the head of the E-to-R
-  buffer until the job before has its fence, which holds R for every
-  context for as long as D takes to finish that job and its writes take
-  to be answered. Its effect on the cycles per macroblock of
-  ``make perf`` was not measured.
+- A context's next job starts while R and D still finish the job before.
+  Its records wait at the head of the E-to-R buffer, and its MVP
+  frame-store reads in ``hv_top``, until that job's fence, and the wait at
+  the head holds R for every context. E goes on with the next job until its
+  share of the buffer is full or a co-located read is held, and then waits
+  charged, so a job's charged cycles and budget pay for the last writes of
+  the job before. ``top/b_pyramid`` takes 251.7 charged cycles a macroblock
+  against 201.1 on the version before the two job entries per context
+  (318.7 against 367.5 cycles a macroblock of wall time), and the picture
+  under test of ``top/budget_bound_slices`` 7,020 charged cycles against
+  3,699. The effect on ``make perf`` was not measured.
+- A late error of E is given to the newest job of its context, on the
+  reasoning that the next job starts only once E has none of the job
+  before left. No assertion checks that the error's job is the newest.
 - The shares at QUANTUM values of a few cycles were not measured. The
   doubling of the credit of a dry pass keeps the debts bounded, and
   ``top/small_quantum_1`` checks only that every job ends and that E

@@ -747,8 +747,7 @@ Four backlogged contexts weighted 4:2:1:1 as in                    top/jobs_shar
 four descriptors posted and two frame slots beyond the DPB on
 every context. Each share of the STAT_CYC counts within 5
 percent of its weight's share over 80,000 cycles, and over 1
-million cycles in the regress set, with more than 90 percent of
-the window charged
+million cycles, with more than 90 percent of the window charged
 One context decoding 3x2 P pictures back to back, its descriptor   top/jobs_order,
 ring full. Every output record lies between the job record before  top/jobs_order_neighbour,
 the model's outputting job and that job's own record, each record  top/jobs_order_ring,

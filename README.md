@@ -101,15 +101,15 @@ weight's share, divided by its weight's share.
 | CABAD bins per cycle with an element open, qp0 first picture through `hv_top` | 1.93, on the version before this one | at least 1.5 | `make perf` (qp0) |
 | Fairness, worst share error of 4:2:1:1 over 1 million cycles (E-stage model) | 0.35% | within 5% | `sched/fairness` |
 | Fairness through `hv_top`, worst share error of 4:2:1:1 over 1 million cycles, every context backlogged | 2.2% (SWITCH_N 16), 3.0% (SWITCH_N 0) | within 5% | `make perf` (`fair`, `fair_sw0`) |
-| Fairness through `hv_top`, 4:2:1:1 with jobs shorter than the credit at QUANTUM 2048, every context backlogged | 37.7, 31.4, 15.3 and 15.6% of the charged cycles with 64x64 P jobs, worst share error 25.5%; 26.6, 24.8, 24.2 and 24.5% with 3x2 P jobs, worst 96.1% | within 5% | `top/shares`, `top/arb_shares` |
+| Fairness through `hv_top`, 4:2:1:1 with jobs shorter than the credit at QUANTUM 2048, every context backlogged | 49.9, 25.4, 12.6 and 12.1% of the charged cycles with 64x64 P jobs, worst share error 3.6%; 50.3, 25.0, 12.6 and 12.2% with 3x2 P jobs and two slots beyond the DPB over 1 million cycles, 92.9% of them charged, worst share error 2.8%; 35.7, 29.8, 17.0 and 17.6% with a job's slot free only after the record of the job before (`top/arb_shares`, listed) | within 5% | `top/shares`, `top/jobs_shares_1m`, `top/arb_shares` |
 | Jobs through `hv_top` at QUANTUM 1 (two contexts) and 0 (one alone) | 4 jobs each in 68,708 and 69,360 cycles, and 4 in 21,851 alone; E answers every switch point of a context that can run within 1 cycle | every job ends, E never idle at a switch point | `top/small_quantum_1`, `top/small_quantum_0_alone` |
 | Latency-class start through `hv_top`, 1920x1080 intra stream preempted | 4,351 cycles (SWITCH_N 16), 15,488 (SWITCH_N 0), on the version before this one | longest row plus 3,000 (26,026 and 26,276) | `make perf` (`latency`, `latency_sw0`) |
 | Latency-class start through `hv_top` behind a 4 MB filler NAL | 2,514 cycles | filler switch interval plus 3,000 (4,573) | `top/filler_latency` |
 | The same, doorbell 9 cycles after a filler switch point | 3,709 cycles | filler switch interval plus 3,000 (4,573) | `top/filler_latency_after` |
 | Picture start through `hv_top`, grant to first macroblock out of E | 786 mean, 849 worst in the same context | at most 1,200 (a quarter of a 16-macroblock picture at 300 cycles a macroblock) | `top/picstart_alone` |
 | The same after a switch from another context | 892 mean, 1,133 worst | at most 1,200 | `top/picstart_switch` |
-| E cycles of a switch between mid-slice contexts | 2,187 (a mid-slice save of 843 and an open-slice restore of 1,344), 3,347 most in `top/stress_9` with slow write responses | at most 600 (architecture) | `top/switch_cost`, `top/stress_9` |
-| Charged cycles from a budget run-out to the job result | 3 to 27 cycles after the stop in `estage/stop_phases`, 5 during each unit's restore also with the save reads held 2,000 cycles, 4 in `top/restore_stop` (save reads 3,000 cycles late), at most 9 past the budget in `top/budget_bound_refs` (slow reference reads), 7 in `top/budget_bound_slices` and `top/budget_bound_slices_three` (stops at slice starts), 7 at CABAC slice starts in `top/stop_slices_cabac_three`, 62 with co-located reads 1,090 cycles late in `top/stop_colocated_*`, 22 at switch saves with write responses 300 cycles late in `top/stop_save_three`, 6 in `top/front_stop_trio`, 5 to 49 cycles after the stop in `estage/stop_save_held` (save writes taken 400 cycles late) | at most 100 | `estage/stop_phases`, `estage/stop_restore_held`, `estage/stop_save_held`, `top/restore_stop`, `top/budget_bound_*`, `top/stop_*`, `top/front_stop_trio` |
+| E cycles of a switch between mid-slice contexts | 1,555 (a mid-slice save of 522 and an open-slice restore of 1,033), 3,347 most in `top/stress_9` with slow write responses | at most 600 (architecture) | `top/switch_cost`, `top/stress_9` |
+| Charged cycles from a budget run-out to the job result | 3 to 27 cycles after the stop in `estage/stop_phases`, 5 during each unit's restore also with the save reads held 2,000 cycles, 4 in `top/restore_stop` (save reads 3,000 cycles late), at most 9 past the budget in `top/budget_bound_refs` (slow reference reads), 11 in `top/budget_bound_slices` and `top/budget_bound_slices_three`, 7 at CABAC slice starts in `top/stop_slices_cabac_three`, 62 with co-located reads 1,090 cycles late in `top/stop_colocated_*`, 22 at switch saves with write responses 300 cycles late in `top/stop_save_three`, 6 in `top/front_stop_trio`, 5 to 49 cycles after the stop in `estage/stop_save_held` (save writes taken 400 cycles late) | at most 100 | `estage/stop_phases`, `estage/stop_restore_held`, `estage/stop_save_held`, `top/restore_stop`, `top/budget_bound_*`, `top/stop_*`, `top/front_stop_trio` |
 | Cycles per macroblock through `hv_top`, the whole conforming set of 30 streams, each decoded alone | 235.9 (193 to 1,121 per stream, 230,698 macroblocks, every picture bit-exact), E busy 235, R 113 and D 146 a macroblock, on the version before this one | at most 300 | `make perf` |
 | Cycles per macroblock through `hv_top`, 4096x2304 I and P and 4096x2160 I, P and B streams decoded alone | 208.3 (`max_cabac`, 27.4 bits a macroblock) and 260.8 (`uhd_cavlc`, 24.3 bits a macroblock), every picture bit-exact, on the version before this one | at most 300 over the conforming set | `make perf` |
 | The same, 1920x1080 CABAC I, P and B | 231.9 on the CABAD change of this version, every picture bit-exact, the syntax decoder busy 231 and the CABAD 30 cycles a macroblock | at most 300 over the conforming set | `dv/perf/run_perf.py --only hd_cabac` |
@@ -129,7 +129,7 @@ weight's share, divided by its weight's share.
 | MC fill bytes against an uncached fetch, B pyramid 64x64, unit bench | 0.594 | at most 0.60 | `mc/b_pyramid` |
 | Read and write bursts per macroblock with the NV12 copy, `b_pyramid` | 6.1 read, 17.1 write | at most 48 and 24 | `top/bursts_b_pyramid` |
 | Read and write bursts per macroblock without the NV12 copy, `cavlc_p` | 5.3 read, 11.1 write | at most 48 and 24 | `top/bursts_cavlc_p_no_nv12` |
-| Worst setup slack at 333 MHz, ASAP7 slow corner, each unit on its own | `hv_intra` +1,218 ps, `hv_iqit` +1,018, `hv_regs` +533, `hv_sched` +497, `hv_mvp` +286, `hv_cavlc` +263, `hv_picmgr` +230, `hv_mbsyn` +63, `hv_mem` 0, `hv_bsfe` -31.4, `hv_mc` -7,398 (at its macro address pins, before its new set index); `hv_dbf` +272 and `hv_cabad` +102 on the version before | at least 0 | `make synth-UNIT` |
+| Worst setup slack at 333 MHz, ASAP7 slow corner, each unit on its own | `hv_intra` +1,218 ps, `hv_iqit` +1,018, `hv_regs` +533, `hv_sched` +219, `hv_mvp` +286, `hv_cavlc` +263, `hv_picmgr` +230, `hv_mbsyn` +63, `hv_mem` 0, `hv_bsfe` -31.4, `hv_mc` -7,398 (at its macro address pins, before its new set index); `hv_dbf` +272 and `hv_cabad` +102 on the version before | at least 0 | `make synth-UNIT` |
 | Worst setup slack of the whole design | not timed with every unit linked on this version (-4,605 ps on the version before, `hv_picmgr` as a stub) | at least 0 | `make sta-top` |
 | Cells, flip-flops and RAM of the whole design without `hv_picmgr`, version before this one | 1,812,793 cells, 235,970 flip-flops, 368,324 um2, 562 register-file macros with 4,139,264 bits | none | `syn/summary.py` |
 | Layout of `hv_cavlc` at 333 MHz, ASAP7 WC and BC | 7,856 cells, 969.3 um2, setup +295.0 / +1,118.9 ps, hold +11.8 / +18.3 ps, 0 unrouted nets, 0 router DRC violations | no negative slack, 0 unrouted, 0 DRC | `make pnr-hv_cavlc` |
