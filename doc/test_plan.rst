@@ -143,6 +143,11 @@ context, land without an error response, the completion writer's   mem_smoke/hal
 included
 A work-window read is answered with the data from before a write   mem_smoke/write_after_read
 of the same bytes taken after it, for six client pairs
+Two overlapping writes of different IDs with the first response    mem/write_after_write
+held, from one client, from two clients meeting through the bank
+XOR and over one burst of four: the second is issued only after
+the first is answered, and 13 one-beat writes of one block issue
+on back-to-back cycles
 Fairness of four contexts weighted 4:2:1:1 over 1 million cycles   sched/fairness
 The same with 8-macroblock jobs, each waiting up to 3,000 cycles    sched/fairness_short
 for its job record
@@ -271,6 +276,16 @@ Neighbour records of the window after a save and resume before     mvp/resume_ca
 every macroblock (every third in resume_mv_far), with the window   resume_b_pyramid,
 of the resumed macroblock taken before the switch and the stream   resume_mv_far
 restarted before the MVP's restore, against the model's records
+The same in B pictures with a switch every 1 to 10 macroblocks,    mvp/resume_qcif_*,
+hold and restore request kept up through the MVP's restore_done    resume_pyramid_*,
+cycle as E keeps them, and with half of the switches made before   resume_explicit_2,
+the window of the resumed macroblock is taken                      resume_edges_5,
+                                                                   resume_syntax_5,
+                                                                   resume_untaken_*
+A stop while a B macroblock waits for a co-located read or an      mvp/stop_col_spatial,
+above read 1,000 cycles late: every held record leaves without     stop_col_temporal,
+the read, within 64 cycles, and the pictures decoded after it      stop_above_spatial,
+match the model                                                    stop_above_temporal
 Records with a switch at every switch point equal the unswitched   estage/switch_cabac
 records (R1, R2)
 Ten contexts switched out in mid-slice, more than the table has    estage/switch_ten
