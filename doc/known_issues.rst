@@ -258,6 +258,22 @@ Entropy stage and scheduling
 - D counts its open NV12 strips as work of a context only while the
   context drains. That the write-out of a job's last slice always closes
   them before the job record was not traced (reasoned, not run).
+- With every write answered 1,200 cycles late, the latency-class start
+  bound of the Interface Specification, section 5.2, is missed. A
+  latency-class job of 3x2 P pictures posted while a context of 4x3 P
+  jobs runs wrote its first frame-slot data 15,772 to 16,378 cycles after
+  its doorbell, against about 9,240. The scheduler was that of this
+  version, without the stop and write-order changes, and the test is not
+  in this version's bench. Three waits add up. Each parameter-set NAL
+  unit holds its switch point until its store is answered (about 1,400
+  cycles), so the job passes the 3,000 charged cycles in front of its
+  first macroblock and is switched out at a NAL switch point. Each save
+  waits in ``E_FLUSH`` for its write responses before any grant (1,367
+  to 2,417 cycles). The job's writes queue behind the preempted
+  context's writes at the 16 write IDs of the port. A trial that raised
+  the 3,000-cycle keep and dropped the response wait still gave 9,593 to
+  10,851 cycles against about 9,230, so the bound as written does not
+  hold at this write latency even with the engine free of those waits.
 - A latency-class job keeps the entropy stage at the NAL and
   skipped-data switch points in front of its first macroblock for up to
   3,000 charged cycles. In ``top/filler_latency`` the filler context
