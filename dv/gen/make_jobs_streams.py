@@ -4,7 +4,6 @@
 # ===========================================================================
 
 import os
-import random
 import sys
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
@@ -12,34 +11,15 @@ CASES = os.path.join(ROOT, 'dv', 'tests', 'cases', 'jobs')
 sys.path.insert(0, os.path.join(ROOT, 'dv', 'model'))
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
-from hvmodel.writer import StreamWriter  # noqa: E402
-from make_stream_cases import moving_p, pcm_mbs, picture  # noqa: E402
+from make_stream_cases import p_run_stream  # noqa: E402
 from make_top_streams import write_case  # noqa: E402
-
-
-# ---------------------------------------------------------------------------
-# Streams
-# ---------------------------------------------------------------------------
-
-# An IDR picture of I_PCM macroblocks, then P pictures with one reference
-def p_jobs_stream(width, height, jobs, seed, cabac):
-    count = width * height
-    writer = StreamWriter(width, height, cabac=cabac, poc_type=2, num_ref_frames=1,
-                          max_dec_frame_buffering=1)
-    writer.sps()
-    writer.pps(init_qp=30)
-    rng = random.Random(seed)
-    writer.slice(picture(2, 0, 0, pcm_mbs(seed, count), idr=True))
-    for number in range(1, jobs):
-        writer.slice(picture(0, number % 16, 0, moving_p(rng, count, spread=12)))
-    return bytes(writer.out)
 
 
 # Name, builder
 STREAMS = (
-    ('p3x2_cavlc', lambda: p_jobs_stream(3, 2, 96, 521, False)),
-    ('p3x2_cabac', lambda: p_jobs_stream(3, 2, 96, 522, True)),
-    ('p4x3_cavlc', lambda: p_jobs_stream(4, 3, 12, 523, False)),
+    ('p3x2_cavlc', lambda: p_run_stream(3, 2, 96, 521, False)),
+    ('p3x2_cabac', lambda: p_run_stream(3, 2, 96, 522, True)),
+    ('p4x3_cavlc', lambda: p_run_stream(4, 3, 12, 523, False)),
 )
 
 

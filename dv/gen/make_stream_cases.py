@@ -407,9 +407,10 @@ def missing_tail_stream():
 # Backlogged P-picture jobs for the arbitration tests
 # ---------------------------------------------------------------------------
 
-def p_run_stream(width, height, jobs, seed):
+# An IDR picture of I_PCM macroblocks, then P pictures with one reference
+def p_run_stream(width, height, jobs, seed, cabac=False):
     count = width * height
-    writer = StreamWriter(width, height, cabac=False, poc_type=2, num_ref_frames=1,
+    writer = StreamWriter(width, height, cabac=cabac, poc_type=2, num_ref_frames=1,
                           max_dec_frame_buffering=1)
     writer.sps()
     writer.pps(init_qp=30)
