@@ -37,7 +37,7 @@ for bit) or against a reference written from the specification.
 
 | Unit | Works now |
 |---|---|
-| `hv_regs`, `hv_sched` | Register map with clear-on-read statistics held in RAM, descriptor fetch, WDRR with the latency class and debt rules and the owed credit of a backlogged context that waits or leaves E with credit, E never left idle at a switch point at any QUANTUM, watchdog that stops a job in the cycle its budget runs out, drains that start no job, end idle or halted only when no transaction of the context remains and give an ended job status 5 (4) when its records were still in R or D, records and data waiting between E and R counted as work of their context, drains with the memory errors in the job record, completion records and ring room |
+| `hv_regs`, `hv_sched` | Register map with clear-on-read statistics held in RAM, descriptor fetch, WDRR with the latency class and debt rules and the owed credit of a backlogged context that waits or leaves E with credit, E never left idle at a switch point at any QUANTUM, watchdog that stops a job in the cycle its budget runs out, drains that start no job, end idle or halted only when no transaction of the context remains and give an ended job status 5 (4) when its records were still in R or D, records and data waiting between E and R counted as work of their context, drains with the memory errors in the job record, completion records and ring room, two job entries per context with the next descriptor read ahead, so that a context's next job starts while the records of the one before are pending, its R records and MVP frame-store reads held until every R and D write of the job before is answered (a fence per job), and a holder that ends its job with credit keeping E for its next job |
 | `hv_mem` | Separate read and write queues and ID pools, a write held until every earlier work-window read of its bytes has returned, a write burst held while an earlier burst of any of its beats has no response, every taken write issued also while its context drains, a context kept busy while its memory error waits for the job record, window checks, bank-pattern XOR, 256-byte bursts, reference-fetch ordering and merging, drains; Murphi model of its messages (`make model`) |
 | `hv_bsfe`, `hv_picmgr` | NAL parsing, emulation prevention four bytes a cycle in headers, slice data and skipped data, SPS, PPS and slice headers, parameter-set tables in the work window with the SPS and PPS ids stored since the enable kept on chip, POC type 1 cycles of up to 255 entries, stops in every front-end state with no offer withdrawn, the damaged flag from the picture's coverage, switch points in long NAL data; POC (also of non-existing frames with POC type 1), marking, P and B lists with the concealment source of each slice, bumping, frame slots and the slot-fit check, the DPB image of a context read at every grant beside the restore, the picture end answered before the image store and that of a stopped job handed over without waiting for its answer |
 | `hv_cabad` | Two bins a cycle by branch selection with a context-model cache, every CABAC element of I, P and B macroblocks, a queued residual block, intra mode or mvd y started with the bins that end the element before it, dirty-group save and restore |
