@@ -211,9 +211,14 @@ T20    In pictures 1 to 3 macroblocks wide, two writes   High      The memory un
        memory that landed the older one last made a
        clean CABAC stream fail with SKIP_RUN after a
        switch
-T21    Four contexts weighted 4:2:1:1 with 3x2 P jobs    High      A context starts its next job from a        top/jobs_shares_1m, top/jobs_shares (80,073 cycles still failing, section 2 of the known issues)
+T21    Four contexts weighted 4:2:1:1 with 3x2 P jobs    High      A context starts its next job from a        top/jobs_shares_1m, top/shares, top/jobs_shares (80,074 cycles still failing, section 2 of the known issues)
        shorter than the credit got 21.3, 26.0, 24.5                descriptor read ahead while the record of
        and 28.1 percent of STAT_CYC, because a context             the job before is pending, and a holder
        ending a job with credit gave E away until its              that ends a job with credit keeps E for
        record was written                                          its next job
+T22    With the next job started ahead, its direct       High      The MVP's frame-store reads of a context    the slot-order check of top/b_spatial, top/b_pyramid, top/b_explicit, top/b_edges, top/col_drain, top/stop_colocated_cavlc; top/stop_marking_refs2
+       macroblocks read the co-located motion of the               wait for the fence of the job before, and
+       slot that the job before was still writing, and             a late error goes to the job that E ran
+       a stopped job's late error went into the record             last
+       of the job before it
 =====  ================================================  ========  ==========================================  ==============================
