@@ -404,7 +404,12 @@ Entropy stage and scheduling
   against 201.1 on the version before the two job entries per context
   (318.7 against 367.5 cycles a macroblock of wall time), and the picture
   under test of ``top/budget_bound_slices`` 7,020 charged cycles against
-  3,699. The effect on ``make perf`` was not measured.
+  3,699. A switch away from a context whose next job waits there finds
+  no room in the buffer for its switch marker until that fence, which
+  added about 8,000 cycles to the latency-class start of
+  ``top/jobs_latency_slow`` (writes answered 1,200 cycles late) in a trace
+  of the version before the MVP's reads were held. The effect on
+  ``make perf`` was not measured.
 - A late error of E is given to the newest job of its context, on the
   reasoning that the next job starts only once E has none of the job
   before left. No assertion checks that the error's job is the newest.
