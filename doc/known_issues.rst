@@ -753,17 +753,12 @@ Testbenches and flow
   context, because Verilator 5.052 shares a struct or string declared in
   a loop or task between concurrent forked copies, and that is fixed in
   the bench.
-- The cover property ``c_read_error`` of ``hv_rstage_above`` (an error
-  response to an above-row read) is not hit by the CI tests, which ``make
-  coverage`` prints without failing on it. ``cp_dbf_flush_other`` is not
-  hit either (0 cycles in ``top/stress_full_2``).
+- The cover point ``cp_dbf_flush_other`` is not hit by the CI tests (0
+  hits), which ``make coverage`` lists as a known miss without failing on
+  it. The 28 cover properties in the RTL were all hit in this version's
+  CI run.
 - ``.ci/run`` on a fresh clone with an empty HOME on 8 cores with no
-  other run beside it took 1,422 s for lint, test (570 passed with the
-  listed failures), elab, coverage and formal, and stopped at the
-  coefficient-buffer proof, whose formal sizes had not shrunk the new
-  coefficient slot count. With that fixed, ``make formal mutants`` on the
-  same clone passed in 281 s (10 proofs, 30 mutants killed or waived).
-  The whole of ``.ci/run`` was therefore not run in one piece on the
-  landed tree, and its time is about 1,650 s against the half hour that
-  CI aims at. The longer top-level variants run in ``make regress``,
-  which was not run in full on this version.
+  other run beside it took 1,379 s on this version (lint, test with 613
+  passed and the listed failures, elab, coverage, 10 proofs, 30 mutants
+  killed or waived), against the half hour that CI aims at. The longer
+  top-level variants run in ``make regress``.

@@ -135,7 +135,7 @@ weight's share, divided by its weight's share.
 | Layout of `hv_cavlc` at 333 MHz, ASAP7 WC and BC | 7,856 cells, 969.3 um2, setup +295.0 / +1,118.9 ps, hold +11.8 / +18.3 ps, 0 unrouted nets, 0 router DRC violations | no negative slack, 0 unrouted, 0 DRC | `make pnr-hv_cavlc` |
 | Outputs known after reset from X, gate level, every bit in each of 32 cycles but the data buses of `dv/gate/data_outputs.txt` | synthesized `hv_regs` (18 outputs), `hv_sched` (28), `hv_iqit` (9), `hv_intra` (4), `hv_cavlc` (8), `hv_mbsyn` (44), `hv_mvp` (23), `hv_bsfe` (35), on the RTL of the version before this one | every output bit known | `make gate-UNIT` (`GATE_NETLIST` of `make synth-UNIT`) |
 | `hv_mc` reference cache and window queue | 456 macros (448 128x64, eight 64x64), 3,702,784 bits | none | `make synth-hv_mc` |
-| Line and branch coverage of the CI tests, per unit | 94.3 to 100% of lines and 92.0 to 100% of branches in every unit but `hv_mvp` (76.3% and 70.7%), 94.9% and 92.4% over the block, every cover point of the test plan hit but one listed miss | at least 90% | `make coverage` |
+| Line and branch coverage of the CI tests, per unit | 94.8 to 100% of lines and 92.4 to 100% of branches in every unit but `hv_mvp` (80.2% and 75.9%), 95.5% and 93.4% over the block, every cover point of the test plan hit but one listed miss | at least 90% | `make coverage` |
 
 `make perf` decodes the conforming set of the test plan (section 3)
 through `hv_top` with the DRAM model at a mean latency of 150 cycles and
