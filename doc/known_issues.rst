@@ -89,11 +89,11 @@ Test                                    Reason
                                         test gives each context two frame slots, so a job finds
                                         its slot free only once software has read the record of
                                         the job before and released the slot the job before
-                                        referenced, about 1,840 cycles after E ends that job. A
-                                        trace of the version before this one bounds the
-                                        weight-4 context at 1,254 charged cycles of every 3,093
-                                        (40.5 percent) whatever the turn rules, unless E were
-                                        left idle for it. ``top/jobs_shares_1m`` runs the same
+                                        referenced, about 1,840 cycles after E ends that job.
+                                        The weight-4 context can then be charged at most about
+                                        1,254 of every 3,093 cycles (40.5 percent) whatever the
+                                        turn rules, unless E were left idle for it, from a trace
+                                        run outside the bench. ``top/jobs_shares_1m`` runs the same
                                         kind of jobs with two slots beyond the DPB and meets the
                                         weights
 ``top/jobs_shares``                     Four backlogged contexts weighted 4:2:1:1 with 3x2 P jobs,
