@@ -107,13 +107,29 @@ Test                                    Reason
                                         against a tolerance of 0.6. Over the 1 million cycles of
                                         the requirement (``top/jobs_shares_1m``) the same input
                                         meets the weights
-``top/jobs_latency_slow``               With every write answered 1,200 cycles late, a
-                                        latency-class job's first frame-slot write follows its
+``top/jobs_latency_slow``,              With every write answered 1,200 cycles late, a
+``top/jobs_latency_sweep``              latency-class job's first frame-slot write follows its
                                         doorbell by 21,336 to 22,667 cycles against 12,563 to
                                         12,656 (alone 4,374 cycles, one row of the preempted 4x3
-                                        stream about 5,200 charged cycles, plus 3,000). The
+                                        stream about 5,200 charged cycles, plus 3,000), and by
+                                        19,614 to 21,751 against 12,542 to 12,659 over the ten
+                                        passes of the sweep in the regress set. The
                                         version before the two job entries per context misses as
                                         well, by 15,772 to 16,378 against about 9,240
+``top/stop_colocated_cavlc_temporal``   In the regress set, seven pictures of jobs stopped after
+                                        their last macroblock are output as clean with 240 to 413
+                                        samples off the model. With co-located reads answered
+                                        400 cycles late, the stop found the last macroblock in
+                                        the MVP waiting for its co-located read, and the MVP
+                                        built its temporal direct vectors from intra co-located
+                                        data, as it does for every direct macroblock whose
+                                        co-located data has not arrived at a stop. The
+                                        syntax decoder had counted every macroblock, so the
+                                        picture's coverage was full and its output record has no
+                                        damaged flag. A probe copy that printed each such
+                                        substitution showed it for macroblock 11 of job 95, whose
+                                        macroblocks 10 and 11 differ. The version before the two
+                                        job entries per context fails the same way (10 pictures)
 ``top/budget_bound_slices``             No stop of the sweep lands at the start of slice 1 (two
                                         macroblocks of the 4x3 picture), which the test checks
                                         as ``stop_place``. The victim's jobs are posted back to

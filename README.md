@@ -100,10 +100,10 @@ weight's share, divided by its weight's share.
 | CABAD bins per cycle, ffmpeg intra streams, unit bench | 1.53 to 1.54 one element at a time, 1.63 with the elements sent ahead as the syntax decoder sends them | at least 1.5 | `cabad/rate_cabac_i`, `cabad/rate_cabac_i8x8`, `cabad/ahead_rate_cabac_i` |
 | CABAD bins per cycle with an element open, qp0 first picture through `hv_top` | 1.93, on the version before this one | at least 1.5 | `make perf` (qp0) |
 | Fairness, worst share error of 4:2:1:1 over 1 million cycles (E-stage model) | 0.35% | within 5% | `sched/fairness` |
-| Fairness through `hv_top`, worst share error of 4:2:1:1 over 1 million cycles, every context backlogged | 2.2% (SWITCH_N 16), 3.0% (SWITCH_N 0) | within 5% | `make perf` (`fair`, `fair_sw0`) |
+| Fairness through `hv_top`, worst share error of 4:2:1:1 over 1 million cycles, every context backlogged | 1.7% (SWITCH_N 16), 3.4% (SWITCH_N 0) | within 5% | `make perf` (`fair`, `fair_sw0`) |
 | Fairness through `hv_top`, 4:2:1:1 with jobs shorter than the credit at QUANTUM 2048, every context backlogged | 49.9, 25.4, 12.6 and 12.1% of the charged cycles with 64x64 P jobs, worst share error 3.6%; 50.3, 25.0, 12.6 and 12.2% with 3x2 P jobs and two slots beyond the DPB over 1 million cycles, 92.9% of them charged, worst share error 2.8%; 35.7, 29.8, 17.0 and 17.6% with a job's slot free only after the record of the job before (`top/arb_shares`, listed) | within 5% | `top/shares`, `top/jobs_shares_1m`, `top/arb_shares` |
 | Jobs through `hv_top` at QUANTUM 1 (two contexts) and 0 (one alone) | 4 jobs each in 68,708 and 69,360 cycles, and 4 in 21,851 alone; E answers every switch point of a context that can run within 1 cycle | every job ends, E never idle at a switch point | `top/small_quantum_1`, `top/small_quantum_0_alone` |
-| Latency-class start through `hv_top`, 1920x1080 intra stream preempted | 4,351 cycles (SWITCH_N 16), 15,488 (SWITCH_N 0), on the version before this one | longest row plus 3,000 (26,026 and 26,276) | `make perf` (`latency`, `latency_sw0`) |
+| Latency-class start through `hv_top`, 1920x1080 intra stream preempted | 3,841 cycles (SWITCH_N 16), 15,204 (SWITCH_N 0) | longest row plus 3,000 (26,159 and 26,202) | `make perf` (`latency`, `latency_sw0`) |
 | Latency-class start through `hv_top` behind a 4 MB filler NAL | 2,514 cycles | filler switch interval plus 3,000 (4,573) | `top/filler_latency` |
 | The same, doorbell 9 cycles after a filler switch point | 3,709 cycles | filler switch interval plus 3,000 (4,573) | `top/filler_latency_after` |
 | Picture start through `hv_top`, grant to first macroblock out of E | 786 mean, 849 worst in the same context | at most 1,200 (a quarter of a 16-macroblock picture at 300 cycles a macroblock) | `top/picstart_alone` |
@@ -144,10 +144,10 @@ bits per macroblock with a busy, starved and blocked profile of E, R and D
 and of each unit inside them, and their average, which it checks against
 300. `make perf` last decoded all 30 streams of the set bit-exact at
 235.9 cycles a macroblock two versions before this one, failing only on
-the fairness run at SWITCH_N 0, and the two fairness runs
-(`run_perf.py --only --runs fair fair_sw0`) passed on the arbiter change
-of the version before. `make perf` was not run on this version. `.ci/run`
-on this version takes about 1,650 s on 8 cores (see the known issues). The
+the fairness run at SWITCH_N 0. On this version only the four scheduling
+runs were made (`run_perf.py --only --runs fair fair_sw0 latency
+latency_sw0`), and they passed; the conforming set was not decoded.
+`.ci/run` on this version took 1,379 s on 8 cores (see the known issues). The
 synthesis figures come from `make synth-UNIT` run on the branches of
 this version's changes, with `hv_mc` before its new set index, on a
 machine at a load near 30 (see [doc/known_issues.rst](doc/known_issues.rst)).
