@@ -130,6 +130,15 @@ Test                                    Reason
                                         substitution showed it for macroblock 11 of job 95, whose
                                         macroblocks 10 and 11 differ. The version before the two
                                         job entries per context fails the same way (10 pictures)
+``top/reset_late``                      In the regress set, the reset that should meet the second
+                                        picture 6,000 cycles after the bench takes the first job
+                                        record meets no decode, which the test reports as
+                                        ``reset_place``. The second job now starts while the
+                                        record of the first is pending, so its record follows the
+                                        first by 4,934 cycles. The reset after the decode and the
+                                        clean decode after it pass, and
+                                        ``top/reset_mid_decode`` (400 cycles, in CI) still resets
+                                        in mid-decode
 ``top/budget_bound_slices``             No stop of the sweep lands at the start of slice 1 (two
                                         macroblocks of the 4x3 picture), which the test checks
                                         as ``stop_place``. The victim's jobs are posted back to
@@ -426,6 +435,10 @@ Entropy stage and scheduling
   ``top/jobs_latency_slow`` (writes answered 1,200 cycles late) in a trace
   of the version before the MVP's reads were held. The effect on
   ``make perf`` was not measured.
+- The stress tests accept the drain's status in the record before the
+  last drained record of a stopped context, as section 4.5 of the
+  Interface Specification allows when R or D still held some of that
+  job's macroblocks. The bench does not see whether they did.
 - A late error of E is given to the newest job of its context, on the
   reasoning that the next job starts only once E has none of the job
   before left. No assertion checks that the error's job is the newest.

@@ -602,7 +602,7 @@ module tb_top;
     // in tests that never create the object.
     while (first.jobs_ended < 1 && !first.done) @(posedge clk);
     repeat (reset_delay) @(posedge clk);
-    tb_check(first.jobs_ended < first.job_count, "decode ended before the reset");
+    tb_check_named(first.jobs_ended < first.job_count, "reset_place", "decode ended before the reset");
     first.abort = 1;
     while (!first.done) @(posedge clk);
     @(posedge clk);

@@ -323,11 +323,27 @@
   endtask
 
   // Records of the stopped victim: the model's status up to the drained job
+  // A drain that meets a job while the record of the job before it is pending
+  // gives that job the drain's status too when R or D still held some of its
+  // macroblocks (Interface Specification, section 4.5), so the record before
+  // a last drained record may carry it as well. Whether R or D held any is
+  // not seen here.
   task automatic stress_check_stopped(hv_stream_run victim, bit halt);
+    job_status_e drained;
+    bit          last_drained;
+    int          last;
+    drained      = halt ? JOB_HALTED : JOB_ABORTED;
+    last         = victim.job_result.size() - 1;
+    last_drained = last >= 0 && job_status_e'(victim.job_result[last][11:8]) == drained;
     foreach (victim.job_result[i]) begin
       job_status_e status;
       status = job_status_e'(victim.job_result[i][11:8]);
-      if (i == victim.job_result.size() - 1 && status == (halt ? JOB_HALTED : JOB_ABORTED)) begin
+      if (i == last && status == drained) begin
+        continue;
+      end
+      if (i == last - 1 && last_drained && status == drained) begin
+        tb_note($sformatf("context %0d %s job %0d drained with the job after it", victim.ctx,
+                          victim.stream.name, i));
         continue;
       end
       tb_check(status.name() == victim.stream.job_status[i], $sformatf(
