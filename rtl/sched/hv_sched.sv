@@ -390,8 +390,7 @@ module hv_sched
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
       writable[c] = rec_any[c] && (
-                    ((cstate[c] == CS_ACTIVE) && rec_fenced[c] &&
-                     (rec_next[c] || (!busy[c] && !in_e[c]))) ||
+                    ((cstate[c] == CS_ACTIVE) && rec_fenced[c] && rec_next[c]) ||
                     (((cstate[c] == CS_ACTIVE) || (cstate[c] == CS_FINISH)) &&
                      !busy[c] && !in_e[c]));
     end

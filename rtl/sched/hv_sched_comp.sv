@@ -94,12 +94,17 @@ module hv_sched_comp
     return OUT_CNT_W'(sum);
   endfunction
 
+  // Output record RAM address of entry offset past base in a context's ring
+  function automatic logic [OUT_ADDR_W-1:0] out_addr(input logic [CTX_W-1:0] ctx,
+                                                     input logic [OUT_CNT_W-1:0] base,
+                                                     input logic [OUT_CNT_W-1:0] offset);
+    return OUT_ADDR_W'(ctx) * OUT_ADDR_W'(MAX_OUT_PER_JOB) + OUT_ADDR_W'(ring_add(base, offset));
+  endfunction
+
   assign out_ready_o = (out_count_q[out_ctx_i] != OUT_CNT_W'(MAX_OUT_PER_JOB)) &&
                        !(wr_active_q && (wr_ctx_q == out_ctx_i));
   assign out_take = out_valid_i && out_ready_o;
-  assign out_waddr = OUT_ADDR_W'(out_ctx_i) * OUT_ADDR_W'(MAX_OUT_PER_JOB) + OUT_ADDR_W'(ring_add(
-    out_head_q[out_ctx_i], out_count_q[out_ctx_i]
-  ));
+  assign out_waddr = out_addr(out_ctx_i, out_head_q[out_ctx_i], out_count_q[out_ctx_i]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -251,15 +256,13 @@ module hv_sched_comp
     .WIDTH($bits(out_rec_t)),
     .DEPTH(OUT_DEPTH)
   ) u_out_ram (
-    .clk_i(clk_i),
-    .rst_ni(rst_ni),
-    .we_i(out_take),
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .we_i   (out_take),
     .waddr_i(out_waddr),
     .wdata_i(out_i),
-    .re_i(read_go && !is_job_rec),
-    .raddr_i(OUT_ADDR_W'(wr_ctx_q) * OUT_ADDR_W'(MAX_OUT_PER_JOB) + OUT_ADDR_W'(ring_add(
-      head_q, idx_q
-    ))),
+    .re_i   (read_go && !is_job_rec),
+    .raddr_i(out_addr(wr_ctx_q, head_q, idx_q)),
     .rdata_o(out_rdata)
   );
 
