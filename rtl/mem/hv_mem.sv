@@ -159,6 +159,9 @@ module hv_mem
   logic       [ TRK_DEPTH-1:0]                 trk_valid;
   trk_range_t [ TRK_DEPTH-1:0]                 trk;
   logic       [ TRK_DEPTH-1:0]                 trk_free;
+  logic                                        trk_add;
+  logic       [     TRK_W-1:0]                 trk_add_idx;
+  trk_range_t                                  trk_add_range;
 
   // Response buffers
   logic       [      N_RD-1:0]                 rob_res;
@@ -211,6 +214,9 @@ module hv_mem
     .trk_valid_o     (trk_valid),
     .trk_o           (trk),
     .trk_free_o      (trk_free),
+    .trk_add_o       (trk_add),
+    .trk_add_idx_o   (trk_add_idx),
+    .trk_add_range_o (trk_add_range),
     .viol_o          (rd_viol),
     .viol_ctx_o      (rd_viol_ctx),
     .axi_err_o       (rd_axi_err),
@@ -277,6 +283,9 @@ module hv_mem
     .trk_valid_i    (trk_valid),
     .trk_i          (trk),
     .trk_free_i     (trk_free),
+    .trk_add_i      (trk_add),
+    .trk_add_idx_i  (trk_add_idx),
+    .trk_add_range_i(trk_add_range),
     .wreq_valid_i   (wreq_valid_i),
     .wreq_ready_o   (wreq_ready_o),
     .wreq_i         (wreq_i),

@@ -49,10 +49,14 @@ module hv_mem_rd
   input  logic                  m_axi_rvalid_i,
   output logic                  m_axi_rready_o,
 
-  // Work-window reads not yet answered by the AXI port
+  // Work-window reads not yet answered by the AXI port, and the read that
+  // enters the table in this cycle
   output logic       [TRK_DEPTH-1:0] trk_valid_o,
   output trk_range_t [TRK_DEPTH-1:0] trk_o,
   output logic       [TRK_DEPTH-1:0] trk_free_o,
+  output logic                       trk_add_o,
+  output logic       [    TRK_W-1:0] trk_add_idx_o,
+  output trk_range_t                 trk_add_range_o,
 
   // Errors
   output logic             viol_o,
@@ -490,14 +494,21 @@ module hv_mem_rd
   // ==========================================================================
 
   trk_range_t [TRK_DEPTH-1:0] trk_q;
+  trk_range_t                 trk_range;
 
-  // A write of the same bytes accepted later waits for these in hv_mem_wr.
+  // A write of the same bytes taken in the same cycle or later waits for
+  // these in hv_mem_wr.
   // Each entry counts the bursts of its read still to be answered, and a
   // read answered without a burst is freed when the issue stage loads it.
   assign trk_alloc = chk_valid && chk_ready && !chk.ref_fetch && chk.work && chk.ok;
   assign trk_pick = ~trk_valid_q & (trk_valid_q + 1'b1);
   assign trk_pieces = PIECES_W'(((REQ_BEATS_W + 1)'(chk.addr[BLOCK_SHIFT-1:BEAT_SHIFT])
                                  + (REQ_BEATS_W + 1)'(chk.len)) >> BEAT_SHIFT) + 1'b1;
+  assign trk_range = '{
+      ctx: chk.ctx,
+      lo: chk.addr[AXI_ADDR_W-1:BEAT_SHIFT],
+      hi: chk.end_addr[AXI_ADDR_W:BEAT_SHIFT]
+    };
 
   always_comb begin
     trk_new = '0;
@@ -536,12 +547,8 @@ module hv_mem_rd
       end
       if (trk_alloc) begin
         trk_valid_q[trk_new] <= 1'b1;
-        trk_q[trk_new] <= '{
-          ctx: chk.ctx,
-          lo: chk.addr[AXI_ADDR_W-1:BEAT_SHIFT],
-          hi: chk.end_addr[AXI_ADDR_W:BEAT_SHIFT]
-        };
-        trk_left_q[trk_new] <= trk_pieces;
+        trk_q[trk_new]       <= trk_range;
+        trk_left_q[trk_new]  <= trk_pieces;
       end
       trk_used_q <= trk_used_q + TRK_CNT_W'(trk_alloc) - TRK_CNT_W'(trk_back_free)
                   - TRK_CNT_W'(trk_synth_free);
@@ -552,9 +559,12 @@ module hv_mem_rd
   // The free strobe is a cycle late, which only lengthens a wait by a
   // cycle, because a freed entry is taken again at the earliest in the
   // cycle after it is freed
-  assign trk_valid_o = trk_valid_q;
-  assign trk_o       = trk_q;
-  assign trk_free_o  = trk_free_q;
+  assign trk_valid_o     = trk_valid_q;
+  assign trk_o           = trk_q;
+  assign trk_free_o      = trk_free_q;
+  assign trk_add_o       = trk_alloc;
+  assign trk_add_idx_o   = trk_new;
+  assign trk_add_range_o = trk_range;
 
   // Bursts in flight, counted apart from the pool
   logic [RD_ID_W:0] inflight_q;

@@ -16,10 +16,14 @@ module hv_mem_wr
   output wt_addr_t win_raddr_o,
   input  win_cfg_t win_rdata_i,
 
-  // Work-window reads not yet answered, accepted in read order
+  // Work-window reads not yet answered, and the read that enters the table
+  // in this cycle
   input logic       [TRK_DEPTH-1:0] trk_valid_i,
   input trk_range_t [TRK_DEPTH-1:0] trk_i,
   input logic       [TRK_DEPTH-1:0] trk_free_i,
+  input logic                       trk_add_i,
+  input logic       [    TRK_W-1:0] trk_add_idx_i,
+  input trk_range_t                 trk_add_range_i,
 
   // Write clients
   input  logic      [NUM_WR_CLIENTS-1:0] wreq_valid_i,
@@ -262,21 +266,42 @@ module hv_mem_wr
 
   // The AXI port does not order a read against a later write of the same
   // bytes, so a write waits until every overlapping work-window read that
-  // the unit took before it has its data back. The compare runs when the
-  // write enters the queue, and the waits are kept per queue slot beside the
-  // queue, cleared as the reads return.
-  logic [TRK_DEPTH-1:0]                hazard;
-  logic [WRQ_DEPTH-1:0][TRK_DEPTH-1:0] wait_q;
-  logic [ WQ_PTR_W-1:0]                wq_wr_ptr_q;
-  logic [ WQ_PTR_W-1:0]                wq_rd_ptr_q;
-  logic [TRK_DEPTH-1:0]                cur_wait_q;
-  logic                                held;
+  // the unit took before it or in the same cycle has its data back. The
+  // compare runs when the write enters the queue, and the waits are kept
+  // per queue slot beside the queue, cleared as the reads return.
+  //
+  // Both check pipelines take two cycles, so a read taken in the cycle of
+  // the write enters the table in the cycle of the compare and is matched
+  // on its way in. The late free strobe can still name that entry for its
+  // previous read, so it must not clear the new wait.
+  logic       [TRK_DEPTH-1:0]                hazard;
+  trk_range_t                                chk_range;
+  logic                                      add_hit;
+  logic       [TRK_DEPTH-1:0]                hazard_add;
+  logic       [TRK_DEPTH-1:0]                hazard_all;
+  logic       [WRQ_DEPTH-1:0][TRK_DEPTH-1:0] wait_q;
+  logic       [ WQ_PTR_W-1:0]                wq_wr_ptr_q;
+  logic       [ WQ_PTR_W-1:0]                wq_rd_ptr_q;
+  logic       [TRK_DEPTH-1:0]                cur_wait_q;
+  logic                                      held;
+
+  function automatic logic trk_hit(input trk_range_t read, input trk_range_t write);
+    return (read.ctx == write.ctx) && ({1'b0, read.lo} < write.hi) && ({1'b0, write.lo} < read.hi);
+  endfunction
+
+  assign chk_range = '{
+      ctx: chk.ctx,
+      lo: chk.addr[AXI_ADDR_W-1:BEAT_SHIFT],
+      hi: chk.end_addr[AXI_ADDR_W:BEAT_SHIFT]
+    };
 
   for (genvar e = 0; e < TRK_DEPTH; e++) begin : g_hazard
-    assign hazard[e] = trk_valid_i[e] && (trk_i[e].ctx == chk.ctx)
-                    && ({1'b0, trk_i[e].lo} < chk.end_addr[AXI_ADDR_W:BEAT_SHIFT])
-                    && ({1'b0, chk.addr[AXI_ADDR_W-1:BEAT_SHIFT]} < trk_i[e].hi);
+    assign hazard[e] = trk_valid_i[e] && trk_hit(trk_i[e], chk_range);
   end
+
+  assign add_hit    = trk_add_i && trk_hit(trk_add_range_i, chk_range);
+  assign hazard_add = add_hit ? (TRK_DEPTH'(1) << trk_add_idx_i) : '0;
+  assign hazard_all = (hazard & ~trk_free_i) | hazard_add;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -289,7 +314,7 @@ module hv_mem_wr
         wait_q[i] <= wait_q[i] & ~trk_free_i;
       end
       if (wq_push) begin
-        wait_q[wq_wr_ptr_q] <= chk.ok ? (hazard & ~trk_free_i) : '0;
+        wait_q[wq_wr_ptr_q] <= chk.ok ? hazard_all : '0;
         wq_wr_ptr_q         <= wq_wr_ptr_q + 1'b1;
       end
       if (wq_take) begin
@@ -612,6 +637,11 @@ module hv_mem_wr
   `HV_ASSERT(a_outstanding_max, int'(inflight_q) <= MAX_WR_OUT)
   `HV_ASSERT(a_wait_slot, (wq_wr_ptr_q - wq_rd_ptr_q) == wq_count[WQ_PTR_W-1:0])
   `HV_COVER(c_write_held, cur_valid_q && held)
+  `HV_COVER(c_write_held_same_cycle, wq_push && chk.ok && add_hit)
+  for (genvar i = 0; i < WRQ_DEPTH; i++) begin : g_wait_chk
+    `HV_ASSERT(a_wait_tracked, (wait_q[i] & ~(trk_valid_i | trk_free_i)) == '0)
+  end
+  `HV_ASSERT(a_cur_wait_tracked, (cur_wait_q & ~(trk_valid_i | trk_free_i)) == '0)
   `HV_COVER(c_write_overlap_held, cur_valid_q && !drop && overlap_held)
   `HV_ASSERT(a_hit_busy, (cur_hit_q & id_free_q) == '0)
   `HV_ASSERT_HANDSHAKE(a_aw, m_axi_awvalid_o, m_axi_awready_i, aw_out)
