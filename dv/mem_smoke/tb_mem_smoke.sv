@@ -257,7 +257,19 @@ module tb_mem_smoke;
   bit           hold [NR];
   longint       cycle = 0;
   int unsigned  rd_taken [NR];
+  int unsigned  wr_taken [NW];
   int unsigned  wr_taken_ctx [NUM_CTX];
+  longint       rd_taken_at [NR];
+  longint       wr_taken_at [NW];
+  bit           lockstep = 1'b0;
+
+  // Port events of the record under test: its read and its write
+  addr_t        watch_lo = '1;
+  addr_t        watch_hi = '0;
+  logic [AXI_ID_W-1:0] watch_id;
+  longint       watch_ar_at;
+  longint       watch_r_at;
+  longint       watch_aw_at;
 
   function automatic void fail(string msg);
     failures++;
@@ -390,7 +402,7 @@ module tb_mem_smoke;
       for (int c = 0; c < NW; c++) begin
         if (!wreq_valid[c] || wreq_ready[c]) begin
           wreq_valid[c] <= 1'b0;
-          if (wr_todo[c].size() != 0 && $urandom_range(3) != 0) begin
+          if (wr_todo[c].size() != 0 && (lockstep || $urandom_range(3) != 0)) begin
             wjob_t j;
             j = wr_todo[c].pop_front();
             wreq[c]       <= j.req;
@@ -406,7 +418,7 @@ module tb_mem_smoke;
         end
         if (!wdat_valid[c] || wdat_ready[c]) begin
           wdat_valid[c] <= 1'b0;
-          if (wd_todo[c].size() != 0 && $urandom_range(3) != 0) begin
+          if (wd_todo[c].size() != 0 && (lockstep || $urandom_range(3) != 0)) begin
             wdat[c]       <= wd_todo[c].pop_front();
             wdat_valid[c] <= 1'b1;
           end
@@ -423,8 +435,19 @@ module tb_mem_smoke;
   always @(posedge clk) begin
     if (rst_n) begin
       cycle++;
-      for (int c = 0; c < NR; c++) if (rd_req_valid[c] && rd_req_ready[c]) rd_taken[c]++;
-      for (int c = 0; c < NW; c++) if (wreq_valid[c] && wreq_ready[c]) wr_taken_ctx[wreq[c].ctx]++;
+      for (int c = 0; c < NR; c++) begin
+        if (rd_req_valid[c] && rd_req_ready[c]) begin
+          rd_taken[c]++;
+          rd_taken_at[c] = cycle;
+        end
+      end
+      for (int c = 0; c < NW; c++) begin
+        if (wreq_valid[c] && wreq_ready[c]) begin
+          wr_taken[c]++;
+          wr_taken_at[c] = cycle;
+          wr_taken_ctx[wreq[c].ctx]++;
+        end
+      end
       for (int c = 0; c < NR; c++) begin
         if (rd_rsp_valid[c] && rd_rsp_ready[c]) begin
           int unsigned t;
@@ -479,6 +502,13 @@ module tb_mem_smoke;
           end
         end
       end
+      if (arvalid && arready && araddr < watch_hi && araddr + 16 * (arlen + 1) > watch_lo) begin
+        watch_id    = arid;
+        watch_ar_at = cycle;
+      end
+      if (rvalid && rready && rlast && watch_ar_at >= 0 && rid == watch_id) watch_r_at = cycle;
+      if (awvalid && awready && awaddr < watch_hi && awaddr + 16 * (awlen + 1) > watch_lo)
+        watch_aw_at = cycle;
       if (err_valid) begin
         err_reports[err_ctx]++;
         err_codes[err_ctx] |= err_code;
@@ -630,6 +660,59 @@ module tb_mem_smoke;
     end
   endtask
 
+  // A read and a write of the same work-window bytes, taken in one cycle
+  // from different clients, with the read answered 300 cycles late. The
+  // write must reach the port only after the read's data, and the read must
+  // return the data from before the write.
+  task automatic same_cycle(int x, int unsigned n);
+    int unsigned pairs[6][2] = '{
+      '{RD_MVP, WR_MVP},
+      '{RD_DBF, WR_DBF},
+      '{RD_INTRA, WR_INTRA},
+      '{RD_PICMGR, WR_PICMGR},
+      '{RD_ESAVE, WR_ESAVE},
+      '{RD_PICMGR, WR_BSFE}
+    };
+    lockstep = 1'b1;
+    u_slave.check_war = 1'b1;
+    u_slave.rd_extra = 300;
+    for (int i = 0; i < n; i++) begin
+      int unsigned rc;
+      int unsigned wc;
+      int unsigned ofs;
+      int unsigned first;
+      int unsigned rd_next;
+      int unsigned wr_next;
+      rc      = pairs[i % 6][0];
+      wc      = pairs[i % 6][1];
+      ofs     = 'h9000 + (i << 6);
+      first   = $urandom_range(3);
+      rd_gap[rc] = 0;
+      rd_next = rd_taken[rc] + 1;
+      wr_next = wr_taken[wc] + 1;
+      watch_lo    = win_base(x, WIN_WORK) + addr_t'(ofs);
+      watch_hi    = watch_lo + 64;
+      watch_ar_at = -1;
+      watch_r_at  = -1;
+      watch_aw_at = -1;
+      post_read(rc, make_req(x, WIN_WORK, ofs, 4, 1'b0, 0, 1'b0), 1'b0, 1'b0);
+      post_write(wc, make_req(x, WIN_WORK, ofs + 16 * first, 1 + $urandom_range(3 - first), 1'b0, 0,
+                              1'b0), 1'b0, 1'b0, 1'b1);
+      while (rd_taken[rc] < rd_next || wr_taken[wc] < wr_next) @(posedge clk);
+      if (rd_taken_at[rc] != wr_taken_at[wc])
+        fail($sformatf("pair %0d: read taken at cycle %0d, write at cycle %0d", i,
+                       rd_taken_at[rc], wr_taken_at[wc]));
+      wait_done("same_cycle");
+      if (watch_aw_at < 0 || watch_r_at < 0 || watch_aw_at <= watch_r_at)
+        fail($sformatf("pair %0d: write issued at cycle %0d, read data back at cycle %0d", i,
+                       watch_aw_at, watch_r_at));
+    end
+    watch_lo = '1;
+    watch_hi = '0;
+    u_slave.rd_extra = 0;
+    lockstep = 1'b0;
+  endtask
+
   // ==========================================================================
   // Tests
   // ==========================================================================
@@ -653,7 +736,8 @@ module tb_mem_smoke;
     S_WAIT_OTHERS,
     S_IDLE_CHECK,
     S_DRAIN_MID,
-    S_WAR
+    S_WAR,
+    S_SAME_CYCLE
   } step_e;
 
   typedef struct {
@@ -775,6 +859,7 @@ module tb_mem_smoke;
       end
 
       S_WAR: write_after_read(st.x, st.n);
+      S_SAME_CYCLE: same_cycle(st.x, st.n);
       default: ;
     endcase
   endtask
@@ -805,6 +890,7 @@ module tb_mem_smoke;
     end
     for (int c = 0; c < NW; c++) wr_tag[c] = 0;
     for (int c = 0; c < NR; c++) rd_taken[c] = 0;
+    for (int c = 0; c < NW; c++) wr_taken[c] = 0;
     for (int x = 0; x < NUM_CTX; x++) wr_taken_ctx[x] = 0;
 
     case (test)
@@ -916,6 +1002,13 @@ module tb_mem_smoke;
         add(S_WAR, 1, 120);
         add(S_WAIT);
         add(S_READ, 1, 12, 32);
+        add(S_WAIT);
+      end
+      "read_write_same_cycle": begin
+        add(S_WRITE, 1, 4, 16);
+        add(S_WAIT);
+        add(S_SAME_CYCLE, 1, 24);
+        add(S_READ, 1, 8, 16);
         add(S_WAIT);
       end
       default: fail($sformatf("unknown test %s", test));

@@ -58,6 +58,8 @@ module tb_mem_smoke_slave
   int unsigned            ready_pct = 70;
   int unsigned            lat_min = 20;
   int unsigned            lat_max = 160;
+  int unsigned            rd_extra = 0;
+  bit                     check_war = 0;
   int unsigned            errors = 0;
   int unsigned            ar_count = 0;
   int unsigned            aw_count = 0;
@@ -97,6 +99,11 @@ module tb_mem_smoke_slave
     if (addr[3:0] != 0) fail($sformatf("%s address %h unaligned", kind, addr));
     if (addr[AXI_ADDR_W-1:12] != last[AXI_ADDR_W-1:12]) fail($sformatf("%s %h crosses 4 KB", kind, addr));
     if (!in_window(addr, last + 1)) fail($sformatf("%s %h..%h outside every window", kind, addr, last));
+  endfunction
+
+  function automatic bit bursts_meet(logic [AXI_ADDR_W-1:0] a, int unsigned a_beats,
+                                     logic [AXI_ADDR_W-1:0] b, int unsigned b_beats);
+    return (a < b + AXI_ADDR_W'(16 * b_beats)) && (b < a + AXI_ADDR_W'(16 * a_beats));
   endfunction
 
   function automatic longint unsigned due_time();
@@ -143,7 +150,7 @@ module tb_mem_smoke_slave
         b.id    = arid_i;
         b.addr  = araddr_i;
         b.beats = int'(arlen_i) + 1;
-        b.due   = due_time();
+        b.due   = due_time() + rd_extra;
         rd_q.push_back(b);
         ar_count++;
       end
@@ -186,6 +193,15 @@ module tb_mem_smoke_slave
       if (awvalid_i && awready_o) begin
         burst_t b;
         check_burst("AW", awaddr_i, awlen_i, awsize_i, awburst_i);
+        // A write must not pass a read of its bytes that has not returned
+        if (check_war) begin
+          foreach (rd_q[i]) begin
+            if (bursts_meet(awaddr_i, int'(awlen_i) + 1, rd_q[i].addr, rd_q[i].beats))
+              fail($sformatf("AW %h over the read at %h before its data", awaddr_i, rd_q[i].addr));
+          end
+          if (r_active && bursts_meet(awaddr_i, int'(awlen_i) + 1, r_cur.addr, r_cur.beats))
+            fail($sformatf("AW %h over the read at %h while its data returns", awaddr_i, r_cur.addr));
+        end
         if (wr_busy[awid_i]) fail($sformatf("write ID %0d reused while busy", awid_i));
         wr_busy[awid_i] = 1;
         b.id    = awid_i;
