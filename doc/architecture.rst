@@ -613,8 +613,12 @@ bytes, so ``hv_mem_rd`` keeps the work-window reads that it has taken in a
 table of 16 entries, each with its context, its beat range and the count of
 its bursts still to be answered. A write is compared with the table once,
 when it enters the write queue, and it is issued only after every
-overlapping read taken before it has its data back or has been answered
-without a burst because its context stopped. This serves every unit that
+overlapping read taken before it or in the same cycle has its data back or
+has been answered without a burst because its context stopped
+(Harpswell-VDEC Interface Specification, section 8.1, rule O7). The read
+and write check pipelines are both two cycles long, so a read taken in the
+cycle of the write enters the table in the cycle of the compare, and the
+compare takes in that read as well. This serves every unit that
 reads and rewrites its state in the work window. A work-window read waits
 at the client port while the table has no room for it and for the two
 requests in the check pipeline. Other reads, reference fetches included,

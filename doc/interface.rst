@@ -584,7 +584,16 @@ O5    Within one AXI ID, responses are expected in issue order, and nothing
       more is assumed
 O6    A write of bytes that an earlier write of the block covers is issued
       only after that write's response, whatever the AXI IDs of the two
+O7    A write of work-window bytes is issued only after every read of those
+      bytes that the block took before the write or in the same cycle has
+      all its data, so such a read returns the bytes from before the write
 ====  ======================================================================
+
+Within a context, a read and a write of the same bytes can meet only in the
+work window, which the block reads and rewrites while it decodes. Every
+other read of data that the block writes follows that write's response (O1
+and O2). The block takes at most one write request a cycle, so of two writes
+of the same bytes one is always the earlier, and O6 orders them.
 
 8.2 Requests that meet
 ----------------------

@@ -143,6 +143,10 @@ context, land without an error response, the completion writer's   mem_smoke/hal
 included
 A work-window read is answered with the data from before a write   mem_smoke/write_after_read
 of the same bytes taken after it, for six client pairs
+A work-window read and a write of the same bytes taken in one      mem_smoke/read_write_same_cycle
+cycle with the read answered 300 cycles late, for six client
+pairs. The write reaches the port after the read's last beat,
+and the read returns the data from before the write
 Two overlapping writes of different IDs with the first response    mem/write_after_write
 held, from one client, from two clients meeting through the bank
 XOR and over one burst of four: the second is issued only after
