@@ -105,9 +105,9 @@ var
   rob       : array [cli_t] of array [0..ROB_DEPTH-1] of rob_t;
   rob_n     : array [cli_t] of rob_n_t;
 
-  -- Plain reads taken before the queued write of their context, which the
-  -- write waits for until their data is back. Addresses are not modelled,
-  -- so every such read counts as overlapping the write.
+  -- Plain reads taken before the queued write of their context or in its
+  -- cycle, which the write waits for until their data is back. Addresses
+  -- are not modelled, so every such read counts as overlapping the write.
   rq_war    : array [0..RQ_DEPTH-1] of boolean;
   rid_war   : array [id_t] of boolean;
 
@@ -312,14 +312,18 @@ endruleset;
 -- Clients
 -- ============================================================================
 
-ruleset k : cli_t; c : ctx_t; s : slot_t; reff : boolean; bad : boolean do
+ruleset k : cli_t; c : ctx_t; s : slot_t; reff : boolean; bad : boolean;
+        same : boolean do
 
-  -- A client can still present a request while the drain reaches it
+  -- A client can still present a request while the drain reaches it. A
+  -- plain read may be taken in the cycle of the queued write of its
+  -- context, and that write then waits for it as well.
   rule "client read"
     ctx_state[c] != C_IDLE & !cli_rd[k][s].valid & rq_n < RQ_DEPTH
     & (s = 0 | (WITH_REFS & k = REF_CLI))
     & reff = (WITH_REFS & k = REF_CLI)
     & (!bad | WITH_ERRORS)
+    & (!same | (wq_n > 0 & wq[0].ctx = c & !wq[0].bad & !reff & !bad))
   ==>
   var r : rd_t;
   begin
@@ -338,7 +342,7 @@ ruleset k : cli_t; c : ctx_t; s : slot_t; reff : boolean; bad : boolean do
       cli_older[k] := s;
     endif;
     rq[rq_n]     := r;
-    rq_war[rq_n] := false;
+    rq_war[rq_n] := same;
     rq_n := rq_n + 1;
     if bad then raise_error(c, r.ep); endif;
   end;
