@@ -553,13 +553,11 @@ Reconstruction, deblocking and memory
   input tied low, so its stream can start before the MVP's restore ends,
   which E never allows. Its switch tests do not exercise the kept
   above-left record in E's order, which ``mvp/resume_*`` do.
-- The memory unit holds a write behind the work-window reads accepted
-  before it. A read and a write of the same bytes accepted in the same
-  cycle count as simultaneous, so that write does not wait, and a client
-  that reads bytes before its own earlier write of them is answered is not
-  held (rule O1 is kept by the clients). The compare was not synthesized,
-  and the throughput cost of a held write at the head of the write queue
-  was not measured through ``make perf``.
+- The memory unit holds a write behind the work-window reads of its bytes
+  taken before it or in the same cycle, but a client that reads bytes
+  before its own earlier write of them is answered is not held (rule O1 is
+  kept by the clients). The throughput cost of a held write at the head of
+  the write queue was not measured through ``make perf``.
 - The interpolation read of ``hv_mc`` derives the lines of a block from
   the head of the window queue in the cycle that drives the bank
   addresses. The way select decides its stall from the victim flags of
@@ -692,7 +690,8 @@ Reconstruction, deblocking and memory
   address is read and written in the same cycle, which the ASAP7 macros
   do not define. ``hv_mem`` needs every client to take its read
   responses without waiting for a write response, because a write also
-  waits for the work-window reads of its bytes taken before it. Its
+  waits for the work-window reads of its bytes taken before it or in the
+  same cycle. Its
   response buffer RAM of 4,128 bits is just over the macro threshold.
 - The flip-flop array check of ``make synth`` groups flip-flops by
   register name, so an array whose flip-flops Yosys names after an output
