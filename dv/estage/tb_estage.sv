@@ -107,6 +107,11 @@ module tb_estage;
   int                      pm_wreq_hold;
   int                      pm_wreq_age;
   bit                      pm_wreq_due;
+  logic                    bs_wreq_valid;
+  logic                    bs_wreq_ready;
+  int                      bs_wreq_hold;
+  int                      bs_wreq_age;
+  bit                      bs_wreq_due;
 
   logic [3:0]              m_req_valid;
   logic [3:0]              m_req_ready;
@@ -181,8 +186,8 @@ module tb_estage;
     .bsfe_rsp_valid_i  (m_rsp_valid[0]),
     .bsfe_rsp_ready_o  (m_rsp_ready[0]),
     .bsfe_rsp_i        (m_rsp[0]),
-    .bsfe_wreq_valid_o (m_wreq_valid[0]),
-    .bsfe_wreq_ready_i (m_wreq_ready[0]),
+    .bsfe_wreq_valid_o (bs_wreq_valid),
+    .bsfe_wreq_ready_i (bs_wreq_ready),
     .bsfe_wreq_o       (m_wreq[0]),
     .bsfe_wdat_valid_o (m_wdat_valid[0]),
     .bsfe_wdat_ready_i (m_wdat_ready[0]),
@@ -779,23 +784,27 @@ module tb_estage;
   // contexts take turns at every switch. The second is stopped while the
   // picture manager stores its picture start, so its picture end stays in
   // the holder of hv_estage_front, and the first is stopped in its next
-  // resume with its picture open.
+  // resume with its picture open. With +stop_test=7 two contexts are
+  // stopped while the front end stores a parameter set whose write the
+  // memory holds, the second once its own SPS has waited for the beats of
+  // the first context's store.
   localparam int unsigned PHASES         = 16;
   localparam int unsigned RESTORE_PHASES = 6;
   localparam int unsigned WRITE_PHASES   = 5;
   localparam int unsigned INIT_PHASES    = 2;
   localparam int unsigned PARK_PHASES    = 2;
+  localparam int unsigned STORE_PHASES   = 2;
   localparam int unsigned STOP_SPAN      = 100;
   localparam int unsigned R_HOLD_SPAN    = 2000;
   localparam int unsigned ALL_PHASES     = PHASES + RESTORE_PHASES + 1 + WRITE_PHASES + INIT_PHASES
-                                        + PARK_PHASES;
+                                        + PARK_PHASES + STORE_PHASES;
 
   string phase_name [ALL_PHASES] = '{
     "YIELD_WAIT", "YIELD_ACK", "E_MARK", "E_MARK_HELD", "U_BSFE", "U_SPIMG", "U_MBSYN", "U_MVP",
     "U_CABAD", "U_CNT", "U_CNT_HELD", "E_FLUSH", "E_FREE", "E_SWITCHED", "U_BSFE_HELD",
     "U_SPIMG_HELD", "R_BSFE", "R_SPIMG", "R_MBSYN", "R_MVP", "R_CABAD", "R_CNT", "R_HELD",
     "W_BSFE", "W_SPIMG", "W_MBSYN", "W_MVP", "W_CABAD", "R_CABAD_INIT", "S_CINIT",
-    "S_END_HELD", "S_PM_STORE"
+    "S_END_HELD", "S_PM_STORE", "S_PS_STORE", "S_PS_STORE_WAITED"
   };
 
   int phase_base;
@@ -886,6 +895,11 @@ module tb_estage;
           stop_now = e_state == "E_RUN" && resumed_now && u_dut.u_front.u_bsfe.pic_open
                   && (u_dut.u_front.end_full_q || u_dut.u_front.end_owed_q)
                   && int'(u_dut.u_front.end_req_q.slice.ctx) != stop_ctx;
+        end
+        "S_PS_STORE", "S_PS_STORE_WAITED": begin
+          stop_now = e_state == "E_RUN" && u_dut.u_front.u_bsfe.state_q.name() == "T_STORE"
+                  && bs_wreq_valid && bs_wreq_age >= 2
+                  && (phase_name[stop_phase] == "S_PS_STORE" || table_waits != 0);
         end
         "S_CINIT": begin
           stop_now = e_state == "E_RUN" && u_dut.u_syn.u_mbsyn.u_seq.state_q.name() == "ST_CINIT"
@@ -999,6 +1013,45 @@ module tb_estage;
     end
   end
 
+  // +bs_wreq_hold=N does the same for the front end's parameter-set stores
+  initial if (!$value$plusargs("bs_wreq_hold=%d", bs_wreq_hold)) bs_wreq_hold = 0;
+
+  assign bs_wreq_due     = (bs_wreq_age >= bs_wreq_hold);
+  assign m_wreq_valid[0] = bs_wreq_valid && bs_wreq_due;
+  assign bs_wreq_ready   = m_wreq_ready[0] && bs_wreq_due;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni || !bs_wreq_valid || bs_wreq_ready) begin
+      bs_wreq_age <= 0;
+    end else begin
+      bs_wreq_age <= bs_wreq_age + 1;
+    end
+  end
+
+  // Cycles in which a job's SPS or PPS waits for the table beats of a store
+  // left running by another job, counted from each grant
+  int table_waits;
+  int table_wait_high;
+
+  initial table_wait_high = 0;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni || (grant_valid && grant_ready)) begin
+      table_waits <= 0;
+    end else if (u_dut.u_front.u_bsfe.state_q.name() == "T_NAL" && u_dut.u_front.u_bsfe.view_valid
+                 && u_dut.u_front.u_bsfe.ps_store_data
+                 && u_dut.u_front.u_bsfe.view.bits[28:24]
+                    inside {hv_bsfe_pkg::NAL_SPS, hv_bsfe_pkg::NAL_PPS}) begin
+      table_waits <= table_waits + 1;
+      if (table_waits + 1 > table_wait_high) table_wait_high = table_waits + 1;
+    end
+    // A store keeps its context busy, also after its job has ended
+    if (rst_ni && bs_wreq_valid && !busy[m_wreq[0].ctx]) begin
+      check(0, $sformatf("[store_busy] context %0d stores a parameter set while not busy",
+                         m_wreq[0].ctx));
+    end
+  end
+
   always @(posedge clk_i) begin
     // Save writes in flight on the memory port, none when a grant is taken
     if (rst_ni && m_wreq_valid[2] && m_wreq_ready[2]) esv_open++;
@@ -1088,6 +1141,10 @@ module tb_estage;
         phase_base  = PHASES + RESTORE_PHASES + 1 + WRITE_PHASES + INIT_PHASES;
         phase_count = PARK_PHASES;
       end
+      7: begin
+        phase_base  = PHASES + RESTORE_PHASES + 1 + WRITE_PHASES + INIT_PHASES + PARK_PHASES;
+        phase_count = STORE_PHASES;
+      end
       default: begin phase_base = 0; phase_count = PHASES; end
     endcase
     if (stop_test != 0) contexts = phase_count;
@@ -1165,13 +1222,15 @@ module tb_estage;
       if (stop_test != 0 && !stopped_of[k] && next_au[k] == 0) begin
         stop_phase = phase_base + k;
         stop_ctx   = c;
-        // The turns of +stop_test=6 stop a resume before its next record
-        stop_base  = (stop_test == 6) ? recs_of[c] - 1 : recs_of[c];
+        // The turns of +stop_test=6 stop a resume before its next record,
+        // and the stores of +stop_test=7 come before the first record
+        stop_base  = (stop_test == 6 || stop_test == 7) ? recs_of[c] - 1 : recs_of[c];
         stop_armed = 1;
       end
       // A new job waits for the context to be idle, as the scheduler writes
-      // the job record before it, so late errors find their stopped job
-      if (late_err_test != 0 && !out_of[k]) begin
+      // the job record before it, so late errors find their stopped job and
+      // a store left running by a stop ends before its context starts again
+      if ((late_err_test != 0 || stop_test == 7) && !out_of[k]) begin
         while (busy[c]) @(negedge clk_i);
       end
       grant_job(next_au[k], out_of[k], c);
@@ -1234,6 +1293,12 @@ module tb_estage;
             for (int e = 0; e < SP_ENTRIES; e++) in_use += int'(spt_busy[e]);
             $display("MEASURE stop at %s: job result %0d cycles after the stop, save writes in flight %0d, %0d entries in use",
                      phase_name[stop_phase], cycles - stop_cycle, esv_open, in_use);
+            if (stop_test == 7) begin
+              check(busy[c], $sformatf("[store_busy] context %0d stopped at %s is not busy at the job result",
+                                       c, phase_name[stop_phase]));
+              $display("MEASURE stop at %s: front-end write request held, %0d cycles of this job waited for another store",
+                       phase_name[stop_phase], table_waits);
+            end
           end
           stops_seen++;
           @(negedge clk_i);
@@ -1306,6 +1371,10 @@ module tb_estage;
                                                  phase_count));
       check(busy_entries == 0, $sformatf("%0d slice parameter entries still in use", busy_entries));
       check(esv_open == 0, $sformatf("%0d save writes never answered", esv_open));
+    end
+    if (stop_test == 7) begin
+      $display("MEASURE longest wait of a job for another job's store: %0d cycles",
+               table_wait_high);
     end
     if (late_err_test != 0) begin
       check(dropped_answers > 0, "[late_err] no picture-end answer was dropped");

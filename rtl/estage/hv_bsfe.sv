@@ -575,6 +575,7 @@ module hv_bsfe
   `HV_ASSERT_HANDSHAKE(a_pm, pm_valid_o, pm_ready_i, pm_o)
   `HV_ASSERT(a_sps_fits, $bits(sps_rec_t) <= 256)
   `HV_ASSERT(a_free_no_write, !(spt_free_valid_o && spw_wr_valid))
+  `HV_ASSERT(a_tables_steady, !ps_store_data || (sl_we == '0 && cycle_we == '0))
 
 `ifndef SYNTHESIS
   // The slice header registers and active parameter sets hold the last

@@ -208,6 +208,15 @@ module hv_bsfe_ctl
                  || (save_mode_q == SAVE_SKIP && (state_q == T_SAVE_WAIT || state_q == T_SAVE));
   assign eager_o = (state_q == T_DATA) && slice_q.cabac;
 
+  // The store of a stopped job reads the table buffer after the job has
+  // left, so a later SPS or PPS waits in its NAL header until the last beat
+  // has gone. Its parse would overwrite the tables.
+  logic ps_nal;
+  logic table_wait;
+
+  assign ps_nal = !failed_q && !view_i.bits[31] && (view_i.bits[28:24] inside {NAL_SPS, NAL_PPS});
+  assign table_wait = ps_store_data_i && ps_nal;
+
   // Takes come from the header reader, the parser or, in slice data, outside
   always_comb begin
     take       = 1'b0;
@@ -218,7 +227,8 @@ module hv_bsfe_ctl
     end else if (state_q == T_PARSE) begin
       take       = parse_take_i;
       take_count = parse_count_i;
-    end else if (state_q == T_NAL && view_valid_i && !past_end_i && head_valid_i && !abort) begin
+    end else if (state_q == T_NAL && view_valid_i && !past_end_i && head_valid_i && !abort
+                 && !table_wait) begin
       take       = 1'b1;
       take_count = 6'd8;
     end
@@ -509,13 +519,14 @@ module hv_bsfe_ctl
             end
           end
         end
-        // A store finishes in the background after a stop once its data has
-        // left, because the scaling-list beats come from the parser
+        // A stop leaves a store that has started to finish in the
+        // background, with its context busy until the write response. The
+        // set is then defined as in a job that was not stopped.
         T_STORE: begin
           if (ps_store) begin
             store_go_q <= 1'b1;
           end
-          if (abort && !(store_go_q && ps_store_data_i)) begin
+          if (abort) begin
             state_q <= T_END;
           end else if (store_go_q && ps_store_done_i) begin
             state_q <= T_SKIP;
@@ -695,7 +706,7 @@ module hv_bsfe_ctl
 
   assign slice_open_o = (state_q == T_DATA);
 
-  // A parameter-set store can outlast its job
+  // A parameter-set store or load can outlast its job
   assign busy_o = ((fetch_busy_i || state_q != T_IDLE) ? (NUM_CTX'(1) << ctx_q) : '0)
                 | (ps_busy_i ? (NUM_CTX'(1) << ps_ctx_i) : '0);
 

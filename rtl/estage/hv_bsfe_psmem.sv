@@ -112,6 +112,7 @@ module hv_bsfe_psmem
   logic                       list_we;
   logic                       unused_psmem;
   logic                       load_stale_q;
+  logic                       table_left;
   logic      [     CTX_W-1:0] op_ctx_q;
   logic      [AXI_ADDR_W-1:0] op_base_q;
   logic      [           7:0] op_pps_id_q;
@@ -361,7 +362,16 @@ module hv_bsfe_psmem
   assign load_err_o   = err_q || undef_q;
   assign busy_o       = (state_q != P_IDLE);
   assign op_ctx_o     = op_ctx_q;
-  assign store_data_o = (state_q == P_ST_REQ) || (state_q == P_ST_DATA);
+  assign store_data_o = table_left;
+
+  // Beats still to be read from the table buffer, those of the POC cycle
+  // chunks after a response included
+  always_comb begin
+    table_left = (state_q == P_ST_REQ) || (state_q == P_ST_DATA);
+    if (state_q == P_ST_RSP) begin
+      table_left = ({chunk_q, 4'h0} < cycle_beats_q);
+    end
+  end
 
   // ==========================================================================
   // Defined sets
