@@ -150,9 +150,10 @@ def assemble(payloads):
 # kind, first macroblock to consider, damage, error bit the model must report.
 # The mvd case codes 32768, one past the largest mvd of the Recommendation.
 # The engine case sets the first nine bits of CABAC slice data, which gives
-# codIOffset 511. The residual cut lands inside the blocks that follow an
-# mb_qp_delta, and the drops remove the second and the last slice of a
-# picture.
+# codIOffset 511. The residual cuts land inside the blocks that follow an
+# mb_qp_delta. In the CABAC one the block that meets the cut is answered
+# while the request of the next block waits for the CABAD. The drops remove
+# the second and the last slice of a picture.
 CASES_TABLE = (
     ('p_truncated',        'cavlc_p',     3,  0,  'SE_MB_TYPE',   6,  'cut',       ERR_TRUNCATED),
     ('p_mb_type',          'cavlc_p',     2,  0,  'SE_MB_TYPE',   5,  'mb_type',   ERR_SYNTAX),
@@ -166,6 +167,7 @@ CASES_TABLE = (
     ('p_mvd',              'cavlc_p',     2,  0,  'SE_MVD_X',     5,  'mvd',       ERR_SYNTAX),
     ('p_engine_cabac',     'cabac_p',     2,  0,  'SE_MB_SKIP',   0,  'engine',    ERR_SYNTAX),
     ('p_truncated_res',    'cavlc_p',     3,  0,  'SE_QP_DELTA',  6,  'cut',       ERR_TRUNCATED),
+    ('p_trunc_res_cabac',  'cabac_p',     4,  0,  'SE_QP_DELTA',  2,  'cut',       ERR_TRUNCATED),
     ('p_slice_dropped',    'slices',      1,  0,  'SE_MB_SKIP',   4,  'drop',      ERR_MISSING_MB),
     ('p_tail_dropped',     'slices',      1,  0,  'SE_MB_SKIP',   12, 'drop',      ERR_MISSING_MB),
 )

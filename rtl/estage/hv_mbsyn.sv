@@ -417,9 +417,17 @@ module hv_mbsyn
 
 
   `HV_ASSERT_HANDSHAKE(a_syn, syn_valid_o, syn_ready_i, syn_o)
-  // A stop may withdraw a request that still waits for the CABAD
-  `HV_ASSERT(a_se_req_hold, (se_req_valid_o && !se_req_ready_i) |=> (se_req_valid_o || stop_i))
-  `HV_ASSERT(a_se_req_stable, (se_req_valid_o && !se_req_ready_i) |=> ($stable(se_req_o) || stop_i))
+`ifndef SYNTHESIS
+  // A request that waits for the CABAD stays offered and unchanged. A stop
+  // may withdraw it, and so may the drop of a failed macroblock from the
+  // cycle after the drop.
+  logic se_wait;
+
+  assign se_wait = se_req_valid_o && !se_req_ready_i && !se_drop_o;
+
+  `HV_ASSERT(a_se_req_hold, se_wait |=> (se_req_valid_o || stop_i))
+  `HV_ASSERT(a_se_req_stable, se_wait |=> ($stable(se_req_o) || stop_i))
+`endif
   `HV_ASSERT(a_one_requester, !(se_req_valid_o && res_req_valid_o))
 
 endmodule
