@@ -480,11 +480,14 @@ it is taken, so the exits are placed where no request is open:
   stop.
 - A parameter-set store or load that is under way when the job ends
   finishes in the background, with the context, address and PPS number it
-  started with, and ``busy_o`` names that context. A store is left only
-  once its data beats are sent, because the scaling-list beats are read
-  from the parser. A load that a new job meets is not kept as loaded, and
-  the next job starts its own load or store only once ``hv_bsfe_psmem`` is
-  idle.
+  started with, and ``busy_o`` names that context until the store's last
+  write response, after which the set is defined. A stop ends the job in
+  ``T_STORE`` at once. The store reads its scaling lists and POC cycle
+  table from the table buffer that the parser fills, so an SPS or PPS of
+  a later job waits in its NAL header until the store has read its last
+  beat. That wait and the wait of the later job's own load or store for
+  an idle ``hv_bsfe_psmem`` are charged to the later job. A load that a
+  new job meets is not kept as loaded.
 
 The damaged flag of the picture end is set by an error of ERROR bits 0 to
 5 in the job, by a slice that the syntax decoder ended with an error or

@@ -506,11 +506,6 @@ Entropy stage and scheduling
 - The picture end of a stopped job is answered after the job result. The
   picture manager finishes that picture end before it reads the image of
   the next granted context, and the wait is charged to that context.
-- A stop during a parameter-set store whose request or data beats are
-  already offered to the memory ends the job only once the memory unit
-  has taken them, because the scaling-list beats are read from the
-  parser. The store waits for no write response there, so the wait is
-  set by the memory unit's queues (reasoned from the code, not tested).
 - A dropped slice start lets a frame_num gap that the picture manager has
   begun to insert run to its end. The inserted frames and the output
   records of their bumping stay, although the job has no picture

@@ -326,6 +326,11 @@ taken 600 cycles after they are shown: a stop while the picture
 manager stores a picture start, then a stop of the other context
 in its resume while the holder still has the first picture end,
 each a timeout within 100 cycles with its late error reported
+Two contexts, with the front end's parameter-set store requests    estage/stop_ps_store
+taken 400 cycles after they are shown: a stop in ``T_STORE`` of
+each, the second after its SPS waited for the beats of the first
+store, each a timeout within 100 cycles with its context busy,
+and the access unit decoded again
 A stop at each step of a switch, with the picture manager's        estage/stop_late_err
 answer to every dropped picture end carrying ERROR bit 11 (set by
 the bench): one late error report with bit 11 for each dropped
@@ -518,7 +523,8 @@ Rest of a non-IDR I slice concealed from the DPB's most recent      top/conceal_
 reference
 Slice concealed with SYNTAX for an mvd of 32768, for codIOffset    top/conceal_p_mvd,
 511 at the CABAC engine start, and with TRUNCATED for a residual   conceal_p_engine_cabac,
-block that runs past a cut NAL unit                                conceal_p_truncated_res
+block that runs past a cut NAL unit, in CABAC while the request    conceal_p_truncated_res,
+of the next block waits for the CABAD                              conceal_p_trunc_res_cabac
 Dropped second slice of a picture concealed with MISSING_MB,       top/conceal_p_slice_dropped
 and the picture marked as damaged
 Dropped last slice of a P picture: the tail concealed at the job    top/conceal_p_tail_dropped
