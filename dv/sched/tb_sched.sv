@@ -82,6 +82,7 @@ module tb_sched;
   job_done_t                               job_done;
   logic                                    fence_valid;
   logic       [  CTX_W-1:0]                fence_ctx;
+  logic       [NUM_CTX-1:0]                mark_wait;
   logic                                    stop;
   logic                                    out_valid;
   logic                                    out_ready;
@@ -212,11 +213,12 @@ module tb_sched;
       .sp_ack_o         (sp_ack),
       .sp_yield_o       (sp_yield),
       .switched_i       (switched),
-      .job_done_valid_i (job_done_valid),
+      .job_done_valid_i (job_done_valid && (mark_wait == '0)),
       .job_done_ready_o (job_done_ready),
       .job_done_i       (job_done),
       .fence_valid_i    (fence_valid),
       .fence_ctx_i      (fence_ctx),
+      .mark_wait_i      (mark_wait),
       .stop_o           (stop),
       .out_valid_i      (out_valid),
       .out_ready_o      (out_ready),
@@ -257,7 +259,7 @@ module tb_sched;
       .sp_yield_i      (sp_yield),
       .switched_o      (switched),
       .job_done_valid_o(job_done_valid),
-      .job_done_ready_i(job_done_ready),
+      .job_done_ready_i(job_done_ready && (mark_wait == '0)),
       .job_done_o      (job_done),
       .stop_i          (stop),
       .out_valid_o     (out_valid),
@@ -268,7 +270,8 @@ module tb_sched;
       .busy_o          (estage_busy),
       .wr_pending_o    (wr_pending),
       .fence_valid_o   (fence_valid),
-      .fence_ctx_o     (fence_ctx)
+      .fence_ctx_o     (fence_ctx),
+      .mark_wait_o     (mark_wait)
   );
 
   tb_sched_mem u_mem (
@@ -637,6 +640,7 @@ module tb_sched;
       "drain_race":     test_drain_race();
       "record_ahead":   test_record_ahead();
       "drain_two":      test_drain_two();
+      "mark_wait":      test_mark_wait();
       default:          tb_fail($sformatf("unknown test %s", test_name));
     endcase
 

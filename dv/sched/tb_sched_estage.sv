@@ -33,7 +33,10 @@ module tb_sched_estage
 
     // Job boundary once the job's data writes are answered
     output logic             fence_valid_o,
-    output logic [CTX_W-1:0] fence_ctx_o
+    output logic [CTX_W-1:0] fence_ctx_o,
+
+    // Job-end marker waiting for a place in the E-to-R buffer
+    output logic [NUM_CTX-1:0] mark_wait_o
 );
 
   typedef enum logic [2:0] {
@@ -69,6 +72,7 @@ module tb_sched_estage
   int unsigned                 job_count    [NUM_CTX];
   longint unsigned             pending_until[NUM_CTX];
   logic            [     15:0] fence_queue  [NUM_CTX][$];
+  longint unsigned             mark_until   [NUM_CTX];
 
   function automatic int job_key(int c, logic [15:0] index);
     return c * 65536 + int'(index);
@@ -158,6 +162,7 @@ module tb_sched_estage
         headers_left[c]  = 0;
         pending_until[c] = 0;
         job_count[c]     = 0;
+        mark_until[c]    = 0;
       end
       grant_ready_o    <= 1'b0;
       sp_valid_o       <= 1'b0;
@@ -172,6 +177,7 @@ module tb_sched_estage
       wr_pending_o     <= '0;
       fence_valid_o    <= 1'b0;
       fence_ctx_o      <= '0;
+      mark_wait_o      <= '0;
       for (int c = 0; c < NUM_CTX; c++) fence_queue[c].delete();
     end else begin
       now++;
@@ -197,6 +203,10 @@ module tb_sched_estage
               job_desc_t expected;
               if (in_job[ctx])
                 tb_fail($sformatf("E model: new job for context %0d with a job open", ctx));
+              if (mark_until[ctx] > now)
+                tb_fail($sformatf(
+                        "E model: new job for context %0d while the marker of its job before waits outside the E-to-R buffer",
+                        ctx));
               if (expected_desc[ctx].size() == 0) begin
                 tb_fail($sformatf("E model: new job for context %0d, none posted", ctx));
               end else begin
@@ -357,6 +367,11 @@ module tb_sched_estage
             job_done_valid_o <= 1'b0;
             result_taken = 1;
             fence_queue[ctx].push_back(desc_index[ctx]);
+            if (mark_hold_max != 0) begin
+              mark_until[ctx] = now + longint'(urange(mark_hold_max / 2, mark_hold_max));
+              mark_wait_o[ctx] <= 1'b1;
+              marks_held++;
+            end
           end
           if (sp_valid_o && sp_ack_i) begin
             sp_valid_o <= 1'b0;
@@ -375,11 +390,18 @@ module tb_sched_estage
         default: state = E_IDLE;
       endcase
 
+      // A marker enters the buffer once its time is up, and only then can
+      // its fence come
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (mark_until[c] <= now) mark_wait_o[c] <= 1'b0;
+      end
+
       // One boundary a cycle, the oldest job of the first context whose
       // writes are all answered
       fence_valid_o <= 1'b0;
       for (int c = 0; c < NUM_CTX; c++) begin
-        if (fence_queue[c].size() != 0 && job_data_until[job_key(c, fence_queue[c][0])] <= now) begin
+        if (fence_queue[c].size() != 0 && job_data_until[job_key(c, fence_queue[c][0])] <= now &&
+            mark_until[c] <= now) begin
           void'(fence_queue[c].pop_front());
           fence_valid_o <= 1'b1;
           fence_ctx_o   <= CTX_W'(c);

@@ -58,6 +58,10 @@ package tb_sched_pkg;
   int unsigned job_end_mode = 0;
   bit job_end_switched = 0;
 
+  // Cycles for which a job end's marker waits for a place in the E-to-R
+  // buffer, up to this many (0: it enters at once)
+  int unsigned mark_hold_max = 0;
+
   // ==========================================================================
   // Observations
   // ==========================================================================
@@ -68,6 +72,7 @@ package tb_sched_pkg;
   longint unsigned job_data_until[int];
   longint unsigned fences_sent = 0;
   longint unsigned early_starts = 0;
+  longint unsigned marks_held = 0;
   longint unsigned charged[NUM_CTX];
   longint unsigned grants[NUM_CTX];
   longint unsigned jobs_started[NUM_CTX];

@@ -1089,3 +1089,28 @@ task automatic test_drain_two();
   drain_two_trial(4, 1'b1);
   drain_two_trial(5, 1'b0);
 endtask
+
+// Back-to-back jobs of one context whose job-end markers wait 300 to 600
+// cycles for a place in the E-to-R buffer. The next job must not start
+// until the marker is in, or its records could pass the hold at the head.
+task automatic test_mark_wait();
+  bit ok;
+  regs.write(REG_CTRL, 32'h1);
+  setup_ctx(4, 1'b0, 1, 10, 40);
+  write_tail_max = 1000;
+  mark_hold_max  = 600;
+  consumer_mask  = 32'h10;
+  consumer_on    = 1;
+  for (int j = 0; j < 12; j++) post_job(4, 40);
+  wait_jobs(4, 12, 400000, ok);
+  tb_check(ok, $sformatf("context 4 completed %0d of 12 jobs", jobs_ended[4]));
+  run_cycles(20000);
+  $display("mark_wait: %0d markers held, %0d jobs started behind a pending record", marks_held,
+           early_starts);
+  tb_check(marks_held == 12, $sformatf("%0d of 12 job ends held their marker", marks_held));
+  tb_check(early_starts >= 4, $sformatf(
+           "%0d of 11 jobs started while the record before was pending, expected 4 or more",
+           early_starts));
+  tb_check(expected_rec[4].size() == 0, "records of the jobs were not all written");
+  tb_check(comp_pi[4] == 16'd24, $sformatf("COMP_PI %0d after 12 jobs, expected 24", comp_pi[4]));
+endtask

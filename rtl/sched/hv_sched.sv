@@ -69,9 +69,12 @@ module hv_sched
   input  job_done_t               job_done_i,
   input  logic                    fence_valid_i,
   input  logic      [  CTX_W-1:0] fence_ctx_i,
+  // Job-end marker still outside the E-to-R buffer
+  input  logic      [NUM_CTX-1:0] mark_wait_i,
   // The job before the running one still has R or D writes without their
-  // responses, so the running job's reference reads wait. It rises two
-  // cycles after the job end and falls two cycles after the fence.
+  // responses, or its marker is outside the buffer, so the running job's
+  // reference reads wait. It rises two cycles after the job end and falls
+  // two cycles after the fence.
   output logic      [NUM_CTX-1:0] fence_wait_o,
   output logic                    stop_o,
   input  logic                    out_valid_i,
@@ -183,10 +186,11 @@ module hv_sched
   end
 
   // A job may start while the record of the one before is pending, once E
-  // has no work of that job left
+  // has no work of that job left, its write responses included, and the job
+  // end's marker is in the E-to-R buffer ahead of the new job's records
   assign backlogged = active & (ring_busy | job_active);
   assign startable  = active & ring_busy & ~job_active & ~rec_two & ~(rec_any & estage_busy_i) &
-                      slot_free_i & room_q & {NUM_CTX{glb_enable_i}};
+                      ~mark_wait_i & slot_free_i & room_q & {NUM_CTX{glb_enable_i}};
   assign ready_now  = (active & job_active & {NUM_CTX{glb_enable_i}}) |
                       (startable & desc_loaded & ~desc_bad);
   assign runnable = ready_now & ~in_e;
@@ -393,8 +397,9 @@ module hv_sched
   logic       [NUM_CTX-1:0][ERR_W-1:0] late_err;
 
   // The oldest record of a context is written once every R and D write of
-  // its job is answered. With the next job started, E has none of its work
-  // left. Otherwise, and in a drain, the whole context must be quiet.
+  // its job is answered. The next job starts only when E is quiet for the
+  // context, so once it has started every E write of the job before is
+  // answered. Otherwise, and in a drain, the whole context must be quiet.
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
       writable[c] = rec_any[c] && (
@@ -601,7 +606,7 @@ module hv_sched
     if (!rst_ni) begin
       fence_wait_q <= '0;
     end else begin
-      fence_wait_q <= rec_any & ~rec_fenced;
+      fence_wait_q <= (rec_any & ~rec_fenced) | mark_wait_i;
     end
   end
 
@@ -828,5 +833,10 @@ module hv_sched
     a_fence_wait_early,
     !(grant_take && grant_q.new_job && rec_any[hold_ctx_q] && !rec_fenced[hold_ctx_q]) || fence_wait_q[hold_ctx_q])
   `HV_ASSERT(a_keep_bound, keep_count_q <= KEEP_W'(KEEP_CYCLES))
+  // A job starts behind a pending record only with E quiet for its context
+  // and the marker of the job before in the buffer
+  `HV_ASSERT(
+    a_start_quiet,
+    !(grant_take && grant_q.new_job) || (!mark_wait_i[hold_ctx_q] && !(rec_any[hold_ctx_q] && estage_busy_i[hold_ctx_q])))
 
 endmodule

@@ -64,7 +64,10 @@ module hv_sched_fence
   // Every R and D write before the marker is answered
   output logic               fence_valid_o,
   output logic [  CTX_W-1:0] fence_ctx_o,
-  output logic [NUM_CTX-1:0] busy_o
+  output logic [NUM_CTX-1:0] busy_o,
+
+  // Job end whose marker has no place in the buffer yet
+  output logic [NUM_CTX-1:0] mark_wait_o
 );
 
   localparam int unsigned ENTRIES = 8;
@@ -262,11 +265,12 @@ module hv_sched_fence
     end
   end
 
+  // The scheduler starts no job of the marker's context until the marker
+  // is in the buffer, so the next job's records always come behind it
+  assign mark_wait_o = mark_valid_q ? (NUM_CTX'(1) << mark_ctx_q) : '0;
+
   always_comb begin
-    busy_o = '0;
-    if (mark_valid_q) begin
-      busy_o[mark_ctx_q] = 1'b1;
-    end
+    busy_o = mark_wait_o;
     for (int i = 0; i < int'(ENTRIES); i++) begin
       if (ent_valid_q[i]) begin
         busy_o[ent_ctx_q[i]] = 1'b1;

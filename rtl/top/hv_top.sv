@@ -180,6 +180,7 @@ module hv_top
   logic       [         CTX_W-1:0]                fence_ctx;
   logic       [       NUM_CTX-1:0]                fence_busy;
   logic       [       NUM_CTX-1:0]                fence_wait;
+  logic       [       NUM_CTX-1:0]                mark_wait;
   logic                                           stop;
   logic                                           out_valid;
   logic                                           out_ready;
@@ -290,6 +291,7 @@ module hv_top
     .job_done_i       (job_done),
     .fence_valid_i    (fence_valid),
     .fence_ctx_i      (fence_ctx),
+    .mark_wait_i      (mark_wait),
     .fence_wait_o     (fence_wait),
     .stop_o           (stop),
     .out_valid_i      (out_valid),
@@ -818,7 +820,8 @@ module hv_top
     .d_mark_ctx_i  (d_mark_ctx),
     .fence_valid_o (fence_valid),
     .fence_ctx_o   (fence_ctx),
-    .busy_o        (fence_busy)
+    .busy_o        (fence_busy),
+    .mark_wait_o   (mark_wait)
   );
 
   // ==========================================================================
