@@ -1009,6 +1009,52 @@ module tb_estage;
   end
 
   // ==========================================================================
+  // Busy of every context with writes in flight
+  // ==========================================================================
+
+  // The scheduler starts a context's next job, and writes the record of its
+  // job before, only once E is not busy for the context, so a write stays
+  // in the context's busy from the cycle after its request is taken until
+  // its response, whichever context E holds meanwhile
+  logic [CTX_W-1:0] wr_ctx_q    [4][$];
+  int               wr_open     [NUM_CTX];
+  int               busy_misses;
+
+  initial begin
+    busy_misses = 0;
+    foreach (wr_open[c]) wr_open[c] = 0;
+  end
+
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (wr_open[c] != 0 && !busy[c]) begin
+          if (busy_misses < 5) begin
+            check(0, $sformatf("context %0d not busy with %0d writes waiting for responses", c,
+                               wr_open[c]));
+          end
+          busy_misses++;
+        end
+      end
+      for (int p = 0; p < 4; p++) begin
+        if (m_wrsp_valid[p] && m_wrsp_ready[p]) begin
+          if (wr_ctx_q[p].size() == 0) begin
+            check(0, $sformatf("write response of port %0d without a request", p));
+          end else begin
+            wr_open[wr_ctx_q[p].pop_front()]--;
+          end
+        end
+        if (m_wreq_valid[p] && m_wreq_ready[p]) begin
+          wr_ctx_q[p].push_back(m_wreq[p].ctx);
+          wr_open[m_wreq[p].ctx]++;
+        end
+      end
+    end
+  end
+
+  final if (busy_misses != 0) $display("%0d cycles of a context not busy with writes open", busy_misses);
+
+  // ==========================================================================
   // Errors of a dropped picture-end answer
   // ==========================================================================
 

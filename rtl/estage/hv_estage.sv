@@ -677,10 +677,113 @@ module hv_estage
   // Busy per context
   // ==========================================================================
 
-  assign busy_o = front_busy | (ctl_busy ? (NUM_CTX'(1) << cur_ctx) : '0);
+  // Writes waiting for their responses are counted per context of the
+  // request, because E may already hold another context when they are
+  // answered. Each port answers in request order, so the context of each
+  // write is queued at issue and the response takes the queue head. A
+  // client has at most MAX_WR_OUT writes in the memory unit's completion
+  // ring and two in its window check.
+  localparam int unsigned WR_PORTS = 4;
+  localparam int unsigned WR_QUEUE = MAX_WR_OUT + 4;
+  localparam int unsigned OPEN_W = $clog2(WR_PORTS * WR_QUEUE + 1);
+
+  logic [WR_PORTS-1:0]             wr_issue;
+  logic [WR_PORTS-1:0][ CTX_W-1:0] wr_issue_ctx;
+  logic [WR_PORTS-1:0]             wr_answer;
+  logic [WR_PORTS-1:0]             issue_q;
+  logic [WR_PORTS-1:0][ CTX_W-1:0] issue_ctx_q;
+  logic [WR_PORTS-1:0]             answer_q;
+  logic [WR_PORTS-1:0][ CTX_W-1:0] answer_ctx_q;
+  logic [WR_PORTS-1:0]             queue_ready;
+  logic [WR_PORTS-1:0]             queue_valid;
+  logic [WR_PORTS-1:0][ CTX_W-1:0] queue_head;
+  logic [ NUM_CTX-1:0][OPEN_W-1:0] open_q;
+  logic [ NUM_CTX-1:0]             writes_busy;
+
+  // Ports WR_BSFE, WR_PICMGR, WR_ESAVE and WR_MVP
+  assign wr_issue = {
+    mvp_wreq_valid_o && mvp_wreq_ready_i,
+    esv_wreq_valid_o && esv_wreq_ready_i,
+    pm_wreq_valid_o && pm_wreq_ready_i,
+    bsfe_wreq_valid_o && bsfe_wreq_ready_i
+  };
+  assign wr_issue_ctx = {mvp_wreq_o.ctx, esv_wreq_o.ctx, pm_wreq_o.ctx, bsfe_wreq_o.ctx};
+  assign wr_answer = {
+    mvp_wrsp_valid_i && mvp_wrsp_ready_o,
+    esv_wrsp_valid_i && esv_wrsp_ready_o,
+    pm_wrsp_valid_i && pm_wrsp_ready_o,
+    bsfe_wrsp_valid_i && bsfe_wrsp_ready_o
+  };
+
+  // Issues and answers are registered
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issue_q      <= '0;
+      issue_ctx_q  <= '0;
+      answer_q     <= '0;
+      answer_ctx_q <= '0;
+    end else begin
+      issue_q      <= wr_issue;
+      issue_ctx_q  <= wr_issue_ctx;
+      answer_q     <= wr_answer;
+      answer_ctx_q <= queue_head;
+    end
+  end
+
+  // Context queue per port
+  for (genvar p = 0; p < WR_PORTS; p++) begin : g_wr_queue
+    hv_fifo #(
+      .T    (logic [CTX_W-1:0]),
+      .DEPTH(WR_QUEUE)
+    ) u_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (issue_q[p]),
+      .in_ready_o (queue_ready[p]),
+      .in_data_i  (issue_ctx_q[p]),
+      .out_valid_o(queue_valid[p]),
+      .out_ready_i(wr_answer[p]),
+      .out_data_o (queue_head[p]),
+      .count_o    ()
+    );
+  end
+
+  // Open writes per context
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CTX; c++) begin
+        logic [OPEN_W-1:0] next;
+        next = open_q[c];
+        for (int p = 0; p < WR_PORTS; p++) begin
+          next = next + OPEN_W'(issue_q[p] && (issue_ctx_q[p] == CTX_W'(c)))
+                      - OPEN_W'(answer_q[p] && (answer_ctx_q[p] == CTX_W'(c)));
+        end
+        open_q[c] <= next;
+      end
+    end
+  end
+
+  // A registered issue is not in the count yet
+  always_comb begin
+    for (int c = 0; c < NUM_CTX; c++) begin
+      writes_busy[c] = (open_q[c] != '0);
+      for (int p = 0; p < WR_PORTS; p++) begin
+        writes_busy[c] = writes_busy[c] || (issue_q[p] && (issue_ctx_q[p] == CTX_W'(c)));
+      end
+    end
+  end
+
+  assign busy_o = front_busy | (ctl_busy ? (NUM_CTX'(1) << cur_ctx) : '0) | writes_busy;
 
   // The scheduler adds late errors to the pending record of a busy context
   `HV_ASSERT(a_late_err_busy, !late_err_valid_o || busy_o[late_err_ctx_o])
+  // A response comes at least two cycles after its request, so its context
+  // is already queued, and the queue never runs full
+  `HV_ASSERT(a_wr_queue_known, (wr_answer & ~queue_valid) == '0)
+  `HV_ASSERT(a_wr_queue_room, (issue_q & ~queue_ready) == '0)
   `HV_ASSERT(a_frame_grant_once, !(grant_take && (frame_load_q != '0)))
   `HV_ASSERT(
     a_frame_loaded,
