@@ -106,6 +106,10 @@ module tb_estage;
   logic                    pm_wreq_ready;
   int                      pm_wreq_hold;
   int                      pm_wreq_age;
+  logic                    mvp_wrsp_valid;
+  logic                    mvp_wrsp_ready;
+  int                      mvp_wrsp_hold;
+  int                      mvp_wrsp_age;
   bit                      pm_wreq_due;
 
   logic [3:0]              m_req_valid;
@@ -232,8 +236,8 @@ module tb_estage;
     .mvp_wdat_valid_o  (m_wdat_valid[3]),
     .mvp_wdat_ready_i  (m_wdat_ready[3]),
     .mvp_wdat_o        (m_wdat[3]),
-    .mvp_wrsp_valid_i  (m_wrsp_valid[3]),
-    .mvp_wrsp_ready_o  (m_wrsp_ready[3]),
+    .mvp_wrsp_valid_i  (mvp_wrsp_valid),
+    .mvp_wrsp_ready_o  (mvp_wrsp_ready),
     .mvp_wrsp_i        (m_wrsp[3]),
     .late_err_valid_o  (late_err_valid),
     .late_err_ctx_o    (late_err_ctx),
@@ -996,6 +1000,22 @@ module tb_estage;
       pm_wreq_age <= 0;
     end else begin
       pm_wreq_age <= pm_wreq_age + 1;
+    end
+  end
+
+  // +mvp_wrsp_hold=N answers each write of the MVP only once its response
+  // has been ready for N cycles, so that a job ends and E takes another
+  // context while the co-located motion writes wait
+  initial if (!$value$plusargs("mvp_wrsp_hold=%d", mvp_wrsp_hold)) mvp_wrsp_hold = 0;
+
+  assign mvp_wrsp_valid  = m_wrsp_valid[3] && (mvp_wrsp_age >= mvp_wrsp_hold);
+  assign m_wrsp_ready[3] = mvp_wrsp_ready && (mvp_wrsp_age >= mvp_wrsp_hold);
+
+  always @(posedge clk_i) begin
+    if (!rst_ni || !m_wrsp_valid[3] || m_wrsp_ready[3]) begin
+      mvp_wrsp_age <= 0;
+    end else begin
+      mvp_wrsp_age <= mvp_wrsp_age + 1;
     end
   end
 
