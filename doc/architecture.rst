@@ -284,21 +284,21 @@ the ended job (``estage_busy``), and the holder is then owed like any
 holder that left E with credit.
 
 Each context has two job entries in ``hv_sched_ctx``, picked by the low bit
-of the descriptor index. One holds the job that runs or ran last, the
-other the job before it while that job's records are pending. The
-descriptor store of ``hv_sched_fetch`` and the summary RAM of
-``hv_sched_comp`` have the same two entries per context. The summary keeps
-the job's tag, so the next descriptor is read ahead into the other entry
-while the job runs, also when that entry's job still has its record
-pending. Only a failed descriptor, whose record reads its tag from the
-store, keeps its entry until that record is written. A new job may start with one record pending once E has none of that job's
-work left, and the room that it needs in the completion ring counts the
-records of both jobs. The output records of a context queue in a ring of
-17 entries, and the count of those that belong to the pending job is taken
-when the next job starts. Window and AXI errors go to the oldest job
-without a record. A late E error goes to the job that E ran last, which
-is the newest job of the context, because the next job starts only once E
-has none of that job's work left.
+of the descriptor index. One holds the job that runs or ran last, the other
+the job before it while that job's records are pending. The descriptor
+store of ``hv_sched_fetch`` and the summary RAM of ``hv_sched_comp`` have
+the same two entries per context. The summary keeps the job's tag, so the
+next descriptor is read ahead into the other entry while the job runs, also
+when that entry's job still has its record pending. Only a failed
+descriptor, whose record reads its tag from the store, keeps its entry
+until that record is written. A new job may start with one record pending
+once E is not busy for its context, and the room that it needs in the
+completion ring counts the records of both jobs. The output records of a
+context queue in a ring of 17 entries, and the count of those that belong
+to the pending job is taken when the next job starts. Window and AXI errors
+go to the oldest job without a record. A late E error goes to the job that
+E ran last, which is the newest job of the context, because the next job
+starts only once E has none of that job's work left.
 
 The record of a job waits for its R and D writes through a job marker.
 ``hv_sched_fence`` puts a ``REC_JOB`` record of the context into the
@@ -308,19 +308,39 @@ its write-back, write-out and NV12 units are idle, so every D write before
 it is offered. Each write client answers in request order, so the fence
 takes the count of R and D writes that are open or offered when the marker
 passes and waits for that many answers of each. The record of the job is
-then written once E has none of its work left, which the start of the next
-job implies. Records of the next job of the same context wait at the head
-of the E-to-R buffer until that fence, because their reference reads may
-name the slot that the job before is still writing (Harpswell-VDEC
-Interface Specification, section 8.1, rule O2). ``hv_top`` holds the MVP's
+then written once the next job of the context has started, or once the
+context is busy nowhere.
+
+E's busy of a context covers every write of E's memory clients (WR_BSFE,
+WR_PICMGR, WR_ESAVE and WR_MVP) from the cycle after its request is taken
+until its response, whichever context holds E meanwhile. ``hv_estage``
+queues the context of each write per client at the request, takes the
+queue head at the response, since each client is answered in request
+order, and counts the open writes of each context. The next job starts
+only when that count and the rest of E's busy are zero for its context,
+so the record of a job also follows every E write of the job, the
+co-located motion, above-row state, parameter sets, DPB state and save
+records included (rule O3).
+
+Records of the next job of the same context wait at the head of the E-to-R
+buffer until that fence, because their reference reads may name the slot
+that the job before is still writing (Harpswell-VDEC Interface
+Specification, section 8.1, rule O2). The wait begins when the job's marker
+leaves the head, so the marker must enter the buffer ahead of every record
+of the next job. A marker that finds both of its entries taken waits
+outside the buffer, and the scheduler starts no job of its context until it
+is in (``mark_wait_o`` of ``hv_sched_fence``). E's records of other
+contexts still go ahead of a waiting marker, so the last records of a
+stopped job never wait for a marker entry. ``hv_top`` holds the MVP's
 frame-store reads of the context until the same fence, because the
 co-located motion of a direct macroblock may lie in that slot, and
 ``fence_wait_o`` of the scheduler gives the contexts whose job before the
-running one is not yet fenced. The wait at the head holds R for every
-context, and it lasts as long as D takes to finish the job before and its
-writes take to be answered. E goes on with the next job meanwhile, until
-its share of the buffer is full or the MVP waits for a read, and those
-cycles are charged to the next job like any other wait of E.
+running one is not yet fenced or whose marker waits outside the buffer. The
+wait at the head holds R for every context, and it lasts as long as D takes
+to finish the job before and its writes take to be answered. E goes on with
+the next job meanwhile, until its share of the buffer is full or the MVP
+waits for a read, and those cycles are charged to the next job like any
+other wait of E.
 
 At picture start, after slot allocation, the picture manager writes the
 in-progress picture record to the work window, so picture-start actions
