@@ -106,6 +106,10 @@ module tb_estage;
   logic                    pm_wreq_ready;
   int                      pm_wreq_hold;
   int                      pm_wreq_age;
+  logic                    mvp_wrsp_valid;
+  logic                    mvp_wrsp_ready;
+  int                      mvp_wrsp_hold;
+  int                      mvp_wrsp_age;
   bit                      pm_wreq_due;
   logic                    bs_wreq_valid;
   logic                    bs_wreq_ready;
@@ -237,8 +241,8 @@ module tb_estage;
     .mvp_wdat_valid_o  (m_wdat_valid[3]),
     .mvp_wdat_ready_i  (m_wdat_ready[3]),
     .mvp_wdat_o        (m_wdat[3]),
-    .mvp_wrsp_valid_i  (m_wrsp_valid[3]),
-    .mvp_wrsp_ready_o  (m_wrsp_ready[3]),
+    .mvp_wrsp_valid_i  (mvp_wrsp_valid),
+    .mvp_wrsp_ready_o  (mvp_wrsp_ready),
     .mvp_wrsp_i        (m_wrsp[3]),
     .late_err_valid_o  (late_err_valid),
     .late_err_ctx_o    (late_err_ctx),
@@ -1052,6 +1056,22 @@ module tb_estage;
     end
   end
 
+  // +mvp_wrsp_hold=N answers each write of the MVP only once its response
+  // has been ready for N cycles, so that a job ends and E takes another
+  // context while the co-located motion writes wait
+  initial if (!$value$plusargs("mvp_wrsp_hold=%d", mvp_wrsp_hold)) mvp_wrsp_hold = 0;
+
+  assign mvp_wrsp_valid  = m_wrsp_valid[3] && (mvp_wrsp_age >= mvp_wrsp_hold);
+  assign m_wrsp_ready[3] = mvp_wrsp_ready && (mvp_wrsp_age >= mvp_wrsp_hold);
+
+  always @(posedge clk_i) begin
+    if (!rst_ni || !m_wrsp_valid[3] || m_wrsp_ready[3]) begin
+      mvp_wrsp_age <= 0;
+    end else begin
+      mvp_wrsp_age <= mvp_wrsp_age + 1;
+    end
+  end
+
   always @(posedge clk_i) begin
     // Save writes in flight on the memory port, none when a grant is taken
     if (rst_ni && m_wreq_valid[2] && m_wreq_ready[2]) esv_open++;
@@ -1060,6 +1080,52 @@ module tb_estage;
       check(esv_open == 0, $sformatf("grant taken with %0d save writes in flight", esv_open));
     end
   end
+
+  // ==========================================================================
+  // Busy of every context with writes in flight
+  // ==========================================================================
+
+  // The scheduler starts a context's next job, and writes the record of its
+  // job before, only once E is not busy for the context, so a write stays
+  // in the context's busy from the cycle after its request is taken until
+  // its response, whichever context E holds meanwhile
+  logic [CTX_W-1:0] wr_ctx_q    [4][$];
+  int               wr_open     [NUM_CTX];
+  int               busy_misses;
+
+  initial begin
+    busy_misses = 0;
+    foreach (wr_open[c]) wr_open[c] = 0;
+  end
+
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (wr_open[c] != 0 && !busy[c]) begin
+          if (busy_misses < 5) begin
+            check(0, $sformatf("context %0d not busy with %0d writes waiting for responses", c,
+                               wr_open[c]));
+          end
+          busy_misses++;
+        end
+      end
+      for (int p = 0; p < 4; p++) begin
+        if (m_wrsp_valid[p] && m_wrsp_ready[p]) begin
+          if (wr_ctx_q[p].size() == 0) begin
+            check(0, $sformatf("write response of port %0d without a request", p));
+          end else begin
+            wr_open[wr_ctx_q[p].pop_front()]--;
+          end
+        end
+        if (m_wreq_valid[p] && m_wreq_ready[p]) begin
+          wr_ctx_q[p].push_back(m_wreq[p].ctx);
+          wr_open[m_wreq[p].ctx]++;
+        end
+      end
+    end
+  end
+
+  final if (busy_misses != 0) $display("%0d cycles of a context not busy with writes open", busy_misses);
 
   // ==========================================================================
   // Errors of a dropped picture-end answer
