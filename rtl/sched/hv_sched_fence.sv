@@ -78,8 +78,10 @@ module hv_sched_fence
   // Marker after each job end
   // ==========================================================================
 
-  logic                               mark_valid_q;
-  logic    [               CTX_W-1:0] mark_ctx_q;
+  logic                               mark_valid;
+  logic    [               CTX_W-1:0] mark_ctx;
+  logic                               mark_room;
+  logic    [             NUM_CTX-1:0] mark_wait_q;
   logic    [$clog2(MARK_SLOTS+1)-1:0] marks_q;
   logic                               mark_push;
   logic                               done_take;
@@ -89,18 +91,38 @@ module hv_sched_fence
   // counted without the markers, which have slots of their own
   assign e_count_o      = E_CNT_W'(buf_count_i - CNT_W'(marks_q));
 
-  assign e_done_ready_o = s_done_ready_i && !mark_valid_q;
-  assign s_done_valid_o = e_done_valid_i && !mark_valid_q;
+  // A job end never waits for a marker place, because a stopped job's
+  // result must not depend on the fences that free those places. A context
+  // starts no job while its marker waits, so one queue row per context is
+  // enough and the queue never runs full.
+  assign e_done_ready_o = s_done_ready_i && mark_room;
+  assign s_done_valid_o = e_done_valid_i && mark_room;
   assign done_take      = e_done_valid_i && e_done_ready_o;
+
+  hv_fifo #(
+    .T    (logic [CTX_W-1:0]),
+    .DEPTH(NUM_CTX)
+  ) u_mark_queue (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .flush_i    (1'b0),
+    .in_valid_i (done_take),
+    .in_ready_o (mark_room),
+    .in_data_i  (e_done_ctx_i),
+    .out_valid_o(mark_valid),
+    .out_ready_i(mark_push),
+    .out_data_o (mark_ctx),
+    .count_o    ()
+  );
 
   always_comb begin
     mark          = '0;
     mark.hdr.kind = REC_JOB;
-    mark.hdr.ctx  = mark_ctx_q;
+    mark.hdr.ctx  = mark_ctx;
   end
 
   // E goes first, because its records after a stop must never wait
-  assign mark_push = mark_valid_q && !e_mb_valid_i && buf_ready_i && (marks_q != $bits(
+  assign mark_push = mark_valid && !e_mb_valid_i && buf_ready_i && (marks_q != $bits(
     marks_q
   )'(MARK_SLOTS));
   assign buf_valid_o = e_mb_valid_i || mark_push;
@@ -109,15 +131,15 @@ module hv_sched_fence
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      mark_valid_q <= 1'b0;
-      mark_ctx_q   <= '0;
-      marks_q      <= '0;
+      mark_wait_q <= '0;
+      marks_q     <= '0;
     end else begin
-      if (done_take) begin
-        mark_valid_q <= 1'b1;
-        mark_ctx_q   <= e_done_ctx_i;
-      end else if (mark_push) begin
-        mark_valid_q <= 1'b0;
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (done_take && (e_done_ctx_i == CTX_W'(c))) begin
+          mark_wait_q[c] <= 1'b1;
+        end else if (mark_push && (mark_ctx == CTX_W'(c))) begin
+          mark_wait_q[c] <= 1'b0;
+        end
       end
       case ({
         mark_push, head_pop_i && (head_kind_i == REC_JOB)
@@ -267,7 +289,7 @@ module hv_sched_fence
 
   // The scheduler starts no job of the marker's context until the marker
   // is in the buffer, so the next job's records always come behind it
-  assign mark_wait_o = mark_valid_q ? (NUM_CTX'(1) << mark_ctx_q) : '0;
+  assign mark_wait_o = mark_wait_q;
 
   always_comb begin
     busy_o = mark_wait_o;
@@ -289,7 +311,9 @@ module hv_sched_fence
   `HV_ASSERT(a_open_room, !open_push || (open_q[head_ctx_i] != 2'd3))
   // The marker of a job enters the buffer ahead of every record of the
   // context's next job, which the hold at the head relies on
-  `HV_ASSERT(a_mark_first, !(e_mb_valid_i && mark_valid_q && (e_mb_i.hdr.ctx == mark_ctx_q)))
+  `HV_ASSERT(a_mark_first, !(e_mb_valid_i && mark_wait_q[e_mb_i.hdr.ctx]))
+  `HV_ASSERT(a_mark_once, !(done_take && mark_wait_q[e_done_ctx_i]))
+  `HV_ASSERT(a_mark_room, !e_done_valid_i || mark_room)
   `HV_ASSERT(a_marks_room, !mark_push || (buf_count_i < CNT_W'(FIFO_DEPTH + MARK_SLOTS)))
 
 endmodule
