@@ -112,6 +112,11 @@ module hv_axi_dram
   longint unsigned                  slow_read_bytes    [$];
   int unsigned                      slow_read_delay    [$];
 
+  // Extra latency of the write responses inside each range
+  longint unsigned                  slow_write_base    [$];
+  longint unsigned                  slow_write_bytes   [$];
+  int unsigned                      slow_write_delay   [$];
+
   // Extra latency of the response of the write armed in the store to fail
   int unsigned                      error_write_delay = 0;
 
@@ -140,6 +145,17 @@ module hv_axi_dram
   longint unsigned                  last_issue[NUM_CTX];
   // Issue cycle of the last job record of each context
   longint unsigned                  job_record_issue[NUM_CTX];
+
+  // Last job start of each context in E, given by the testbench
+  longint unsigned                  job_start[NUM_CTX];
+
+  // Picture held by each frame slot, from its first write to its output
+  // record: the first job start of the context after that write, and the
+  // first read of the slot from then on
+  bit                               slot_open          [NUM_CTX][32];
+  longint unsigned                  slot_fence         [NUM_CTX][32];
+  longint unsigned                  slot_read_at       [NUM_CTX][32];
+  logic            [AXI_ADDR_W-1:0] slot_read_addr     [NUM_CTX][32];
 
   hv_dram_burst                     read_list          [$];
   hv_dram_burst                     read_cur;
@@ -209,6 +225,32 @@ module hv_axi_dram
     slow_read_base.push_back(base);
     slow_read_bytes.push_back(bytes);
     slow_read_delay.push_back(delay);
+  endfunction
+
+  function automatic int unsigned write_extra(logic [AXI_ADDR_W-1:0] addr);
+    foreach (slow_write_base[i]) begin
+      if (longint'(addr) >= slow_write_base[i] &&
+          longint'(addr) < slow_write_base[i] + slow_write_bytes[i]) begin
+        return slow_write_delay[i];
+      end
+    end
+    return 0;
+  endfunction
+
+  function automatic void add_slow_writes(longint unsigned base, longint unsigned bytes,
+                                          int unsigned delay);
+    slow_write_base.push_back(base);
+    slow_write_bytes.push_back(bytes);
+    slow_write_delay.push_back(delay);
+  endfunction
+
+  function automatic void clear_slow_ranges();
+    slow_read_base.delete();
+    slow_read_bytes.delete();
+    slow_read_delay.delete();
+    slow_write_base.delete();
+    slow_write_bytes.delete();
+    slow_write_delay.delete();
   endfunction
 
   // Oldest burst of its ID, ready, picked at random among those
@@ -422,11 +464,89 @@ module hv_axi_dram
           return;
         end
       end
+      check_record_job(write, pending);
     end
     if (write.slot >= 0 && write.slot < 32 && store.slot_final[ctx][write.slot]) begin
       order_fail($sformatf(
                  "[slot_final] DRAM: write of context %0d at 0x%010h issued at cycle %0d into frame slot %0d, whose output record was written at cycle %0d and which is not released",
                  ctx, write.addr, cycle, write.slot, store.slot_final_time[ctx][write.slot]));
+    end
+  endfunction
+
+  // ==========================================================================
+  // Job attribution
+  // ==========================================================================
+
+  // A job writes nothing before its start in E, and the job after the next
+  // one starts only once the records of this job are written. So at any
+  // record write of a context, each data write issued before the context's
+  // last job start belongs to the job of that record or an earlier one.
+  function automatic void note_job_start(int ctx);
+    job_start[ctx] = cycle;
+    for (int s = 0; s < 32; s++) begin
+      if (slot_open[ctx][s] && slot_fence[ctx][s] == 0) slot_fence[ctx][s] = cycle;
+    end
+  endfunction
+
+  // Slot pictures are forgotten when the context is enabled again, because
+  // its DPB starts empty and a drained picture is never output
+  function automatic void forget_slots(int ctx);
+    for (int s = 0; s < 32; s++) slot_open[ctx][s] = 0;
+  endfunction
+
+  function automatic void check_record_job(hv_dram_burst write, ref hv_dram_burst pending[$]);
+    int ctx;
+    ctx = write.port_ctx;
+    foreach (pending[i]) begin
+      if (pending[i].port_ctx == ctx && data_window(pending[i].port_win) &&
+          pending[i].issued < job_start[ctx]) begin
+        order_fail($sformatf(
+                   "[record_job] DRAM: record write of context %0d at 0x%010h issued at cycle %0d while the data write at 0x%010h (window %0d, issued at cycle %0d, before the job start at cycle %0d) has no response",
+                   ctx, write.addr, cycle, pending[i].addr, pending[i].port_win,
+                   pending[i].issued, job_start[ctx]));
+        return;
+      end
+    end
+  endfunction
+
+  // The writes of a slot's picture belong to the job that decodes it, and
+  // every read of the slot from the next job start of the context on comes
+  // from a later job (a job never reads its own slot, and the records of
+  // the job before the writer are written by then). Such a read is a
+  // reference read, so the picture's writes must all have their responses
+  // (Interface Specification, section 8.1, rule O2).
+  function automatic void note_slot_write(hv_dram_burst write);
+    int ctx;
+    int s;
+    ctx = write.port_ctx;
+    s   = write.slot;
+    if (ctx < 0 || s < 0 || s >= 32) return;
+    if (!slot_open[ctx][s]) begin
+      slot_open[ctx][s]    = 1;
+      slot_fence[ctx][s]   = 0;
+      slot_read_at[ctx][s] = 0;
+      return;
+    end
+    if (slot_read_at[ctx][s] != 0) begin
+      order_fail($sformatf(
+                 "[reference_order] DRAM: write of context %0d at 0x%010h issued at cycle %0d into frame slot %0d, which the context read at 0x%010h at cycle %0d, after its job start at cycle %0d",
+                 ctx, write.addr, cycle, s, slot_read_addr[ctx][s], slot_read_at[ctx][s],
+                 slot_fence[ctx][s]));
+      // One report per picture
+      slot_read_at[ctx][s] = 0;
+      slot_fence[ctx][s]   = 64'hFFFF_FFFF_FFFF_FFFF;
+    end
+  endfunction
+
+  function automatic void note_slot_read(hv_dram_burst read);
+    int ctx;
+    int s;
+    ctx = read.port_ctx;
+    s   = read.slot;
+    if (ctx < 0 || s < 0 || s >= 32 || !slot_open[ctx][s]) return;
+    if (slot_fence[ctx][s] != 0 && cycle >= slot_fence[ctx][s] && slot_read_at[ctx][s] == 0) begin
+      slot_read_at[ctx][s]   = cycle;
+      slot_read_addr[ctx][s] = read.addr;
     end
   endfunction
 
@@ -467,6 +587,7 @@ module hv_axi_dram
         job_record_issue[write.port_ctx] = write.issued;
       end
       if (entry.word0[7:0] == REC_TYPE_OUTPUT && write.port_ctx >= 0) begin
+        slot_open[write.port_ctx][entry.word0[12:8]]             = 0;
         store.slot_final[write.port_ctx][entry.word0[12:8]]      = 1;
         store.slot_final_time[write.port_ctx][entry.word0[12:8]] = write.issued;
       end
@@ -521,6 +642,8 @@ module hv_axi_dram
       writes_out = 0;
       for (int c = 0; c < NUM_CTX; c++) last_issue[c] = 0;
       for (int c = 0; c < NUM_CTX; c++) job_record_issue[c] = 0;
+      for (int c = 0; c < NUM_CTX; c++) job_start[c] = 0;
+      for (int c = 0; c < NUM_CTX; c++) forget_slots(c);
       awready_o <= 1'b0;
       wready_o  <= 1'b0;
       arready_o <= 1'b0;
@@ -568,6 +691,7 @@ module hv_axi_dram
         burst.resp     = store.is_error_page(araddr_i, arlen_i + 1) ? RESP_SLVERR : RESP_OKAY;
         port_owner(burst, 1'b0);
         if (check_order) check_read_order(burst);
+        if (check_order) note_slot_read(burst);
         if (burst.resp != RESP_OKAY) error_responses++;
         for (int unsigned i = 0; i <= arlen_i; i++) begin
           burst.data.push_back(store.read_beat(araddr_i + 16 * i));
@@ -631,6 +755,7 @@ module hv_axi_dram
         port_owner(burst, 1'b1);
         if (check_war) check_write_after_read(burst);
         if (check_order) check_write_order(burst);
+        if (check_order) note_slot_write(burst);
         if (check_waw) note_earlier_writes(burst);
         if (write_stats) count_rewrite(burst);
         write_list.push_back(burst);
@@ -662,7 +787,7 @@ module hv_axi_dram
           if (check_waw) check_write_after_write(burst);
           if (write_stats) note_issue_image(burst);
           burst.earlier.delete();
-          burst.ready_at = pick_latency(1'b1) + write_delay + burst.extra;
+          burst.ready_at = pick_latency(1'b1) + write_delay + burst.extra + write_extra(burst.addr);
           if (burst.port_win == WIN_COMP) note_records(burst);
           resp_list.push_back(burst);
           void'(write_list.pop_front());
