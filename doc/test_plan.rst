@@ -797,11 +797,16 @@ normal-class context of 4x3 P jobs reads an access unit, also      top/jobs_late
 with writes answered 1,200 cycles late. Its                        top/jobs_latency_sweep
 first frame-slot write follows the doorbell by at most one row of
 the 4x3 stream plus 3,000 cycles more than alone
+2x1 P pictures whose co-located motion writes are answered 4,000   top/fence_colocated
+cycles late, a free slot for every job, beside a context of 1x1
+pictures at QUANTUM 512, so that the other context takes E
+between two jobs. Every picture against the model, and the port
+order checks, among them ``record_job``
 =================================================================  =======================
 
 The DRAM model checks the order of the bursts at the AXI4 master port
-(Interface Specification, sections 4.4, 4.5 and 8.1) without any internal
-signal. Every top-level test fails when any of the following is seen:
+(Interface Specification, sections 4.4, 4.5 and 8.1). Every top-level
+test fails when any of the following is seen:
 
 - a read issued while a write of overlapping bytes has no response
 - a write issued while a write of another AXI ID that shares a byte with
@@ -811,13 +816,26 @@ signal. Every top-level test fails when any of the following is seen:
   its frame-store, work or output window has no response
 - a read of a frame slot while a write of the same context into that slot
   has no response, because a job never reads the slot it decodes
+- a write of a frame slot's picture issued after the context read that
+  slot from its first job start after the picture's first write (check
+  ``reference_order``). Such a read comes from a later job, which must
+  find every write of the picture answered (rule O2). The picture ends
+  with the output record that names the slot, or when the context is
+  enabled again
+- a write into a completion window while a data write of the same context
+  issued before its last job start has no response (check
+  ``record_job``). The job after the next one starts only once the
+  records of a job are written, so such a write belongs to the job of
+  the record or an earlier one (rule O3)
 - a write into a frame slot that an output record has named and that
   software has not yet released through SLOT_REL
 
-The DRAM model holds the data of a write burst until its response is
-given, and only then does the data land. The context of a burst is the one
-whose registered window holds it. The plusarg ``+no_order_check`` switches
-the last three checks off. A write issued while an earlier read of
+Job starts are the grants of a new job to the entropy stage, which the
+testbench passes to the DRAM model. They are the only internal signal
+that these checks use. The DRAM model holds the data of a write burst
+until its response is given, and only then does the data land. The
+context of a burst is the one whose registered window holds it. The
+plusarg ``+no_order_check`` switches the last five checks off. A write issued while an earlier read of
 overlapping bytes has not returned all its data fails every top-level
 test.
 
