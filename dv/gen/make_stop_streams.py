@@ -112,6 +112,29 @@ def marking_stream(width, height, refs, groups, seed):
     return bytes(writer.out)
 
 
+# ---------------------------------------------------------------------------
+# Parameter sets with scaling lists in every access unit
+# ---------------------------------------------------------------------------
+
+def psets_stream(width, height, jobs, seed):
+    # An IDR picture, then P pictures of one reference. Every access unit
+    # repeats the SPS, with its eight scaling lists, and the PPS, so a job
+    # of the parameter sets alone can be cut from the front of any unit.
+    count = width * height
+    writer = StreamWriter(width, height, cabac=False, poc_type=2, num_ref_frames=1,
+                          max_dec_frame_buffering=1)
+    rng = random.Random(seed)
+    lists = [tuple(rng.randrange(6, 40) for _ in range(16 if i < 6 else 64)) for i in range(8)]
+    for number in range(jobs):
+        writer.sps(lists=lists)
+        writer.pps(init_qp=30)
+        if number == 0:
+            writer.slice(picture(2, 0, 0, pcm_mbs(seed, count), idr=True))
+        else:
+            writer.slice(picture(0, number % 16, 0, moving_p(rng, count, spread=12)))
+    return bytes(writer.out)
+
+
 # Name and builder
 STREAMS = (
     ('col_4x2_cavlc_spatial', lambda: colocated_stream(4, 2, False, 1, 4, 501)),
@@ -119,11 +142,14 @@ STREAMS = (
     ('col_4x2_cabac_spatial', lambda: colocated_stream(4, 2, True, 1, 4, 503)),
     ('col_4x3_cavlc_temporal', lambda: colocated_stream(4, 3, False, 0, 4, 504)),
     ('col_2x2_cavlc_temporal', lambda: colocated_stream(2, 2, False, 0, 4, 505)),
+    ('col_2x2_cabac_spatial', lambda: colocated_stream(2, 2, True, 1, 4, 547)),
+    ('col_2x3_cavlc_temporal', lambda: colocated_stream(2, 3, False, 0, 4, 513)),
     ('slices_cabac_4x3', lambda: slices_stream(4, 3, True, 4, 2, 506)),
     ('save_3x2', lambda: slices_stream(3, 2, False, 4, 6, 509)),
     ('run_2x1', lambda: p_run_stream(2, 1, 600, 511)),
     ('marking_3x2_refs1', lambda: marking_stream(3, 2, 1, 4, 507)),
     ('marking_4x3_refs2', lambda: marking_stream(4, 3, 2, 4, 508)),
+    ('psets_5x3', lambda: psets_stream(5, 3, 12, 514)),
 )
 
 
