@@ -8,7 +8,8 @@
 
   // Access units of a group: an IDR picture, two further pictures and the
   // picture under test, which no later picture of the group reads (a P
-  // picture of two reference frames, or a non-reference B picture)
+  // picture of two reference frames, or a non-reference B picture). With
+  // +under the picture under test is an earlier one of the group.
   localparam int BOUND_GROUP = 4;
 
   typedef struct {
@@ -31,6 +32,7 @@
   int          bound_pic_of_au  [int];
   logic [15:0] bound_errors_due = '0;
   int unsigned bound_error_gap  = 0;
+  int          bound_under      = BOUND_GROUP - 1;
 
   function automatic longint bound_past(bound_stop_t stop);
     return longint'(stop.charged) - longint'(stop.budget);
@@ -162,7 +164,7 @@
       job_desc_t desc;
       int        au;
       au                          = BOUND_GROUP * group + i;
-      budgets[i]                  = (i == BOUND_GROUP - 1) ? budget : NO_BUDGET;
+      budgets[i]                  = (i == bound_under) ? budget : NO_BUDGET;
       bound_au[bound_next_job]    = au;
       bound_index[bound_next_job] = run.drv.desc_pi;
       desc                        = '0;
@@ -194,7 +196,7 @@
           tb_check(words[0][7:0] == REC_TYPE_JOB, $sformatf("context %0d: record type %02h",
                                                             run.ctx, words[0][7:0]));
           bound_job_record(run, words, first + ended, budgets[ended]);
-          if (ended == BOUND_GROUP - 1) charged = charged_of(words);
+          if (ended == bound_under) charged = charged_of(words);
           ended++;
 
           // A job's own picture can be output ahead of its job record
@@ -247,7 +249,9 @@
 
   // A job that ended by itself has one clean picture, and a stopped job
   // that decoded a macroblock keeps its picture, output as damaged unless
-  // every macroblock was decoded
+  // every macroblock was decoded. A stop after the last macroblock was
+  // counted can still meet it inside the entropy stage, so that picture may
+  // be output as damaged, and as clean only when it is exact.
   task automatic bound_check_pictures(hv_stream_run run);
     foreach (bound_stopped[job]) begin
       int    seen;
@@ -257,7 +261,7 @@
       if (!bound_stopped[job]) begin
         tb_check(seen == 1, $sformatf("%s: %0d output records, expected 1", label, seen));
       end else if (bound_decoded[job] != 0) begin
-        tb_check(seen == 1 && bound_damaged[job] == !bound_whole[job], $sformatf(
+        tb_check(seen == 1 && (bound_damaged[job] || bound_whole[job]), $sformatf(
                  "%s: stopped after %0d decoded macroblocks, %0d output records, damaged %0d",
                  label, bound_decoded[job], seen, seen ? bound_damaged[job] : 0));
       end else begin
@@ -330,6 +334,7 @@
     if (!$value$plusargs("write_delay=%d", write_delay)) write_delay = 0;
     if (!$value$plusargs("neighbour=%s", neighbour)) neighbour = "streams/arb_3x2";
     if (!$value$plusargs("error_gap=%d", bound_error_gap)) bound_error_gap = 0;
+    if (!$value$plusargs("under=%d", bound_under)) bound_under = BOUND_GROUP - 1;
 
     // A sweep can fail more checks than the usual print limit, and the
     // expected-failure list accepts a run only when each one is printed
