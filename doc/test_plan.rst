@@ -710,6 +710,23 @@ The same with 4x2 CABAC and spatial direct, 4x3 CAVLC with the     top/stop_colo
 co-located reads 400 cycles late, 2x2 at 1,200 cycles from         top/stop_colocated_cavlc_temporal,
 60 percent of the charge, and every budget within 5 cycles of      top/stop_colocated_2x2,
 two largest overshoots of the 4x2 CAVLC sweep                      top/stop_colocated_window
+Budgets on the first B picture of 2x2 CABAC groups with spatial    top/stop_direct_cabac_spatial,
+direct, from 36 to 46 percent of its charge in 40-cycle steps,     top/stop_direct_cavlc_temporal
+and on the second of 2x3 CAVLC groups with temporal direct, from
+62 to 95 percent in 240-cycle steps, with the co-located reads
+1,195 cycles late. Most stops meet direct macroblocks that the
+syntax decoder has counted and that wait for their co-located
+entries. A picture stopped after its last macroblock may be
+output as damaged, and as clean only when it matches the model
+5x3 pictures with the SPS, its scaling lists and the PPS in every  top/ps_stop_5x3
+access unit, reads at 140 to 160 cycles and write responses at
+600 to 1,500. An IDR picture job and a job of parameter sets
+alone, posted together, each pair in a newly enabled context.
+The budget of the parameter-set job sweeps 680 to 800 charged
+cycles in 20-cycle steps, so that stops meet the store of the
+sets while the picture's writes fill the write path. Every
+stopped job ends within 100 charged cycles of its budget, every
+other job stays within it, pictures bit-exact
 3x2 P pictures beside two clean contexts of 2x1 P pictures,        top/stop_save_three,
 QUANTUM 64, SWITCH_N drawn from 1 to 4, write responses 300        top/stop_save_three_sweep,
 cycles late, budgets of 33 to 45 percent of the picture's charge   top/stop_save_three_slow

@@ -653,6 +653,7 @@ module tb_top;
   `include "tb_top_budget_bound.svh"
   `include "tb_top_waw.svh"
   `include "tb_top_jobs.svh"
+  `include "tb_top_ps_stop.svh"
 
   // ==========================================================================
   // Main
@@ -698,6 +699,7 @@ module tb_top;
     if (!found) run_budget_bound_test(test_name, found);
     if (!found) run_waw_test(test_name, found);
     if (!found) run_jobs_test(test_name, found);
+    if (!found) run_ps_stop_test(test_name, found);
     if (!found)
     case (test_name)
       "reg_smoke":   test_reg_smoke();
