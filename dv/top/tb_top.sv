@@ -654,6 +654,7 @@ module tb_top;
   `include "tb_top_waw.svh"
   `include "tb_top_jobs.svh"
   `include "tb_top_fence.svh"
+  `include "tb_top_ps_stop.svh"
 
   // ==========================================================================
   // Main
@@ -700,6 +701,7 @@ module tb_top;
     if (!found) run_waw_test(test_name, found);
     if (!found) run_jobs_test(test_name, found);
     if (!found) run_fence_test(test_name, found);
+    if (!found) run_ps_stop_test(test_name, found);
     if (!found)
     case (test_name)
       "reg_smoke":   test_reg_smoke();
