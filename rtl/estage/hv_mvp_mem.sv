@@ -146,6 +146,7 @@ module hv_mvp_mem
   logic     [    RING-1:0]                           slot_busy_q;
   logic     [    RING-1:0]                           slot_drop_q;
   saddr_t   [    RING-1:0]                           slot_tag_q;
+  logic     [    RING-1:0][               MBX_W-1:0] slot_x_q;
   logic     [    RING-1:0][                     1:0] slot_beat_q;
   logic     [    RING-1:0][REC_BEATS*AXI_DATA_W-1:0] slot_data_q;
   saddr_t                                            rd_next_q;
@@ -186,12 +187,14 @@ module hv_mvp_mem
   logic                                         ce_issue;
   logic       [            1:0]                 ce_pick;
 
-  // A read waits while its slot has a co-located write to answer
+  // A read waits while its slot has a co-located write to answer, also in
+  // the cycle in which that write is taken
   always_comb begin
     ce_issue = 1'b0;
     ce_pick  = '0;
     for (int e = COL_ENTRIES - 1; e >= 0; e--) begin
-      if (ce_state_q[e] == CE_NEED && !col_dirty[ce_slot_q[e]]) begin
+      if (ce_state_q[e] == CE_NEED && !col_dirty[ce_slot_q[e]]
+          && !(cw_valid_i && cw_ready_o && cw_slot_i == ce_slot_q[e])) begin
         ce_issue = !req_valid_q && !stop_i;
         ce_pick  = 2'(e);
       end
@@ -203,9 +206,11 @@ module hv_mvp_mem
   assign rd_slot = rd_next_q[RING_W-1:0];
 
   // A pending write blocks every read of its column, because the record of
-  // the row below, or of the picture before, lands at the same address
+  // the row below, or of the picture before, lands at the same address. The
+  // write taken in this cycle is not pending yet, so it is compared here.
   always_comb begin
-    rd_write_ok = (rd_next_q >= 0) && (rd_next_q < saddr_t'(issued));
+    rd_write_ok = (rd_next_q >= 0) && (rd_next_q < saddr_t'(issued))
+               && !(aw_valid_i && aw_ready_o && aw_x_i == rd_x_q);
     for (int p = 0; p < PEND; p++) begin
       if (pend_valid[p] && pend_x[p] == rd_x_q) begin
         rd_write_ok = 1'b0;
@@ -602,6 +607,7 @@ module hv_mvp_mem
       slot_busy_q    <= '0;
       slot_drop_q    <= '0;
       slot_tag_q     <= '0;
+      slot_x_q       <= '0;
       slot_beat_q    <= '0;
       rd_next_q      <= '0;
       rd_x_q         <= '0;
@@ -650,6 +656,7 @@ module hv_mvp_mem
           slot_valid_q[rd_slot] <= 1'b1;
           slot_busy_q[rd_slot]  <= rd_fire;
           slot_tag_q[rd_slot]   <= rd_next_q;
+          slot_x_q[rd_slot]     <= rd_x_q;
           slot_beat_q[rd_slot]  <= '0;
           rd_next_q             <= rd_next_q + 1'b1;
           rd_x_q                <= ({1'b0, rd_x_q} + 1'b1 == width_q) ? '0 : rd_x_q + 1'b1;
@@ -688,7 +695,20 @@ module hv_mvp_mem
   // Writes
   // ==========================================================================
 
-  logic queue_idle;
+  logic             queue_idle;
+  logic [MBX_W-1:0] ab_x;
+  logic             ab_hold;
+
+  // An above record is not issued while a read of its column is out, so the
+  // read returns the record it was issued for
+  always_comb begin
+    ab_hold = 1'b0;
+    for (int s = 0; s < RING; s++) begin
+      if (slot_busy_q[s] && slot_x_q[s] == ab_x) begin
+        ab_hold = 1'b1;
+      end
+    end
+  end
 
   hv_mvp_wr #(
     .PEND     (PEND),
@@ -706,6 +726,8 @@ module hv_mvp_mem
     .aw_x_i           (aw_x_i),
     .aw_data_i        (aw_data_i),
     .aw_l1_i          (aw_l1_i),
+    .ab_x_o           (ab_x),
+    .ab_hold_i        (ab_hold),
     .cw_valid_i       (cw_valid_i),
     .cw_ready_o       (cw_ready_o),
     .cw_addr_i        (cw_addr_i),
@@ -751,6 +773,8 @@ module hv_mvp_mem
   `HV_ASSERT(a_inflight_max, rd_inflight_q <= (RING_W + 1)'(RING))
   `HV_ASSERT(a_start_once, !(start_valid_i && start_pend_q))
   `HV_ASSERT(a_stop_no_read, !(stop_i && (ce_issue || rd_fire || fwd_fill || cl_load_i)))
+  `HV_ASSERT(a_read_after_write, !(rd_fire && aw_valid_i && aw_ready_o && aw_x_i == rd_x_q))
+  `HV_ASSERT(a_write_after_read, !(mv_wreq_valid_o && !mv_wreq_o.tag[7] && ab_hold))
   `HV_ASSERT(a_drop_busy, (slot_drop_q & ~slot_busy_q) == '0)
   `HV_ASSERT(a_drop_ring, (rsp_fire && (stop_i || slot_drop_q[rsp_slot])) |=> !slot_valid_q[$past
                           (rsp_slot)])

@@ -26,6 +26,8 @@ module hv_mvp_wr
   input  logic       [   MBX_W-1:0] aw_x_i,
   input  edge_t                     aw_data_i,
   input  list_edge_t                aw_l1_i,
+  output logic       [   MBX_W-1:0] ab_x_o,
+  input  logic                      ab_hold_i,
 
   // Co-located motion writes
   input  logic                    cw_valid_i,
@@ -103,6 +105,7 @@ module hv_mvp_wr
   end
 
   assign aw_ready_o = !ab_valid_q && pend_any_free;
+  assign ab_x_o     = ab_x_q;
   assign cw_ready_o = !cb_valid_q && (col_out_q != 5'd31);
 
   always_comb begin
@@ -179,7 +182,7 @@ module hv_mvp_wr
       case (wr_state_q)
         WS_IDLE: begin
           wr_beat_q <= '0;
-          if (ab_valid_q) begin
+          if (ab_valid_q && !ab_hold_i) begin
             wr_col_q   <= 1'b0;
             wr_pend_q  <= ab_pend_q;
             wr_state_q <= WS_REQ;
