@@ -183,6 +183,7 @@ module tb_bsfe;
     .slice_end_i      (slice_end),
     .slice_err_i      (slice_err),
     .slice_last_mb_i  (slice_last_mb),
+    .col_open_i       (1'b0),
     .spt_alloc_req_o  (spt_alloc_req),
     .spt_alloc_gnt_i  (spt_alloc_gnt),
     .spt_alloc_tag_i  (spt_alloc_tag),

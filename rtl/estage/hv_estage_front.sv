@@ -68,6 +68,7 @@ module hv_estage_front
   input  logic                      slice_end_i,
   input  logic                      slice_err_i,
   input  logic       [MBADDR_W-1:0] slice_last_mb_i,
+  input  logic                      col_open_i,
   output logic                      ref_valid_o,
   output ref_entry_t                ref_o,
 
@@ -225,6 +226,7 @@ module hv_estage_front
     .slice_end_i     (slice_end_i),
     .slice_err_i     (slice_err_i),
     .slice_last_mb_i (slice_last_mb_i),
+    .col_open_i      (col_open_i),
     .spt_alloc_req_o (bsfe_alloc_req_o),
     .spt_alloc_gnt_i (spt_alloc_gnt_i),
     .spt_alloc_tag_i (spt_alloc_tag_i),

@@ -87,6 +87,9 @@ module hv_mvp
   output logic      mv_wrsp_ready_o,
   input  mem_wrsp_t mv_wrsp_i,
 
+  // A direct macroblock inside that has not taken its co-located motion
+  output logic col_open_o,
+
   output logic busy_o,
   output logic work_busy_o,
   output logic rec_busy_o
@@ -355,6 +358,9 @@ module hv_mvp
   logic                                            direct_need;
   logic                                            direct_start;
   logic                                            direct_done;
+  logic                                            direct_cut;
+  logic                                            direct_waiting;
+  logic                                            cut_q;
   mv_t        [           1:0][15:0]               direct_mv;
   logic       [           1:0][ 3:0]               direct_pf;
   logic       [           1:0][ 3:0][REFIDX_W-1:0] direct_ref;
@@ -391,6 +397,8 @@ module hv_mvp
     .start_i      (direct_start),
     .mb_i         (mb_addr_q),
     .done_o       (direct_done),
+    .cut_o        (direct_cut),
+    .waiting_o    (direct_waiting),
     .setup_o      (setup),
     .setup_ref_o  (direct_setup_ref),
     .mv_o         (direct_mv),
@@ -412,6 +420,20 @@ module hv_mvp
     .cl_state_i   (cl_state),
     .cl_data_i    (cl_data)
   );
+
+  // Cut macroblocks of a stopped job
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cut_q <= 1'b0;
+    end else begin
+      cut_q <= stop_i && (cut_q || direct_cut);
+    end
+  end
+
+  // The front end holds the picture end while this is set, and takes it as
+  // damaged when a stop ends the picture
+  assign col_open_o = (syn_valid_i && direct_need) || (state_q == MS_DIRECT && direct_waiting)
+                   || cut_q;
 
   hv_mvp_mem u_mem (
     .clk_i            (clk_i),
@@ -667,8 +689,18 @@ module hv_mvp
           end
         end
 
+        // A macroblock cut short by a stop has no direct vectors and
+        // leaves as a concealed one
         MS_DIRECT: begin
-          if (direct_done) begin
+          if (direct_cut) begin
+            syn_q.mbc     <= MBC_CONCEAL;
+            syn_q.cbf     <= '0;
+            syn_q.nz_luma <= '0;
+            syn_q.t8x8    <= 1'b0;
+            pf_q          <= '0;
+            ref_q         <= '0;
+            state_q       <= MS_BS;
+          end else if (direct_done) begin
             for (int k = 0; k < 4; k++) begin
               if (direct16 || syn_q.direct8[k]) begin
                 for (int l = 0; l < 2; l++) begin
@@ -829,5 +861,6 @@ module hv_mvp
   `HV_ASSERT(a_bs_state, !bs_outer || state_q == MS_BS)
   `HV_ASSERT(a_out_pair, !(emit && out_writes) || (aw_ready && cw_ready))
   `HV_ASSERT(a_stop_records, stop_wait_q <= STOP_W'(STOP_CYCLES))
+  `HV_ASSERT(a_cut_direct, !direct_cut || (state_q == MS_DIRECT && stop_i))
 
 endmodule

@@ -38,6 +38,8 @@ module hv_mvp_direct
   input  logic                                    start_i,
   input  logic [MBADDR_W-1:0]                     mb_i,
   output logic                                    done_o,
+  output logic                                    cut_o,
+  output logic                                    waiting_o,
   output logic                                    setup_o,
   output logic [         1:0][ 5:0]               setup_ref_o,
   output mv_t  [         1:0][15:0]               mv_o,
@@ -69,17 +71,6 @@ module hv_mvp_direct
     DP_TEMP
   } phase_e;
 
-  function automatic col_mb_t col_intra();
-    col_mb_t value;
-    value = '0;
-    for (int k = 0; k < 4; k++) begin
-      value.entry[k].intra = 1'b1;
-    end
-    return value;
-  endfunction
-
-  localparam col_mb_t COL_INTRA = col_intra();
-
   phase_e                         phase_q;
   logic    [AXI_ADDR_W-1:0]       col_addr_q;
   col_mb_t                        col_q;
@@ -93,17 +84,21 @@ module hv_mvp_direct
   // Co-located motion of the next macroblocks, read ahead
   // ==========================================================================
 
+  logic                           own_wait;
   logic                           own_load;
   logic                           pf_load;
   logic    [  MBADDR_W-1:0]       pf_mb;
   logic    [AXI_ADDR_W-1:0]       pf_addr;
   logic    [    SLOT_W-1:0]       pf_slot;
 
-  assign own_load  = (phase_q == DP_WAIT) && !stop_i;
+  // The lookup keeps the macroblock's own address under a stop, so that a
+  // loaded entry of another macroblock is never taken for it
+  assign own_wait  = (phase_q == DP_WAIT);
+  assign own_load  = own_wait && !stop_i;
   assign cl_load_o = own_load || pf_load;
-  assign cl_mb_o   = own_load ? mb_i : pf_mb;
-  assign cl_addr_o = own_load ? col_addr_q : pf_addr;
-  assign cl_slot_o = own_load ? col_ref_i.slot : pf_slot;
+  assign cl_mb_o   = own_wait ? mb_i : pf_mb;
+  assign cl_addr_o = own_wait ? col_addr_q : pf_addr;
+  assign cl_slot_o = own_wait ? col_ref_i.slot : pf_slot;
 
   hv_mvp_ahead u_ahead (
     .clk_i        (clk_i),
@@ -122,7 +117,7 @@ module hv_mvp_direct
     .next_slot_i  (next_slot_i),
     .next_width_i (next_width_i),
     .next_height_i(next_height_i),
-    .busy_i       (own_load),
+    .busy_i       (own_wait),
     .load_o       (pf_load),
     .load_mb_o    (pf_mb),
     .load_addr_o  (pf_addr),
@@ -193,6 +188,12 @@ module hv_mvp_direct
 
   assign done_o      = (phase_q == DP_SDIR) || (phase_q == DP_TEMP && temp_done);
 
+  // A stop ends the wait of a macroblock whose co-located entry is not
+  // loaded, because the read can take far longer than the stop bound. The
+  // macroblock then has no direct vectors and is concealed instead.
+  assign cut_o       = (phase_q == DP_WAIT) && stop_i && (cl_state_i != CE_READY);
+  assign waiting_o   = (phase_q == DP_ADDR) || (phase_q == DP_WAIT);
+
   // Spatial direct predicts the whole macroblock before any partition
   assign setup_o     = (phase_q == DP_SREF) || (phase_q == DP_SMV);
   assign setup_ref_o = sref_q;
@@ -231,13 +232,11 @@ module hv_mvp_direct
           phase_q <= DP_WAIT;
         end
 
-        // After a stop the macroblock goes on without a co-located read.
-        // Every co-located block is then taken as intra, so spatial direct
-        // has no colZeroFlag and temporal direct gives zero vectors with
-        // index 0 in both lists.
         DP_WAIT: begin
-          if (cl_state_i == CE_READY || stop_i) begin
-            col_q <= (cl_state_i == CE_READY) ? cl_data_i : COL_INTRA;
+          if (cut_o) begin
+            phase_q <= DP_IDLE;
+          end else if (cl_state_i == CE_READY) begin
+            col_q <= cl_data_i;
             if (spatial_i) begin
               phase_q <= DP_SREF;
             end else begin
@@ -286,6 +285,7 @@ module hv_mvp_direct
   // ==========================================================================
 
   `HV_ASSERT(a_col_ref, !own_load || col_ref_i.valid)
+  `HV_ASSERT(a_cut_stopped, !cut_o || stop_i)
   `HV_ASSERT(a_start_idle, !start_i || phase_q == DP_IDLE)
 
 endmodule
