@@ -285,7 +285,19 @@ the window of the resumed macroblock is taken                      resume_edges_
 A stop while a B macroblock waits for a co-located read or an      mvp/stop_col_spatial,
 above read 1,000 cycles late: every held record leaves without     stop_col_temporal,
 the read, within 64 cycles, and the pictures decoded after it      stop_above_spatial,
-match the model                                                    stop_above_temporal
+match the model. Under the stop each record up to the first        stop_above_temporal,
+macroblock cut short is the model's, the cut one is concealed      stop_col_*_cut
+with ``col_open_o`` raised, and no direct macroblock takes the
+co-located entry of another one. The cut tests stop 20 cycles
+into the wait of a temporal direct, a spatial direct and a B_Skip
+macroblock whose co-located motion is not intra
+A slice that starts inside a row while the MVP holds the last      mvp/above_meet
+macroblock of the slice before: R releases that macroblock in the
+cycle in which the above row could read the above-left record of
+the new slice, in the column the MVP then writes. No read of a
+column fires in the cycle its write is taken, no above read is
+issued before the response of a write of its bytes, and no above
+write is issued while a read of its bytes is out
 Records with a switch at every switch point equal the unswitched   estage/switch_cabac
 records (R1, R2)
 Ten contexts switched out in mid-slice, more than the table has    estage/switch_ten

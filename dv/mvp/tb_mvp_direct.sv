@@ -42,6 +42,7 @@ module tb_mvp_direct;
   logic         busy;
   logic         work_busy;
   logic         rec_busy;
+  logic         col_open;
   logic         stop;
 
   logic         hold;
@@ -142,6 +143,7 @@ module tb_mvp_direct;
     .mv_wrsp_i           (mv_wrsp),
     .busy_o              (busy),
     .work_busy_o         (work_busy),
+    .col_open_o          (col_open),
     .rec_busy_o          (rec_busy)
   );
 
@@ -396,6 +398,85 @@ module tb_mvp_direct;
   // Records out
   // ==========================================================================
 
+  // With +overlap=1 the next slice of a picture starts while the MVP still
+  // holds the last macroblock of the slice before, and R holds back the
+  // record before it. R lets it go, so that the MVP takes the write of the
+  // last macroblock's above record, in the cycle in which the above row
+  // could read the above-left record of the next slice's first macroblock,
+  // which lies in the same column. A hold that meets no such cycle ends
+  // after HOLD_MAX cycles.
+  localparam int unsigned HOLD_MAX = 400;
+
+  logic mb_ready_rand;
+  logic read_ready;
+  logic meet;
+  int   overlap;
+  bit   r_hold;
+  int   hold_addr;
+  int   last_addr;
+  int   hold_cycles;
+  int   meets;
+  int   hold_ends;
+
+  always_comb begin
+    read_ready = u_mvp.u_mem.ring_ok && !u_mvp.u_mem.fwd_hit && !u_mvp.u_mem.keep_hit
+              && !u_mvp.u_mem.req_valid_q && !u_mvp.u_mem.ce_issue
+              && (u_mvp.u_mem.rd_next_q >= 0)
+              && (u_mvp.u_mem.rd_next_q < $signed({2'b00, u_mvp.u_mem.issued}));
+    for (int p = 0; p < 4; p++) begin
+      if (u_mvp.u_mem.pend_valid[p] && u_mvp.u_mem.pend_x[p] == u_mvp.u_mem.rd_x_q) begin
+        read_ready = 1'b0;
+      end
+    end
+  end
+
+  assign meet = r_hold && u_mvp.state_q == u_mvp.MS_OUT && int'(u_mvp.mb_addr_q) == last_addr
+             && u_mvp.syn_q.hdr.mb_x == u_mvp.u_mem.rd_x_q && read_ready;
+
+  assign mb_ready = !r_hold ? mb_ready_rand
+                  : meet || hold_cycles >= int'(HOLD_MAX)
+                    || !(mb_valid && int'(mb_rec.hdr.mb_y) * width_mbs + int'(mb_rec.hdr.mb_x) == hold_addr);
+
+  always_ff @(posedge clk_i) begin
+    if (r_hold) begin
+      if (u_mvp.state_q == u_mvp.MS_OUT && int'(u_mvp.mb_addr_q) == last_addr) begin
+        hold_cycles <= hold_cycles + 1;
+      end
+      if (meet) meets <= meets + 1;
+      if (meet || hold_cycles >= int'(HOLD_MAX)) begin
+        r_hold <= 1'b0;
+        if (!meet) hold_ends <= hold_ends + 1;
+      end
+    end
+  end
+
+  // A read of a column in the cycle in which the write of that column is
+  // taken, and at the port a read and a write of one above-row address that
+  // are out at once
+  always_ff @(posedge clk_i) begin
+    if (rst_ni && u_mvp.u_mem.aw_valid_i && u_mvp.u_mem.aw_ready_o && u_mvp.u_mem.rd_fire
+        && u_mvp.u_mem.aw_x_i == u_mvp.u_mem.rd_x_q) begin
+      check(0, $sformatf("above read of column %0d fired in the cycle its write was taken",
+                         u_mvp.u_mem.rd_x_q));
+    end
+    if (rst_ni && mv_req_valid && mv_req_ready && mv_req.win == WIN_WORK) begin
+      foreach (wr_open[i]) begin
+        if (wr_open[i] == mv_req.addr) begin
+          check(0, $sformatf("above read of %h issued before the response of its write",
+                             mv_req.addr));
+        end
+      end
+    end
+    if (rst_ni && mv_wreq_valid && mv_wreq_ready && mv_wreq.win == WIN_WORK) begin
+      bit open;
+      open = mv_req_valid && mv_req.addr == mv_wreq.addr;
+      foreach (rd_queue[i]) begin
+        if (rd_queue[i].addr == mv_wreq.addr) open = 1'b1;
+      end
+      check(!open, $sformatf("above write of %h issued while a read of it is out", mv_wreq.addr));
+    end
+  end
+
   int tag_pic [8];
   int rec_count;
   int b_count;
@@ -404,13 +485,14 @@ module tb_mvp_direct;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      mb_ready <= 1'b0;
+      mb_ready_rand <= 1'b0;
     end else begin
-      mb_ready <= ($urandom_range(99) < 70);
+      mb_ready_rand <= ($urandom_range(99) < 70);
       if (mb_valid && mb_ready && mb_rec.hdr.kind == REC_MB) begin
         rec_count <= rec_count + 1;
         if (stop) begin
           check_legal(mb_rec);
+          check_stopped(mb_rec);
         end else begin
           check_rec(mb_rec);
         end
@@ -456,6 +538,27 @@ module tb_mvp_direct;
     end
   endtask
 
+  // Up to the first macroblock that a stop cuts short, the records under the
+  // stop are the model's. A cut macroblock leaves concealed while the MVP
+  // reports it to the front end, and the records after it are checked only
+  // for what R needs, because their neighbours differ from the model's.
+  bit stop_exact;
+  int stop_cuts;
+
+  task automatic check_stopped(mb_rec_t rec);
+    int key;
+    key = tag_pic[rec.hdr.sp_tag] * 65536 + int'(rec.hdr.mb_y) * width_mbs + int'(rec.hdr.mb_x);
+    if (!stop_exact || forced.exists(key)) return;
+    if (rec.mbc == MBC_CONCEAL) begin
+      stop_cuts++;
+      stop_exact = 1'b0;
+      check(col_open, $sformatf("pic %0d mb %0d: cut short by the stop without the damage report",
+                                key / 65536, key % 65536));
+    end else begin
+      check_rec(rec);
+    end
+  endtask
+
   // ==========================================================================
   // DRAM model: random latency and backpressure
   // ==========================================================================
@@ -467,6 +570,7 @@ module tb_mvp_direct;
   int                    rd_beat;
   int                    rd_wait;
   mem_req_t              wr_queue[$];
+  logic [AXI_ADDR_W-1:0] wr_open[$];
   int                    wr_beat;
   mem_wrsp_t             wrsp_queue[$];
   int                    wrsp_wait;
@@ -495,7 +599,10 @@ module tb_mvp_direct;
         rd_due.push_back(cycles + (!late_on ? 0 : mv_req.win == WIN_FRAME ? late_col : late_above));
         rd_taken.push_back(cycles);
       end
-      if (mv_wreq_valid && mv_wreq_ready) wr_queue.push_back(mv_wreq);
+      if (mv_wreq_valid && mv_wreq_ready) begin
+        wr_queue.push_back(mv_wreq);
+        wr_open.push_back(mv_wreq.addr);
+      end
 
       if (mv_wdat_valid && mv_wdat_ready) begin
         mem_req_t w;
@@ -515,6 +622,7 @@ module tb_mvp_direct;
 
       if (mv_wrsp_valid && mv_wrsp_ready) begin
         mv_wrsp_valid <= 1'b0;
+        void'(wr_open.pop_front());
       end else if (!mv_wrsp_valid && wrsp_queue.size() != 0) begin
         if (wrsp_wait == 0) begin
           mv_wrsp_valid <= 1'b1;
@@ -679,6 +787,13 @@ module tb_mvp_direct;
       if (mbrefs.exists(slices[s].pic * 65536 + addr)) addrs.push_back(addr);
     end
     windows.delete();
+    if (overlap > 0 && next_first % width_mbs != 0 && next_first > width_mbs
+        && addrs.size() >= 2) begin
+      hold_addr   = addrs[addrs.size() - 2];
+      last_addr   = addrs[addrs.size() - 1];
+      hold_cycles = 0;
+      r_hold      = 1'b1;
+    end
     @(negedge clk_i);
     above_start_valid       = 1'b1;
     above_start.mb_x        = MBX_W'(int'(slices[s].hdr.first_mb) % width_mbs);
@@ -741,12 +856,13 @@ module tb_mvp_direct;
   // ==========================================================================
 
   // With +stop_pic=P the stop comes in picture P, at the first macroblock
-  // from +stop_mb on that waits STOP_WAIT cycles for its co-located motion.
-  // From the start of that picture to the end of the stop, reads of the
-  // frame window are answered +late_col cycles late and above-row reads
-  // +late_above cycles late.
-  localparam int unsigned STOP_WAIT   = 100;
+  // from +stop_mb on that waits +stop_wait cycles (100 unless given) for its
+  // co-located motion. From the start of that picture to the end of the
+  // stop, reads of the frame window are answered +late_col cycles late and
+  // above-row reads +late_above cycles late.
   localparam int unsigned STOP_CYCLES = 64;
+
+  int stop_wait;
 
   int stop_pic;
   int stop_mb;
@@ -759,8 +875,15 @@ module tb_mvp_direct;
   int col_missing;
   bit col_waiting;
 
-  // Direct macroblocks that leave their co-located wait without the data
+  // Direct macroblocks that leave their co-located wait without the data,
+  // and the entry of another macroblock taken as a macroblock's own
   always_ff @(posedge clk_i) begin
+    if (rst_ni && u_mvp.u_direct.phase_q == u_mvp.u_direct.DP_WAIT
+        && u_mvp.u_direct.cl_state_i == hv_mvp_pkg::CE_READY
+        && u_mvp.u_direct.cl_mb_o != u_mvp.u_direct.mb_i) begin
+      check(0, $sformatf("macroblock %0d took the co-located entry of macroblock %0d%s",
+                         u_mvp.u_direct.mb_i, u_mvp.u_direct.cl_mb_o, stop ? " under the stop" : ""));
+    end
     col_waiting <= rst_ni && u_mvp.u_direct.phase_q == u_mvp.u_direct.DP_WAIT
                 && u_mvp.u_direct.cl_state_i != hv_mvp_pkg::CE_READY;
     if (col_waiting && u_mvp.u_direct.phase_q != u_mvp.u_direct.DP_WAIT && stop) begin
@@ -770,10 +893,10 @@ module tb_mvp_direct;
 
   // With +stop_above=1 the stop comes instead while the window of the next
   // macroblock is not ready and the memory holds the co-located read back
-  // behind an above-row read taken STOP_WAIT cycles before
+  // behind an above-row read taken stop_wait cycles before
   function automatic bit above_late();
     return !above_valid && rd_queue.size() != 0 && rd_queue[0].win == WIN_WORK
-        && cycles - rd_taken[0] >= int'(STOP_WAIT);
+        && cycles - rd_taken[0] >= stop_wait;
   endfunction
 
   task automatic try_stop(int addr);
@@ -781,7 +904,7 @@ module tb_mvp_direct;
     held = 0;
     while (u_mvp.state_q != u_mvp.MS_IDLE) begin
       held = (u_mvp.u_direct.phase_q == u_mvp.u_direct.DP_WAIT) ? held + 1 : 0;
-      if (stop_above == 0 ? held >= STOP_WAIT : held >= 10 && above_late()) begin
+      if (stop_above == 0 ? held >= stop_wait : held >= 10 && above_late()) begin
         apply_stop(addr);
         return;
       end
@@ -801,6 +924,7 @@ module tb_mvp_direct;
              u_mvp.u_mem.rd_inflight_q);
     stop       = 1'b1;
     stopped    = 1'b1;
+    stop_exact = 1'b1;
     stop_count++;
     mvp_cycles = 0;
     all_cycles = 0;
@@ -1018,6 +1142,10 @@ module tb_mvp_direct;
     if (!$value$plusargs("stop_above=%d", stop_above)) stop_above = 0;
     if (!$value$plusargs("late_col=%d", late_col)) late_col = 0;
     if (!$value$plusargs("late_above=%d", late_above)) late_above = 0;
+    if (!$value$plusargs("stop_wait=%d", stop_wait)) stop_wait = 100;
+    if (!$value$plusargs("overlap=%d", overlap)) overlap = 0;
+    r_hold = 1'b0; meets = 0; hold_ends = 0; hold_cycles = 0;
+    stop_exact = 1'b0; stop_cuts = 0;
     void'($urandom(seed));
     load_slices();
     load_mbs();
@@ -1042,7 +1170,9 @@ module tb_mvp_direct;
                  ? int'(slices[s + 1].hdr.first_mb) : 0;
       tag_pic[slices[s].hdr.sp_tag] = slices[s].pic;
       // Records of the previous slice leave before its tag is reused
-      while (busy || mb_valid) @(negedge clk_i);
+      if (overlap == 0 || s == 0 || slices[s - 1].pic != slices[s].pic) begin
+        while (busy || mb_valid) @(negedge clk_i);
+      end
       if (slices[s].pic == stop_pic) late_on = 1'b1;
       // With early set, the lists of the next slice follow those of this
       // slice before its first macroblock, as when the front end parses the
@@ -1073,10 +1203,15 @@ module tb_mvp_direct;
       check(switch_count > 0 && window_checks > 0, "no switch or no window checked");
     end
     if (stop_pic >= 0) begin
-      $display("%0d records under the stop, %0d direct macroblocks without co-located data",
-               stop_records, col_missing);
+      $display("%0d records under the stop, %0d direct macroblocks without co-located data, %0d cut",
+               stop_records, col_missing, stop_cuts);
       check(stop_count == 1, "no stop at a co-located wait");
       check(col_missing > 0, "no direct macroblock left without its co-located data");
+    end
+    if (overlap > 0) begin
+      $display("%0d slice starts met the write of the column before, %0d holds ended unmet", meets,
+               hold_ends);
+      check(meets > 0, "no read met the write of its column");
     end
     if (col_waits > 0) begin
       $display("MEASURE co-located wait: %0d cycles over %0d macroblocks", col_cycles, col_waits);
