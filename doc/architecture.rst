@@ -403,13 +403,13 @@ flight either. The next grant waits for them as well, and the record
 follows the writes through the scheduler's wait for the context's writes.
 After the stop the MVP sends its last records without their above and
 co-located writes, because a full write queue waits for write responses.
-It issues no further read, and a direct macroblock whose co-located entry
-is not loaded goes on without it and takes every co-located block as
-intra. Spatial direct then sets no colZeroFlag, and temporal direct
-predicts zero vectors from index 0 of both lists, in CAVLC and CABAC
-slices alike. No row below is decoded in the stopped picture, and the
-missing co-located motion belongs to a picture that is kept only as a
-damaged reference. The reads in flight at the stop are taken and dropped
+It issues no further read. A direct macroblock whose co-located entry is
+not loaded is cut short and leaves as a concealed macroblock, because the
+read can return far later than the stop bound allows. The entry lookup
+keeps the macroblock's own address under the stop, so the loaded entry of
+another macroblock is never taken for it. No row below is decoded in the
+stopped picture, and the missing co-located motion belongs to a picture
+that is kept only as a damaged reference. The reads in flight at the stop are taken and dropped
 when they return. A co-located entry in flight is marked stale and ends
 without data, and a slot of the above-row ring in flight is emptied and
 does not take its beats. Under a stop every record leaves the MVP within
@@ -496,6 +496,16 @@ from the syntax decoder's next position when a stop ends the slice before
 its end is reported. A removed reference (ERROR bit 11) alone does not
 mark the picture.
 
+A direct macroblock that a stop cuts short marks the picture as well. The
+MVP raises ``col_open_o`` while a direct macroblock in the syntax
+decoder's output register or in the MVP has not taken its co-located
+motion, and keeps it raised after a cut until the stop falls. The front
+end latches the damaged flag in the first cycle of ``T_END`` only once
+that signal is low, or at once under a stop or drain, in which case the
+signal marks the picture. A picture end offered without the flag
+therefore follows the last co-located wait of its picture, and a later
+stop can no longer change any of its macroblocks.
+
 At a switch in mid-slice E reads the outgoing context's slice parameter
 entry back from the table into the save record and then sends ``REC_END``
 for it, so the entry is freed by D like that of an ended slice and a
@@ -577,6 +587,15 @@ motion record of the last window it handed out and saves that one when the
 MVP's next macroblock is the window's. On a resume ``hv_mvp_mem`` starts
 the stream's above reads only once the restore has ended, because the
 kept record must be in place before the ring reads that column from DRAM.
+
+An above record write blocks the ring's reads of its column from the
+cycle in which ``hv_mvp_wr`` takes it until its write response, and a read
+of a column is not issued in the cycle in which a write of that column is
+taken. In the other order, an above record is not issued to the memory
+while a ring read of its column is out, so the read returns the record it
+was issued for. A co-located read waits while its frame slot has a
+co-located write to answer, also in the cycle in which that write is
+taken.
 
 5. Memory
 =========

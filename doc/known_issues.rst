@@ -145,20 +145,6 @@ Test                                    Reason
                                         passes of the sweep in the regress set. The
                                         version before the two job entries per context misses as
                                         well, by 15,772 to 16,378 against about 9,240
-``top/stop_colocated_cavlc_temporal``   In the regress set, seven pictures of jobs stopped after
-                                        their last macroblock are output as clean with 240 to 413
-                                        samples off the model. With co-located reads answered
-                                        400 cycles late, the stop found the last macroblock in
-                                        the MVP waiting for its co-located read, and the MVP
-                                        built its temporal direct vectors from intra co-located
-                                        data, as it does for every direct macroblock whose
-                                        co-located data has not arrived at a stop. The
-                                        syntax decoder had counted every macroblock, so the
-                                        picture's coverage was full and its output record has no
-                                        damaged flag. A probe copy that printed each such
-                                        substitution showed it for macroblock 11 of job 95, whose
-                                        macroblocks 10 and 11 differ. The version before the two
-                                        job entries per context fails the same way (10 pictures)
 ``top/reset_late``                      In the regress set, the reset that should meet the second
                                         picture 6,000 cycles after the bench takes the first job
                                         record meets no decode, which the test reports as
