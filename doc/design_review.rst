@@ -196,11 +196,12 @@ T17    A macroblock written at its slice end was         High      The second wr
        written again after its edge filter, and the                write of its context is answered
        unfiltered copy could land last
 T18    A budget stop waited for unit steps that depend   High      Under a stop the MVP issues no read and     top/stop_colocated_cavlc, top/stop_colocated_cabac, top/stop_save_three, top/stop_slices_cabac_three, top/front_stop_trio, mvp/stop_col_spatial, estage/stop_save_held, estage/stop_cabad_init
-       on the memory: direct macroblocks of a B picture            takes a missing co-located entry as intra,
-       waiting for co-located reads 1,090 cycles late              the save port takes every request of a
-       (up to 3,622 charged cycles past the budget), a             unit at once after a quit, ``ST_SAVE``
-       switch save waiting for its write response (304)            exits at a stop, and the CABAD's context
-       and a CABAC slice start (125)                               initialization stops
+       on the memory: direct macroblocks of a B picture            conceals a direct macroblock whose
+       waiting for co-located reads 1,090 cycles late              co-located entry is missing (its picture
+       (up to 3,622 charged cycles past the budget), a             is damaged), the save port takes every
+       switch save waiting for its write response (304)            request of a unit at once after a quit,
+       and a CABAC slice start (125)                               ``ST_SAVE`` exits at a stop, and the
+                                                                   CABAD's context initialization stops
 T19    The errors of a stopped job's picture end         Medium    The holder reports the errors of a          top/stop_marking_refs1, top/stop_marking_refs2, estage/stop_late_err
        reached neither its job record nor ERROR, so a              dropped picture-end answer on a late error
        marking that removed a reference left no ERROR              port, and the scheduler adds them to the
