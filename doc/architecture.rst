@@ -497,14 +497,16 @@ its end is reported. A removed reference (ERROR bit 11) alone does not
 mark the picture.
 
 A direct macroblock that a stop cuts short marks the picture as well. The
-MVP raises ``col_open_o`` while a direct macroblock in the syntax
+MVP raises ``col_wait_o`` while a direct macroblock in the syntax
 decoder's output register or in the MVP has not taken its co-located
-motion, and keeps it raised after a cut until the stop falls. The front
-end latches the damaged flag in the first cycle of ``T_END`` only once
-that signal is low, or at once under a stop or drain, in which case the
-signal marks the picture. A picture end offered without the flag
-therefore follows the last co-located wait of its picture, and a later
-stop can no longer change any of its macroblocks.
+motion, and ``col_cut_o`` from a cut until the stop falls. The front end
+latches the damaged flag in ``T_END`` only once ``col_wait_o`` is low, and
+a cut then marks the picture. Under a stop the wait ends within the MVP's
+stop bound, and the job result waits for those records anyway. A drain
+does not stop the MVP, so it ends the wait at once, and a macroblock
+still waiting then marks the picture. A picture end offered without the
+flag therefore follows the last co-located wait of its picture, and a
+later stop can no longer change any of its macroblocks.
 
 At a switch in mid-slice E reads the outgoing context's slice parameter
 entry back from the table into the save record and then sends ``REC_END``

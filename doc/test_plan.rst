@@ -287,7 +287,7 @@ above read 1,000 cycles late: every held record leaves without     stop_col_temp
 the read, within 64 cycles, and the pictures decoded after it      stop_above_spatial,
 match the model. Under the stop each record up to the first        stop_above_temporal,
 macroblock cut short is the model's, the cut one is concealed      stop_col_*_cut
-with ``col_open_o`` raised, and no direct macroblock takes the
+with ``col_cut_o`` raised, and no direct macroblock takes the
 co-located entry of another one. The cut tests stop 20 cycles
 into the wait of a temporal direct, a spatial direct and a B_Skip
 macroblock whose co-located motion is not intra

@@ -42,7 +42,7 @@ module tb_mvp_direct;
   logic         busy;
   logic         work_busy;
   logic         rec_busy;
-  logic         col_open;
+  logic         col_cut;
   logic         stop;
 
   logic         hold;
@@ -143,7 +143,8 @@ module tb_mvp_direct;
     .mv_wrsp_i           (mv_wrsp),
     .busy_o              (busy),
     .work_busy_o         (work_busy),
-    .col_open_o          (col_open),
+    .col_wait_o          (),
+    .col_cut_o           (col_cut),
     .rec_busy_o          (rec_busy)
   );
 
@@ -552,7 +553,7 @@ module tb_mvp_direct;
     if (rec.mbc == MBC_CONCEAL) begin
       stop_cuts++;
       stop_exact = 1'b0;
-      check(col_open, $sformatf("pic %0d mb %0d: cut short by the stop without the damage report",
+      check(col_cut, $sformatf("pic %0d mb %0d: cut short by the stop without the damage report",
                                 key / 65536, key % 65536));
     end else begin
       check_rec(rec);

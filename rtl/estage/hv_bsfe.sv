@@ -82,7 +82,8 @@ module hv_bsfe
   input  logic                      slice_end_i,
   input  logic                      slice_err_i,
   input  logic       [MBADDR_W-1:0] slice_last_mb_i,
-  input  logic                      col_open_i,
+  input  logic                      col_wait_i,
+  input  logic                      col_cut_i,
 
   // Slice parameter table
   output logic                  spt_alloc_req_o,
@@ -549,7 +550,8 @@ module hv_bsfe
     .slice_end_i     (slice_end_i),
     .slice_err_i     (slice_err_i),
     .slice_last_mb_i (slice_last_mb_i),
-    .col_open_i      (col_open_i),
+    .col_wait_i      (col_wait_i),
+    .col_cut_i       (col_cut_i),
     .state_o         (state_q),
     .ctx_o           (job_ctx),
     .desc_o          (job_desc),

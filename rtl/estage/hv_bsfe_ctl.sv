@@ -122,7 +122,8 @@ module hv_bsfe_ctl
   input  logic                      slice_end_i,
   input  logic                      slice_err_i,
   input  logic       [MBADDR_W-1:0] slice_last_mb_i,
-  input  logic                      col_open_i,
+  input  logic                      col_wait_i,
+  input  logic                      col_cut_i,
 
   // Job and picture state
   output bsfe_state_e                state_o,
@@ -277,9 +278,10 @@ module hv_bsfe_ctl
 
   // Damaged picture: slice errors, or macroblocks that no slice sent before
   // the job end, which are concealed then or cut off by the stop. A direct
-  // macroblock still waiting for its co-located motion is cut off as well.
+  // macroblock that the stop cut short counts as well, and so does one that
+  // still waits under a drain.
   assign damaged_now = pic_damaged_q || ((errors_q & DAMAGE_ERRORS) != '0) || !pic_full_q
-                    || col_open_i;
+                    || col_cut_i || col_wait_i;
   assign damaged_o = damaged_q;
 
   // ==========================================================================
@@ -657,12 +659,13 @@ module hv_bsfe_ctl
         // Picture and job end
         // A job stopped with no picture open leaves the DPB as it was, so
         // its end-of-stream flush is not sent either. The picture end waits
-        // until the last direct macroblock has its co-located motion,
-        // because a stop after the end could no longer mark the picture as
-        // damaged. A stop ends the wait.
+        // until the last direct macroblock has its co-located motion or has
+        // been cut short, because a stop after the end could no longer mark
+        // the picture as damaged. Under a stop the MVP ends the wait within
+        // its stop bound. A drain, which does not stop the MVP, ends it.
         T_END: begin
           if (!end_open_q) begin
-            if (abort || !col_open_i) begin
+            if (!col_wait_i || drain_i[ctx_q]) begin
               damaged_q <= damaged_now;
               if (halted_q || drain_i[ctx_q] || !(pic_open_q || (desc_q.eos && !stop_q))) begin
                 state_q <= T_JOB_END;
@@ -794,6 +797,7 @@ module hv_bsfe_ctl
   `HV_ASSERT(a_no_store_busy, !ps_store || !ps_busy_i)
   `HV_ASSERT_KNOWN(a_state_known, state_q)
   `HV_ASSERT(a_restore_drop_stopped, !restore_drop || stop_q)
-  `HV_ASSERT(a_end_col_taken, !(state_q == T_END && end_open_q && !damaged_q) || !col_open_i)
+  `HV_ASSERT(a_end_col_taken,
+             !(state_q == T_END && end_open_q && !damaged_q) || !(col_wait_i || col_cut_i))
 
 endmodule

@@ -259,7 +259,8 @@ module hv_estage
   logic       [   UNITS-1:0] unit_wdat_ready;
   logic       [   UNITS-1:0] unit_wrsp_valid;
   logic                      end_held;
-  logic                      mvp_col_open;
+  logic                      mvp_col_wait;
+  logic                      mvp_col_cut;
 
   hv_estage_front u_front (
     .clk_i            (clk_i),
@@ -314,7 +315,8 @@ module hv_estage
     .slice_end_i      (slice_end),
     .slice_err_i      (slice_err),
     .slice_last_mb_i  (slice_last_mb),
-    .col_open_i       (mvp_col_open),
+    .col_wait_i       (mvp_col_wait),
+    .col_cut_i        (mvp_col_cut),
     .ref_valid_o      (ref_valid),
     .ref_o            (ref_entry),
     .bsfe_alloc_req_o (bsfe_alloc_req),
@@ -556,7 +558,8 @@ module hv_estage
     .mv_wrsp_valid_i    (mvp_wrsp_valid_i),
     .mv_wrsp_ready_o    (mvp_wrsp_ready_o),
     .mv_wrsp_i          (mvp_wrsp_i),
-    .col_open_o         (mvp_col_open),
+    .col_wait_o         (mvp_col_wait),
+    .col_cut_o          (mvp_col_cut),
     .busy_o             (mvp_busy),
     .work_busy_o        (mvp_work_busy),
     .rec_busy_o         (mvp_rec_busy)

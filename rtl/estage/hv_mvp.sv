@@ -87,8 +87,10 @@ module hv_mvp
   output logic      mv_wrsp_ready_o,
   input  mem_wrsp_t mv_wrsp_i,
 
-  // A direct macroblock inside that has not taken its co-located motion
-  output logic col_open_o,
+  // Direct macroblocks without their co-located motion: one still waiting,
+  // and one cut short by the stop
+  output logic col_wait_o,
+  output logic col_cut_o,
 
   output logic busy_o,
   output logic work_busy_o,
@@ -430,10 +432,10 @@ module hv_mvp
     end
   end
 
-  // The front end holds the picture end while this is set, and takes it as
-  // damaged when a stop ends the picture
-  assign col_open_o = (syn_valid_i && direct_need) || (state_q == MS_DIRECT && direct_waiting)
-                   || cut_q;
+  // The front end holds the picture end while a direct macroblock waits, and
+  // takes the picture as damaged after a cut
+  assign col_wait_o = (syn_valid_i && direct_need) || (state_q == MS_DIRECT && direct_waiting);
+  assign col_cut_o  = cut_q;
 
   hv_mvp_mem u_mem (
     .clk_i            (clk_i),
