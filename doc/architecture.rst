@@ -329,7 +329,11 @@ Specification, section 8.1, rule O2). The wait begins when the job's marker
 leaves the head, so the marker must enter the buffer ahead of every record
 of the next job. A marker that finds both of its entries taken waits
 outside the buffer, and the scheduler starts no job of its context until it
-is in (``mark_wait_o`` of ``hv_sched_fence``). E's records of other
+is in (``mark_wait_o`` of ``hv_sched_fence``). Waiting markers queue in
+job-end order, one row per context. A context has at most one marker
+waiting, so the queue never runs full and a job result never waits for a
+marker entry, which would tie a stopped job's result to another job's
+fence. E's records of other
 contexts still go ahead of a waiting marker, so the last records of a
 stopped job never wait for a marker entry. ``hv_top`` holds the MVP's
 frame-store reads of the context until the same fence, because the
