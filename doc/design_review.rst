@@ -222,4 +222,39 @@ T22    With the next job started ahead, its direct       High      The MVP's fra
        slot that the job before was still writing, and             a late error goes to the job that E ran
        a stopped job's late error went into the record             last
        of the job before it
+T23    A job-end marker that found both of its places    High      The scheduler starts no job of a context    sched/mark_wait, a_mark_first and a_start_quiet of hv_sched in every top-level test (no top-level test reaches the case, section 3 of the known issues)
+       in the E-to-R buffer taken let its context's                while its marker waits outside the buffer,
+       next job start, so that job's records passed the            and fence_wait_o covers that wait
+       head hold, and a P picture read its reference
+       before the IDR picture's pixel writes were
+       answered
+T24    A job end waited for a marker place, which frees  Medium    Waiting markers queue in job-end order,     a_mark_once and a_mark_room of hv_sched_fence in every top-level test (no test reaches the case)
+       only behind another job's fence, so a stopped               one row per context
+       job's result could wait for write responses
+T25    A stop met direct macroblocks waiting for co-     High      A direct macroblock cut short by a stop is  top/stop_direct_cabac_spatial, top/stop_direct_cavlc_temporal, top/stop_colocated_2x2, top/stop_colocated_cavlc_temporal, mvp/stop_col_temporal_cut, mvp/stop_col_spatial_cut, mvp/stop_col_skip_cut
+       located reads 1,195 cycles late. They took intra            concealed and marks its picture, and the
+       co-located data, or the entry of another                    lookup keeps its own address
+       macroblock, and the picture was output as not
+       damaged with 663 samples wrong
+T26    A job record was written about 1,500 cycles       High      E counts its open writes per context of     top/fence_colocated, estage/write_busy, the record-order check of every top-level test
+       before the job's co-located motion writes were              the request, and a context's next job and
+       answered, because E's busy went to the context              its record wait for them
+       that held E
+T27    A budget stop during a parameter-set store        High      The job ends at once and the store          top/ps_stop_5x3, estage/stop_ps_store
+       waited for the memory unit to take the store's              finishes in the background, and a later
+       beats, 386 charged cycles past the budget                   SPS or PPS waits for the table buffer
+T28    A read and a write of one above-row column taken  High      The MVP compares the write taken in the     mem_smoke/read_write_same_cycle, mvp/above_meet
+       in the same cycle were not ordered, in the MVP              read's cycle, and the memory unit holds a
+       and in the memory unit                                      write behind a read of its bytes taken in
+                                                                   the same cycle
+T29    A CABAC slice cut inside a macroblock withdrew    Low       The request assertions allow the drop of a  top/conceal_p_trunc_res_cabac
+       the syntax decoder's waiting CABAD request,                 failed macroblock
+       which its assertions did not allow
 =====  ================================================  ========  ==========================================  ==============================
+
+Rows T23 to T29 come from a later report of faults in the job order and
+stop paths, each given with its input and a trace of one run. T24 was found
+while the mend of T23 was read. The mends of T23 to T27 change the
+architecture (the job-end marker queue, E's write count per context and the
+background store of a stopped job), and they did not get a separate review
+by reviewers outside the work.
