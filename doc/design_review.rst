@@ -222,7 +222,7 @@ T22    With the next job started ahead, its direct       High      The MVP's fra
        slot that the job before was still writing, and             a late error goes to the job that E ran
        a stopped job's late error went into the record             last
        of the job before it
-T23    A job-end marker that found both of its places    High      The scheduler starts no job of a context    sched/mark_wait, a_mark_first and a_start_quiet of hv_sched in every top-level test (no top-level test reaches the case, section 3 of the known issues)
+T23    A job-end marker that found both of its places    High      The scheduler starts no job of a context    sched/mark_wait, a_mark_first and a_start_quiet of hv_sched in every top-level test (no top-level test reaches the case, section 4 of the known issues)
        in the E-to-R buffer taken let its context's                while its marker waits outside the buffer,
        next job start, so that job's records passed the            and fence_wait_o covers that wait
        head hold, and a P picture read its reference

@@ -303,6 +303,36 @@ The following weaknesses were found by the tests, by ``make synth``,
 
 Entropy stage and scheduling
 
+- A job-end marker that waits for a place in the E-to-R buffer while its
+  context could start its next job is shown only in the scheduler bench
+  (``sched/mark_wait``). A top-level run of three contexts with 1x1
+  pictures and pixel writes answered 3,000 and 8,000 cycles late did not
+  reach it, because the P job of the context with late writes keeps E
+  busy for that context until those writes are answered, so no other
+  context is granted while its records wait. The assertions
+  ``a_mark_first``, ``a_mark_once`` and ``a_start_quiet`` run in every
+  top-level test.
+- The queue of waiting job-end markers in ``hv_sched_fence`` (one row per
+  context) was added after reading the code. Without it a job end waited
+  for a marker place, which frees only behind the fence of another job. No
+  test reached a job end that waited there, before or after the change.
+- A parameter-set store left running by a stopped job holds the table
+  buffer, so an SPS or PPS of a later job, of any context, waits in its NAL
+  header until the store has read its last beat, and the later job's own
+  load or store waits for the store's last write response. These cycles
+  are charged to the later job. ``estage/stop_ps_store`` measured 352 and
+  388 cycles with write requests held 400 cycles. An SPS with a POC cycle
+  table of five chunks reads each chunk after the write response of the
+  one before, so at write responses of 1,500 cycles the wait can reach
+  about 6,000 cycles (reasoned from the code, not run). No test stops an
+  SPS store whose POC cycle table has more than one chunk.
+- The context queues of the write count in ``hv_estage`` hold 20 entries
+  per client, sized for the memory unit's limit of 18 writes per client
+  (16 in its completion ring and 2 in its window check). A change of that
+  limit needs deeper queues, which ``a_wr_queue_room`` checks.
+- The job-end marker queue, the write count of E per context and the
+  background store of a stopped job change the architecture and did not
+  get a separate design review (Harpswell-VDEC Design Review, section 4).
 - After a stopped job gives its result, the next grant waits until R has
   taken the records in the spare entries of the E-to-R buffer and the
   MVP's memory work of the stopped job has ended, the reads it dropped
