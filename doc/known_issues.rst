@@ -154,25 +154,21 @@ Test                                    Reason
                                         clean decode after it pass, and
                                         ``top/reset_mid_decode`` (400 cycles, in CI) still resets
                                         in mid-decode
-``top/stop_marking_refs1``              Neither budget of its sweep (66 and 91 percent of the
-                                        1,642 charged cycles of the picture under test) stops
-                                        the job in slice data, which the test checks as
-                                        ``stop_place``. It passed before the synthesis and
-                                        layout changes of this version (MC fill register, window
-                                        table, split units, boundary strengths one edge pair a
-                                        cycle), which moved the timing of the picture. The one
-                                        stop comes after all six macroblocks, 12 cycles past its
-                                        budget of 1,425 against the bound of 100. The shift was
-                                        not traced
-``top/budget_bound_refs``               The budget sweep (from 45 percent in steps of 60 cycles,
-                                        reference reads 500 cycles slower) reaches the cycle
-                                        watchdog of 4 million cycles with 11 of 12 macroblocks
-                                        decoded at a budget of 10,269. The picture under test
-                                        takes 10,892 charged cycles without a budget after the
-                                        synthesis and layout changes of this version, and the
-                                        sweep needs more jobs than the watchdog allows. Every
-                                        stop stayed within 6 cycles of its budget. The slowdown
-                                        was not traced
+``top/budget_sweep``                    Job 29 of ``streams/budget_2x1``, with a budget of 130
+                                        percent of the 635 charged cycles of the first P job,
+                                        stops at 829 charged cycles with both macroblocks
+                                        decoded, and the test expects every job above 120
+                                        percent to end. The jobs are posted back to back, and
+                                        each starts while the job before is still in R and D.
+                                        Job 29 was granted 1,122 cycles after the end of job 28
+                                        (1,235 on the version before) and took 775 cycles to its
+                                        first macroblock (730 before), so its picture came 68
+                                        cycles sooner after job 28, but 45 more of its cycles
+                                        were charged. Where those cycles went inside E was not
+                                        traced. The charged wait behind the job before, as in
+                                        ``top/budget_bound_slices``, is the likely cause. The
+                                        same job took 786 charged cycles before, and job 31
+                                        takes 774 now against 812
 ``top/budget_bound_slices``             No stop of the sweep lands at the start of slice 1 (two
                                         macroblocks of the 4x3 picture), which the test checks
                                         as ``stop_place``. The victim's jobs are posted back to

@@ -240,6 +240,7 @@ module tb_sched_smoke;
     .job_done_i        (job_done),
     .fence_valid_i     (fence_valid),
     .fence_ctx_i       (fence_ctx),
+    .mark_wait_i       ('0),
     .stop_o            (stop),
     .out_valid_i       (out_valid),
     .out_ready_o       (out_ready),

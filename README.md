@@ -37,12 +37,12 @@ for bit) or against a reference written from the specification.
 
 | Unit | Works now |
 |---|---|
-| `hv_regs`, `hv_sched` | Register map with clear-on-read statistics held in RAM, descriptor fetch, WDRR with the latency class and debt rules and the owed credit of a backlogged context that waits or leaves E with credit, E never left idle at a switch point at any QUANTUM, watchdog that stops a job in the cycle its budget runs out, drains that start no job, end idle or halted only when no transaction of the context remains and give an ended job status 5 (4) when its records were still in R or D, records and data waiting between E and R counted as work of their context, drains with the memory errors in the job record, completion records and ring room, two job entries per context with the next descriptor read ahead, so that a context's next job starts while the records of the one before are pending, its R records and MVP frame-store reads held until every R and D write of the job before is answered (a fence per job), and a holder that ends its job with credit keeping E for its next job |
-| `hv_mem` | Separate read and write queues and ID pools, a write held until every earlier work-window read of its bytes has returned, a write burst held while an earlier burst of any of its beats has no response, every taken write issued also while its context drains, a context kept busy while its memory error waits for the job record, window checks, bank-pattern XOR, 256-byte bursts, reference-fetch ordering and merging, drains; Murphi model of its messages (`make model`) |
-| `hv_bsfe`, `hv_picmgr` | NAL parsing, emulation prevention four bytes a cycle in headers, slice data and skipped data, SPS, PPS and slice headers, parameter-set tables in the work window with the SPS and PPS ids stored since the enable kept on chip, POC type 1 cycles of up to 255 entries, stops in every front-end state with no offer withdrawn, the damaged flag from the picture's coverage, switch points in long NAL data; POC (also of non-existing frames with POC type 1), marking, P and B lists with the concealment source of each slice, bumping, frame slots and the slot-fit check, the DPB image of a context read at every grant beside the restore, the picture end answered before the image store and that of a stopped job handed over without waiting for its answer |
+| `hv_regs`, `hv_sched` | Register map with clear-on-read statistics held in RAM, descriptor fetch, WDRR with the latency class and debt rules and the owed credit of a backlogged context that waits or leaves E with credit, E never left idle at a switch point at any QUANTUM, watchdog that stops a job in the cycle its budget runs out, drains that start no job, end idle or halted only when no transaction of the context remains and give an ended job status 5 (4) when its records were still in R or D, records and data waiting between E and R counted as work of their context, drains with the memory errors in the job record, completion records and ring room, two job entries per context with the next descriptor read ahead, so that a context's next job starts while the records of the one before are pending, its R records and MVP frame-store reads held until every R and D write of the job before is answered (a fence per job), no next job of a context while the job-end marker of its job before waits outside the E-to-R buffer, job-end markers queued so that a job result never waits for a marker place, E's writes counted per context until their responses so that a record follows every E write of its job, and a holder that ends its job with credit keeping E for its next job |
+| `hv_mem` | Separate read and write queues and ID pools, a write held until every work-window read of its bytes taken before it or in the same cycle has returned, a write burst held while an earlier burst of any of its beats has no response, every taken write issued also while its context drains, a context kept busy while its memory error waits for the job record, window checks, bank-pattern XOR, 256-byte bursts, reference-fetch ordering and merging, drains; Murphi model of its messages (`make model`) |
+| `hv_bsfe`, `hv_picmgr` | NAL parsing, emulation prevention four bytes a cycle in headers, slice data and skipped data, SPS, PPS and slice headers, parameter-set tables in the work window with the SPS and PPS ids stored since the enable kept on chip, POC type 1 cycles of up to 255 entries, stops in every front-end state with no offer withdrawn, a parameter-set store of a stopped job finished in the background, the damaged flag from the picture's coverage, switch points in long NAL data; POC (also of non-existing frames with POC type 1), marking, P and B lists with the concealment source of each slice, bumping, frame slots and the slot-fit check, the DPB image of a context read at every grant beside the restore, the picture end answered before the image store and that of a stopped job handed over without waiting for its answer |
 | `hv_cabad` | Two bins a cycle by branch selection with a context-model cache, every CABAC element of I, P and B macroblocks, a queued residual block, intra mode or mvd y started with the bins that end the element before it, dirty-group save and restore |
 | `hv_cavlc`, `hv_mbsyn` | Every I, P and B macroblock type and sub-macroblock type in both entropy modes, I_PCM, skip runs, errors, concealment of gaps, slice tails and picture tails, the next residual block and intra mode queued behind the element in decode, a queued CAVLC block started in the cycle after the block before, CAVLC coefficient writes overlapped with the next block |
-| `hv_mvp` | P and B motion-vector prediction, co-located entries tagged by context and dropped when their bytes are written again, mvd components over the full range of the Recommendation, spatial and temporal direct, implicit weights, boundary strengths with both lists, co-located motion read ahead from the lists of each slice, concealment from RefPicList0[0] of the slice of the last decoded macroblock kept over a switch, reference lists staged per slice, above records read up to five macroblocks ahead |
+| `hv_mvp` | P and B motion-vector prediction, co-located entries tagged by context and dropped when their bytes are written again, mvd components over the full range of the Recommendation, spatial and temporal direct, implicit weights, a direct macroblock cut short by a stop before its co-located motion arrives concealed and its picture marked as damaged, above-row reads and writes of one column taken in one cycle ordered, boundary strengths with both lists, co-located motion read ahead from the lists of each slice, concealment from RefPicList0[0] of the slice of the last decoded macroblock kept over a switch, reference lists staged per slice, above records read up to five macroblocks ahead |
 | `hv_estage` | The six E units wired together, with save and restore of every unit at the same time over a save port that routes reads by tag, and of the slice parameter entry (a row of four words a cycle) at a switch, a save abandoned when a stop or drain meets it, a restore abandoned when a stop meets it with its late read beats dropped at the save port, spare entries of the E-to-R buffer that take the last records of a stopped job, and a held slice end freed in one way with assertions that no entry is freed twice or left behind |
 | `hv_iqit`, `hv_intra`, `hv_rstage` | Dequantization and transforms at 48 cycles a macroblock back to back, the next macroblock transformed while the one before is rebuilt with the residual banks and output copy in RAM, the above row of the next macroblock position read ahead of its record, every intra mode, reconstruction of intra, inter, I_PCM and concealed macroblocks |
 | `hv_mc` | Reference cache of 128 sets, indexed by line column bits mixed with line row bits, slot and context, whose line state (valid bit, context and slot tag, number of the last window) is in one tag RAM word per bank and set, lines held by window numbers, sweeps for slot invalidations and drains beside the lookup of other slots and contexts, a sweep of every line after reset, 64 fills in flight, 6-tap and bilinear interpolation of one 4x4 block a cycle, default, explicit and implicit weights as one weighted sum per sample, copy concealment; Murphi model of the cache pipeline (`make model`) and a bounded proof that a hit stays in its context (`make formal`) |
@@ -109,7 +109,7 @@ weight's share, divided by its weight's share.
 | Picture start through `hv_top`, grant to first macroblock out of E | 786 mean, 849 worst in the same context | at most 1,200 (a quarter of a 16-macroblock picture at 300 cycles a macroblock) | `top/picstart_alone` |
 | The same after a switch from another context | 892 mean, 1,133 worst | at most 1,200 | `top/picstart_switch` |
 | E cycles of a switch between mid-slice contexts | 1,555 (a mid-slice save of 522 and an open-slice restore of 1,033), 3,347 most in `top/stress_9` with slow write responses | at most 600 (architecture) | `top/switch_cost`, `top/stress_9` |
-| Charged cycles from a budget run-out to the job result | 3 to 27 cycles after the stop in `estage/stop_phases`, 5 during each unit's restore also with the save reads held 2,000 cycles, 4 in `top/restore_stop` (save reads 3,000 cycles late), at most 9 past the budget in `top/budget_bound_refs` (slow reference reads), 11 in `top/budget_bound_slices` and `top/budget_bound_slices_three`, 7 at CABAC slice starts in `top/stop_slices_cabac_three`, 62 with co-located reads 1,090 cycles late in `top/stop_colocated_*`, 22 at switch saves with write responses 300 cycles late in `top/stop_save_three`, 6 in `top/front_stop_trio`, 5 to 49 cycles after the stop in `estage/stop_save_held` (save writes taken 400 cycles late) | at most 100 | `estage/stop_phases`, `estage/stop_restore_held`, `estage/stop_save_held`, `top/restore_stop`, `top/budget_bound_*`, `top/stop_*`, `top/front_stop_trio` |
+| Charged cycles from a budget run-out to the job result | 3 to 27 cycles after the stop in `estage/stop_phases`, 5 during each unit's restore also with the save reads held 2,000 cycles, 4 in `top/restore_stop` (save reads 3,000 cycles late), at most 9 past the budget in `top/budget_bound_refs` (slow reference reads), 11 in `top/budget_bound_slices` and `top/budget_bound_slices_three`, 7 at CABAC slice starts in `top/stop_slices_cabac_three`, 62 with co-located reads 1,090 cycles late in `top/stop_colocated_*`, 18 in `top/stop_direct_*` (co-located reads 1,195 cycles late, every cut picture output as damaged), 5 in `top/ps_stop_5x3` (write responses at 600 to 1,500 cycles), 4 cycles after a stop in a parameter-set store in `estage/stop_ps_store` (write requests held 400 cycles), 22 at switch saves with write responses 300 cycles late in `top/stop_save_three`, 6 in `top/front_stop_trio`, 5 to 49 cycles after the stop in `estage/stop_save_held` (save writes taken 400 cycles late) | at most 100 | `estage/stop_phases`, `estage/stop_restore_held`, `estage/stop_save_held`, `estage/stop_ps_store`, `top/ps_stop_5x3`, `top/restore_stop`, `top/budget_bound_*`, `top/stop_*`, `top/front_stop_trio` |
 | Cycles per macroblock through `hv_top`, the whole conforming set of 30 streams, each decoded alone | 235.9 (193 to 1,121 per stream, 230,698 macroblocks, every picture bit-exact), E busy 235, R 113 and D 146 a macroblock, on the version before this one | at most 300 | `make perf` |
 | Cycles per macroblock through `hv_top`, 4096x2304 I and P and 4096x2160 I, P and B streams decoded alone | 208.3 (`max_cabac`, 27.4 bits a macroblock) and 260.8 (`uhd_cavlc`, 24.3 bits a macroblock), every picture bit-exact, on an earlier version | at most 300 over the conforming set | `make perf` |
 | The same, 1920x1080 CABAC I, P and B | 231.9 on the CABAD change of this version, every picture bit-exact, the syntax decoder busy 231 and the CABAD 30 cycles a macroblock | at most 300 over the conforming set | `dv/perf/run_perf.py --only hd_cabac` |
