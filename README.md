@@ -129,9 +129,9 @@ weight's share, divided by its weight's share.
 | MC fill bytes against an uncached fetch, B pyramid 64x64, unit bench | 0.594 | at most 0.60 | `mc/b_pyramid` |
 | Read and write bursts per macroblock with the NV12 copy, `b_pyramid` | 6.1 read, 17.1 write | at most 48 and 24 | `top/bursts_b_pyramid` |
 | Read and write bursts per macroblock without the NV12 copy, `cavlc_p` | 5.3 read, 11.1 write | at most 48 and 24 | `top/bursts_cavlc_p_no_nv12` |
-| Worst setup slack at 333 MHz, ASAP7 slow corner, each unit on its own | `hv_intra` +1,243.3 ps, `hv_iqit` +949.8, `hv_regs` +765.8, `hv_mc` +528.5, `hv_bsfe` +480.7, `hv_dbf` +357.6, `hv_mvp` +287.2, `hv_mem` +283.2 (+365.7 in `make synth-hv_mem` after its write buffer was rebuilt on `hv_fifo`), `hv_cavlc` +263.2, `hv_picmgr` +261.7, `hv_sched` +230.3, `hv_cabad` +109.1, `hv_mbsyn` +72.3 | at least 0 | `make synth` |
-| Worst setup slack of the whole design | -353.5 ps, 99 endpoints, every one on a path between units (`hv_picmgr` record context into `hv_sched` and `hv_regs`, scheduler state into the CABAD, the bit reader of `hv_bsfe` through the top level) | at least 0 | `make synth` (`make sta-top`) |
-| Cells, flip-flops and RAM of the whole design | 1,790,390 cells, 234,087 flip-flops, 377,127 um2, 650 register-file macros with 4,354,368 bits, no array over 4,096 bits outside them | none | `make synth` (`syn/summary.py`) |
+| Worst setup slack at 333 MHz, ASAP7 slow corner, each unit on its own | `hv_intra` +1,243.3 ps, `hv_iqit` +949.8, `hv_regs` +765.8, `hv_mc` +528.5, `hv_bsfe` +377.8, `hv_dbf` +357.6, `hv_mem` +321.0, `hv_cavlc` +263.2, `hv_picmgr` +261.7, `hv_mvp` +251.4, `hv_sched` +232.1, `hv_cabad` +109.1, `hv_mbsyn` +72.3 | at least 0 | `make synth` |
+| Worst setup slack of the whole design | -410.3 ps, 199 endpoints in 15 start and end pairs, every one on a path between units (`hv_picmgr` record context into `hv_regs` and `hv_sched`, scheduler state into the CABAD, the bit reader of `hv_bsfe` through the top level) | at least 0 | `make synth` (`make sta-top`) |
+| Cells, flip-flops and RAM of the whole design | 1,795,912 cells, 235,067 flip-flops, 377,916 um2, 650 register-file macros with 4,354,368 bits, no array over 4,096 bits outside them | none | `make synth` (`syn/summary.py`) |
 | Layouts at 333 MHz, ASAP7 WC and BC, that passed every check | `hv_iqit_dc` (29,720 cells, setup +828.0 / +1,670.5 ps, hold +84.6 / +37.3 ps), `hv_iqit_tx8` (25,520 cells, setup +1,167.8 / +1,933.6 ps, hold +81.0 / +36.9 ps), `hv_mvp_bs` (21,463), `hv_mvp_ahead` (4,344), `hv_mc_cache_sweep` (941), and `hv_cavlc` (7,856) on an earlier version; every other layout entry not run to its end (see the known issues) | no negative slack, 0 unrouted, 0 DRC | `make pnr-<name>` |
 | Outputs known after reset from X, gate level, every bit in each of 32 cycles but the data buses of `dv/gate/data_outputs.txt` | synthesized `hv_regs` (18 outputs), `hv_sched` (28), `hv_iqit` (9), `hv_intra` (4), `hv_cavlc` (8), `hv_mbsyn` (44), `hv_mvp` (23), `hv_bsfe` (35), on the RTL of the version before this one | every output bit known | `make gate-UNIT` (`GATE_NETLIST` of `make synth-UNIT`) |
 | `hv_mc` reference cache and window queue | 456 macros (448 128x64, eight 64x64), 3,702,784 bits | none | `make synth-hv_mc` |
@@ -151,8 +151,10 @@ version, whose changes add cycles in the MC fill (two), the MVP boundary
 strengths (three a macroblock) and the E stage's load of the frame window
 at each grant (two).
 `.ci/run` on this version took about 2,080 s on 8 cores, in two parts (see the known issues). The
-synthesis figures come from one `make synth` of this version (`SYN_JOBS` 2,
-about an hour on a machine shared at a load average of 35 to 55). The
+synthesis figures come from the steps of `make synth` run on this version's
+RTL: each unit with `make synth-UNIT` on a commit whose sources of that
+unit are those of this version, then `make synth-top`, `make sta-top` and `syn/summary.py`, about 40
+minutes in all on an idle machine. The
 per-unit table of cells, flip-flops and macro bits is printed by
 `syn/summary.py`, which `make synth` runs last.
 
