@@ -55,19 +55,22 @@ contexts                                    covers the sweep after reset and the
                                             windows with their forwards, but no invalidation
                                             or drain sweep followed by a hit, which the
                                             Murphi model and ``mc/sweep_beside`` check
-Whole-design synthesis                      ``make synth`` runs to its end on this version and
-                                            fails only on the timing of the linked design:
-                                            -353.5 ps at 99 endpoints, every one on a path
-                                            between units. The worst start at the record
-                                            context of ``hv_picmgr`` and end in the window
-                                            table of ``hv_regs`` (-353.5 ps) or the record
-                                            writer of ``hv_sched`` (-44.2 ps), others run from
-                                            the context state of ``hv_sched`` into the CABAD
-                                            (-141.7 ps) and from the bit reader of ``hv_bsfe``
+Whole-design synthesis                      The steps of ``make synth`` run to their end on
+                                            this version and fail only on the timing of the
+                                            linked design: -410.3 ps at 199 endpoints in 15
+                                            start and end pairs, every one on a path between
+                                            units (-353.5 ps at 99 endpoints on the version
+                                            before). The worst start at the record context of
+                                            ``hv_picmgr`` and end in the window table of
+                                            ``hv_regs`` (-410.3 ps) or the completion state of
+                                            ``hv_sched`` (-131.3 ps), others run from the
+                                            context state of ``hv_sched`` into the CABAD
+                                            (-123.4 ps) and from the bit reader of ``hv_bsfe``
                                             through the top level back into its header view
-                                            (-39.4 ps). Each unit meets 333 MHz on its own,
-                                            and no array over 4,096 bits is left outside the
-                                            macros (section 3)
+                                            (-57.2 ps). Which change of this version
+                                            lengthened the worst path was not traced. Each
+                                            unit meets 333 MHz on its own, and no array over
+                                            4,096 bits is left outside the macros (section 3)
 ==========================================  ==================================================
 
 2. Failing Tests
@@ -234,7 +237,7 @@ Context switch in mid-slice              600 (architecture)  1,555 through hv_to
                                                              ``top/stress_9`` and 3,760 in    ``top/midrow_end``
                                                              ``top/midrow_end`` with slow
                                                              write responses
-Setup slack at 333 MHz, slow corner      at least 0          -353.5 ps (99 endpoints) in the    ``make synth``
+Setup slack at 333 MHz, slow corner      at least 0          -410.3 ps (199 endpoints) in the   ``make synth``
                                                              linked design, all between
                                                              units; every unit alone meets
                                                              (+72.3 ps in ``hv_mbsyn`` to
@@ -264,8 +267,8 @@ a macroblock on ``estage/cabac_i`` (447 before) while the CABAD decodes
 1.83 (``qp0``), 1.54 and 1.53 one element at a time and 1.63 with the
 elements sent ahead (``cabad/ahead_rate_cabac_i``).
 
-One ``make synth`` of this version ran every unit, the top level and the
-linked timing. Every unit meets 333 MHz on its own, and the summary lists
+The steps of ``make synth`` on this version ran every unit, the top level
+and the linked timing. Every unit meets 333 MHz on its own, and the summary lists
 no array over 4,096 bits outside the macros, because the windows of the
 context configuration moved into register files (``hv_regs`` from 92,928
 to 35,338 cells), the write buffers of ``hv_mem`` moved into register
@@ -276,8 +279,9 @@ own registers (-503.4 ps and the linked -2,853.7 ps at 30,319 endpoints
 before), ``hv_cabad`` shares one shifter between its two Exp-Golomb
 phases and steers the engine from a one-hot copy of its select (-408.7
 ps), and the header parser of ``hv_bsfe`` reads a registered copy of the
-bit reader's view (-74.9 ps). The linked design still fails at -353.5
-ps, on the 13 start and end pairs between units of the Features table,
+bit reader's view (-74.9 ps). The linked design still fails, at -410.3
+ps on this version, on the 15 start and end pairs between units of the
+Features table,
 and these paths were not mended, because each needs a register between
 two units and a new pass of the top-level tests.
 
