@@ -195,14 +195,17 @@ feature and each row of the design review table. Some rows of the test
 plan name only tests of the regress set, which are the longer variants
 (size limits, sweeps, further seeds, quanta and entropy modes). `make regress` runs every
 test, with the longer top-level runs, the further seeds, streams and
-variants below that line. It was not run in full on this version or the
-one before. On this version the regress tests of the changed areas were
-run one at a time and pass, or fail only on their listed checks (the
-four budget-bound window sweeps, the three full stress draws, three of
-the 24 gap seed runs, the two cut-header runs at SWITCH_N 1, `top/stress_9`, `top/drain_sweep_i`,
-`top/order_late_halt`, `top/conceal_slices_sw1`,
-`top/conceal_b_cbp_sw1` and `top/switch_stop`). Two versions before,
-it passed 556 of its 571 tests, and the failures are listed in
+variants below that line. It ran in full on the version before this one
+(778 tests, about 80 minutes at four jobs): 758 passed, the 19 listed
+failures failed only on their named checks, and `top/stop_colocated_2x2`
+failed on `stop_pixels` for the stopped direct macroblocks that this
+version conceals. It was not run in full on this version.
+`top/stop_colocated_2x2`, `top/stop_colocated_cavlc_temporal` and
+`top/stop_colocated_cabac_spatial` were run on this version and pass.
+`top/jobs_shares_1m`, the ten regress concealment and header-cut runs and
+the seven `top/waw_*` runs passed on the separate changes of this version
+before they were merged, and were not run again after. The failures are
+listed in
 [doc/known_issues.rst](doc/known_issues.rst).
 
 `make model` runs the Murphi models (Debian package rumur), outside CI.
