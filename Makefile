@@ -284,14 +284,10 @@ PNR_FLIST_hv_bsfe_spw   := rtl/hv_bsfe.f
 PNR_FLIST_hv_bsfe_ctl   := rtl/hv_bsfe.f
 PNR_FLIST_hv_bsfe_save  := rtl/hv_bsfe.f
 
-# Parts whose pins need a longer die edge than their cells give at the
-# default utilization (PPL-0024)
-PNR_UTIL_hv_bsfe_ctl    := 8
-
 PNR_FLOW = nice -n $(PNR_NICE) $(MAKE) --no-print-directory -C $(FLOW_HOME) \
            DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk WORK_HOME=$(CURDIR)/build/pnr/$(1)/flow \
            HV_UNIT=$(1) HV_ROOT=$(CURDIR) HV_WORK=$(CURDIR)/build/pnr/$(1) \
-           HV_PARAMS="$(PNR_PARAMS_$(1))" HV_UTIL=$(PNR_UTIL_$(1))
+           HV_PARAMS="$(PNR_PARAMS_$(1))"
 
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }

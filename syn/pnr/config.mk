@@ -50,7 +50,7 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Floorplan and placement
 # ============================================================================
 
-export CORE_UTILIZATION = $(if $(HV_UTIL),$(HV_UTIL),35)
+export CORE_UTILIZATION = 35
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN      = 2
 export PLACE_DENSITY    = 0.60
