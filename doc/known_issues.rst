@@ -43,7 +43,19 @@ Layout of every unit                        ``make pnr`` lists a layout entry fo
                                             entries were not laid out to their end (section
                                             5.7 of Synthesis and Timing). ``hv_bsfe_psbuf``
                                             has no output but its read data, so its reset test
-                                            has nothing to check and fails
+                                            has nothing to check and fails. This version
+                                            changes the sources of ``hv_sched``,
+                                            ``hv_mem_rd``, ``hv_mem_wr``, ``hv_bsfe_ctl``,
+                                            ``hv_bsfe_psmem``, ``hv_mvp`` and the top-level
+                                            logic, and the assertions of ``hv_mbsyn``. Of
+                                            these only ``hv_bsfe_ctl`` was laid out again, and
+                                            it stopped twice at pin placement (PPL-0024): its
+                                            4,549 pins need a die edge of 436.7 um, and its
+                                            8,081 cells give 213.4 um at the flow's
+                                            utilization of 35 percent and 428.8 um at a trial
+                                            setting of 8 percent, which was not kept. The
+                                            parts that passed are parts whose sources this
+                                            version does not change, and no ECO was run
 Gate-level top-level test                   Not run. The top-level bench runs only under
                                             Verilator, which does not take the ASAP7 cell
                                             models, and an Icarus run of about 1.8 million
