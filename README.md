@@ -132,7 +132,7 @@ weight's share, divided by its weight's share.
 | Worst setup slack at 333 MHz, ASAP7 slow corner, each unit on its own | `hv_intra` +1,243.3 ps, `hv_iqit` +949.8, `hv_regs` +765.8, `hv_mc` +528.5, `hv_bsfe` +377.8, `hv_dbf` +357.6, `hv_mem` +321.0, `hv_cavlc` +263.2, `hv_picmgr` +261.7, `hv_mvp` +251.4, `hv_sched` +232.1, `hv_cabad` +109.1, `hv_mbsyn` +72.3 | at least 0 | `make synth` |
 | Worst setup slack of the whole design | -410.3 ps, 199 endpoints in 15 start and end pairs, every one on a path between units (`hv_picmgr` record context into `hv_regs` and `hv_sched`, scheduler state into the CABAD, the bit reader of `hv_bsfe` through the top level) | at least 0 | `make synth` (`make sta-top`) |
 | Cells, flip-flops and RAM of the whole design | 1,795,912 cells, 235,067 flip-flops, 377,916 um2, 650 register-file macros with 4,354,368 bits, no array over 4,096 bits outside them | none | `make synth` (`syn/summary.py`) |
-| Layouts at 333 MHz, ASAP7 WC and BC, that passed every check | `hv_iqit_dc` (29,720 cells, setup +828.0 / +1,670.5 ps, hold +84.6 / +37.3 ps), `hv_iqit_tx8` (25,520 cells, setup +1,167.8 / +1,933.6 ps, hold +81.0 / +36.9 ps), `hv_mvp_bs` (21,463), `hv_mvp_ahead` (4,344), `hv_mc_cache_sweep` (941), and `hv_cavlc` (7,856) on an earlier version; every other layout entry not run to its end; each of these parts has the sources of this version, and of the parts that this version changes only `hv_bsfe_ctl` was laid out again, stopping at pin placement (see the known issues) | no negative slack, 0 unrouted, 0 DRC | `make pnr-<name>` |
+| Layouts at 333 MHz, ASAP7 WC and BC, that passed every check | `hv_iqit_dc` (29,720 cells, setup +828.0 / +1,670.5 ps, hold +84.6 / +37.3 ps), `hv_iqit_tx8` (25,520 cells, setup +1,167.8 / +1,933.6 ps, hold +81.0 / +36.9 ps), `hv_mvp_bs` (21,463), `hv_mvp_ahead` (4,344), `hv_mc_cache_sweep` (941), and `hv_cavlc` (7,856) on an earlier version; every other layout entry not run to its end; the sources of the parts that passed are unchanged in this version, and of the parts that this version changes only `hv_bsfe_ctl` was laid out again, stopping at pin placement (see the known issues) | no negative slack, 0 unrouted, 0 DRC | `make pnr-<name>` |
 | Outputs known after reset from X, gate level, every bit in each of 32 cycles but the data buses of `dv/gate/data_outputs.txt` | synthesized `hv_regs` (18 outputs), `hv_sched` (28), `hv_iqit` (9), `hv_intra` (4), `hv_cavlc` (8), `hv_mbsyn` (44), `hv_mvp` (23), `hv_bsfe` (35), on the RTL of the version before this one | every output bit known | `make gate-UNIT` (`GATE_NETLIST` of `make synth-UNIT`) |
 | `hv_mc` reference cache and window queue | 456 macros (448 128x64, eight 64x64), 3,702,784 bits | none | `make synth-hv_mc` |
 | Line and branch coverage of the CI tests, per unit | 94.5 to 100% of lines and 92.6 to 100% of branches in every unit but `hv_mvp` (80.2% and 76.0%), 96.2% and 94.6% over the block, every cover point of the test plan hit but one listed miss | at least 90% | `make coverage` |
