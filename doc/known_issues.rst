@@ -872,12 +872,8 @@ Testbenches and flow
   hits), which ``make coverage`` lists as a known miss without failing on
   it. The 28 cover properties in the RTL were all hit in this version's
   CI run.
-- ``.ci/run`` on a fresh clone with an empty HOME on 8 cores took 1,571
-  s for lint and test on this version and stopped at one failure,
-  ``top/budget_bound_refs``, which reached its cycle watchdog after 1,018
-  s. With that test listed, ``make elab coverage formal mutants`` on the
-  same clone passed in 504 s (10 proofs, 30 mutants killed or waived), so
-  the whole run is about 2,080 s against the half hour that CI aims at,
-  with a layout running beside it at the lowest priority. It was not run
-  again in one piece. The longer top-level variants run in ``make
-  regress``.
+- ``.ci/run`` on a fresh clone with an empty HOME on 8 cores passed in
+  1,153 s on this version, with a layout and a synthesis running beside it
+  at low priority. The same run on a machine with a quarter of the cores
+  would pass the half hour that CI aims at. ``top/budget_bound_refs`` takes
+  706 s of it. The longer top-level variants run in ``make regress``.

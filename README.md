@@ -135,7 +135,7 @@ weight's share, divided by its weight's share.
 | Layouts at 333 MHz, ASAP7 WC and BC, that passed every check | `hv_iqit_dc` (29,720 cells, setup +828.0 / +1,670.5 ps, hold +84.6 / +37.3 ps), `hv_iqit_tx8` (25,520 cells, setup +1,167.8 / +1,933.6 ps, hold +81.0 / +36.9 ps), `hv_mvp_bs` (21,463), `hv_mvp_ahead` (4,344), `hv_mc_cache_sweep` (941), and `hv_cavlc` (7,856) on an earlier version; every other layout entry not run to its end; the sources of the parts that passed are unchanged in this version, and of the parts that this version changes only `hv_bsfe_ctl` was laid out again, stopping at pin placement (see the known issues) | no negative slack, 0 unrouted, 0 DRC | `make pnr-<name>` |
 | Outputs known after reset from X, gate level, every bit in each of 32 cycles but the data buses of `dv/gate/data_outputs.txt` | synthesized `hv_regs` (18 outputs), `hv_sched` (28), `hv_iqit` (9), `hv_intra` (4), `hv_cavlc` (8), `hv_mbsyn` (44), `hv_mvp` (23), `hv_bsfe` (35), on the RTL of the version before this one | every output bit known | `make gate-UNIT` (`GATE_NETLIST` of `make synth-UNIT`) |
 | `hv_mc` reference cache and window queue | 456 macros (448 128x64, eight 64x64), 3,702,784 bits | none | `make synth-hv_mc` |
-| Line and branch coverage of the CI tests, per unit | 94.5 to 100% of lines and 92.6 to 100% of branches in every unit but `hv_mvp` (80.2% and 76.0%), 96.2% and 94.6% over the block, every cover point of the test plan hit but one listed miss | at least 90% | `make coverage` |
+| Line and branch coverage of the CI tests, per unit | 94.5 to 100% of lines and 92.7 to 100% of branches in every unit but `hv_mvp` (81.2% and 76.2%), 96.3% and 94.6% over the block, every cover point of the test plan hit but one listed miss | at least 90% | `make coverage` |
 
 `make perf` decodes the conforming set of the test plan (section 3)
 through `hv_top` with the DRAM model at a mean latency of 150 cycles and
@@ -150,7 +150,7 @@ latency latency_sw0`), and they passed. `make perf` was not run on this
 version, whose changes add cycles in the MC fill (two), the MVP boundary
 strengths (three a macroblock) and the E stage's load of the frame window
 at each grant (two).
-`.ci/run` on this version took about 2,080 s on 8 cores, in two parts (see the known issues). The
+`.ci/run` on a fresh clone of this version with an empty HOME passed in 1,153 s on 8 cores. The
 synthesis figures come from the steps of `make synth` run on this version's
 RTL: each unit with `make synth-UNIT` on a commit whose sources of that
 unit are those of this version, then `make synth-top`, `make sta-top` and `syn/summary.py`, about 40
