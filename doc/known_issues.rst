@@ -874,6 +874,5 @@ Testbenches and flow
   CI run.
 - ``.ci/run`` on a fresh clone with an empty HOME on 8 cores passed in
   1,153 s on this version, with a layout and a synthesis running beside it
-  at low priority. The same run on a machine with a quarter of the cores
-  would pass the half hour that CI aims at. ``top/budget_bound_refs`` takes
-  706 s of it. The longer top-level variants run in ``make regress``.
+  at low priority. It was not timed on fewer cores.
+  ``top/budget_bound_refs``, which passes again, takes 706 s of it. The longer top-level variants run in ``make regress``.
