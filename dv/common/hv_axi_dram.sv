@@ -107,15 +107,15 @@ module hv_axi_dram
   bit                               oldest_first = 0;
   int                               read_ready_percent = -1;
 
-  // Extra latency of the reads inside each range
-  longint unsigned                  slow_read_base     [$];
-  longint unsigned                  slow_read_bytes    [$];
-  int unsigned                      slow_read_delay    [$];
+  // Extra latency of the reads and of the write responses inside each range
+  typedef struct {
+    longint unsigned base;
+    longint unsigned bytes;
+    int unsigned     delay;
+  } slow_range_t;
 
-  // Extra latency of the write responses inside each range
-  longint unsigned                  slow_write_base    [$];
-  longint unsigned                  slow_write_bytes   [$];
-  int unsigned                      slow_write_delay   [$];
+  slow_range_t                      slow_reads         [$];
+  slow_range_t                      slow_writes        [$];
 
   // Extra latency of the response of the write armed in the store to fail
   int unsigned                      error_write_delay = 0;
@@ -210,11 +210,12 @@ module hv_axi_dram
     return longint'(addr) < last && longint'(addr) + 16 * beat_count > first;
   endfunction
 
-  function automatic int unsigned read_extra(logic [AXI_ADDR_W-1:0] addr);
-    foreach (slow_read_base[i]) begin
-      if (longint'(addr) >= slow_read_base[i] &&
-          longint'(addr) < slow_read_base[i] + slow_read_bytes[i]) begin
-        return slow_read_delay[i];
+  function automatic int unsigned slow_extra(bit write, logic [AXI_ADDR_W-1:0] addr);
+    slow_range_t ranges[$];
+    ranges = write ? slow_writes : slow_reads;
+    foreach (ranges[i]) begin
+      if (longint'(addr) >= ranges[i].base && longint'(addr) < ranges[i].base + ranges[i].bytes) begin
+        return ranges[i].delay;
       end
     end
     return 0;
@@ -222,35 +223,17 @@ module hv_axi_dram
 
   function automatic void add_slow_reads(longint unsigned base, longint unsigned bytes,
                                          int unsigned delay);
-    slow_read_base.push_back(base);
-    slow_read_bytes.push_back(bytes);
-    slow_read_delay.push_back(delay);
-  endfunction
-
-  function automatic int unsigned write_extra(logic [AXI_ADDR_W-1:0] addr);
-    foreach (slow_write_base[i]) begin
-      if (longint'(addr) >= slow_write_base[i] &&
-          longint'(addr) < slow_write_base[i] + slow_write_bytes[i]) begin
-        return slow_write_delay[i];
-      end
-    end
-    return 0;
+    slow_reads.push_back('{base: base, bytes: bytes, delay: delay});
   endfunction
 
   function automatic void add_slow_writes(longint unsigned base, longint unsigned bytes,
                                           int unsigned delay);
-    slow_write_base.push_back(base);
-    slow_write_bytes.push_back(bytes);
-    slow_write_delay.push_back(delay);
+    slow_writes.push_back('{base: base, bytes: bytes, delay: delay});
   endfunction
 
   function automatic void clear_slow_ranges();
-    slow_read_base.delete();
-    slow_read_bytes.delete();
-    slow_read_delay.delete();
-    slow_write_base.delete();
-    slow_write_bytes.delete();
-    slow_write_delay.delete();
+    slow_reads.delete();
+    slow_writes.delete();
   endfunction
 
   // Oldest burst of its ID, ready, picked at random among those
@@ -687,7 +670,7 @@ module hv_axi_dram
         burst.addr     = araddr_i;
         burst.len      = arlen_i;
         burst.beat     = 0;
-        burst.ready_at = pick_latency() + read_extra(araddr_i);
+        burst.ready_at = pick_latency() + slow_extra(1'b0, araddr_i);
         burst.resp     = store.is_error_page(araddr_i, arlen_i + 1) ? RESP_SLVERR : RESP_OKAY;
         port_owner(burst, 1'b0);
         if (check_order) check_read_order(burst);
@@ -787,7 +770,7 @@ module hv_axi_dram
           if (check_waw) check_write_after_write(burst);
           if (write_stats) note_issue_image(burst);
           burst.earlier.delete();
-          burst.ready_at = pick_latency(1'b1) + write_delay + burst.extra + write_extra(burst.addr);
+          burst.ready_at = pick_latency(1'b1) + write_delay + burst.extra + slow_extra(1'b1, burst.addr);
           if (burst.port_win == WIN_COMP) note_records(burst);
           resp_list.push_back(burst);
           void'(write_list.pop_front());

@@ -386,9 +386,7 @@
         end
       end
     join
-    u_dram.slow_read_base.delete();
-    u_dram.slow_read_bytes.delete();
-    u_dram.slow_read_delay.delete();
+    u_dram.slow_reads.delete();
 
     $display("MEASURE restore stop: budget %0d ran out in %s", budget, stop_state);
     tb_check(stop_state == "E_RESTORE", $sformatf(

@@ -381,9 +381,7 @@
                runs[i].stream.name, runs[i].jobs_ended, runs[i].job_count, runs[i].mismatches));
     end
     foreach (runs[i]) order_check_late_writes(runs[i]);
-    u_dram.slow_read_base.delete();
-    u_dram.slow_read_bytes.delete();
-    u_dram.slow_read_delay.delete();
+    u_dram.slow_reads.delete();
     report_all(runs);
   endtask
 
